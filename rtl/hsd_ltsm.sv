@@ -1,0 +1,62 @@
+// ============================================================================
+// hsd_ltsm.sv : UNIT DESCRIPTION
+// ============================================================================
+
+module hsd_ltsm
+  import hsd_pkg::*;
+(
+  input  logic        i_clk,
+  input  logic        i_rst_n,
+  input  logic        i_train_enable,
+  input  logic        i_sw_retrain,
+  input  logic [3:0]  i_retrain_limit,
+  input  phy_mask_t   i_phy_clk_good,
+  input  phy_mask_t   i_phy_rx_valid,
+  output logic        o_treq_valid,
+  output sb_payload_t o_treq_payload,
+  input  logic        i_treq_ready,
+  input  logic        i_trsp_valid,
+  input  sb_payload_t i_trsp_payload,
+  input  logic        i_treq_fail,
+  input  logic        i_tind_valid,
+  input  sb_payload_t i_tind_payload,
+  input  logic        i_tind_hello,
+  output logic        o_tind_rsp_valid,
+  output sb_payload_t o_tind_rsp_payload,
+  input  logic        i_rreq_fail,
+  output phy_mask_t   o_dll_lane_enable,
+  output logic        o_dll_sweep_start,
+  input  logic        i_dll_sweep_done,
+  input  phy_mask_t   i_dll_lane_pass,
+  output logic        o_dll_track_en,
+  input  logic        i_dll_retrain_req,
+  output logic        o_align_search,
+  output phy_mask_t   o_align_lane_enable,
+  input  logic        i_align_done,
+  input  phy_mask_t   i_align_lane_ok,
+  output logic        o_map_load,
+  output phy_mask_t   o_map_tx_good,
+  output phy_mask_t   o_map_rx_good,
+  input  logic        i_map_tx_ok,
+  input  logic        i_map_rx_ok,
+  input  logic        i_map_tx_half,
+  input  logic        i_map_rx_half,
+  output tx_pattern_e o_tx_pattern,
+  input  logic        i_rx_framed,
+  input  logic        i_rx_lost_lock,
+  input  logic        i_rx_crc_burst,
+  input  logic        i_rp_timeout_burst,
+  output logic        o_rp_replay_all,
+  output logic        o_pool_load,
+  output pool_vec_t   o_partner_pool,
+  output ltsm_state_e o_state,
+  output logic        o_link_active,
+  output logic        o_link_up,
+  output logic        o_link_clear,
+  output logic        o_evt_link_up,
+  output logic        o_evt_link_down,
+  output logic        o_evt_retrain,
+  output logic        o_evt_train_fail
+);
+
+endmodule
