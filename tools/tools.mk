@@ -1,0 +1,13 @@
+# ============================================================================
+# tools.mk : commands of the team's simulator and synthesis tools
+# ============================================================================
+
+# Simulator: one test, compiled and run at once. The test runner fills in
+# {files}, {top}, {seed}, {dpi} and {args}.
+SIM_CMD ?= poppy sim --cache build/simcache -f {files} --top {top} --seed {seed} -sv_lib {dpi} {args}
+
+# Simulator from random register state: {module} is the design top
+SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches -f rtl/hsd.f
