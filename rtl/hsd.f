@@ -1,0 +1,33 @@
+// Hallstatt-D2D RTL, package first
+rtl/hsd_pkg.sv
+// wrappers
+rtl/hsd_sync.sv
+rtl/hsd_ram_1p.sv
+rtl/hsd_ram_1r1w.sv
+rtl/hsd_fifo.sv
+// hsd_sb
+rtl/hsd_sb.sv
+// hsd_ltsm
+rtl/hsd_ltsm.sv
+// hsd_dll_ctl
+rtl/hsd_dll_ctl.sv
+// hsd_align
+rtl/hsd_align.sv
+// hsd_lane_map
+rtl/hsd_lane_map.sv
+// hsd_tx
+rtl/hsd_tx.sv
+// hsd_rx
+rtl/hsd_rx.sv
+// hsd_replay
+rtl/hsd_replay.sv
+// hsd_credit
+rtl/hsd_credit.sv
+// hsd_axi
+rtl/hsd_axi.sv
+// hsd_msg
+rtl/hsd_msg.sv
+// hsd_csr
+rtl/hsd_csr.sv
+// top
+rtl/hsd_top.sv
