@@ -1,0 +1,3 @@
+rtl/hsd_pkg.sv
+rtl/hsd_slot_queue.sv
+dv/unit/hsd_slot_queue/tb_hsd_slot_queue.sv
