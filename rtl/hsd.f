@@ -5,13 +5,18 @@ rtl/hsd_sync.sv
 rtl/hsd_ram_1p.sv
 rtl/hsd_ram_1r1w.sv
 rtl/hsd_fifo.sv
+rtl/hsd_slot_queue.sv
 // hsd_sb
 rtl/hsd_sb.sv
 // hsd_ltsm
 rtl/hsd_ltsm.sv
 // hsd_dll_ctl
+rtl/hsd_dll_ctl_pkg.sv
+rtl/hsd_dll_ctl_window.sv
+rtl/hsd_dll_ctl_lane.sv
 rtl/hsd_dll_ctl.sv
 // hsd_align
+rtl/hsd_align_lane.sv
 rtl/hsd_align.sv
 // hsd_lane_map
 rtl/hsd_lane_map.sv

@@ -1,9 +1,10 @@
 // ============================================================================
-// hsd_dll_ctl.sv : UNIT DESCRIPTION
+// hsd_dll_ctl.sv : eye training and drift tracking of all lanes
 // ============================================================================
 
 module hsd_dll_ctl
   import hsd_pkg::*;
+  import hsd_dll_ctl_pkg::*;
 (
   input  logic       i_clk,
   input  logic       i_rst_n,
@@ -22,5 +23,249 @@ module hsd_dll_ctl
   output phy_codes_t o_eye_lo,
   output phy_codes_t o_eye_hi
 );
+
+  // --------------------------------------------------------------------------
+  // Timing
+  // --------------------------------------------------------------------------
+  // SETTLE_WORDS covers the PHY's code latency plus the four flops between
+  // the PHY and the error flags. FINISH_STEPS holds the sweep-done flag back
+  // until the final codes have taken effect in the PHY.
+  localparam int unsigned SETTLE_WORDS = 8;
+  localparam int unsigned SWEEP_WORDS  = 128;
+  localparam int unsigned CAL_WORDS    = 32;
+  localparam int unsigned TRACK_WORDS  = 16;
+  localparam int unsigned TRACK_PERIOD = 4096;
+  localparam int unsigned TRACK_SPAN   = 3;
+  localparam int unsigned CAL_MARGIN   = 8;
+  localparam int unsigned EDGE_GUARD   = 2;
+  localparam int unsigned FLUSH_CYCLES = 4;
+  localparam int unsigned FINISH_STEPS = CODE_LATENCY + 2;
+  localparam int unsigned DWELL_W      = $clog2(SETTLE_WORDS + SWEEP_WORDS);
+  localparam int unsigned TIMER_W      = $clog2(TRACK_PERIOD);
+  localparam int unsigned AUX_W        = 3;
+  localparam code_t       TRACK_STEPS  = code_t'(2 * TRACK_SPAN + 1);
+  localparam code_t       CODE_MAX     = code_t'(NUM_CODES - 1);
+
+  typedef enum logic [2:0] {
+    SQ_IDLE   = 3'd0,
+    SQ_LOAD   = 3'd1,
+    SQ_DWELL  = 3'd2,
+    SQ_FLUSH  = 3'd3,
+    SQ_LATCH  = 3'd4,
+    SQ_FINISH = 3'd5,
+    SQ_READY  = 3'd6
+  } seq_state_e;
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+  seq_state_e              state_r;
+  seq_state_e              state_nxt;
+  phase_e                  phase_r;
+  phase_e                  phase_nxt;
+  logic                    start_r;
+  logic                    start_nxt;
+  code_t                   index_r;
+  code_t                   index_nxt;
+  logic [DWELL_W-1:0]      dwell_r;
+  logic [DWELL_W-1:0]      dwell_nxt;
+  logic [DWELL_W-1:0]      dwell_last;
+  logic [AUX_W-1:0]        aux_r;
+  logic [AUX_W-1:0]        aux_nxt;
+  logic [TIMER_W-1:0]      timer_r;
+  logic                    done_r;
+  logic                    done_nxt;
+  logic                    step_end;
+  logic                    phase_last;
+  phy_mask_t               walk_last;
+  ctl_t                    ctl;
+
+  always_comb begin
+    case (phase_r)
+      PH_SWEEP: dwell_last = DWELL_W'(SETTLE_WORDS + SWEEP_WORDS - 1);
+      PH_CAL:   dwell_last = DWELL_W'(SETTLE_WORDS + CAL_WORDS - 1);
+      default:  dwell_last = DWELL_W'(SETTLE_WORDS + TRACK_WORDS - 1);
+    endcase
+  end
+
+  assign step_end = (state_r == SQ_DWELL) && (dwell_r == dwell_last);
+
+  always_comb begin
+    case (phase_r)
+      PH_SWEEP: phase_last = (index_r == CODE_MAX);
+      PH_CAL:   phase_last = &walk_last;
+      default:  phase_last = (index_r == TRACK_STEPS - 1'b1);
+    endcase
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    phase_nxt = phase_r;
+    start_nxt = start_r;
+    index_nxt = index_r;
+    dwell_nxt = dwell_r + 1'b1;
+    aux_nxt   = aux_r + 1'b1;
+    done_nxt  = done_r;
+
+    case (state_r)
+      SQ_LOAD: begin
+        state_nxt = SQ_DWELL;
+        start_nxt = 1'b0;
+        dwell_nxt = '0;
+      end
+      SQ_DWELL: begin
+        if (step_end) begin
+          index_nxt = index_r + 1'b1;
+          state_nxt = SQ_LOAD;
+          if (phase_last) begin
+            aux_nxt = '0;
+            case (phase_r)
+              PH_SWEEP, PH_CAL: state_nxt = SQ_FLUSH;
+              PH_TRACK_LO: begin
+                phase_nxt = PH_TRACK_HI;
+                index_nxt = '0;
+              end
+              default: state_nxt = SQ_FINISH;
+            endcase
+          end
+        end
+      end
+      SQ_FLUSH: begin
+        if (aux_r == AUX_W'(FLUSH_CYCLES - 1)) begin
+          aux_nxt   = '0;
+          state_nxt = (phase_r == PH_SWEEP) ? SQ_LATCH : SQ_FINISH;
+        end
+      end
+      SQ_LATCH: begin
+        state_nxt = SQ_LOAD;
+        phase_nxt = PH_CAL;
+        start_nxt = 1'b1;
+        index_nxt = '0;
+      end
+      SQ_FINISH: begin
+        if (aux_r == AUX_W'(FINISH_STEPS - 1)) begin
+          state_nxt = SQ_READY;
+          phase_nxt = PH_IDLE;
+          done_nxt  = 1'b1;
+        end
+      end
+      SQ_READY: begin
+        if (i_track_en && timer_r == '1) begin
+          state_nxt = SQ_LOAD;
+          phase_nxt = PH_TRACK_LO;
+          start_nxt = 1'b1;
+          index_nxt = '0;
+        end
+      end
+      default: ;
+    endcase
+
+    if (i_sweep_start) begin
+      state_nxt = SQ_LOAD;
+      phase_nxt = PH_SWEEP;
+      start_nxt = 1'b1;
+      index_nxt = '0;
+      done_nxt  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SQ_IDLE;
+      phase_r <= PH_IDLE;
+      start_r <= 1'b0;
+      index_r <= '0;
+      dwell_r <= '0;
+      aux_r   <= '0;
+      done_r  <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      phase_r <= phase_nxt;
+      start_r <= start_nxt;
+      index_r <= index_nxt;
+      dwell_r <= dwell_nxt;
+      aux_r   <= aux_nxt;
+      done_r  <= done_nxt;
+    end
+  end
+
+  // Update period
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_track_en) begin
+      timer_r <= '0;
+    end else begin
+      timer_r <= timer_r + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lane controls
+  // --------------------------------------------------------------------------
+  assign ctl.phase      = phase_r;
+  assign ctl.start      = start_r && (state_r == SQ_LOAD);
+  assign ctl.latch      = (state_r == SQ_LATCH);
+  assign ctl.load       = (state_r == SQ_LOAD);
+  assign ctl.index      = index_r;
+  assign ctl.accumulate = (state_r == SQ_DWELL) && (dwell_r >= DWELL_W'(SETTLE_WORDS));
+  assign ctl.step_end   = step_end;
+  assign ctl.finish     = (state_r == SQ_FINISH) && (aux_r == AUX_W'(0));
+  assign ctl.settle     = (state_r == SQ_FINISH) && (aux_r == AUX_W'(1));
+  assign ctl.apply      = (state_r == SQ_FINISH) && (aux_r == AUX_W'(2));
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+  phy_mask_t lane_retrain;
+  logic      retrain_r;
+
+  for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
+    hsd_dll_ctl_lane #(
+      .CAL_MARGIN (CAL_MARGIN),
+      .TRACK_SPAN (TRACK_SPAN),
+      .EDGE_GUARD (EDGE_GUARD)
+    ) u_lane (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rx_word   (i_rx_word[p]),
+      .i_rx_valid  (i_rx_valid[p]),
+      .i_mon_word  (i_mon_word[p]),
+      .o_data_code (o_data_code[p]),
+      .o_mon_code  (o_mon_code[p]),
+      .i_enable    (i_lane_enable[p]),
+      .i_min_width (i_min_width),
+      .i_ctl       (ctl),
+      .o_walk_last (walk_last[p]),
+      .o_pass      (o_lane_pass[p]),
+      .o_retrain   (lane_retrain[p]),
+      .o_eye_lo    (o_eye_lo[p]),
+      .o_eye_hi    (o_eye_hi[p])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retrain_r <= 1'b0;
+    end else begin
+      retrain_r <= |lane_retrain;
+    end
+  end
+
+  assign o_retrain_req = retrain_r;
+  assign o_sweep_done  = done_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_retrain_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_retrain_req |=> !o_retrain_req)
+    else $error("hsd_dll_ctl: retrain request longer than one cycle");
+  a_pass_after_done: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_lane_pass != '0) |-> o_sweep_done || state_r == SQ_FINISH || state_r == SQ_LOAD)
+    else $error("hsd_dll_ctl: lane pass before the sweep finished");
+  a_update_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    timer_r == '1 && i_track_en && !i_sweep_start && done_r |-> state_r == SQ_READY)
+    else $error("hsd_dll_ctl: tracking update overran its period");
+`endif
 
 endmodule

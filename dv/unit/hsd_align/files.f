@@ -1,0 +1,4 @@
+rtl/hsd_pkg.sv
+rtl/hsd_align_lane.sv
+rtl/hsd_align.sv
+dv/unit/hsd_align/tb_hsd_align.sv
