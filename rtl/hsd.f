@@ -31,6 +31,12 @@ rtl/hsd_credit.sv
 // hsd_axi
 rtl/hsd_axi.sv
 // hsd_msg
+rtl/hsd_msg_pkg.sv
+rtl/hsd_msg_unpack.sv
+rtl/hsd_msg_tx.sv
+rtl/hsd_msg_rx.sv
+rtl/hsd_msg_stx.sv
+rtl/hsd_msg_srx.sv
 rtl/hsd_msg.sv
 // hsd_csr
 rtl/hsd_csr.sv
