@@ -7,6 +7,10 @@ rtl/hsd_ram_1r1w.sv
 rtl/hsd_fifo.sv
 rtl/hsd_slot_queue.sv
 // hsd_sb
+rtl/hsd_sb_tx.sv
+rtl/hsd_sb_rx.sv
+rtl/hsd_sb_req.sv
+rtl/hsd_sb_rsp.sv
 rtl/hsd_sb.sv
 // hsd_ltsm
 rtl/hsd_ltsm.sv

@@ -1,0 +1,632 @@
+// ============================================================================
+// tb_hsd_ltsm.sv : two training state machines over real sidebands
+// ============================================================================
+
+// The message is only formatted when the check fails
+`define CHECK(cond, text) \
+  begin \
+    check_count++; \
+    if (!(cond)) fail(text); \
+  end
+
+// One-cycle pulse on a testbench-driven input
+`define PULSE(sig) \
+  begin \
+    sig <= 1'b1; \
+    @(posedge clk); \
+    sig <= 1'b0; \
+  end
+
+module tb_hsd_ltsm;
+  import hsd_pkg::*;
+
+  localparam int SIDES         = 2;
+  localparam int SWEEP_CYCLES  = NUM_CODES * (8 + 128);
+  localparam int ALIGN_CYCLES  = 4 * TBLOCK_WORDS + 40;
+  localparam int FRAME_CYCLES  = 60;
+  localparam int WATCHDOG      = 3_000_000;
+
+  int unsigned error_count;
+  int unsigned check_count;
+  int          cycle;
+
+  function automatic void fail(input string text);
+    error_count++;
+    $error("%0t: %s", $time, text);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and connections
+  // --------------------------------------------------------------------------
+  logic        clk;
+  logic        rst_n            [SIDES];
+  logic        sb_tx_clk        [SIDES];
+  logic        sb_tx_data       [SIDES];
+  logic        sb_rx_clk        [SIDES];
+  logic        sb_rx_data       [SIDES];
+
+  logic        train_enable;
+  logic        sw_retrain       [SIDES];
+  logic [ 3:0] retrain_limit;
+  phy_mask_t   clk_good         [SIDES];
+  phy_mask_t   rx_valid         [SIDES];
+
+  logic        treq_valid       [SIDES];
+  sb_payload_t treq_payload     [SIDES];
+  logic        treq_ready       [SIDES];
+  logic        trsp_valid       [SIDES];
+  sb_payload_t trsp_payload     [SIDES];
+  logic        treq_fail        [SIDES];
+  logic        tind_valid       [SIDES];
+  sb_payload_t tind_payload     [SIDES];
+  logic        tind_hello       [SIDES];
+  logic        tind_rsp_valid   [SIDES];
+  sb_payload_t tind_rsp_payload [SIDES];
+  logic        rreq_fail        [SIDES];
+
+  phy_mask_t   dll_lane_enable  [SIDES];
+  logic        dll_sweep_start  [SIDES];
+  logic        dll_sweep_done   [SIDES];
+  phy_mask_t   dll_lane_pass    [SIDES];
+  logic        dll_track_en     [SIDES];
+  logic        dll_retrain_req  [SIDES];
+  logic        align_search     [SIDES];
+  phy_mask_t   align_lane_enable[SIDES];
+  logic        align_done       [SIDES];
+  phy_mask_t   align_lane_ok    [SIDES];
+  logic        map_load         [SIDES];
+  phy_mask_t   map_tx_good      [SIDES];
+  phy_mask_t   map_rx_good      [SIDES];
+  logic        map_tx_ok        [SIDES];
+  logic        map_rx_ok        [SIDES];
+  logic        map_tx_half      [SIDES];
+  logic        map_rx_half      [SIDES];
+  tx_pattern_e tx_pattern       [SIDES];
+  logic        rx_framed        [SIDES];
+  logic        rx_lost_lock     [SIDES];
+  logic        rx_crc_burst     [SIDES];
+  logic        rp_timeout_burst [SIDES];
+  logic        rp_replay_all    [SIDES];
+  logic        pool_load        [SIDES];
+  pool_vec_t   partner_pool     [SIDES];
+  ltsm_state_e state            [SIDES];
+  logic        link_active      [SIDES];
+  logic        link_up          [SIDES];
+  logic        link_clear       [SIDES];
+  logic        evt_link_up      [SIDES];
+  logic        evt_link_down    [SIDES];
+  logic        evt_retrain      [SIDES];
+  logic        evt_train_fail   [SIDES];
+  logic        evt_sb_crc_err   [SIDES];
+  logic        evt_sb_retry     [SIDES];
+  logic        evt_sb_give_up   [SIDES];
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  for (genvar s = 0; s < SIDES; s++) begin : g_side
+    hsd_sb u_sb (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n[s]),
+      .o_sb_clk          (sb_tx_clk[s]),
+      .o_sb_data         (sb_tx_data[s]),
+      .i_sb_clk          (sb_rx_clk[s]),
+      .i_sb_data         (sb_rx_data[s]),
+      .i_timeout         (16'd4096),
+      .i_retry_limit     (4'd8),
+      .i_treq_valid      (treq_valid[s]),
+      .i_treq_payload    (treq_payload[s]),
+      .o_treq_ready      (treq_ready[s]),
+      .o_trsp_valid      (trsp_valid[s]),
+      .o_trsp_payload    (trsp_payload[s]),
+      .o_treq_fail       (treq_fail[s]),
+      .o_tind_valid      (tind_valid[s]),
+      .o_tind_payload    (tind_payload[s]),
+      .o_tind_hello      (tind_hello[s]),
+      .i_tind_rsp_valid  (tind_rsp_valid[s]),
+      .i_tind_rsp_payload(tind_rsp_payload[s]),
+      .i_rreq_valid      (1'b0),
+      .i_rreq_payload    ('0),
+      .o_rreq_ready      (),
+      .o_rrsp_valid      (),
+      .o_rrsp_payload    (),
+      .o_rreq_fail       (rreq_fail[s]),
+      .o_rind_valid      (),
+      .o_rind_payload    (),
+      .i_rind_rsp_valid  (1'b0),
+      .i_rind_rsp_payload('0),
+      .o_evt_crc_err     (evt_sb_crc_err[s]),
+      .o_evt_retry       (evt_sb_retry[s]),
+      .o_evt_give_up     (evt_sb_give_up[s])
+    );
+
+    hsd_ltsm u_ltsm (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n[s]),
+      .i_train_enable     (train_enable),
+      .i_sw_retrain       (sw_retrain[s]),
+      .i_retrain_limit    (retrain_limit),
+      .i_phy_clk_good     (clk_good[s]),
+      .i_phy_rx_valid     (rx_valid[s]),
+      .o_treq_valid       (treq_valid[s]),
+      .o_treq_payload     (treq_payload[s]),
+      .i_treq_ready       (treq_ready[s]),
+      .i_trsp_valid       (trsp_valid[s]),
+      .i_trsp_payload     (trsp_payload[s]),
+      .i_treq_fail        (treq_fail[s]),
+      .i_tind_valid       (tind_valid[s]),
+      .i_tind_payload     (tind_payload[s]),
+      .i_tind_hello       (tind_hello[s]),
+      .o_tind_rsp_valid   (tind_rsp_valid[s]),
+      .o_tind_rsp_payload (tind_rsp_payload[s]),
+      .i_rreq_fail        (rreq_fail[s]),
+      .o_dll_lane_enable  (dll_lane_enable[s]),
+      .o_dll_sweep_start  (dll_sweep_start[s]),
+      .i_dll_sweep_done   (dll_sweep_done[s]),
+      .i_dll_lane_pass    (dll_lane_pass[s]),
+      .o_dll_track_en     (dll_track_en[s]),
+      .i_dll_retrain_req  (dll_retrain_req[s]),
+      .o_align_search     (align_search[s]),
+      .o_align_lane_enable(align_lane_enable[s]),
+      .i_align_done       (align_done[s]),
+      .i_align_lane_ok    (align_lane_ok[s]),
+      .o_map_load         (map_load[s]),
+      .o_map_tx_good      (map_tx_good[s]),
+      .o_map_rx_good      (map_rx_good[s]),
+      .i_map_tx_ok        (map_tx_ok[s]),
+      .i_map_rx_ok        (map_rx_ok[s]),
+      .i_map_tx_half      (map_tx_half[s]),
+      .i_map_rx_half      (map_rx_half[s]),
+      .o_tx_pattern       (tx_pattern[s]),
+      .i_rx_framed        (rx_framed[s]),
+      .i_rx_lost_lock     (rx_lost_lock[s]),
+      .i_rx_crc_burst     (rx_crc_burst[s]),
+      .i_rp_timeout_burst (rp_timeout_burst[s]),
+      .o_rp_replay_all    (rp_replay_all[s]),
+      .o_pool_load        (pool_load[s]),
+      .o_partner_pool     (partner_pool[s]),
+      .o_state            (state[s]),
+      .o_link_active      (link_active[s]),
+      .o_link_up          (link_up[s]),
+      .o_link_clear       (link_clear[s]),
+      .o_evt_link_up      (evt_link_up[s]),
+      .o_evt_link_down    (evt_link_down[s]),
+      .o_evt_retrain      (evt_retrain[s]),
+      .o_evt_train_fail   (evt_train_fail[s])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Sideband wire, optionally flipping one bit in some frames
+  // --------------------------------------------------------------------------
+  int corrupt_per_mille;
+  int wire_idle  [SIDES];
+  int wire_rises [SIDES];
+  bit wire_prev  [SIDES];
+  bit frame_bad  [SIDES];
+  int frame_bit  [SIDES];
+
+  always @(posedge clk) begin
+    for (int d = 0; d < SIDES; d++) begin
+      bit c;
+      bit x;
+      c = sb_tx_clk[d];
+      x = sb_tx_data[d];
+      if (c && !wire_prev[d]) begin
+        if (wire_idle[d] >= 8) begin
+          wire_rises[d] = 0;
+          frame_bad[d]  = ($urandom_range(999) < corrupt_per_mille);
+          frame_bit[d]  = $urandom_range(SB_FRAME_W - 1);
+        end
+        wire_rises[d]++;
+        wire_idle[d] = 0;
+      end else if (!c) begin
+        wire_idle[d]++;
+      end
+      wire_prev[d] = c;
+      if (frame_bad[d] && c && (wire_rises[d] == frame_bit[d] + 1)) x = !x;
+      sb_rx_clk[1-d]  <= c;
+      sb_rx_data[1-d] <= x;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stand-ins for eye training, alignment and the lane map
+  // --------------------------------------------------------------------------
+  phy_mask_t dead_lanes [SIDES];
+  bit        sweep_hang [SIDES];
+  int        sweeps     [SIDES];
+
+  // The sweep needs the partner's PRBS for its whole length
+  task automatic dll_model(input int s);
+    forever begin
+      @(posedge clk);
+      if (rst_n[s] && dll_sweep_start[s]) begin
+        int my_reset;
+        sweeps[s]++;
+        for (int c = 0; c < SWEEP_CYCLES || sweep_hang[s]; c++) begin
+          @(posedge clk);
+          if (!rst_n[s] || dll_sweep_start[s] || state[s] != LT_DLL_TRAIN) break;
+          // A partner that has given up and restarted no longer owes PRBS
+          `CHECK(tx_pattern[1-s] == PAT_PRBS || state[1-s] == LT_RESET
+                 || state[1-s] == LT_SB_HELLO, $sformatf(
+                 "side %0d: sweep runs while the partner sends pattern %s", s,
+                 tx_pattern[1-s].name()));
+        end
+        if (rst_n[s] && state[s] == LT_DLL_TRAIN) begin
+          dll_lane_pass[s]  <= dll_lane_enable[s] & ~dead_lanes[1-s];
+          dll_sweep_done[s] <= 1'b1;
+          @(posedge clk);
+          dll_sweep_done[s] <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Alignment locks once the partner has sent training blocks for a while,
+  // and the partner must keep sending them until it hears the result.
+  task automatic align_model(input int s);
+    forever begin
+      @(posedge clk);
+      if (rst_n[s] && align_search[s]) begin
+        int run;
+        align_done[s] <= 1'b0;
+        run = 0;
+        while (run < ALIGN_CYCLES) begin
+          @(posedge clk);
+          if (!rst_n[s] || state[s] != LT_ALIGN) break;
+          if (tx_pattern[1-s] == PAT_TBLOCK) run++;
+          else begin
+            `CHECK(run == 0, $sformatf("side %0d: partner left training blocks during alignment",
+                                       s));
+            run = 0;
+          end
+        end
+        if (rst_n[s] && state[s] == LT_ALIGN) begin
+          align_lane_ok[s] <= align_lane_enable[s];
+          align_done[s]    <= 1'b1;
+        end
+      end
+    end
+  endtask
+
+  function automatic int ones(input phy_mask_t m);
+    return $countones(m);
+  endfunction
+
+  // Map outcome from a good set: full, half or none
+  function automatic void map_outcome(input phy_mask_t good, output bit ok, output bit half);
+    ok   = 1'b1;
+    half = 1'b0;
+    if (ones(good) >= NUM_DATA_LANES) return;
+    half = 1'b1;
+    if (ones(good[8:0]) >= NUM_HALF_LANES || ones(good[17:9]) >= NUM_HALF_LANES) return;
+    ok = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (!rst_n[s]) begin
+        map_tx_ok[s]   <= 1'b0;
+        map_rx_ok[s]   <= 1'b0;
+        map_tx_half[s] <= 1'b0;
+        map_rx_half[s] <= 1'b0;
+      end else if (map_load[s]) begin
+        bit ok;
+        bit half;
+        map_outcome(map_tx_good[s], ok, half);
+        map_tx_ok[s]   <= ok;
+        map_tx_half[s] <= half;
+        map_outcome(map_rx_good[s], ok, half);
+        map_rx_ok[s]   <= ok;
+        map_rx_half[s] <= half;
+      end
+    end
+  end
+
+  // The receiver frames once the partner has sent flits for a while
+  int flit_run [SIDES];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (tx_pattern[1-s] == PAT_FLIT) flit_run[s]++;
+      else flit_run[s] = 0;
+      rx_framed[s] <= (state[s] == LT_ACTIVE) && (flit_run[s] > FRAME_CYCLES);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Checks every cycle and event counts
+  // --------------------------------------------------------------------------
+  int n_link_up    [SIDES];
+  int n_link_down  [SIDES];
+  int n_clear      [SIDES];
+  int n_retrain    [SIDES];
+  int n_train_fail [SIDES];
+  int n_replay     [SIDES];
+  int n_pool_load  [SIDES];
+  bit up_prev      [SIDES];
+
+  function automatic tx_pattern_e pattern_of(input ltsm_state_e st);
+    case (st)
+      LT_DLL_TRAIN:                              return PAT_PRBS;
+      LT_ALIGN, LT_REPAIR, LT_PARAM, LT_RETRAIN: return PAT_TBLOCK;
+      LT_ACTIVE:                                 return PAT_FLIT;
+      default:                                   return PAT_OFF;
+    endcase
+  endfunction
+
+  bit          debug;
+  ltsm_state_e state_prev [SIDES];
+
+  always @(posedge clk) begin
+    cycle++;
+    for (int s = 0; s < SIDES; s++) begin
+      if (debug && state[s] != state_prev[s]) begin
+        $display("%0d: side %0d %s -> %s", cycle, s, state_prev[s].name(), state[s].name());
+      end
+      state_prev[s] = state[s];
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      if (rst_n[s]) begin
+        `CHECK(tx_pattern[s] == pattern_of(state[s]), $sformatf(
+               "side %0d: pattern %s in state %s", s, tx_pattern[s].name(), state[s].name()));
+        `CHECK(link_active[s] == (state[s] == LT_ACTIVE), $sformatf(
+               "side %0d: link active %0b in state %s", s, link_active[s], state[s].name()));
+        `CHECK(dll_track_en[s] == link_active[s], $sformatf("side %0d: tracking %0b", s,
+                                                            dll_track_en[s]));
+        `CHECK(!link_active[s] || link_up[s], $sformatf("side %0d: active without link", s));
+        `CHECK((up_prev[s] && !link_up[s]) == link_clear[s], $sformatf(
+               "side %0d: link clear %0b as link up goes %0b to %0b", s, link_clear[s],
+               up_prev[s], link_up[s]));
+        if (pool_load[s]) begin
+          `CHECK(partner_pool[s] == default_pools(), $sformatf("side %0d: partner pools %p", s,
+                                                               partner_pool[s]));
+        end
+        if (evt_link_up[s]) n_link_up[s]++;
+        if (evt_link_down[s]) n_link_down[s]++;
+        if (link_clear[s]) n_clear[s]++;
+        if (evt_retrain[s]) n_retrain[s]++;
+        if (evt_train_fail[s]) n_train_fail[s]++;
+        if (rp_replay_all[s]) n_replay[s]++;
+        if (pool_load[s]) n_pool_load[s]++;
+        up_prev[s] = link_up[s];
+      end else begin
+        up_prev[s] = 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequences
+  // --------------------------------------------------------------------------
+  int base_link_up    [SIDES];
+  int base_link_down  [SIDES];
+  int base_clear      [SIDES];
+  int base_retrain    [SIDES];
+  int base_train_fail [SIDES];
+  int base_replay     [SIDES];
+  int base_pool_load  [SIDES];
+
+  function automatic void snapshot();
+    for (int s = 0; s < SIDES; s++) begin
+      base_link_up[s]    = n_link_up[s];
+      base_link_down[s]  = n_link_down[s];
+      base_clear[s]      = n_clear[s];
+      base_retrain[s]    = n_retrain[s];
+      base_train_fail[s] = n_train_fail[s];
+      base_replay[s]     = n_replay[s];
+      base_pool_load[s]  = n_pool_load[s];
+    end
+  endfunction
+
+  // Waits until both sides are active and returns the cycles taken
+  task automatic wait_active(input int limit, input string phase, output int taken);
+    int start;
+    start = cycle;
+    while (!(link_active[0] && link_active[1]) && (cycle - start < limit)) @(posedge clk);
+    taken = cycle - start;
+    `CHECK(link_active[0] && link_active[1], $sformatf("%s: not active after %0d cycles", phase,
+                                                       taken));
+    $display("RESULT %s active after %0d cycles", phase, taken);
+    // Let the event counters see the last cycle
+    repeat (2) @(posedge clk);
+  endtask
+
+  // A retrain must freeze the link within a few cycles of its cause
+  task automatic wait_left(input string phase);
+    int start;
+    start = cycle;
+    while (link_active[0] && link_active[1] && (cycle - start < 8)) @(posedge clk);
+    `CHECK(!(link_active[0] && link_active[1]), $sformatf("%s: link did not leave active", phase));
+  endtask
+
+  task automatic hold_active(input int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      `CHECK(link_active[0] && link_active[1], "link left active without cause");
+    end
+  endtask
+
+  task automatic reset_side(input int s);
+    rst_n[s] <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n[s] <= 1'b1;
+  endtask
+
+  function automatic void expect_counts(input string phase, input int s, input int link_up_n,
+                                        input int clear_n, input int retrain_n,
+                                        input int replay_n, input int pool_n);
+    `CHECK(n_link_up[s] - base_link_up[s] == link_up_n, $sformatf(
+           "%s: side %0d link-up events %0d, expected %0d", phase, s,
+           n_link_up[s] - base_link_up[s], link_up_n));
+    `CHECK(n_clear[s] - base_clear[s] == clear_n, $sformatf(
+           "%s: side %0d link clears %0d, expected %0d", phase, s, n_clear[s] - base_clear[s],
+           clear_n));
+    `CHECK(n_link_down[s] - base_link_down[s] == clear_n, $sformatf(
+           "%s: side %0d link-down events %0d, expected %0d", phase, s,
+           n_link_down[s] - base_link_down[s], clear_n));
+    `CHECK(n_retrain[s] - base_retrain[s] == retrain_n, $sformatf(
+           "%s: side %0d retrains %0d, expected %0d", phase, s, n_retrain[s] - base_retrain[s],
+           retrain_n));
+    `CHECK(n_replay[s] - base_replay[s] == replay_n, $sformatf(
+           "%s: side %0d replays %0d, expected %0d", phase, s, n_replay[s] - base_replay[s],
+           replay_n));
+    `CHECK(n_pool_load[s] - base_pool_load[s] == pool_n, $sformatf(
+           "%s: side %0d pool loads %0d, expected %0d", phase, s,
+           n_pool_load[s] - base_pool_load[s], pool_n));
+  endfunction
+
+  int per_mille;
+  int train_limit;
+  int taken;
+  int offset;
+
+  initial begin
+    if (!$value$plusargs("per_mille=%d", per_mille)) per_mille = 0;
+    debug = $test$plusargs("debug");
+    // Training time limit of the specification, without sideband errors
+    if (!$value$plusargs("train_limit=%d", train_limit)) train_limit = 60_000;
+    corrupt_per_mille = 0;
+    train_enable      = 1'b1;
+    retrain_limit     = 4'd3;
+    for (int s = 0; s < SIDES; s++) begin
+      rst_n[s]            = 1'b0;
+      sb_rx_clk[s]        = 1'b0;
+      sb_rx_data[s]       = 1'b0;
+      sw_retrain[s]       = 1'b0;
+      clk_good[s]         = '1;
+      rx_valid[s]         = '1;
+      dead_lanes[s]       = '0;
+      sweep_hang[s]       = 1'b0;
+      dll_sweep_done[s]   = 1'b0;
+      dll_lane_pass[s]    = '0;
+      dll_retrain_req[s]  = 1'b0;
+      align_done[s]       = 1'b0;
+      align_lane_ok[s]    = '0;
+      rx_lost_lock[s]     = 1'b0;
+      rx_crc_burst[s]     = 1'b0;
+      rp_timeout_burst[s] = 1'b0;
+      wire_idle[s]        = 100;
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      automatic int ss = s;
+      fork
+        dll_model(ss);
+        align_model(ss);
+      join_none
+    end
+
+    // Training from reset, the two dies released apart
+    repeat (5) @(posedge clk);
+    corrupt_per_mille = per_mille;
+    offset = $urandom_range(3000);
+    snapshot();
+    rst_n[0] = 1'b1;
+    repeat (offset) @(posedge clk);
+    rst_n[1] = 1'b1;
+    wait_active(train_limit, "initial", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("initial", s, 1, 0, 0, 0, 1);
+    hold_active(3000);
+
+    // Software retrain on A, then a CRC burst on B
+    snapshot();
+    `PULSE(sw_retrain[0])
+    wait_left("retrain");
+    `CHECK(!link_active[0] && link_up[0], "software retrain: link not frozen");
+    wait_active(train_limit, "retrain", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("retrain", s, 1, 0, 1, 1, 0);
+    hold_active(2000);
+    snapshot();
+    `PULSE(rx_crc_burst[1])
+    wait_left("crc burst");
+    wait_active(train_limit, "crc burst", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("crc burst", s, 1, 0, 1, 1, 0);
+    hold_active(2000);
+
+    // A lane dies: the retrain repairs it and the link stays up
+    snapshot();
+    dead_lanes[1] = 18'h0_0010;
+    `PULSE(dll_retrain_req[0])
+    wait_left("lane repair");
+    wait_active(train_limit, "lane repair", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("lane repair", s, 1, 0, 1, 1, 0);
+    `CHECK(map_rx_good[0] == ~18'h0_0010 && map_tx_good[1] == ~18'h0_0010,
+           "lane repair: dead lane still in the good sets");
+    hold_active(2000);
+
+    // Partner reset: A hears a fresh hello and takes the link down
+    snapshot();
+    reset_side(1);
+    wait_active(train_limit + 4000, "partner reset", taken);
+    expect_counts("partner reset", 0, 1, 1, 0, 0, 1);
+    expect_counts("partner reset", 1, 1, 0, 0, 0, 1);
+    hold_active(2000);
+
+    // A retrain that can never finish ends in link-down on both sides
+    snapshot();
+    sweep_hang[0] = 1'b1;
+    `PULSE(sw_retrain[0])
+    while (!(n_clear[0] > base_clear[0] && n_clear[1] > base_clear[1])
+           && (cycle < WATCHDOG - 100_000)) begin
+      @(posedge clk);
+    end
+    `CHECK(n_train_fail[0] - base_train_fail[0] + n_train_fail[1] - base_train_fail[1]
+           >= int'(retrain_limit), "failing retrain: too few training failures");
+    $display("RESULT failing retrain: failures A=%0d B=%0d, link down at cycle %0d",
+             n_train_fail[0] - base_train_fail[0], n_train_fail[1] - base_train_fail[1], cycle);
+    sweep_hang[0] = 1'b0;
+    wait_active(2 * train_limit, "after link-down", taken);
+    for (int s = 0; s < SIDES; s++) begin
+      `CHECK(n_clear[s] - base_clear[s] == 1, $sformatf("failing retrain: side %0d cleared %0d times",
+                                                       s, n_clear[s] - base_clear[s]));
+      `CHECK(n_pool_load[s] - base_pool_load[s] == 1, $sformatf(
+             "failing retrain: side %0d pools loaded %0d times", s,
+             n_pool_load[s] - base_pool_load[s]));
+    end
+    hold_active(2000);
+
+    // Reset of A in the middle of a retrain: B still holds link state and
+    // takes the link down on A's fresh hello.
+    snapshot();
+    `PULSE(sw_retrain[1])
+    wait_left("reset in retrain");
+    repeat ($urandom_range(20_000, 2_000)) @(posedge clk);
+    reset_side(0);
+    wait_active(train_limit + 4000, "reset in retrain", taken);
+    expect_counts("reset in retrain", 0, 1, 0, 1, 0, 1);
+    expect_counts("reset in retrain", 1, 1, 1, 1, 0, 1);
+    hold_active(2000);
+
+    // Training waits for its enable, and a reset of A in the middle of the
+    // first training only delays it.
+    snapshot();
+    train_enable <= 1'b0;
+    rst_n[0]     <= 1'b0;
+    rst_n[1]     <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n[0] <= 1'b1;
+    rst_n[1] <= 1'b1;
+    repeat (5000) begin
+      @(posedge clk);
+      `CHECK(state[0] == LT_RESET && state[1] == LT_RESET, "training started without enable");
+    end
+    train_enable <= 1'b1;
+    repeat ($urandom_range(20_000, 1_000)) @(posedge clk);
+    reset_side(0);
+    wait_active(train_limit + 4000, "reset in training", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("reset in training", s, 1, 0, 0, 0, 1);
+    hold_active(2000);
+
+    $display("RESULT checks=%0d", check_count);
+    if (error_count == 0 && check_count > 0) $display("TEST PASSED");
+    else $display("TEST FAILED errors=%0d", error_count);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule
