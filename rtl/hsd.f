@@ -33,6 +33,14 @@ rtl/hsd_replay.sv
 // hsd_credit
 rtl/hsd_credit.sv
 // hsd_axi
+rtl/hsd_axi_pkg.sv
+rtl/hsd_axi_ramq.sv
+rtl/hsd_axi_mwq.sv
+rtl/hsd_axi_parse.sv
+rtl/hsd_axi_sub_wr.sv
+rtl/hsd_axi_sub_rd.sv
+rtl/hsd_axi_mgr.sv
+rtl/hsd_axi_egress.sv
 rtl/hsd_axi.sv
 // hsd_msg
 rtl/hsd_msg_pkg.sv

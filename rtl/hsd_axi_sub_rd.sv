@@ -1,0 +1,341 @@
+// ============================================================================
+// hsd_axi_sub_rd.sv : subordinate read channels and read-data buffer
+// ============================================================================
+
+module hsd_axi_sub_rd
+  import hsd_pkg::*;
+  import hsd_axi_pkg::*;
+#(
+  parameter  int unsigned AXI_ID_W    = 8,
+  parameter  int unsigned AXI_ADDR_W  = 64,
+  parameter  int unsigned AXI_USER_W  = 0,
+  localparam int unsigned AXI_USER_PW = (AXI_USER_W > 0) ? AXI_USER_W : 1,
+  localparam int unsigned NUM_IDS     = 1 << AXI_ID_W
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_link_up,
+  input logic i_link_active,
+  input logic i_link_clear,
+
+  // AXI4 subordinate read channels
+  input  logic  [   AXI_ID_W-1:0] i_arid,
+  input  logic  [ AXI_ADDR_W-1:0] i_araddr,
+  input  logic  [            7:0] i_arlen,
+  input  logic  [            2:0] i_arsize,
+  input  logic  [            1:0] i_arburst,
+  input  logic                    i_arlock,
+  input  logic  [            3:0] i_arcache,
+  input  logic  [            2:0] i_arprot,
+  input  logic  [            3:0] i_arqos,
+  input  logic  [            3:0] i_arregion,
+  input  logic  [AXI_USER_PW-1:0] i_aruser,
+  input  logic                    i_arvalid,
+  output logic                    o_arready,
+  output logic  [   AXI_ID_W-1:0] o_rid,
+  output data_t                   o_rdata,
+  output logic  [            1:0] o_rresp,
+  output logic                    o_rlast,
+  output logic                    o_rvalid,
+  input  logic                    i_rready,
+
+  // AR packets to the egress
+  output logic     o_ar_valid,
+  output axi_req_t o_ar_req,
+  input  logic     i_ar_pop,
+
+  // Read data from the parser
+  input logic    i_r_valid,
+  input data_t   i_r_data,
+  input r_side_t i_r_side,
+
+  // Reads cut by a link-down
+  output logic o_evt
+);
+
+  localparam int unsigned RING_W = $clog2(MAX_READS);
+  localparam int unsigned CNT_W = $clog2(MAX_READS + 1);
+  localparam int unsigned RSV_W = $clog2(RDB_BEATS + 1);
+
+  typedef logic [RING_W-1:0] ring_ptr_t;
+  typedef logic [CNT_W-1:0] ring_cnt_t;
+  typedef logic [RSV_W-1:0] rsv_t;
+
+  // ==========================================================================
+  // Link state
+  // ==========================================================================
+
+  logic link_down;
+  logic link_ok;
+
+  assign link_down = !i_link_up;
+  assign link_ok   = i_link_up && i_link_active;
+
+  // ==========================================================================
+  // Read ring
+  // ==========================================================================
+
+  // Every accepted read holds one entry in acceptance order until its RLAST
+  // has been delivered. Failed entries are answered from the ring head with
+  // SLVERR beats, and no read is accepted on a live link while any remain,
+  // so they always form the oldest part of the ring.
+  logic      [ AXI_ID_W-1:0] ring_id_r      [MAX_READS];
+  logic      [          7:0] ring_len_r     [MAX_READS];
+  logic      [MAX_READS-1:0] ring_fail_r;
+  logic      [MAX_READS-1:0] ring_refused_r;
+  ring_ptr_t                 ring_head_r;
+  ring_ptr_t                 ring_tail_r;
+  ring_cnt_t                 ring_count_r;
+  ring_cnt_t                 fail_count_r;
+  rsv_t                      rsv_r;
+
+  // Per ID: reads delivered but not yet retired, beats of the current burst
+  logic      [    CNT_W-1:0] done_count_r   [  NUM_IDS];
+  logic      [          7:0] beat_count_r   [  NUM_IDS];
+
+  logic                      ar_fifo_full;
+  logic                      ar_fifo_empty;
+  logic                      ar_hs;
+  logic                      room;
+  logic      [      RSV_W:0] rsv_need;
+  logic      [ AXI_ID_W-1:0] head_id;
+  logic      [          7:0] head_len;
+  logic                      head_fail;
+  logic                      retire;
+  logic                      gen_ready;
+
+  assign rsv_need = {1'b0, rsv_r} + (RSV_W + 1)'(i_arlen) + 1'b1;
+  assign room = (rsv_need <= (RSV_W + 1)'(RDB_BEATS));
+
+  assign o_arready = i_rst_n && !i_link_clear && (ring_count_r < ring_cnt_t'(MAX_READS))
+                     && (link_down || (link_ok && !ar_fifo_full && room && (fail_count_r == '0)));
+
+  assign ar_hs = i_arvalid && o_arready;
+
+  assign head_id = ring_id_r[ring_head_r];
+  assign head_len = ring_len_r[ring_head_r];
+  assign head_fail = ring_fail_r[ring_head_r];
+  assign retire = (ring_count_r != '0) && (done_count_r[head_id] != '0);
+  assign gen_ready = (ring_count_r != '0) && head_fail && (done_count_r[head_id] == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (ar_hs) begin
+      ring_id_r[ring_tail_r]  <= i_arid;
+      ring_len_r[ring_tail_r] <= i_arlen;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_fail_r    <= '0;
+      ring_refused_r <= '0;
+      ring_head_r    <= '0;
+      ring_tail_r    <= '0;
+      ring_count_r   <= '0;
+      fail_count_r   <= '0;
+    end else begin
+      if (i_link_clear) begin
+        ring_fail_r  <= '1;
+        fail_count_r <= ring_count_r - ring_cnt_t'(retire);
+      end else begin
+        if (ar_hs) ring_fail_r[ring_tail_r] <= link_down;
+        fail_count_r <= fail_count_r + ring_cnt_t'(ar_hs && link_down)
+                        - ring_cnt_t'(retire && head_fail);
+      end
+      if (ar_hs) ring_refused_r[ring_tail_r] <= link_down;
+      if (ar_hs) ring_tail_r <= ring_tail_r + 1'b1;
+      if (retire) ring_head_r <= ring_head_r + 1'b1;
+      ring_count_r <= ring_count_r + ring_cnt_t'(ar_hs) - ring_cnt_t'(retire);
+    end
+  end
+
+  // ==========================================================================
+  // AR packets
+  // ==========================================================================
+
+  axi_req_t ar_req;
+
+  always_comb begin
+    ar_req        = '0;
+    ar_req.id     = id_t'(i_arid);
+    ar_req.addr   = ADDR_MAX_W'(i_araddr);
+    ar_req.len    = i_arlen;
+    ar_req.size   = i_arsize;
+    ar_req.burst  = i_arburst;
+    ar_req.lock   = i_arlock;
+    ar_req.cache  = i_arcache;
+    ar_req.prot   = i_arprot;
+    ar_req.qos    = i_arqos;
+    ar_req.region = i_arregion;
+    if (AXI_USER_W > 0) ar_req.user = USER_MAX_W'(i_aruser);
+  end
+
+  hsd_fifo #(
+    .DEPTH(4),
+    .WIDTH($bits(axi_req_t))
+  ) u_ar_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(i_link_clear),
+    .i_push (ar_hs && !link_down),
+    .i_data (ar_req),
+    .o_full (ar_fifo_full),
+    .i_pop  (i_ar_pop),
+    .o_data (o_ar_req),
+    .o_empty(ar_fifo_empty),
+    // Occupancy is bounded by the admission rules
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_ar_valid = !ar_fifo_empty;
+
+  // ==========================================================================
+  // Read-data buffer
+  // ==========================================================================
+
+  logic    rdb_valid;
+  data_t   rdb_data;
+  r_side_t rdb_side;
+  logic    rdb_pop;
+
+  hsd_axi_ramq #(
+    .DEPTH (RDB_BEATS),
+    .DATA_W(DATA_W),
+    .SIDE_W($bits(r_side_t))
+  ) u_rdb (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_clear    (i_link_clear),
+    .i_push     (i_r_valid && !i_link_clear),
+    .i_push_data(i_r_data),
+    .i_push_side(i_r_side),
+    // Occupancy is bounded by the admission rules
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count    (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .i_pop      (rdb_pop),
+    .o_valid    (rdb_valid),
+    .o_data     (rdb_data),
+    .o_side     (rdb_side)
+  );
+
+  // ==========================================================================
+  // R output
+  // ==========================================================================
+
+  // The output register survives a link-down because RVALID must hold
+  logic                 rvalid_r;
+  logic  [AXI_ID_W-1:0] rid_r;
+  data_t                rdata_r;
+  logic  [         1:0] rresp_r;
+  logic                 rlast_r;
+  logic                 load;
+  logic                 gen_load;
+  logic  [AXI_ID_W-1:0] load_id;
+  logic                 load_last;
+
+  assign load      = !rvalid_r || i_rready;
+  assign rdb_pop   = load && rdb_valid && !i_link_clear;
+  assign gen_load  = load && !rdb_valid && gen_ready && !i_link_clear;
+  assign load_id   = rdb_pop ? rdb_side.id[AXI_ID_W-1:0] : head_id;
+  assign load_last = rdb_pop ? rdb_side.last : (beat_count_r[head_id] == head_len);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= 1'b0;
+    end else if (rdb_pop || gen_load) begin
+      rvalid_r <= 1'b1;
+    end else if (i_rready) begin
+      rvalid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rdb_pop) begin
+      rid_r   <= load_id;
+      rdata_r <= rdb_data;
+      rresp_r <= rdb_side.resp;
+      rlast_r <= load_last;
+    end else if (gen_load) begin
+      rid_r   <= load_id;
+      rdata_r <= '0;
+      rresp_r <= RESP_SLVERR;
+      rlast_r <= load_last;
+    end
+  end
+
+  assign o_rvalid = rvalid_r;
+  assign o_rid    = rid_r;
+  assign o_rdata  = rdata_r;
+  assign o_rresp  = rresp_r;
+  assign o_rlast  = rlast_r;
+
+  // ==========================================================================
+  // Per-ID counts and reservation
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int x = 0; x < NUM_IDS; x++) begin
+        done_count_r[x] <= '0;
+        beat_count_r[x] <= '0;
+      end
+    end else begin
+      for (int x = 0; x < NUM_IDS; x++) begin
+        logic hit;
+        hit = (rdb_pop || gen_load) && (load_id == AXI_ID_W'(x));
+        if (hit) beat_count_r[x] <= load_last ? 8'd0 : beat_count_r[x] + 1'b1;
+        done_count_r[x] <= done_count_r[x] + CNT_W'(hit && load_last)
+                           - CNT_W'(retire && (head_id == AXI_ID_W'(x)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      rsv_r <= '0;
+    end else begin
+      rsv_r <= rsv_r + (ar_hs && !link_down ? RSV_W'(i_arlen) + 1'b1 : '0) - RSV_W'(rdb_pop);
+    end
+  end
+
+  assign o_evt = gen_load && load_last && !ring_refused_r[ring_head_r];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid && !o_arready |=> i_arvalid)
+  else $error("hsd_axi_sub_rd: ARVALID dropped before ARREADY");
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rvalid && !i_rready |=> o_rvalid && $stable(
+    o_rid
+  ) && $stable(
+    o_rlast
+  ) && $stable(
+    o_rresp
+  ))
+  else $error("hsd_axi_sub_rd: R changed before RREADY");
+  a_rsv_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(rsv_r) <= RDB_BEATS)
+  else $error("hsd_axi_sub_rd: reservation above the buffer size");
+  a_rdb_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid && !i_link_clear |-> rsv_r != '0)
+  else $error("hsd_axi_sub_rd: read data without a reservation");
+  a_fail_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_count_r <= ring_count_r)
+  else $error("hsd_axi_sub_rd: failed count above ring count");
+  a_no_mix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rdb_valid |-> !(head_fail && ring_count_r != '0 && done_count_r[head_id] == '0
+                    && fail_count_r != '0 && !i_link_up))
+  else $error("hsd_axi_sub_rd: buffered data while failed reads are pending");
+`endif
+
+endmodule
