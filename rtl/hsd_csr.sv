@@ -1,50 +1,608 @@
 // ============================================================================
-// hsd_csr.sv : UNIT DESCRIPTION
+// hsd_csr.sv : APB4 register file and remote register window
 // ============================================================================
 
 module hsd_csr
   import hsd_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_apb_psel,
-  input  logic                  i_apb_penable,
-  input  logic                  i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
-  input  logic [APB_DATA_W-1:0] i_apb_pwdata,
-  input  logic [3:0]            i_apb_pstrb,
-  input  logic [2:0]            i_apb_pprot,
-  output logic [APB_DATA_W-1:0] o_apb_prdata,
-  output logic                  o_apb_pready,
-  output logic                  o_apb_pslverr,
-  output logic                  o_irq,
-  output csr_cfg_t              o_cfg,
-  input  csr_evt_t              i_evt,
-  input  ltsm_state_e           i_state,
-  input  logic                  i_link_up,
-  input  logic                  i_tx_half,
-  input  logic                  i_rx_half,
-  input  lane_map_t             i_tx_map,
-  input  lane_map_t             i_rx_map,
-  input  phy_mask_t             i_clk_good,
-  input  phy_mask_t             i_lane_pass,
-  input  phy_mask_t             i_lane_locked,
-  input  phy_mask_t             i_lane_deskewed,
-  input  phy_codes_t            i_data_code,
-  input  phy_codes_t            i_mon_code,
-  input  phy_codes_t            i_eye_lo,
-  input  phy_codes_t            i_eye_hi,
-  input  pool_vec_t             i_cred_avail,
-  output logic                  o_rreq_valid,
-  output sb_payload_t           o_rreq_payload,
-  input  logic                  i_rreq_ready,
-  input  logic                  i_rrsp_valid,
-  input  sb_payload_t           i_rrsp_payload,
-  input  logic                  i_rreq_fail,
-  input  logic                  i_rind_valid,
-  input  sb_payload_t           i_rind_payload,
-  output logic                  o_rind_rsp_valid,
-  output sb_payload_t           o_rind_rsp_payload
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_apb_psel,
+    input  logic                         i_apb_penable,
+    input  logic                         i_apb_pwrite,
+    input  logic        [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic        [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic        [           3:0] i_apb_pstrb,
+    // Protection attributes are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [           2:0] i_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                         o_apb_pready,
+    output logic                         o_apb_pslverr,
+    output logic                         o_irq,
+    output csr_cfg_t                     o_cfg,
+    input  csr_evt_t                     i_evt,
+    input  ltsm_state_e                  i_state,
+    input  logic                         i_link_up,
+    input  logic                         i_tx_half,
+    input  logic                         i_rx_half,
+    input  lane_map_t                    i_tx_map,
+    input  lane_map_t                    i_rx_map,
+    input  phy_mask_t                    i_clk_good,
+    input  phy_mask_t                    i_lane_pass,
+    input  phy_mask_t                    i_lane_locked,
+    input  phy_mask_t                    i_lane_deskewed,
+    input  phy_codes_t                   i_data_code,
+    input  phy_codes_t                   i_mon_code,
+    input  phy_codes_t                   i_eye_lo,
+    input  phy_codes_t                   i_eye_hi,
+    input  pool_vec_t                    i_cred_avail,
+    output logic                         o_rreq_valid,
+    output sb_payload_t                  o_rreq_payload,
+    input  logic                         i_rreq_ready,
+    input  logic                         i_rrsp_valid,
+    input  sb_payload_t                  i_rrsp_payload,
+    input  logic                         i_rreq_fail,
+    input  logic                         i_rind_valid,
+    input  sb_payload_t                  i_rind_payload,
+    output logic                         o_rind_rsp_valid,
+    output sb_payload_t                  o_rind_rsp_payload
 );
+
+  typedef logic [APB_DATA_W-1:0] data_t;
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  localparam data_t ID_VALUE = 32'h4853_4432;
+  localparam data_t VERSION_VALUE = 32'h0001_0000;
+
+  localparam addr_t A_ID = 16'h0000;
+  localparam addr_t A_VERSION = 16'h0004;
+  localparam addr_t A_CTRL = 16'h0008;
+  localparam addr_t A_CRC_BURST = 16'h000C;
+  localparam addr_t A_TIMERS = 16'h0010;
+  localparam addr_t A_SB_CFG = 16'h0014;
+  localparam addr_t A_EYE_CFG = 16'h0018;
+  localparam addr_t A_WRR = 16'h001C;
+  localparam addr_t A_LINK = 16'h0020;
+  localparam addr_t A_IRQ_STATUS = 16'h0024;
+  localparam addr_t A_IRQ_ENABLE = 16'h0028;
+  localparam addr_t A_TX_MAP = 16'h0030;
+  localparam addr_t A_RX_MAP = 16'h0040;
+  localparam addr_t A_CRED = 16'h0060;
+  localparam addr_t A_COUNTER = 16'h0080;
+  localparam addr_t A_LANE = 16'h0100;
+
+  localparam int unsigned NUM_MAP_WORDS = NUM_DATA_LANES / 4;
+  localparam int unsigned NUM_COUNTERS = 16;
+  localparam int unsigned NUM_IRQ = 6;
+  localparam int unsigned WINDOW_BIT = APB_ADDR_W - 1;
+
+  localparam addr_t A_TX_MAP_END = A_TX_MAP + addr_t'(4 * NUM_MAP_WORDS);
+  localparam addr_t A_RX_MAP_END = A_RX_MAP + addr_t'(4 * NUM_MAP_WORDS);
+  localparam addr_t A_CRED_END = A_CRED + addr_t'(4 * NUM_CLASSES);
+  localparam addr_t A_COUNTER_END = A_COUNTER + addr_t'(4 * NUM_COUNTERS);
+  localparam addr_t A_LANE_END = A_LANE + addr_t'(8 * NUM_PHY_LANES);
+
+  typedef enum logic [4:0] {
+    R_NONE,
+    R_ID,
+    R_VERSION,
+    R_CTRL,
+    R_CRC_BURST,
+    R_TIMERS,
+    R_SB_CFG,
+    R_EYE_CFG,
+    R_WRR,
+    R_LINK,
+    R_IRQ_STATUS,
+    R_IRQ_ENABLE,
+    R_TX_MAP,
+    R_RX_MAP,
+    R_CRED,
+    R_COUNTER,
+    R_LANE_STATUS,
+    R_LANE_EYE
+  } reg_e;
+
+  typedef struct packed {
+    reg_e       kind;
+    logic [4:0] index;
+    logic       writable;
+  } decode_t;
+
+  function automatic decode_t decode(input addr_t addr);
+    decode_t d;
+    d = '{kind: R_NONE, index: '0, writable: 1'b0};
+    unique case (addr)
+      A_ID:         d.kind = R_ID;
+      A_VERSION:    d.kind = R_VERSION;
+      A_CTRL:       d = '{kind: R_CTRL, index: '0, writable: 1'b1};
+      A_CRC_BURST:  d = '{kind: R_CRC_BURST, index: '0, writable: 1'b1};
+      A_TIMERS:     d = '{kind: R_TIMERS, index: '0, writable: 1'b1};
+      A_SB_CFG:     d = '{kind: R_SB_CFG, index: '0, writable: 1'b1};
+      A_EYE_CFG:    d = '{kind: R_EYE_CFG, index: '0, writable: 1'b1};
+      A_WRR:        d = '{kind: R_WRR, index: '0, writable: 1'b1};
+      A_LINK:       d.kind = R_LINK;
+      A_IRQ_STATUS: d = '{kind: R_IRQ_STATUS, index: '0, writable: 1'b1};
+      A_IRQ_ENABLE: d = '{kind: R_IRQ_ENABLE, index: '0, writable: 1'b1};
+      default: begin
+        if (addr[1:0] == 2'b00) begin
+          if (addr >= A_TX_MAP && addr < A_TX_MAP_END) begin
+            d.kind  = R_TX_MAP;
+            d.index = 5'(addr[3:2]);
+          end else if (addr >= A_RX_MAP && addr < A_RX_MAP_END) begin
+            d.kind  = R_RX_MAP;
+            d.index = 5'(addr[3:2]);
+          end else if (addr >= A_CRED && addr < A_CRED_END) begin
+            d.kind  = R_CRED;
+            d.index = 5'(addr[4:2]);
+          end else if (addr >= A_COUNTER && addr < A_COUNTER_END) begin
+            d.kind  = R_COUNTER;
+            d.index = 5'(addr[5:2]);
+          end else if (addr >= A_LANE && addr < A_LANE_END) begin
+            d.kind  = addr[2] ? R_LANE_EYE : R_LANE_STATUS;
+            d.index = addr[7:3];
+          end
+        end
+      end
+    endcase
+    return d;
+  endfunction
+
+  // ==========================================================================
+  // Request selection
+  // ==========================================================================
+
+  // Requests are served in arrival order. A local setup phase and a remote
+  // request in the same cycle go local first, and the remote one waits in
+  // rem_pend_r for at most one cycle.
+  logic     loc_busy_r;
+  logic     rem_pend_r;
+  sb_rreq_t rem_hold_r;
+  sb_rreq_t rind;
+  // Reserved request bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  sb_rreq_t rem_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     loc_req;
+  logic     take_loc;
+  logic     take_rem;
+
+  assign rind     = sb_rreq_t'(i_rind_payload);
+  assign loc_req  = i_apb_psel && !loc_busy_r;
+  assign take_rem = rem_pend_r || (i_rind_valid && !loc_req);
+  assign take_loc = loc_req && !rem_pend_r;
+  assign rem_req  = rem_pend_r ? rem_hold_r : rind;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rem_pend_r <= 1'b0;
+    end else begin
+      rem_pend_r <= i_rind_valid && take_loc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rind_valid) rem_hold_r <= rind;
+  end
+
+  // ==========================================================================
+  // Decode stage
+  // ==========================================================================
+
+  logic                     d_valid_r;
+  logic                     d_remote_r;
+  logic                     d_window_r;
+  logic                     d_write_r;
+  data_t                    d_wdata_r;
+  logic    [           3:0] d_strb_r;
+  logic    [WINDOW_BIT-1:0] d_addr_r;
+  reg_e                     d_kind_r;
+  logic    [           4:0] d_index_r;
+  logic                     d_err_r;
+
+  addr_t                    sel_addr;
+  logic                     sel_write;
+  decode_t                  sel_dec;
+  logic                     sel_window;
+
+  always_comb begin
+    sel_addr   = take_rem ? rem_req.addr : i_apb_paddr;
+    sel_write  = take_rem ? rem_req.write : i_apb_pwrite;
+    sel_window = sel_addr[WINDOW_BIT];
+    sel_dec    = decode(sel_addr);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r  <= 1'b0;
+      d_remote_r <= 1'b0;
+    end else begin
+      d_valid_r  <= take_rem || take_loc;
+      d_remote_r <= take_rem;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    d_window_r <= sel_window;
+    d_write_r  <= sel_write;
+    d_wdata_r  <= take_rem ? rem_req.wdata : i_apb_pwdata;
+    d_strb_r   <= take_rem ? rem_req.strb : i_apb_pstrb;
+    d_addr_r   <= sel_addr[WINDOW_BIT-1:0];
+    d_kind_r   <= sel_dec.kind;
+    d_index_r  <= sel_dec.index;
+    // Partner requests into the partner window are refused, not forwarded
+    d_err_r    <= (sel_dec.kind == R_NONE) || (sel_write && !sel_dec.writable);
+  end
+
+  // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+
+  logic  e_local;
+  logic  e_exec;
+  logic  e_write;
+  logic  e_read;
+  data_t wmask;
+
+  // Local window accesses go to the sideband instead of the register file
+  assign e_local = d_valid_r && !(d_window_r && !d_remote_r);
+  assign e_exec  = e_local && !(d_window_r || d_err_r);
+  assign e_write = e_exec && d_write_r;
+  assign e_read  = e_exec && !d_write_r;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) wmask[8*b+:8] = {8{d_strb_r[b]}};
+  end
+
+  function automatic data_t merge(input data_t old_value, input data_t new_value,
+                                  input data_t mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  data_t ctrl_r;
+  data_t crc_burst_r;
+  data_t timers_r;
+  data_t sb_cfg_r;
+  data_t eye_cfg_r;
+  data_t wrr_r;
+  logic  sw_retrain_r;
+
+  localparam data_t CTRL_MASK = 32'h0000_00F1;
+  localparam data_t CRC_BURST_MASK = 32'h0000_FF0F;
+  localparam data_t TIMERS_MASK = 32'h03FF_0FFF;
+  localparam data_t SB_CFG_MASK = 32'h000F_FFFF;
+  localparam data_t EYE_CFG_MASK = 32'h0000_007F;
+  localparam data_t WRR_MASK = 32'h0000_0FFF;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r       <= 32'h0000_0031;
+      crc_burst_r  <= 32'h0000_4004;
+      timers_r     <= 32'h0100_0200;
+      sb_cfg_r     <= 32'h0008_1000;
+      eye_cfg_r    <= 32'h0000_0008;
+      wrr_r        <= 32'h0000_0111;
+      sw_retrain_r <= 1'b0;
+    end else begin
+      sw_retrain_r <= 1'b0;
+      if (e_write) begin
+        unique case (d_kind_r)
+          R_CTRL: begin
+            ctrl_r       <= merge(ctrl_r, d_wdata_r, wmask & CTRL_MASK);
+            sw_retrain_r <= d_strb_r[0] && d_wdata_r[1];
+          end
+          R_CRC_BURST: crc_burst_r <= merge(crc_burst_r, d_wdata_r, wmask & CRC_BURST_MASK);
+          R_TIMERS:    timers_r <= merge(timers_r, d_wdata_r, wmask & TIMERS_MASK);
+          R_SB_CFG:    sb_cfg_r <= merge(sb_cfg_r, d_wdata_r, wmask & SB_CFG_MASK);
+          R_EYE_CFG:   eye_cfg_r <= merge(eye_cfg_r, d_wdata_r, wmask & EYE_CFG_MASK);
+          R_WRR:       wrr_r <= merge(wrr_r, d_wdata_r, wmask & WRR_MASK);
+          default:     ;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    o_cfg                  = '0;
+    o_cfg.train_enable     = ctrl_r[0];
+    o_cfg.sw_retrain       = sw_retrain_r;
+    o_cfg.retrain_limit    = ctrl_r[7:4];
+    o_cfg.crc_burst_count  = crc_burst_r[3:0];
+    o_cfg.crc_burst_window = crc_burst_r[15:8];
+    o_cfg.replay_timeout   = timers_r[11:0];
+    o_cfg.nak_timeout      = timers_r[25:16];
+    o_cfg.sb_timeout       = sb_cfg_r[15:0];
+    o_cfg.sb_retry_limit   = sb_cfg_r[19:16];
+    o_cfg.eye_min_width    = eye_cfg_r[CODE_W-1:0];
+    for (int p = 0; p < NUM_PROTOCOLS; p++) o_cfg.wrr_weight[p] = wrr_r[4*p+:4];
+  end
+
+  // ==========================================================================
+  // Events, counters and interrupts
+  // ==========================================================================
+
+  csr_evt_t                                    evt_r;
+  logic     [NUM_COUNTERS-1:0]                 cnt_evt;
+  logic     [NUM_COUNTERS-1:0][APB_DATA_W-1:0] cnt_r;
+  logic     [     NUM_IRQ-1:0]                 irq_set;
+  logic     [     NUM_IRQ-1:0]                 irq_status_r;
+  logic     [     NUM_IRQ-1:0]                 irq_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) evt_r <= '0;
+    else evt_r <= i_evt;
+  end
+
+  assign cnt_evt = {
+    evt_r.stream_discard,
+    evt_r.msg_discard,
+    evt_r.axi_discard,
+    evt_r.sb_give_up,
+    evt_r.sb_retry,
+    evt_r.sb_crc_err,
+    evt_r.link_down,
+    evt_r.train_fail,
+    evt_r.retrain,
+    evt_r.replay_timeout,
+    evt_r.replay,
+    evt_r.nak_rcvd,
+    evt_r.nak_sent,
+    evt_r.marker_miss,
+    evt_r.proto_err,
+    evt_r.crc_err
+  };
+
+  assign irq_set = {
+    evt_r.sb_give_up, evt_r.crc_err, evt_r.train_fail, evt_r.retrain, evt_r.link_down, evt_r.link_up
+  };
+
+  // A read clears its counter, and an event in the same cycle counts after
+  // the clear so it is never lost.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        logic read_clear;
+        read_clear = e_read && (d_kind_r == R_COUNTER) && (int'(d_index_r) == i);
+        if (read_clear) cnt_r[i] <= APB_DATA_W'(cnt_evt[i]);
+        else if (cnt_evt[i] && (cnt_r[i] != '1)) cnt_r[i] <= cnt_r[i] + 1'b1;
+      end
+    end
+  end
+
+  // Write one to clear; a new event wins over the clear
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+    end else begin
+      logic [NUM_IRQ-1:0] clear_bits;
+      clear_bits = '0;
+      if (e_write && (d_kind_r == R_IRQ_STATUS))
+        clear_bits = d_wdata_r[NUM_IRQ-1:0] & wmask[NUM_IRQ-1:0];
+      irq_status_r <= (irq_status_r & ~clear_bits) | irq_set;
+      if (e_write && (d_kind_r == R_IRQ_ENABLE)) begin
+        irq_enable_r <= merge(APB_DATA_W'(irq_enable_r), d_wdata_r, wmask) [NUM_IRQ-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_irq <= 1'b0;
+    else o_irq <= |(irq_status_r & irq_enable_r);
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  data_t       rdata;
+  logic  [4:0] lane;
+  data_t       lane_status;
+  data_t       lane_eye;
+  data_t       cred_word;
+
+  assign lane = d_index_r;
+
+  // Lane and class selects compare every index, so an index past the last
+  // lane or class reads zero instead of an undefined element.
+  always_comb begin
+    lane_status = '0;
+    lane_eye    = '0;
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      if (lane == 5'(l)) begin
+        lane_status[0]     = i_clk_good[l];
+        lane_status[1]     = i_lane_pass[l];
+        lane_status[2]     = i_lane_locked[l];
+        lane_status[3]     = i_lane_deskewed[l];
+        lane_status[14:8]  = i_data_code[l];
+        lane_status[22:16] = i_mon_code[l];
+        lane_eye[6:0]      = i_eye_lo[l];
+        lane_eye[14:8]     = i_eye_hi[l];
+        lane_eye[22:16]    = (i_eye_hi[l] >= i_eye_lo[l]) ? i_eye_hi[l] - i_eye_lo[l] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    cred_word = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (d_index_r[2:0] == 3'(c)) cred_word = APB_DATA_W'(i_cred_avail[c]);
+    end
+  end
+
+  always_comb begin
+    rdata = '0;
+    unique case (d_kind_r)
+      R_ID:          rdata = ID_VALUE;
+      R_VERSION:     rdata = VERSION_VALUE;
+      R_CTRL:        rdata = ctrl_r;
+      R_CRC_BURST:   rdata = crc_burst_r;
+      R_TIMERS:      rdata = timers_r;
+      R_SB_CFG:      rdata = sb_cfg_r;
+      R_EYE_CFG:     rdata = eye_cfg_r;
+      R_WRR:         rdata = wrr_r;
+      R_LINK:        rdata = {25'd0, i_rx_half, i_tx_half, i_link_up, i_state};
+      R_IRQ_STATUS:  rdata = APB_DATA_W'(irq_status_r);
+      R_IRQ_ENABLE:  rdata = APB_DATA_W'(irq_enable_r);
+      R_TX_MAP: begin
+        for (int k = 0; k < 4; k++) rdata[8*k+:8] = 8'(i_tx_map[4*d_index_r[1:0]+k]);
+      end
+      R_RX_MAP: begin
+        for (int k = 0; k < 4; k++) rdata[8*k+:8] = 8'(i_rx_map[4*d_index_r[1:0]+k]);
+      end
+      R_CRED:        rdata = cred_word;
+      R_COUNTER:     rdata = cnt_r[d_index_r[3:0]];
+      R_LANE_STATUS: rdata = lane_status;
+      R_LANE_EYE:    rdata = lane_eye;
+      default:       rdata = '0;
+    endcase
+  end
+
+  // ==========================================================================
+  // Completion and remote window
+  // ==========================================================================
+
+  logic            win_wait_r;
+  logic            rreq_valid_r;
+  sb_rreq_t        rreq_r;
+  // Reserved response bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  sb_rrsp_t        rrsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            win_start;
+  logic            win_done;
+  logic            win_refused;
+  logic     [15:0] accept_wait_r;
+  logic            pready_r;
+  logic            pslverr_r;
+  data_t           prdata_r;
+  logic            rsp_valid_r;
+  sb_rrsp_t        rsp_r;
+
+  assign rrsp        = sb_rrsp_t'(i_rrsp_payload);
+  assign win_start   = d_valid_r && !d_remote_r && d_window_r && (d_addr_r[1:0] == 2'b00);
+  assign win_done    = win_wait_r && !rreq_valid_r && (i_rrsp_valid || i_rreq_fail);
+
+  // A request the sideband does not take within its own timeout is dropped,
+  // so APB cannot hang before the sideband handshake or without a partner.
+  assign win_refused = rreq_valid_r && !i_rreq_ready && (accept_wait_r >= sb_cfg_r[15:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || win_start) accept_wait_r <= '0;
+    else if (rreq_valid_r && (accept_wait_r != '1)) accept_wait_r <= accept_wait_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loc_busy_r   <= 1'b0;
+      win_wait_r   <= 1'b0;
+      rreq_valid_r <= 1'b0;
+      pready_r     <= 1'b0;
+      pslverr_r    <= 1'b0;
+      prdata_r     <= '0;
+      rsp_valid_r  <= 1'b0;
+      rsp_r        <= '0;
+    end else begin
+      pready_r    <= 1'b0;
+      rsp_valid_r <= 1'b0;
+      if (take_loc) loc_busy_r <= 1'b1;
+      else if (pready_r) loc_busy_r <= 1'b0;
+
+      // Local register file access
+      if (d_valid_r && !d_remote_r && !d_window_r) begin
+        pready_r  <= 1'b1;
+        pslverr_r <= d_err_r;
+        prdata_r  <= (d_err_r || d_write_r) ? '0 : rdata;
+      end
+
+      // Partner request
+      if (d_valid_r && d_remote_r) begin
+        rsp_valid_r <= 1'b1;
+        rsp_r       <= '0;
+        rsp_r.error <= d_err_r || d_window_r;
+        rsp_r.rdata <= (d_err_r || d_window_r || d_write_r) ? '0 : rdata;
+      end
+
+      // Local access to the partner window; misaligned ones fail here
+      if (d_valid_r && !d_remote_r && d_window_r && (d_addr_r[1:0] != 2'b00)) begin
+        pready_r  <= 1'b1;
+        pslverr_r <= 1'b1;
+        prdata_r  <= '0;
+      end
+      if (win_start) begin
+        win_wait_r   <= 1'b1;
+        rreq_valid_r <= 1'b1;
+        rreq_r       <= '0;
+        rreq_r.write <= d_write_r;
+        rreq_r.addr  <= {1'b0, d_addr_r};
+        rreq_r.wdata <= d_write_r ? d_wdata_r : '0;
+        rreq_r.strb  <= d_write_r ? d_strb_r : '0;
+      end else if (rreq_valid_r && i_rreq_ready) begin
+        rreq_valid_r <= 1'b0;
+      end else if (win_refused) begin
+        rreq_valid_r <= 1'b0;
+        win_wait_r   <= 1'b0;
+        pready_r     <= 1'b1;
+        pslverr_r    <= 1'b1;
+        prdata_r     <= '0;
+      end
+      if (win_done) begin
+        win_wait_r <= 1'b0;
+        pready_r   <= 1'b1;
+        pslverr_r  <= i_rreq_fail || rrsp.error;
+        prdata_r   <= (i_rreq_fail || rrsp.error || rreq_r.write) ? '0 : rrsp.rdata;
+      end
+    end
+  end
+
+  assign o_apb_pready       = pready_r;
+  assign o_apb_pslverr      = pready_r && pslverr_r;
+  assign o_apb_prdata       = prdata_r;
+  assign o_rreq_valid       = rreq_valid_r;
+  assign o_rreq_payload     = sb_payload_t'(rreq_r);
+  assign o_rind_rsp_valid   = rsp_valid_r;
+  assign o_rind_rsp_payload = sb_payload_t'(rsp_r);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_apb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_psel && i_apb_penable && !o_apb_pready |=> i_apb_psel && $stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
+  ))
+  else $error("hsd_csr: APB request changed before PREADY");
+  a_one_local :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_loc |-> !loc_busy_r)
+  else $error("hsd_csr: second local access taken");
+  a_rem_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rind_valid |-> !rem_pend_r)
+  else $error("hsd_csr: partner request while one is waiting");
+  a_rreq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rreq_valid && !i_rreq_ready && !win_refused |=> o_rreq_valid && $stable(
+      o_rreq_payload
+  ))
+  else $error("hsd_csr: remote request changed before ready");
+  a_rsp_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rind_valid |-> ##[2:3] o_rind_rsp_valid)
+  else $error("hsd_csr: partner request not answered within three cycles");
+  a_no_stray_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rrsp_valid |-> win_wait_r)
+  else $error("hsd_csr: remote response without a request");
+`endif
 
 endmodule

@@ -1,0 +1,3 @@
+rtl/hsd_pkg.sv
+rtl/hsd_csr.sv
+dv/unit/hsd_csr/tb_hsd_csr.sv

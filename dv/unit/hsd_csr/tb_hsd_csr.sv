@@ -1,0 +1,939 @@
+// ============================================================================
+// tb_hsd_csr.sv : register file testbench with register model
+// ============================================================================
+
+module tb_hsd_csr;
+  import hsd_pkg::*;
+
+  localparam longint unsigned WATCHDOG = 200_000;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic        clk = 1'b0;
+  logic        rst_n;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        irq;
+  csr_cfg_t    cfg;
+  csr_evt_t    evt;
+  ltsm_state_e state;
+  logic        link_up;
+  logic        tx_half;
+  logic        rx_half;
+  lane_map_t   tx_map;
+  lane_map_t   rx_map;
+  phy_mask_t   clk_good;
+  phy_mask_t   lane_pass;
+  phy_mask_t   lane_locked;
+  phy_mask_t   lane_deskewed;
+  phy_codes_t  data_code;
+  phy_codes_t  mon_code;
+  phy_codes_t  eye_lo;
+  phy_codes_t  eye_hi;
+  pool_vec_t   cred_avail;
+  logic        rreq_valid;
+  sb_payload_t rreq_payload;
+  logic        rreq_ready;
+  logic        rrsp_valid;
+  sb_payload_t rrsp_payload;
+  logic        rreq_fail;
+  logic        rind_valid;
+  sb_payload_t rind_payload;
+  logic        rind_rsp_valid;
+  sb_payload_t rind_rsp_payload;
+
+  always #5 clk = !clk;
+
+  hsd_csr u_dut (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_apb_psel         (psel),
+    .i_apb_penable      (penable),
+    .i_apb_pwrite       (pwrite),
+    .i_apb_paddr        (paddr),
+    .i_apb_pwdata       (pwdata),
+    .i_apb_pstrb        (pstrb),
+    .i_apb_pprot        (pprot),
+    .o_apb_prdata       (prdata),
+    .o_apb_pready       (pready),
+    .o_apb_pslverr      (pslverr),
+    .o_irq              (irq),
+    .o_cfg              (cfg),
+    .i_evt              (evt),
+    .i_state            (state),
+    .i_link_up          (link_up),
+    .i_tx_half          (tx_half),
+    .i_rx_half          (rx_half),
+    .i_tx_map           (tx_map),
+    .i_rx_map           (rx_map),
+    .i_clk_good         (clk_good),
+    .i_lane_pass        (lane_pass),
+    .i_lane_locked      (lane_locked),
+    .i_lane_deskewed    (lane_deskewed),
+    .i_data_code        (data_code),
+    .i_mon_code         (mon_code),
+    .i_eye_lo           (eye_lo),
+    .i_eye_hi           (eye_hi),
+    .i_cred_avail       (cred_avail),
+    .o_rreq_valid       (rreq_valid),
+    .o_rreq_payload     (rreq_payload),
+    .i_rreq_ready       (rreq_ready),
+    .i_rrsp_valid       (rrsp_valid),
+    .i_rrsp_payload     (rrsp_payload),
+    .i_rreq_fail        (rreq_fail),
+    .i_rind_valid       (rind_valid),
+    .i_rind_payload     (rind_payload),
+    .o_rind_rsp_valid   (rind_rsp_valid),
+    .o_rind_rsp_payload (rind_rsp_payload)
+  );
+
+  // ==========================================================================
+  // Register map, as specified
+  // ==========================================================================
+
+  typedef enum int {
+    K_RO,
+    K_RW,
+    K_W1C,
+    K_RC
+  } access_e;
+
+  typedef struct {
+    string       name;
+    logic [15:0] addr;
+    access_e     access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } reg_t;
+
+  reg_t regs[$];
+
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0024;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0028;
+  localparam logic [15:0] A_CTRL       = 16'h0008;
+  localparam logic [15:0] A_EYE_CFG    = 16'h0018;
+  localparam logic [15:0] A_COUNTER    = 16'h0080;
+  localparam logic [15:0] A_LANE       = 16'h0100;
+  localparam int unsigned NUM_COUNTERS = 16;
+
+  string counter_names[NUM_COUNTERS] = '{
+    "CRC_ERR", "PROTO_ERR", "MARKER_MISS", "NAK_SENT", "NAK_RCVD", "REPLAY",
+    "REPLAY_TIMEOUT", "RETRAIN", "TRAIN_FAIL", "LINK_DOWN", "SB_CRC_ERR",
+    "SB_RETRY", "SB_GIVE_UP", "AXI_DISCARD", "MSG_DISCARD", "STREAM_DISCARD"
+  };
+
+  function automatic void add_reg(string name, logic [15:0] addr, access_e access,
+                                  logic [31:0] reset, logic [31:0] mask);
+    reg_t r;
+    r.name   = name;
+    r.addr   = addr;
+    r.access = access;
+    r.reset  = reset;
+    r.mask   = mask;
+    regs.push_back(r);
+  endfunction
+
+  function automatic void build_map();
+    add_reg("ID",          16'h0000, K_RO,  32'h4853_4432, 32'h0);
+    add_reg("VERSION",     16'h0004, K_RO,  32'h0001_0000, 32'h0);
+    add_reg("CTRL",        16'h0008, K_RW,  32'h0000_0031, 32'h0000_00F1);
+    add_reg("CRC_BURST",   16'h000C, K_RW,  32'h0000_4004, 32'h0000_FF0F);
+    add_reg("TIMERS",      16'h0010, K_RW,  32'h0100_0200, 32'h03FF_0FFF);
+    add_reg("SB_CFG",      16'h0014, K_RW,  32'h0008_1000, 32'h000F_FFFF);
+    add_reg("EYE_CFG",     16'h0018, K_RW,  32'h0000_0008, 32'h0000_007F);
+    add_reg("WRR_WEIGHT",  16'h001C, K_RW,  32'h0000_0111, 32'h0000_0FFF);
+    add_reg("LINK_STATUS", 16'h0020, K_RO,  32'h0,         32'h0);
+    add_reg("IRQ_STATUS",  16'h0024, K_W1C, 32'h0,         32'h0000_003F);
+    add_reg("IRQ_ENABLE",  16'h0028, K_RW,  32'h0,         32'h0000_003F);
+    for (int i = 0; i < 4; i++) add_reg($sformatf("TX_MAP%0d", i), 16'h0030 + 16'(4 * i), K_RO, 32'h0, 32'h0);
+    for (int i = 0; i < 4; i++) add_reg($sformatf("RX_MAP%0d", i), 16'h0040 + 16'(4 * i), K_RO, 32'h0, 32'h0);
+    for (int i = 0; i < 7; i++) add_reg($sformatf("CRED_AVAIL%0d", i), 16'h0060 + 16'(4 * i), K_RO, 32'h0, 32'h0);
+    for (int i = 0; i < NUM_COUNTERS; i++) add_reg(counter_names[i], A_COUNTER + 16'(4 * i), K_RC, 32'h0, 32'h0);
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      add_reg($sformatf("LANE_STATUS%0d", l), A_LANE + 16'(8 * l), K_RO, 32'h0, 32'h0);
+      add_reg($sformatf("LANE_EYE%0d", l), A_LANE + 16'(8 * l + 4), K_RO, 32'h0, 32'h0);
+    end
+  endfunction
+
+  function automatic int find_reg(logic [15:0] addr);
+    foreach (regs[i]) if (regs[i].addr == addr) return i;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+
+  logic [31:0] rw_value[logic [15:0]];
+  longint unsigned cnt_model[NUM_COUNTERS];
+  logic [5:0]  irq_model;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+  string       test_name = "all";
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void model_reset();
+    foreach (regs[i]) if (regs[i].access == K_RW) rw_value[regs[i].addr] = regs[i].reset;
+    foreach (cnt_model[i]) cnt_model[i] = 0;
+    irq_model = '0;
+  endfunction
+
+  function automatic logic [31:0] strb_mask(logic [3:0] strb);
+    logic [31:0] m;
+    for (int b = 0; b < 4; b++) m[8*b+:8] = {8{strb[b]}};
+    return m;
+  endfunction
+
+  // Status inputs as seen by software
+  function automatic logic [31:0] status_value(logic [15:0] addr);
+    logic [31:0] v;
+    int unsigned i;
+    v = '0;
+    if (addr == 16'h0020) v = {25'd0, rx_half, tx_half, link_up, 4'(state)};
+    if (addr >= 16'h0030 && addr < 16'h0040) begin
+      i = (addr - 16'h0030) / 4;
+      for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(tx_map[4*i+k]);
+    end
+    if (addr >= 16'h0040 && addr < 16'h0050) begin
+      i = (addr - 16'h0040) / 4;
+      for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(rx_map[4*i+k]);
+    end
+    if (addr >= 16'h0060 && addr < 16'h007C) v = 32'(cred_avail[(addr - 16'h0060) / 4]);
+    if (addr >= A_LANE && addr < A_LANE + 16'(8 * NUM_PHY_LANES)) begin
+      i = (addr - A_LANE) / 8;
+      if (addr[2] == 1'b0) begin
+        v[0]     = clk_good[i];
+        v[1]     = lane_pass[i];
+        v[2]     = lane_locked[i];
+        v[3]     = lane_deskewed[i];
+        v[14:8]  = data_code[i];
+        v[22:16] = mon_code[i];
+      end else begin
+        v[6:0]   = eye_lo[i];
+        v[14:8]  = eye_hi[i];
+        v[22:16] = (eye_hi[i] >= eye_lo[i]) ? 7'(eye_hi[i] - eye_lo[i] + 1) : 7'd0;
+      end
+    end
+    return v;
+  endfunction
+
+  function automatic void randomize_status();
+    state     = ltsm_state_e'($urandom % 9);
+    link_up   = $urandom;
+    tx_half   = $urandom;
+    rx_half   = $urandom;
+    clk_good  = 18'($urandom);
+    lane_pass = 18'($urandom);
+    lane_locked   = 18'($urandom);
+    lane_deskewed = 18'($urandom);
+    for (int l = 0; l < NUM_DATA_LANES; l++) begin
+      tx_map[l] = 5'($urandom % 18);
+      rx_map[l] = 5'($urandom % 18);
+    end
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      data_code[l] = 7'($urandom);
+      mon_code[l]  = 7'($urandom);
+      eye_lo[l]    = 7'($urandom);
+      eye_hi[l]    = ($urandom % 4 == 0) ? 7'($urandom) : eye_lo[l] + 7'($urandom % 40);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) cred_avail[c] = 13'($urandom);
+  endfunction
+
+  // ==========================================================================
+  // APB master
+  // ==========================================================================
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int waits);
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'h0;
+    pprot   = 3'($urandom);
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      @(posedge clk);
+      #1;
+      waits++;
+      if (waits > 20000) $fatal(1, "APB access to %h never completed", addr);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (pready) fail("PREADY held after the transfer");
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data, output bit err);
+    int waits;
+    apb(1'b0, addr, 32'h0, 4'h0, data, err, waits);
+    if (addr[15] == 1'b0 && waits != 1) fail($sformatf("read of %h took %0d wait states, expected 1", addr, waits));
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb, output bit err);
+    logic [31:0] unused;
+    int waits;
+    apb(1'b1, addr, data, strb, unused, err, waits);
+    if (addr[15] == 1'b0 && waits != 1) fail($sformatf("write of %h took %0d wait states, expected 1", addr, waits));
+  endtask
+
+  // Expected read of a local register, applying its side effect in the model
+  function automatic logic [31:0] expect_read(int idx);
+    reg_t r;
+    r = regs[idx];
+    unique case (r.access)
+      K_RW:  return rw_value[r.addr];
+      K_W1C: return 32'(irq_model);
+      K_RC: begin
+        int unsigned i;
+        logic [31:0] v;
+        i = (r.addr - A_COUNTER) / 4;
+        v = (cnt_model[i] > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(cnt_model[i]);
+        cnt_model[i] = 0;
+        return v;
+      end
+      default: return (r.addr < 16'h0020) ? r.reset : status_value(r.addr);
+    endcase
+  endfunction
+
+  task automatic check_read(int idx);
+    logic [31:0] got;
+    logic [31:0] exp;
+    bit err;
+    rd(regs[idx].addr, got, err);
+    exp = expect_read(idx);
+    checks++;
+    if (err) fail($sformatf("read of %s gave PSLVERR", regs[idx].name));
+    if (got !== exp) fail($sformatf("read of %s: %h, expected %h", regs[idx].name, got, exp));
+  endtask
+
+  task automatic check_cfg();
+    checks++;
+    if (cfg.train_enable !== rw_value[16'h0008][0]) fail("o_cfg.train_enable differs from CTRL");
+    if (cfg.retrain_limit !== rw_value[16'h0008][7:4]) fail("o_cfg.retrain_limit differs from CTRL");
+    if (cfg.crc_burst_count !== rw_value[16'h000C][3:0]) fail("o_cfg.crc_burst_count differs");
+    if (cfg.crc_burst_window !== rw_value[16'h000C][15:8]) fail("o_cfg.crc_burst_window differs");
+    if (cfg.replay_timeout !== rw_value[16'h0010][11:0]) fail("o_cfg.replay_timeout differs");
+    if (cfg.nak_timeout !== rw_value[16'h0010][25:16]) fail("o_cfg.nak_timeout differs");
+    if (cfg.sb_timeout !== rw_value[16'h0014][15:0]) fail("o_cfg.sb_timeout differs");
+    if (cfg.sb_retry_limit !== rw_value[16'h0014][19:16]) fail("o_cfg.sb_retry_limit differs");
+    if (cfg.eye_min_width !== rw_value[16'h0018][6:0]) fail("o_cfg.eye_min_width differs");
+    for (int p = 0; p < 3; p++) begin
+      if (cfg.wrr_weight[p] !== rw_value[16'h001C][4*p+:4]) fail($sformatf("o_cfg.wrr_weight[%0d] differs", p));
+    end
+    if (cfg.sw_retrain !== 1'b0) fail("o_cfg.sw_retrain high outside a write");
+  endtask
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  bit          evt_random = 1'b0;
+  int unsigned evt_pct    = 20;
+  int unsigned evt_pulses[NUM_COUNTERS];
+  int unsigned evt_reads [NUM_COUNTERS];
+
+  function automatic logic [NUM_COUNTERS-1:0] evt_counter_bits(csr_evt_t e);
+    return {e.stream_discard, e.msg_discard, e.axi_discard, e.sb_give_up, e.sb_retry,
+            e.sb_crc_err, e.link_down, e.train_fail, e.retrain, e.replay_timeout,
+            e.replay, e.nak_rcvd, e.nak_sent, e.marker_miss, e.proto_err, e.crc_err};
+  endfunction
+
+  function automatic logic [5:0] evt_irq_bits(csr_evt_t e);
+    return {e.sb_give_up, e.crc_err, e.train_fail, e.retrain, e.link_down, e.link_up};
+  endfunction
+
+  // ==========================================================================
+  // Sideband stand-in
+  // ==========================================================================
+
+  logic [31:0] partner_mem[logic [14:0]];
+  bit          sb_fail_mode  = 1'b0;
+  bit          sb_error_mode = 1'b0;
+  bit          sb_deaf_mode  = 1'b0;
+  int unsigned sb_requests   = 0;
+  sb_rreq_t    last_rreq;
+
+  initial begin
+    rreq_ready   = 1'b0;
+    rrsp_valid   = 1'b0;
+    rrsp_payload = '0;
+    rreq_fail    = 1'b0;
+    forever begin
+      @(posedge clk);
+      #1;
+      rreq_ready = 1'b0;
+      rrsp_valid = 1'b0;
+      rreq_fail  = 1'b0;
+      if (rst_n && rreq_valid && !sb_deaf_mode) begin
+        sb_rreq_t req;
+        int unsigned delay;
+        req = sb_rreq_t'(rreq_payload);
+        repeat ($urandom % 4) begin
+          @(posedge clk);
+          #1;
+          if (!rst_n) break;
+          if (!rreq_valid || rreq_payload !== sb_payload_t'(req)) fail("remote request changed before ready");
+        end
+        if (!rst_n) continue;
+        rreq_ready = 1'b1;
+        @(posedge clk);
+        #1;
+        rreq_ready = 1'b0;
+        last_rreq  = req;
+        sb_requests++;
+        delay = 3 + ($urandom % 40);
+        repeat (delay) begin
+          @(posedge clk);
+          if (!rst_n) break;
+        end
+        #1;
+        // A reset of the block also resets the sideband, which then drops
+        // the request
+        if (!rst_n) begin
+        end else if (sb_fail_mode) begin
+          rreq_fail = 1'b1;
+        end else begin
+          sb_rrsp_t rsp;
+          rsp = '0;
+          if (sb_error_mode) begin
+            rsp.error = 1'b1;
+          end else if (req.write) begin
+            logic [31:0] old;
+            old = partner_mem.exists(req.addr[14:0]) ? partner_mem[req.addr[14:0]] : 32'h0;
+            partner_mem[req.addr[14:0]] = (old & ~strb_mask(req.strb)) | (req.wdata & strb_mask(req.strb));
+          end else begin
+            rsp.rdata = partner_mem.exists(req.addr[14:0]) ? partner_mem[req.addr[14:0]]
+                                                           : {17'h0, req.addr[14:0]} ^ 32'hA5A5_0000;
+          end
+          rrsp_payload = sb_payload_t'(rsp);
+          rrsp_valid   = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Partner requests
+  // ==========================================================================
+
+  task automatic partner(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, output sb_rrsp_t rsp, output int latency);
+    sb_rreq_t req;
+    req        = '0;
+    req.write  = write;
+    req.addr   = addr;
+    req.wdata  = wdata;
+    req.strb   = strb;
+    rind_payload = sb_payload_t'(req);
+    rind_valid   = 1'b1;
+    latency      = 0;
+    @(posedge clk);
+    #1;
+    rind_valid = 1'b0;
+    latency    = 1;
+    while (!rind_rsp_valid) begin
+      @(posedge clk);
+      #1;
+      latency++;
+      if (latency > 10) begin
+        fail($sformatf("partner request to %h not answered", addr));
+        break;
+      end
+    end
+    rsp = sb_rrsp_t'(rind_rsp_payload);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic do_reset(int unsigned len);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    repeat (len) @(posedge clk);
+    #1;
+    checks++;
+    if (pready !== 1'b0 || rreq_valid !== 1'b0 || rind_rsp_valid !== 1'b0 || irq !== 1'b0) begin
+      fail("outputs active in reset");
+    end
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  task automatic test_reset_values();
+    foreach (regs[i]) check_read(i);
+    check_cfg();
+  endtask
+
+  task automatic test_access();
+    bit err;
+    logic [31:0] got;
+    // Random writes with strobes to every register
+    repeat (4) begin
+      foreach (regs[i]) begin
+        logic [31:0] data;
+        logic [3:0]  strb;
+        data = $urandom;
+        strb = 4'($urandom);
+        if (regs[i].addr == A_CTRL) data[1] = 1'b0;
+        wr(regs[i].addr, data, strb, err);
+        checks++;
+        if (regs[i].access == K_RW) begin
+          if (err) fail($sformatf("write of %s gave PSLVERR", regs[i].name));
+          rw_value[regs[i].addr] = (rw_value[regs[i].addr] & ~(strb_mask(strb) & regs[i].mask)) |
+                                   (data & strb_mask(strb) & regs[i].mask);
+        end else if (regs[i].access == K_W1C) begin
+          if (err) fail("write of IRQ_STATUS gave PSLVERR");
+        end else begin
+          if (!err) fail($sformatf("write of read-only %s gave no PSLVERR", regs[i].name));
+        end
+      end
+      randomize_status();
+      foreach (regs[i]) check_read(i);
+      check_cfg();
+    end
+
+    // Unmapped, misaligned and gap addresses
+    begin
+      logic [15:0] bad[$];
+      bad = '{16'h002C, 16'h0050, 16'h007C, 16'h00C0, 16'h00FC, 16'h0190, 16'h0200, 16'h7FFC,
+              16'h0001, 16'h0002, 16'h0103, 16'h0082};
+      repeat (20) begin
+        logic [15:0] a;
+        a = 16'($urandom) & 16'h7FFF;
+        if (find_reg(a) < 0) bad.push_back(a);
+      end
+      foreach (bad[i]) begin
+        rd(bad[i], got, err);
+        checks++;
+        if (!err) fail($sformatf("read of unmapped %h gave no PSLVERR", bad[i]));
+        if (got !== 32'h0) fail($sformatf("read of unmapped %h returned %h", bad[i], got));
+        wr(bad[i], $urandom, 4'hF, err);
+        if (!err) fail($sformatf("write of unmapped %h gave no PSLVERR", bad[i]));
+      end
+    end
+    foreach (regs[i]) if (regs[i].access == K_RW) check_read(i);
+
+    // Retrain request pulses once and reads as zero
+    begin
+      int unsigned seen;
+      fork
+        wr(A_CTRL, rw_value[A_CTRL] | 32'h2, 4'h1, err);
+        begin
+          seen = 0;
+          repeat (6) begin
+            @(posedge clk);
+            #1;
+            if (cfg.sw_retrain) seen++;
+          end
+        end
+      join
+      checks++;
+      if (seen != 1) fail($sformatf("sw_retrain high for %0d cycles, expected 1", seen));
+      check_read(find_reg(A_CTRL));
+    end
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] got;
+    bit err;
+    for (int i = 0; i < NUM_COUNTERS; i++) rd(A_COUNTER + 16'(4 * i), got, err);
+    evt_pulses = '{default: 0};
+    evt_reads  = '{default: 0};
+    evt_random = 1'b1;
+    repeat (300) begin
+      int unsigned i;
+      i = $urandom % NUM_COUNTERS;
+      rd(A_COUNTER + 16'(4 * i), got, err);
+      if (err) fail("counter read gave PSLVERR");
+      evt_reads[i] += got;
+      repeat ($urandom % 5) @(posedge clk);
+    end
+    evt_random = 1'b0;
+    evt        = '0;
+    repeat (4) @(posedge clk);
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      rd(A_COUNTER + 16'(4 * i), got, err);
+      evt_reads[i] += got;
+      checks++;
+      if (evt_reads[i] != evt_pulses[i]) fail($sformatf("%s read %0d in all, %0d events", counter_names[i], evt_reads[i], evt_pulses[i]));
+      rd(A_COUNTER + 16'(4 * i), got, err);
+      if (got != 0) fail($sformatf("%s not cleared by its read", counter_names[i]));
+    end
+
+    // Saturation: preset near the top, then more events than room
+    @(posedge clk);
+    #1;
+    force u_dut.cnt_r[3] = 32'hFFFF_FFFD;
+    @(posedge clk);
+    #1;
+    release u_dut.cnt_r[3];
+    repeat (5) begin
+      @(posedge clk);
+      #1;
+      evt.nak_sent = 1'b1;
+    end
+    @(posedge clk);
+    #1;
+    evt.nak_sent = 1'b0;
+    repeat (3) @(posedge clk);
+    rd(A_COUNTER + 16'(12), got, err);
+    checks++;
+    if (got != 32'hFFFF_FFFF) fail($sformatf("NAK_SENT saturated at %h", got));
+    rd(A_COUNTER + 16'(12), got, err);
+    if (got != 0) fail("saturated counter not cleared by its read");
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] got;
+    bit err;
+    evt = '0;
+    repeat (3) @(posedge clk);
+    wr(A_IRQ_STATUS, 32'h3F, 4'h1, err);
+    wr(A_IRQ_ENABLE, 32'h0, 4'hF, err);
+    for (int b = 0; b < 6; b++) begin
+      csr_evt_t e;
+      e = '0;
+      // One event of this source only
+      @(posedge clk);
+      #1;
+      unique case (b)
+        0: evt.link_up    = 1'b1;
+        1: evt.link_down  = 1'b1;
+        2: evt.retrain    = 1'b1;
+        3: evt.train_fail = 1'b1;
+        4: evt.crc_err    = 1'b1;
+        default: evt.sb_give_up = 1'b1;
+      endcase
+      @(posedge clk);
+      #1;
+      evt = '0;
+      repeat (3) @(posedge clk);
+      #1;
+      checks++;
+      if (irq) fail($sformatf("o_irq high with interrupts disabled (bit %0d)", b));
+      rd(A_IRQ_STATUS, got, err);
+      if (got !== 32'(1 << b)) fail($sformatf("IRQ_STATUS %h after event %0d", got, b));
+      wr(A_IRQ_ENABLE, 32'(1 << b), 4'h1, err);
+      repeat (2) @(posedge clk);
+      #1;
+      if (!irq) fail($sformatf("o_irq low with bit %0d set and enabled", b));
+      wr(A_IRQ_ENABLE, 32'(1 << ((b + 1) % 6)), 4'h1, err);
+      repeat (2) @(posedge clk);
+      #1;
+      if (irq) fail($sformatf("o_irq high with bit %0d set but disabled", b));
+      wr(A_IRQ_STATUS, 32'h0, 4'hF, err);
+      rd(A_IRQ_STATUS, got, err);
+      if (got !== 32'(1 << b)) fail("IRQ_STATUS changed by writing zero");
+      wr(A_IRQ_STATUS, 32'(1 << b), 4'hE, err);
+      rd(A_IRQ_STATUS, got, err);
+      if (got !== 32'(1 << b)) fail("IRQ_STATUS cleared without its byte strobe");
+      wr(A_IRQ_STATUS, 32'(1 << b), 4'h1, err);
+      rd(A_IRQ_STATUS, got, err);
+      if (got !== 32'h0) fail($sformatf("IRQ_STATUS %h after write one to clear", got));
+      wr(A_IRQ_ENABLE, 32'h0, 4'hF, err);
+    end
+
+    // An event pulse in the setup cycle of the clearing write takes effect
+    // in the same cycle as the clear and wins over it
+    fork
+      wr(A_IRQ_STATUS, 32'h10, 4'h1, err);
+      begin
+        @(posedge clk);
+        #1;
+        evt.crc_err = 1'b1;
+        @(posedge clk);
+        #1;
+        evt.crc_err = 1'b0;
+      end
+    join
+    rd(A_IRQ_STATUS, got, err);
+    checks++;
+    if (got[4] !== 1'b1) fail("event in the clearing cycle was lost");
+    repeat (3) @(posedge clk);
+    wr(A_IRQ_STATUS, 32'h3F, 4'h1, err);
+    rd(A_IRQ_STATUS, got, err);
+    if (got !== 32'h0) fail("IRQ_STATUS not cleared");
+    rw_value[A_IRQ_ENABLE] = 32'h0;
+  endtask
+
+  task automatic test_remote();
+    logic [31:0] got;
+    bit err;
+    int waits;
+    sb_rrsp_t rsp;
+    int latency;
+
+    // Local accesses through the partner window
+    repeat (20) begin
+      logic [15:0] a;
+      logic [31:0] d;
+      logic [3:0]  s;
+      a = 16'h8000 | (16'($urandom) & 16'h7FFC);
+      d = $urandom;
+      s = 4'($urandom);
+      apb(1'b1, a, d, s, got, err, waits);
+      checks++;
+      if (err) fail($sformatf("remote write %h gave PSLVERR", a));
+      if (last_rreq.write !== 1'b1 || last_rreq.addr !== {1'b0, a[14:0]} || last_rreq.wdata !== d || last_rreq.strb !== s) begin
+        fail($sformatf("remote write %h carried addr %h data %h strobes %h", a, last_rreq.addr, last_rreq.wdata, last_rreq.strb));
+      end
+      apb(1'b0, a, 32'h0, 4'h0, got, err, waits);
+      if (err) fail($sformatf("remote read %h gave PSLVERR", a));
+      if (last_rreq.write !== 1'b0 || last_rreq.addr !== {1'b0, a[14:0]}) fail("remote read carried wrong fields");
+      if (got !== partner_mem[a[14:0]]) fail($sformatf("remote read %h: %h, expected %h", a, got, partner_mem[a[14:0]]));
+      if (waits < 4) fail($sformatf("remote read finished in %0d wait states", waits));
+    end
+
+    // The partner answers with an error, then the sideband gives up
+    sb_error_mode = 1'b1;
+    apb(1'b0, 16'h8004, 32'h0, 4'h0, got, err, waits);
+    checks++;
+    if (!err || got !== 32'h0) fail("remote error response gave no PSLVERR");
+    sb_error_mode = 1'b0;
+    sb_fail_mode  = 1'b1;
+    apb(1'b1, 16'h8008, 32'h1, 4'hF, got, err, waits);
+    if (!err) fail("remote request that the sideband gave up on gave no PSLVERR");
+    apb(1'b0, 16'h8008, 32'h0, 4'h0, got, err, waits);
+    if (!err) fail("failed remote read gave no PSLVERR");
+    sb_fail_mode = 1'b0;
+
+    // A sideband that never takes the request, with a short timeout
+    wr(16'h0014, 32'h0008_0040, 4'hF, err);
+    rw_value[16'h0014] = 32'h0008_0040;
+    sb_deaf_mode = 1'b1;
+    apb(1'b0, 16'h8000, 32'h0, 4'h0, got, err, waits);
+    checks++;
+    if (!err) fail("remote access never taken by the sideband gave no PSLVERR");
+    if (waits < 64 || waits > 70) fail($sformatf("untaken remote access ended after %0d wait states, timeout 64", waits));
+    sb_deaf_mode = 1'b0;
+    wr(16'h0014, 32'h0008_1000, 4'hF, err);
+    rw_value[16'h0014] = 32'h0008_1000;
+    apb(1'b0, 16'h8000, 32'h0, 4'h0, got, err, waits);
+    if (err) fail("remote access after a failure gave PSLVERR");
+    apb(1'b0, 16'h8002, 32'h0, 4'h0, got, err, waits);
+    if (!err) fail("misaligned remote access gave no PSLVERR");
+
+    // Partner requests into the local registers
+    foreach (regs[i]) begin
+      logic [31:0] exp;
+      if (regs[i].access == K_RC) continue;
+      partner(1'b0, regs[i].addr, 32'h0, 4'h0, rsp, latency);
+      exp = expect_read(i);
+      checks++;
+      if (latency > 3) fail($sformatf("partner read answered after %0d cycles", latency));
+      if (rsp.error || rsp.rdata !== exp) fail($sformatf("partner read of %s: %h error %0d, expected %h", regs[i].name, rsp.rdata, rsp.error, exp));
+    end
+    partner(1'b1, A_EYE_CFG, 32'h0000_0013, 4'hF, rsp, latency);
+    rw_value[A_EYE_CFG] = 32'h13;
+    if (rsp.error) fail("partner write gave an error");
+    check_read(find_reg(A_EYE_CFG));
+    partner(1'b0, 16'h8000, 32'h0, 4'h0, rsp, latency);
+    checks++;
+    if (!rsp.error) fail("partner request into the partner window not refused");
+    partner(1'b0, 16'h01F0, 32'h0, 4'h0, rsp, latency);
+    if (!rsp.error) fail("partner read of an unmapped address not refused");
+    partner(1'b1, 16'h0000, 32'h1, 4'hF, rsp, latency);
+    if (!rsp.error) fail("partner write of a read-only register not refused");
+  endtask
+
+  // A local setup phase and a partner request in one cycle: local first
+  task automatic test_collide();
+    logic [31:0] got;
+    bit err;
+    int waits;
+    sb_rrsp_t rsp;
+    int latency;
+    repeat (8) begin
+      logic [31:0] a;
+      logic [31:0] b;
+      int unsigned offset;
+      a = 32'($urandom % 128);
+      b = 32'($urandom % 128);
+      offset = $urandom % 3;
+      // offset 0: same cycle, 1: partner one cycle earlier, 2: partner one cycle later
+      fork
+        begin
+          if (offset == 1) begin
+            @(posedge clk);
+            #1;
+          end
+          apb(1'b1, A_EYE_CFG, a, 4'hF, got, err, waits);
+        end
+        begin
+          @(posedge clk);
+          #1;
+          if (offset == 2) begin
+            @(posedge clk);
+            #1;
+          end
+          partner(1'b1, A_EYE_CFG, b, 4'hF, rsp, latency);
+        end
+      join
+      rw_value[A_EYE_CFG] = (offset == 1) ? a : b;
+      checks++;
+      if (waits != 1) fail($sformatf("local write took %0d wait states beside a partner request", waits));
+      if (latency > 3) fail($sformatf("partner write answered after %0d cycles in a collision", latency));
+      check_read(find_reg(A_EYE_CFG));
+    end
+
+    // A partner read meeting a local write sees the local value
+    fork
+      apb(1'b1, A_EYE_CFG, 32'h55, 4'hF, got, err, waits);
+      begin
+        @(posedge clk);
+        #1;
+        partner(1'b0, A_EYE_CFG, 32'h0, 4'h0, rsp, latency);
+      end
+    join
+    rw_value[A_EYE_CFG] = 32'h55;
+    checks++;
+    if (rsp.rdata !== 32'h55) fail($sformatf("partner read in the same cycle as a local write saw %h", rsp.rdata));
+
+    // A partner request while a local access waits on the sideband
+    fork
+      apb(1'b0, 16'h8010, 32'h0, 4'h0, got, err, waits);
+      begin
+        repeat (5) @(posedge clk);
+        #1;
+        partner(1'b0, A_EYE_CFG, 32'h0, 4'h0, rsp, latency);
+      end
+    join
+    checks++;
+    if (latency > 3 || rsp.rdata !== 32'h55) fail("partner request blocked by a pending remote access");
+  endtask
+
+  // Reset while a remote access is pending, then an access at once
+  task automatic test_reset_mid();
+    logic [31:0] got;
+    bit err;
+    int waits;
+    wr(A_EYE_CFG, 32'h77, 4'hF, err);
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 16'h8020;
+    pstrb   = 4'h0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    repeat (3) @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    rst_n   = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    checks++;
+    if (pready !== 1'b0 || rreq_valid !== 1'b0) fail("access still active in reset");
+    rst_n = 1'b1;
+    model_reset();
+    // Setup phase in the first cycle after reset
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = A_EYE_CFG;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready && waits < 10) begin
+      @(posedge clk);
+      #1;
+      waits++;
+    end
+    checks++;
+    if (prdata !== 32'h8 || pslverr) fail($sformatf("first read after reset: %h, expected the reset value 8", prdata));
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    test_reset_values();
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+  end
+
+  // Random events, counted when the DUT samples them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [NUM_COUNTERS-1:0] bits;
+      bits = evt_counter_bits(evt);
+      for (int i = 0; i < NUM_COUNTERS; i++) if (bits[i]) evt_pulses[i]++;
+    end
+    #1;
+    // Directed tests drive evt themselves
+    if (evt_random) begin
+      evt = csr_evt_t'(17'($urandom) & 17'($urandom));
+      evt.link_up = 1'b0;
+    end
+  end
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    build_map();
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    evt           = '0;
+    rind_valid    = 1'b0;
+    rind_payload  = '0;
+    randomize_status();
+    rst_n = 1'b0;
+    model_reset();
+    do_reset(10);
+
+    if (test_name == "reset" || test_name == "all") test_reset_values();
+    if (test_name == "access" || test_name == "all") test_access();
+    if (test_name == "counters" || test_name == "all") test_counters();
+    if (test_name == "irq" || test_name == "all") test_irq();
+    if (test_name == "remote" || test_name == "all") test_remote();
+    if (test_name == "collide" || test_name == "all") test_collide();
+    if (test_name == "reset_mid" || test_name == "all") test_reset_mid();
+
+    repeat (5) @(posedge clk);
+    if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

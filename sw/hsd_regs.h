@@ -1,0 +1,145 @@
+/* ============================================================================
+ * hsd_regs.h : register offsets and fields for software
+ * ============================================================================
+ */
+
+#ifndef HSD_REGS_H
+#define HSD_REGS_H
+
+/* ----------------------------------------------------------------------------
+ * Address space
+ * ----------------------------------------------------------------------------
+ */
+#define HSD_REMOTE_WINDOW          0x8000u
+
+/* ----------------------------------------------------------------------------
+ * Register offsets
+ * ----------------------------------------------------------------------------
+ */
+#define HSD_ID                     0x0000u
+#define HSD_VERSION                0x0004u
+#define HSD_CTRL                   0x0008u
+#define HSD_CRC_BURST              0x000Cu
+#define HSD_TIMERS                 0x0010u
+#define HSD_SB_CFG                 0x0014u
+#define HSD_EYE_CFG                0x0018u
+#define HSD_WRR_WEIGHT             0x001Cu
+#define HSD_LINK_STATUS            0x0020u
+#define HSD_IRQ_STATUS             0x0024u
+#define HSD_IRQ_ENABLE             0x0028u
+#define HSD_TX_MAP(n)              (0x0030u + 4u * (n))
+#define HSD_RX_MAP(n)              (0x0040u + 4u * (n))
+#define HSD_CRED_AVAIL(cls)        (0x0060u + 4u * (cls))
+#define HSD_LANE_STATUS(lane)      (0x0100u + 8u * (lane))
+#define HSD_LANE_EYE(lane)         (0x0104u + 8u * (lane))
+
+/* Counters, cleared by a read */
+#define HSD_CNT_CRC_ERR            0x0080u
+#define HSD_CNT_PROTO_ERR          0x0084u
+#define HSD_CNT_MARKER_MISS        0x0088u
+#define HSD_CNT_NAK_SENT           0x008Cu
+#define HSD_CNT_NAK_RCVD           0x0090u
+#define HSD_CNT_REPLAY             0x0094u
+#define HSD_CNT_REPLAY_TIMEOUT     0x0098u
+#define HSD_CNT_RETRAIN            0x009Cu
+#define HSD_CNT_TRAIN_FAIL         0x00A0u
+#define HSD_CNT_LINK_DOWN          0x00A4u
+#define HSD_CNT_SB_CRC_ERR         0x00A8u
+#define HSD_CNT_SB_RETRY           0x00ACu
+#define HSD_CNT_SB_GIVE_UP         0x00B0u
+#define HSD_CNT_AXI_DISCARD        0x00B4u
+#define HSD_CNT_MSG_DISCARD        0x00B8u
+#define HSD_CNT_STREAM_DISCARD     0x00BCu
+
+/* ----------------------------------------------------------------------------
+ * Identification
+ * ----------------------------------------------------------------------------
+ */
+#define HSD_ID_VALUE               0x48534432u
+#define HSD_VERSION_MAJOR(v)       (((v) >> 16) & 0xFFFFu)
+#define HSD_VERSION_MINOR(v)       ((v) & 0xFFFFu)
+
+/* ----------------------------------------------------------------------------
+ * Control fields
+ * ----------------------------------------------------------------------------
+ */
+#define HSD_CTRL_TRAIN_ENABLE      0x00000001u
+#define HSD_CTRL_SW_RETRAIN        0x00000002u
+#define HSD_CTRL_RETRAIN_LIMIT_SH  4
+#define HSD_CTRL_RETRAIN_LIMIT_MSK 0x000000F0u
+
+#define HSD_CRC_BURST_COUNT_SH     0
+#define HSD_CRC_BURST_COUNT_MSK    0x0000000Fu
+#define HSD_CRC_BURST_WINDOW_SH    8
+#define HSD_CRC_BURST_WINDOW_MSK   0x0000FF00u
+
+#define HSD_TIMERS_REPLAY_SH       0
+#define HSD_TIMERS_REPLAY_MSK      0x00000FFFu
+#define HSD_TIMERS_NAK_SH          16
+#define HSD_TIMERS_NAK_MSK         0x03FF0000u
+
+#define HSD_SB_CFG_TIMEOUT_SH      0
+#define HSD_SB_CFG_TIMEOUT_MSK     0x0000FFFFu
+#define HSD_SB_CFG_RETRY_SH        16
+#define HSD_SB_CFG_RETRY_MSK       0x000F0000u
+
+#define HSD_EYE_CFG_MIN_WIDTH_SH   0
+#define HSD_EYE_CFG_MIN_WIDTH_MSK  0x0000007Fu
+
+#define HSD_WRR_AXI_SH             0
+#define HSD_WRR_MSG_SH             4
+#define HSD_WRR_STREAM_SH          8
+#define HSD_WRR_WEIGHT_MSK         0x0000000Fu
+
+/* ----------------------------------------------------------------------------
+ * Status fields
+ * ----------------------------------------------------------------------------
+ */
+#define HSD_LINK_STATE_MSK         0x0000000Fu
+#define HSD_LINK_UP                0x00000010u
+#define HSD_LINK_TX_HALF           0x00000020u
+#define HSD_LINK_RX_HALF           0x00000040u
+
+#define HSD_STATE_RESET            0u
+#define HSD_STATE_SB_HELLO         1u
+#define HSD_STATE_CLK_CHECK        2u
+#define HSD_STATE_DLL_TRAIN        3u
+#define HSD_STATE_ALIGN            4u
+#define HSD_STATE_REPAIR           5u
+#define HSD_STATE_PARAM            6u
+#define HSD_STATE_ACTIVE           7u
+#define HSD_STATE_RETRAIN          8u
+
+/* Lane map: logical lane l is in byte l % 4 of map register l / 4 */
+#define HSD_MAP_LANE(v, k)         (((v) >> (8 * (k))) & 0x1Fu)
+
+#define HSD_CLS_AXI_WR             0u
+#define HSD_CLS_AXI_RD             1u
+#define HSD_CLS_MSG(c)             (2u + (c))
+#define HSD_CLS_STREAM             6u
+#define HSD_CRED_AVAIL_MSK         0x00001FFFu
+
+#define HSD_LANE_CLK_GOOD          0x00000001u
+#define HSD_LANE_EYE_PASS          0x00000002u
+#define HSD_LANE_LOCKED            0x00000004u
+#define HSD_LANE_DESKEWED          0x00000008u
+#define HSD_LANE_DATA_CODE(v)      (((v) >> 8) & 0x7Fu)
+#define HSD_LANE_MON_CODE(v)       (((v) >> 16) & 0x7Fu)
+
+#define HSD_EYE_LO(v)              ((v) & 0x7Fu)
+#define HSD_EYE_HI(v)              (((v) >> 8) & 0x7Fu)
+#define HSD_EYE_WIDTH(v)           (((v) >> 16) & 0x7Fu)
+
+/* ----------------------------------------------------------------------------
+ * Interrupts
+ * ----------------------------------------------------------------------------
+ */
+#define HSD_IRQ_LINK_UP            0x00000001u
+#define HSD_IRQ_LINK_DOWN          0x00000002u
+#define HSD_IRQ_RETRAIN            0x00000004u
+#define HSD_IRQ_TRAIN_FAIL         0x00000008u
+#define HSD_IRQ_CRC_ERR            0x00000010u
+#define HSD_IRQ_SB_GIVE_UP         0x00000020u
+#define HSD_IRQ_ALL                0x0000003Fu
+
+#endif /* HSD_REGS_H */
