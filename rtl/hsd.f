@@ -25,8 +25,12 @@ rtl/hsd_align.sv
 // hsd_lane_map
 rtl/hsd_lane_map.sv
 // hsd_tx
+rtl/hsd_tx_crc.sv
+rtl/hsd_tx_arb.sv
+rtl/hsd_tx_lane.sv
 rtl/hsd_tx.sv
 // hsd_rx
+rtl/hsd_rx_frame.sv
 rtl/hsd_rx.sv
 // hsd_replay
 rtl/hsd_replay.sv

@@ -1,40 +1,388 @@
 // ============================================================================
-// hsd_rx.sv : UNIT DESCRIPTION
+// hsd_rx.sv : flit receiver, CRC check and receive rules
 // ============================================================================
 
 module hsd_rx
   import hsd_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  data_words_t               i_word,
-  input  logic [NUM_DATA_LANES-1:0] i_marker,
-  input  logic                      i_half,
-  input  ltsm_state_e               i_state,
-  input  logic                      i_link_clear,
-  input  logic [9:0]                i_nak_timeout,
-  input  logic [3:0]                i_burst_count,
-  input  logic [7:0]                i_burst_window,
-  output logic                      o_chunk_valid,
-  output chunk_tag_e                o_chunk_tag,
-  output logic                      o_chunk_short,
-  output chunk_t                    o_chunk,
-  output logic                      o_hdr_valid,
-  output logic                      o_hdr_ack_valid,
-  output seq_t                      o_hdr_ack,
-  output logic                      o_hdr_nak,
-  output logic                      o_cred_valid,
-  output cred_field_t               o_cred_field,
-  output logic                      o_ack_valid,
-  output seq_t                      o_ack_seq,
-  output logic                      o_nak_req,
-  input  logic                      i_nak_sent,
-  output logic                      o_framed,
-  output logic                      o_lost_lock,
-  output logic                      o_crc_burst,
-  output logic                      o_evt_crc_err,
-  output logic                      o_evt_proto_err,
-  output logic                      o_evt_marker_miss
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  data_words_t                      i_word,
+    input  logic        [NUM_DATA_LANES-1:0] i_marker,
+    input  logic                             i_half,
+    input  ltsm_state_e                      i_state,
+    input  logic                             i_link_clear,
+    input  logic        [               9:0] i_nak_timeout,
+    input  logic        [               3:0] i_burst_count,
+    input  logic        [               7:0] i_burst_window,
+    output logic                             o_chunk_valid,
+    output chunk_tag_e                       o_chunk_tag,
+    output logic                             o_chunk_short,
+    output chunk_t                           o_chunk,
+    output logic                             o_hdr_valid,
+    output logic                             o_hdr_ack_valid,
+    output seq_t                             o_hdr_ack,
+    output logic                             o_hdr_nak,
+    output logic                             o_cred_valid,
+    output cred_field_t                      o_cred_field,
+    output logic                             o_ack_valid,
+    output seq_t                             o_ack_seq,
+    output logic                             o_nak_req,
+    input  logic                             i_nak_sent,
+    output logic                             o_framed,
+    output logic                             o_lost_lock,
+    output logic                             o_crc_burst,
+    output logic                             o_evt_crc_err,
+    output logic                             o_evt_proto_err,
+    output logic                             o_evt_marker_miss
 );
+
+  localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
+  localparam int unsigned BURST_HIST = 16;
+  localparam beat_idx_t LAST_BEAT = beat_idx_t'(BEATS_PER_FLIT - 1);
+
+  logic active;
+  logic frame_enable;
+
+  assign active       = (i_state == LT_ACTIVE) && !i_link_clear;
+  assign frame_enable = (i_state == LT_ACTIVE || i_state == LT_PARAM) && !i_link_clear;
+
+  // ==========================================================================
+  // Framing and beats
+  // ==========================================================================
+
+  logic      beat_valid;
+  beat_idx_t beat_idx;
+  beat_t     beat;
+
+  hsd_rx_frame u_frame (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_word           (i_word),
+      .i_marker         (i_marker),
+      .i_half           (i_half),
+      .i_enable         (frame_enable),
+      .i_active         (active),
+      .o_framed         (o_framed),
+      .o_beat_valid     (beat_valid),
+      .o_beat_idx       (beat_idx),
+      .o_beat           (beat),
+      .o_lost_lock      (o_lost_lock),
+      .o_evt_marker_miss(o_evt_marker_miss)
+  );
+
+  // ==========================================================================
+  // Flit hold and CRCs
+  // ==========================================================================
+
+  // Beats stay here until the verdict one cycle after beat 3. Dispatch of
+  // chunk k reads slot k in the cycle before the next flit's beat k lands.
+  beat_t [BEATS_PER_FLIT-1:0] hold_r;
+  crc_t                       crc_acc_r;
+  crc_t                       crc0_r;
+  crc_t                       crc1_r;
+  crc_t                       crc_full;
+  crc_t                       crc_tail;
+  crc_t                       crc_start;
+  logic                       flit_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid) hold_r[beat_idx] <= beat;
+  end
+
+  assign crc_start = beat_idx[0] ? crc_acc_r : CRC32_INIT;
+
+  hsd_tx_crc #(
+      .NBYTES(BEAT_BYTES)
+  ) u_crc_full (
+      .i_crc (crc_start),
+      .i_data(beat),
+      .o_crc (crc_full)
+  );
+
+  hsd_tx_crc #(
+      .NBYTES(CRC0_BYTE)
+  ) u_crc_tail (
+      .i_crc (crc_acc_r),
+      .i_data(beat[8*CRC0_BYTE-1:0]),
+      .o_crc (crc_tail)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crc_acc_r   <= '0;
+      crc0_r      <= '0;
+      crc1_r      <= '0;
+      flit_done_r <= 1'b0;
+    end else begin
+      flit_done_r <= beat_valid && (beat_idx == LAST_BEAT) && frame_enable;
+      if (beat_valid) begin
+        unique case (beat_idx)
+          2'd0:    crc_acc_r <= crc_full;
+          2'd1:    crc0_r    <= crc_full;
+          2'd2:    crc_acc_r <= crc_full;
+          default: crc1_r    <= crc_tail;
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+
+  logic        [BEAT_W-1:CHUNK3_W] trailer;
+  flit_hdr_t                       hdr;
+  cred_field_t                     cred;
+  logic                            crc_ok;
+  logic                            bad_form;
+  logic                            good;
+  logic                            accept;
+  logic                            ahead;
+  logic                            crc_err;
+  seq_t                            expected_r;
+  seq_t                            seq_gap;
+
+  assign trailer = hold_r[LAST_BEAT][BEAT_W-1:CHUNK3_W];
+  assign hdr = trailer[8*HDR_BYTE+:32];
+  assign cred = trailer[8*CRED_BYTE+:32];
+  assign crc_ok = (trailer[8*CRC0_BYTE+:32] == ~crc0_r) && (trailer[8*CRC1_BYTE+:32] == ~crc1_r);
+
+  // A null flit has no tags and no sequence, a data flit at least one tag
+  assign bad_form = (hdr.reserved != '0)
+                 || (!hdr.is_data && (hdr.tags != {BEATS_PER_FLIT{TAG_NONE}} || hdr.seq != '0))
+                 || (hdr.is_data && hdr.tags == {BEATS_PER_FLIT{TAG_NONE}});
+
+  assign seq_gap = hdr.seq - expected_r;
+  assign crc_err = flit_done_r && active && !crc_ok;
+  assign good = flit_done_r && active && crc_ok && !bad_form;
+  assign accept = good && hdr.is_data && (seq_gap == '0);
+  assign ahead = good && hdr.is_data && (seq_gap != '0) && !seq_gap[SEQ_W-1];
+
+  // ==========================================================================
+  // Sequence, ack and header outputs
+  // ==========================================================================
+
+  logic        ack_valid_r;
+  seq_t        ack_seq_r;
+  logic        hdr_valid_r;
+  logic        hdr_ack_valid_r;
+  seq_t        hdr_ack_r;
+  logic        hdr_nak_r;
+  cred_field_t cred_field_r;
+  logic        crc_evt_r;
+  logic        proto_evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      expected_r  <= '0;
+      ack_valid_r <= 1'b0;
+      ack_seq_r   <= '0;
+    end else if (accept) begin
+      expected_r  <= hdr.seq + 1'b1;
+      ack_valid_r <= 1'b1;
+      ack_seq_r   <= hdr.seq;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_valid_r     <= 1'b0;
+      hdr_ack_valid_r <= 1'b0;
+      hdr_ack_r       <= '0;
+      hdr_nak_r       <= 1'b0;
+      cred_field_r    <= '0;
+      crc_evt_r       <= 1'b0;
+      proto_evt_r     <= 1'b0;
+    end else begin
+      hdr_valid_r <= good;
+      crc_evt_r   <= crc_err;
+      proto_evt_r <= flit_done_r && active && crc_ok && bad_form;
+      if (good) begin
+        hdr_ack_valid_r <= hdr.ack_valid;
+        hdr_ack_r       <= hdr.ack;
+        hdr_nak_r       <= hdr.nak;
+        cred_field_r    <= cred;
+      end
+    end
+  end
+
+  assign o_ack_valid     = ack_valid_r;
+  assign o_ack_seq       = ack_seq_r;
+  assign o_hdr_valid     = hdr_valid_r;
+  assign o_hdr_ack_valid = hdr_ack_valid_r;
+  assign o_hdr_ack       = hdr_ack_r;
+  assign o_hdr_nak       = hdr_nak_r;
+  assign o_cred_valid    = hdr_valid_r;
+  assign o_cred_field    = cred_field_r;
+  assign o_evt_crc_err   = crc_evt_r;
+  assign o_evt_proto_err = proto_evt_r;
+
+  // ==========================================================================
+  // Chunk dispatch
+  // ==========================================================================
+
+  flit_tags_t disp_tags_r;
+  beat_idx_t  disp_idx_r;
+  logic       disp_busy_r;
+  logic       disp_go;
+  beat_idx_t  disp_idx;
+  chunk_tag_e disp_tag;
+  logic       chunk_valid_r;
+  chunk_tag_e chunk_tag_r;
+  logic       chunk_short_r;
+  chunk_t     chunk_r;
+  beat_t      disp_beat;
+
+  // Chunk 0 leaves in the verdict cycle, the others in the three after it
+  always_comb begin
+    disp_go   = accept || disp_busy_r;
+    disp_idx  = accept ? '0 : disp_idx_r;
+    disp_tag  = accept ? hdr.tags[0] : disp_tags_r[disp_idx_r];
+    disp_beat = hold_r[disp_idx];
+    if (disp_idx == LAST_BEAT) disp_beat[BEAT_W-1:CHUNK3_W] = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      disp_tags_r   <= {BEATS_PER_FLIT{TAG_NONE}};
+      disp_idx_r    <= '0;
+      disp_busy_r   <= 1'b0;
+      chunk_valid_r <= 1'b0;
+      chunk_tag_r   <= TAG_NONE;
+      chunk_short_r <= 1'b0;
+    end else begin
+      if (accept) disp_tags_r <= hdr.tags;
+      disp_idx_r    <= disp_idx + 1'b1;
+      disp_busy_r   <= disp_go && (disp_idx != LAST_BEAT);
+      chunk_valid_r <= disp_go && (disp_tag != TAG_NONE);
+      chunk_tag_r   <= disp_go ? disp_tag : TAG_NONE;
+      chunk_short_r <= disp_go && (disp_idx == LAST_BEAT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (disp_go) chunk_r <= disp_beat;
+  end
+
+  assign o_chunk_valid = chunk_valid_r;
+  assign o_chunk_tag   = chunk_tag_r;
+  assign o_chunk_short = chunk_short_r;
+  assign o_chunk       = chunk_r;
+
+  // ==========================================================================
+  // NAK
+  // ==========================================================================
+
+  // One NAK per episode, sent again when the timer runs out before the
+  // expected flit arrives. The timer starts when the NAK leaves.
+  logic       episode_r;
+  logic       nak_req_r;
+  logic       timer_run_r;
+  logic [9:0] timer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      episode_r   <= 1'b0;
+      nak_req_r   <= 1'b0;
+      timer_run_r <= 1'b0;
+      timer_r     <= '0;
+    end else if (accept) begin
+      episode_r   <= 1'b0;
+      nak_req_r   <= 1'b0;
+      timer_run_r <= 1'b0;
+    end else begin
+      if ((crc_err || ahead) && !episode_r) begin
+        episode_r <= 1'b1;
+        nak_req_r <= 1'b1;
+      end else if (nak_req_r && i_nak_sent) begin
+        nak_req_r   <= 1'b0;
+        timer_run_r <= 1'b1;
+        timer_r     <= i_nak_timeout;
+      end else if (timer_run_r && active) begin
+        if (timer_r == '0) begin
+          nak_req_r   <= 1'b1;
+          timer_run_r <= 1'b0;
+        end else begin
+          timer_r <= timer_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_nak_req = nak_req_r;
+
+  // ==========================================================================
+  // CRC error burst
+  // ==========================================================================
+
+  // Ages in flits of the most recent errors, newest first. A burst is the
+  // current error plus count - 1 earlier ones younger than the window.
+  logic [BURST_HIST-1:0][7:0] age_r;
+  logic [BURST_HIST-1:0]      age_valid_r;
+  logic [BURST_HIST-1:0][7:0] age_inc;
+  logic                       burst_hit;
+  logic                       crc_burst_r;
+  logic                       flit_seen;
+
+  assign flit_seen = flit_done_r && active;
+
+  always_comb begin
+    for (int k = 0; k < BURST_HIST; k++) age_inc[k] = (age_r[k] == '1) ? age_r[k] : age_r[k] + 1'b1;
+    burst_hit = 1'b0;
+    if (i_burst_count == 4'd1) burst_hit = 1'b1;
+    else if (i_burst_count != 4'd0) begin
+      burst_hit = age_valid_r[i_burst_count-4'd2] && (age_inc[i_burst_count-4'd2] < i_burst_window);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      age_r       <= '0;
+      age_valid_r <= '0;
+      crc_burst_r <= 1'b0;
+    end else begin
+      if (flit_seen) begin
+        if (crc_err) begin
+          age_r       <= {age_inc[BURST_HIST-2:0], 8'd0};
+          age_valid_r <= {age_valid_r[BURST_HIST-2:0], 1'b1};
+        end else begin
+          age_r <= age_inc;
+        end
+      end
+      if (crc_err && burst_hit) crc_burst_r <= 1'b1;
+      else if (i_state != LT_ACTIVE) crc_burst_r <= 1'b0;
+    end
+  end
+
+  assign o_crc_burst = crc_burst_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_nak_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_nak_sent |-> o_nak_req)
+  else $error("hsd_rx: NAK sent without a request");
+  a_accept_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> crc_ok && hdr.is_data && active)
+  else $error("hsd_rx: accepted a flit that breaks the rules");
+  a_dispatch_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !disp_busy_r)
+  else $error("hsd_rx: dispatch overlaps the next flit");
+  a_short_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chunk_valid && o_chunk_short |-> (o_chunk[SLOTS_PER_CHUNK-1] == NOP_SLOT))
+  else $error("hsd_rx: short chunk with a fourth slot");
+  a_tag_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chunk_valid |-> (o_chunk_tag != TAG_NONE))
+  else $error("hsd_rx: chunk without a tag");
+  a_no_accept_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_state != LT_ACTIVE) |-> !accept)
+  else $error("hsd_rx: flit accepted outside the active state");
+`endif
 
 endmodule

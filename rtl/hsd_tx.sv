@@ -1,42 +1,405 @@
 // ============================================================================
-// hsd_tx.sv : UNIT DESCRIPTION
+// hsd_tx.sv : flit packer, finisher and transmit lanes
 // ============================================================================
 
 module hsd_tx
   import hsd_pkg::*;
 (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  logic [2:0][3:0]               i_wrr_weight,
-  input  tx_pattern_e                   i_pattern,
-  input  logic                          i_half,
-  input  logic                          i_link_clear,
-  input  logic [NUM_PROTOCOLS-1:0]      i_egr_valid,
-  input  logic [NUM_PROTOCOLS-1:0]      i_egr_more,
-  input  logic [NUM_PROTOCOLS-1:0][2:0] i_egr_count,
-  input  chunk_t [NUM_PROTOCOLS-1:0]    i_egr_slots,
-  output logic [NUM_PROTOCOLS-1:0]      o_egr_take,
-  output logic                          o_egr_short,
-  input  replay_mode_e                  i_rp_mode,
-  input  seq_t                          i_rp_seq,
-  input  beat_t                         i_rp_beat,
-  input  flit_tags_t                    i_rp_tags,
-  output logic                          o_beat_pre,
-  output beat_idx_t                     o_beat_pre_idx,
-  output logic                          o_new_beat_valid,
-  output beat_idx_t                     o_new_beat_idx,
-  output beat_t                         o_new_beat,
-  output logic                          o_new_flit_end,
-  output logic                          o_new_flit_data,
-  output flit_tags_t                    o_new_flit_tags,
-  input  logic                          i_ack_valid,
-  input  seq_t                          i_ack_seq,
-  input  logic                          i_nak_req,
-  output logic                          o_nak_sent,
-  input  cred_field_t                   i_cred_field,
-  output logic                          o_cred_field_taken,
-  output data_words_t                   o_tx_logical,
-  output phy_words_t                    o_tx_pattern_word
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic         [              2:0][3:0] i_wrr_weight,
+    input  tx_pattern_e                           i_pattern,
+    input  logic                                  i_half,
+    input  logic                                  i_link_clear,
+    input  logic         [NUM_PROTOCOLS-1:0]      i_egr_valid,
+    input  logic         [NUM_PROTOCOLS-1:0]      i_egr_more,
+    input  logic         [NUM_PROTOCOLS-1:0][2:0] i_egr_count,
+    input  chunk_t       [NUM_PROTOCOLS-1:0]      i_egr_slots,
+    output logic         [NUM_PROTOCOLS-1:0]      o_egr_take,
+    output logic                                  o_egr_short,
+    input  replay_mode_e                          i_rp_mode,
+    input  seq_t                                  i_rp_seq,
+    input  beat_t                                 i_rp_beat,
+    input  flit_tags_t                            i_rp_tags,
+    output logic                                  o_beat_pre,
+    output beat_idx_t                             o_beat_pre_idx,
+    output logic                                  o_new_beat_valid,
+    output beat_idx_t                             o_new_beat_idx,
+    output beat_t                                 o_new_beat,
+    output logic                                  o_new_flit_end,
+    output logic                                  o_new_flit_data,
+    output flit_tags_t                            o_new_flit_tags,
+    input  logic                                  i_ack_valid,
+    input  seq_t                                  i_ack_seq,
+    input  logic                                  i_nak_req,
+    output logic                                  o_nak_sent,
+    input  cred_field_t                           i_cred_field,
+    output logic                                  o_cred_field_taken,
+    output data_words_t                           o_tx_logical,
+    output phy_words_t                            o_tx_pattern_word
 );
+
+  localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
+  localparam int unsigned MARK_CNT_W = $clog2(MARKER_INTERVAL);
+  localparam beat_idx_t LAST_BEAT = beat_idx_t'(BEATS_PER_FLIT - 1);
+
+  // Role of a cycle on the lanes
+  typedef enum logic [1:0] {
+    ROLE_IDLE   = 2'd0,
+    ROLE_MARKER = 2'd1,
+    ROLE_BEAT   = 2'd2,
+    ROLE_UPPER  = 2'd3
+  } role_e;
+
+  // ==========================================================================
+  // Beat schedule
+  // ==========================================================================
+
+  // The schedule runs one cycle ahead of the beat cycles so that hsd_replay
+  // can read its RAM on o_beat_pre. A flit once started always finishes,
+  // because its chunks have already left the egress queues.
+  role_e                      pre_role_r;
+  beat_idx_t                  pre_idx_r;
+  logic      [MARK_CNT_W-1:0] flit_count_r;
+  role_e                      pre_role_nxt;
+  beat_idx_t                  pre_idx_nxt;
+  logic      [MARK_CNT_W-1:0] flit_count_nxt;
+  logic                       flit_mode;
+
+  assign flit_mode = (i_pattern == PAT_FLIT);
+
+  always_comb begin
+    pre_role_nxt   = pre_role_r;
+    pre_idx_nxt    = pre_idx_r;
+    flit_count_nxt = flit_count_r;
+    unique case (pre_role_r)
+      ROLE_IDLE: begin
+        flit_count_nxt = '0;
+        pre_idx_nxt    = '0;
+        if (flit_mode) pre_role_nxt = ROLE_MARKER;
+      end
+      ROLE_MARKER: begin
+        pre_idx_nxt  = '0;
+        pre_role_nxt = flit_mode ? ROLE_BEAT : ROLE_IDLE;
+      end
+      default: begin
+        if (pre_role_r == ROLE_BEAT && i_half) begin
+          pre_role_nxt = ROLE_UPPER;
+        end else if (pre_idx_r != LAST_BEAT) begin
+          pre_role_nxt = ROLE_BEAT;
+          pre_idx_nxt  = pre_idx_r + 1'b1;
+        end else begin
+          flit_count_nxt = flit_count_r + 1'b1;
+          pre_idx_nxt    = '0;
+          if (!flit_mode) pre_role_nxt = ROLE_IDLE;
+          else if (flit_count_r == '1) pre_role_nxt = ROLE_MARKER;
+          else pre_role_nxt = ROLE_BEAT;
+        end
+      end
+    endcase
+  end
+
+  // Beat cycle and the two stages behind it
+  role_e     role_r;
+  beat_idx_t idx_r;
+  role_e     role_d1_r;
+  beat_idx_t idx_d1_r;
+  role_e     role_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      pre_role_r   <= ROLE_IDLE;
+      pre_idx_r    <= '0;
+      flit_count_r <= '0;
+      role_r       <= ROLE_IDLE;
+      idx_r        <= '0;
+      role_d1_r    <= ROLE_IDLE;
+      idx_d1_r     <= '0;
+      role_d2_r    <= ROLE_IDLE;
+    end else begin
+      pre_role_r   <= pre_role_nxt;
+      pre_idx_r    <= pre_idx_nxt;
+      flit_count_r <= flit_count_nxt;
+      role_r       <= pre_role_r;
+      idx_r        <= pre_idx_r;
+      role_d1_r    <= role_r;
+      idx_d1_r     <= idx_r;
+      role_d2_r    <= role_d1_r;
+    end
+  end
+
+  assign o_beat_pre     = (pre_role_r == ROLE_BEAT);
+  assign o_beat_pre_idx = pre_idx_r;
+
+  logic beat_cycle;
+  logic last_beat;
+
+  assign beat_cycle = (role_r == ROLE_BEAT);
+  assign last_beat  = beat_cycle && (idx_r == LAST_BEAT);
+
+  // ==========================================================================
+  // Flit source
+  // ==========================================================================
+
+  replay_mode_e mode_r;
+  seq_t         seq_r;
+  replay_mode_e pre_mode;
+
+  assign pre_mode = (pre_idx_r == '0) ? i_rp_mode : mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      mode_r <= RP_NULL;
+      seq_r  <= '0;
+    end else if (o_beat_pre && pre_idx_r == '0) begin
+      mode_r <= i_rp_mode;
+      seq_r  <= i_rp_seq;
+    end
+  end
+
+  // ==========================================================================
+  // Chunk arbiter
+  // ==========================================================================
+
+  // A port taken in this cycle is ready for the next beat only when it
+  // promises another chunk.
+  logic [NUM_PROTOCOLS-1:0] arb_ready;
+  logic [NUM_PROTOCOLS-1:0] grant;
+  logic                     arb_decide;
+
+  assign arb_ready  = i_egr_valid & ~(o_egr_take & ~i_egr_more);
+  assign arb_decide = o_beat_pre && (pre_mode == RP_NEW);
+
+  hsd_tx_arb u_arb (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_link_clear),
+      .i_weight(i_wrr_weight),
+      .i_decide(arb_decide),
+      .i_ready (arb_ready),
+      .o_grant (grant)
+  );
+
+  assign o_egr_take  = beat_cycle ? grant : '0;
+  assign o_egr_short = last_beat && (grant != '0);
+
+  // ==========================================================================
+  // Beat packing
+  // ==========================================================================
+
+  chunk_t           new_chunk;
+  chunk_tag_e       new_tag;
+  beat_t            new_beat;
+
+  logic       [1:0] grant_idx;
+
+  always_comb begin
+    new_chunk = '0;
+    grant_idx = '0;
+    new_tag   = TAG_NONE;
+    for (int p = 0; p < NUM_PROTOCOLS; p++) begin
+      if (grant[p]) begin
+        new_chunk = i_egr_slots[p];
+        new_tag   = chunk_tag_e'(p + 1);
+        grant_idx = 2'(p);
+      end
+    end
+    new_beat = new_chunk;
+    if (idx_r == LAST_BEAT) new_beat[BEAT_W-1:CHUNK3_W] = '0;
+  end
+
+  // Tags of chunks 0 to 2 wait here for the header
+  flit_tags_t new_tags_r;
+  flit_tags_t new_tags;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      new_tags_r <= {BEATS_PER_FLIT{TAG_NONE}};
+    end else if (beat_cycle) begin
+      new_tags_r[idx_r] <= new_tag;
+    end
+  end
+
+  always_comb begin
+    new_tags            = new_tags_r;
+    new_tags[LAST_BEAT] = new_tag;
+  end
+
+  assign o_new_beat_valid = beat_cycle && (mode_r == RP_NEW);
+  assign o_new_beat_idx   = idx_r;
+  assign o_new_beat       = new_beat;
+  assign o_new_flit_end   = o_new_beat_valid && (idx_r == LAST_BEAT);
+  assign o_new_flit_data  = (new_tags != {BEATS_PER_FLIT{TAG_NONE}});
+  assign o_new_flit_tags  = new_tags;
+
+  // ==========================================================================
+  // Header and credit field
+  // ==========================================================================
+
+  flit_hdr_t hdr;
+  beat_t     src_beat;
+
+  always_comb begin
+    hdr           = '0;
+    hdr.ack_valid = i_ack_valid;
+    hdr.ack       = i_ack_valid ? i_ack_seq : '0;
+    hdr.nak       = i_nak_req;
+    unique case (mode_r)
+      RP_NEW: begin
+        hdr.is_data = o_new_flit_data;
+        hdr.tags    = new_tags;
+      end
+      RP_REPLAY: begin
+        hdr.is_data = 1'b1;
+        hdr.tags    = i_rp_tags;
+      end
+      default: begin
+        hdr.is_data = 1'b0;
+        hdr.tags    = {BEATS_PER_FLIT{TAG_NONE}};
+      end
+    endcase
+    hdr.seq = hdr.is_data ? seq_r : '0;
+
+    unique case (mode_r)
+      RP_NEW:    src_beat = new_beat;
+      RP_REPLAY: src_beat = i_rp_beat;
+      default:   src_beat = '0;
+    endcase
+    if (idx_r == LAST_BEAT) begin
+      src_beat[BEAT_W-1:CHUNK3_W] = '0;
+      src_beat[8*HDR_BYTE+:32] = hdr;
+      src_beat[8*CRED_BYTE+:32] = i_cred_field;
+    end
+  end
+
+  assign o_nak_sent         = last_beat && i_nak_req;
+  assign o_cred_field_taken = last_beat;
+
+  // ==========================================================================
+  // Finisher
+  // ==========================================================================
+
+  // Stage 1 holds the beat while its CRC step runs, stage 2 while the lane
+  // stage inserts the CRCs into beat 3.
+  beat_t     s1_beat_r;
+  beat_t     s2_beat_r;
+  beat_idx_t s2_idx_r;
+  crc_t      crc_acc_r;
+  crc_t      crc0_r;
+  crc_t      crc1_r;
+  crc_t      crc_full;
+  crc_t      crc_tail;
+  crc_t      crc_start;
+
+  always_ff @(posedge i_clk) begin
+    if (beat_cycle) s1_beat_r <= src_beat;
+  end
+
+  // Beats 0 and 2 start from the initial value
+  assign crc_start = idx_d1_r[0] ? crc_acc_r : CRC32_INIT;
+
+  hsd_tx_crc #(
+      .NBYTES(BEAT_BYTES)
+  ) u_crc_full (
+      .i_crc (crc_start),
+      .i_data(s1_beat_r),
+      .o_crc (crc_full)
+  );
+
+  hsd_tx_crc #(
+      .NBYTES(CRC0_BYTE)
+  ) u_crc_tail (
+      .i_crc (crc_acc_r),
+      .i_data(s1_beat_r[8*CRC0_BYTE-1:0]),
+      .o_crc (crc_tail)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crc_acc_r <= '0;
+      crc0_r    <= '0;
+      crc1_r    <= '0;
+      s2_idx_r  <= '0;
+    end else if (role_d1_r == ROLE_BEAT) begin
+      s2_idx_r <= idx_d1_r;
+      unique case (idx_d1_r)
+        2'd0:    crc_acc_r <= crc_full;
+        2'd1:    crc0_r    <= crc_full;
+        2'd2:    crc_acc_r <= crc_full;
+        default: crc1_r    <= crc_tail;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (role_d1_r == ROLE_BEAT) s2_beat_r <= s1_beat_r;
+  end
+
+  beat_t out_beat;
+
+  always_comb begin
+    out_beat = s2_beat_r;
+    if (s2_idx_r == LAST_BEAT) begin
+      out_beat[8*CRC0_BYTE+:32] = ~crc0_r;
+      out_beat[8*CRC1_BYTE+:32] = ~crc1_r;
+    end
+  end
+
+  // ==========================================================================
+  // Lane stage
+  // ==========================================================================
+
+  hsd_tx_lane u_lane (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_pattern        (i_pattern),
+      .i_half           (i_half),
+      .i_marker         (role_d2_r == ROLE_MARKER),
+      .i_beat_valid     (role_d2_r == ROLE_BEAT || role_d2_r == ROLE_UPPER),
+      .i_beat_upper     (role_d2_r == ROLE_UPPER),
+      .i_beat           (out_beat),
+      .o_tx_logical     (o_tx_logical),
+      .o_tx_pattern_word(o_tx_pattern_word)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_egr_take & ~i_egr_valid) == '0)
+  else $error("hsd_tx: chunk taken from an empty port");
+  a_take_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_egr_take))
+  else $error("hsd_tx: more than one port taken");
+  a_take_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_egr_take != '0) |-> (mode_r == RP_NEW))
+  else $error("hsd_tx: chunk taken outside a new flit");
+  a_pre_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    o_beat_pre |=> beat_cycle || i_link_clear)
+  else $error("hsd_tx: beat pre without a beat");
+  a_flit_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    beat_cycle && (idx_r != LAST_BEAT)
+      |=> (role_r == ROLE_UPPER) || (beat_cycle && idx_r == $past(
+      idx_r
+  ) + 2'd1))
+  else $error("hsd_tx: flit cut short");
+  a_take_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_egr_take != '0) |-> (i_egr_count[grant_idx] != 3'd0))
+  else $error("hsd_tx: port taken with no slots");
+  a_mode_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_beat_pre && (pre_idx_r == '0) |-> (i_rp_mode inside {RP_NULL, RP_NEW, RP_REPLAY}))
+  else $error("hsd_tx: illegal replay mode");
+  a_marker_after_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (role_r == ROLE_MARKER) |-> (role_d1_r != ROLE_BEAT || idx_d1_r == LAST_BEAT))
+  else $error("hsd_tx: marker inside a flit");
+`endif
 
 endmodule

@@ -1,0 +1,9 @@
+rtl/hsd_pkg.sv
+rtl/hsd_slot_queue.sv
+rtl/hsd_tx_crc.sv
+rtl/hsd_tx_arb.sv
+rtl/hsd_tx_lane.sv
+rtl/hsd_tx.sv
+rtl/hsd_rx_frame.sv
+rtl/hsd_rx.sv
+dv/unit/hsd_rx/tb_hsd_link.sv

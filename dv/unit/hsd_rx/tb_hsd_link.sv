@@ -1,0 +1,1398 @@
+// ============================================================================
+// tb_hsd_link.sv : transmit to receive loopback testbench
+// ============================================================================
+
+module tb_hsd_link;
+  import hsd_pkg::*;
+
+  import "DPI-C" function int unsigned hsd_zlib_crc32(input bit [2047:0] data, input int nbytes);
+
+  localparam int unsigned QDEPTH       = 32;
+  localparam int unsigned CH_DELAY     = 3;
+  localparam int unsigned RP_WINDOW    = 64;
+  localparam int unsigned RP_TIMEOUT   = 700;
+  localparam int unsigned FLIT_BYTES   = 256;
+  localparam int unsigned PAYLOAD_BITS = 8 * HDR_BYTE;
+  localparam int unsigned LAST_BASE    = BEAT_BYTES * (BEATS_PER_FLIT - 1);
+  localparam int unsigned F_HDR        = LAST_BASE + HDR_BYTE;
+  localparam int unsigned F_CRED       = LAST_BASE + CRED_BYTE;
+  localparam int unsigned F_CRC0       = LAST_BASE + CRC0_BYTE;
+  localparam int unsigned F_CRC1       = LAST_BASE + CRC1_BYTE;
+  localparam longint unsigned WATCHDOG = 400_000;
+  localparam int unsigned RX_VERDICT   = 4;
+
+  typedef enum int {
+    FATE_CLEAN,
+    FATE_BITERR,
+    FATE_DROP,
+    FATE_FORGE
+  } fate_e;
+
+  typedef enum int {
+    KIND_NONE,
+    KIND_MARKER,
+    KIND_DATA
+  } kind_e;
+
+  typedef logic [8*FLIT_BYTES-1:0] flit_bits_t;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  int unsigned cycles       = 20_000;
+  int unsigned wr_pct [3]   = '{80, 80, 80};
+  int unsigned max_pkt      = 12;
+  int unsigned err_pm       = 0;
+  int unsigned drop_pm      = 0;
+  int unsigned forge_pm     = 0;
+  int unsigned spurious_pm  = 0;
+  int unsigned frame_lost   = 0;
+  int unsigned mkerr_pm     = 0;
+  int unsigned lock_lane    = 99;
+  bit          half         = 1'b0;
+  int unsigned weight [3]   = '{1, 1, 1};
+  int unsigned nak_timeout  = 256;
+  int unsigned burst_count  = 4;
+  int unsigned burst_window = 64;
+  int unsigned min_eff      = 0;
+  int unsigned share_tol    = 0;
+  int unsigned max_latency  = 0;
+  bit          sparse_axi   = 1'b0;
+  bit          verbose      = 1'b0;
+  int unsigned retrain_at   = '1;
+  int unsigned clear_at     = '1;
+  int unsigned reset_at     = '1;
+  int unsigned disruptions  = 0;
+
+  // ==========================================================================
+  // Clock, reset and DUT signals
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = !clk;
+
+  logic [2:0][3:0]                 wrr_weight;
+  tx_pattern_e                     pattern;
+  logic                            link_clear;
+  ltsm_state_e                     state;
+  logic [NUM_PROTOCOLS-1:0]        egr_valid;
+  logic [NUM_PROTOCOLS-1:0]        egr_more;
+  logic [NUM_PROTOCOLS-1:0][2:0]   egr_count;
+  chunk_t [NUM_PROTOCOLS-1:0]      egr_slots;
+  logic [NUM_PROTOCOLS-1:0]        egr_take;
+  logic                            egr_short;
+  replay_mode_e                    rp_mode;
+  seq_t                            rp_seq;
+  beat_t                           rp_beat;
+  flit_tags_t                      rp_tags;
+  logic                            beat_pre;
+  beat_idx_t                       beat_pre_idx;
+  logic                            new_beat_valid;
+  beat_idx_t                       new_beat_idx;
+  beat_t                           new_beat;
+  logic                            new_flit_end;
+  logic                            new_flit_data;
+  flit_tags_t                      new_flit_tags;
+  logic                            ack_valid;
+  seq_t                            ack_seq;
+  logic                            nak_req;
+  logic                            nak_sent;
+  cred_field_t                     cred_field;
+  logic                            cred_taken;
+  data_words_t                     tx_logical;
+  phy_words_t                      tx_pattern_word;
+  data_words_t                     rx_word;
+  logic [NUM_DATA_LANES-1:0]       rx_marker;
+  logic                            chunk_valid;
+  chunk_tag_e                      chunk_tag;
+  logic                            chunk_short;
+  chunk_t                          chunk;
+  logic                            hdr_valid;
+  logic                            hdr_ack_valid;
+  seq_t                            hdr_ack;
+  logic                            hdr_nak;
+  logic                            cred_valid;
+  cred_field_t                     rx_cred_field;
+  logic                            framed;
+  logic                            lost_lock;
+  logic                            crc_burst;
+  logic                            evt_crc_err;
+  logic                            evt_proto_err;
+  logic                            evt_marker_miss;
+
+  logic [NUM_PROTOCOLS-1:0]        wr_valid;
+  logic [NUM_PROTOCOLS-1:0][2:0]   wr_count;
+  chunk_t [NUM_PROTOCOLS-1:0]      wr_slots;
+  logic [NUM_PROTOCOLS-1:0][3:0]   wr_end;
+  logic [NUM_PROTOCOLS-1:0]        wr_ready;
+
+  // ==========================================================================
+  // Egress queues and DUTs
+  // ==========================================================================
+
+  for (genvar p = 0; p < NUM_PROTOCOLS; p++) begin : g_queue
+    hsd_slot_queue #(
+      .DEPTH (QDEPTH)
+    ) u_queue (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_clear       (link_clear),
+      .i_wr_valid    (wr_valid[p]),
+      .i_wr_count    (wr_count[p]),
+      .i_wr_slots    (wr_slots[p]),
+      .i_wr_end      (wr_end[p]),
+      .o_wr_ready    (wr_ready[p]),
+      .o_chunk_valid (egr_valid[p]),
+      .o_chunk_more  (egr_more[p]),
+      .o_chunk_count (egr_count[p]),
+      .o_chunk_slots (egr_slots[p]),
+      .i_chunk_take  (egr_take[p]),
+      .i_chunk_short (egr_short)
+    );
+  end
+
+  hsd_tx u_tx (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_wrr_weight       (wrr_weight),
+    .i_pattern          (pattern),
+    .i_half             (half),
+    .i_link_clear       (link_clear),
+    .i_egr_valid        (egr_valid),
+    .i_egr_more         (egr_more),
+    .i_egr_count        (egr_count),
+    .i_egr_slots        (egr_slots),
+    .o_egr_take         (egr_take),
+    .o_egr_short        (egr_short),
+    .i_rp_mode          (rp_mode),
+    .i_rp_seq           (rp_seq),
+    .i_rp_beat          (rp_beat),
+    .i_rp_tags          (rp_tags),
+    .o_beat_pre         (beat_pre),
+    .o_beat_pre_idx     (beat_pre_idx),
+    .o_new_beat_valid   (new_beat_valid),
+    .o_new_beat_idx     (new_beat_idx),
+    .o_new_beat         (new_beat),
+    .o_new_flit_end     (new_flit_end),
+    .o_new_flit_data    (new_flit_data),
+    .o_new_flit_tags    (new_flit_tags),
+    .i_ack_valid        (ack_valid),
+    .i_ack_seq          (ack_seq),
+    .i_nak_req          (nak_req),
+    .o_nak_sent         (nak_sent),
+    .i_cred_field       (cred_field),
+    .o_cred_field_taken (cred_taken),
+    .o_tx_logical       (tx_logical),
+    .o_tx_pattern_word  (tx_pattern_word)
+  );
+
+  hsd_rx u_rx (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_word            (rx_word),
+    .i_marker          (rx_marker),
+    .i_half            (half),
+    .i_state           (state),
+    .i_link_clear      (link_clear),
+    .i_nak_timeout     (10'(nak_timeout)),
+    .i_burst_count     (4'(burst_count)),
+    .i_burst_window    (8'(burst_window)),
+    .o_chunk_valid     (chunk_valid),
+    .o_chunk_tag       (chunk_tag),
+    .o_chunk_short     (chunk_short),
+    .o_chunk           (chunk),
+    .o_hdr_valid       (hdr_valid),
+    .o_hdr_ack_valid   (hdr_ack_valid),
+    .o_hdr_ack         (hdr_ack),
+    .o_hdr_nak         (hdr_nak),
+    .o_cred_valid      (cred_valid),
+    .o_cred_field      (rx_cred_field),
+    .o_ack_valid       (ack_valid),
+    .o_ack_seq         (ack_seq),
+    .o_nak_req         (nak_req),
+    .i_nak_sent        (nak_sent),
+    .o_framed          (framed),
+    .o_lost_lock       (lost_lock),
+    .o_crc_burst       (crc_burst),
+    .o_evt_crc_err     (evt_crc_err),
+    .o_evt_proto_err   (evt_proto_err),
+    .o_evt_marker_miss (evt_marker_miss)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  longint unsigned cycle  = 0;
+  int unsigned     errors = 0;
+  longint unsigned checks = 0;
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  // ==========================================================================
+  // Reference LFSR, written from the polynomial
+  // ==========================================================================
+
+  function automatic lfsr_t ref_seed(int unsigned lane);
+    return {5'(lane), 18'h2_D4B1};
+  endfunction
+
+  // Next word of a lane and the state 32 bits later
+  function automatic word_t ref_word(lfsr_t state);
+    word_t w;
+    lfsr_t st;
+    st = state;
+    for (int i = 0; i < 32; i++) begin
+      w[i] = st[22] ^ st[17];
+      st   = {st[21:0], w[i]};
+    end
+    return w;
+  endfunction
+
+  function automatic lfsr_t ref_advance(lfsr_t state);
+    lfsr_t st;
+    st = state;
+    for (int i = 0; i < 32; i++) st = {st[21:0], st[22] ^ st[17]};
+    return st;
+  endfunction
+
+  // ==========================================================================
+  // Slot streams
+  // ==========================================================================
+
+  slot_t       src_slot [NUM_PROTOCOLS][$];
+  bit          src_end  [NUM_PROTOCOLS][$];
+  slot_t       written  [NUM_PROTOCOLS][$];
+  longint unsigned write_time [NUM_PROTOCOLS][$];
+  int unsigned next_id  [NUM_PROTOCOLS];
+  int unsigned rx_ptr   [NUM_PROTOCOLS];
+  bit          rx_open  [NUM_PROTOCOLS];
+  bit          writing  = 1'b0;
+  longint unsigned delivered [NUM_PROTOCOLS];
+  longint unsigned taken_chunks [NUM_PROTOCOLS];
+  longint unsigned worst_latency = 0;
+
+  function automatic slot_t make_slot(int unsigned p, int unsigned id, int unsigned idx,
+                                      int unsigned len);
+    slot_t s;
+    s[127:120] = 8'hA0 | 8'(p);
+    s[119:96]  = 24'(id);
+    s[95:80]   = 16'(idx);
+    s[79:64]   = 16'(len);
+    s[63:32]   = (id * 32'h9E37_79B9) ^ (idx << 8) ^ p;
+    s[31:0]    = ~(id + idx * 32'h85EB_CA6B);
+    return s;
+  endfunction
+
+  function automatic bit slot_is_end(slot_t s);
+    return s[95:80] == s[79:64] - 16'd1;
+  endfunction
+
+  task automatic new_packet(int unsigned p);
+    int unsigned len;
+    len = 1 + ($urandom % max_pkt);
+    if ($urandom % 4 == 0) len = 1;
+    if (sparse_axi && p == PROTO_AXI) len = 1;
+    for (int unsigned i = 0; i < len; i++) begin
+      src_slot[p].push_back(make_slot(p, next_id[p], i, len));
+      src_end[p].push_back(i == len - 1);
+    end
+    next_id[p]++;
+  endtask
+
+  // Writers finish the packet they have started before they stop
+  task automatic drive_writers();
+    int unsigned n;
+    for (int p = 0; p < NUM_PROTOCOLS; p++) begin
+      wr_valid[p] = 1'b0;
+      wr_count[p] = 3'd0;
+      wr_slots[p] = '0;
+      wr_end[p]   = '0;
+      if (rst_n && (($urandom % 100) < wr_pct[p]) && (writing || src_slot[p].size() != 0)) begin
+        n = 1 + ($urandom % 4);
+        if (wr_pct[p] >= 100) n = 4;
+        if (writing) begin
+          while (src_slot[p].size() < n) new_packet(p);
+        end else if (src_slot[p].size() < n) begin
+          n = src_slot[p].size();
+        end
+        wr_valid[p] = 1'b1;
+        wr_count[p] = 3'(n);
+        for (int unsigned k = 0; k < n; k++) begin
+          wr_slots[p][k] = src_slot[p][k];
+          wr_end[p][k]   = src_end[p][k];
+        end
+      end
+    end
+  endtask
+
+  task automatic sample_writers();
+    for (int p = 0; p < NUM_PROTOCOLS; p++) begin
+      if (wr_valid[p] && wr_ready[p]) begin
+        for (int unsigned k = 0; k < wr_count[p]; k++) begin
+          written[p].push_back(src_slot[p].pop_front());
+          write_time[p].push_back(cycle);
+          void'(src_end[p].pop_front());
+        end
+      end
+    end
+  endtask
+
+  // Received chunk: slots in order, padding only between packets
+  task automatic receive_chunk(int unsigned p, chunk_t c, bit short_chunk);
+    int unsigned n;
+    n = short_chunk ? 3 : 4;
+    for (int unsigned k = 0; k < n; k++) begin
+      if (c[k] == NOP_SLOT) begin
+        if (rx_open[p]) fail($sformatf("padding inside a packet of protocol %0d", p));
+      end else if (rx_ptr[p] >= written[p].size()) begin
+        fail($sformatf("protocol %0d: slot %h never written", p, c[k]));
+      end else begin
+        checks++;
+        if (c[k] != written[p][rx_ptr[p]]) begin
+          fail($sformatf("protocol %0d slot %0d: got %h, expected %h", p, rx_ptr[p], c[k],
+                         written[p][rx_ptr[p]]));
+        end
+        if (cycle - write_time[p][rx_ptr[p]] > worst_latency && p == PROTO_AXI) begin
+          worst_latency = cycle - write_time[p][rx_ptr[p]];
+        end
+        rx_open[p] = !slot_is_end(c[k]);
+        rx_ptr[p]++;
+        delivered[p]++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Replay stand-in
+  // ==========================================================================
+
+  beat_t        store_beat [256][BEATS_PER_FLIT];
+  flit_tags_t   store_tags [256];
+  seq_t         next_seq   = '0;
+  seq_t         unacked_q  [$];
+  bit           replay_on  = 1'b0;
+  int unsigned  replay_idx = 0;
+  replay_mode_e cur_mode   = RP_NULL;
+  seq_t         cur_seq    = '0;
+  beat_t        new_beats  [BEATS_PER_FLIT];
+  longint unsigned last_progress = 0;
+  longint unsigned replays = 0;
+  bit              bc_valid = 1'b0;
+  beat_idx_t       bc_idx   = '0;
+
+  // At full width the next flit is chosen in the cycle that ends a new flit,
+  // so a data flit ending now already holds its sequence number.
+  task automatic rp_decide();
+    bit ending;
+    ending = bc_valid && bc_idx == 2'd3 && cur_mode == RP_NEW && new_flit_data;
+    if (replay_on && replay_idx < unacked_q.size()) begin
+      rp_mode = RP_REPLAY;
+      rp_seq  = unacked_q[replay_idx];
+    end else if (replay_on && ending && replay_idx == unacked_q.size()) begin
+      rp_mode = RP_REPLAY;
+      rp_seq  = next_seq;
+    end else if (unacked_q.size() + int'(ending) < RP_WINDOW) begin
+      rp_mode = RP_NEW;
+      rp_seq  = next_seq + seq_t'(ending);
+    end else begin
+      rp_mode = RP_NULL;
+      rp_seq  = 8'($urandom);
+    end
+  endtask
+
+  function automatic bit seq_covered(seq_t s, seq_t ack);
+    seq_t d;
+    d = ack - s;
+    return !d[SEQ_W-1];
+  endfunction
+
+  task automatic rp_header(bit ack_ok, seq_t ack, bit nak);
+    if (ack_ok) begin
+      while (unacked_q.size() != 0 && seq_covered(unacked_q[0], ack)) begin
+        void'(unacked_q.pop_front());
+        if (replay_idx != 0) replay_idx--;
+        last_progress = cycle;
+      end
+    end
+    if (nak) begin
+      if (verbose) $display("%0d: NAK received, replay of %0d flits from %0d", cycle, unacked_q.size(),
+                            unacked_q.size() != 0 ? unacked_q[0] : 0);
+      replay_on  = 1'b1;
+      replay_idx = 0;
+      replays++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Transmit expectation
+  // ==========================================================================
+
+  logic [8*F_CRC0-1:0] exp_flit_q [$];
+  logic [8*F_CRC0-1:0] exp_flit;
+  flit_tags_t             bc_tags;
+  longint unsigned        flits_sent = 0;
+  longint unsigned        data_flits = 0;
+
+  task automatic tx_expect();
+    beat_t      b;
+    chunk_tag_e tag;
+    flit_hdr_t  h;
+    int         taken;
+
+    if (!bc_valid) begin
+      if (cred_taken) fail("credit field taken outside beat 3");
+      if (nak_sent) fail("NAK sent outside beat 3");
+      return;
+    end
+
+    // Chunk of this beat by flit source
+    b     = '0;
+    tag   = TAG_NONE;
+    taken = -1;
+    for (int p = 0; p < NUM_PROTOCOLS; p++) if (egr_take[p]) taken = p;
+    if (taken >= 0 && cur_mode != RP_NEW) fail("chunk taken outside a new flit");
+    if (taken >= 0 && egr_short != (bc_idx == 2'd3)) fail("short take not on chunk 3");
+    unique case (cur_mode)
+      RP_NEW: begin
+        if (taken >= 0) begin
+          b   = egr_slots[taken];
+          tag = chunk_tag_e'(taken + 1);
+          taken_chunks[taken]++;
+        end
+        if (!new_beat_valid || new_beat_idx != bc_idx) fail("new beat not offered to replay");
+      end
+      RP_REPLAY: begin
+        b   = store_beat[cur_seq][bc_idx];
+        tag = store_tags[cur_seq][bc_idx];
+      end
+      default: ;
+    endcase
+    if (bc_idx == 2'd3) b[BEAT_W-1:PAYLOAD_BITS] = '0;
+    if (cur_mode == RP_NEW) begin
+      checks++;
+      if (new_beat != b) fail($sformatf("new beat %0d differs from the taken chunk", bc_idx));
+      new_beats[bc_idx] = new_beat;
+    end
+    if (bc_idx == 2'd3) exp_flit[8*LAST_BASE +: PAYLOAD_BITS] = b[PAYLOAD_BITS-1:0];
+    else exp_flit[512*bc_idx +: 512] = b;
+    bc_tags[bc_idx] = tag;
+
+    if (bc_idx != 2'd3) begin
+      if (cred_taken) fail("credit field taken outside beat 3");
+      return;
+    end
+
+    // Header fields as sampled in beat 3
+    if (!cred_taken) fail("credit field not taken in beat 3");
+    if (nak_sent != nak_req) fail("NAK sent does not follow the request");
+    h           = '0;
+    h.ack_valid = ack_valid;
+    h.ack       = ack_valid ? ack_seq : '0;
+    h.nak       = nak_req;
+    h.tags      = bc_tags;
+    h.is_data   = (bc_tags != {BEATS_PER_FLIT{TAG_NONE}});
+    if (cur_mode == RP_NULL) h.is_data = 1'b0;
+    if (!h.is_data) h.tags = '0;
+    h.seq = h.is_data ? cur_seq : '0;
+    exp_flit[8*F_HDR +: 32]  = h;
+    exp_flit[8*F_CRED +: 32] = cred_field;
+    exp_flit_q.push_back(exp_flit);
+
+    if (cur_mode == RP_NEW) begin
+      if (!new_flit_end) fail("new flit end missing");
+      if (new_flit_data != h.is_data) fail("new flit data flag wrong");
+      if (h.is_data && new_flit_tags != bc_tags) fail("new flit tags wrong");
+      if (h.is_data) begin
+        for (int k = 0; k < BEATS_PER_FLIT; k++) store_beat[cur_seq][k] = new_beats[k];
+        store_tags[cur_seq] = bc_tags;
+        unacked_q.push_back(cur_seq);
+        if (unacked_q.size() == 1) last_progress = cycle;
+        next_seq++;
+      end
+    end else if (new_flit_end) begin
+      fail("new flit end outside a new flit");
+    end
+    flits_sent++;
+    if (h.is_data) data_flits++;
+  endtask
+
+  // ==========================================================================
+  // Transmit lane monitor
+  // ==========================================================================
+
+  lfsr_t           mon_lfsr [NUM_DATA_LANES];
+  bit              mon_framed  = 1'b0;
+  int unsigned     mon_pos     = 0;
+  int unsigned     mon_flits   = 0;
+  int unsigned     mon_flit_no = 0;
+  flit_bits_t      mon_flit;
+  flit_bits_t      flit_log [int];
+  longint unsigned markers_seen = 0;
+
+  // Labels handed to the channel with each cycle's words
+  kind_e           mon_kind;
+  int unsigned     mon_kind_flit;
+  int unsigned     mon_kind_pos;
+  data_words_t     mon_plain;
+
+  function automatic int unsigned active_lanes();
+    return half ? NUM_HALF_LANES : NUM_DATA_LANES;
+  endfunction
+
+  function automatic int unsigned cycles_per_flit();
+    return half ? 8 : 4;
+  endfunction
+
+  function automatic int unsigned word_byte(int unsigned pos, int unsigned lane);
+    if (half) return 64 * (pos / 2) + 32 * (pos % 2) + 4 * lane;
+    return 64 * pos + 4 * lane;
+  endfunction
+
+  task automatic check_flit(flit_bits_t f);
+    bit [2047:0] bytes;
+    int unsigned crc0;
+    int unsigned crc1;
+    bytes = f;
+    crc0  = hsd_zlib_crc32(bytes, 128);
+    bytes = f >> (8 * 128);
+    crc1  = hsd_zlib_crc32(bytes, 120);
+    checks++;
+    if (f[8*F_CRC0 +: 32] != crc0) fail($sformatf("flit %0d CRC0 %h, zlib %h", mon_flit_no,
+                                                     f[8*F_CRC0 +: 32], crc0));
+    if (f[8*F_CRC1 +: 32] != crc1) fail($sformatf("flit %0d CRC1 %h, zlib %h", mon_flit_no,
+                                                     f[8*F_CRC1 +: 32], crc1));
+    if (exp_flit_q.size() == 0) begin
+      fail("flit on the lanes that was never built");
+    end else begin
+      logic [8*F_CRC0-1:0] e;
+      e = exp_flit_q.pop_front();
+      if (f[8*F_CRC0-1:0] != e) begin
+        for (int b = 0; b < F_CRC0; b += 8) begin
+          if (f[8*b +: 64] != e[8*b +: 64]) begin
+            fail($sformatf("flit %0d bytes %0d..%0d: %h, expected %h", mon_flit_no, b, b + 7,
+                           f[8*b +: 64], e[8*b +: 64]));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic monitor_tx();
+    bit all_marker;
+    if (pattern != PAT_FLIT) mon_framed = 1'b0;
+    mon_kind = KIND_NONE;
+    all_marker = 1'b1;
+    for (int l = 0; l < int'(active_lanes()); l++) if (tx_logical[l] != MARKER_WORD) all_marker = 1'b0;
+    if (half) begin
+      for (int l = NUM_HALF_LANES; l < NUM_DATA_LANES; l++) begin
+        if (tx_logical[l] != '0) fail($sformatf("idle lane %0d not zero at half width", l));
+      end
+    end
+
+    if (!mon_framed) begin
+      if (all_marker && pattern == PAT_FLIT) begin
+        exp_flit_q.delete();
+        mon_framed = 1'b1;
+        mon_pos    = 0;
+        mon_flits  = 0;
+      end else begin
+        return;
+      end
+    end else if (mon_pos == 0 && mon_flits == MARKER_INTERVAL) begin
+      if (!all_marker) fail("marker missing after 256 flits");
+      mon_flits = 0;
+    end else begin
+      // Flit word
+      if (mon_pos == 0 && all_marker) fail($sformatf("marker inside the flit stream after %0d flits", mon_flits));
+      mon_kind      = KIND_DATA;
+      mon_kind_flit = mon_flit_no;
+      mon_kind_pos  = mon_pos;
+      for (int l = 0; l < int'(active_lanes()); l++) begin
+        mon_plain[l] = tx_logical[l] ^ ref_word(mon_lfsr[l]);
+        mon_lfsr[l]  = ref_advance(mon_lfsr[l]);
+        mon_flit[8*word_byte(mon_pos, l) +: 32] = mon_plain[l];
+      end
+      mon_pos++;
+      if (mon_pos == cycles_per_flit()) begin
+        check_flit(mon_flit);
+        flit_log[mon_flit_no] = mon_flit;
+        mon_flit_no++;
+        mon_flits++;
+        mon_pos = 0;
+      end
+      return;
+    end
+
+    // Marker cycle
+    if (verbose) $display("%0d: marker on the lanes after flit %0d", cycle, mon_flit_no);
+    mon_kind = KIND_MARKER;
+    markers_seen++;
+    for (int l = 0; l < NUM_DATA_LANES; l++) mon_lfsr[l] = ref_seed(l);
+  endtask
+
+  // ==========================================================================
+  // Channel
+  // ==========================================================================
+
+  data_words_t ch_words [CH_DELAY];
+  data_words_t ch_plain [CH_DELAY];
+  kind_e       ch_kind  [CH_DELAY];
+  int unsigned ch_flit  [CH_DELAY];
+  int unsigned ch_pos   [CH_DELAY];
+  fate_e       fate [int];
+  int unsigned err_pos;
+  int unsigned err_lane;
+  int unsigned err_bit;
+  flit_bits_t  null_flit;
+  flit_bits_t  forge_flit [int];
+  int unsigned lock_markers = 0;
+  bit          model_framed = 1'b0;
+  longint unsigned pend_due [$];
+  int unsigned pend_flit [$];
+  longint unsigned mark_due [$];
+  logic [NUM_DATA_LANES-1:0] mark_hit [$];
+
+  // Marker checks of the receiver model
+  int unsigned miss_run [NUM_DATA_LANES];
+  longint unsigned exp_marker_miss = 0;
+  longint unsigned obs_marker_miss = 0;
+  bit          exp_lost_lock = 1'b0;
+  longint unsigned exp_lost_lock_at = 0;
+
+  task automatic build_null_flit();
+    bit [2047:0] bytes;
+    null_flit = '0;
+    bytes = '0;
+    null_flit[8*F_CRC0 +: 32] = hsd_zlib_crc32(bytes, 128);
+    null_flit[8*F_CRC1 +: 32] = hsd_zlib_crc32(bytes, 120);
+  endtask
+
+  // A CRC-good flit whose header breaks the format
+  function automatic flit_bits_t make_forged();
+    flit_bits_t  fl;
+    flit_hdr_t   h;
+    bit [2047:0] bytes;
+    int unsigned variant;
+    fl = '0;
+    for (int i = 0; i < 60; i++) fl[32*i +: 32] = $urandom;
+    h      = flit_hdr_t'($urandom);
+    h.tags  = {TAG_NONE, TAG_NONE, TAG_NONE, TAG_AXI};
+    variant = $urandom % 4;
+    unique case (variant)
+      0: begin
+        h.is_data  = 1'b1;
+        h.reserved = 5'(1 + $urandom % 31);
+      end
+      1: begin
+        h.is_data  = 1'b0;
+        h.reserved = '0;
+        h.seq      = '0;
+      end
+      2: begin
+        h.is_data  = 1'b0;
+        h.reserved = '0;
+        h.tags     = '0;
+        h.seq      = 8'(1 + $urandom % 255);
+      end
+      default: begin
+        h.is_data  = 1'b1;
+        h.reserved = '0;
+        h.tags     = '0;
+      end
+    endcase
+    fl[8*F_HDR +: 32]  = h;
+    fl[8*F_CRED +: 32] = $urandom;
+    bytes = fl;
+    fl[8*F_CRC0 +: 32] = hsd_zlib_crc32(bytes, 128);
+    bytes = fl >> 1024;
+    fl[8*F_CRC1 +: 32] = hsd_zlib_crc32(bytes, 120);
+    return fl;
+  endfunction
+
+  task automatic channel();
+    data_words_t w;
+    data_words_t p;
+    kind_e       k;
+    int unsigned f;
+    int unsigned pos;
+    logic [NUM_DATA_LANES-1:0] hit;
+
+    w   = ch_words[CH_DELAY-1];
+    p   = ch_plain[CH_DELAY-1];
+    k   = ch_kind[CH_DELAY-1];
+    f   = ch_flit[CH_DELAY-1];
+    pos = ch_pos[CH_DELAY-1];
+    for (int i = CH_DELAY - 1; i > 0; i--) begin
+      ch_words[i] = ch_words[i-1];
+      ch_plain[i] = ch_plain[i-1];
+      ch_kind[i]  = ch_kind[i-1];
+      ch_flit[i]  = ch_flit[i-1];
+      ch_pos[i]   = ch_pos[i-1];
+    end
+    ch_words[0] = tx_logical;
+    ch_plain[0] = mon_plain;
+    ch_kind[0]  = mon_kind;
+    ch_flit[0]  = mon_kind_flit;
+    ch_pos[0]   = mon_kind_pos;
+
+    // Fate of a flit, decided at its first word
+    if (k == KIND_DATA && pos == 0) begin
+      fate[f] = FATE_CLEAN;
+      if (($urandom % 1000) < err_pm) begin
+        fate[f]  = FATE_BITERR;
+        err_pos  = $urandom % cycles_per_flit();
+        err_lane = $urandom % active_lanes();
+        err_bit  = $urandom % 32;
+      end else if (($urandom % 1000) < drop_pm) begin
+        fate[f] = FATE_DROP;
+      end else if (($urandom % 1000) < forge_pm) begin
+        fate[f]       = FATE_FORGE;
+        forge_flit[f] = make_forged();
+      end
+    end
+    if (k == KIND_DATA && fate[f] == FATE_BITERR && pos == err_pos) begin
+      w[err_lane][err_bit] = !w[err_lane][err_bit];
+    end
+    if (k == KIND_DATA && fate[f] == FATE_DROP) begin
+      for (int l = 0; l < int'(active_lanes()); l++) begin
+        w[l] = w[l] ^ p[l] ^ null_flit[8*word_byte(pos, l) +: 32];
+      end
+    end
+    if (k == KIND_DATA && fate[f] == FATE_FORGE) begin
+      for (int l = 0; l < int'(active_lanes()); l++) begin
+        w[l] = w[l] ^ p[l] ^ forge_flit[f][8*word_byte(pos, l) +: 32];
+      end
+    end
+
+    // The marker that frames the receiver loses up to half of its lanes
+    if (k == KIND_MARKER && !model_framed) begin
+      for (int unsigned l = 0; l < frame_lost && l < active_lanes() / 2; l++) begin
+        w[active_lanes()-1-l][$urandom % 32] ^= 1'b1;
+      end
+    end
+
+    // Marker errors on counted markers
+    if (k == KIND_MARKER && model_framed) begin
+      if (($urandom % 1000) < mkerr_pm) begin
+        int unsigned lane;
+        lane = $urandom % active_lanes();
+        w[lane][$urandom % 32] ^= 1'b1;
+      end
+      if (lock_lane < active_lanes() && lock_markers < 4 && cycle > cycles / 4) begin
+        w[lock_lane][0] ^= 1'b1;
+        lock_markers++;
+      end
+    end
+
+    for (int l = 0; l < NUM_DATA_LANES; l++) hit[l] = (w[l] == MARKER_WORD);
+    rx_word   <= w;
+    rx_marker <= hit;
+
+    // The receiver sees a word one cycle after it leaves the channel and
+    // decides on a flit RX_VERDICT cycles after its last word has left.
+    if (k == KIND_MARKER) begin
+      mark_due.push_back(cycle + 1);
+      mark_hit.push_back(hit);
+    end
+    if (k == KIND_DATA && pos == cycles_per_flit() - 1) begin
+      pend_due.push_back(cycle + RX_VERDICT);
+      pend_flit.push_back(int'(f));
+    end
+  endtask
+
+  // ==========================================================================
+  // Receiver model
+  // ==========================================================================
+
+  typedef struct {
+    logic        ack_valid;
+    seq_t        ack;
+    logic        nak;
+    cred_field_t cred;
+  } hdr_exp_t;
+
+  typedef struct {
+    chunk_tag_e tag;
+    chunk_t     data;
+    bit         short_chunk;
+  } chunk_exp_t;
+
+  hdr_exp_t        exp_hdr_q   [$];
+  chunk_exp_t      exp_chunk_q [$];
+  seq_t            model_expected = '0;
+  longint unsigned exp_crc_err = 0;
+  longint unsigned obs_crc_err = 0;
+  longint unsigned exp_proto_err = 0;
+  longint unsigned obs_proto_err = 0;
+  longint unsigned accepted    = 0;
+  longint unsigned duplicates  = 0;
+  bit              model_episode = 1'b0;
+  longint unsigned episode_start = 0;
+  longint unsigned episode_end   = 0;
+  bit              burst_hist [$];
+  bit              nak_req_prev = 1'b0;
+  bit              nak_raised   = 1'b0;
+  longint unsigned last_nak_sent = 0;
+  bit              burst_prev = 1'b0;
+  bit              lock_prev  = 1'b0;
+  longint unsigned naks = 0;
+  longint unsigned nak_hold_until = 0;
+  longint unsigned nak_resends = 0;
+  bit              exp_burst = 1'b0;
+  longint unsigned exp_burst_at = 0;
+
+  task automatic rx_model(int unsigned f);
+    flit_bits_t flit;
+    flit_hdr_t  h;
+    bit         crc_bad;
+    bit         gap;
+    seq_t       d;
+    int         errs;
+    bit         forged;
+
+    crc_bad = (fate[f] == FATE_BITERR);
+    if (verbose) begin
+      flit_hdr_t v;
+      v = flit_log[f][8*F_HDR +: 32];
+      $display("%0d: flit %0d out of channel, fate %0d, data %0b seq %0d ack %0b/%0d nak %0b, expected %0d",
+               cycle, f, fate[f], v.is_data, v.seq, v.ack_valid, v.ack, v.nak, model_expected);
+    end
+    flit    = (fate[f] == FATE_DROP) ? null_flit : flit_log[f];
+    forged  = (fate[f] == FATE_FORGE);
+    fate.delete(f);
+    flit_log.delete(f);
+    forge_flit.delete(f);
+    h       = flit[8*F_HDR +: 32];
+    gap     = 1'b0;
+
+    // Burst window over received flits
+    burst_hist.push_back(crc_bad);
+    while (burst_hist.size() > 255) void'(burst_hist.pop_front());
+    if (crc_bad && burst_count != 0 && !exp_burst) begin
+      errs = 0;
+      for (int i = 0; i < int'(burst_window) && i < burst_hist.size(); i++) begin
+        errs += burst_hist[burst_hist.size() - 1 - i];
+      end
+      if (errs >= int'(burst_count)) begin
+        exp_burst    = 1'b1;
+        exp_burst_at = cycle;
+      end
+    end
+
+    if (crc_bad) begin
+      exp_crc_err++;
+    end else if (forged) begin
+      exp_proto_err++;
+    end else begin
+      hdr_exp_t e;
+      e.ack_valid = h.ack_valid;
+      e.ack       = h.ack;
+      e.nak       = h.nak;
+      e.cred      = flit[8*F_CRED +: 32];
+      exp_hdr_q.push_back(e);
+      d = h.seq - model_expected;
+      if (h.is_data && d == '0) begin
+        for (int k = 0; k < BEATS_PER_FLIT; k++) begin
+          if (h.tags[k] != TAG_NONE) begin
+            chunk_exp_t c;
+            c.tag         = h.tags[k];
+            c.data        = flit[512*k +: 512];
+            c.short_chunk = (k == 3);
+            if (k == 3) c.data[3] = '0;
+            exp_chunk_q.push_back(c);
+          end
+        end
+        model_expected++;
+        accepted++;
+        if (model_episode) episode_end = cycle;
+        model_episode = 1'b0;
+      end else if (h.is_data && !d[SEQ_W-1]) begin
+        gap = 1'b1;
+      end else if (h.is_data) begin
+        duplicates++;
+      end
+    end
+    if ((crc_bad || gap) && !model_episode) begin
+      model_episode = 1'b1;
+      episode_start = cycle;
+      nak_raised    = 1'b0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Receiver output checks
+  // ==========================================================================
+
+  task automatic check_rx();
+    if (evt_proto_err) begin
+      obs_proto_err++;
+      if (obs_proto_err > exp_proto_err) fail("protocol error reported for a well-formed flit");
+    end
+    if (evt_crc_err) begin
+      obs_crc_err++;
+      if (obs_crc_err > exp_crc_err) fail("CRC error reported with none injected");
+    end
+    if (evt_marker_miss) obs_marker_miss++;
+
+    if (hdr_valid) begin
+      if (!cred_valid) fail("header without credit field");
+      if (exp_hdr_q.size() == 0) begin
+        fail("header reported for no good flit");
+      end else begin
+        hdr_exp_t e;
+        e = exp_hdr_q.pop_front();
+        checks++;
+        if (hdr_ack_valid != e.ack_valid || hdr_ack != e.ack || hdr_nak != e.nak) begin
+          fail($sformatf("header ack %0b/%0d nak %0b, expected %0b/%0d nak %0b", hdr_ack_valid,
+                         hdr_ack, hdr_nak, e.ack_valid, e.ack, e.nak));
+        end
+        if (rx_cred_field != e.cred) fail($sformatf("credit field %h, expected %h", rx_cred_field,
+                                                    e.cred));
+      end
+      rp_header(hdr_ack_valid, hdr_ack, hdr_nak);
+    end else if (cred_valid) begin
+      fail("credit field without header");
+    end
+
+    if (chunk_valid) begin
+      if (exp_chunk_q.size() == 0) begin
+        fail("chunk dispatched from no accepted flit");
+      end else begin
+        chunk_exp_t e;
+        e = exp_chunk_q.pop_front();
+        checks++;
+        if (chunk_tag != e.tag || chunk != e.data || chunk_short != e.short_chunk) begin
+          fail($sformatf("chunk tag %0d short %0b, expected tag %0d short %0b%s", chunk_tag,
+                         chunk_short, e.tag, e.short_chunk, chunk != e.data ? ", data differs" : ""));
+        end
+        if (chunk_tag != TAG_NONE) receive_chunk(int'(chunk_tag) - 1, chunk, chunk_short);
+      end
+    end
+
+    // NAK once per episode, again after the timer
+    if (nak_req && !nak_req_prev) begin
+      if (!model_episode && cycle - episode_end > 8) fail("NAK raised outside an error episode");
+      if (nak_raised) nak_resends++;
+      if (nak_raised && cycle > nak_hold_until) begin
+        if (cycle - last_nak_sent != nak_timeout + 2) begin
+          fail($sformatf("NAK resent %0d cycles after the last one, expected %0d",
+                         cycle - last_nak_sent, nak_timeout + 2));
+        end
+      end
+      nak_raised = 1'b1;
+    end
+    if (model_episode && !nak_raised && cycle - episode_start > 12 && cycle > nak_hold_until) begin
+      fail("no NAK for an error episode");
+      nak_raised = 1'b1;
+    end
+    if (nak_sent) begin
+      last_nak_sent = cycle;
+      naks++;
+    end
+    if (model_episode && nak_raised && !nak_req && cycle - last_nak_sent > nak_timeout + 8
+        && cycle - episode_start > nak_timeout + 8 && cycle > nak_hold_until) begin
+      fail("NAK not resent after the timer");
+      last_nak_sent = cycle;
+    end
+    nak_req_prev = nak_req;
+
+    // Burst and lock
+    if (crc_burst && !burst_prev) begin
+      if (!exp_burst) fail("CRC burst with too few errors");
+      else if (cycle - exp_burst_at > 8) fail("CRC burst late");
+    end
+    if (exp_burst && !crc_burst && cycle - exp_burst_at > 8) begin
+      fail("CRC burst not reported");
+      exp_burst = 1'b0;
+    end
+    burst_prev = crc_burst;
+    if (lost_lock && !lock_prev) begin
+      if (!exp_lost_lock) fail("lost lock without four missed markers");
+      else if (cycle - exp_lost_lock_at > 6) fail("lost lock late");
+    end
+    if (exp_lost_lock && !lost_lock && cycle - exp_lost_lock_at > 6) begin
+      fail("lost lock not reported");
+      exp_lost_lock = 1'b0;
+    end
+    lock_prev = lost_lock;
+  endtask
+
+  // ==========================================================================
+  // Clocked processes
+  // ==========================================================================
+
+  // Markers and flits reach the receiver rules in channel order
+  task automatic process_pending();
+    while (mark_due.size() != 0 && mark_due[0] <= cycle) begin
+      logic [NUM_DATA_LANES-1:0] hit;
+      int unsigned               votes;
+      void'(mark_due.pop_front());
+      hit   = mark_hit.pop_front();
+      votes = 0;
+      for (int l = 0; l < int'(active_lanes()); l++) votes += hit[l];
+      if (model_framed && state == LT_ACTIVE) begin
+        bit any_miss;
+        any_miss = 1'b0;
+        for (int l = 0; l < int'(active_lanes()); l++) begin
+          if (!hit[l]) begin
+            any_miss = 1'b1;
+            miss_run[l]++;
+            if (miss_run[l] == 4 && !exp_lost_lock) begin
+              exp_lost_lock    = 1'b1;
+              exp_lost_lock_at = cycle;
+            end
+          end else begin
+            miss_run[l] = 0;
+          end
+        end
+        if (any_miss) exp_marker_miss++;
+      end else if (!model_framed && (state == LT_ACTIVE || state == LT_PARAM)
+                   && votes * 2 >= active_lanes()) begin
+        model_framed = 1'b1;
+      end
+    end
+    while (pend_due.size() != 0 && pend_due[0] <= cycle) begin
+      int unsigned f;
+      void'(pend_due.pop_front());
+      f = pend_flit.pop_front();
+      if (state == LT_ACTIVE && !link_clear) begin
+        rx_model(f);
+      end else begin
+        fate.delete(f);
+        flit_log.delete(f);
+        forge_flit.delete(f);
+      end
+    end
+  endtask
+
+  // Link down: queues, sequence state and framing all start again
+  task automatic model_flush();
+    exp_flit_q.delete();
+    mon_framed = 1'b0;
+    mon_pos    = 0;
+    for (int i = 0; i < CH_DELAY; i++) begin
+      ch_words[i] = '0;
+      ch_kind[i]  = KIND_NONE;
+    end
+    pend_due.delete();
+    pend_flit.delete();
+    mark_due.delete();
+    mark_hit.delete();
+    fate.delete();
+    flit_log.delete();
+    forge_flit.delete();
+    model_expected = '0;
+    exp_hdr_q.delete();
+    exp_chunk_q.delete();
+    model_episode = 1'b0;
+    nak_raised    = 1'b0;
+    burst_hist.delete();
+    frame_loss();
+    unacked_q.delete();
+    next_seq   = '0;
+    replay_on  = 1'b0;
+    replay_idx = 0;
+    cur_mode   = RP_NULL;
+    bc_valid   = 1'b0;
+    for (int p = 0; p < NUM_PROTOCOLS; p++) begin
+      src_slot[p].delete();
+      src_end[p].delete();
+      while (written[p].size() > rx_ptr[p]) begin
+        void'(written[p].pop_back());
+        void'(write_time[p].pop_back());
+      end
+      rx_open[p] = 1'b0;
+    end
+  endtask
+
+  // Framing lost: the receiver clears lock and burst state
+  task automatic frame_loss();
+    model_framed  = 1'b0;
+    exp_burst     = 1'b0;
+    exp_lost_lock = 1'b0;
+    for (int l = 0; l < NUM_DATA_LANES; l++) miss_run[l] = 0;
+  endtask
+
+  cred_field_t next_cred;
+  beat_t       next_rp_beat;
+  flit_tags_t  next_rp_tags;
+  bit          running = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+    if (running && (!rst_n || link_clear)) begin
+      check_rx();
+      model_flush();
+      rx_word   <= '0;
+      rx_marker <= '0;
+      nak_hold_until = cycle + 20;
+    end else if (rst_n && running) begin
+      if (state != LT_ACTIVE && state != LT_PARAM && model_framed) frame_loss();
+      if (state != LT_ACTIVE) nak_hold_until = cycle + nak_timeout + 100;
+      process_pending();
+      sample_writers();
+      tx_expect();
+      if (cred_taken) next_cred = cred_field_t'($urandom);
+
+      // Replay source for the next beat
+      if (beat_pre) begin
+        if (beat_pre_idx == 2'd0) begin
+          cur_mode = rp_mode;
+          cur_seq  = rp_seq;
+          if (rp_mode == RP_REPLAY) replay_idx++;
+          else replay_on = 1'b0;
+        end
+        if (cur_mode == RP_REPLAY) begin
+          next_rp_beat = store_beat[cur_seq][beat_pre_idx];
+          next_rp_tags = store_tags[cur_seq];
+        end else begin
+          next_rp_beat = {16{$urandom}};
+          next_rp_tags = flit_tags_t'($urandom);
+        end
+      end
+      bc_valid = beat_pre;
+      bc_idx   = beat_pre_idx;
+
+      // Replay without a NAK, which sends flits the receiver already holds
+      if (!replay_on && unacked_q.size() != 0 && ($urandom % 1000) < spurious_pm) begin
+        replay_on  = 1'b1;
+        replay_idx = 0;
+        replays++;
+      end
+
+      // Replay timeout
+      if (unacked_q.size() != 0 && !replay_on && cycle - last_progress > RP_TIMEOUT) begin
+        replay_on     = 1'b1;
+        replay_idx    = 0;
+        last_progress = cycle;
+        replays++;
+      end
+
+      check_rx();
+      monitor_tx();
+      channel();
+    end
+  end
+
+  always @(negedge clk) begin
+    if (running) begin
+      drive_writers();
+      rp_decide();
+      rp_beat    = next_rp_beat;
+      rp_tags    = next_rp_tags;
+      cred_field = next_cred;
+    end
+  end
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  longint unsigned window_start;
+  longint unsigned window_slots;
+  longint unsigned window_chunks [NUM_PROTOCOLS];
+
+  initial begin
+    int unsigned w;
+    void'($value$plusargs("cycles=%d", cycles));
+    if ($value$plusargs("wr_pct=%d", w)) wr_pct = '{w, w, w};
+    void'($value$plusargs("axi_pct=%d", wr_pct[0]));
+    void'($value$plusargs("msg_pct=%d", wr_pct[1]));
+    void'($value$plusargs("stream_pct=%d", wr_pct[2]));
+    void'($value$plusargs("max_pkt=%d", max_pkt));
+    void'($value$plusargs("err_per_mille=%d", err_pm));
+    void'($value$plusargs("drop_per_mille=%d", drop_pm));
+    void'($value$plusargs("forge_per_mille=%d", forge_pm));
+    void'($value$plusargs("spurious_replay_per_mille=%d", spurious_pm));
+    void'($value$plusargs("frame_marker_lost=%d", frame_lost));
+    void'($value$plusargs("marker_err_per_mille=%d", mkerr_pm));
+    void'($value$plusargs("lock_lane=%d", lock_lane));
+    void'($value$plusargs("weight_axi=%d", weight[0]));
+    void'($value$plusargs("weight_msg=%d", weight[1]));
+    void'($value$plusargs("weight_stream=%d", weight[2]));
+    void'($value$plusargs("nak_timeout=%d", nak_timeout));
+    void'($value$plusargs("burst_count=%d", burst_count));
+    void'($value$plusargs("burst_window=%d", burst_window));
+    void'($value$plusargs("min_eff=%d", min_eff));
+    void'($value$plusargs("share_tol=%d", share_tol));
+    void'($value$plusargs("max_latency=%d", max_latency));
+    half       = $test$plusargs("half");
+    sparse_axi = $test$plusargs("sparse_axi");
+    verbose    = $test$plusargs("verbose");
+    void'($value$plusargs("retrain_at=%d", retrain_at));
+    void'($value$plusargs("clear_at=%d", clear_at));
+    void'($value$plusargs("reset_at=%d", reset_at));
+
+    for (int p = 0; p < NUM_PROTOCOLS; p++) begin
+      wrr_weight[p] = 4'(weight[p]);
+      next_id[p]    = 1;
+      rx_ptr[p]     = 0;
+      rx_open[p]    = 1'b0;
+      delivered[p]  = 0;
+      taken_chunks[p] = 0;
+    end
+    for (int l = 0; l < NUM_DATA_LANES; l++) begin
+      mon_lfsr[l] = ref_seed(l);
+      miss_run[l] = 0;
+    end
+    for (int i = 0; i < CH_DELAY; i++) begin
+      ch_words[i] = '0;
+      ch_plain[i] = '0;
+      ch_kind[i]  = KIND_NONE;
+      ch_flit[i]  = 0;
+      ch_pos[i]   = 0;
+    end
+    mon_plain     = '0;
+    mon_kind      = KIND_NONE;
+    mon_kind_flit = 0;
+    mon_kind_pos  = 0;
+    build_null_flit();
+
+    rst_n      = 1'b0;
+    link_clear = 1'b0;
+    pattern    = PAT_OFF;
+    state      = LT_RESET;
+    rp_mode    = RP_NULL;
+    rp_seq     = '0;
+    rp_beat    = '0;
+    rp_tags    = '0;
+    cred_field = '0;
+    next_cred  = cred_field_t'($urandom);
+    wr_valid   = '0;
+    wr_count   = '0;
+    wr_slots   = '0;
+    wr_end     = '0;
+    rx_word    = '0;
+    rx_marker  = '0;
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Training blocks, then flits
+    pattern = PAT_TBLOCK;
+    state   = LT_PARAM;
+    repeat (40) @(negedge clk);
+    running = 1'b1;
+    writing = 1'b1;
+    pattern = PAT_FLIT;
+    state   = LT_ACTIVE;
+
+    repeat (cycles / 5) @(negedge clk);
+    window_start = cycle;
+    window_slots = delivered[0] + delivered[1] + delivered[2];
+    for (int p = 0; p < NUM_PROTOCOLS; p++) window_chunks[p] = taken_chunks[p];
+    for (int unsigned c = 0; c < cycles - cycles / 5; c++) begin
+      @(negedge clk);
+      if (c == retrain_at) begin
+        // Retrain under traffic: training blocks, then flits again
+        pattern = PAT_TBLOCK;
+        state   = LT_RETRAIN;
+        repeat (150) @(negedge clk);
+        state      = LT_PARAM;
+        pattern    = PAT_FLIT;
+        replay_on  = 1'b1;
+        replay_idx = 0;
+        repeat (30) @(negedge clk);
+        state = LT_ACTIVE;
+        disruptions++;
+      end
+      if (c == clear_at) begin
+        link_clear = 1'b1;
+        @(negedge clk);
+        link_clear = 1'b0;
+        disruptions++;
+      end
+      if (c == reset_at) begin
+        rst_n = 1'b0;
+        repeat (6) @(negedge clk);
+        rst_n = 1'b1;
+        disruptions++;
+      end
+    end
+    begin
+      longint unsigned span;
+      longint unsigned slots;
+      longint unsigned total;
+      real             eff;
+      span  = cycle - window_start;
+      slots = delivered[0] + delivered[1] + delivered[2] - window_slots;
+      eff   = 100.0 * real'(slots) / (real'(span) / real'(cycles_per_flit()) * 15.0);
+      $display("RESULT slot efficiency %0.2f %% over %0d cycles", eff, span);
+      if (min_eff != 0 && eff < real'(min_eff)) fail($sformatf("slot efficiency %0.2f %% below %0d %%", eff, min_eff));
+      total = 0;
+      for (int p = 0; p < NUM_PROTOCOLS; p++) total += taken_chunks[p] - window_chunks[p];
+      for (int p = 0; p < NUM_PROTOCOLS; p++) begin
+        real share;
+        real want;
+        share = 100.0 * real'(taken_chunks[p] - window_chunks[p]) / real'(total);
+        want  = 100.0 * real'(weight[p] == 0 ? 1 : weight[p])
+              / real'((weight[0] == 0 ? 1 : weight[0]) + (weight[1] == 0 ? 1 : weight[1])
+                      + (weight[2] == 0 ? 1 : weight[2]));
+        $display("RESULT protocol %0d chunk share %0.1f %% (weights give %0.1f %%)", p, share, want);
+        if (share_tol != 0 && (share > want + share_tol || share < want - share_tol)) begin
+          fail($sformatf("protocol %0d share %0.1f %%, weights give %0.1f %%", p, share, want));
+        end
+      end
+    end
+
+    // Drain
+    writing = 1'b0;
+    wr_pct  = '{100, 100, 100};
+    begin
+      longint unsigned limit;
+      limit = cycle + 20_000;
+      while (cycle < limit && (rx_ptr[0] != written[0].size() || rx_ptr[1] != written[1].size()
+                               || rx_ptr[2] != written[2].size() || src_slot[0].size() != 0
+                               || src_slot[1].size() != 0 || src_slot[2].size() != 0)) begin
+        @(negedge clk);
+      end
+    end
+    repeat (50) @(negedge clk);
+
+    for (int p = 0; p < NUM_PROTOCOLS; p++) begin
+      if (rx_ptr[p] != written[p].size()) begin
+        fail($sformatf("protocol %0d delivered %0d of %0d slots", p, rx_ptr[p], written[p].size()));
+      end
+    end
+    if (exp_chunk_q.size() != 0) fail($sformatf("%0d chunks never dispatched", exp_chunk_q.size()));
+    if (obs_crc_err != exp_crc_err) fail($sformatf("%0d CRC errors reported, %0d injected", obs_crc_err,
+                                                   exp_crc_err));
+    if (obs_proto_err != exp_proto_err) begin
+      fail($sformatf("%0d protocol errors reported, %0d forged", obs_proto_err, exp_proto_err));
+    end
+    if ($test$plusargs("expect_proto_err") && obs_proto_err == 0) fail("no protocol error seen");
+    if (obs_marker_miss != exp_marker_miss) begin
+      fail($sformatf("%0d marker misses reported, %0d injected", obs_marker_miss, exp_marker_miss));
+    end
+    if ($test$plusargs("expect_burst") && !burst_prev) fail("no CRC burst seen");
+    if ($test$plusargs("expect_lock") && !lock_prev) fail("no lost lock seen");
+    if ($test$plusargs("expect_marker_miss") && obs_marker_miss == 0) fail("no marker miss seen");
+    if ($test$plusargs("expect_nak") && naks == 0) fail("no NAK seen");
+    if ($test$plusargs("expect_duplicate") && duplicates == 0) fail("no duplicate flit seen");
+    if ($test$plusargs("expect_resend") && nak_resends == 0) fail("no NAK resent by the timer");
+    if ((retrain_at != '1 || clear_at != '1 || reset_at != '1) && disruptions == 0) begin
+      fail("disruption never happened");
+    end
+    $display("RESULT crc burst %0b, lost lock %0b, marker misses %0d, protocol errors %0d", burst_prev,
+             lock_prev, obs_marker_miss, obs_proto_err);
+    if (max_latency != 0 && worst_latency > max_latency) begin
+      fail($sformatf("AXI slot latency %0d cycles, limit %0d", worst_latency, max_latency));
+    end
+
+    $display("RESULT flits %0d data %0d accepted %0d crc errors %0d naks %0d (%0d by timer) replays %0d markers %0d",
+             flits_sent, data_flits, accepted, obs_crc_err, naks, nak_resends, replays, markers_seen);
+    $display("RESULT slots delivered %0d %0d %0d, duplicates %0d, worst AXI latency %0d, checks %0d",
+             delivered[0], delivered[1], delivered[2], duplicates, worst_latency, checks);
+    if (errors == 0 && checks > 0 && accepted > 0) $display("TEST PASSED");
+    else $error("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

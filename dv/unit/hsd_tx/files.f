@@ -1,0 +1,6 @@
+rtl/hsd_pkg.sv
+rtl/hsd_tx_crc.sv
+rtl/hsd_tx_arb.sv
+rtl/hsd_tx_lane.sv
+rtl/hsd_tx.sv
+dv/unit/hsd_tx/tb_hsd_tx.sv

@@ -1,0 +1,204 @@
+// ============================================================================
+// hsd_rx_frame.sv : receive framing, descrambling and beat assembly
+// ============================================================================
+
+module hsd_rx_frame
+  import hsd_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  data_words_t                      i_word,
+    input  logic        [NUM_DATA_LANES-1:0] i_marker,
+    input  logic                             i_half,
+    input  logic                             i_enable,
+    input  logic                             i_active,
+    output logic                             o_framed,
+    output logic                             o_beat_valid,
+    output beat_idx_t                        o_beat_idx,
+    output beat_t                            o_beat,
+    output logic                             o_lost_lock,
+    output logic                             o_evt_marker_miss
+);
+
+  // Data cycles per lane between markers
+  localparam int unsigned FULL_WORDS = MARKER_INTERVAL * BEATS_PER_FLIT;
+  localparam int unsigned HALF_WORDS = 2 * FULL_WORDS;
+  localparam int unsigned POS_W = $clog2(HALF_WORDS + 1);
+  localparam int unsigned MISS_LIMIT = 4;
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  // ==========================================================================
+  // Framing
+  // ==========================================================================
+
+  logic [NUM_DATA_LANES-1:0] lane_on;
+  logic [               4:0] votes;
+  logic                      first_marker;
+  logic                      framed_r;
+  pos_t                      pos_r;
+  logic                      at_marker;
+  logic                      data_cycle;
+
+  assign lane_on = i_half ? NUM_DATA_LANES'({NUM_HALF_LANES{1'b1}}) : '1;
+
+  // Half of the active lanes suffice, so one bad lane cannot delay framing
+  always_comb begin
+    votes = '0;
+    for (int l = 0; l < NUM_DATA_LANES; l++) votes = votes + 5'(i_marker[l] && lane_on[l]);
+  end
+
+  assign first_marker = !framed_r && (votes >= (i_half ? 5'd4 : 5'd8));
+  assign at_marker    = framed_r && (pos_r == (i_half ? pos_t'(HALF_WORDS) : pos_t'(FULL_WORDS)));
+  assign data_cycle   = framed_r && !at_marker;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      framed_r <= 1'b0;
+      pos_r    <= '0;
+    end else if (first_marker || at_marker) begin
+      framed_r <= 1'b1;
+      pos_r    <= '0;
+    end else if (data_cycle) begin
+      pos_r <= pos_r + 1'b1;
+    end
+  end
+
+  assign o_framed = framed_r;
+
+  // ==========================================================================
+  // Descramblers
+  // ==========================================================================
+
+  lfsr_t       [NUM_DATA_LANES-1:0] descramble_r;
+  data_words_t                      plain;
+
+  always_comb begin
+    for (int l = 0; l < NUM_DATA_LANES; l++) plain[l] = i_word[l] ^ lfsr_word(descramble_r[l]);
+  end
+
+  // The word at every marker position is dropped and the lanes reseeded,
+  // whether or not it matched, so a marker bit error costs no data.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < NUM_DATA_LANES; l++) descramble_r[l] <= lfsr_seed(lane_idx_t'(l));
+    end else begin
+      for (int l = 0; l < NUM_DATA_LANES; l++) begin
+        if (first_marker || at_marker) descramble_r[l] <= lfsr_seed(lane_idx_t'(l));
+        else if (data_cycle && lane_on[l]) descramble_r[l] <= lfsr_next(descramble_r[l]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Beat assembly
+  // ==========================================================================
+
+  data_words_t plain_r;
+  logic        plain_valid_r;
+  logic        plain_upper_r;
+  beat_idx_t   plain_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      plain_valid_r <= 1'b0;
+      plain_upper_r <= 1'b0;
+      plain_idx_r   <= '0;
+    end else begin
+      plain_valid_r <= data_cycle;
+      plain_upper_r <= i_half && pos_r[0];
+      plain_idx_r   <= i_half ? pos_r[2:1] : pos_r[1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (data_cycle) plain_r <= plain;
+  end
+
+  // At half width the lower 32 bytes wait for the upper ones
+  logic      [BEAT_W/2-1:0] lower_r;
+  beat_t                    beat_r;
+  logic                     beat_valid_r;
+  beat_idx_t                beat_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (plain_valid_r && i_half && !plain_upper_r) lower_r <= plain_r[NUM_HALF_LANES-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (plain_valid_r && !i_half) beat_r <= plain_r;
+    else if (plain_valid_r && plain_upper_r) beat_r <= {plain_r[NUM_HALF_LANES-1:0], lower_r};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      beat_valid_r <= 1'b0;
+      beat_idx_r   <= '0;
+    end else begin
+      beat_valid_r <= plain_valid_r && (!i_half || plain_upper_r);
+      beat_idx_r   <= plain_idx_r;
+    end
+  end
+
+  assign o_beat_valid = beat_valid_r;
+  assign o_beat_idx   = beat_idx_r;
+  assign o_beat       = beat_r;
+
+  // ==========================================================================
+  // Marker checks
+  // ==========================================================================
+
+  logic [NUM_DATA_LANES-1:0][2:0] miss_r;
+  logic                           lost_lock_r;
+  logic                           miss_evt_r;
+  logic [NUM_DATA_LANES-1:0]      lane_miss;
+
+  assign lane_miss = lane_on & ~i_marker;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      miss_r      <= '0;
+      lost_lock_r <= 1'b0;
+      miss_evt_r  <= 1'b0;
+    end else begin
+      miss_evt_r <= at_marker && i_active && (lane_miss != '0);
+      if (at_marker && i_active) begin
+        for (int l = 0; l < NUM_DATA_LANES; l++) begin
+          if (!lane_miss[l]) miss_r[l] <= '0;
+          else if (miss_r[l] != 3'(MISS_LIMIT)) miss_r[l] <= miss_r[l] + 1'b1;
+          if (lane_miss[l] && miss_r[l] == 3'(MISS_LIMIT - 1)) lost_lock_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_lost_lock       = lost_lock_r;
+  assign o_evt_marker_miss = miss_evt_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_pos_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pos_r) <= HALF_WORDS)
+  else $error("hsd_rx_frame: position out of range");
+  beat_idx_t beat_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) beat_expect_r <= '0;
+    else if (o_beat_valid) beat_expect_r <= o_beat_idx + 1'b1;
+  end
+
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
+    o_beat_valid |-> (o_beat_idx == beat_expect_r))
+  else $error("hsd_rx_frame: beats out of order");
+  a_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable) $rose(
+      framed_r
+  ) |-> (pos_r == '0))
+  else $error("hsd_rx_frame: framing without a flit start");
+`endif
+
+endmodule

@@ -1,0 +1,148 @@
+// ============================================================================
+// hsd_tx_lane.sv : transmit lane patterns, scrambling and striping
+// ============================================================================
+
+module hsd_tx_lane
+  import hsd_pkg::*;
+(
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  tx_pattern_e i_pattern,
+    input  logic        i_half,
+    input  logic        i_marker,
+    input  logic        i_beat_valid,
+    input  logic        i_beat_upper,
+    input  beat_t       i_beat,
+    output data_words_t o_tx_logical,
+    output phy_words_t  o_tx_pattern_word
+);
+
+  localparam int unsigned TBLOCK_IDX_W = $clog2(TBLOCK_WORDS);
+
+  // ==========================================================================
+  // PRBS per physical lane
+  // ==========================================================================
+
+  lfsr_t      [NUM_PHY_LANES-1:0] prbs_r;
+  phy_words_t                     prbs_word;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHY_LANES; p++) prbs_word[p] = lfsr_word(prbs_r[p]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) prbs_r[p] <= lfsr_seed(lane_idx_t'(p));
+    end else begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) prbs_r[p] <= lfsr_next(prbs_r[p]);
+    end
+  end
+
+  // ==========================================================================
+  // Training blocks
+  // ==========================================================================
+
+  logic [  TBLOCK_IDX_W-1:0] tblock_word_r;
+  logic [TBLOCK_COUNT_W-1:0] tblock_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_pattern != PAT_TBLOCK) begin
+      tblock_word_r  <= '0;
+      tblock_count_r <= '0;
+    end else begin
+      tblock_word_r <= tblock_word_r + 1'b1;
+      if (tblock_word_r == TBLOCK_IDX_W'(TBLOCK_WORDS - 1)) tblock_count_r <= tblock_count_r + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Pattern word register
+  // ==========================================================================
+
+  phy_words_t pattern_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pattern_word_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        unique case (i_pattern)
+          PAT_OFF:  pattern_word_r[p] <= '0;
+          PAT_PRBS: pattern_word_r[p] <= prbs_word[p];
+          PAT_FLIT: pattern_word_r[p] <= prbs_word[p];
+          PAT_TBLOCK: begin
+            if (tblock_word_r == '0) pattern_word_r[p] <= COMMA_WORD;
+            else if (tblock_word_r == TBLOCK_IDX_W'(1)) begin
+              pattern_word_r[p] <= {TBLOCK_TAG, lane_idx_t'(p), tblock_count_r};
+            end else pattern_word_r[p] <= prbs_word[p];
+          end
+          default:  pattern_word_r[p] <= '0;
+        endcase
+      end
+    end
+  end
+
+  assign o_tx_pattern_word = pattern_word_r;
+
+  // ==========================================================================
+  // Scrambled flit lanes
+  // ==========================================================================
+
+  // At half width logical lanes 0 to 7 carry the beat in two cycles, lower
+  // 32 bytes first, and lanes 8 to 15 stay idle with their state held.
+  lfsr_t       [NUM_DATA_LANES-1:0] scramble_r;
+  data_words_t                      lane_data;
+  logic        [NUM_DATA_LANES-1:0] lane_on;
+  logic        [NUM_DATA_LANES-1:0] lane_busy;
+  data_words_t                      logical_r;
+
+  always_comb begin
+    for (int l = 0; l < NUM_DATA_LANES; l++) begin
+      lane_on[l] = !i_half || (l < NUM_HALF_LANES);
+      if (i_half) begin
+        lane_busy[l] = i_beat_valid && lane_on[l];
+        lane_data[l] = i_beat[(i_beat_upper?256 : 0)+32*(l%NUM_HALF_LANES)+:32];
+      end else begin
+        lane_busy[l] = i_beat_valid;
+        lane_data[l] = i_beat[32*l+:32];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < NUM_DATA_LANES; l++) scramble_r[l] <= lfsr_seed(lane_idx_t'(l));
+      logical_r <= '0;
+    end else begin
+      for (int l = 0; l < NUM_DATA_LANES; l++) begin
+        if (i_pattern != PAT_FLIT) begin
+          logical_r[l] <= '0;
+        end else if (i_marker) begin
+          logical_r[l]  <= lane_on[l] ? MARKER_WORD : '0;
+          scramble_r[l] <= lfsr_seed(lane_idx_t'(l));
+        end else if (lane_busy[l]) begin
+          logical_r[l]  <= lane_data[l] ^ lfsr_word(scramble_r[l]);
+          scramble_r[l] <= lfsr_next(scramble_r[l]);
+        end else begin
+          logical_r[l] <= '0;
+        end
+      end
+    end
+  end
+
+  assign o_tx_logical = logical_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_marker_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_marker && i_beat_valid))
+  else $error("hsd_tx_lane: marker and beat in one cycle");
+  a_upper_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_upper |-> i_half && i_beat_valid)
+  else $error("hsd_tx_lane: upper half outside half width");
+`endif
+
+endmodule
