@@ -10,7 +10,7 @@ module hsd_ltsm
   parameter int unsigned HELLO_TIMEOUT   = 65536,
   parameter int unsigned SWEEP_TIMEOUT   = 98304,
   parameter int unsigned STEP_TIMEOUT    = 65536,
-  parameter int unsigned FRAME_TIMEOUT   = 16384
+  parameter int unsigned FRAME_TIMEOUT   = 65536
 ) (
   input  logic              i_clk,
   input  logic              i_rst_n,
@@ -123,6 +123,13 @@ module hsd_ltsm
   // State
   // ==========================================================================
 
+  // Phases within DLL training and lane repair
+  typedef enum logic [1:0] {
+    PH_EXCHANGE = 2'd0,
+    PH_WORK     = 2'd1,
+    PH_RESULT   = 2'd2
+  } phase_e;
+
   localparam int unsigned TIMER_W = 17;
   localparam int unsigned STABLE_W = $clog2(STABLE_CYCLES + 1);
 
@@ -132,8 +139,8 @@ module hsd_ltsm
   ltsm_state_e                 state_nxt;
   timer_t                      timer_r;
   timer_t                      timer_nxt;
-  logic        [          1:0] phase_r;
-  logic        [          1:0] phase_nxt;
+  phase_e                      phase_r;
+  phase_e                      phase_nxt;
 
   // Own report of the current step
   logic        [  TCODE_W-1:0] code_r;
@@ -397,9 +404,12 @@ module hsd_ltsm
 
         // Hold-off
         LT_RESET: begin
-          if (!i_train_enable) timer_nxt = '0;
-          else if (int'(timer_r) >= HOLD_OFF_CYCLES - 1) restart_req = 1'b1;
-          restart_state = LT_SB_HELLO;
+          if (!i_train_enable) begin
+            timer_nxt = '0;
+          end else if (int'(timer_r) >= HOLD_OFF_CYCLES - 1) begin
+            restart_req   = 1'b1;
+            restart_state = LT_SB_HELLO;
+          end
         end
 
         // Own hello must carry the partner's latest session, and the
@@ -414,8 +424,6 @@ module hsd_ltsm
             enter_state = LT_CLK_CHECK;
             step_req    = 1'b1;
             step_code   = TC_CLOCK;
-            step_ready  = 1'b0;
-            step_data   = '0;
           end
         end
 
@@ -426,7 +434,6 @@ module hsd_ltsm
             step_req    = 1'b1;
             step_code   = TC_PRBS;
             step_ready  = 1'b1;
-            step_data   = '0;
           end else if (!pend_r && !sent_r && stable) begin
             clk_set_nxt = found_r;
             pend_nxt    = 1'b1;
@@ -437,24 +444,22 @@ module hsd_ltsm
         // PRBS exchange, sweep, pass-set exchange
         LT_DLL_TRAIN: begin
           unique case (phase_r)
-            2'd0: begin
+            PH_EXCHANGE: begin
               if (step_done) begin
                 sweep_start_nxt = 1'b1;
                 armed_nxt       = 1'b0;
-                phase_nxt       = 2'd1;
+                phase_nxt       = PH_WORK;
                 step_req        = 1'b1;
                 step_code       = TC_SWEEP;
-                step_ready      = 1'b0;
-                step_data       = '0;
               end
             end
-            2'd1: begin
+            PH_WORK: begin
               if (!i_dll_sweep_done) armed_nxt = 1'b1;
               if (armed_r && i_dll_sweep_done) begin
                 pass_nxt  = i_dll_lane_pass & clk_set_r;
                 pend_nxt  = 1'b1;
                 data_nxt  = DATA_W'(i_dll_lane_pass & clk_set_r);
-                phase_nxt = 2'd2;
+                phase_nxt = PH_RESULT;
               end
             end
             default: begin
@@ -465,8 +470,6 @@ module hsd_ltsm
                 armed_nxt        = 1'b0;
                 step_req         = 1'b1;
                 step_code        = TC_ALIGN;
-                step_ready       = 1'b0;
-                step_data        = '0;
               end
             end
           endcase
@@ -492,13 +495,13 @@ module hsd_ltsm
         // Report exchange, then map load and check
         LT_REPAIR: begin
           unique case (phase_r)
-            2'd0: begin
+            PH_EXCHANGE: begin
               if (step_done) begin
                 map_load_nxt = 1'b1;
-                phase_nxt    = 2'd1;
+                phase_nxt    = PH_WORK;
               end
             end
-            2'd1: phase_nxt = 2'd2;
+            PH_WORK: phase_nxt = PH_RESULT;
             default: begin
               if (i_map_tx_ok && i_map_rx_ok) begin
                 tx_half_nxt = i_map_tx_half;
@@ -522,8 +525,6 @@ module hsd_ltsm
             enter_state     = LT_ACTIVE;
             step_req        = 1'b1;
             step_code       = TC_RETRAIN;
-            step_ready      = 1'b0;
-            step_data       = '0;
             evt_link_up_nxt = 1'b1;
             fails_nxt       = '0;
             if (link_up_r) begin
@@ -557,8 +558,6 @@ module hsd_ltsm
             enter_state = LT_CLK_CHECK;
             step_req    = 1'b1;
             step_code   = TC_CLOCK;
-            step_ready  = 1'b0;
-            step_data   = '0;
           end
         end
 
@@ -583,7 +582,7 @@ module hsd_ltsm
     if (enter_req) begin
       state_nxt = enter_state;
       timer_nxt = '0;
-      phase_nxt = '0;
+      phase_nxt = PH_EXCHANGE;
     end
 
     // A failure while the link is held counts toward the retrain limit
@@ -605,7 +604,7 @@ module hsd_ltsm
     if (restart_req) begin
       state_nxt = restart_state;
       timer_nxt = '0;
-      phase_nxt = '0;
+      phase_nxt = PH_EXCHANGE;
       code_nxt  = TC_HELLO;
       sent_nxt  = 1'b0;
       acked_nxt = 1'b0;
@@ -622,7 +621,7 @@ module hsd_ltsm
     if (!i_rst_n) begin
       state_r         <= LT_RESET;
       timer_r         <= '0;
-      phase_r         <= '0;
+      phase_r         <= PH_EXCHANGE;
       code_r          <= TC_HELLO;
       data_r          <= '0;
       pend_r          <= 1'b0;
@@ -752,27 +751,30 @@ module hsd_ltsm
   assign o_evt_retrain = evt_retrain_r;
   assign o_evt_train_fail = evt_train_fail_r;
 
+  // verilog_format: off
 `ifndef SYNTHESIS
-  a_active_is_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_active_r |-> link_up_r)
-  else $error("hsd_ltsm: link active without link state");
-  a_clear_drops_link :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_active_is_up: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    link_active_r |-> link_up_r)
+    else $error("hsd_ltsm: link active without link state");
+  a_clear_drops_link: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     link_clear_r |-> !link_up_r && !link_active_r)
-  else $error("hsd_ltsm: link clear while the link is up");
-  a_ack_needs_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acked_r |-> sent_r)
-  else $error("hsd_ltsm: report acknowledged before it was sent");
-  a_pattern_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    else $error("hsd_ltsm: link clear while the link is up");
+  a_ack_needs_sent: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    acked_r |-> sent_r)
+    else $error("hsd_ltsm: report acknowledged before it was sent");
+  a_pattern_active: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     link_active_r |-> (pattern_r == PAT_FLIT))
-  else $error("hsd_ltsm: active without flit pattern");
-  a_sweep_after_prbs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_start_nxt |-> rcvd_r[TC_PRBS[2:0]])
-  else $error("hsd_ltsm: sweep started before the partner sends PRBS");
-  a_pool_load_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_load_r |-> !$past(link_up_r))
-  else $error("hsd_ltsm: pools reloaded while the link was held");
+    else $error("hsd_ltsm: active without flit pattern");
+  a_sweep_after_prbs: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sweep_start_nxt |-> rcvd_r[TC_PRBS[2:0]])
+    else $error("hsd_ltsm: sweep started before the partner sends PRBS");
+  a_pool_load_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pool_load_r |-> !$past(link_up_r))
+    else $error("hsd_ltsm: pools reloaded while the link was held");
+  a_one_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({sweep_start_r, align_search_r, map_load_r}))
+    else $error("hsd_ltsm: two unit requests in one cycle");
 `endif
+  // verilog_format: on
 
 endmodule

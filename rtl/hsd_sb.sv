@@ -245,15 +245,15 @@ module hsd_sb
   assign o_evt_retry   = treq_retry || rreq_retry;
   assign o_evt_give_up = o_treq_fail || o_rreq_fail || give_up_both_r;
 
+  // verilog_format: off
 `ifndef SYNTHESIS
-  a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-    {trsp_tx_grant, rrsp_tx_grant, treq_tx_grant, rreq_tx_grant}
-  ))
-  else $error("hsd_sb: more than one transmit grant");
-  a_one_retry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(treq_retry && rreq_retry))
-  else $error("hsd_sb: two resends in one cycle");
+  a_one_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({trsp_tx_grant, rrsp_tx_grant, treq_tx_grant, rreq_tx_grant}))
+    else $error("hsd_sb: more than one transmit grant");
+  a_one_retry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(treq_retry && rreq_retry))
+    else $error("hsd_sb: two resends in one cycle");
 `endif
+  // verilog_format: on
 
 endmodule

@@ -112,16 +112,18 @@ module hsd_sb_req
   assign o_tx_msg.opcode  = REQ_OP;
   assign o_evt_retry      = send_r && resend_r && i_tx_grant;
 
+  // verilog_format: off
 `ifndef SYNTHESIS
-  a_grant_needs_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_grant |-> send_r)
-  else $error("hsd_sb_req: grant without a pending frame");
-  a_one_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_valid_r && fail_r))
-  else $error("hsd_sb_req: response and failure together");
-  a_result_needs_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (match || expired) |-> busy_r)
-  else $error("hsd_sb_req: result with no request outstanding");
+  a_grant_needs_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_grant |-> send_r)
+    else $error("hsd_sb_req: grant without a pending frame");
+  a_one_result: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(rsp_valid_r && fail_r))
+    else $error("hsd_sb_req: response and failure together");
+  a_send_needs_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_r |-> busy_r)
+    else $error("hsd_sb_req: frame pending with no request outstanding");
 `endif
+  // verilog_format: on
 
 endmodule

@@ -59,6 +59,8 @@ module hsd_sb_rsp
   assign rx_hit = cache_valid_r && !rx_hello && (i_rx_msg == cache_req_r);
   assign take = i_rx_valid && (state_r == RSP_IDLE);
   assign answered = (state_r == RSP_WAIT) && i_rsp_valid;
+  // An indication left unanswered is dropped so the responder cannot hang,
+  // and the requester's resend presents it again.
   assign abandoned = (state_r == RSP_WAIT) && !i_rsp_valid && (int'(wait_r) == RSP_WAIT_CYCLES - 1);
 
   // Responder state
@@ -99,7 +101,8 @@ module hsd_sb_rsp
   end
 
   // Response cache: a hello is answered but never cached, and it clears
-  // both caches so that a partner that was reset is always heard.
+  // both caches even when it is dropped, so that a partner that was reset
+  // is always heard.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cache_valid_r <= 1'b0;
@@ -111,13 +114,13 @@ module hsd_sb_rsp
         cache_rsp_r   <= i_rsp_payload;
         cache_valid_r <= !req_hello_r;
       end
-      if (i_cache_clear || (take && rx_hello)) cache_valid_r <= 1'b0;
+      if (i_cache_clear || (i_rx_valid && rx_hello)) cache_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hello_r <= 1'b0;
-    else hello_r <= take && rx_hello;
+    else hello_r <= i_rx_valid && rx_hello;
   end
 
   assign o_hello          = hello_r;
@@ -129,19 +132,21 @@ module hsd_sb_rsp
   assign o_tx_msg.tag     = cache_req_r.tag;
   assign o_tx_msg.opcode  = RSP_OP;
 
+  // verilog_format: off
 `ifndef SYNTHESIS
-  a_grant_needs_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_grant |-> (state_r == RSP_SEND))
-  else $error("hsd_sb_rsp: grant without a pending response");
-  a_answer_in_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> (state_r == RSP_WAIT))
-  else $error("hsd_sb_rsp: answer without an indication");
-  a_answer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !abandoned)
-  else $error("hsd_sb_rsp: upper unit did not answer within the bound");
-  a_hit_not_hello :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && rx_hit |-> !rx_hello)
-  else $error("hsd_sb_rsp: hello answered from the cache");
+  a_grant_needs_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_grant |-> (state_r == RSP_SEND))
+    else $error("hsd_sb_rsp: grant without a pending response");
+  a_answer_in_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid |-> (state_r == RSP_WAIT))
+    else $error("hsd_sb_rsp: answer without an indication");
+  a_answer_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !abandoned)
+    else $error("hsd_sb_rsp: upper unit did not answer within the bound");
+  a_cache_never_hello: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cache_valid_r && HELLO_BYPASS |-> (cache_req_r.payload[3:0] != SB_TCODE_HELLO))
+    else $error("hsd_sb_rsp: hello held in the response cache");
 `endif
+  // verilog_format: on
 
 endmodule

@@ -111,15 +111,15 @@ module hsd_sb_rx
   assign o_msg     = msg_r;
   assign o_crc_err = crc_err_r;
 
+  // verilog_format: off
 `ifndef SYNTHESIS
-  a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_r && crc_err_r))
-  else $error("hsd_sb_rx: frame both delivered and dropped");
-  a_count_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_end |=> (count_r == '0) || $past(
-    rise
-  ))
-  else $error("hsd_sb_rx: bit counter not cleared at frame end");
+  a_one_outcome: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(valid_r && crc_err_r))
+    else $error("hsd_sb_rx: frame both delivered and dropped");
+  a_count_clears: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_end |=> (count_r == '0))
+    else $error("hsd_sb_rx: bit counter not cleared at frame end");
 `endif
+  // verilog_format: on
 
 endmodule

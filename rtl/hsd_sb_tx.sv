@@ -108,13 +108,15 @@ module hsd_sb_tx
   assign o_sb_clk  = sb_clk_r;
   assign o_sb_data = sb_data_r;
 
+  // verilog_format: off
 `ifndef SYNTHESIS
-  a_clk_idle_in_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r |=> !sb_clk_r)
-  else $error("hsd_sb_tx: clock toggles outside a frame");
-  a_data_stable_high :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(sb_clk_r) |-> $stable(sb_data_r))
-  else $error("hsd_sb_tx: data changes at the rising clock edge");
+  a_clk_idle_in_gap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !busy_r |=> !sb_clk_r)
+    else $error("hsd_sb_tx: clock toggles outside a frame");
+  a_data_stable_high: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(sb_clk_r) |-> $stable(sb_data_r))
+    else $error("hsd_sb_tx: data changes at the rising clock edge");
 `endif
+  // verilog_format: on
 
 endmodule

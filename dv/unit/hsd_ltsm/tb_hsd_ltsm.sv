@@ -234,6 +234,7 @@ module tb_hsd_ltsm;
   // Stand-ins for eye training, alignment and the lane map
   // --------------------------------------------------------------------------
   phy_mask_t dead_lanes [SIDES];
+  bit        wrong_half [SIDES];
   bit        sweep_hang [SIDES];
   int        sweeps     [SIDES];
 
@@ -242,7 +243,6 @@ module tb_hsd_ltsm;
     forever begin
       @(posedge clk);
       if (rst_n[s] && dll_sweep_start[s]) begin
-        int my_reset;
         sweeps[s]++;
         for (int c = 0; c < SWEEP_CYCLES || sweep_hang[s]; c++) begin
           @(posedge clk);
@@ -316,7 +316,7 @@ module tb_hsd_ltsm;
         bit half;
         map_outcome(map_tx_good[s], ok, half);
         map_tx_ok[s]   <= ok;
-        map_tx_half[s] <= half;
+        map_tx_half[s] <= half ^ wrong_half[s];
         map_outcome(map_rx_good[s], ok, half);
         map_rx_ok[s]   <= ok;
         map_rx_half[s] <= half;
@@ -499,6 +499,7 @@ module tb_hsd_ltsm;
       rx_valid[s]         = '1;
       dead_lanes[s]       = '0;
       sweep_hang[s]       = 1'b0;
+      wrong_half[s]       = 1'b0;
       dll_sweep_done[s]   = 1'b0;
       dll_lane_pass[s]    = '0;
       dll_retrain_req[s]  = 1'b0;
@@ -586,6 +587,37 @@ module tb_hsd_ltsm;
     end
     hold_active(2000);
 
+    // Too many dead lanes leave no map, and a map that disagrees on the
+    // width fails the parameter check. Each ends in link-down and the link
+    // returns once the fault is gone.
+    for (int fault = 0; fault < 2; fault++) begin
+      string phase;
+      phase = (fault == 0) ? "no map" : "width mismatch";
+      snapshot();
+      if (fault == 0) dead_lanes[1] = 18'h3_F81F;
+      else wrong_half[1] = 1'b1;
+      `PULSE(sw_retrain[0])
+      // The partner follows once the retrain request reaches it
+      while (link_active[0] || link_active[1]) @(posedge clk);
+      while (!(n_clear[0] > base_clear[0] && n_clear[1] > base_clear[1])
+             && (cycle < WATCHDOG - 100_000)) begin
+        @(posedge clk);
+        `CHECK(!link_active[0] && !link_active[1], $sformatf("%s: link active with a fault",
+                                                             phase));
+      end
+      // A side restarted by the partner's new hello does not count a failure,
+      // so only the side that gives first is sure to reach the limit.
+      `CHECK(n_train_fail[0] - base_train_fail[0] >= int'(retrain_limit)
+             || n_train_fail[1] - base_train_fail[1] >= int'(retrain_limit), $sformatf(
+             "%s: failures A=%0d B=%0d", phase, n_train_fail[0] - base_train_fail[0],
+             n_train_fail[1] - base_train_fail[1]));
+      dead_lanes[1] = '0;
+      wrong_half[1] = 1'b0;
+      wait_active(2 * train_limit, phase, taken);
+      for (int s = 0; s < SIDES; s++) expect_counts(phase, s, 1, 1, 1, 0, 1);
+      hold_active(2000);
+    end
+
     // Reset of A in the middle of a retrain: B still holds link state and
     // takes the link down on A's fresh hello.
     snapshot();
@@ -630,3 +662,6 @@ module tb_hsd_ltsm;
   end
 
 endmodule
+
+`undef CHECK
+`undef PULSE

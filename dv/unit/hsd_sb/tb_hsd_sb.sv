@@ -27,10 +27,8 @@ module tb_hsd_sb;
   localparam int BIT_CYCLES     = SB_BIT_CYCLES;
   localparam int MIN_RISE_GAP   = (SB_GAP_BITS + 1) * SB_BIT_CYCLES;
   localparam int QUIET_CYCLES   = 2048;
-  localparam int ANSWER_BOUND   = 32;
   localparam int WATCHDOG       = 2_000_000;
 
-  int unsigned   random_count;
   int unsigned   error_count;
   int unsigned   check_count;
 
@@ -166,9 +164,9 @@ module tb_hsd_sb;
   bit   [ 3:0] mon_data   [SIDES];
   bit   [95:0] mon_frame  [SIDES];
   int          mon_cycle;
+  int          lost       [SIDES][KINDS];
   int          frames     [SIDES];
   sb_op_e      op_log     [SIDES][$];
-  sb_msg_t     msg_log    [SIDES][$];
 
   always @(posedge clk) begin
     mon_cycle++;
@@ -225,8 +223,17 @@ module tb_hsd_sb;
             $display("%0t: side %0d sends %s tag %0d id %0h%s", $time, s, msg.opcode.name(), msg.tag,
                      id_of(msg.payload), (bad_log[s].size() > 0 && bad_log[s][0]) ? " (corrupted)" : "");
           end
+          // A lost frame counts against the request it belongs to
+          if (bad_log[s].size() > 0 && bad_log[s][0]) begin
+            case (msg.opcode)
+              SB_OP_TREQ: lost[s][TRAIN]++;
+              SB_OP_TRSP: lost[1-s][TRAIN]++;
+              SB_OP_RREQ: lost[s][REG]++;
+              SB_OP_RRSP: lost[1-s][REG]++;
+              default: ;
+            endcase
+          end
           if (bad_log[s].size() > 0) void'(bad_log[s].pop_front());
-          msg_log[s].push_back(msg);
           frames[s]++;
           mon_bits[s] = 0;
         end
@@ -316,12 +323,17 @@ module tb_hsd_sb;
                       && rsp_payload[s][k] == produced_old[1-s][k][id])),
                   $sformatf("side %0d kind %0d: response %0h does not match request %0h", s, k,
                             rsp_payload[s][k], id));
+            `CHECK(lost[s][k] <= int'(retry_limit), $sformatf(
+                   "side %0d kind %0d: response after %0d lost frames", s, k, lost[s][k]));
             busy[s][k] = 1'b0;
             completed[s][k]++;
           end
+          // A give-up is expected on a cut wire or after every sending of
+          // the request lost either the request or its answer
           if (req_fail[s][k]) begin
-            `CHECK(busy[s][k] && expect_fail[s][k], $sformatf(
-                  "side %0d kind %0d: unexpected give-up", s, k));
+            `CHECK(busy[s][k] && (expect_fail[s][k] || lost[s][k] > int'(retry_limit)),
+                   $sformatf("side %0d kind %0d: give-up after %0d lost frames", s, k,
+                             lost[s][k]));
             busy[s][k] = 1'b0;
             failures[s][k]++;
           end
@@ -363,6 +375,7 @@ module tb_hsd_sb;
     req_valid[s][k] <= 1'b0;
     busy[s][k]    = 1'b1;
     busy_id[s][k] = id_of(p);
+    lost[s][k]    = 0;
   endtask
 
   task automatic wait_idle(input int s, input int k);
@@ -429,20 +442,27 @@ module tb_hsd_sb;
   function automatic void check_counts(input string phase, input bit exact_retries);
     int all_corrupted;
     int all_retries;
+    int all_give_ups;
     all_corrupted = 0;
     all_retries   = 0;
+    all_give_ups  = 0;
     for (int d = 0; d < SIDES; d++) begin
       `CHECK(crc_errors[1-d] - base_crc[1-d] == corrupted[d] - base_corrupted[d], $sformatf(
             "%s: side %0d dropped %0d frames, %0d were corrupted", phase, 1 - d,
             crc_errors[1-d] - base_crc[1-d], corrupted[d] - base_corrupted[d]));
       all_corrupted += corrupted[d] - base_corrupted[d];
       all_retries += retries[d] - base_retries[d];
+      all_give_ups += give_ups[d] - base_give_ups[d];
     end
+    // Every lost frame causes one resend, except the last loss of a request
+    // that is given up
     if (exact_retries) begin
-      `CHECK(all_retries == all_corrupted, $sformatf("%s: %0d resends for %0d corrupted frames",
-                                                    phase, all_retries, all_corrupted));
+      `CHECK(all_retries == all_corrupted - all_give_ups, $sformatf(
+             "%s: %0d resends for %0d corrupted frames and %0d give-ups", phase, all_retries,
+             all_corrupted, all_give_ups));
     end
-    $display("RESULT %s corrupted=%0d resends=%0d", phase, all_corrupted, all_retries);
+    $display("RESULT %s corrupted=%0d resends=%0d give-ups=%0d", phase, all_corrupted,
+             all_retries, all_give_ups);
   endfunction
 
   // Waits until side s has started n more frames and returns their opcodes
@@ -479,8 +499,8 @@ module tb_hsd_sb;
 
   task automatic phase_corrupt(input int count, input int per_mille);
     snapshot();
-    // Nine lost frames in a row for one request are then very unlikely
-    retry_limit          = 4'd8;
+    // Some requests lose every sending and are given up
+    retry_limit          = 4'd3;
     corrupt_per_mille[0] = per_mille;
     corrupt_per_mille[1] = per_mille;
     for (int s = 0; s < SIDES; s++) begin
@@ -501,7 +521,10 @@ module tb_hsd_sb;
   task automatic phase_give_up();
     sb_payload_t p;
     int          executed_before;
+    int          failed_before      [KINDS];
     snapshot();
+    failed_before[TRAIN] = failures[0][TRAIN];
+    failed_before[REG]   = failures[0][REG];
     cut[1] = 1'b1;
     expect_fail[0][TRAIN] = 1'b1;
     expect_fail[0][REG]   = 1'b1;
@@ -513,7 +536,8 @@ module tb_hsd_sb;
     wait_idle(0, TRAIN);
     wait_idle(0, REG);
     repeat (2000) @(posedge clk);
-    `CHECK(failures[0][TRAIN] == 1 && failures[0][REG] == 1, "give-up: no failure reported");
+    `CHECK(failures[0][TRAIN] - failed_before[TRAIN] == 1
+           && failures[0][REG] - failed_before[REG] == 1, "give-up: no failure reported");
     `CHECK(give_ups[0] - base_give_ups[0] == 2, $sformatf("give-up: %0d give-up events",
                                                          give_ups[0] - base_give_ups[0]));
     `CHECK(retries[0] - base_retries[0] == 2 * int'(retry_limit), $sformatf(
@@ -632,7 +656,7 @@ module tb_hsd_sb;
     expected = {SB_OP_RRSP, SB_OP_TREQ, SB_OP_RREQ};
     expect_ops(0, expected, "priority request");
     wait_all_idle();
-    answer_delay_max = 20;
+    answer_delay_max = 30;
   endtask
 
   // With a timeout shorter than the round trip every request is resent
@@ -688,7 +712,8 @@ module tb_hsd_sb;
     if (!$value$plusargs("per_mille=%d", per_mille)) per_mille = 150;
     timeout          = 16'd2500;
     retry_limit      = 4'd3;
-    answer_delay_max = 20;
+    // The latest answer the bound allows: 30 waits after the indication
+    answer_delay_max = 30;
     next_id          = 32'h100;
     for (int s = 0; s < SIDES; s++) begin
       rst_n[s]   = 1'b0;
@@ -745,3 +770,5 @@ module tb_hsd_sb;
   end
 
 endmodule
+
+`undef CHECK
