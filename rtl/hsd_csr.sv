@@ -510,6 +510,7 @@ module hsd_csr
       prdata_r     <= '0;
       rsp_valid_r  <= 1'b0;
       rsp_r        <= '0;
+      rreq_r       <= '0;
     end else begin
       pready_r    <= 1'b0;
       rsp_valid_r <= 1'b0;

@@ -9,25 +9,25 @@ package hsd_msg_pkg;
   // Sizes
   // --------------------------------------------------------------------------
   localparam int unsigned NUM_MSG_CLASSES = 4;
-  localparam int unsigned MSG_CLS_W       = 2;
-  localparam int unsigned MSG_W           = 512;
-  localparam int unsigned KEEP_W          = 64;
-  localparam int unsigned MSGS_PER_PKT    = 4;
-  localparam int unsigned BEATS_PER_SEG   = 16;
-  localparam int unsigned SLOTS_PER_BEAT  = 4;
+  localparam int unsigned MSG_CLS_W = 2;
+  localparam int unsigned MSG_W = 512;
+  localparam int unsigned KEEP_W = 64;
+  localparam int unsigned MSGS_PER_PKT = 4;
+  localparam int unsigned BEATS_PER_SEG = 16;
+  localparam int unsigned SLOTS_PER_BEAT = 4;
 
   // Receive queues hold the default pools
-  localparam int unsigned MSG_RXQ_DEPTH   = POOL_MSG / SLOTS_PER_BEAT;
-  localparam int unsigned ST_RXQ_DEPTH    = POOL_STREAM / SLOTS_PER_BEAT;
+  localparam int unsigned MSG_RXQ_DEPTH = POOL_MSG / SLOTS_PER_BEAT;
+  localparam int unsigned ST_RXQ_DEPTH = POOL_STREAM / SLOTS_PER_BEAT;
 
-  typedef logic [MSG_W-1:0]     msg_t;
-  typedef logic [KEEP_W-1:0]    keep_t;
+  typedef logic [MSG_W-1:0] msg_t;
+  typedef logic [KEEP_W-1:0] keep_t;
   typedef logic [MSG_CLS_W-1:0] msg_cls_t;
 
   // --------------------------------------------------------------------------
   // Packet types, one space per protocol stream
   // --------------------------------------------------------------------------
-  localparam logic [PKT_TYPE_W-1:0] PKT_MSG    = 4'd1;
+  localparam logic [PKT_TYPE_W-1:0] PKT_MSG = 4'd1;
   localparam logic [PKT_TYPE_W-1:0] PKT_STREAM = 4'd1;
 
   // Message packet header: 1 to 4 messages of one class

@@ -6,86 +6,86 @@ module hsd_msg_rx
   import hsd_pkg::*;
   import hsd_msg_pkg::*;
 #(
-  parameter int unsigned FAB_CRED_W = 8,
-  localparam int unsigned NCLS      = NUM_MSG_CLASSES,
-  localparam int unsigned DEPTH     = MSG_RXQ_DEPTH,
-  localparam int unsigned PTR_W     = $clog2(DEPTH),
-  localparam int unsigned CNT_W     = $clog2(DEPTH + 1),
-  localparam int unsigned DISC_W    = $clog2(NCLS * DEPTH + 1)
+    parameter  int unsigned FAB_CRED_W = 8,
+    localparam int unsigned NCLS       = NUM_MSG_CLASSES,
+    localparam int unsigned DEPTH      = MSG_RXQ_DEPTH,
+    localparam int unsigned PTR_W      = $clog2(DEPTH),
+    localparam int unsigned CNT_W      = $clog2(DEPTH + 1),
+    localparam int unsigned DISC_W     = $clog2(NCLS * DEPTH + 1)
 ) (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  logic                            i_link_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_clear,
 
-  // Unpacked stream
-  input  logic                            i_hdr_valid,
-  input  slot_t                           i_hdr,
-  input  logic                            i_beat_valid,
-  input  chunk_t                          i_beat,
-  input  slot_t                           i_beat_hdr,
+    // Unpacked stream
+    input logic   i_hdr_valid,
+    input slot_t  i_hdr,
+    input logic   i_beat_valid,
+    input chunk_t i_beat,
+    input slot_t  i_beat_hdr,
 
-  // Fabric
-  output logic                            o_msg_valid,
-  output msg_cls_t                        o_msg_class,
-  output msg_t                            o_msg_data,
-  input  logic [NCLS-1:0]                 i_msg_credit,
+    // Fabric
+    output logic                o_msg_valid,
+    output msg_cls_t            o_msg_class,
+    output msg_t                o_msg_data,
+    input  logic     [NCLS-1:0] i_msg_credit,
 
-  // Credit returns and discards
-  output logic [NCLS-1:0][CRED_RET_W-1:0] o_cred_ret,
-  output logic [DISC_W-1:0]               o_discard
+    // Credit returns and discards
+    output logic [  NCLS-1:0][CRED_RET_W-1:0] o_cred_ret,
+    output logic [DISC_W-1:0]                 o_discard
 );
 
-  typedef logic [PTR_W-1:0]      ptr_t;
-  typedef logic [CNT_W-1:0]      cnt_t;
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [FAB_CRED_W-1:0] fab_t;
 
   // ==========================================================================
   // Queue RAM, one region per class
   // ==========================================================================
 
-  logic                 ram_we;
-  logic [MSG_CLS_W+PTR_W-1:0] ram_waddr;
-  logic                 ram_re;
-  logic [MSG_CLS_W+PTR_W-1:0] ram_raddr;
-  msg_t                 ram_rdata;
+  logic                            ram_we;
+  logic      [MSG_CLS_W+PTR_W-1:0] ram_waddr;
+  logic                            ram_re;
+  logic      [MSG_CLS_W+PTR_W-1:0] ram_raddr;
+  msg_t                            ram_rdata;
   // Only the class of a beat's header is needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  msg_head_t            beat_head;
+  msg_head_t                       beat_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  msg_head_t            hdr_head;
+  msg_head_t                       hdr_head;
 
   assign beat_head = msg_head_t'(i_beat_hdr);
   assign hdr_head  = msg_head_t'(i_hdr);
 
   hsd_ram_1r1w #(
-    .DEPTH (NCLS * DEPTH),
-    .WIDTH (MSG_W)
+      .DEPTH(NCLS * DEPTH),
+      .WIDTH(MSG_W)
   ) u_rxq_ram (
-    .i_clk   (i_clk),
-    .i_we    (ram_we),
-    .i_waddr (ram_waddr),
-    .i_wdata (i_beat),
-    .i_re    (ram_re),
-    .i_raddr (ram_raddr),
-    .o_rdata (ram_rdata)
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(i_beat),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
   );
 
   // ==========================================================================
   // Delivery
   // ==========================================================================
 
-  ptr_t [NCLS-1:0] wptr_r;
-  ptr_t [NCLS-1:0] rptr_r;
-  cnt_t [NCLS-1:0] count_r;
-  fab_t [NCLS-1:0] fab_r;
-  msg_cls_t        rr_r;
-  logic            out_valid_r;
-  msg_cls_t        out_cls_r;
+  ptr_t     [NCLS-1:0] wptr_r;
+  ptr_t     [NCLS-1:0] rptr_r;
+  cnt_t     [NCLS-1:0] count_r;
+  fab_t     [NCLS-1:0] fab_r;
+  msg_cls_t            rr_r;
+  logic                out_valid_r;
+  msg_cls_t            out_cls_r;
 
-  logic            pick_valid;
-  msg_cls_t        pick_cls;
-  logic [NCLS-1:0] push;
-  logic [NCLS-1:0] pop;
+  logic                pick_valid;
+  msg_cls_t            pick_cls;
+  logic     [NCLS-1:0] push;
+  logic     [NCLS-1:0] pop;
 
   // Round-robin pick among classes holding a message and a fabric credit
   always_comb begin
@@ -164,7 +164,7 @@ module hsd_msg_rx
     end else begin
       for (int c = 0; c < NCLS; c++) begin
         logic hdr_here;
-        hdr_here      = i_hdr_valid && (hdr_head.cls == msg_cls_t'(c));
+        hdr_here = i_hdr_valid && (hdr_head.cls == msg_cls_t'(c));
         o_cred_ret[c] <= (pop[c] ? CRED_RET_W'(SLOTS_PER_BEAT) : '0) + CRED_RET_W'(hdr_here);
       end
     end
@@ -181,22 +181,25 @@ module hsd_msg_rx
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NCLS; c++) begin : g_assert
-    a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push[c] |-> (count_r[c] < cnt_t'(DEPTH)) || pop[c])
-      else $error("hsd_msg_rx: class %0d queue overflow, credits broken", c);
-    a_fab_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_msg_credit[c] |-> (fab_r[c] != '1))
-      else $error("hsd_msg_rx: class %0d fabric credit counter overflow", c);
+    else $error("hsd_msg_rx: class %0d queue overflow, credits broken", c);
+    a_fab_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_credit[c] |-> (fab_r[c] != '1))
+    else $error("hsd_msg_rx: class %0d fabric credit counter overflow", c);
   end
-  a_hdr_type: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  a_hdr_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
     i_hdr_valid |-> (hdr_head.head.pkt_type == PKT_MSG) && (hdr_head.reserved == '0))
-    else $error("hsd_msg_rx: unknown message packet header");
-  a_hdr_size: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  else $error("hsd_msg_rx: unknown message packet header");
+  a_hdr_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
     i_hdr_valid |-> (hdr_head.head.data_slots <= PKT_COUNT_W'(MSGS_PER_PKT * SLOTS_PER_BEAT)))
-    else $error("hsd_msg_rx: message packet longer than four messages");
-  a_valid_credit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ram_re |-> (fab_r[pick_cls] != '0))
-    else $error("hsd_msg_rx: delivery without a fabric credit");
+  else $error("hsd_msg_rx: message packet longer than four messages");
+  a_valid_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_re |-> (fab_r[pick_cls] != '0))
+  else $error("hsd_msg_rx: delivery without a fabric credit");
 `endif
 
 endmodule

@@ -6,31 +6,31 @@ module hsd_msg_srx
   import hsd_pkg::*;
   import hsd_msg_pkg::*;
 #(
-  localparam int unsigned DEPTH  = ST_RXQ_DEPTH,
-  localparam int unsigned PTR_W  = $clog2(DEPTH),
-  localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
+    localparam int unsigned DEPTH = ST_RXQ_DEPTH,
+    localparam int unsigned PTR_W = $clog2(DEPTH),
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_link_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_clear,
 
-  // Unpacked stream
-  input  logic                  i_hdr_valid,
-  input  logic                  i_beat_valid,
-  input  chunk_t                i_beat,
-  input  slot_t                 i_beat_hdr,
-  input  logic                  i_beat_pkt_last,
+    // Unpacked stream
+    input logic   i_hdr_valid,
+    input logic   i_beat_valid,
+    input chunk_t i_beat,
+    input slot_t  i_beat_hdr,
+    input logic   i_beat_pkt_last,
 
-  // Fabric
-  output logic                  o_tvalid,
-  input  logic                  i_tready,
-  output msg_t                  o_tdata,
-  output keep_t                 o_tkeep,
-  output logic                  o_tlast,
+    // Fabric
+    output logic  o_tvalid,
+    input  logic  i_tready,
+    output msg_t  o_tdata,
+    output keep_t o_tkeep,
+    output logic  o_tlast,
 
-  // Credit returns and discards
-  output logic [CRED_RET_W-1:0] o_cred_ret,
-  output logic [CNT_W-1:0]      o_discard
+    // Credit returns and discards
+    output logic [CRED_RET_W-1:0] o_cred_ret,
+    output logic [     CNT_W-1:0] o_discard
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -56,16 +56,16 @@ module hsd_msg_srx
   assign ram_we       = i_beat_valid && !i_link_clear;
 
   hsd_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH ($bits(st_beat_t))
+      .DEPTH(DEPTH),
+      .WIDTH($bits(st_beat_t))
   ) u_rxq_ram (
-    .i_clk   (i_clk),
-    .i_we    (ram_we),
-    .i_waddr (wptr_r),
-    .i_wdata (wr_beat),
-    .i_re    (ram_re),
-    .i_raddr (rptr_r),
-    .o_rdata (rd_beat)
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(wptr_r),
+      .i_wdata(wr_beat),
+      .i_re   (ram_re),
+      .i_raddr(rptr_r),
+      .o_rdata(rd_beat)
   );
 
   // ==========================================================================
@@ -83,9 +83,11 @@ module hsd_msg_srx
   logic open_nxt;
 
   assign o_tvalid = out_valid_r || abort_out_r;
+  // TKEEP and TLAST are driven low while idle, so they are known before the
+  // first read of the RAM
   assign o_tdata  = abort_out_r ? '0 : rd_beat.data;
-  assign o_tkeep  = abort_out_r ? '0 : rd_beat.keep;
-  assign o_tlast  = abort_out_r || rd_beat.last;
+  assign o_tkeep  = out_valid_r ? rd_beat.keep : '0;
+  assign o_tlast  = abort_out_r || (out_valid_r && rd_beat.last);
 
   assign accept   = o_tvalid && i_tready;
   assign out_free = !o_tvalid || accept;
@@ -158,18 +160,27 @@ module hsd_msg_srx
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ram_we |-> (int'(count_r) < DEPTH) || ram_re)
-    else $error("hsd_msg_srx: stream queue overflow, credits broken");
-  a_tvalid_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tvalid && !i_tready |=> o_tvalid && $stable(o_tdata) && $stable(o_tkeep) && $stable(o_tlast))
-    else $error("hsd_msg_srx: beat changed before TREADY");
-  a_one_source: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(out_valid_r && abort_out_r))
-    else $error("hsd_msg_srx: abort and data presented together");
-  a_hdr_type: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  else $error("hsd_msg_srx: stream queue overflow, credits broken");
+  a_tvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tvalid && !i_tready |=> o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tkeep
+  ) && $stable(
+      o_tlast
+  ))
+  else $error("hsd_msg_srx: beat changed before TREADY");
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid_r && abort_out_r))
+  else $error("hsd_msg_srx: abort and data presented together");
+  a_hdr_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
     i_beat_valid |-> (beat_head.head.pkt_type == PKT_STREAM) && (beat_head.reserved == '0))
-    else $error("hsd_msg_srx: unknown stream packet header");
+  else $error("hsd_msg_srx: unknown stream packet header");
 `endif
 
 endmodule

@@ -6,44 +6,44 @@ module hsd_msg_stx
   import hsd_pkg::*;
   import hsd_msg_pkg::*;
 #(
-  parameter int unsigned BUF_DEPTH  = 32,
-  parameter int unsigned SEG_DEPTH  = 8,
-  localparam int unsigned PTR_W     = $clog2(BUF_DEPTH),
-  localparam int unsigned CNT_W     = $clog2(BUF_DEPTH + 1),
-  localparam int unsigned SEG_PTR_W = $clog2(SEG_DEPTH),
-  localparam int unsigned SEG_CNT_W = $clog2(SEG_DEPTH + 1),
-  localparam int unsigned SEG_BEAT_W = $clog2(BEATS_PER_SEG)
+    parameter  int unsigned BUF_DEPTH  = 32,
+    parameter  int unsigned SEG_DEPTH  = 8,
+    localparam int unsigned PTR_W      = $clog2(BUF_DEPTH),
+    localparam int unsigned CNT_W      = $clog2(BUF_DEPTH + 1),
+    localparam int unsigned SEG_PTR_W  = $clog2(SEG_DEPTH),
+    localparam int unsigned SEG_CNT_W  = $clog2(SEG_DEPTH + 1),
+    localparam int unsigned SEG_BEAT_W = $clog2(BEATS_PER_SEG)
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_link_active,
-  input  logic                  i_link_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_active,
+    input logic i_link_clear,
 
-  // Fabric
-  input  logic                  i_tvalid,
-  output logic                  o_tready,
-  input  msg_t                  i_tdata,
-  input  keep_t                 i_tkeep,
-  input  logic                  i_tlast,
+    // Fabric
+    input  logic  i_tvalid,
+    output logic  o_tready,
+    input  msg_t  i_tdata,
+    input  keep_t i_tkeep,
+    input  logic  i_tlast,
 
-  // Credits
-  output logic                  o_cred_req_valid,
-  output logic [CRED_REQ_W-1:0] o_cred_req_slots,
-  input  logic                  i_cred_gnt,
+    // Credits
+    output logic                  o_cred_req_valid,
+    output logic [CRED_REQ_W-1:0] o_cred_req_slots,
+    input  logic                  i_cred_gnt,
 
-  // Egress slot queue
-  output logic                  o_wr_valid,
-  output logic [2:0]            o_wr_count,
-  output chunk_t                o_wr_slots,
-  output logic [3:0]            o_wr_end,
-  input  logic                  i_wr_ready,
+    // Egress slot queue
+    output logic         o_wr_valid,
+    output logic   [2:0] o_wr_count,
+    output chunk_t       o_wr_slots,
+    output logic   [3:0] o_wr_end,
+    input  logic         i_wr_ready,
 
-  // Beats removed by a link clear or dropped from a cut frame
-  output logic [CNT_W-1:0]      o_discard
+    // Beats removed by a link clear or dropped from a cut frame
+    output logic [CNT_W-1:0] o_discard
 );
 
-  typedef logic [PTR_W-1:0]     ptr_t;
-  typedef logic [CNT_W-1:0]     cnt_t;
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [SEG_PTR_W-1:0] seg_ptr_t;
   typedef logic [SEG_CNT_W-1:0] seg_cnt_t;
   typedef logic [SEG_BEAT_W-1:0] beats_t;
@@ -61,28 +61,28 @@ module hsd_msg_stx
   // Beat buffer
   // ==========================================================================
 
-  logic  ram_re;
-  ptr_t  ram_raddr;
-  msg_t  ram_rdata;
-  ptr_t  wptr_r;
-  cnt_t  buf_count_r;
-  logic  room_r;
-  logic  fire;
+  logic ram_re;
+  ptr_t ram_raddr;
+  msg_t ram_rdata;
+  ptr_t wptr_r;
+  cnt_t buf_count_r;
+  logic room_r;
+  logic fire;
 
   assign o_tready = room_r && i_link_active;
   assign fire     = i_tvalid && o_tready;
 
   hsd_ram_1r1w #(
-    .DEPTH (BUF_DEPTH),
-    .WIDTH (MSG_W)
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(MSG_W)
   ) u_buf_ram (
-    .i_clk   (i_clk),
-    .i_we    (fire),
-    .i_waddr (wptr_r),
-    .i_wdata (i_tdata),
-    .i_re    (ram_re),
-    .i_raddr (ram_raddr),
-    .o_rdata (ram_rdata)
+      .i_clk  (i_clk),
+      .i_we   (fire),
+      .i_waddr(wptr_r),
+      .i_wdata(i_tdata),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
   );
 
   // ==========================================================================
@@ -93,11 +93,11 @@ module hsd_msg_stx
   // or in a cycle with TVALID low. Back-pressure alone does not close it,
   // because closing on it would break a stalled stream into one-beat
   // segments that the writer drains more slowly than full ones.
-  logic     open_r;
-  ptr_t     open_start_r;
-  beats_t   open_beats_r;
-  logic     close;
-  seg_t     close_seg;
+  logic   open_r;
+  ptr_t   open_start_r;
+  beats_t open_beats_r;
+  logic   close;
+  seg_t   close_seg;
 
   always_comb begin
     close_seg = '0;
@@ -140,7 +140,7 @@ module hsd_msg_stx
   // ==========================================================================
 
   // Entries from rd to req are granted, from req to wr wait for credits
-  seg_t     seg_r [SEG_DEPTH];
+  seg_t     seg_r       [SEG_DEPTH];
   seg_ptr_t seg_wr_r;
   seg_ptr_t seg_req_r;
   seg_ptr_t seg_rd_r;
@@ -311,31 +311,37 @@ module hsd_msg_stx
   end
 
   assign o_cred_req_valid = req_valid_r;
-  assign o_cred_req_slots = CRED_REQ_W'(1 + (int'(req_beats) << 2));
+  // Zero while idle, so the count is known from reset on
+  assign o_cred_req_slots = req_valid_r ? CRED_REQ_W'(1 + (int'(req_beats) << 2)) : '0;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_buf_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(buf_count_r) <= BUF_DEPTH)
-    else $error("hsd_msg_stx: beat buffer overflow");
-  a_seg_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_buf_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buf_count_r) <= BUF_DEPTH)
+  else $error("hsd_msg_stx: beat buffer overflow");
+  a_seg_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(seg_count_r) <= SEG_DEPTH && seg_gnt_r <= seg_count_r)
-    else $error("hsd_msg_stx: segment queue overflow");
-  a_tvalid_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  else $error("hsd_msg_stx: segment queue overflow");
+  a_tvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
     i_tvalid && !o_tready |=> i_tvalid)
-    else $error("hsd_msg_stx: TVALID dropped before TREADY");
-  a_req_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    req_valid_r && !i_cred_gnt |=> req_valid_r && $stable(o_cred_req_slots))
-    else $error("hsd_msg_stx: credit request changed before its grant");
-  a_req_waiting: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_valid_r |-> waiting)
-    else $error("hsd_msg_stx: credit request without a segment");
-  a_gnt_beats: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gnt_beats_r <= buf_count_r)
-    else $error("hsd_msg_stx: granted beats exceed the buffer");
+  else $error("hsd_msg_stx: TVALID dropped before TREADY");
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    req_valid_r && !i_cred_gnt |=> req_valid_r && $stable(
+      o_cred_req_slots
+  ))
+  else $error("hsd_msg_stx: credit request changed before its grant");
+  a_req_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> waiting)
+  else $error("hsd_msg_stx: credit request without a segment");
+  a_gnt_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_beats_r <= buf_count_r)
+  else $error("hsd_msg_stx: granted beats exceed the buffer");
 `endif
 
 endmodule

@@ -6,44 +6,46 @@ module hsd_msg_tx
   import hsd_pkg::*;
   import hsd_msg_pkg::*;
 #(
-  parameter int unsigned IQ_DEPTH = 8,
-  localparam int unsigned NCLS    = NUM_MSG_CLASSES,
-  localparam int unsigned PTR_W   = $clog2(IQ_DEPTH),
-  localparam int unsigned CNT_W   = $clog2(IQ_DEPTH + 1),
-  localparam int unsigned ADDR_W  = $clog2(NCLS * IQ_DEPTH),
-  localparam int unsigned GQ_DEPTH = 4,
-  localparam int unsigned DISC_W  = $clog2(NCLS * IQ_DEPTH + 1)
+    parameter int unsigned IQ_DEPTH = 8,
+    localparam int unsigned NCLS    = NUM_MSG_CLASSES,
+    localparam int unsigned PTR_W   = $clog2(IQ_DEPTH),
+    localparam int unsigned CNT_W   = $clog2(IQ_DEPTH + 1),
+    localparam int unsigned ADDR_W  = $clog2(NCLS * IQ_DEPTH),
+    localparam int unsigned GQ_DEPTH = 4,
+    localparam int unsigned MAX_WAIT = 15,
+    localparam int unsigned WAIT_W = 4,
+    localparam int unsigned DISC_W  = $clog2(NCLS * IQ_DEPTH + 1)
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic                                i_link_active,
-  input  logic                                i_link_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_active,
+    input logic i_link_clear,
 
-  // Fabric
-  input  logic                                i_msg_valid,
-  input  msg_cls_t                            i_msg_class,
-  input  msg_t                                i_msg_data,
-  output logic [NCLS-1:0]                     o_msg_credit,
+    // Fabric
+    input  logic                i_msg_valid,
+    input  msg_cls_t            i_msg_class,
+    input  msg_t                i_msg_data,
+    output logic     [NCLS-1:0] o_msg_credit,
 
-  // Credits
-  output logic [NCLS-1:0]                     o_cred_req_valid,
-  output logic [NCLS-1:0][CRED_REQ_W-1:0]     o_cred_req_slots,
-  input  logic [NCLS-1:0]                     i_cred_gnt,
+    // Credits
+    output logic [NCLS-1:0]                 o_cred_req_valid,
+    output logic [NCLS-1:0][CRED_REQ_W-1:0] o_cred_req_slots,
+    input  logic [NCLS-1:0]                 i_cred_gnt,
 
-  // Egress slot queue
-  output logic                                o_wr_valid,
-  output logic [2:0]                          o_wr_count,
-  output chunk_t                              o_wr_slots,
-  output logic [3:0]                          o_wr_end,
-  input  logic                                i_wr_ready,
+    // Egress slot queue
+    output logic         o_wr_valid,
+    output logic   [2:0] o_wr_count,
+    output chunk_t       o_wr_slots,
+    output logic   [3:0] o_wr_end,
+    input  logic         i_wr_ready,
 
-  // Messages of credited packets removed by a link clear
-  output logic [DISC_W-1:0]                   o_discard
+    // Messages of credited packets removed by a link clear
+    output logic [DISC_W-1:0] o_discard
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [CNT_W-1:0] cnt_t;
-  typedef logic [2:0]       num_t;
+  typedef logic [2:0] num_t;
 
   // ==========================================================================
   // Ingress queue RAM, one region per class
@@ -56,56 +58,59 @@ module hsd_msg_tx
   msg_t              ram_rdata;
 
   hsd_ram_1r1w #(
-    .DEPTH (NCLS * IQ_DEPTH),
-    .WIDTH (MSG_W)
+      .DEPTH(NCLS * IQ_DEPTH),
+      .WIDTH(MSG_W)
   ) u_iq_ram (
-    .i_clk   (i_clk),
-    .i_we    (ram_we),
-    .i_waddr (ram_waddr),
-    .i_wdata (i_msg_data),
-    .i_re    (ram_re),
-    .i_raddr (ram_raddr),
-    .o_rdata (ram_rdata)
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(i_msg_data),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
   );
 
   // ==========================================================================
   // Per-class state
   // ==========================================================================
 
-  ptr_t [NCLS-1:0]                wptr_r;
-  ptr_t [NCLS-1:0]                rptr_r;
-  cnt_t [NCLS-1:0]                count_r;
-  cnt_t [NCLS-1:0]                owed_r;
-  cnt_t [NCLS-1:0]                granted_r;
-  logic [NCLS-1:0]                req_valid_r;
-  num_t [NCLS-1:0]                req_num_r;
-  num_t [NCLS-1:0][GQ_DEPTH-1:0]  gq_num_r;
-  logic [NCLS-1:0][1:0]           gq_rd_r;
-  logic [NCLS-1:0][1:0]           gq_wr_r;
-  logic [NCLS-1:0][2:0]           gq_count_r;
-  logic [NCLS-1:0]                credit;
+  ptr_t [NCLS-1:0]               wptr_r;
+  ptr_t [NCLS-1:0]               rptr_r;
+  cnt_t [NCLS-1:0]               count_r;
+  cnt_t [NCLS-1:0]               owed_r;
+  cnt_t [NCLS-1:0]               granted_r;
+  logic [NCLS-1:0]               req_valid_r;
+  num_t [NCLS-1:0]               req_num_r;
+  num_t [NCLS-1:0][GQ_DEPTH-1:0] gq_num_r;
+  logic [NCLS-1:0][         1:0] gq_rd_r;
+  logic [NCLS-1:0][         1:0] gq_wr_r;
+  logic [NCLS-1:0][         2:0] gq_count_r;
+  logic [NCLS-1:0]               credit;
+  logic [NCLS-1:0][  WAIT_W-1:0] wait_r;
 
-  logic [NCLS-1:0]                push;
-  logic [NCLS-1:0]                grant;
-  logic [NCLS-1:0]                gq_pop;
-  logic [NCLS-1:0]                freed;
-  logic [NCLS-1:0]                req_start;
-  num_t [NCLS-1:0]                req_num_nxt;
-  cnt_t [NCLS-1:0]                unpacked;
+  logic [NCLS-1:0]               push;
+  logic [NCLS-1:0]               grant;
+  logic [NCLS-1:0]               gq_pop;
+  logic [NCLS-1:0]               freed;
+  logic [NCLS-1:0]               req_start;
+  num_t [NCLS-1:0]               req_num_nxt;
+  cnt_t [NCLS-1:0]               unpacked;
 
   assign ram_we    = i_msg_valid;
   assign ram_waddr = {i_msg_class, wptr_r[i_msg_class]};
 
   always_comb begin
     for (int c = 0; c < NCLS; c++) begin
-      push[c]     = i_msg_valid && (i_msg_class == msg_cls_t'(c));
-      grant[c]    = req_valid_r[c] && i_cred_gnt[c] && !i_link_clear;
+      push[c] = i_msg_valid && (i_msg_class == msg_cls_t'(c));
+      grant[c] = req_valid_r[c] && i_cred_gnt[c] && !i_link_clear;
       unpacked[c] = count_r[c] - granted_r[c] - (req_valid_r[c] ? cnt_t'(req_num_r[c]) : '0);
 
-      // A packet closes at four messages or in a cycle without any message,
-      // so interleaved classes still fill their packets under load.
+      // A packet closes at four messages, in a cycle without any message, or
+      // after MAX_WAIT cycles. Interleaved classes still fill their packets
+      // under load, and the wait limit bounds the delay of a sparse class.
       req_start[c] = !req_valid_r[c] && (unpacked[c] != '0) && (gq_count_r[c] < 3'(GQ_DEPTH))
-                     && ((unpacked[c] >= cnt_t'(MSGS_PER_PKT)) || !i_msg_valid);
+                     && ((unpacked[c] >= cnt_t'(MSGS_PER_PKT)) || !i_msg_valid
+                         || (wait_r[c] == WAIT_W'(MAX_WAIT)));
       req_num_nxt[c] = (unpacked[c] >= cnt_t'(MSGS_PER_PKT)) ? num_t'(MSGS_PER_PKT)
                                                               : num_t'(unpacked[c]);
     end
@@ -120,17 +125,17 @@ module hsd_msg_tx
     WR_DATA
   } wr_state_e;
 
-  wr_state_e         wr_state_r;
-  msg_cls_t          wr_cls_r;
-  num_t              wr_left_r;
-  ptr_t              wr_next_r;
-  msg_cls_t          rr_r;
+  wr_state_e wr_state_r;
+  msg_cls_t  wr_cls_r;
+  num_t      wr_left_r;
+  ptr_t      wr_next_r;
+  msg_cls_t  rr_r;
 
-  logic              pick_valid;
-  msg_cls_t          pick_cls;
-  logic              head_fire;
-  logic              data_fire;
-  msg_head_t         head;
+  logic      pick_valid;
+  msg_cls_t  pick_cls;
+  logic      head_fire;
+  logic      data_fire;
+  msg_head_t head;
 
   // Round-robin pick among classes with a granted packet
   always_comb begin
@@ -236,6 +241,7 @@ module hsd_msg_tx
       gq_rd_r     <= '0;
       gq_wr_r     <= '0;
       gq_count_r  <= '0;
+      wait_r      <= '0;
       for (int c = 0; c < NCLS; c++) owed_r[c] <= cnt_t'(IQ_DEPTH);
     end else begin
       for (int c = 0; c < NCLS; c++) begin
@@ -264,6 +270,10 @@ module hsd_msg_tx
         end
 
         count_r[c] <= count_r[c] + cnt_t'(push[c]) - freed_num;
+
+        // Age of the oldest message not yet in a packet
+        if (req_start[c] || (unpacked[c] == '0)) wait_r[c] <= '0;
+        else if (wait_r[c] != WAIT_W'(MAX_WAIT)) wait_r[c] <= wait_r[c] + 1'b1;
 
         // Credit request, withdrawn by nothing but a reset
         if (grant[c]) begin
@@ -300,25 +310,35 @@ module hsd_msg_tx
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NCLS; c++) begin : g_assert
-    a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push[c] |-> (count_r[c] < cnt_t'(IQ_DEPTH)))
-      else $error("hsd_msg_tx: class %0d message sent without a credit", c);
-    a_credit_sum: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    else $error("hsd_msg_tx: class %0d message sent without a credit", c);
+    a_credit_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(owed_r[c]) + int'(count_r[c]) <= IQ_DEPTH)
-      else $error("hsd_msg_tx: class %0d owes more credits than entries", c);
-    a_req_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_valid_r[c] && !i_cred_gnt[c] |=> req_valid_r[c] && $stable(req_num_r[c]))
-      else $error("hsd_msg_tx: class %0d request changed before its grant", c);
-    a_granted_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    else $error("hsd_msg_tx: class %0d owes more credits than entries", c);
+    a_req_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_valid_r[c] && !i_cred_gnt[c] |=> req_valid_r[c] && $stable(
+        req_num_r[c]
+    ))
+    else $error("hsd_msg_tx: class %0d request changed before its grant", c);
+    a_granted_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(granted_r[c]) + (req_valid_r[c] ? int'(req_num_r[c]) : 0) <= int'(count_r[c]))
-      else $error("hsd_msg_tx: class %0d packs more messages than queued", c);
-    a_gq_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    else $error("hsd_msg_tx: class %0d packs more messages than queued", c);
+    a_gq_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant[c] |-> (gq_count_r[c] < 3'(GQ_DEPTH)))
-      else $error("hsd_msg_tx: class %0d grant queue overflow", c);
+    else $error("hsd_msg_tx: class %0d grant queue overflow", c);
   end
-  a_wr_stall_data: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    (wr_state_r == WR_DATA) && !i_wr_ready |=> $stable(ram_rdata))
-    else $error("hsd_msg_tx: held message changed during a stall");
+  a_wr_stall_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    (wr_state_r == WR_DATA) && !i_wr_ready |=> $stable(
+      ram_rdata
+  ))
+  else $error("hsd_msg_tx: held message changed during a stall");
 `endif
 
 endmodule

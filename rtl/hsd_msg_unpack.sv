@@ -5,24 +5,24 @@
 module hsd_msg_unpack
   import hsd_pkg::*;
 (
-  input  logic   i_clk,
-  input  logic   i_rst_n,
-  input  logic   i_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
 
-  // Chunks of this protocol stream
-  input  logic   i_valid,
-  input  logic   i_short,
-  input  chunk_t i_slots,
+    // Chunks of this protocol stream
+    input logic   i_valid,
+    input logic   i_short,
+    input chunk_t i_slots,
 
-  // Headers, one cycle after their chunk
-  output logic   o_hdr_valid,
-  output slot_t  o_hdr,
+    // Headers, one cycle after their chunk
+    output logic  o_hdr_valid,
+    output slot_t o_hdr,
 
-  // Beats of four data slots, two cycles after their last slot
-  output logic   o_beat_valid,
-  output chunk_t o_beat,
-  output slot_t  o_beat_hdr,
-  output logic   o_beat_pkt_last
+    // Beats of four data slots, two cycles after their last slot
+    output logic   o_beat_valid,
+    output chunk_t o_beat,
+    output slot_t  o_beat_hdr,
+    output logic   o_beat_pkt_last
 );
 
   localparam int unsigned CHUNK = SLOTS_PER_CHUNK;
@@ -36,22 +36,22 @@ module hsd_msg_unpack
 
   // Every packet of this unit is at least five slots long, so a chunk holds
   // at most one header that is not a NOP and completes at most one beat.
-  count_t            rem_r;
-  pos_t              pos_r;
-  slot_t             cur_hdr_r;
+  count_t             rem_r;
+  pos_t               pos_r;
+  slot_t              cur_hdr_r;
 
-  count_t            rem_nxt;
-  pos_t              pos_nxt;
-  slot_t             cur_hdr_nxt;
-  logic              hdr_found;
-  slot_t             hdr_slot;
-  logic [CHUNK-1:0]  data_mask;
-  pos_t [CHUNK-1:0]  data_pos;
-  logic              done_found;
-  logic [1:0]        done_idx;
-  slot_t             done_hdr;
-  logic              done_last;
-  logic              bad_count;
+  count_t             rem_nxt;
+  pos_t               pos_nxt;
+  slot_t              cur_hdr_nxt;
+  logic               hdr_found;
+  slot_t              hdr_slot;
+  logic   [CHUNK-1:0] data_mask;
+  pos_t   [CHUNK-1:0] data_pos;
+  logic               done_found;
+  logic   [      1:0] done_idx;
+  slot_t              done_hdr;
+  logic               done_last;
+  logic               bad_count;
 
   always_comb begin
     rem_nxt     = rem_r;
@@ -95,15 +95,15 @@ module hsd_msg_unpack
     end
   end
 
-  logic              s1_hdr_valid_r;
-  slot_t             s1_hdr_r;
-  chunk_t            s1_slots_r;
-  logic [CHUNK-1:0]  s1_data_mask_r;
-  pos_t [CHUNK-1:0]  s1_data_pos_r;
-  logic              s1_done_r;
-  logic [1:0]        s1_done_idx_r;
-  slot_t             s1_done_hdr_r;
-  logic              s1_done_last_r;
+  logic               s1_hdr_valid_r;
+  slot_t              s1_hdr_r;
+  chunk_t             s1_slots_r;
+  logic   [CHUNK-1:0] s1_data_mask_r;
+  pos_t   [CHUNK-1:0] s1_data_pos_r;
+  logic               s1_done_r;
+  logic   [      1:0] s1_done_idx_r;
+  slot_t              s1_done_hdr_r;
+  logic               s1_done_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -139,11 +139,11 @@ module hsd_msg_unpack
   // Stage 2: beat assembly
   // ==========================================================================
 
-  chunk_t            asm_r;
-  logic [CHUNK-1:0]  in_valid;
-  logic [CHUNK-1:0]  in_before_done;
-  chunk_t            in_slot;
-  chunk_t            beat_nxt;
+  chunk_t             asm_r;
+  logic   [CHUNK-1:0] in_valid;
+  logic   [CHUNK-1:0] in_before_done;
+  chunk_t             in_slot;
+  chunk_t             beat_nxt;
 
   always_comb begin
     in_valid       = '0;
@@ -192,15 +192,18 @@ module hsd_msg_unpack
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_head_count: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    hdr_found |-> !bad_count)
-    else $error("hsd_msg_unpack: header data-slot count is not a whole number of beats");
-  a_nop_outside: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  a_head_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) hdr_found |-> !bad_count)
+  else $error("hsd_msg_unpack: header data-slot count is not a whole number of beats");
+  a_nop_outside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     s1_done_r |-> s1_data_mask_r[s1_done_idx_r])
-    else $error("hsd_msg_unpack: beat end on a slot that is not data");
-  a_beat_known: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    o_beat_valid |-> !$isunknown(o_beat_hdr))
-    else $error("hsd_msg_unpack: beat without a known header");
+  else $error("hsd_msg_unpack: beat end on a slot that is not data");
+  a_beat_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_beat_valid |-> !$isunknown(
+      o_beat_hdr
+  ))
+  else $error("hsd_msg_unpack: beat without a known header");
 `endif
 
 endmodule

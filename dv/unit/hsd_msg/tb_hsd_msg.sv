@@ -18,6 +18,7 @@ module tb_hsd_msg;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic rst_side_n [2];
   logic link_up;
   logic link_active;
   logic link_clear;
@@ -66,7 +67,7 @@ module tb_hsd_msg;
   for (genvar s = 0; s < 2; s++) begin : g_side
     hsd_msg u_dut (
       .i_clk               (clk),
-      .i_rst_n             (rst_n),
+      .i_rst_n             (rst_side_n[s]),
       .i_msg_tx_valid      (msg_tx_valid[s]),
       .i_msg_tx_class      (msg_tx_class[s]),
       .i_msg_tx_data       (msg_tx_data[s]),
@@ -123,9 +124,17 @@ module tb_hsd_msg;
   int unsigned retrain_pct10 = 0;
   int unsigned down_pct10   = 0;
   int unsigned reset_pct10  = 0;
+  bit          reset_one    = 1'b0;
   bit          rate_msg     = 1'b0;
   bit          rate_st      = 1'b0;
+  bit          expect_loss  = 1'b0;
+  bit          msg_on;
+  bit          st_on;
 
+  bit          stop         = 1'b0;
+  int unsigned max_latency  = 0;
+  int unsigned sparse_class = 4;
+  longint unsigned max_latency_seen = 0;
   int unsigned errors       = 0;
   int unsigned checks       = 0;
   longint unsigned cycle    = 0;
@@ -141,8 +150,9 @@ module tb_hsd_msg;
 
   // Message: side, class, id and a hash fill
   typedef struct {
-    logic [511:0] data;
-    int unsigned  epoch;
+    logic [511:0]    data;
+    int unsigned     epoch;
+    longint unsigned sent;
   } exp_msg_t;
 
   typedef struct {
@@ -199,6 +209,9 @@ module tb_hsd_msg;
   // ==========================================================================
 
   int unsigned fab_tx_cred[2][NCLS];
+  int unsigned fab_tx_got [2][NCLS];
+  longint unsigned up_cycle[2];
+  bit          up_check [2];
 
   task automatic drive_msg_tx(int unsigned s);
     msg_tx_valid[s] = 1'b0;
@@ -206,26 +219,33 @@ module tb_hsd_msg;
       if (msg_tx_credit[s][c]) begin
         if (!link_active) fail($sformatf("side %0d class %0d ingress credit while link not active", s, c));
         fab_tx_cred[s][c]++;
+        fab_tx_got[s][c]++;
         if (fab_tx_cred[s][c] > IQ_DEPTH) fail($sformatf("side %0d class %0d holds more than %0d credits", s, c, IQ_DEPTH));
       end
     end
-    if (($urandom % 100) < msg_pct) begin
+    if (!stop && (($urandom % 100) < msg_pct)) begin
       int unsigned c;
       int unsigned first;
       // Random class among those holding a credit
+      bit   have;
       first = $urandom % NCLS;
       c     = first;
+      have  = 1'b0;
       for (int i = 0; i < NCLS; i++) begin
+        // A sparse class sends one message in fifty of its turns
+        if ((first + i) % NCLS == sparse_class && ($urandom % 50) != 0) continue;
         if (fab_tx_cred[s][(first + i) % NCLS] != 0) begin
-          c = (first + i) % NCLS;
+          c    = (first + i) % NCLS;
+          have = 1'b1;
           break;
         end
       end
-      if (fab_tx_cred[s][c] != 0) begin
+      if (have) begin
         exp_msg_t e;
         fab_tx_cred[s][c]--;
         e.data          = make_msg(s, c, msg_id[s][c]++);
         e.epoch         = epoch;
+        e.sent          = cycle;
         exp_msg[1-s][c].push_back(e);
         msg_tx_valid[s] = 1'b1;
         msg_tx_class[s] = 2'(c);
@@ -262,6 +282,10 @@ module tb_hsd_msg;
         e = exp_msg[s][c].pop_front();
         if (e.data == msg_rx_data[s]) begin
           found = 1'b1;
+          if (cycle - e.sent > max_latency_seen) max_latency_seen = cycle - e.sent;
+          if (max_latency != 0 && cycle - e.sent > max_latency) begin
+            fail($sformatf("side %0d class %0d message id %0d took %0d cycles", s, c, e.data[31:0], cycle - e.sent));
+          end
           break;
         end
         if (!loss_ok || e.epoch >= epoch) begin
@@ -523,6 +547,23 @@ module tb_hsd_msg;
     checks++;
   endtask
 
+  // Reset of one die: its fabric and stream source start again, and what
+  // the partner still holds for it may arrive after the next link-up
+  function automatic void model_reset_side(int unsigned s);
+    for (int c = 0; c < NCLS; c++) begin
+      fab_tx_cred[s][c]  = 0;
+      fab_rx_held[s][c]  = 0;
+      fab_ret_time[s][c] = {};
+      for (int i = 0; i < fab_credits; i++) fab_ret_time[s][c].push_back(0);
+    end
+    rx_beats[s]     = {};
+    in_frame[s]     = 1'b0;
+    st_fire[s]      = 1'b0;
+    st_tx_tvalid[s] = 1'b0;
+    msg_tx_valid[s] = 1'b0;
+    up_check[s]     = 1'b1;
+  endfunction
+
   function automatic void model_reset();
     for (int s = 0; s < 2; s++) begin
       for (int c = 0; c < NCLS; c++) begin
@@ -533,6 +574,7 @@ module tb_hsd_msg;
         for (int i = 0; i < fab_credits; i++) fab_ret_time[s][c].push_back(0);
       end
       exp_frame[s]    = {};
+      up_check[s]     = 1'b1;
       rx_beats[s]     = {};
       in_frame[s]     = 1'b0;
       st_fire[s]      = 1'b0;
@@ -555,7 +597,6 @@ module tb_hsd_msg;
 
   phase_e      phase = PH_RESET;
   int unsigned phase_left = 20;
-  bit          stop = 1'b0;
   bit          initial_credits = 1'b1;
   int unsigned blocked_during[2];
   int unsigned others_during[2];
@@ -573,11 +614,17 @@ module tb_hsd_msg;
     void'($value$plusargs("rready_pct=%d", rready_pct));
     void'($value$plusargs("block_class=%d", block_class));
     void'($value$plusargs("fab_credits=%d", fab_credits));
+    void'($value$plusargs("max_latency=%d", max_latency));
+    void'($value$plusargs("sparse_class=%d", sparse_class));
     void'($value$plusargs("retrain_pct10=%d", retrain_pct10));
     void'($value$plusargs("down_pct10=%d", down_pct10));
     void'($value$plusargs("reset_pct10=%d", reset_pct10));
     rate_msg = $test$plusargs("rate_msg");
     rate_st  = $test$plusargs("rate_st");
+    reset_one = $test$plusargs("reset_one");
+    expect_loss = $test$plusargs("expect_loss");
+    msg_on      = (msg_pct != 0);
+    st_on       = (st_pct != 0);
     loss_ok  = (down_pct10 != 0) || (reset_pct10 != 0);
 
     cred_pool = '{POOL_MSG, POOL_MSG, POOL_MSG, POOL_MSG, POOL_STREAM};
@@ -601,6 +648,7 @@ module tb_hsd_msg;
     end
     model_reset();
     rst_n       = 1'b0;
+    rst_side_n  = '{1'b0, 1'b0};
     link_up     = 1'b0;
     link_active = 1'b0;
     link_clear  = 1'b0;
@@ -616,11 +664,12 @@ module tb_hsd_msg;
     if (phase_left != 0) phase_left--;
     unique case (phase)
       PH_RESET: begin
-        if (rst_n == 1'b0 && cycle > 1) begin
-          for (int s = 0; s < 2; s++) check_reset_quiet(s);
+        if (cycle > 1) begin
+          for (int s = 0; s < 2; s++) if (!rst_side_n[s]) check_reset_quiet(s);
         end
         if (phase_left == 0) begin
           rst_n      = 1'b1;
+          rst_side_n = '{1'b1, 1'b1};
           phase      = PH_DOWN;
           phase_left = 40;
         end
@@ -633,6 +682,13 @@ module tb_hsd_msg;
           link_active = 1'b1;
           phase       = PH_RUN;
           credits_load();
+          // A fabric fresh from reset gets all its credits in 8 cycles
+          for (int s = 0; s < 2; s++) begin
+            if (up_check[s]) begin
+              up_cycle[s] = cycle;
+              for (int c = 0; c < NCLS; c++) fab_tx_got[s][c] = 0;
+            end
+          end
         end
       end
       PH_RETRAIN: begin
@@ -654,11 +710,21 @@ module tb_hsd_msg;
           phase       = PH_DOWN;
           phase_left  = 30 + ($urandom % 200);
         end else if (!stop && (($urandom % 10000) < reset_pct10)) begin
-          rst_n       = 1'b0;
           link_up     = 1'b0;
           link_active = 1'b0;
           epoch++;
-          model_reset();
+          if (reset_one) begin
+            int unsigned r;
+            // The partner sees the reset as a link-down
+            r             = $urandom % 2;
+            rst_side_n[r] = 1'b0;
+            link_clear    = 1'b1;
+            model_reset_side(r);
+          end else begin
+            rst_n      = 1'b0;
+            rst_side_n = '{1'b0, 1'b0};
+            model_reset();
+          end
           phase       = PH_RESET;
           phase_left  = 20;
         end
@@ -669,26 +735,40 @@ module tb_hsd_msg;
     #1;
 
     // The first cycle after a reset already offers a beat
-    if (rst_n) begin
-      for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < 2; s++) begin
+      if (rst_side_n[s]) begin
         drive_msg_tx(s);
         drive_st_tx(s, stop);
         check_msg_rx(s);
         check_st_rx(s);
-        drive_channel(s);
         if (evt_msg_disc[s]) disc_msg[s]++;
         if (evt_st_disc[s]) disc_st[s]++;
         if (st_tx_tready[s] && !link_active) fail($sformatf("side %0d TREADY high while the link is not active", s));
-      end
-    end else begin
-      for (int s = 0; s < 2; s++) begin
-        msg_tx_valid[s] = 1'b0;
-        st_tx_tvalid[s] = 1'b0;
-        st_fire[s]      = 1'b0;
-        egr_take[s]     = '0;
-        ing_valid[s]    = 1'b0;
-        cred_gnt[s]     = '0;
+      end else begin
+        msg_tx_valid[s]  = 1'b0;
+        st_tx_tvalid[s]  = 1'b0;
+        st_fire[s]       = 1'b0;
         msg_rx_credit[s] = '0;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (rst_side_n[0] && rst_side_n[1]) begin
+        drive_channel(s);
+      end else begin
+        egr_take[s]  = '0;
+        ing_valid[s] = 1'b0;
+        cred_gnt[s]  = '0;
+      end
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      // A retrain inside the window stops the credits, so that run is skipped
+      if (up_check[s] && cycle == up_cycle[s] + IQ_DEPTH) begin
+        up_check[s] = 1'b0;
+        if (phase == PH_RUN) checks++;
+        if (phase == PH_RUN) for (int c = 0; c < NCLS; c++) begin
+          if (fab_tx_got[s][c] < IQ_DEPTH) fail($sformatf("side %0d class %0d got %0d credits in the first %0d active cycles", s, c, fab_tx_got[s][c], IQ_DEPTH));
+        end
       end
     end
 
@@ -725,9 +805,6 @@ module tb_hsd_msg;
     end
 
     if (cycle == cycles) stop = 1'b1;
-    if (stop && !msg_tx_valid[0] && !msg_tx_valid[1]) begin
-      msg_pct = 0;
-    end
   end
 
   // ==========================================================================
@@ -792,7 +869,15 @@ module tb_hsd_msg;
         if (blocked_during[s] > fab_credits + 1) fail($sformatf("side %0d blocked class delivered %0d messages", s, blocked_during[s]));
       end
     end
-    if (msg_rcvd[0] + msg_rcvd[1] == 0 && msg_pct != 0) fail("no message delivered");
+    if (msg_on && msg_rcvd[0] + msg_rcvd[1] == 0) fail("no message delivered");
+    $display("longest message delivery: %0d cycles", max_latency_seen);
+    if (st_on && frames_rcvd[0] + frames_rcvd[1] == 0) fail("no frame delivered");
+    // The link-down runs must reach the abort and discard paths
+    if (expect_loss) begin
+      checks++;
+      if (aborts[0] + aborts[1] == 0) fail("no frame was aborted");
+      if (disc_msg[0] + disc_msg[1] == 0 || disc_st[0] + disc_st[1] == 0) fail("nothing was counted as discarded");
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

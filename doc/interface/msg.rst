@@ -1,0 +1,148 @@
+.. ============================================================================
+.. msg.rst : message interface and stream channel
+.. ============================================================================
+
+Messages and Stream
+-------------------
+
+The message interface and the stream channel each form their own slot stream
+on the link, with its own egress slot queue and its own packets. Messages use
+credit classes 2 to 5 (message classes 0 to 3) and the stream uses class 6.
+The receiving die holds one queue per message class and one stream queue,
+sized to the default pools, and returns link credits as content leaves them.
+
+Message Ingress
+~~~~~~~~~~~~~~~
+
+The fabric sends a message by raising ``i_msg_tx_valid`` for one cycle with
+its class and data, and it may do so only while it holds a credit of that
+class. Each class has an ingress queue of 8 messages. The fabric holds no
+credit after reset. While the link is active, the adapter returns one credit
+per free ingress entry, as a one-cycle pulse on ``o_msg_tx_credit[c]``, at
+most one per class per cycle. All 8 credits of each class are therefore
+returned in the first 8 cycles of the first active state. An entry is freed
+when its message is written into the egress slot queue, and its credit pulse
+follows in the next cycle that the link is active. Credits that the fabric
+holds stay valid in every link state, and a message sent while the link is
+not active is queued.
+
+Messages are packed per class into packets of 1 to 4 messages. A packet is
+closed when 4 messages of its class are waiting, in a cycle in which
+``i_msg_tx_valid`` is low, or when its oldest message has waited 15 cycles. It then requests 1 + 4 x n credits of its class
+and enters the egress queue once they are granted. Each class has at most one
+request outstanding, so a class that waits for credits never holds back
+another class. Granted packets of different classes are written in
+round-robin order, one header slot in one cycle and then one message per
+cycle, so the message stream carries at most 4 messages in 5 cycles.
+
+Message Packet
+~~~~~~~~~~~~~~
+
+A message packet is one header slot followed by 4 data slots per message.
+Slot k of a message holds message bits 128k+127 to 128k. The header fields
+are listed below, and every bit not listed is zero.
+
+=======  ============  =====================================================
+Bits     Field         Value
+=======  ============  =====================================================
+3:0      TYPE          1
+10:4     DATA_SLOTS    4 x n, for n messages (4 to 16)
+12:11    CLASS         Message class of every message in the packet
+=======  ============  =====================================================
+
+Message Egress
+~~~~~~~~~~~~~~
+
+The fabric gives the adapter egress credits by one-cycle pulses on
+``i_msg_rx_credit[c]``, from the end of reset on and in every link state. The
+adapter counts up to 255 credits per class. It delivers a message by raising
+``o_msg_rx_valid`` for one cycle with the class and data, only while it holds
+a credit of that class, and the delivery uses that credit. At most one
+message is delivered per cycle, in order within a class. Classes holding both
+a message and a credit are served in round-robin order, so a class without
+fabric credits never blocks another.
+
+Each class has a receive queue of 32 messages. A packet header returns its
+one link credit when it is parsed, and a delivered message returns its 4 link
+credits in the cycle of its delivery.
+
+Stream Ingress
+~~~~~~~~~~~~~~
+
+``o_st_tx_tready`` is high only while the link is active and the 32-beat
+ingress buffer has room. Beats are collected into segments of up to 16 beats.
+A segment is closed by any of the following:
+
+* its 16th beat;
+* a beat with TLAST;
+* a beat whose TKEEP is not all ones;
+* a cycle in which TVALID is low.
+
+Back-pressure alone does not close a segment. At most 8 closed segments wait
+in the buffer. A closed segment requests 1 + 4 x B credits for its B beats,
+one request at a time, and enters the egress queue once they are granted. It
+is written as one header slot and then one beat per cycle, slot k of a beat
+holding TDATA bits 128k+127 to 128k.
+
+Stream Packet
+~~~~~~~~~~~~~
+
+A stream packet is one header slot followed by 4 data slots per beat. TKEEP
+and TLAST apply only to the last beat of the segment, because a beat with
+either closes its segment. The header fields are listed below, and every bit
+not listed is zero.
+
+=======  ============  =====================================================
+Bits     Field         Value
+=======  ============  =====================================================
+3:0      TYPE          1
+10:4     DATA_SLOTS    4 x B, for B beats (4 to 64)
+11       LAST          The last beat carries TLAST
+12       PARTIAL       The last beat carries the TKEEP below; otherwise its
+                       TKEEP is all ones
+76:13    KEEP          TKEEP of the last beat when PARTIAL is set, else zero
+=======  ============  =====================================================
+
+Stream Egress
+~~~~~~~~~~~~~
+
+The stream receive queue holds 128 beats. Beats are delivered in order with
+TDATA, TKEEP and TLAST exactly as sent, and every beat not marked PARTIAL
+carries TKEEP all ones. A beat stays on the port, unchanged, until TREADY
+takes it. A header returns its one link credit when it is parsed, and a beat
+returns its 4 link credits in the first cycle that it is on the port.
+
+A frame that was cut by a link-down and partly delivered is ended with an
+abort beat: TVALID, TLAST high, TKEEP and TDATA all zero. A source must not
+send a TLAST beat with TKEEP all zero, because the consumer would read it as
+an abort.
+
+Link States
+~~~~~~~~~~~
+
+The ports behave as given in `Port Behaviour by Link State`_. In short,
+credits are returned and TREADY is high only in the active state, while
+delivery to the fabric goes on in every state except reset.
+
+The cycle in which ``i_link_clear`` is high removes the link state of both
+protocols, as listed below.
+
+* Both egress slot queues are emptied.
+* Message packets that were granted credits, and have not been written
+  completely into the egress queue, are discarded. Their ingress entries are
+  freed, and the credits go back to the fabric after the next link-up.
+  Messages not yet in a granted packet stay queued, and an outstanding credit
+  request stays raised.
+* Stream segments that were granted credits are discarded. When a frame had
+  a segment granted but not its TLAST segment, the rest of that frame is
+  dropped up to and including its TLAST, also beats that arrive after the
+  next link-up. The credit request of such a frame's next segment is
+  withdrawn. Other segments stay queued.
+* The receive queues are emptied. A stream beat already on the port stays
+  there until taken. If the frame on the port is open after it, an abort beat
+  follows.
+
+Each discarded message and each discarded or dropped stream beat adds one to
+the MSG_DISCARD or STREAM_DISCARD counter, at one per cycle after the clear.
+Messages and beats that were already in the egress slot queue or on the link
+are lost without being counted.

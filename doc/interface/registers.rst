@@ -1,0 +1,241 @@
+.. ============================================================================
+.. registers.rst : register map, access rules and remote window
+.. ============================================================================
+
+Registers
+---------
+
+The registers are reached through the APB4 port. Addresses are byte
+addresses of 32-bit registers. The lower half of the address space
+(``paddr[15]`` = 0) holds the local registers listed here, and the upper half
+is a window onto the same registers of the partner die, reached through the
+sideband. The C header ``sw/hsd_regs.h`` gives the same names and offsets to
+software.
+
+Access
+~~~~~~
+
+A local access always completes with one wait state: ``o_apb_pready`` is
+high in the second cycle of the access phase, whatever partner requests
+arrive. Writes apply ``i_apb_pstrb`` per byte lane, and ``i_apb_pprot`` is
+ignored.
+
+An access completes with ``o_apb_pslverr`` high in the cases below. Such a
+write changes nothing and such a read returns zero.
+
+* The address is not in the register map, including the gaps between
+  registers.
+* Address bits 1 to 0 are not zero.
+* A write goes to a register that is not writable (access RO or RC).
+
+Register Map
+~~~~~~~~~~~~
+
+The local registers are listed below. Access types are RW (read and write),
+RO (read only), RC (read only, cleared by a read) and W1C (read, and write one
+to clear). Reset values are given for the whole register.
+
+=======  ===================  ======  ===========  ==========================
+Offset   Name                 Access  Reset        Content
+=======  ===================  ======  ===========  ==========================
+0x0000   ID                   RO      0x48534432   Identification, "HSD2"
+0x0004   VERSION              RO      0x00010000   Major version in bits
+                                                   31:16, minor in 15:0
+0x0008   CTRL                 RW      0x00000031   Training control
+0x000C   CRC_BURST            RW      0x00004004   Retrain trigger on CRC
+                                                   errors
+0x0010   TIMERS               RW      0x01000200   Replay and NAK timeouts
+0x0014   SB_CFG               RW      0x00081000   Sideband timeout and
+                                                   retries
+0x0018   EYE_CFG              RW      0x00000008   Eye training
+0x001C   WRR_WEIGHT           RW      0x00000111   Arbiter weights
+0x0020   LINK_STATUS          RO      see fields   Link state and width
+0x0024   IRQ_STATUS           W1C     0x00000000   Interrupt status
+0x0028   IRQ_ENABLE           RW      0x00000000   Interrupt enable
+0x0030   TX_MAP0 to TX_MAP3   RO      see fields   Transmit lane map, 4
+                                                   lanes per register
+0x0040   RX_MAP0 to RX_MAP3   RO      see fields   Receive lane map, 4
+                                                   lanes per register
+0x0060   CRED_AVAIL0 to       RO      see fields   Transmit credits available
+         CRED_AVAIL6                               per class
+0x0080   Counters (16)        RC      0x00000000   Event counters, see
+                                                   `Counters`_
+0x0100   LANE_STATUS0 to      RO      see fields   Per-lane status, lane l at
+         LANE_STATUS17                             0x0100 + 8 x l
+0x0104   LANE_EYE0 to         RO      see fields   Per-lane eye, lane l at
+         LANE_EYE17                                0x0104 + 8 x l
+=======  ===================  ======  ===========  ==========================
+
+Register arrays are placed at consecutive words: TX_MAPn at 0x0030 + 4 x n,
+RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. Every address
+from 0x0190 up to 0x7FFC is unmapped.
+
+Control Fields
+~~~~~~~~~~~~~~
+
+The fields of the writable control registers are listed below. Bits not
+listed read as zero and ignore writes. A new value takes effect in the cycle
+in which the write completes.
+
+============  =======  ================  =======  ===========================
+Register      Bits     Field             Reset    Description
+============  =======  ================  =======  ===========================
+CTRL          0        TRAIN_ENABLE      1        Training may start
+CTRL          1        SW_RETRAIN        0        Writing 1 requests one
+                                                  retrain. Reads as 0.
+CTRL          7:4      RETRAIN_LIMIT     3        Failed retrains in a row
+                                                  before a link-down
+CRC_BURST     3:0      COUNT             4        CRC errors that trigger a
+                                                  retrain
+CRC_BURST     15:8     WINDOW            64       Received flits in which
+                                                  COUNT errors must fall
+TIMERS        11:0     REPLAY_TIMEOUT    512      Cycles without ack
+                                                  progress before a replay
+TIMERS        25:16    NAK_TIMEOUT       256      Cycles before a NAK is
+                                                  sent again
+SB_CFG        15:0     TIMEOUT           4096     Cycles before a sideband
+                                                  request is resent
+SB_CFG        19:16    RETRY_LIMIT       8        Resends before the
+                                                  sideband gives up
+EYE_CFG       6:0      MIN_WIDTH         8        Narrowest eye in codes
+                                                  that training accepts
+WRR_WEIGHT    3:0      AXI               1        Arbiter weight of AXI in
+                                                  chunks
+WRR_WEIGHT    7:4      MSG               1        Arbiter weight of messages
+WRR_WEIGHT    11:8     STREAM            1        Arbiter weight of the
+                                                  stream
+============  =======  ================  =======  ===========================
+
+Status Fields
+~~~~~~~~~~~~~
+
+The read-only status registers show the live state of the other units. Their
+fields are listed below, and bits not listed read as zero.
+
+=============  =======  ============  =======================================
+Register       Bits     Field         Description
+=============  =======  ============  =======================================
+LINK_STATUS    3:0      STATE         Training state (0 reset, 1 sideband
+                                      handshake, 2 clock check, 3 DLL
+                                      training, 4 alignment, 5 lane repair,
+                                      6 parameter exchange, 7 active,
+                                      8 retrain)
+LINK_STATUS    4        LINK_UP       Link up (from the first active state
+                                      to a link-down)
+LINK_STATUS    5        TX_HALF       Transmit direction at half width
+LINK_STATUS    6        RX_HALF       Receive direction at half width
+TX_MAPn        8k+4:8k  LANE          Physical lane of logical lane 4n+k,
+                                      k = 0 to 3
+RX_MAPn        8k+4:8k  LANE          As TX_MAPn for the receive direction
+CRED_AVAILn    12:0     SLOTS         Transmit credits held for class n
+                                      (0 AXI write, 1 AXI read, 2 to 5
+                                      message classes 0 to 3, 6 stream)
+LANE_STATUSl   0        CLK_GOOD      Forwarded clock present
+LANE_STATUSl   1        EYE_PASS      Eye training passed
+LANE_STATUSl   2        LOCKED        Word alignment locked
+LANE_STATUSl   3        DESKEWED      Deskew done
+LANE_STATUSl   14:8     DATA_CODE     DLL code of the data sampler
+LANE_STATUSl   22:16    MON_CODE      DLL code of the monitor sampler
+LANE_EYEl      6:0      EYE_LO        Low edge of the eye, in codes
+LANE_EYEl      14:8     EYE_HI        High edge of the eye, in codes
+LANE_EYEl      22:16    WIDTH         EYE_HI - EYE_LO + 1, or 0 when EYE_HI
+                                      is below EYE_LO
+=============  =======  ============  =======================================
+
+Counters
+~~~~~~~~
+
+Each counter is 32 bits wide, counts one per event cycle, saturates at
+0xFFFFFFFF and is cleared by a read. The counters are listed below. The
+discard counters count items (AXI transactions, messages and stream beats)
+rather than link-down events, as given for each protocol.
+
+=======  ================  ===================================================
+Offset   Name              Counts
+=======  ================  ===================================================
+0x0080   CRC_ERR           Received flits with a CRC error
+0x0084   PROTO_ERR         CRC-good flits with a reserved bit or invalid tag
+0x0088   MARKER_MISS       Expected markers that did not match
+0x008C   NAK_SENT          Flits sent with the NAK bit
+0x0090   NAK_RCVD          NAKs received
+0x0094   REPLAY            Replays started
+0x0098   REPLAY_TIMEOUT    Replays started by the replay timer
+0x009C   RETRAIN           Entries to the retrain state
+0x00A0   TRAIN_FAIL        Training state timeouts
+0x00A4   LINK_DOWN         Link-down events
+0x00A8   SB_CRC_ERR        Sideband frames dropped for CRC or length
+0x00AC   SB_RETRY          Sideband requests resent
+0x00B0   SB_GIVE_UP        Sideband requests given up
+0x00B4   AXI_DISCARD       AXI transactions discarded by a link-down
+0x00B8   MSG_DISCARD       Messages discarded by a link-down
+0x00BC   STREAM_DISCARD    Stream beats discarded by a link-down or dropped
+                           from a cut frame
+=======  ================  ===================================================
+
+An event pulse is registered on entry, so it reaches its counter and its
+interrupt status bit at the end of the cycle after the pulse. A read clears
+its counter at the end of the cycle after its setup phase. An event that
+reaches the counter in that same cycle is not lost: the counter holds 1
+afterwards.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS records the events below, and ``o_irq`` is high while any bit is
+set in both IRQ_STATUS and IRQ_ENABLE. ``o_irq`` follows a change of either
+register one cycle later. Writing 1 to a status bit clears it, at the end of
+the cycle after the write's setup phase. When an event and the clear of its
+bit take effect in the same cycle, the bit stays set. An event pulse in the
+setup cycle of the clearing write is such a case.
+
+=====  ==============  ======================================================
+Bit    Name            Set by
+=====  ==============  ======================================================
+0      LINK_UP         The link came up
+1      LINK_DOWN       A link-down event
+2      RETRAIN         Entry to the retrain state
+3      TRAIN_FAIL      A training state timeout
+4      CRC_ERR         A received flit with a CRC error
+5      SB_GIVE_UP      A sideband request given up after its retries
+=====  ==============  ======================================================
+
+Remote Window
+~~~~~~~~~~~~~
+
+An access with ``paddr[15]`` = 1 is sent to the partner as a register request
+over the sideband. The request carries ``paddr[14:0]`` as the partner's local
+address, the write flag, and for a write the data and strobes. It starts at
+the end of the cycle after the setup phase, and ``o_apb_pready`` stays low
+until the response has arrived. The access then completes with the partner's
+read data, and with ``o_apb_pslverr`` when the partner refused the request or
+the sideband gave up after its retries. A request that the sideband does not
+take within SB_CFG.TIMEOUT cycles, for example before the sideband handshake,
+is withdrawn and the access completes with ``o_apb_pslverr``. A misaligned
+address in the window completes with ``o_apb_pslverr`` without a request. One remote access is in
+progress at a time, because APB has one access in progress.
+
+The partner's requests are executed on the local register file with the same
+rules as local accesses, and their side effects (clear on read, write one to
+clear) are the same. A partner request whose address has bit 15 set is
+refused, so requests are never forwarded further. The response leaves two
+cycles after the request, or three when a local access started in the same
+cycle.
+
+Access Ordering
+~~~~~~~~~~~~~~~
+
+Local accesses and partner requests share the register file and are executed
+one per cycle in the order in which they arrive. A local access arrives in its
+setup phase and a partner request in the cycle of its request pulse. When
+both arrive in the same cycle, the local access is executed first and the
+partner request in the next cycle, so a partner read in that cycle sees the
+local write. A local access that waits for a partner response does not hold
+the register file, and partner requests are served meanwhile.
+
+Reset
+~~~~~
+
+A reset returns every register to its reset value and clears the counters and
+interrupt status. It abandons a remote access in progress, together with the
+sideband's request. ``o_apb_pready`` is low while ``i_rst_n`` is low. An access whose setup phase is in the first cycle after
+reset completes normally.
