@@ -5,36 +5,36 @@
 module hsd_slot_queue
   import hsd_pkg::*;
 #(
-  parameter int unsigned DEPTH = 32,
-  localparam int unsigned ROWS  = DEPTH / SLOTS_PER_CHUNK,
-  localparam int unsigned ROW_W = $clog2(ROWS),
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH = 32,
+    localparam int unsigned ROWS  = DEPTH / SLOTS_PER_CHUNK,
+    localparam int unsigned ROW_W = $clog2(ROWS),
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic       i_clk,
-  input  logic       i_rst_n,
-  input  logic       i_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
 
-  // Write side
-  input  logic       i_wr_valid,
-  input  logic [2:0] i_wr_count,
-  input  chunk_t     i_wr_slots,
-  input  logic [3:0] i_wr_end,
-  output logic       o_wr_ready,
+    // Write side
+    input  logic         i_wr_valid,
+    input  logic   [2:0] i_wr_count,
+    input  chunk_t       i_wr_slots,
+    input  logic   [3:0] i_wr_end,
+    output logic         o_wr_ready,
 
-  // Chunk side
-  output logic       o_chunk_valid,
-  output logic       o_chunk_more,
-  output logic [2:0] o_chunk_count,
-  output chunk_t     o_chunk_slots,
-  input  logic       i_chunk_take,
-  input  logic       i_chunk_short
+    // Chunk side
+    output logic         o_chunk_valid,
+    output logic         o_chunk_more,
+    output logic   [2:0] o_chunk_count,
+    output chunk_t       o_chunk_slots,
+    input  logic         i_chunk_take,
+    input  logic         i_chunk_short
 );
 
-  // Slot i of the queue sits in bank i mod 4 at row i / 4, so a chunk read
-  // from any position touches each bank at most twice.
+  // Slot i of the queue sits in bank i mod 4 at row i / 4, so the read
+  // window needs only three rows of each bank from the read row on.
   localparam int unsigned SLOT_WIN = 8;
-  localparam int unsigned END_WIN  = 11;
-  localparam int unsigned CHUNK    = SLOTS_PER_CHUNK;
+  localparam int unsigned END_WIN = 11;
+  localparam int unsigned CHUNK = SLOTS_PER_CHUNK;
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -43,18 +43,18 @@ module hsd_slot_queue
   // State
   // ==========================================================================
 
-  slot_t      slot_mem_r [ROWS][CHUNK];
-  logic [CHUNK-1:0] end_mem_r [ROWS];
+  slot_t              slot_mem_r    [ROWS] [CHUNK];
+  logic   [CHUNK-1:0] end_mem_r     [ROWS];
 
-  row_t       rd_row_r;
-  logic [1:0] rd_off_r;
-  row_t       wr_row_r;
-  logic [1:0] wr_off_r;
-  cnt_t       count_r;
-  logic       wr_ready_r;
-  logic [2:0] chunk_count_r;
-  logic       chunk_more_r;
-  chunk_t     chunk_slots_r;
+  row_t               rd_row_r;
+  logic   [      1:0] rd_off_r;
+  row_t               wr_row_r;
+  logic   [      1:0] wr_off_r;
+  cnt_t               count_r;
+  logic               wr_ready_r;
+  logic   [      2:0] chunk_count_r;
+  logic               chunk_more_r;
+  chunk_t             chunk_slots_r;
 
   function automatic row_t row_add(input row_t row, input logic [1:0] step);
     logic [ROW_W:0] sum;
@@ -124,15 +124,16 @@ module hsd_slot_queue
 
   // The window holds the slots from the read pointer on, including those
   // written in this cycle, so the offered chunk can be registered.
-  slot_t [CHUNK-1:0]      bank_slot [3];
-  logic  [CHUNK-1:0]      bank_end  [4];
-  slot_t [SLOT_WIN-1:0]   win_slot;
-  logic  [END_WIN-1:0]    win_end;
+  slot_t [   CHUNK-1:0] bank_slot[4];
+  logic  [   CHUNK-1:0] bank_end [4];
+  slot_t [SLOT_WIN-1:0] win_slot;
+  logic  [ END_WIN-1:0] win_end;
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
       for (int b = 0; b < CHUNK; b++) bank_slot[k][b] = slot_mem_r[row_add(rd_row_r, 2'(k))][b];
     end
+    bank_slot[3] = {CHUNK{NOP_SLOT}};
     for (int k = 0; k < 4; k++) bank_end[k] = end_mem_r[row_add(rd_row_r, 2'(k))];
   end
 
@@ -143,7 +144,8 @@ module hsd_slot_queue
       pos    = 4'(rd_off_r) + 4'(i);
       wr_pos = 4'(i) - 4'(count_r);
       if (cnt_t'(i) < count_r) win_slot[i] = bank_slot[pos[3:2]][pos[1:0]];
-      else if (count_r < cnt_t'(SLOT_WIN) && wr_pos < 4'(CHUNK)) win_slot[i] = i_wr_slots[wr_pos[1:0]];
+      else if (count_r < cnt_t'(SLOT_WIN) && wr_pos < 4'(CHUNK))
+        win_slot[i] = i_wr_slots[wr_pos[1:0]];
       else win_slot[i] = NOP_SLOT;
     end
     for (int i = 0; i < END_WIN; i++) begin
@@ -161,18 +163,25 @@ module hsd_slot_queue
   // Next offer
   // ==========================================================================
 
+  // Padded to whole powers of two so that no index can leave the windows
+  slot_t [2*SLOT_WIN-1:0] slot_pick;
+  logic  [2*SLOT_WIN-1:0] end_pick;
+
+  assign slot_pick = {{SLOT_WIN{NOP_SLOT}}, win_slot};
+  assign end_pick  = {(2 * SLOT_WIN - END_WIN)'(0), win_end};
+
   // Fewer than four slots are offered only up to the last packet end, so a
   // packet never has padding inside it.
-  logic [2:0]        offer_nxt;
-  logic              more_nxt;
-  chunk_t            offer_slots_nxt;
-  logic [CHUNK-2:0]  head_end;
-  logic [CHUNK-2:0]  tail_end;
-  cnt_t              tail_count;
+  logic   [      2:0] offer_nxt;
+  logic               more_nxt;
+  chunk_t             offer_slots_nxt;
+  logic   [CHUNK-2:0] head_end;
+  logic   [CHUNK-2:0] tail_end;
+  cnt_t               tail_count;
 
   always_comb begin
-    for (int j = 0; j < CHUNK - 1; j++) head_end[j] = win_end[int'(consumed)+j];
-    for (int j = 0; j < CHUNK - 1; j++) tail_end[j] = win_end[int'(consumed)+CHUNK+j];
+    for (int j = 0; j < CHUNK - 1; j++) head_end[j] = end_pick[int'(consumed)+j];
+    for (int j = 0; j < CHUNK - 1; j++) tail_end[j] = end_pick[int'(consumed)+CHUNK+j];
 
     offer_nxt = 3'd0;
     if (count_nxt >= cnt_t'(CHUNK)) offer_nxt = 3'd4;
@@ -191,7 +200,7 @@ module hsd_slot_queue
     end
 
     for (int j = 0; j < CHUNK; j++) begin
-      offer_slots_nxt[j] = (3'(j) < offer_nxt) ? win_slot[int'(consumed)+j] : NOP_SLOT;
+      offer_slots_nxt[j] = (3'(j) < offer_nxt) ? slot_pick[int'(consumed)+j] : NOP_SLOT;
     end
   end
 
@@ -213,10 +222,10 @@ module hsd_slot_queue
     end else begin
       logic [2:0] rd_sum;
       logic [2:0] wr_sum;
-      rd_sum        = 3'(rd_off_r) + consumed;
-      wr_sum        = 3'(wr_off_r) + written;
-      rd_off_r      <= rd_sum[1:0];
-      wr_off_r      <= wr_sum[1:0];
+      rd_sum = 3'(rd_off_r) + consumed;
+      wr_sum = 3'(wr_off_r) + written;
+      rd_off_r <= rd_sum[1:0];
+      wr_off_r <= wr_sum[1:0];
       if (rd_sum[2]) rd_row_r <= row_add(rd_row_r, 1);
       if (wr_sum[2]) wr_row_r <= row_add(wr_row_r, 1);
       count_r       <= count_nxt;
@@ -247,27 +256,30 @@ module hsd_slot_queue
   end
 
 `ifndef SYNTHESIS
-  a_wr_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_wr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_valid |-> (i_wr_count != 3'd0) && (i_wr_count <= 3'd4))
-    else $error("hsd_slot_queue: write count out of range");
-  a_wr_end_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("hsd_slot_queue: write count out of range");
+  a_wr_end_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_valid |-> ((i_wr_end >> i_wr_count) == 4'd0))
-    else $error("hsd_slot_queue: packet end beyond the written slots");
-  a_take_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chunk_take |-> o_chunk_valid)
-    else $error("hsd_slot_queue: take without a chunk");
-  a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(count_r) <= DEPTH)
-    else $error("hsd_slot_queue: count out of range");
-  a_offer_present: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cnt_t'(chunk_count_r) <= count_r)
-    else $error("hsd_slot_queue: more slots offered than present");
-  a_more_holds: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  else $error("hsd_slot_queue: packet end beyond the written slots");
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chunk_take |-> o_chunk_valid)
+  else $error("hsd_slot_queue: take without a chunk");
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
+  else $error("hsd_slot_queue: count out of range");
+  a_offer_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_t'(chunk_count_r) <= count_r)
+  else $error("hsd_slot_queue: more slots offered than present");
+  a_more_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_chunk_take && o_chunk_more && !i_clear |=> o_chunk_valid)
-    else $error("hsd_slot_queue: chunk_more broken");
-  a_more_full: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_chunk_more |-> (chunk_count_r == 3'd4))
-    else $error("hsd_slot_queue: chunk_more on a partial chunk");
+  else $error("hsd_slot_queue: chunk_more broken");
+  a_more_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chunk_more |-> (chunk_count_r == 3'd4))
+  else $error("hsd_slot_queue: chunk_more on a partial chunk");
 `endif
 
 endmodule

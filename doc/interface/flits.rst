@@ -1,0 +1,310 @@
+.. ============================================================================
+.. flits.rst : flit layout, slot streams, transmit and receive rules
+.. ============================================================================
+
+Flits and Slot Streams
+----------------------
+
+Traffic crosses the link in flits of 256 bytes. A flit is four beats of 64
+bytes, and each beat carries one chunk of four 16-byte slots, except the last,
+whose fourth slot position holds the header, the credit field and two CRC-32
+values. ``hsd_tx`` fills the chunks from the three egress slot queues, adds the
+trailer, scrambles the beats and stripes them over the logical lanes.
+``hsd_rx`` frames, descrambles and checks the flits, applies the go-back-N
+receive rules and dispatches the chunks of accepted flits to the protocol
+units.
+
+Flit Layout
+~~~~~~~~~~~
+
+Byte *k* of a flit is bits 8\ *k* + 7 to 8\ *k*, and beat *b* holds bytes
+64\ *b* to 64\ *b* + 63. The flit layout is given below.
+
+=============  ===============================================================
+Bytes          Content
+=============  ===============================================================
+0 to 63        Chunk 0, slots 0 to 3
+64 to 127      Chunk 1, slots 4 to 7
+128 to 191     Chunk 2, slots 8 to 11
+192 to 239     Chunk 3, slots 12 to 14
+240 to 243     Header
+244 to 247     Credit field
+248 to 251     CRC0 over bytes 0 to 127
+252 to 255     CRC1 over bytes 128 to 247
+=============  ===============================================================
+
+Slot *s* of a chunk is bytes 16\ *s* to 16\ *s* + 15 of its beat. Both CRCs
+are zlib's CRC-32 (reflected polynomial 0xEDB88320, initial value and final
+XOR 0xFFFFFFFF) over their bytes in increasing order, stored least significant
+byte first, so zlib's ``crc32`` over the same bytes returns the stored value.
+
+Header
+~~~~~~
+
+The header is the 32-bit word at bytes 240 to 243, least significant byte
+first. Its fields are given below.
+
+=======  ===========  ========================================================
+Bits     Field        Meaning
+=======  ===========  ========================================================
+7:0      seq          Sequence number of a data flit, 0 in a null flit
+15:8     ack          Last sequence number accepted by the sender's receiver,
+                      0 when ack_valid is 0
+16       ack_valid    ack is valid
+17       nak          The sender's receiver requests a replay
+18       is_data      Data flit (1) or null flit (0)
+23:19    reserved     0
+31:24    tags         Two bits per chunk, chunk *k* in bits 25 + 2\ *k* to
+                      24 + 2\ *k*: 0 none, 1 AXI, 2 message, 3 stream
+=======  ===========  ========================================================
+
+A data flit has at least one tagged chunk, and a null flit has no tag and a
+sequence number of 0. Every flit carries the latest ack, the NAK request and a
+credit field, whatever its type. The credit field is the 32-bit word from
+``hsd_credit``, stored like the header.
+
+Slot Streams
+~~~~~~~~~~~~
+
+Each tagged chunk belongs to the stream of its tag. Within a stream, slots
+follow each other as an unbroken sequence of packets across chunks and flits.
+A chunk that is not full is padded with ``NOP_SLOT`` (all zeros) after its
+last slot, and padding only appears between packets. Chunk 3 carries at most
+three slots. An untagged chunk is all zeros.
+
+Egress Slot Queue
+~~~~~~~~~~~~~~~~~
+
+Every protocol stream has one ``hsd_slot_queue`` of ``DEPTH`` slots (default
+32, a multiple of 4 from 16 to 32). The protocol unit writes whole packets
+into it, possibly over several cycles, and ``hsd_tx`` takes chunks from it.
+The ports are listed below.
+
+===================  =====  =====  ===========================================
+Port                 Dir    Width  Description
+===================  =====  =====  ===========================================
+``i_clear``          in     1      Synchronous flush of the queue, including
+                                   a write in the same cycle
+``i_wr_valid``       in     1      Write of ``i_wr_count`` slots
+``i_wr_count``       in     3      Slots written, 1 to 4, slot 0 first
+``i_wr_slots``       in     512    Slots to write
+``i_wr_end``         in     4      Bit *k* set: slot *k* ends a packet
+``o_wr_ready``       out    1      Room for four slots. A write is taken when
+                                   ``i_wr_valid`` and ``o_wr_ready`` are high
+``o_chunk_valid``    out    1      ``o_chunk_count`` is not 0
+``o_chunk_more``     out    1      A take in this cycle still leaves a chunk
+                                   offered in the next cycle
+``o_chunk_count``    out    3      Slots offered, 0 to 4
+``o_chunk_slots``    out    512    Offered slots, ``NOP_SLOT`` in unused
+                                   positions
+``i_chunk_take``     in     1      Consume the offered slots
+``i_chunk_short``    in     1      With ``i_chunk_take``: consume at most
+                                   three slots (chunk 3 of a flit)
+===================  =====  =====  ===========================================
+
+With *n* slots present, the queue offers four slots when *n* is at least 4, and
+otherwise the slots up to and including the last packet end among them. A take
+consumes the offered slots, or only three of them when ``i_chunk_short`` is
+high, in which case the fourth is offered first in the next cycle.
+``o_chunk_more`` is high only with four slots offered, when at least four
+further slots or a further packet end are present. Slots written in one cycle
+can be offered in the next, every output comes from a register, and the queue
+sustains a take of four slots in every cycle while four slots are written in
+every cycle. ``o_wr_ready`` is low in the first cycle after a reset or a
+clear.
+
+Chunk Arbitration
+~~~~~~~~~~~~~~~~~
+
+The arbiter grants each beat of a new flit to one protocol in weighted
+round-robin order, with protocol order AXI, message, stream. The current
+protocol keeps the turn for up to its weight in consecutive chunks (a weight
+of 0 counts as 1) while it has a chunk offered. When its weight is used up or
+it offers nothing, the turn passes to the next protocol in order that offers
+a chunk, however few slots that chunk holds. A beat with no chunk offered
+carries an untagged chunk. The arbiter decides in the cycle of ``o_beat_pre``
+from the offers of that cycle. A port taken in that cycle counts as offering
+only when its ``o_chunk_more`` is high.
+
+Under saturation the chunk shares equal the weight ratios, and a protocol with
+a single slot waits at most for the turns of the two others, which is 30 beats
+with the largest weights.
+
+Transmit Sequence
+~~~~~~~~~~~~~~~~~
+
+In flit mode the transmitter first sends one marker, then flits back to back
+with a marker after every 256 flits. At full width one beat is sent per cycle,
+and at half width one beat every second cycle. A flit once started is always
+finished, so a change of pattern or a retrain takes effect at a flit boundary
+for ``hsd_replay`` and the egress queues, although the lanes switch to the new
+pattern at once. ``i_link_clear`` abandons the flit in progress and restarts
+with a marker.
+
+The source of each flit is chosen by ``hsd_replay``. The transmitter pulses
+``o_beat_pre`` with ``o_beat_pre_idx`` in the cycle before each beat. In the
+cycle of the pulse with index 0 it samples ``i_rp_mode`` and ``i_rp_seq`` for
+the whole flit. Note that at full width this is the cycle in which beat 3 of
+the previous flit is offered on ``o_new_flit_end``, so ``i_rp_seq`` must
+already count that flit when it is a data flit. The flit sources are given
+below.
+
+=============  ==============================================================
+``i_rp_mode``  Flit sent
+=============  ==============================================================
+RP_NEW         Chunks from the arbiter. Each beat goes to ``hsd_replay`` in
+               its beat cycle on ``o_new_beat_valid``, ``o_new_beat_idx`` and
+               ``o_new_beat`` (beat 3 holds chunk 3 in bytes 0 to 47 and zeros
+               above). Beat 3 also raises ``o_new_flit_end`` with
+               ``o_new_flit_data`` and ``o_new_flit_tags``. A flit with no
+               tagged chunk is a null flit and uses no sequence number.
+RP_REPLAY      Beats and tags from ``hsd_replay`` on ``i_rp_beat`` and
+               ``i_rp_tags``, valid in the cycle after each ``o_beat_pre``.
+               The flit keeps its sequence number ``i_rp_seq``.
+RP_NULL        A null flit
+=============  ==============================================================
+
+In the beat cycle a granted chunk is taken with ``o_egr_take``, and
+``o_egr_short`` is high when it is chunk 3. In the beat cycle of beat 3 the
+header is formed from ``i_ack_valid``, ``i_ack_seq`` and ``i_nak_req``, the
+credit field ``i_cred_field`` is sampled and ``o_cred_field_taken`` pulses.
+When ``i_nak_req`` is high, the flit carries the NAK bit and ``o_nak_sent``
+pulses in the same cycle. The finisher then computes CRC0 and CRC1 in two
+registered stages.
+
+Lanes and Scrambling
+~~~~~~~~~~~~~~~~~~~~
+
+At full width logical lane *l* carries bytes 4\ *l* to 4\ *l* + 3 of each beat.
+At half width logical lanes 0 to 7 carry bytes 4\ *l* to 4\ *l* + 3 in the
+first cycle of a beat and bytes 32 + 4\ *l* to 35 + 4\ *l* in the second, and
+logical lanes 8 to 15 send zeros. Byte 4\ *l* is in word bits 7:0.
+
+Each logical lane has its own LFSR of the kind described in `Lane Patterns`_.
+Every flit word on the lane is XORed with the LFSR word, and the state then
+advances by one word. At every marker the state is reseeded with the logical
+lane's seed, so the first flit word after a marker uses the seed's word.
+Markers are not scrambled. Outside flit mode ``o_tx_logical`` is zero.
+
+``o_tx_pattern_word`` carries the pattern of every physical lane. Its PRBS
+generators start from their seeds at reset and advance one word per cycle,
+whatever the pattern. A training block starts with word 0 and block count 0
+in the first cycle of the training-block pattern. The pattern words are listed
+below.
+
+==============  =============================================================
+``i_pattern``   ``o_tx_pattern_word``
+==============  =============================================================
+PAT_OFF         Zero
+PAT_PRBS        PRBS of the physical lane
+PAT_TBLOCK      Training blocks, words 2 to 15 being the PRBS word of the cycle
+PAT_FLIT        PRBS of the physical lane, for lanes without a logical lane
+==============  =============================================================
+
+Receive Framing
+~~~~~~~~~~~~~~~
+
+``hsd_rx`` frames on the first cycle in which at least half of the active
+logical lanes (16, or 8 at half width) flag a marker on ``i_marker``, while
+``i_state`` is LT_PARAM or LT_ACTIVE. From then on it counts: 1,024 data
+cycles per lane between markers at full width and 2,048 at half width. The
+word at every expected marker position is dropped and the descramblers are
+reseeded whether or not it matched. In LT_ACTIVE an active lane without a
+marker there counts as a missed marker (``o_evt_marker_miss`` pulses once per
+position), and a lane that misses four expected markers in a row raises
+``o_lost_lock``. Framing, the miss counts and ``o_lost_lock`` are cleared in
+any other state and by ``i_link_clear``, and ``o_framed`` shows the framing.
+
+Receive Rules
+~~~~~~~~~~~~~
+
+A flit is processed only when ``i_state`` is LT_ACTIVE. During LT_RETRAIN the
+expected sequence number and the ack are kept. A flit whose CRCs both match is
+CRC-good. A CRC-good flit with a nonzero reserved bit, a null flit with a tag
+or a nonzero sequence number, or a data flit with no tag is a protocol error
+(``o_evt_proto_err``) and is otherwise ignored. The outcomes for the other
+flits are given below.
+
+==============================  ==============================================
+Flit                            Outcome
+==============================  ==============================================
+CRC error                       Dropped, ``o_evt_crc_err`` pulses
+CRC-good null flit              Header and credit field used
+CRC-good data flit, seq equal   Accepted: header and credit field used,
+to the expected one             tagged chunks dispatched, expected sequence
+                                number and ack advanced
+CRC-good data flit, seq 1 to    Sequence gap: header and credit field used,
+127 ahead of the expected one   payload dropped
+Other CRC-good data flit        Duplicate: header and credit field used,
+                                payload dropped
+==============================  ==============================================
+
+The expected sequence number is 0 after reset and after ``i_link_clear``.
+``o_ack_seq`` is the last accepted sequence number, with ``o_ack_valid`` high
+once a flit has been accepted. The header of every used flit appears on
+``o_hdr_valid``, ``o_hdr_ack_valid``, ``o_hdr_ack`` and ``o_hdr_nak``, and its
+credit field on ``o_cred_valid`` and ``o_cred_field``, for one cycle.
+
+The chunks of an accepted flit leave on ``o_chunk_valid``, ``o_chunk_tag`` and
+``o_chunk`` in four consecutive cycles, one per chunk position, with
+``o_chunk_valid`` low for untagged chunks. Chunk 3 has ``o_chunk_short`` high
+and slot 3 zero. The chunk bus is never back-pressured.
+
+A CRC error or a sequence gap starts an error episode when none is open. The
+receiver then raises ``o_nak_req`` until ``i_nak_sent`` and starts the NAK
+timer of ``i_nak_timeout`` cycles (register default 256) when the NAK is sent.
+If the expected flit has not arrived when the timer expires, ``o_nak_req`` is
+raised again, in the cycle ``i_nak_timeout`` + 2 after the cycle of
+``i_nak_sent``. Acceptance of the expected flit closes the episode and drops any
+pending request. The timer runs only in LT_ACTIVE, and a timeout of 0 resends
+the NAK in every flit.
+
+``o_crc_burst`` is raised when a CRC error makes ``i_burst_count`` errors
+within the last ``i_burst_window`` processed flits, counting the error itself
+(register defaults 4 and 64). A count of 1 raises it on any CRC error, and a
+count of 0 turns the detector off. It stays high until ``i_state`` leaves
+LT_ACTIVE.
+
+Simultaneous Events
+~~~~~~~~~~~~~~~~~~~
+
+The outcomes of events that meet in one cycle are given below.
+
+=======================================  =====================================
+Events in one cycle                      Outcome
+=======================================  =====================================
+Slot queue write and take                Both take effect. The take consumes
+                                         the offered slots and the write is
+                                         placed behind all slots present.
+Slot queue clear with a write or take    The clear wins and the queue is
+                                         empty in the next cycle.
+``i_link_clear`` during a flit           The flit is abandoned and the next
+                                         flit mode starts with a marker.
+``i_nak_sent`` and acceptance of the     The episode closes and no NAK is
+expected flit                            raised again.
+``i_nak_sent`` and expiry of the timer   Cannot meet, because the timer runs
+                                         only after the NAK has been sent.
+=======================================  =====================================
+
+Latency
+~~~~~~~
+
+The fixed latencies are given below, counted from the cycle of the event.
+
+===============================================  ============================
+Event                                            Cycles
+===============================================  ============================
+``i_pattern`` to ``o_tx_pattern_word``           1
+First PAT_FLIT cycle to the marker on            5
+``o_tx_logical``
+``o_beat_pre`` to its beat cycle (take, new      1
+beat, ``i_rp_beat``)
+Beat cycle to the beat's words on                3 (second half at half
+``o_tx_logical``                                 width: 4)
+Last word of a flit on ``i_word`` to its         4
+header, ack, NAK request and chunk 0
+===============================================  ============================
+
+A chunk offered in the cycle of ``o_beat_pre`` is on the lanes four cycles
+later. An ack that ``hsd_rx`` updates reaches the lanes of the next beat 3, at
+most 4 cycles later at full width, plus 3 cycles.
