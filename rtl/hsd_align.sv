@@ -18,12 +18,12 @@ module hsd_align
   output phy_mask_t  o_marker
 );
 
-  localparam int unsigned TIME_W    = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
+  localparam int unsigned TIME_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
   localparam int unsigned MAX_DELAY = 8;
-  localparam int unsigned DELAY_W   = $clog2(MAX_DELAY + 1);
-  localparam int unsigned SKEW_W    = DELAY_W + 1;
-  localparam int unsigned GROUPS    = 3;
-  localparam int unsigned GROUP_W   = NUM_PHY_LANES / GROUPS;
+  localparam int unsigned DELAY_W = $clog2(MAX_DELAY + 1);
+  localparam int unsigned SKEW_W = DELAY_W + 1;
+  localparam int unsigned GROUPS = 3;
+  localparam int unsigned GROUP_W = NUM_PHY_LANES / GROUPS;
 
   typedef logic [TIME_W-1:0] stamp_t;
   typedef logic signed [SKEW_W-1:0] skew_t;
@@ -35,8 +35,8 @@ module hsd_align
   stamp_t    time_r;
   phy_mask_t lane_locked;
   phy_mask_t arrival_valid;
-  stamp_t    arrival      [NUM_PHY_LANES];
-  delay_t    lane_delay_r [NUM_PHY_LANES];
+  stamp_t    arrival       [NUM_PHY_LANES];
+  delay_t    lane_delay_r  [NUM_PHY_LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -48,23 +48,23 @@ module hsd_align
 
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
     hsd_align_lane #(
-      .TIME_W    (TIME_W),
-      .DELAY_W   (DELAY_W),
-      .MAX_DELAY (MAX_DELAY)
+      .TIME_W   (TIME_W),
+      .DELAY_W  (DELAY_W),
+      .MAX_DELAY(MAX_DELAY)
     ) u_lane (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_clear         (i_search),
-      .i_enable        (i_lane_enable[p]),
-      .i_rx_word       (i_rx_word[p]),
-      .i_rx_valid      (i_rx_valid[p]),
-      .i_time          (time_r),
-      .o_locked        (lane_locked[p]),
-      .o_arrival_valid (arrival_valid[p]),
-      .o_arrival       (arrival[p]),
-      .i_delay         (lane_delay_r[p]),
-      .o_word          (o_word[p]),
-      .o_marker        (o_marker[p])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_search),
+      .i_enable       (i_lane_enable[p]),
+      .i_rx_word      (i_rx_word[p]),
+      .i_rx_valid     (i_rx_valid[p]),
+      .i_time         (time_r),
+      .o_locked       (lane_locked[p]),
+      .o_arrival_valid(arrival_valid[p]),
+      .o_arrival      (arrival[p]),
+      .i_delay        (lane_delay_r[p]),
+      .o_word         (o_word[p]),
+      .o_marker       (o_marker[p])
     );
   end
 
@@ -99,7 +99,7 @@ module hsd_align
   // Skew against the reference
   // --------------------------------------------------------------------------
   phy_mask_t in_range_r;
-  skew_t     skew_r [NUM_PHY_LANES];
+  skew_t     skew_r     [NUM_PHY_LANES];
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
@@ -109,10 +109,16 @@ module hsd_align
         in_range_r[p] <= 1'b0;
         skew_r[p]     <= '0;
       end else begin
-        in_range_r[p] <= arrival_valid[p] && ref_valid_r &&
-            ($signed(difference) >= -$signed(TIME_W'(MAX_DELAY))) &&
-            ($signed(difference) <= $signed(TIME_W'(MAX_DELAY)));
-        skew_r[p]     <= skew_t'(difference);
+        in_range_r[p] <= arrival_valid[p] && ref_valid_r && ($signed(
+            difference
+        ) >= -$signed(
+            TIME_W'(MAX_DELAY)
+        )) && ($signed(
+            difference
+        ) <= $signed(
+            TIME_W'(MAX_DELAY)
+        ));
+        skew_r[p] <= skew_t'(difference);
       end
     end
   end
@@ -127,8 +133,8 @@ module hsd_align
     return (a > b) ? a : b;
   endfunction
 
-  skew_t     group_max_r   [GROUPS];
-  logic      group_ok_r    [GROUPS];
+  skew_t     group_max_r   [       GROUPS];
+  logic      group_ok_r    [       GROUPS];
   skew_t     latest_r;
   phy_mask_t in_range_d1_r;
   phy_mask_t in_range_d2_r;
@@ -219,6 +225,7 @@ module hsd_align
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off
   a_deskew_needs_lock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_lane_deskewed & ~o_lane_locked) == '0)
     else $error("hsd_align: deskewed lane without lock");
@@ -228,6 +235,7 @@ module hsd_align
   a_search_clears: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_search |=> !o_done && o_lane_deskewed == '0)
     else $error("hsd_align: search did not clear the deskew");
+  // verilog_format: on
 `endif
 
 endmodule

@@ -5,30 +5,30 @@
 module hsd_align_lane
   import hsd_pkg::*;
 #(
-  parameter int unsigned  TIME_W  = 12,
-  parameter int unsigned  DELAY_W = 4,
-  parameter int unsigned  MAX_DELAY = 8,
+  parameter  int unsigned TIME_W    = 12,
+  parameter  int unsigned DELAY_W   = 4,
+  parameter  int unsigned MAX_DELAY = 8,
   localparam int unsigned OFFSET_W  = $clog2(WORD_W)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_clear,
-  input  logic               i_enable,
-  input  word_t              i_rx_word,
-  input  logic               i_rx_valid,
-  input  logic [TIME_W-1:0]  i_time,
-  output logic               o_locked,
-  output logic               o_arrival_valid,
-  output logic [TIME_W-1:0]  o_arrival,
-  input  logic [DELAY_W-1:0] i_delay,
-  output word_t              o_word,
-  output logic               o_marker
+  input  logic                i_clk,
+  input  logic                i_rst_n,
+  input  logic                i_clear,
+  input  logic                i_enable,
+  input  word_t               i_rx_word,
+  input  logic                i_rx_valid,
+  input  logic  [ TIME_W-1:0] i_time,
+  output logic                o_locked,
+  output logic                o_arrival_valid,
+  output logic  [ TIME_W-1:0] o_arrival,
+  input  logic  [DELAY_W-1:0] i_delay,
+  output word_t               o_word,
+  output logic                o_marker
 );
 
   localparam int unsigned COMMAS_TO_LOCK = 4;
-  localparam int unsigned COMMA_CNT_W    = $clog2(COMMAS_TO_LOCK);
-  localparam int unsigned GAP_W          = $clog2(TBLOCK_WORDS);
-  localparam int unsigned TAG_LSB        = LANE_IDX_W + TBLOCK_COUNT_W;
+  localparam int unsigned COMMA_CNT_W = $clog2(COMMAS_TO_LOCK);
+  localparam int unsigned GAP_W = $clog2(TBLOCK_WORDS);
+  localparam int unsigned TAG_LSB = LANE_IDX_W + TBLOCK_COUNT_W;
 
   typedef enum logic [1:0] {
     LK_SEARCH  = 2'd0,
@@ -44,11 +44,11 @@ module hsd_align_lane
   // --------------------------------------------------------------------------
   // Two-word window
   // --------------------------------------------------------------------------
-  word_t               cur_r;
-  word_t               prev_r;
-  logic                cur_valid_r;
-  logic                prev_valid_r;
-  logic [2*WORD_W-1:0] window;
+  word_t                cur_r;
+  word_t                prev_r;
+  logic                 cur_valid_r;
+  logic                 prev_valid_r;
+  logic  [2*WORD_W-1:0] window;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -71,10 +71,10 @@ module hsd_align_lane
   // --------------------------------------------------------------------------
   // Comma comparators at all offsets
   // --------------------------------------------------------------------------
-  logic [WORD_W-1:0]   hit_nxt;
-  logic [WORD_W-1:0]   hit_r;
-  logic [OFFSET_W-1:0] offset_r;
-  word_t               shift_r;
+  logic  [  WORD_W-1:0] hit_nxt;
+  logic  [  WORD_W-1:0] hit_r;
+  logic  [OFFSET_W-1:0] offset_r;
+  word_t                shift_r;
 
   always_comb begin
     for (int k = 0; k < WORD_W; k++) begin
@@ -97,12 +97,12 @@ module hsd_align_lane
   // --------------------------------------------------------------------------
   // Lock
   // --------------------------------------------------------------------------
-  lock_state_e            lock_state_r;
-  logic [COMMA_CNT_W-1:0] commas_r;
-  logic [GAP_W-1:0]       gap_r;
-  logic                   hit_any;
-  logic [OFFSET_W-1:0]    hit_offset;
-  logic                   hit_expected;
+  lock_state_e                   lock_state_r;
+  logic        [COMMA_CNT_W-1:0] commas_r;
+  logic        [      GAP_W-1:0] gap_r;
+  logic                          hit_any;
+  logic        [   OFFSET_W-1:0] hit_offset;
+  logic                          hit_expected;
 
   always_comb begin
     hit_offset = '0;
@@ -156,12 +156,12 @@ module hsd_align_lane
   // --------------------------------------------------------------------------
   // Word flags
   // --------------------------------------------------------------------------
-  word_t  aligned_r;
-  logic   aligned_comma_r;
-  logic   aligned_marker_r;
-  logic   last_comma_r;
-  logic   shift_valid_r;
-  logic   block_start;
+  word_t aligned_r;
+  logic  aligned_comma_r;
+  logic  aligned_marker_r;
+  logic  last_comma_r;
+  logic  shift_valid_r;
+  logic  block_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -187,21 +187,32 @@ module hsd_align_lane
   // Word 1 of a training block arrives at i_time; block count c was sent
   // TBLOCK_WORDS * c words after block 0, so the arrival of block 0 is
   // common to every lane with the same skew. The count wraps exactly when
-  // the subtraction does.
-  logic                arrival_valid_r;
-  logic [TIME_W-1:0]   arrival_r;
+  // the subtraction does. Two blocks in a row must agree before the arrival
+  // is taken, so a bit error in one block count cannot set a wrong delay.
+  logic                      arrival_valid_r;
+  logic                      seen_valid_r;
+  logic [        TIME_W-1:0] seen_r;
+  logic [        TIME_W-1:0] arrival_r;
+  logic [        TIME_W-1:0] block_zero;
   logic [TBLOCK_COUNT_W-1:0] block_count;
 
   assign block_count = aligned_r[TBLOCK_COUNT_W-1:0];
   assign block_start = last_comma_r && (aligned_r[WORD_W-1:TAG_LSB] == TBLOCK_TAG);
+  assign block_zero  = i_time - TIME_W'({block_count, GAP_W'(0)});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || !i_enable) begin
       arrival_valid_r <= 1'b0;
+      seen_valid_r    <= 1'b0;
+      seen_r          <= '0;
       arrival_r       <= '0;
     end else if (block_start && !arrival_valid_r) begin
-      arrival_valid_r <= 1'b1;
-      arrival_r       <= i_time - TIME_W'({block_count, GAP_W'(0)});
+      seen_valid_r <= 1'b1;
+      seen_r       <= block_zero;
+      if (seen_valid_r && seen_r == block_zero) begin
+        arrival_valid_r <= 1'b1;
+        arrival_r       <= block_zero;
+      end
     end
   end
 
@@ -211,7 +222,7 @@ module hsd_align_lane
   // --------------------------------------------------------------------------
   // Elastic delay
   // --------------------------------------------------------------------------
-  tagged_word_t delay_r [MAX_DELAY];
+  tagged_word_t delay_r      [MAX_DELAY];
   tagged_word_t delay_in;
   tagged_word_t out_nxt;
   word_t        out_word_r;
@@ -252,6 +263,7 @@ module hsd_align_lane
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off
   a_delay_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(i_delay) <= MAX_DELAY)
     else $error("hsd_align_lane: delay %0d out of range", i_delay);
@@ -264,6 +276,7 @@ module hsd_align_lane
   a_arrival_after_lock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_arrival_valid |-> o_locked)
     else $error("hsd_align_lane: block arrival without lock");
+  // verilog_format: on
 `endif
 
 endmodule

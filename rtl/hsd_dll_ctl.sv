@@ -31,20 +31,20 @@ module hsd_dll_ctl
   // the PHY and the error flags. FINISH_STEPS holds the sweep-done flag back
   // until the final codes have taken effect in the PHY.
   localparam int unsigned SETTLE_WORDS = 8;
-  localparam int unsigned SWEEP_WORDS  = 128;
-  localparam int unsigned CAL_WORDS    = 32;
-  localparam int unsigned TRACK_WORDS  = 16;
+  localparam int unsigned SWEEP_WORDS = 128;
+  localparam int unsigned CAL_WORDS = 32;
+  localparam int unsigned TRACK_WORDS = 16;
   localparam int unsigned TRACK_PERIOD = 4096;
-  localparam int unsigned TRACK_SPAN   = 3;
-  localparam int unsigned CAL_MARGIN   = 8;
-  localparam int unsigned EDGE_GUARD   = 2;
+  localparam int unsigned TRACK_SPAN = 3;
+  localparam int unsigned CAL_MARGIN = 8;
+  localparam int unsigned EDGE_GUARD = 2;
   localparam int unsigned FLUSH_CYCLES = 4;
   localparam int unsigned FINISH_STEPS = CODE_LATENCY + 2;
-  localparam int unsigned DWELL_W      = $clog2(SETTLE_WORDS + SWEEP_WORDS);
-  localparam int unsigned TIMER_W      = $clog2(TRACK_PERIOD);
-  localparam int unsigned AUX_W        = 3;
-  localparam code_t       TRACK_STEPS  = code_t'(2 * TRACK_SPAN + 1);
-  localparam code_t       CODE_MAX     = code_t'(NUM_CODES - 1);
+  localparam int unsigned DWELL_W = $clog2(SETTLE_WORDS + SWEEP_WORDS);
+  localparam int unsigned TIMER_W = $clog2(TRACK_PERIOD);
+  localparam int unsigned AUX_W = 3;
+  localparam code_t TRACK_STEPS = code_t'(2 * TRACK_SPAN + 1);
+  localparam code_t CODE_MAX = code_t'(NUM_CODES - 1);
 
   typedef enum logic [2:0] {
     SQ_IDLE   = 3'd0,
@@ -59,26 +59,26 @@ module hsd_dll_ctl
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
-  seq_state_e              state_r;
-  seq_state_e              state_nxt;
-  phase_e                  phase_r;
-  phase_e                  phase_nxt;
-  logic                    start_r;
-  logic                    start_nxt;
-  code_t                   index_r;
-  code_t                   index_nxt;
-  logic [DWELL_W-1:0]      dwell_r;
-  logic [DWELL_W-1:0]      dwell_nxt;
-  logic [DWELL_W-1:0]      dwell_last;
-  logic [AUX_W-1:0]        aux_r;
-  logic [AUX_W-1:0]        aux_nxt;
-  logic [TIMER_W-1:0]      timer_r;
-  logic                    done_r;
-  logic                    done_nxt;
-  logic                    step_end;
-  logic                    phase_last;
-  phy_mask_t               walk_last;
-  ctl_t                    ctl;
+  seq_state_e               state_r;
+  seq_state_e               state_nxt;
+  phase_e                   phase_r;
+  phase_e                   phase_nxt;
+  logic                     start_r;
+  logic                     start_nxt;
+  code_t                    index_r;
+  code_t                    index_nxt;
+  logic       [DWELL_W-1:0] dwell_r;
+  logic       [DWELL_W-1:0] dwell_nxt;
+  logic       [DWELL_W-1:0] dwell_last;
+  logic       [  AUX_W-1:0] aux_r;
+  logic       [  AUX_W-1:0] aux_nxt;
+  logic       [TIMER_W-1:0] timer_r;
+  logic                     done_r;
+  logic                     done_nxt;
+  logic                     step_end;
+  logic                     phase_last;
+  phy_mask_t                walk_last;
+  ctl_t                     ctl;
 
   always_comb begin
     case (phase_r)
@@ -125,7 +125,7 @@ module hsd_dll_ctl
                 phase_nxt = PH_TRACK_HI;
                 index_nxt = '0;
               end
-              default: state_nxt = SQ_FINISH;
+              default:          state_nxt = SQ_FINISH;
             endcase
           end
         end
@@ -220,25 +220,25 @@ module hsd_dll_ctl
 
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
     hsd_dll_ctl_lane #(
-      .CAL_MARGIN (CAL_MARGIN),
-      .TRACK_SPAN (TRACK_SPAN),
-      .EDGE_GUARD (EDGE_GUARD)
+      .CAL_MARGIN(CAL_MARGIN),
+      .TRACK_SPAN(TRACK_SPAN),
+      .EDGE_GUARD(EDGE_GUARD)
     ) u_lane (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rx_word   (i_rx_word[p]),
-      .i_rx_valid  (i_rx_valid[p]),
-      .i_mon_word  (i_mon_word[p]),
-      .o_data_code (o_data_code[p]),
-      .o_mon_code  (o_mon_code[p]),
-      .i_enable    (i_lane_enable[p]),
-      .i_min_width (i_min_width),
-      .i_ctl       (ctl),
-      .o_walk_last (walk_last[p]),
-      .o_pass      (o_lane_pass[p]),
-      .o_retrain   (lane_retrain[p]),
-      .o_eye_lo    (o_eye_lo[p]),
-      .o_eye_hi    (o_eye_hi[p])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rx_word  (i_rx_word[p]),
+      .i_rx_valid (i_rx_valid[p]),
+      .i_mon_word (i_mon_word[p]),
+      .o_data_code(o_data_code[p]),
+      .o_mon_code (o_mon_code[p]),
+      .i_enable   (i_lane_enable[p]),
+      .i_min_width(i_min_width),
+      .i_ctl      (ctl),
+      .o_walk_last(walk_last[p]),
+      .o_pass     (o_lane_pass[p]),
+      .o_retrain  (lane_retrain[p]),
+      .o_eye_lo   (o_eye_lo[p]),
+      .o_eye_hi   (o_eye_hi[p])
     );
   end
 
@@ -257,6 +257,7 @@ module hsd_dll_ctl
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off
   a_retrain_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_retrain_req |=> !o_retrain_req)
     else $error("hsd_dll_ctl: retrain request longer than one cycle");
@@ -266,6 +267,7 @@ module hsd_dll_ctl
   a_update_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     timer_r == '1 && i_track_en && !i_sweep_start && done_r |-> state_r == SQ_READY)
     else $error("hsd_dll_ctl: tracking update overran its period");
+  // verilog_format: on
 `endif
 
 endmodule

@@ -5,37 +5,37 @@
 module hsd_lane_map
   import hsd_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  logic                      i_load,
-  input  phy_mask_t                 i_tx_good,
-  input  phy_mask_t                 i_rx_good,
-  output logic                      o_tx_ok,
-  output logic                      o_tx_half,
-  output logic                      o_rx_ok,
-  output logic                      o_rx_half,
-  output lane_map_t                 o_tx_map,
-  output lane_map_t                 o_rx_map,
-  input  tx_pattern_e               i_tx_pattern,
-  input  data_words_t               i_tx_logical,
-  input  phy_words_t                i_tx_pattern_word,
-  output phy_words_t                o_phy_tx_word,
-  input  phy_words_t                i_rx_word,
-  input  phy_mask_t                 i_rx_marker,
-  output data_words_t               o_rx_logical,
-  output logic [NUM_DATA_LANES-1:0] o_rx_marker
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
+  input  logic                             i_load,
+  input  phy_mask_t                        i_tx_good,
+  input  phy_mask_t                        i_rx_good,
+  output logic                             o_tx_ok,
+  output logic                             o_tx_half,
+  output logic                             o_rx_ok,
+  output logic                             o_rx_half,
+  output lane_map_t                        o_tx_map,
+  output lane_map_t                        o_rx_map,
+  input  tx_pattern_e                      i_tx_pattern,
+  input  data_words_t                      i_tx_logical,
+  input  phy_words_t                       i_tx_pattern_word,
+  output phy_words_t                       o_phy_tx_word,
+  input  phy_words_t                       i_rx_word,
+  input  phy_mask_t                        i_rx_marker,
+  output data_words_t                      o_rx_logical,
+  output logic        [NUM_DATA_LANES-1:0] o_rx_marker
 );
 
   // --------------------------------------------------------------------------
   // Sources
   // --------------------------------------------------------------------------
   // Logical lane i sits on physical lane i + SRC_OFFSET[s] for source s.
-  localparam int unsigned NUM_SRC     = 5;
-  localparam int unsigned SRC_SHIFT0  = 0;
-  localparam int unsigned SRC_SHIFT1  = 1;
-  localparam int unsigned SRC_SHIFT2  = 2;
-  localparam int unsigned SRC_UPPER0  = 3;
-  localparam int unsigned SRC_UPPER1  = 4;
+  localparam int unsigned NUM_SRC = 5;
+  localparam int unsigned SRC_SHIFT0 = 0;
+  localparam int unsigned SRC_SHIFT1 = 1;
+  localparam int unsigned SRC_SHIFT2 = 2;
+  localparam int unsigned SRC_UPPER0 = 3;
+  localparam int unsigned SRC_UPPER1 = 4;
   localparam int unsigned UPPER_FIRST = NUM_HALF_LANES + 1;
   localparam int unsigned SRC_OFFSET[NUM_SRC] = '{0, 1, 2, UPPER_FIRST, UPPER_FIRST + 1};
   localparam lane_idx_t NO_LANE = '1;
@@ -57,15 +57,15 @@ module hsd_lane_map
   // Logical lane i takes the i-th good lane of its group. A good lane p with
   // b bad lanes below it in the group is that lane for i = p - b.
   function automatic map_result_t compute_map(input phy_mask_t good);
-    map_result_t                   result;
-    logic        [BAD_CNT_W-1:0]   bad_below     [NUM_PHY_LANES];
-    logic        [BAD_CNT_W-1:0]   bad_below_up  [NUM_PHY_LANES];
-    int unsigned                   good_total;
-    int unsigned                   good_low;
-    int unsigned                   good_up;
-    logic                          full;
-    logic                          use_low;
-    logic                          use_up;
+    map_result_t                 result;
+    logic        [BAD_CNT_W-1:0] bad_below   [NUM_PHY_LANES];
+    logic        [BAD_CNT_W-1:0] bad_below_up[NUM_PHY_LANES];
+    int unsigned                 good_total;
+    int unsigned                 good_low;
+    int unsigned                 good_up;
+    logic                        full;
+    logic                        use_low;
+    logic                        use_up;
 
     // Saturating counts of bad lanes below each lane
     bad_below[0] = '0;
@@ -87,9 +87,9 @@ module hsd_lane_map
       if (p < UPPER_FIRST) good_low += int'(good[p]);
       else good_up += int'(good[p]);
     end
-    full    = (good_total >= NUM_DATA_LANES);
-    use_low = !full && (good_low >= NUM_HALF_LANES);
-    use_up  = !full && !use_low && (good_up >= NUM_HALF_LANES);
+    full        = (good_total >= NUM_DATA_LANES);
+    use_low     = !full && (good_low >= NUM_HALF_LANES);
+    use_up      = !full && !use_low && (good_up >= NUM_HALF_LANES);
 
     result.ok   = full || use_low || use_up;
     result.half = use_low || use_up;
@@ -215,10 +215,10 @@ module hsd_lane_map
   // --------------------------------------------------------------------------
   // Receive multiplexers
   // --------------------------------------------------------------------------
-  data_words_t                rx_word_nxt;
-  logic [NUM_DATA_LANES-1:0]  rx_marker_nxt;
-  data_words_t                rx_word_r;
-  logic [NUM_DATA_LANES-1:0]  rx_marker_r;
+  data_words_t                      rx_word_nxt;
+  logic        [NUM_DATA_LANES-1:0] rx_marker_nxt;
+  data_words_t                      rx_word_r;
+  logic        [NUM_DATA_LANES-1:0] rx_marker_r;
 
   always_comb begin
     for (int i = 0; i < NUM_DATA_LANES; i++) begin
@@ -226,7 +226,7 @@ module hsd_lane_map
       rx_marker_nxt[i] = 1'b0;
       for (int s = 0; s < NUM_SRC; s++) begin
         if (i + SRC_OFFSET[s] < NUM_PHY_LANES) begin
-          rx_word_nxt[i]   |= i_rx_word[i+SRC_OFFSET[s]] & {WORD_W{rx_sel_r[i][s]}};
+          rx_word_nxt[i] |= i_rx_word[i+SRC_OFFSET[s]] & {WORD_W{rx_sel_r[i][s]}};
           rx_marker_nxt[i] |= i_rx_marker[i+SRC_OFFSET[s]] & rx_sel_r[i][s];
         end
       end
@@ -250,6 +250,7 @@ module hsd_lane_map
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off
   for (genvar i = 0; i < NUM_DATA_LANES; i++) begin : g_sel_check
     a_rx_sel_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(rx_sel_r[i]))
@@ -261,14 +262,15 @@ module hsd_lane_map
       else $error("hsd_lane_map: physical lane %0d has several transmit sources", p);
   end
   a_tx_width: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tx_ok_r |-> ($countones(tx_sel_r) == (tx_half_r ? NUM_HALF_LANES : NUM_DATA_LANES)))
+    tx_ok_r |-> $countones(tx_sel_r) == (tx_half_r ? NUM_HALF_LANES : NUM_DATA_LANES))
     else $error("hsd_lane_map: transmit map does not cover its width");
   a_rx_width: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rx_ok_r |-> ($countones(rx_sel_r) == (rx_half_r ? NUM_HALF_LANES : NUM_DATA_LANES)))
+    rx_ok_r |-> $countones(rx_sel_r) == (rx_half_r ? NUM_HALF_LANES : NUM_DATA_LANES))
     else $error("hsd_lane_map: receive map does not cover its width");
   a_map_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$past(i_load) && $past(i_rst_n) |-> $stable(rx_sel_r) && $stable(tx_sel_r))
     else $error("hsd_lane_map: map changed without a load");
+  // verilog_format: on
 `endif
 
 endmodule

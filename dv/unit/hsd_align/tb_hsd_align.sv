@@ -5,12 +5,11 @@
 module tb_hsd_align;
   import hsd_pkg::*;
 
-  localparam int unsigned WATCHDOG      = 200_000;
-  localparam int unsigned LATENCY       = 5;
+  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned LATENCY = 5;
   localparam int unsigned MAX_SKEW_BITS = 256;
-  localparam int unsigned DONE_BOUND    = 200;
-  localparam int unsigned HIST_WORDS    = 16;
-  localparam int unsigned TX_HIST       = 64;
+  localparam int unsigned HIST_WORDS = 16;
+  localparam int unsigned TX_HIST = 64;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -31,17 +30,17 @@ module tb_hsd_align;
   always #5 clk = !clk;
 
   hsd_align u_dut (
-    .i_clk           (clk),
-    .i_rst_n         (rst_n),
-    .i_rx_word       (rx_word),
-    .i_rx_valid      (rx_valid),
-    .i_search        (search),
-    .i_lane_enable   (lane_enable),
-    .o_lane_locked   (lane_locked),
-    .o_lane_deskewed (lane_deskewed),
-    .o_done          (done),
-    .o_word          (out_word),
-    .o_marker        (out_marker)
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_rx_word      (rx_word),
+    .i_rx_valid     (rx_valid),
+    .i_search       (search),
+    .i_lane_enable  (lane_enable),
+    .o_lane_locked  (lane_locked),
+    .o_lane_deskewed(lane_deskewed),
+    .o_done         (done),
+    .o_word         (out_word),
+    .o_marker       (out_marker)
   );
 
   // ==========================================================================
@@ -56,22 +55,24 @@ module tb_hsd_align;
     TX_TRAFFIC
   } tx_mode_e;
 
-  tx_mode_e                  tx_mode;
-  int unsigned               tx_cycle;
-  int unsigned               block_word;
-  logic [TBLOCK_COUNT_W-1:0] block_count;
-  lfsr_t                     lfsr        [NUM_PHY_LANES];
-  word_t                     tx_now      [NUM_PHY_LANES];
-  bit                        marker_now;
-  logic [HIST_WORDS*WORD_W-1:0] line      [NUM_PHY_LANES];
-  int unsigned               skew        [NUM_PHY_LANES];
-  phy_mask_t                 dead;
-  phy_mask_t                 silent;
-  bit                        send_marker;
+  tx_mode_e                            tx_mode;
+  int unsigned                         tx_cycle;
+  int unsigned                         block_word;
+  logic        [   TBLOCK_COUNT_W-1:0] block_count;
+  lfsr_t                               lfsr                [NUM_PHY_LANES];
+  word_t                               tx_now              [NUM_PHY_LANES];
+  bit                                  marker_now;
+  logic        [HIST_WORDS*WORD_W-1:0] line                [NUM_PHY_LANES];
+  int unsigned                         skew                [NUM_PHY_LANES];
+  phy_mask_t                           dead;
+  phy_mask_t                           silent;
+  bit                                  send_marker;
+  int unsigned                         error_per_mille = 0;
+  bit                                  inject_errors;
 
   // Sent words and marker flags by cycle, for the checker
-  word_t                     tx_hist     [NUM_PHY_LANES][TX_HIST];
-  bit                        marker_hist [TX_HIST];
+  word_t                               tx_hist             [NUM_PHY_LANES] [TX_HIST];
+  bit                                  marker_hist         [      TX_HIST];
 
   function automatic word_t next_tx_word(input int p);
     word_t w;
@@ -93,18 +94,22 @@ module tb_hsd_align;
 
   // Advances the transmitter by one cycle and drives the received words
   task automatic channel_step();
-    marker_now = (tx_mode == TX_TRAFFIC) && send_marker;
+    marker_now  = (tx_mode == TX_TRAFFIC) && send_marker;
     send_marker = 1'b0;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      tx_now[p] = next_tx_word(p);
-      tx_hist[p][tx_cycle % TX_HIST] = tx_now[p];
-      line[p] = {tx_now[p], line[p][HIST_WORDS*WORD_W-1:WORD_W]};
+      tx_now[p]                    = next_tx_word(p);
+      tx_hist[p][tx_cycle%TX_HIST] = tx_now[p];
+      line[p]                      = {tx_now[p], line[p][HIST_WORDS*WORD_W-1:WORD_W]};
       if (silent[p]) rx_word[p] = '0;
       else if (dead[p]) rx_word[p] = $urandom();
       else rx_word[p] = line[p][(HIST_WORDS-1)*WORD_W-skew[p]+:WORD_W];
+      // Bit errors while training only, as traffic is checked word by word
+      if (inject_errors && $urandom_range(999) < error_per_mille) begin
+        rx_word[p][$urandom_range(WORD_W-1)] ^= 1'b1;
+      end
       rx_valid[p] = !silent[p];
     end
-    marker_hist[tx_cycle % TX_HIST] = marker_now;
+    marker_hist[tx_cycle%TX_HIST] = marker_now;
     if (tx_mode == TX_BLOCKS) begin
       block_word = (block_word + 1) % TBLOCK_WORDS;
       if (block_word == 0) block_count++;
@@ -149,13 +154,18 @@ module tb_hsd_align;
         if (live[p]) begin
           word_checks++;
           if (out_word[p] !== tx_hist[p][sent]) begin
-            fail($sformatf("lane %0d word %h expected %h (latency %0d)", p, out_word[p],
-                           tx_hist[p][sent], latency));
+            fail($sformatf(
+                 "lane %0d word %h expected %h (latency %0d)",
+                 p,
+                 out_word[p],
+                 tx_hist[p][sent],
+                 latency
+                 ));
           end
           marker_checks++;
           if (out_marker[p] !== marker_hist[sent]) begin
-            fail($sformatf("lane %0d marker %0b expected %0b", p, out_marker[p],
-                           marker_hist[sent]));
+            fail($sformatf("lane %0d marker %0b expected %0b", p, out_marker[p], marker_hist[sent]
+                 ));
           end
         end else if (out_marker[p] === 1'b1 && !lane_deskewed[p]) begin
           fail($sformatf("marker on lane %0d, which is not deskewed", p));
@@ -168,14 +178,15 @@ module tb_hsd_align;
   // Scenario
   // ==========================================================================
 
-  string       skew_mode      = "random";
-  int unsigned offset_base    = 0;
-  int unsigned dead_lanes     = 0;
-  int unsigned silent_lanes   = 0;
+  string       skew_mode = "random";
+  int unsigned offset_base = 0;
+  int unsigned dead_lanes = 0;
+  int unsigned silent_lanes = 0;
   int unsigned disabled_lanes = 0;
-  int unsigned retrains       = 1;
-  int unsigned resets         = 1;
+  int unsigned retrains = 1;
+  int unsigned resets = 1;
   int unsigned traffic_cycles = 2000;
+  int unsigned done_bound = 200;
 
   task automatic choose_skews();
     int unsigned base;
@@ -226,8 +237,9 @@ module tb_hsd_align;
   // markers, checked word by word.
   task automatic train_and_check(input bit pulse_search);
     int unsigned waited;
-    check_words = 1'b0;
-    tx_mode     = TX_BLOCKS;
+    check_words   = 1'b0;
+    tx_mode       = TX_BLOCKS;
+    inject_errors = 1'b1;
     if (pulse_search) begin
       @(negedge clk);
       search = 1'b1;
@@ -237,14 +249,20 @@ module tb_hsd_align;
       channel_step();
     end
     waited = 0;
-    while (waited < DONE_BOUND && (lane_deskewed & live) != live) begin
+    while (waited < done_bound && (lane_deskewed & live) != live) begin
       run_cycles(1);
       waited++;
     end
     if ((lane_deskewed & live) != live) begin
-      fail($sformatf("live lanes %h not deskewed after %0d cycles (locked %h deskewed %h)",
-                     live, DONE_BOUND, lane_locked, lane_deskewed));
+      fail($sformatf(
+           "live lanes %h not deskewed after %0d cycles (locked %h deskewed %h)",
+           live,
+           done_bound,
+           lane_locked,
+           lane_deskewed
+           ));
     end
+    inject_errors = 1'b0;
     run_cycles(TBLOCK_WORDS * 2);
     checks++;
     if (done !== (live == lane_enable)) begin
@@ -279,6 +297,8 @@ module tb_hsd_align;
     void'($value$plusargs("retrains=%d", retrains));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
+    void'($value$plusargs("error_per_mille=%d", error_per_mille));
+    void'($value$plusargs("done_bound=%d", done_bound));
 
     errors        = 0;
     checks        = 0;
@@ -327,7 +347,7 @@ module tb_hsd_align;
       rst_n = 1'b0;
       channel_step();
       @(negedge clk);
-      rst_n = 1'b1;
+      rst_n   = 1'b1;
       tx_mode = TX_BLOCKS;
       channel_step();
       checks++;

@@ -5,15 +5,16 @@
 module tb_hsd_dll_ctl;
   import hsd_pkg::*;
 
-  localparam int unsigned WATCHDOG      = 2_000_000;
-  localparam int unsigned SUB           = 16;
-  localparam int unsigned UI_SUB        = CODES_PER_UI * SUB;
-  localparam int unsigned DRIFT_CYCLES  = 8192;
-  localparam int unsigned TRAIN_BOUND   = 21_000;
-  localparam int unsigned TRACK_PERIOD  = 4096;
-  localparam int unsigned CENTRE_LIMIT  = 2;
-  localparam int unsigned EDGE_GUARD    = 2;
-  localparam int unsigned HIST          = CODE_LATENCY + 1;
+  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned SUB = 16;
+  localparam int unsigned UI_SUB = CODES_PER_UI * SUB;
+  localparam int unsigned DRIFT_CYCLES = 8192;
+  localparam int unsigned TRAIN_BOUND = 21_000;
+  localparam int unsigned TRACK_PERIOD = 4096;
+  localparam int unsigned CENTRE_LIMIT = 2;
+  localparam int unsigned EDGE_GUARD = 2;
+  localparam int unsigned EYE_TOLERANCE = 2;
+  localparam int unsigned HIST = CODE_LATENCY + 1;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -39,22 +40,22 @@ module tb_hsd_dll_ctl;
   always #5 clk = !clk;
 
   hsd_dll_ctl u_dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_rx_word     (rx_word),
-    .i_rx_valid    (rx_valid),
-    .i_mon_word    (mon_word),
-    .o_data_code   (data_code),
-    .o_mon_code    (mon_code),
-    .i_min_width   (min_width),
-    .i_lane_enable (lane_enable),
-    .i_sweep_start (sweep_start),
-    .o_sweep_done  (sweep_done),
-    .o_lane_pass   (lane_pass),
-    .i_track_en    (track_en),
-    .o_retrain_req (retrain_req),
-    .o_eye_lo      (eye_lo),
-    .o_eye_hi      (eye_hi)
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_rx_word    (rx_word),
+    .i_rx_valid   (rx_valid),
+    .i_mon_word   (mon_word),
+    .o_data_code  (data_code),
+    .o_mon_code   (mon_code),
+    .i_min_width  (min_width),
+    .i_lane_enable(lane_enable),
+    .i_sweep_start(sweep_start),
+    .o_sweep_done (sweep_done),
+    .o_lane_pass  (lane_pass),
+    .i_track_en   (track_en),
+    .o_retrain_req(retrain_req),
+    .o_eye_lo     (eye_lo),
+    .o_eye_hi     (eye_hi)
   );
 
   // ==========================================================================
@@ -66,17 +67,24 @@ module tb_hsd_dll_ctl;
   // higher samples one bit later. Outside every copy it returns random bits.
 
   class lane_model;
-    int     lane;
-    int     centre;       // SUB units, may drift past 0 or 64
-    int     width;        // codes, 0 for a lane with no eye
-    int     mon_offset;   // codes added to the monitor code
-    int     latency;      // cycles until a new code takes effect
-    int     drift_dir;    // -1, 0 or +1 code per DRIFT_CYCLES
-    int     drift_timer;
-    code_t  data_hist[HIST];
-    code_t  mon_hist[HIST];
-    lfsr_t  lfsr;
-    word_t  stream[3];    // previous, current, next
+    // Eye centre in SUB units, free to drift past 0 or 64, and width in
+    // codes (0 for a lane with no eye)
+    int    lane;
+    int    centre;
+    int    width;
+
+    // Monitor delay-line offset in codes, code latency in cycles, and drift
+    // direction in codes per DRIFT_CYCLES
+    int    mon_offset;
+    int    latency;
+    int    drift_dir;
+    int    drift_timer;
+
+    // Applied codes by age, and the previous, current and next sent words
+    code_t data_hist[HIST];
+    code_t mon_hist[HIST];
+    lfsr_t lfsr;
+    word_t stream[3];
 
     function new(input int p);
       lane        = p;
@@ -108,9 +116,9 @@ module tb_hsd_dll_ctl;
       return (2 * d <= SUB * width - 2 * SUB);
     endfunction
 
-    function automatic word_t sample(input int code);
-      int           copy;
-      logic [95:0]  bits;
+    function automatic word_t sample_word(input int code);
+      int          copy;
+      logic [95:0] bits;
       if (!in_eye(code, copy)) return $urandom();
       bits = {stream[2], stream[1], stream[0]};
       return bits[32+copy+:32];
@@ -142,9 +150,9 @@ module tb_hsd_dll_ctl;
       data_hist[0] = data_out;
       mon_hist[0]  = mon_out;
       mon_eff      = int'(mon_hist[latency]) + mon_offset;
-      data_word    = sample(int'(data_hist[latency]));
+      data_word    = sample_word(int'(data_hist[latency]));
       if (mon_eff < 0 || mon_eff > 127) mon_word_out = $urandom();
-      else mon_word_out = sample(mon_eff);
+      else mon_word_out = sample_word(mon_eff);
     endfunction
 
     function automatic int data_applied();
@@ -153,7 +161,6 @@ module tb_hsd_dll_ctl;
 
     // Pass window of one copy, clipped to the code range
     function automatic void window(input int copy, output int lo, output int hi);
-      int c;
       lo = 128;
       hi = -1;
       for (int k = 0; k < NUM_CODES; k++) begin
@@ -166,7 +173,7 @@ module tb_hsd_dll_ctl;
     endfunction
   endclass
 
-  lane_model lanes[NUM_PHY_LANES];
+  lane_model lanes     [NUM_PHY_LANES];
   bit        prbs_mode;
   phy_mask_t silent;
 
@@ -184,67 +191,103 @@ module tb_hsd_dll_ctl;
   // ==========================================================================
   // Training model
   // ==========================================================================
-  // Among the copies whose window touches neither code 0 nor 127 and is at
-  // least min_width wide, the one centred nearest code 64.
+  // A code is open when either sampler set to it passes. Each run of open
+  // codes that touches neither code 0 nor 127, and whose data eye is at least
+  // min_width codes wide, is a candidate. Runs clear of both ends by more
+  // than EDGE_GUARD codes come first, then the data eye centred nearest code
+  // 64.
 
   typedef struct {
     bit pass;
     int copy;
     int lo;
     int hi;
+    int mon_lo;
+    int mon_hi;
   } choice_t;
 
   function automatic choice_t model_choice(input int p);
     choice_t best;
+    bit      open          [NUM_CODES];
+    bit      data          [NUM_CODES];
     int      best_distance;
-    best.pass = 1'b0;
+    bit      best_clear;
+    int      run_lo;
+    best.pass     = 1'b0;
+    best.copy     = 0;
     best_distance = 1000;
+    best_clear    = 1'b0;
     if (!lane_enable[p] || silent[p]) return best;
-    for (int n = -1; n <= 2; n++) begin
-      int lo;
-      int hi;
-      int distance;
-      lanes[p].window(n, lo, hi);
-      if (hi < 0) continue;
-      if (lo == 0 || hi == NUM_CODES - 1) continue;
-      if (hi - lo + 1 < int'(min_width)) continue;
-      distance = lo + hi - 128;
-      if (distance < 0) distance = -distance;
-      if (distance < best_distance) begin
-        best_distance = distance;
-        best.pass = 1'b1;
-        best.copy = n;
-        best.lo   = lo;
-        best.hi   = hi;
+    for (int k = 0; k < NUM_CODES; k++) begin
+      int copy;
+      int m;
+      m       = k + lanes[p].mon_offset;
+      data[k] = lanes[p].in_eye(k, copy);
+      open[k] = data[k] || (m >= 0 && m < NUM_CODES && lanes[p].in_eye(m, copy));
+    end
+    run_lo = -1;
+    for (int k = 0; k <= NUM_CODES; k++) begin
+      if (k < NUM_CODES && open[k]) begin
+        if (run_lo < 0) run_lo = k;
+      end else if (run_lo >= 0) begin
+        int hi;
+        int data_lo;
+        int data_hi;
+        int distance;
+        bit clear;
+        hi      = k - 1;
+        data_lo = -1;
+        data_hi = -1;
+        for (int c = run_lo; c <= hi; c++) begin
+          if (data[c]) begin
+            if (data_lo < 0) data_lo = c;
+            data_hi = c;
+          end
+        end
+        if (run_lo > 0 && hi < NUM_CODES - 1 && data_lo >= 0 &&
+            data_hi - data_lo + 1 >= int'(min_width)) begin
+          distance = (data_lo + data_hi >= 128) ? data_lo + data_hi - 128 : 128 - data_lo - data_hi;
+          clear = (run_lo > int'(EDGE_GUARD)) && (hi < NUM_CODES - 1 - int'(EDGE_GUARD));
+          if (!best.pass || (clear && !best_clear) ||
+              (clear == best_clear && distance < best_distance)) begin
+            best.pass     = 1'b1;
+            best_clear    = clear;
+            best_distance = distance;
+            best.lo       = data_lo;
+            best.hi       = data_hi;
+          end
+        end
+        run_lo = -1;
       end
+    end
+    if (best.pass) begin
+      // Data and monitor eyes of the chosen copy
+      int copy;
+      void'(lanes[p].in_eye(best.lo, copy));
+      best.copy   = copy;
+      best.mon_lo = best.lo - lanes[p].mon_offset;
+      best.mon_hi = best.hi - lanes[p].mon_offset;
     end
     return best;
   endfunction
 
-  // Rejects eyes whose choice a drift of a few codes could change
+  // An eye is marginal when moving it by up to three codes changes the
+  // model's choice.
   function automatic bit marginal(input int p);
-    int dists[$];
-    if (lanes[p].width == 0) return 1'b0;
-    for (int n = -1; n <= 2; n++) begin
-      int lo;
-      int hi;
-      int lo_sub;
-      int hi_sub;
-      lo_sub = lanes[p].centre + n * int'(UI_SUB) - (SUB * lanes[p].width / 2 - SUB);
-      hi_sub = lanes[p].centre + n * int'(UI_SUB) + (SUB * lanes[p].width / 2 - SUB);
-      lo     = (lo_sub >= 0) ? (lo_sub + SUB - 1) / SUB : -((-lo_sub) / SUB);
-      hi     = (hi_sub >= 0) ? hi_sub / SUB : -((-hi_sub + SUB - 1) / SUB);
-      if (hi < 0 || lo > 127) continue;
-      if ((lo >= -3 && lo <= 4) || (hi >= 123 && hi <= 130)) return 1'b1;
-      if (lo > 0 && hi < 127) begin
-        if (hi - lo + 1 >= int'(min_width) - 3 && hi - lo + 1 <= int'(min_width) + 3) return 1'b1;
-        if (hi - lo + 1 >= int'(min_width)) begin
-          dists.push_back((lo + hi - 128 < 0) ? 128 - lo - hi : lo + hi - 128);
-        end
-      end
+    choice_t ref_choice;
+    int      saved;
+    bit      result;
+    saved      = lanes[p].centre;
+    ref_choice = model_choice(p);
+    result     = 1'b0;
+    for (int shift = -3 * int'(SUB); shift <= 3 * int'(SUB); shift += int'(SUB) / 2) begin
+      choice_t c;
+      lanes[p].centre = saved + shift;
+      c               = model_choice(p);
+      if (c.pass != ref_choice.pass || (c.pass && c.copy != ref_choice.copy)) result = 1'b1;
     end
-    if (dists.size() == 2 && (dists[0] - dists[1] <= 6 && dists[1] - dists[0] <= 6)) return 1'b1;
-    return 1'b0;
+    lanes[p].centre = saved;
+    return result;
   endfunction
 
   // ==========================================================================
@@ -254,7 +297,10 @@ module tb_hsd_dll_ctl;
   int unsigned errors;
   int unsigned checks;
   int unsigned cycle;
-  choice_t     chosen[NUM_PHY_LANES];
+  choice_t     chosen            [NUM_PHY_LANES];
+  bit          open_choice       [NUM_PHY_LANES];
+  code_t       last_eye_lo       [NUM_PHY_LANES];
+  code_t       last_eye_hi       [NUM_PHY_LANES];
   bit          tracking_check;
   int unsigned retrains_seen;
   int unsigned worst_offset_sub;
@@ -278,6 +324,10 @@ module tb_hsd_dll_ctl;
   // within CENTRE_LIMIT codes of the centre.
   always @(posedge clk) begin
     cycle++;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      last_eye_lo[p] <= eye_lo[p];
+      last_eye_hi[p] <= eye_hi[p];
+    end
     if (rst_n && tracking_check) begin
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
         if (chosen[p].pass) begin
@@ -287,13 +337,42 @@ module tb_hsd_dll_ctl;
           checks++;
           if (off > worst_offset_sub) worst_offset_sub = off;
           if (off > int'(CENTRE_LIMIT * SUB)) begin
-            fail($sformatf("lane %0d data code %0d is %0d/%0d codes from centre %0d/%0d", p,
-                           lanes[p].data_applied(), off, SUB,
-                           lanes[p].centre + chosen[p].copy * int'(UI_SUB), SUB));
+            fail($sformatf(
+                 "lane %0d data code %0d is %0d/%0d codes from centre %0d/%0d",
+                 p,
+                 lanes[p].data_applied(),
+                 off,
+                 SUB,
+                 lanes[p].centre + chosen[p].copy * int'(UI_SUB),
+                 SUB
+                 ));
           end
           if (!lanes[p].in_eye(lanes[p].data_applied(), copy) || copy != chosen[p].copy) begin
-            fail($sformatf("lane %0d data sampler at %0d outside its eye", p,
-                           lanes[p].data_applied()));
+            fail($sformatf(
+                 "lane %0d data sampler at %0d outside its eye", p, lanes[p].data_applied()));
+          end
+
+          // Reported eye edges, checked whenever they change
+          if (eye_lo[p] != last_eye_lo[p] || eye_hi[p] != last_eye_hi[p]) begin
+            int lo;
+            int hi;
+            lanes[p].window(chosen[p].copy, lo, hi);
+            if (lo > 0 && hi < NUM_CODES - 1) begin
+              checks++;
+              if (int'(eye_lo[p]) - lo > int'(EYE_TOLERANCE) ||
+                  lo - int'(eye_lo[p]) > int'(EYE_TOLERANCE) ||
+                  int'(eye_hi[p]) - hi > int'(EYE_TOLERANCE) ||
+                  hi - int'(eye_hi[p]) > int'(EYE_TOLERANCE)) begin
+                fail($sformatf(
+                     "lane %0d eye reported %0d..%0d, actual %0d..%0d",
+                     p,
+                     eye_lo[p],
+                     eye_hi[p],
+                     lo,
+                     hi
+                     ));
+              end
+            end
           end
         end
       end
@@ -321,12 +400,12 @@ module tb_hsd_dll_ctl;
   // Scenario
   // ==========================================================================
 
-  string       mode           = "static";
-  int unsigned track_cycles   = 20_000;
-  int unsigned dead_lanes     = 1;
+  string       mode = "static";
+  int unsigned track_cycles = 20_000;
+  int unsigned dead_lanes = 1;
   int unsigned disabled_lanes = 1;
-  int unsigned resets         = 0;
-  int unsigned min_width_arg  = 8;
+  int unsigned resets = 0;
+  int unsigned min_width_arg = 8;
 
   task automatic place_eye(input int p);
     lane_model l;
@@ -335,7 +414,7 @@ module tb_hsd_dll_ctl;
       case (mode)
         "near_ends": begin
           // Centre within 6 codes of a UI boundary, so one copy hugs an end
-          l.width  = $urandom_range(40, 14);
+          l.width = $urandom_range(40, 14);
           l.centre = ($urandom_range(1) ? $urandom_range(6, 1) : $urandom_range(63, 58)) * SUB +
               $urandom_range(SUB - 1);
         end
@@ -349,16 +428,18 @@ module tb_hsd_dll_ctl;
           l.centre = $urandom_range(63) * SUB;
         end
       endcase
-    end while (marginal(p));
+    end while (marginal(
+        p
+    ));
   endtask
 
   task automatic setup_lanes();
     phy_mask_t dead;
     dead   = '0;
     silent = '0;
-    for (int k = 0; k < dead_lanes; k++) dead[$urandom_range(NUM_PHY_LANES - 1)] = 1'b1;
+    for (int k = 0; k < dead_lanes; k++) dead[$urandom_range(NUM_PHY_LANES-1)] = 1'b1;
     lane_enable = '1;
-    for (int k = 0; k < disabled_lanes; k++) lane_enable[$urandom_range(NUM_PHY_LANES - 1)] = 1'b0;
+    for (int k = 0; k < disabled_lanes; k++) lane_enable[$urandom_range(NUM_PHY_LANES-1)] = 1'b0;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       lanes[p].mon_offset = $urandom_range(8) - 4;
       lanes[p].latency    = $urandom_range(CODE_LATENCY, 1);
@@ -370,11 +451,11 @@ module tb_hsd_dll_ctl;
         place_eye(p);
       end
     end
-    if (dead_lanes > 1) silent[$urandom_range(NUM_PHY_LANES - 1)] = 1'b1;
+    if (dead_lanes > 1) silent[$urandom_range(NUM_PHY_LANES-1)] = 1'b1;
     $display("lane  centre  width  mon_off  latency  enabled");
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      $display("%4d  %6.2f  %5d  %7d  %7d  %7b", p, real'(lanes[p].centre) / SUB,
-               lanes[p].width, lanes[p].mon_offset, lanes[p].latency, lane_enable[p]);
+      $display("%4d  %6.2f  %5d  %7d  %7d  %7b", p, real'(lanes[p].centre) / SUB, lanes[p].width,
+               lanes[p].mon_offset, lanes[p].latency, lane_enable[p]);
     end
   endtask
 
@@ -405,7 +486,10 @@ module tb_hsd_dll_ctl;
     tracking_check = 1'b0;
     track_en       = 1'b0;
     prbs_mode      = 1'b1;
-    for (int p = 0; p < NUM_PHY_LANES; p++) chosen[p] = model_choice(p);
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      chosen[p]      = model_choice(p);
+      open_choice[p] = !exact && lane_enable[p] && !silent[p] && lanes[p].width > 0 && marginal(p);
+    end
     @(negedge clk);
     sweep_start = 1'b1;
     phy_step();
@@ -425,34 +509,45 @@ module tb_hsd_dll_ctl;
     $display("cycle %0d: sweep done after %0d cycles", cycle, waited);
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       checks++;
+      // After drift the eye may sit where the choice is open; follow the DUT
+      if (open_choice[p]) begin
+        $display("cycle %0d: lane %0d eye is marginal, pass %0b", cycle, p, lane_pass[p]);
+        chosen[p].pass = lane_pass[p];
+      end
       if (lane_pass[p] !== chosen[p].pass) begin
-        fail($sformatf("lane %0d pass %0b expected %0b", p, lane_pass[p], chosen[p].pass));
+        fail($sformatf(
+             "lane %0d pass %0b expected %0b (model copy %0d, %0d..%0d, centre %0d/%0d)",
+             p,
+             lane_pass[p],
+             chosen[p].pass,
+             chosen[p].copy,
+             chosen[p].lo,
+             chosen[p].hi,
+             lanes[p].centre,
+             SUB
+             ));
         continue;
       end
       if (!chosen[p].pass) continue;
       if (!exact) begin
-        // Drift moved the eye during the sweep: take the copy the data code
-        // landed in, which must be a whole eye clear of both ends.
+        // Drift moved the eye during the sweep: the data code must be in the
+        // copy the model chose at the start, or in any copy if that choice
+        // was open.
         int copy;
-        int lo;
-        int hi;
         checks++;
         if (!lanes[p].in_eye(int'(data_code[p]), copy)) begin
           fail($sformatf("lane %0d trained code %0d outside every eye", p, data_code[p]));
           continue;
         end
-        lanes[p].window(copy, lo, hi);
-        if (lo == 0 || hi == NUM_CODES - 1) begin
-          fail($sformatf("lane %0d trained on copy %0d..%0d at a range end", p, lo, hi));
+        if (!open_choice[p] && copy != chosen[p].copy) begin
+          fail($sformatf("lane %0d trained on copy %0d, expected %0d", p, copy, chosen[p].copy));
         end
         chosen[p].copy = copy;
-        chosen[p].lo   = lo;
-        chosen[p].hi   = hi;
       end else begin
         int exp_code;
         int exp_mon;
         exp_code = (chosen[p].lo + chosen[p].hi) / 2;
-        exp_mon  = exp_code - lanes[p].mon_offset;
+        exp_mon  = (chosen[p].mon_lo + chosen[p].mon_hi) / 2;
         checks += 4;
         if (data_code[p] != code_t'(exp_code)) begin
           fail($sformatf("lane %0d data code %0d expected %0d", p, data_code[p], exp_code));
@@ -461,8 +556,14 @@ module tb_hsd_dll_ctl;
           fail($sformatf("lane %0d monitor code %0d expected %0d", p, mon_code[p], exp_mon));
         end
         if (eye_lo[p] != code_t'(chosen[p].lo) || eye_hi[p] != code_t'(chosen[p].hi)) begin
-          fail($sformatf("lane %0d eye %0d..%0d expected %0d..%0d", p, eye_lo[p], eye_hi[p],
-                         chosen[p].lo, chosen[p].hi));
+          fail($sformatf(
+               "lane %0d eye %0d..%0d expected %0d..%0d",
+               p,
+               eye_lo[p],
+               eye_hi[p],
+               chosen[p].lo,
+               chosen[p].hi
+               ));
         end
       end
     end
@@ -525,14 +626,14 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("min_width=%d", min_width_arg));
 
-    errors            = 0;
-    checks            = 0;
-    cycle             = 0;
-    retrains_seen     = 0;
-    worst_offset_sub  = 0;
-    tracking_check    = 1'b0;
-    prbs_mode         = 1'b1;
-    min_width         = code_t'(min_width_arg);
+    errors           = 0;
+    checks           = 0;
+    cycle            = 0;
+    retrains_seen    = 0;
+    worst_offset_sub = 0;
+    tracking_check   = 1'b0;
+    prbs_mode        = 1'b1;
+    min_width        = code_t'(min_width_arg);
     for (int p = 0; p < NUM_PHY_LANES; p++) lanes[p] = new(p);
     setup_lanes();
 

@@ -6,54 +6,54 @@ module tb_hsd_lane_map;
   import hsd_pkg::*;
 
   localparam int unsigned WATCHDOG = 400_000;
-  localparam lane_idx_t   NO_LANE  = '1;
+  localparam lane_idx_t NO_LANE = '1;
 
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic                      clk = 1'b0;
-  logic                      rst_n;
-  logic                      load;
-  phy_mask_t                 tx_good;
-  phy_mask_t                 rx_good;
-  logic                      tx_ok;
-  logic                      tx_half;
-  logic                      rx_ok;
-  logic                      rx_half;
-  lane_map_t                 tx_map;
-  lane_map_t                 rx_map;
-  tx_pattern_e               tx_pattern;
-  data_words_t               tx_logical;
-  phy_words_t                tx_pattern_word;
-  phy_words_t                phy_tx_word;
-  phy_words_t                rx_word;
-  phy_mask_t                 rx_marker;
-  data_words_t               rx_logical;
-  logic [NUM_DATA_LANES-1:0] rx_logical_marker;
+  logic                             clk = 1'b0;
+  logic                             rst_n;
+  logic                             load;
+  phy_mask_t                        tx_good;
+  phy_mask_t                        rx_good;
+  logic                             tx_ok;
+  logic                             tx_half;
+  logic                             rx_ok;
+  logic                             rx_half;
+  lane_map_t                        tx_map;
+  lane_map_t                        rx_map;
+  tx_pattern_e                      tx_pattern;
+  data_words_t                      tx_logical;
+  phy_words_t                       tx_pattern_word;
+  phy_words_t                       phy_tx_word;
+  phy_words_t                       rx_word;
+  phy_mask_t                        rx_marker;
+  data_words_t                      rx_logical;
+  logic        [NUM_DATA_LANES-1:0] rx_logical_marker;
 
   always #5 clk = !clk;
 
   hsd_lane_map u_dut (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_load            (load),
-    .i_tx_good         (tx_good),
-    .i_rx_good         (rx_good),
-    .o_tx_ok           (tx_ok),
-    .o_tx_half         (tx_half),
-    .o_rx_ok           (rx_ok),
-    .o_rx_half         (rx_half),
-    .o_tx_map          (tx_map),
-    .o_rx_map          (rx_map),
-    .i_tx_pattern      (tx_pattern),
-    .i_tx_logical      (tx_logical),
-    .i_tx_pattern_word (tx_pattern_word),
-    .o_phy_tx_word     (phy_tx_word),
-    .i_rx_word         (rx_word),
-    .i_rx_marker       (rx_marker),
-    .o_rx_logical      (rx_logical),
-    .o_rx_marker       (rx_logical_marker)
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_load           (load),
+    .i_tx_good        (tx_good),
+    .i_rx_good        (rx_good),
+    .o_tx_ok          (tx_ok),
+    .o_tx_half        (tx_half),
+    .o_rx_ok          (rx_ok),
+    .o_rx_half        (rx_half),
+    .o_tx_map         (tx_map),
+    .o_rx_map         (rx_map),
+    .i_tx_pattern     (tx_pattern),
+    .i_tx_logical     (tx_logical),
+    .i_tx_pattern_word(tx_pattern_word),
+    .o_phy_tx_word    (phy_tx_word),
+    .i_rx_word        (rx_word),
+    .i_rx_marker      (rx_marker),
+    .o_rx_logical     (rx_logical),
+    .o_rx_marker      (rx_logical_marker)
   );
 
   // ==========================================================================
@@ -71,8 +71,8 @@ module tb_hsd_lane_map;
     model_map_t m;
     int         all_good[$];
     int         low_good[$];
-    int         up_good[$];
-    int         chosen[$];
+    int         up_good [$];
+    int         chosen  [$];
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       if (good[p]) begin
         all_good.push_back(p);
@@ -112,15 +112,15 @@ module tb_hsd_lane_map;
   // Checker
   // ==========================================================================
 
-  model_map_t                tx_model;
-  model_map_t                rx_model;
-  phy_words_t                exp_tx_word;
-  data_words_t               exp_rx_word;
-  logic [NUM_DATA_LANES-1:0] exp_rx_marker;
-  int unsigned               checks;
-  int unsigned               errors;
-  int unsigned               cycle;
-  bit                        checking;
+  model_map_t                       tx_model;
+  model_map_t                       rx_model;
+  phy_words_t                       exp_tx_word;
+  data_words_t                      exp_rx_word;
+  logic        [NUM_DATA_LANES-1:0] exp_rx_marker;
+  int unsigned                      checks;
+  int unsigned                      errors;
+  int unsigned                      cycle;
+  bit                               checking;
 
   task automatic check_eq(input string what, input logic [63:0] seen, input logic [63:0] expected);
     checks++;
