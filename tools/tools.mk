@@ -11,3 +11,10 @@ SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
 ELAB_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches -f rtl/hsd.f
+
+# Build check of one test without running it (mutant runs)
+SIM_CHECK_CMD ?= poppy sim --lint-only -f {files} --top {top}
+
+# Synthesis and timing of one top: TOP FILE_LIST SDC OUT_DIR, with the
+# libraries and options passed in the environment
+SYNTH_CMD ?= gatesyn tools/synth.tcl
