@@ -5,7 +5,7 @@
 SHELL := /bin/bash
 
 include tools/tools.mk
-export SIM_CMD
+export SIM_CMD SIM_CHECK_CMD SIM_RANDOM_INIT
 
 RTL_LIST   := rtl/hsd.f
 TOP        := hsd_top
@@ -16,11 +16,11 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint test elab model clean
+.PHONY: all ci lint test elab mutants model clean synth
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -41,11 +41,44 @@ test: $(DPI_LIB)
 	  --out $(BUILD)/tests $(if $(ONLY),--only '$(ONLY)')
 
 # ----------------------------------------------------------------------------
+# Mutants of the units whose own tests pass
+# ----------------------------------------------------------------------------
+MUTANT_UNITS ?=
+
+mutants: $(DPI_LIB)
+	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=),@echo "mutants: no unit enabled")
+
+# ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
 elab:
 	mkdir -p $(BUILD)
 	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log; test $${PIPESTATUS[0]} -eq 0
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing at the slow corner (ASAP7 platform of the flow)
+# ----------------------------------------------------------------------------
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SLOW_LIBS    := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
+                  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+UNITS        := hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx \
+                hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr
+RAM_WRAPPERS := hsd_ram_1p hsd_ram_1r1w
+SYNTH_OUT    := $(BUILD)/syn
+
+# The RAM wrappers are black boxes until they map to the PDK macros, so the
+# paths at their pins are timed against estimated times, not the macros.
+synth:
+	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "synth: missing $$lib"; exit 1; }; done
+	mkdir -p $(SYNTH_OUT)
+	SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" SYNTH_RESET=i_rst_n \
+	  SYNTH_KEEP="$(UNITS)" SYNTH_GROUPS="$(UNITS:hsd_%=u_%)" SYNTH_BLACKBOXES="$(RAM_WRAPPERS)" \
+	  SYNTH_THREADS=$(JOBS) SYNTH_PATHS=20 \
+	  $(SYNTH_CMD) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(SYNTH_OUT) 2>&1 | tee $(SYNTH_OUT)/synth.log; \
+	  test $${PIPESTATUS[0]} -eq 0
 
 # ----------------------------------------------------------------------------
 # Murphi models (outside CI)

@@ -41,9 +41,23 @@ def read_known(path):
     return known
 
 
+def expand_args(test):
+    # @random_init=MODULE starts MODULE from random register state
+    words = []
+    for word in test['args']:
+        if word.startswith('@random_init='):
+            template = os.environ.get('SIM_RANDOM_INIT')
+            if not template:
+                sys.exit('SIM_RANDOM_INIT is not set')
+            words.append(template.format(seed=test['seed'], module=word.split('=', 1)[1]))
+        else:
+            words.append(word)
+    return ' '.join(words)
+
+
 def run_one(test, template, dpi, out_dir, timeout):
     command = template.format(files=test['files'], top=test['top'], seed=test['seed'],
-                              dpi=dpi, args=' '.join(test['args']))
+                              dpi=dpi, args=expand_args(test))
     log_path = os.path.join(out_dir, test['name'] + '.log')
     start = time.monotonic()
     try:

@@ -128,7 +128,6 @@ package hsd_pkg;
   localparam int unsigned BEATS_PER_FLIT  = 4;
   localparam int unsigned SLOT_W          = 128;
   localparam int unsigned SLOTS_PER_CHUNK = 4;
-  localparam int unsigned SLOTS_PER_FLIT  = 15;
   localparam int unsigned SEQ_W           = 8;
   localparam int unsigned REPLAY_FLITS    = 64;
 

@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : applies each mutant to a copy and runs its test
+# ============================================================================
+
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--table', default='dv/mutants/mutants.tsv')
+    parser.add_argument('--waivers', default='dv/mutants/waivers.tsv')
+    parser.add_argument('--units', nargs='+', required=True)
+    parser.add_argument('--dpi', required=True)
+    parser.add_argument('--out', default='build/mutants')
+    options = parser.parse_args()
+
+    check_template = os.environ.get('SIM_CHECK_CMD')
+    if not check_template:
+        sys.exit('SIM_CHECK_CMD is not set')
+    root = os.getcwd()
+    waived = {}
+    if os.path.exists(options.waivers):
+        with open(options.waivers) as handle:
+            for row in csv.reader(handle, delimiter='\t'):
+                if row and not row[0].startswith('#'):
+                    waived[row[0]] = row[1]
+    if len(waived) > 2:
+        sys.exit('more than two waived mutants')
+
+    with open(options.table) as handle:
+        rows = [r for r in csv.DictReader(handle, delimiter='\t') if r['unit'] in options.units]
+    if not rows:
+        sys.exit('no mutants for the given units')
+
+    killed = survived = broken = 0
+    for row in rows:
+        work = os.path.join(root, options.out, row['id'])
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(os.path.join(root, 'rtl'), os.path.join(work, 'rtl'))
+        os.symlink(os.path.join(root, 'dv'), os.path.join(work, 'dv'))
+        os.symlink(os.path.join(root, 'doc'), os.path.join(work, 'doc'))
+        target = os.path.join(work, row['file'])
+        with open(target) as handle:
+            lines = handle.read().split('\n')
+        index = int(row['line']) - 1
+        if index >= len(lines) or lines[index].strip() != row['old']:
+            print(f'{row["id"]}  LINE GONE   {row["file"]}:{row["line"]}')
+            broken += 1
+            continue
+        lines[index] = lines[index].replace(row['old'], row['new'])
+        with open(target, 'w') as handle:
+            handle.write('\n'.join(lines))
+
+        test_line = None
+        for dirpath, _, files in os.walk(os.path.join(root, 'dv')):
+            if 'tests.list' in files:
+                with open(os.path.join(dirpath, 'tests.list')) as handle:
+                    for line in handle:
+                        words = line.split()
+                        if words and words[0] == row['test']:
+                            test_line = words
+        if test_line is None:
+            sys.exit(f'{row["id"]}: test {row["test"]} is not listed')
+        check = check_template.format(files=test_line[1], top=test_line[2])
+        if subprocess.run(check, shell=True, cwd=work, capture_output=True).returncode != 0:
+            print(f'{row["id"]}  NO BUILD    {row["file"]}:{row["line"]}')
+            broken += 1
+            continue
+
+        result = subprocess.run(
+            [sys.executable, os.path.join(root, 'dv/run_tests.py'), '--lists', 'dv/**/tests.list',
+             '--only', f'^{row["test"]}$', '--dpi', os.path.join(root, options.dpi),
+             '--out', os.path.join(work, 'tests'), '--known', os.devnull, '--jobs', '1'],
+            cwd=work, capture_output=True, text=True)
+        timed_out = 'wall-clock limit' in result.stdout
+        if result.returncode != 0 and not timed_out:
+            killed += 1
+            verdict = 'KILLED'
+        elif row['id'] in waived:
+            verdict = 'WAIVED'
+        else:
+            survived += 1
+            verdict = 'SURVIVED' if not timed_out else 'SURVIVED (wall-clock limit, no kill)'
+        print(f'{row["id"]}  {verdict:10s}  {row["file"]}:{row["line"]}  {row["test"]}', flush=True)
+
+    print(f'mutants: {killed} killed, {survived} survived, {broken} not run')
+    return 1 if survived or broken else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
