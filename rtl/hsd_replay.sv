@@ -1,36 +1,421 @@
 // ============================================================================
-// hsd_replay.sv : UNIT DESCRIPTION
+// hsd_replay.sv : sequence numbering, replay buffer and go-back-N
 // ============================================================================
 
 module hsd_replay
   import hsd_pkg::*;
 (
-  input  logic         i_clk,
-  input  logic         i_rst_n,
-  input  logic         i_link_clear,
-  input  logic         i_link_active,
-  input  logic         i_replay_all,
-  input  logic [11:0]  i_timeout,
-  output replay_mode_e o_mode,
-  output seq_t         o_seq,
-  output beat_t        o_beat,
-  output flit_tags_t   o_tags,
-  input  logic         i_beat_pre,
-  input  beat_idx_t    i_beat_pre_idx,
-  input  logic         i_new_beat_valid,
-  input  beat_idx_t    i_new_beat_idx,
-  input  beat_t        i_new_beat,
-  input  logic         i_new_flit_end,
-  input  logic         i_new_flit_data,
-  input  flit_tags_t   i_new_flit_tags,
-  input  logic         i_hdr_valid,
-  input  logic         i_hdr_ack_valid,
-  input  seq_t         i_hdr_ack,
-  input  logic         i_hdr_nak,
-  output logic         o_timeout_burst,
-  output logic         o_evt_nak_rcvd,
-  output logic         o_evt_replay,
-  output logic         o_evt_timeout
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_link_clear,
+    input  logic                i_link_active,
+    input  logic                i_replay_all,
+    input  logic         [11:0] i_timeout,
+    output replay_mode_e        o_mode,
+    output seq_t                o_seq,
+    output beat_t               o_beat,
+    output flit_tags_t          o_tags,
+    input  logic                i_beat_pre,
+    input  beat_idx_t           i_beat_pre_idx,
+    input  logic                i_new_beat_valid,
+    input  beat_idx_t           i_new_beat_idx,
+    input  beat_t               i_new_beat,
+    input  logic                i_new_flit_end,
+    input  logic                i_new_flit_data,
+    input  flit_tags_t          i_new_flit_tags,
+    input  logic                i_hdr_valid,
+    input  logic                i_hdr_ack_valid,
+    input  seq_t                i_hdr_ack,
+    input  logic                i_hdr_nak,
+    output logic                o_timeout_burst,
+    output logic                o_evt_nak_rcvd,
+    output logic                o_evt_replay,
+    output logic                o_evt_timeout
 );
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam int unsigned ENTRY_W = $clog2(REPLAY_FLITS);
+  localparam int unsigned BUF_DEPTH = REPLAY_FLITS * BEATS_PER_FLIT;
+  localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned TIMER_W = 12;
+  localparam int unsigned TIMEOUT_BURST = 4;
+  localparam int unsigned BURST_W = $clog2(TIMEOUT_BURST);
+
+  typedef logic [ENTRY_W-1:0] slot_idx_t;
+  typedef logic [BUF_ADDR_W-1:0] buf_addr_t;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+  // Window: base_r is the oldest unacknowledged flit, next_r the next new
+  // one, rp_r the next flit to replay (equal to next_r when not replaying).
+  seq_t                       base_r;
+  seq_t                       base_nxt;
+  seq_t                       next_r;
+  seq_t                       next_nxt;
+  seq_t                       rp_r;
+  seq_t                       rp_nxt;
+  logic                       inflight_r;
+  logic                       inflight_nxt;
+  slot_idx_t                  wr_slot_r;
+  replay_mode_e               cur_mode_r;
+  slot_idx_t                  cur_slot_r;
+  logic                       replay_req_r;
+  logic                       replay_req_nxt;
+
+  // Registered decision for the next flit
+  replay_mode_e               mode_r;
+  replay_mode_e               mode_nxt;
+  seq_t                       seq_r;
+  seq_t                       seq_nxt;
+  seq_t                       seq_alt_r;
+  seq_t                       seq_alt_nxt;
+
+  // Flit boundary
+  logic                       flit_start;
+  logic                       new_end;
+  logic                       new_bump;
+  seq_t                       seq_now;
+  logic                       replay_start;
+  logic                       replay_take;
+  logic                       replay_nonempty;
+  logic                       trigger;
+
+  // Ack pipeline, stage A (header) and stage C (checked result)
+  logic                       a_valid_r;
+  logic                       a_ack_valid_r;
+  seq_t                       a_ack_r;
+  logic                       a_nak_r;
+  seq_t                       b_dist;
+  seq_t                       b_count;
+  logic                       b_free;
+  logic                       c_free_r;
+  seq_t                       c_base_r;
+  logic                       c_nak_r;
+  seq_t                       c_free_dist;
+  seq_t                       c_rp_dist;
+  logic                       c_skip;
+
+  // Window fill for the decision
+  seq_t                       count_nxt;
+  logic                       window_full;
+
+  // Buffer and tags
+  logic                       buf_read;
+  logic                       buf_write;
+  replay_mode_e               rd_mode;
+  slot_idx_t                  rd_slot;
+  buf_addr_t                  rd_addr;
+  buf_addr_t                  wr_addr;
+  flit_tags_t                 tag_mem_r       [REPLAY_FLITS];
+  flit_tags_t                 tags_out_r;
+
+  // Timer
+  logic         [TIMER_W-1:0] timer_r;
+  logic         [BURST_W-1:0] burst_r;
+  logic                       timer_run;
+  logic                       timer_fire;
+  logic                       progress;
+  logic                       evt_replay_r;
+  logic                       evt_timeout_r;
+  logic                       timeout_burst_r;
+
+  // --------------------------------------------------------------------------
+  // Flit boundary
+  // --------------------------------------------------------------------------
+  // A new flit ends in the flit start cycle at full width, so o_seq passes
+  // its outcome through one multiplexer instead of a register.
+  assign flit_start = i_beat_pre && (i_beat_pre_idx == '0);
+  assign new_end    = i_new_flit_end && inflight_r;
+  assign new_bump   = new_end && i_new_flit_data;
+  assign seq_now    = new_bump ? seq_alt_r : seq_r;
+
+  assign replay_start = flit_start && (mode_r == RP_NULL) && replay_req_r;
+  assign replay_take  = flit_start && (mode_r == RP_REPLAY);
+
+  // --------------------------------------------------------------------------
+  // Ack pipeline
+  // --------------------------------------------------------------------------
+  // Stage B reads the window and stage C writes it. Acks of one receiver
+  // only move forward, so a stage B check against a base that stage C is
+  // about to advance is still correct.
+  assign b_dist  = a_ack_r - base_r;
+  assign b_count = next_r - base_r;
+  assign b_free  = a_valid_r && a_ack_valid_r && (b_dist < b_count);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      a_valid_r     <= 1'b0;
+      a_ack_valid_r <= 1'b0;
+      a_ack_r       <= '0;
+      a_nak_r       <= 1'b0;
+      c_free_r      <= 1'b0;
+      c_base_r      <= '0;
+      c_nak_r       <= 1'b0;
+    end else begin
+      a_valid_r <= i_hdr_valid;
+      if (i_hdr_valid) begin
+        a_ack_valid_r <= i_hdr_ack_valid;
+        a_ack_r       <= i_hdr_ack;
+        a_nak_r       <= i_hdr_nak;
+      end
+      c_free_r <= b_free;
+      if (b_free) c_base_r <= a_ack_r + SEQ_W'(1);
+      c_nak_r <= a_valid_r && a_nak_r;
+    end
+  end
+
+  // An ack that overtakes the replay moves the replay on, so that a replay
+  // never starts a flit that is already freed.
+  assign c_free_dist    = c_base_r - base_r;
+  assign c_rp_dist      = rp_r - base_r;
+  assign c_skip         = c_free_r && (c_free_dist > c_rp_dist);
+  assign base_nxt       = c_free_r ? c_base_r : base_r;
+  assign progress       = c_free_r;
+
+  // --------------------------------------------------------------------------
+  // Window pointers
+  // --------------------------------------------------------------------------
+  assign trigger        = c_nak_r || timer_fire || i_replay_all;
+  assign replay_req_nxt = (replay_req_r && !replay_start) || trigger;
+  assign next_nxt       = new_bump ? next_r + SEQ_W'(1) : next_r;
+  assign inflight_nxt   = (flit_start && (mode_r == RP_NEW)) || (inflight_r && !new_end);
+
+  always_comb begin
+    if (replay_start) rp_nxt = base_nxt;
+    else if (c_skip) rp_nxt = c_base_r;
+    else if (replay_take) rp_nxt = rp_r + SEQ_W'(1);
+    else if (new_bump && (rp_r == next_r)) rp_nxt = rp_r + SEQ_W'(1);
+    else rp_nxt = rp_r;
+  end
+
+  assign replay_nonempty = (base_nxt != next_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      base_r       <= '0;
+      next_r       <= '0;
+      rp_r         <= '0;
+      inflight_r   <= 1'b0;
+      wr_slot_r    <= '0;
+      cur_mode_r   <= RP_NULL;
+      cur_slot_r   <= '0;
+      replay_req_r <= 1'b0;
+    end else begin
+      base_r       <= base_nxt;
+      next_r       <= next_nxt;
+      rp_r         <= rp_nxt;
+      inflight_r   <= inflight_nxt;
+      replay_req_r <= replay_req_nxt;
+      if (flit_start) begin
+        cur_mode_r <= mode_r;
+        cur_slot_r <= seq_now[ENTRY_W-1:0];
+      end
+      if (flit_start && (mode_r == RP_NEW)) wr_slot_r <= seq_now[ENTRY_W-1:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Next flit decision
+  // --------------------------------------------------------------------------
+  // Decided from next-state values, because at half width a new flit ends
+  // in the cycle before the flit start. One new flit in flight is counted
+  // as data until it ends.
+  assign count_nxt = next_nxt - base_nxt;
+  assign window_full = inflight_nxt ? (count_nxt >= SEQ_W'(REPLAY_FLITS - 1))
+                                    : (count_nxt >= SEQ_W'(REPLAY_FLITS));
+
+  always_comb begin
+    mode_nxt    = RP_NULL;
+    seq_nxt     = next_nxt;
+    seq_alt_nxt = next_nxt;
+    if (!i_link_active || replay_req_nxt) begin
+      mode_nxt = RP_NULL;
+    end else if (rp_nxt != next_nxt) begin
+      mode_nxt    = RP_REPLAY;
+      seq_nxt     = rp_nxt;
+      seq_alt_nxt = rp_nxt;
+    end else if (!window_full) begin
+      mode_nxt    = RP_NEW;
+      seq_alt_nxt = next_nxt + SEQ_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      mode_r    <= RP_NULL;
+      seq_r     <= '0;
+      seq_alt_r <= '0;
+    end else begin
+      mode_r    <= mode_nxt;
+      seq_r     <= seq_nxt;
+      seq_alt_r <= seq_alt_nxt;
+    end
+  end
+
+  assign o_mode = mode_r;
+  assign o_seq = seq_now;
+
+  // --------------------------------------------------------------------------
+  // Replay buffer
+  // --------------------------------------------------------------------------
+  assign rd_mode = (i_beat_pre_idx == '0) ? mode_r : cur_mode_r;
+  assign rd_slot = (i_beat_pre_idx == '0) ? seq_now[ENTRY_W-1:0] : cur_slot_r;
+  assign buf_read = i_beat_pre && (rd_mode == RP_REPLAY);
+  assign buf_write = i_new_beat_valid && inflight_r;
+  assign rd_addr = {rd_slot, i_beat_pre_idx};
+  assign wr_addr = {wr_slot_r, i_new_beat_idx};
+
+  hsd_ram_1p #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(BEAT_W)
+  ) u_buf (
+      .i_clk  (i_clk),
+      .i_en   (buf_read || buf_write),
+      .i_we   (buf_write),
+      .i_addr (buf_write ? wr_addr : rd_addr),
+      .i_wdata(i_new_beat),
+      .o_rdata(o_beat)
+  );
+
+  // Tags
+  always_ff @(posedge i_clk) begin
+    if (new_bump) tag_mem_r[wr_slot_r] <= i_new_flit_tags;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tags_out_r <= {BEATS_PER_FLIT{TAG_NONE}};
+    end else if (buf_read) begin
+      tags_out_r <= tag_mem_r[rd_slot];
+    end
+  end
+
+  assign o_tags = tags_out_r;
+
+  // --------------------------------------------------------------------------
+  // Replay timer
+  // --------------------------------------------------------------------------
+  // A zero timeout disables the timer. It restarts while the link is not
+  // active, because a retrain replays everything on its return anyway.
+  assign timer_run = i_link_active && (next_r != base_r) && !progress && (i_timeout != '0);
+  assign timer_fire = timer_run && (timer_r + TIMER_W'(1) >= i_timeout);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      timer_r         <= '0;
+      burst_r         <= '0;
+      timeout_burst_r <= 1'b0;
+    end else begin
+      timeout_burst_r <= 1'b0;
+      if (progress || (next_r == base_r) || timer_fire || !i_link_active) timer_r <= '0;
+      else if (timer_run) timer_r <= timer_r + TIMER_W'(1);
+
+      if (progress) begin
+        burst_r <= '0;
+      end else if (timer_fire) begin
+        if (burst_r == BURST_W'(TIMEOUT_BURST - 1)) begin
+          burst_r         <= '0;
+          timeout_burst_r <= 1'b1;
+        end else begin
+          burst_r <= burst_r + BURST_W'(1);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      evt_replay_r  <= 1'b0;
+      evt_timeout_r <= 1'b0;
+    end else begin
+      evt_replay_r  <= replay_start && replay_nonempty;
+      evt_timeout_r <= timer_fire;
+    end
+  end
+
+  assign o_evt_nak_rcvd  = c_nak_r;
+  assign o_evt_replay    = evt_replay_r;
+  assign o_evt_timeout   = evt_timeout_r;
+  assign o_timeout_burst = timeout_burst_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  seq_t count_now;
+  assign count_now = next_r - base_r;
+
+  a_window_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_now <= SEQ_W'(REPLAY_FLITS))
+  else $error("hsd_replay: window over %0d flits", REPLAY_FLITS);
+
+  // Headers two cycles back, for the free check
+  logic ack_d1_r;
+  logic ack_d2_r;
+  seq_t ack_seq_d1_r;
+  seq_t ack_seq_d2_r;
+  logic base_moved;
+  logic base_moved_ok;
+
+  always_ff @(posedge i_clk) begin
+    ack_d1_r     <= i_hdr_valid && i_hdr_ack_valid;
+    ack_d2_r     <= ack_d1_r;
+    ack_seq_d1_r <= i_hdr_ack;
+    ack_seq_d2_r <= ack_seq_d1_r;
+  end
+
+  assign base_moved = (base_nxt != base_r);
+  assign base_moved_ok = ack_d2_r && (base_nxt == ack_seq_d2_r + SEQ_W'(1)) &&
+                         (base_nxt - base_r <= count_now);
+
+  // The base moves only to one past an ack that arrived two cycles earlier
+  // and covered an outstanding flit.
+  a_free_after_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    base_moved |-> base_moved_ok)
+  else $error("hsd_replay: entry freed without an ack covering it");
+
+  a_buf_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(buf_read && buf_write))
+  else $error("hsd_replay: replay buffer read and written in one cycle");
+
+  a_new_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    flit_start && inflight_r |-> i_new_flit_end)
+  else $error("hsd_replay: new flit still open at the next flit start");
+
+  a_end_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    (i_new_flit_end || i_new_beat_valid) |-> inflight_r)
+  else $error("hsd_replay: new flit beat without a new flit");
+
+  a_replay_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    replay_take |-> (seq_now - base_r < count_now))
+  else $error("hsd_replay: replay of a flit outside the window");
+
+  a_new_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    flit_start && (mode_r == RP_NEW) |-> (count_now < SEQ_W'(REPLAY_FLITS)))
+  else $error("hsd_replay: new flit with the window full");
+
+  beat_idx_t last_pre_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) last_pre_idx_r <= beat_idx_t'(BEATS_PER_FLIT - 1);
+    else if (i_beat_pre) last_pre_idx_r <= i_beat_pre_idx;
+  end
+
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    i_beat_pre |-> (i_beat_pre_idx == last_pre_idx_r + 2'd1))
+  else $error("hsd_replay: beat index out of order");
+`endif
 
 endmodule
