@@ -442,8 +442,9 @@ module hsd_axi
   // Assertions
   // ==========================================================================
 
-  if (AXI_ID_W < 1 || AXI_ID_W > ID_MAX_W) begin : g_bad_id_w
-    $error("hsd_axi: AXI_ID_W must be 1 to 16");
+  // The subordinate keeps counters per ID, 2^AXI_ID_W of each
+  if (AXI_ID_W < 1 || AXI_ID_W > TRACK_ID_MAX_W) begin : g_bad_id_w
+    $error("hsd_axi: AXI_ID_W must be 1 to 8");
   end
 
   if (AXI_ADDR_W < 12 || AXI_ADDR_W > ADDR_MAX_W) begin : g_bad_addr_w

@@ -407,9 +407,10 @@ module hsd_axi_egress
 
   // Generated slots are appended to up to four carried slots, and four are
   // written whenever four are at hand. A shorter write is made only when
-  // nothing was generated, so chunks leave full while packets keep coming and
-  // a packet tail never waits longer than one idle cycle. Five slots are
-  // generated only with at most three carried, so the carry never overflows.
+  // nothing was generated, and it takes every carried slot, so chunks leave
+  // full while packets keep coming and a packet tail never waits longer than
+  // one idle cycle. Five slots are generated only with at most three carried,
+  // so the carry never overflows.
   localparam int unsigned CARRY_N = SLOTS_PER_CHUNK;
   localparam int unsigned SEQ_N = CARRY_N + GEN_MAX;
 
@@ -454,7 +455,9 @@ module hsd_axi_egress
       out_end_r     <= '0;
     end else if (advance) begin
       carry_count_r <= 3'(total - 4'(put_count));
-      for (int i = 0; i < CARRY_N; i++) carry_end_r[i] <= seq_end[int'(put_count)+i];
+      for (int i = 0; i < CARRY_N; i++) begin
+        carry_end_r[i] <= (put_count == 3'd0) ? seq_end[i] : seq_end[SLOTS_PER_CHUNK+i];
+      end
       out_valid_r <= (put_count != 3'd0);
       if (put_count != 3'd0) begin
         out_count_r <= put_count;
@@ -467,7 +470,9 @@ module hsd_axi_egress
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      for (int i = 0; i < CARRY_N; i++) carry_r[i] <= seq_slot[int'(put_count)+i];
+      for (int i = 0; i < CARRY_N; i++) begin
+        carry_r[i] <= (put_count == 3'd0) ? seq_slot[i] : seq_slot[SLOTS_PER_CHUNK+i];
+      end
       if (put_count != 3'd0) begin
         for (int k = 0; k < SLOTS_PER_CHUNK; k++) out_slots_r[k] <= seq_slot[k];
       end

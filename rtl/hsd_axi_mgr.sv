@@ -378,8 +378,15 @@ module hsd_axi_mgr
   // R segments
   // ==========================================================================
 
-  // One segment carries beats of one ID. A beat of another ID is held off
-  // for a cycle, which closes the open segment as a pause.
+  // Beats enter a register stage first, so RREADY depends on registered
+  // state only. One segment carries beats of one ID: a staged beat of
+  // another ID waits one cycle while the open segment is closed. A cycle
+  // with no staged beat closes the open segment as a pause.
+  logic                         stage_valid_r;
+  id_t                          stage_id_r;
+  data_t                        stage_data_r;
+  logic   [           1:0]      stage_resp_r;
+  logic                         stage_last_r;
   logic   [           4:0]      seg_beats_r;
   id_t                          seg_id_r;
   logic   [ SEG_BEATS-1:0][1:0] seg_resp_r;
@@ -388,28 +395,49 @@ module hsd_axi_mgr
   logic   [SEGB_CNT_W-1:0]      rbuf_count;
   logic                         seg_open;
   logic                         id_switch;
-  logic                         r_fwd;
+  logic                         seg_room;
+  logic                         stage_take;
   logic                         seg_close;
   r_seg_t                       seg_desc;
   logic   [           4:0]      beats_after;
 
   assign seg_open = (seg_beats_r != '0);
-  assign id_switch = seg_open && i_rvalid && (id_t'(i_rid) != seg_id_r);
-  assign o_rready  = i_rst_n && !i_link_clear
-                     && (rd_drain_r || (i_link_active && !rsegq_full
-                                        && (int'(rbuf_count) < SEG_BUF_BEATS) && !id_switch));
+  assign id_switch = seg_open && (stage_id_r != seg_id_r);
+  assign seg_room = !rsegq_full && (int'(rbuf_count) < SEG_BUF_BEATS);
+  assign stage_take = stage_valid_r && !id_switch && seg_room;
+
+  assign o_rready = i_rst_n && !i_link_clear
+                    && (rd_drain_r || (i_link_active && (!stage_valid_r || stage_take)));
   assign r_hs = i_rvalid && o_rready;
-  assign r_fwd = r_hs && !rd_drain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      stage_valid_r <= 1'b0;
+    end else if (r_hs && !rd_drain_r) begin
+      stage_valid_r <= 1'b1;
+    end else if (stage_take) begin
+      stage_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_hs && !rd_drain_r) begin
+      stage_id_r   <= id_t'(i_rid);
+      stage_data_r <= i_rdata;
+      stage_resp_r <= i_rresp;
+      stage_last_r <= i_rlast;
+    end
+  end
 
   always_comb begin
-    beats_after   = seg_beats_r + 5'(r_fwd);
+    beats_after   = seg_beats_r + 5'(stage_take);
     seg_desc.resp = seg_resp_r;
-    if (r_fwd) seg_desc.resp[seg_beats_r[3:0]] = i_rresp;
-    seg_desc.id       = r_fwd ? id_t'(i_rid) : seg_id_r;
-    seg_desc.last     = r_fwd && i_rlast;
+    if (stage_take) seg_desc.resp[seg_beats_r[3:0]] = stage_resp_r;
+    seg_desc.id       = stage_take ? stage_id_r : seg_id_r;
+    seg_desc.last     = stage_take && stage_last_r;
     seg_desc.beats_m1 = 4'(beats_after - 5'd1);
-    if (r_fwd) seg_close = (beats_after == 5'(SEG_BEATS)) || i_rlast;
-    else seg_close = seg_open && !rsegq_full;
+    if (stage_take) seg_close = (beats_after == 5'(SEG_BEATS)) || stage_last_r;
+    else seg_close = seg_open && !rsegq_full && (!stage_valid_r || id_switch);
   end
 
   always_ff @(posedge i_clk) begin
@@ -421,9 +449,9 @@ module hsd_axi_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    if (r_fwd) begin
-      seg_id_r                     <= id_t'(i_rid);
-      seg_resp_r[seg_beats_r[3:0]] <= i_rresp;
+    if (stage_take) begin
+      seg_id_r                     <= stage_id_r;
+      seg_resp_r[seg_beats_r[3:0]] <= stage_resp_r;
     end
   end
 
@@ -456,8 +484,8 @@ module hsd_axi_mgr
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_clear    (i_link_clear),
-    .i_push     (r_fwd),
-    .i_push_data(i_rdata),
+    .i_push     (stage_take),
+    .i_push_data(stage_data_r),
     .i_push_side(1'b0),
     .o_count    (rbuf_count),
     .i_pop      (i_rbeat_pop),

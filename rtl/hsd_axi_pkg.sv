@@ -12,6 +12,9 @@ package hsd_axi_pkg;
   localparam int unsigned ADDR_MAX_W = 64;
   localparam int unsigned USER_MAX_W = 8;
 
+  // Widest ID the subordinate tracks per ID
+  localparam int unsigned TRACK_ID_MAX_W = 8;
+
   localparam int unsigned DATA_W = 512;
   localparam int unsigned STRB_W = 64;
   localparam int unsigned SLOTS_PER_BEAT = 4;
@@ -28,7 +31,7 @@ package hsd_axi_pkg;
   localparam int unsigned WDQ_BEATS = POOL_AXI_WR / SLOTS_PER_BEAT;
   localparam int unsigned AWQ_DEPTH = 64;
   localparam int unsigned ARQ_DEPTH = POOL_AXI_RD;
-  localparam int unsigned SEG_BUF_BEATS = 3 * SEG_BEATS;
+  localparam int unsigned SEG_BUF_BEATS = 2 * SEG_BEATS;
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 

@@ -68,7 +68,7 @@ module hsd_axi_sub_wr
   localparam int unsigned PEND_W = $clog2(MAX_WRITES);
   localparam int unsigned OUT_W = $clog2(MAX_WRITES + 1);
   localparam int unsigned SEGQ_DEPTH = 8;
-  localparam int unsigned STRQ_DEPTH = 3 * MAX_STRB_SLOTS;
+  localparam int unsigned STRQ_DEPTH = 2 * MAX_STRB_SLOTS;
   localparam int unsigned SEGB_CNT_W = $clog2(SEG_BUF_BEATS + 1);
 
   typedef logic [PEND_W-1:0] pend_ptr_t;

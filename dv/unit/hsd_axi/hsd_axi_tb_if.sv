@@ -16,7 +16,7 @@ interface hsd_axi_tb_if (
   logic [  2:0] awprot;
   logic [  3:0] awqos;
   logic [  3:0] awregion;
-  logic         awuser;
+  logic [  7:0] awuser;
   logic         awvalid;
   logic         awready;
   logic [511:0] wdata;
@@ -38,7 +38,7 @@ interface hsd_axi_tb_if (
   logic [  2:0] arprot;
   logic [  3:0] arqos;
   logic [  3:0] arregion;
-  logic         aruser;
+  logic [  7:0] aruser;
   logic         arvalid;
   logic         arready;
   logic [  7:0] rid;

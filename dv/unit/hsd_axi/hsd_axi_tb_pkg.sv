@@ -13,6 +13,7 @@ package hsd_axi_tb_pkg;
   localparam bit [1:0] WRAP = 2'b10;
 
   int unsigned errors = 0;
+  bit [7:0] user_mask = '0;
   int unsigned checks = 0;
 
   function automatic void fail(input string msg);
@@ -83,6 +84,7 @@ package hsd_axi_tb_pkg;
     bit          [  2:0] prot;
     bit          [  3:0] qos;
     bit          [  3:0] region;
+    bit          [  7:0] user;
     bit          [511:0] data     [$];
     bit          [ 63:0] strb     [$];
 
@@ -100,7 +102,7 @@ package hsd_axi_tb_pkg;
     function automatic bit same_request(input axi_txn other);
       return id == other.id && addr == other.addr && len == other.len && size == other.size
              && burst == other.burst && lock == other.lock && cache == other.cache
-             && prot == other.prot && qos == other.qos && region == other.region;
+             && prot == other.prot && qos == other.qos && region == other.region && user == other.user;
     endfunction
 
     function string show();
@@ -159,6 +161,7 @@ package hsd_axi_tb_pkg;
     t.prot   = 3'($urandom);
     t.qos    = 4'($urandom);
     t.region = 4'($urandom);
+    t.user   = 8'($urandom) & user_mask;
     base     = {$urandom, $urandom} & 64'hffff_ffff_ffff_f000;
     case (kind)
       // Short and long full-width INCR bursts
@@ -247,6 +250,9 @@ package hsd_axi_tb_pkg;
     int unsigned          writes_done;
     int unsigned          reads_done;
     int unsigned          fill_beats;
+    int unsigned          pause_r;
+    int unsigned          pause_left;
+    axi_txn               paused;
     bit                   b_hs;
     bit                   r_hs;
     int unsigned          aw_taken;
@@ -275,14 +281,14 @@ package hsd_axi_tb_pkg;
       return t.id == vif.awid && t.addr == vif.awaddr && t.len == vif.awlen
              && t.size == vif.awsize && t.burst == vif.awburst && t.lock == vif.awlock
              && t.cache == vif.awcache && t.prot == vif.awprot && t.qos == vif.awqos
-             && t.region == vif.awregion && vif.awuser == 1'b0;
+             && t.region == vif.awregion && vif.awuser == t.user;
     endfunction
 
     function bit ar_matches(axi_txn t);
       return t.id == vif.arid && t.addr == vif.araddr && t.len == vif.arlen
              && t.size == vif.arsize && t.burst == vif.arburst && t.lock == vif.arlock
              && t.cache == vif.arcache && t.prot == vif.arprot && t.qos == vif.arqos
-             && t.region == vif.arregion && vif.aruser == 1'b0;
+             && t.region == vif.arregion && vif.aruser == t.user;
     endfunction
 
     // Handshakes of the cycle that ends at this edge
@@ -326,6 +332,7 @@ package hsd_axi_tb_pkg;
           if (t.cut && vif.wstrb == '0) begin
             check(vif.wdata == '0, $sformatf("die%0d manager: fill beat with data", die));
             fill_beats++;
+            real_w_pending = 1'b0;
           end else begin
             if (t.cut && !real_w_pending)
               fail($sformatf("die%0d manager: real write data after link-down, %s", die, t.show()));
@@ -364,6 +371,10 @@ package hsd_axi_tb_pkg;
         axi_txn t;
         t = rd[r_pick];
         t.s_rbeats++;
+        if (pause_r != 0 && t.len >= 8 && t.s_rbeats == int'(t.len) / 2) begin
+          pause_left = pause_r;
+          paused     = t;
+        end
         if (t.s_rbeats > int'(t.len)) begin
           rd.delete(r_pick);
           reads_done++;
@@ -398,6 +409,7 @@ package hsd_axi_tb_pkg;
       rd.delete();
       bq.delete();
       busy           = 1'b0;
+      pause_left     = 0;
       r_cur          = null;
       real_w_pending = 1'b0;
       prev_awvalid   = 1'b0;
@@ -440,7 +452,20 @@ package hsd_axi_tb_pkg;
       end
 
       // R, oldest read of its ID first, beats of IDs interleaved
-      if (!vif.rvalid || r_hs) begin
+      // A pause inside a burst: the beats given so far must reach the far end
+      if (pause_left != 0) begin
+        pause_left--;
+        if (pause_left == 0 && !paused.cut && !paused.dropped)
+          check(paused.m_rbeats == paused.s_rbeats, $sformatf(
+                "die%0d: %0d of %0d beats of %s arrived during a pause",
+                die,
+                paused.m_rbeats,
+                paused.s_rbeats,
+                paused.show()
+                ));
+      end
+      if ((!vif.rvalid || r_hs) && pause_left != 0) vif.rvalid = 1'b0;
+      else if (!vif.rvalid || r_hs) begin
         vif.rvalid = 1'b0;
         if (rd.size() != 0 && chance(r_pct)) begin
           int i;
@@ -509,6 +534,9 @@ package hsd_axi_tb_pkg;
     bit                   ar_hs;
     bit                   eager;
     int unsigned          lost;
+    int unsigned          pause_w;
+    int unsigned          pause_left;
+    int unsigned          pauses;
 
     function new(virtual hsd_axi_tb_if vif, int die);
       this.vif = vif;
@@ -600,6 +628,7 @@ package hsd_axi_tb_pkg;
         t = w_q[0];
         t.m_wbeats++;
         count_beat();
+        if (pause_w != 0 && t.len >= 8 && t.m_wbeats == int'(t.len) / 2) pause_left = pause_w;
         if (t.m_wbeats > int'(t.len)) void'(w_q.pop_front());
       end
 
@@ -657,11 +686,19 @@ package hsd_axi_tb_pkg;
               "die%0d subordinate: %s beat %0d needs SLVERR, got %0d", die, t.show(), b, vif.rresp
               ));
           end else begin
-            check(
-              vif.rresp == read_resp(t.addr, b) && vif.rdata == read_data(
-              t.addr, t.id, b, remote.die), $sformatf(
-              "die%0d subordinate: R beat %0d of %s differs (resp %0d)", die, b, t.show(), vif.rresp
-              ));
+            bit [  1:0] want_resp;
+            bit [511:0] want_data;
+            want_resp = read_resp(t.addr, b);
+            want_data = read_data(t.addr, t.id, b, remote.die);
+            check(vif.rresp == want_resp && vif.rdata == want_data, $sformatf(
+                  "die%0d subordinate: R beat %0d of %s: resp %0d want %0d, data %s",
+                  die,
+                  b,
+                  t.show(),
+                  vif.rresp,
+                  want_resp,
+                  (vif.rdata == want_data) ? "right" : "wrong"
+                  ));
           end
           real_r_pending = 1'b0;
           if (vif.rresp == SLVERR && last) slverr_seen++;
@@ -676,7 +713,9 @@ package hsd_axi_tb_pkg;
     endfunction
 
     function void link_down();
-      real_r_pending = vif.rvalid && !vif.rready;
+      // Only a beat of a read not cut before can still be real
+      real_r_pending = vif.rvalid && !vif.rready && exp_r[vif.rid].size() != 0
+                       && !exp_r[vif.rid][0].cut;
       for (int i = 0; i < 256; i++) begin
         for (int j = 0; j < exp_b[i].size(); j++) exp_b[i][j].cut = 1'b1;
         for (int j = 0; j < exp_r[i].size(); j++) exp_r[i][j].cut = 1'b1;
@@ -700,11 +739,28 @@ package hsd_axi_tb_pkg;
           vif.awprot   = t.prot;
           vif.awqos    = t.qos;
           vif.awregion = t.region;
+          vif.awuser   = t.user;
+        end
+      end
+      // A pause inside a burst: the beats taken so far must reach the far end
+      if (pause_left != 0) begin
+        pause_left--;
+        if (pause_left == 0 && w_q.size() != 0 && !w_q[0].refused && !w_q[0].cut) begin
+          pauses++;
+          check(w_q[0].s_wbeats == w_q[0].m_wbeats, $sformatf(
+                "die%0d: %0d of %0d beats of %s arrived during a pause",
+                die,
+                w_q[0].s_wbeats,
+                w_q[0].m_wbeats,
+                w_q[0].show()
+                ));
         end
       end
       if (!vif.wvalid || w_hs) begin
         vif.wvalid = 1'b0;
-        if (w_q.size() != 0 && (w_before_aw || w_q[0].aw_done) && chance(w_pct)) begin
+        if (w_q.size() != 0 && (w_before_aw || w_q[0].aw_done) && pause_left == 0 && chance(
+            w_pct
+          )) begin
           axi_txn t;
           t          = w_q[0];
           vif.wvalid = 1'b1;
@@ -729,6 +785,7 @@ package hsd_axi_tb_pkg;
           vif.arprot   = t.prot;
           vif.arqos    = t.qos;
           vif.arregion = t.region;
+          vif.aruser   = t.user;
         end
       end
       vif.bready = chance(b_pct);

@@ -2,11 +2,15 @@
 // tb_hsd_axi.sv : two AXI units joined by a chunk channel
 // ============================================================================
 
-module tb_hsd_axi;
+module tb_hsd_axi #(
+  parameter int ID_W   = 8,
+  parameter int USER_W = 0
+);
   import hsd_pkg::*;
   import hsd_axi_tb_pkg::*;
 
   localparam int NUM_DIES = 2;
+  localparam int USER_PW = (USER_W > 0) ? USER_W : 1;
   localparam int LATENCY = 12;
 
   // ==========================================================================
@@ -30,6 +34,7 @@ module tb_hsd_axi;
   int unsigned                    down_at = 0;
   int unsigned                    junk_pct = 10;
   int unsigned                    min_rate_pm = 0;
+  int unsigned                    down_max = 400;
   longint unsigned                cycle;
 
   logic            [NUM_DIES-1:0] rst_n;
@@ -70,10 +75,13 @@ module tb_hsd_axi;
   logic       [NUM_DIES-1:0]                      evt_discard;
 
   `define HSD_AXI_DUT(D, SUB, MGR) \
-  hsd_axi u_dut``D ( \
+  hsd_axi #( \
+    .AXI_ID_W   (ID_W), \
+    .AXI_USER_W (USER_W) \
+  ) u_dut``D ( \
     .i_clk            (clk), \
     .i_rst_n          (rst_n[D]), \
-    .i_s_axi_awid     (SUB.awid), \
+    .i_s_axi_awid     (SUB.awid[ID_W-1:0]), \
     .i_s_axi_awaddr   (SUB.awaddr), \
     .i_s_axi_awlen    (SUB.awlen), \
     .i_s_axi_awsize   (SUB.awsize), \
@@ -83,7 +91,7 @@ module tb_hsd_axi;
     .i_s_axi_awprot   (SUB.awprot), \
     .i_s_axi_awqos    (SUB.awqos), \
     .i_s_axi_awregion (SUB.awregion), \
-    .i_s_axi_awuser   (SUB.awuser), \
+    .i_s_axi_awuser   (SUB.awuser[USER_PW-1:0]), \
     .i_s_axi_awvalid  (SUB.awvalid), \
     .o_s_axi_awready  (SUB.awready), \
     .i_s_axi_wdata    (SUB.wdata), \
@@ -91,11 +99,11 @@ module tb_hsd_axi;
     .i_s_axi_wlast    (SUB.wlast), \
     .i_s_axi_wvalid   (SUB.wvalid), \
     .o_s_axi_wready   (SUB.wready), \
-    .o_s_axi_bid      (SUB.bid), \
+    .o_s_axi_bid      (SUB.bid[ID_W-1:0]), \
     .o_s_axi_bresp    (SUB.bresp), \
     .o_s_axi_bvalid   (SUB.bvalid), \
     .i_s_axi_bready   (SUB.bready), \
-    .i_s_axi_arid     (SUB.arid), \
+    .i_s_axi_arid     (SUB.arid[ID_W-1:0]), \
     .i_s_axi_araddr   (SUB.araddr), \
     .i_s_axi_arlen    (SUB.arlen), \
     .i_s_axi_arsize   (SUB.arsize), \
@@ -105,16 +113,16 @@ module tb_hsd_axi;
     .i_s_axi_arprot   (SUB.arprot), \
     .i_s_axi_arqos    (SUB.arqos), \
     .i_s_axi_arregion (SUB.arregion), \
-    .i_s_axi_aruser   (SUB.aruser), \
+    .i_s_axi_aruser   (SUB.aruser[USER_PW-1:0]), \
     .i_s_axi_arvalid  (SUB.arvalid), \
     .o_s_axi_arready  (SUB.arready), \
-    .o_s_axi_rid      (SUB.rid), \
+    .o_s_axi_rid      (SUB.rid[ID_W-1:0]), \
     .o_s_axi_rdata    (SUB.rdata), \
     .o_s_axi_rresp    (SUB.rresp), \
     .o_s_axi_rlast    (SUB.rlast), \
     .o_s_axi_rvalid   (SUB.rvalid), \
     .i_s_axi_rready   (SUB.rready), \
-    .o_m_axi_awid     (MGR.awid), \
+    .o_m_axi_awid     (MGR.awid[ID_W-1:0]), \
     .o_m_axi_awaddr   (MGR.awaddr), \
     .o_m_axi_awlen    (MGR.awlen), \
     .o_m_axi_awsize   (MGR.awsize), \
@@ -124,7 +132,7 @@ module tb_hsd_axi;
     .o_m_axi_awprot   (MGR.awprot), \
     .o_m_axi_awqos    (MGR.awqos), \
     .o_m_axi_awregion (MGR.awregion), \
-    .o_m_axi_awuser   (MGR.awuser), \
+    .o_m_axi_awuser   (MGR.awuser[USER_PW-1:0]), \
     .o_m_axi_awvalid  (MGR.awvalid), \
     .i_m_axi_awready  (MGR.awready), \
     .o_m_axi_wdata    (MGR.wdata), \
@@ -132,11 +140,11 @@ module tb_hsd_axi;
     .o_m_axi_wlast    (MGR.wlast), \
     .o_m_axi_wvalid   (MGR.wvalid), \
     .i_m_axi_wready   (MGR.wready), \
-    .i_m_axi_bid      (MGR.bid), \
+    .i_m_axi_bid      (MGR.bid[ID_W-1:0]), \
     .i_m_axi_bresp    (MGR.bresp), \
     .i_m_axi_bvalid   (MGR.bvalid), \
     .o_m_axi_bready   (MGR.bready), \
-    .o_m_axi_arid     (MGR.arid), \
+    .o_m_axi_arid     (MGR.arid[ID_W-1:0]), \
     .o_m_axi_araddr   (MGR.araddr), \
     .o_m_axi_arlen    (MGR.arlen), \
     .o_m_axi_arsize   (MGR.arsize), \
@@ -146,10 +154,10 @@ module tb_hsd_axi;
     .o_m_axi_arprot   (MGR.arprot), \
     .o_m_axi_arqos    (MGR.arqos), \
     .o_m_axi_arregion (MGR.arregion), \
-    .o_m_axi_aruser   (MGR.aruser), \
+    .o_m_axi_aruser   (MGR.aruser[USER_PW-1:0]), \
     .o_m_axi_arvalid  (MGR.arvalid), \
     .i_m_axi_arready  (MGR.arready), \
-    .i_m_axi_rid      (MGR.rid), \
+    .i_m_axi_rid      (MGR.rid[ID_W-1:0]), \
     .i_m_axi_rdata    (MGR.rdata), \
     .i_m_axi_rresp    (MGR.rresp), \
     .i_m_axi_rlast    (MGR.rlast), \
@@ -177,6 +185,24 @@ module tb_hsd_axi;
 
   `HSD_AXI_DUT(0, sub_if0, mgr_if0)
   `HSD_AXI_DUT(1, sub_if1, mgr_if1)
+
+  // Bits above the design's widths read as zero
+  if (ID_W < 8) begin : g_id_pad
+    assign sub_if0.bid[7:ID_W]  = '0;
+    assign sub_if0.rid[7:ID_W]  = '0;
+    assign sub_if1.bid[7:ID_W]  = '0;
+    assign sub_if1.rid[7:ID_W]  = '0;
+    assign mgr_if0.awid[7:ID_W] = '0;
+    assign mgr_if0.arid[7:ID_W] = '0;
+    assign mgr_if1.awid[7:ID_W] = '0;
+    assign mgr_if1.arid[7:ID_W] = '0;
+  end
+  if (USER_PW < 8) begin : g_user_pad
+    assign mgr_if0.awuser[7:USER_PW] = '0;
+    assign mgr_if0.aruser[7:USER_PW] = '0;
+    assign mgr_if1.awuser[7:USER_PW] = '0;
+    assign mgr_if1.aruser[7:USER_PW] = '0;
+  end
 
   // ==========================================================================
   // Chunk channel and credit stand-in
@@ -303,6 +329,7 @@ module tb_hsd_axi;
 
   task automatic configure();
     int unsigned v;
+    user_mask = 8'((1 << USER_W) - 1);
     master[0] = new(sub_if0, 0);
     master[1] = new(sub_if1, 1);
     slave[0]  = new(mgr_if0, 0);
@@ -321,9 +348,14 @@ module tb_hsd_axi;
         slave[d].b_pct   = v;
         slave[d].r_pct   = v;
       end
+      if ($value$plusargs("pause_w=%d", v)) master[d].pause_w = v;
+      if ($value$plusargs("pause_r=%d", v)) slave[d].pause_r = v;
+      if ($value$plusargs("s_b_pct=%d", v)) slave[d].b_pct = v;
+      if ($value$plusargs("s_r_pct=%d", v)) slave[d].r_pct = v;
       if ($value$plusargs("m_aw_pct=%d", v)) master[d].aw_pct = v;
       if ($value$plusargs("m_w_pct=%d", v)) master[d].w_pct = v;
       if ($value$plusargs("ids=%d", v)) master[d].id_range = v;
+      if (master[d].id_range > (1 << ID_W)) master[d].id_range = 1 << ID_W;
       if ($value$plusargs("kind=%d", v)) master[d].kind = v;
       if ($value$plusargs("wr_pct=%d", v)) master[d].wr_pct = v;
       if ($value$plusargs("max_out=%d", v)) master[d].max_out = v;
@@ -342,6 +374,7 @@ module tb_hsd_axi;
     void'($value$plusargs("junk_pct=%d", junk_pct));
     void'($value$plusargs("reset_pm=%d", reset_pm));
     void'($value$plusargs("min_rate_pm=%d", min_rate_pm));
+    void'($value$plusargs("down_max=%d", down_max));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_die=%d", reset_die));
   endtask
@@ -432,12 +465,12 @@ module tb_hsd_axi;
       link_up         = 1'b0;
       link_active     = 1'b0;
       reset_left      = $urandom_range(40, 16);
-      down_left       = reset_left + $urandom_range(400, 50);
+      down_left       = reset_left + $urandom_range(down_max, 50);
     end else if ((down_at != 0 && cycle == down_at) || ($urandom_range(999999) < down_pm)) begin
       link_clear  = '1;
       link_up     = 1'b0;
       link_active = 1'b0;
-      down_left   = $urandom_range(400, 50);
+      down_left   = $urandom_range(down_max, 50);
     end else if ($urandom_range(999999) < retrain_pm) begin
       link_active  = 1'b0;
       retrain_left = $urandom_range(300, 20);
@@ -461,6 +494,13 @@ module tb_hsd_axi;
     longint unsigned                start_cycle;
     configure();
     load_directed();
+
+    // First requests meet the first cycle after reset
+    for (int d = 0; d < NUM_DIES; d++) begin
+      master[d].add(make_txn(d, 1'b1, master[d].serial++, master[d].id_range, master[d].kind));
+      master[d].add(make_txn(d, 1'b0, master[d].serial++, master[d].id_range, master[d].kind));
+      master[d].eager = 1'b1;
+    end
     rst_n       = '0;
     link_up     = 1'b0;
     link_active = 1'b0;
@@ -587,6 +627,13 @@ module tb_hsd_axi;
         d, master[d].done_wr, master[d].done_rd, master[d].slverr_seen, master[d].data_beats,
         slots_sent[d], chunks_taken[d], discards[d], slave[d].fill_beats);
     end
+    // Discard events only follow a link-down
+    for (int d = 0; d < NUM_DIES; d++) begin
+      if (downs == 0 && resets == 0)
+        check(discards[d] == 0, $sformatf(
+              "die%0d: %0d discard events without a link-down", d, discards[d]));
+    end
+
     // Data beats per cycle at each subordinate, reads and writes together
     for (int d = 0; d < NUM_DIES; d++) begin
       longint unsigned span;
