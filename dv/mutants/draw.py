@@ -37,21 +37,29 @@ CONTROL_HINTS = re.compile(r'\b(if|case|state|valid|ready|take|grant|gnt|start|d
 SKIP = re.compile(r'^\s*(//|`|module|endmodule|import|input|output|parameter|localparam|'
                   r'typedef|logic|assert|a_|assign\s+\w+\s*=\s*\w+\s*;|end|begin|else\s*$)')
 
+# Declarations: a type, optional packed ranges, names, no assignment
+DECLARATION = re.compile(r'^\s*\w+(\s*\[[^\]]*\])*\s+\w+(\s*\[[^\]]*\])*\s*(,\s*\w+\s*)*;\s*(//.*)?$')
+
 
 def mutate(line):
     code = line.split('//', 1)[0]
-    if '<=' in code and re.search(r'\w\s*<=\s', code):
-        # Non-blocking assignment: only mutate its right-hand side
-        lhs, rhs = code.split('<=', 1)
-        prefix = lhs + '<='
-    else:
-        prefix, rhs = '', code
+    tail = line[len(code):]
+    if re.match(r'\s*for\b', code):
+        return None, None
+
+    # Hide the operator of a non-blocking assignment so it is never mutated
+    hidden = None
+    if not re.match(r'\s*assign\b', code):
+        found = list(re.finditer(r'[\w\]\)]\s*(<=)\s', code))
+        if found:
+            hidden = found[-1].start(1)
+            code = code[:hidden] + '\x00\x01' + code[hidden + 2:]
+
     for name, pattern, replacement in OPERATORS:
-        match = re.search(pattern, rhs)
+        match = re.search(pattern, code)
         if match:
-            new_rhs = rhs[:match.start()] + replacement + rhs[match.end():]
-            tail = line[len(code):]
-            return name, prefix + new_rhs + tail
+            new = code[:match.start()] + replacement + code[match.end():]
+            return name, new.replace('\x00\x01', '<=') + tail
     return None, None
 
 
@@ -77,33 +85,56 @@ def main():
                             if line.strip().startswith('`endif'):
                                 in_asserts = False
                             continue
-                        if not line.strip() or SKIP.match(line):
+                        if not line.strip() or SKIP.match(line) or DECLARATION.match(line):
+                            continue
+                        if re.search(r'begin\s*:\s*g_|\$(error|fatal)', line):
                             continue
                         candidates.append(f'{unit}\trtl/{path}\t{number}')
     drawn = subprocess.run(['shuf'], input='\n'.join(candidates), capture_output=True,
                            text=True, check=True).stdout.splitlines()
 
-    rows = []
+    # Every unit gets PER_UNIT faults, one control and one data where it can,
+    # and the rest are taken in drawn order; half of all are control logic.
+    per_unit = options.count // len(unit_tests)
     wanted = {'control': options.count // 2, 'data': options.count - options.count // 2}
+    taken = {unit: {'control': 0, 'data': 0} for unit in unit_tests}
+    rows = []
+    used = set()
+
+    def take(entry, unit, path, number, kind, operator, old, new):
+        wanted[kind] -= 1
+        taken[unit][kind] += 1
+        used.add(entry)
+        rows.append([unit, path, number, kind, operator, old.strip(), new.strip(),
+                     unit_tests[unit]])
+
+    mutable = []
     for entry in drawn:
         unit, path, number = entry.split('\t')
         with open(path) as handle:
             old = handle.read().splitlines()[int(number) - 1]
         operator, new = mutate(old)
-        if operator is None:
-            continue
-        kind = 'control' if CONTROL_HINTS.search(old) else 'data'
-        if wanted[kind] == 0:
-            continue
-        wanted[kind] -= 1
-        rows.append([f'M{len(rows) + 1:02d}', unit, path, number, kind, operator,
-                     old.strip(), new.strip(), unit_tests[unit]])
+        if operator is not None:
+            kind = 'control' if CONTROL_HINTS.search(old) else 'data'
+            mutable.append((entry, unit, path, number, kind, operator, old, new))
+
+    for candidate in mutable:
+        unit, kind = candidate[1], candidate[4]
+        if taken[unit][kind] < (per_unit + 1) // 2 and sum(taken[unit].values()) < per_unit \
+                and wanted[kind] > 0:
+            take(*candidate)
+    for candidate in mutable:
+        if candidate[0] not in used and wanted[candidate[4]] > 0:
+            take(*candidate)
         if not any(wanted.values()):
             break
+    rows = [[f'M{i + 1:02d}'] + row for i, row in enumerate(rows)]
 
     if os.path.exists(options.table):
         sys.exit(f'{options.table} exists: later draws only add rows')
     with open(options.table, 'w', newline='') as handle:
+        handle.write('# Deliberate test bugs: one-line faults applied to a copy of the RTL, '
+                     'never to the product\n')
         writer = csv.writer(handle, delimiter='\t', lineterminator='\n')
         writer.writerow(['id', 'unit', 'file', 'line', 'kind', 'operator', 'old', 'new', 'test'])
         writer.writerows(rows)

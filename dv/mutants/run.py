@@ -34,7 +34,8 @@ def main():
         sys.exit('more than two waived mutants')
 
     with open(options.table) as handle:
-        rows = [r for r in csv.DictReader(handle, delimiter='\t') if r['unit'] in options.units]
+        lines = [line for line in handle if not line.startswith('#')]
+        rows = [r for r in csv.DictReader(lines, delimiter='\t') if r['unit'] in options.units]
     if not rows:
         sys.exit('no mutants for the given units')
 
@@ -48,11 +49,15 @@ def main():
         target = os.path.join(work, row['file'])
         with open(target) as handle:
             lines = handle.read().split('\n')
-        index = int(row['line']) - 1
-        if index >= len(lines) or lines[index].strip() != row['old']:
+        # Edits above a drawn line move it: take the exact text nearest its
+        # recorded line number
+        recorded = int(row['line']) - 1
+        matches = [i for i, text in enumerate(lines) if text.strip() == row['old']]
+        if not matches:
             print(f'{row["id"]}  LINE GONE   {row["file"]}:{row["line"]}')
             broken += 1
             continue
+        index = min(matches, key=lambda i: abs(i - recorded))
         lines[index] = lines[index].replace(row['old'], row['new'])
         with open(target, 'w') as handle:
             handle.write('\n'.join(lines))
