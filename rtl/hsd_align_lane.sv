@@ -270,8 +270,10 @@ module hsd_align_lane
   a_single_offset: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(hit_r))
     else $error("hsd_align_lane: comma matched at several offsets");
-  a_lock_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || !i_enable)
-    o_locked |=> o_locked && $stable(offset_r))
+  // The restart goes in the antecedent, not in disable iff, because disable iff
+  // sees current values and misses a pulse that ends on the edge it acts on.
+  a_lock_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_locked && i_rst_n && !i_clear && i_enable |=> o_locked && $stable(offset_r))
     else $error("hsd_align_lane: lock or offset changed without a restart");
   a_arrival_after_lock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_arrival_valid |-> o_locked)

@@ -127,6 +127,14 @@ nearest code 64 is chosen, and the lower one wins a tie. Because the range ends
 are judged on the run of both samplers, the monitor also sees the whole of the
 chosen eye. The sweep takes 128 steps, or 17,536 cycles.
 
+The preference can pick the copy farther from code 64 when the monitor's
+offset carries the nearer copy's run to code 2 or 125. That copy would request
+a retrain at the first tracking update, and the retrain would pick it again,
+so it is taken only when no copy is clear of the ends. The choice is made on
+the eyes as swept. Drift between the sweep and calibration can therefore leave
+a lane whose eye centre was within about two codes of code 32 or 96 in the
+copy that is by then slightly farther from code 64.
+
 **Calibration.** Each lane with a chosen candidate then walks both samplers
 together, one code per step, from 8 codes below its data eye to 8 codes above
 it, clipped to the code range. The data sampler and the monitor are checked

@@ -187,6 +187,8 @@ module tb_hsd_align;
   int unsigned resets = 1;
   int unsigned traffic_cycles = 2000;
   int unsigned done_bound = 200;
+  int unsigned enable_drops = 0;
+  bit          edge_drive = 1'b0;
 
   task automatic choose_skews();
     int unsigned base;
@@ -233,14 +235,17 @@ module tb_hsd_align;
     end
   endtask
 
-  // Training blocks until the live lanes are deskewed, then traffic with
-  // markers, checked word by word.
-  task automatic train_and_check(input bit pulse_search);
-    int unsigned waited;
-    check_words   = 1'b0;
-    tx_mode       = TX_BLOCKS;
-    inject_errors = 1'b1;
-    if (pulse_search) begin
+  // Controls change either between clock edges or, like the outputs of the
+  // training state machine, just after a rising edge
+  task automatic pulse_search();
+    if (edge_drive) begin
+      @(posedge clk);
+      search <= 1'b1;
+      run_cycles(1);
+      @(posedge clk);
+      search <= 1'b0;
+      run_cycles(1);
+    end else begin
       @(negedge clk);
       search = 1'b1;
       channel_step();
@@ -248,6 +253,28 @@ module tb_hsd_align;
       search = 1'b0;
       channel_step();
     end
+  endtask
+
+  task automatic drop_enable(input int lane);
+    if (edge_drive) begin
+      @(posedge clk);
+      lane_enable[lane] <= 1'b0;
+      run_cycles(1);
+      @(posedge clk);
+      lane_enable[lane] <= 1'b1;
+      run_cycles(1);
+    end else begin
+      @(negedge clk);
+      lane_enable[lane] = 1'b0;
+      channel_step();
+      @(negedge clk);
+      lane_enable[lane] = 1'b1;
+      channel_step();
+    end
+  endtask
+
+  task automatic wait_deskewed();
+    int unsigned waited;
     waited = 0;
     while (waited < done_bound && (lane_deskewed & live) != live) begin
       run_cycles(1);
@@ -261,6 +288,27 @@ module tb_hsd_align;
            lane_locked,
            lane_deskewed
            ));
+    end
+  endtask
+
+  // Training blocks until the live lanes are deskewed, then traffic with
+  // markers, checked word by word.
+  task automatic train_and_check(input bit search_first);
+    check_words   = 1'b0;
+    tx_mode       = TX_BLOCKS;
+    inject_errors = 1'b1;
+    if (search_first) pulse_search();
+    wait_deskewed();
+
+    // A locked lane whose enable falls for one cycle unlocks and trains again
+    for (int d = 0; d < enable_drops; d++) begin
+      int lane;
+      do lane = $urandom_range(NUM_PHY_LANES - 1); while (!live[lane]);
+      drop_enable(lane);
+      checks++;
+      if (lane_locked[lane] !== 1'b0)
+        fail($sformatf("lane %0d kept its lock without enable", lane));
+      wait_deskewed();
     end
     inject_errors = 1'b0;
     run_cycles(TBLOCK_WORDS * 2);
@@ -299,6 +347,8 @@ module tb_hsd_align;
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     void'($value$plusargs("error_per_mille=%d", error_per_mille));
     void'($value$plusargs("done_bound=%d", done_bound));
+    void'($value$plusargs("enable_drops=%d", enable_drops));
+    edge_drive    = $test$plusargs("edge_drive");
 
     errors        = 0;
     checks        = 0;
