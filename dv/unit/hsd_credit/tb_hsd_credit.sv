@@ -108,7 +108,6 @@ module tb_hsd_credit;
   longint      last_gnt   [SIDES][NUM_CLASSES];
   longint      wait_limit;
   int          max_wait;
-  int          hold       [SIDES][NUM_CLASSES];
   pkt_t        pkt_q      [SIDES][$];
   field_msg_t  field_q    [SIDES][$];
   int          fields_lost;
@@ -122,7 +121,6 @@ module tb_hsd_credit;
         ret_total[s][c]  = 0;
         reported[s][c]   = 0;
         last_gnt[s][c]   = cyc;
-        hold[s][c]       = 0;
         for (int h = 0; h < 4; h++) ret_hist[s][c][h] = 0;
       end
       rot_expect[s] = 0;
@@ -235,15 +233,15 @@ module tb_hsd_credit;
           ret[s][c]        <= CRED_RET_W'(n);
         end
 
-        // Requests: a new packet once the last one was granted
+        // Requests: a waiting request is held, a new one may follow a grant
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (req_valid[s][c] && !gnt[s][c]) begin
-            // held
-          end else if (req_on && $urandom_range(99) < req_pct) begin
-            req_valid[s][c] <= 1'b1;
-            req_slots[s][c] <= CRED_REQ_W'($urandom_range(max_slots, 1));
-          end else begin
-            req_valid[s][c] <= 1'b0;
+          if (!req_valid[s][c] || gnt[s][c]) begin
+            if (req_on && $urandom_range(99) < req_pct) begin
+              req_valid[s][c] <= 1'b1;
+              req_slots[s][c] <= CRED_REQ_W'($urandom_range(max_slots, 1));
+            end else begin
+              req_valid[s][c] <= 1'b0;
+            end
           end
         end
 

@@ -1,0 +1,289 @@
+.. ============================================================================
+.. reliability.rst : sequence numbers, acks, replay and credits
+.. ============================================================================
+
+Reliability
+-----------
+
+Every data flit gets an 8-bit sequence number and a place in the replay buffer
+of ``hsd_replay`` until an ack covers it. Acks are cumulative and ride in the
+header of every flit. A receiver that sees a CRC error or a sequence gap sends
+a NAK, and the transmitter then replays every unacknowledged flit, oldest
+first (go-back-N). A replay timer covers lost NAKs and lost acks. Credits
+(``hsd_credit``) keep the partner's receive queues from overflowing, so the
+receiver never back-pressures the link.
+
+Sequence Numbers and Replay Buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first data flit after reset or ``i_link_clear`` has sequence number 0, and
+each further data flit takes the next number modulo 256. Null flits take no
+number and are not stored. The window holds at most 64 flits, a quarter of the
+number space, so a number in flight is never ambiguous.
+
+The window is described by three numbers. The base is the oldest
+unacknowledged flit, the next number goes to the next data flit, and the
+replay pointer names the next flit to replay. The replay pointer equals the
+next number when no replay runs. The buffer is one single-port RAM of
+256 words of 512 bits, and beat *b* of the flit with number *s* is held at
+address {*s*\ [5:0], *b*}. The four chunk tags of each flit are held in a flop
+array. A first transmission writes the buffer, and a replay only reads it.
+
+The ports of ``hsd_replay`` are listed below.
+
+=====================  =====  =====  ==========================================
+Port                   Dir    Width  Meaning
+=====================  =====  =====  ==========================================
+``i_link_clear``       in     1      Empties the window and restarts numbering
+``i_link_active``      in     1      Link in the active state
+``i_replay_all``       in     1      Replay everything outstanding (pulse)
+``i_timeout``          in     12     Replay timeout in cycles, 0 turns it off
+``o_mode``             out    2      Source of the next flit (register)
+``o_seq``              out    8      Sequence number of the next flit
+``o_beat``             out    512    Replayed beat, one cycle after its read
+``o_tags``             out    8      Chunk tags of the replayed flit
+``i_beat_pre``         in     1      Beat request from the transmitter
+``i_beat_pre_idx``     in     2      Beat index of the request
+``i_new_beat_valid``   in     1      Beat of a first transmission
+``i_new_beat_idx``     in     2      Its beat index
+``i_new_beat``         in     512    Its data
+``i_new_flit_end``     in     1      Last beat of a first transmission
+``i_new_flit_data``    in     1      The flit carried data (else null)
+``i_new_flit_tags``    in     8      Its chunk tags
+``i_hdr_valid``        in     1      Header of a CRC-good flit received
+``i_hdr_ack_valid``    in     1      Its ack field is valid
+``i_hdr_ack``          in     8      Its cumulative ack
+``i_hdr_nak``          in     1      Its NAK bit
+``o_timeout_burst``    out    1      Repeated timeouts, retrain requested
+``o_evt_nak_rcvd``     out    1      A NAK was received
+``o_evt_replay``       out    1      A replay started
+``o_evt_timeout``      out    1      The replay timer expired
+=====================  =====  =====  ==========================================
+
+Flit Source
+~~~~~~~~~~~
+
+The transmitter samples ``o_mode`` and ``o_seq`` in the cycle of
+``i_beat_pre`` with index 0, which is the start of the flit. ``o_mode`` is
+a register. ``o_seq`` is a register, except that it shows the following
+number in a flit start cycle in which a data flit ends on
+``i_new_flit_end``. At full width the last beat of a new flit is written in
+the start cycle of the next flit, and its number must not be given twice.
+The source of each flit is decided in the cycle before its start, from the
+state that the pointers will have after that cycle, in the order below.
+
+=====  ============================================  ===========  =============
+Order  Condition                                     ``o_mode``   ``o_seq``
+=====  ============================================  ===========  =============
+1      ``i_link_active`` low, or a replay requested  RP_NULL      (unused)
+2      Replay pointer differs from the next number   RP_REPLAY    Replay pointer
+3      Window not full                               RP_NEW       Next number
+4      Otherwise                                     RP_NULL      (unused)
+=====  ============================================  ===========  =============
+
+A new flit is offered only while the window would still hold at most 64
+flits with it, counting a new flit that is still in flight as a data flit.
+A replay flit reads the RAM on each ``i_beat_pre`` of the flit,
+and ``o_beat`` and ``o_tags`` are valid in the next cycle. A new flit's beats
+are written when ``i_new_beat_valid`` is high. ``i_new_flit_end`` of a new
+flit must arrive no later than the start of the next flit, and the
+transmitter stops only at a flit boundary.
+
+Acks
+~~~~
+
+Every CRC-good flit's header is used. An ack *a* covers every number up to
+*a*, and it frees the flits from the base to *a* when *a* lies in the window
+(base to next number minus 1). Any other ack is ignored, and so is an ack with
+``i_hdr_ack_valid`` low. A header in cycle *t* is registered in cycle *t* + 1,
+checked against the window in that cycle and applied in cycle *t* + 2, so the
+first flit start that sees its effect is in cycle *t* + 3. Acks of one
+receiver never go backwards, so a header checked against a base that the
+previous header is about to advance is still correct.
+
+An ack that frees flits beyond the replay pointer moves the pointer to the new
+base in the same cycle, so a replay never sends a freed flit and ends when it
+reaches the next number.
+
+NAKs and Replay
+~~~~~~~~~~~~~~~
+
+A NAK frees the flits up to its ack as above and then requests a replay. A
+timer expiry and ``i_replay_all`` request one in the same way. Every flit
+that starts after the request is a null flit until the replay has started.
+The replay starts at the first such null flit, taking the base as its first
+flit, and its flits follow from the next flit start. This gap of one null flit
+is needed because the last beat of a new flit is written in the cycle in which
+the first replay beat would be read. A request in cycle *t* (cycle *t* + 2 for
+a NAK received in cycle *t*) therefore gives a null flit at the first flit
+start from cycle *t* + 1 and the oldest outstanding flit at the next one.
+
+A NAK that arrives during a replay restarts it from the oldest outstanding
+flit, behind one null flit. New flits wait until the replay pointer reaches
+the next number. A request with nothing outstanding costs one null flit and
+starts no replay. Replayed flits keep their number, chunks and tags, and get a
+fresh header, credit field and CRCs from the transmitter.
+
+Replay Timer
+~~~~~~~~~~~~
+
+The timer counts the cycles in which the link is active, flits are
+outstanding and no ack frees a flit. It restarts when an ack frees a flit,
+when nothing is outstanding, when the link is not active and when it expires.
+It expires when it has counted ``i_timeout`` cycles (register default 512),
+requests a replay of everything outstanding and pulses ``o_evt_timeout`` in
+the next cycle. A timeout of 0 turns the timer off.
+
+Four expiries in a row without an ack freeing a flit pulse
+``o_timeout_burst`` together with the fourth ``o_evt_timeout``. The count then
+starts again, and an ack that frees a flit clears it. The link training state
+machine answers the burst with a retrain.
+
+Retrain and Link Clear
+~~~~~~~~~~~~~~~~~~~~~~
+
+While ``i_link_active`` is low only null flits are offered and the timer is
+held at zero. A retrain keeps the window and the buffer, and on the return to
+the active state ``i_replay_all`` replays every flit still outstanding.
+``i_link_clear`` empties the window, drops any replay request and restarts
+numbering at 0.
+
+The events of ``hsd_replay`` are given below. Each is a one-cycle pulse.
+
+=====================  ========================================================
+Event                  Pulses
+=====================  ========================================================
+``o_evt_nak_rcvd``     Two cycles after a header with the NAK bit
+``o_evt_replay``       One cycle after a replay starts with flits outstanding
+``o_evt_timeout``      One cycle after the timer expires
+``o_timeout_burst``    With the fourth ``o_evt_timeout`` in a row
+=====================  ========================================================
+
+Credits
+~~~~~~~
+
+Credits count slots of the partner's receive queues. A packet of H header and
+D data slots needs H + D credits of its class, granted at once before it
+enters its egress queue. The seven classes and their default pools are listed
+below.
+
+=====  ================  ==============================  ============
+Class  Name              Receiver queue                  Default pool
+=====  ================  ==============================  ============
+0      ``CLS_AXI_WR``    Manager AW and write data       512 slots
+1      ``CLS_AXI_RD``    Manager AR                      64 slots
+2-5    ``CLS_MSG0``-3    Message class 0 to 3            128 slots
+6      ``CLS_STREAM``    Stream                          512 slots
+=====  ================  ==============================  ============
+
+Each class has an available count, zero after reset and ``i_link_clear``.
+``i_pool_load`` loads the partner's pools from ``i_partner_pool``, and the
+change of each pool reaches its available count three cycles after the pulse,
+so a load after a retrain keeps the credits in use. A requester holds ``i_req_valid`` with the
+packet's slot count on ``i_req_slots`` until ``o_gnt`` is high. ``o_gnt`` is
+high in the same cycle exactly when the available count is at least the slot
+count, and the slots are deducted at the end of that cycle. Grants are decided
+on the registered count, so credits arriving in a cycle can be granted from
+the next one. ``o_avail`` shows the available counts.
+
+Credit Returns
+~~~~~~~~~~~~~~
+
+On the receive side ``i_ret`` gives the slots freed in each class in each
+cycle. The unit keeps a 13-bit count of freed slots per class since link-up,
+wrapping at 8192. The credit field of each flit carries two entries of a class
+number (7 means empty) and the class's count. The pending entry names the next
+class, in rotation after the last one it named, whose count has changed since
+it was last sent, leaving out the class of the rotate entry. The rotate entry
+names classes 0 to 6 in turn, whatever their state, so every class is
+refreshed within seven flits even after its last report was lost.
+
+``o_tx_field`` is a register, and its counts include ``i_ret`` up to two
+cycles earlier.
+``i_tx_field_taken`` marks it as sent, which advances the rotation and records
+the counts of both entries as reported. A field taken in two consecutive
+cycles is sent twice, which is harmless.
+
+For every received field (``i_rx_field_valid``) each non-empty entry adds the
+difference between its count and the last count seen for its class, modulo
+8192, to the available count. If both entries name one class, the pending
+entry is ignored, because both come from one snapshot. A field received in
+cycle *t* can be granted from cycle *t* + 4. A lost field costs only delay,
+because the next count for the class covers it. A retrain keeps every count,
+and ``i_link_clear`` zeroes them on both sides together.
+
+The ports of ``hsd_credit`` are listed below.
+
+=======================  =====  ==========  ===================================
+Port                     Dir    Width       Meaning
+=======================  =====  ==========  ===================================
+``i_link_clear``         in     1           Zeroes every count
+``i_pool_load``          in     1           Load ``i_partner_pool`` (pulse)
+``i_partner_pool``       in     7 x 13      Partner's pool per class
+``i_req_valid``          in     7           Credit request per class
+``i_req_slots``          in     7 x 8       Slots requested
+``o_gnt``                out    7           Request granted this cycle
+``i_ret``                in     7 x 4       Slots freed this cycle
+``o_tx_field``           out    32          Credit field for the next flit
+``i_tx_field_taken``     in     1           ``o_tx_field`` was sent
+``i_rx_field_valid``     in     1           Credit field of a CRC-good flit
+``i_rx_field``           in     32          Its content
+``o_avail``              out    7 x 13      Available credits per class
+=======================  =====  ==========  ===================================
+
+Model Checking
+~~~~~~~~~~~~~~
+
+The replay protocol was checked in Murphi before the logic was written, in two
+models kept with the design. Both check that every flit is delivered exactly
+once and in order, that no flit is freed before the receiver has it, that the
+window never overflows, and that delivery stays possible from every reachable
+state. The models are listed below.
+
+===============  ========================================  ====================
+Model            Contents                                  Size and states
+===============  ========================================  ====================
+Messages         Sender and receiver with replay and NAK   8 numbers, window 3,
+                 timers, one channel each way that drops   2 flits per channel,
+                 or corrupts any flit, ack and NAK         about 2.3 million
+Pipeline         ``hsd_replay`` cycle by cycle: decision   4 numbers, window 2,
+                 register, ``o_seq`` path, ack stages,     2 beats per flit,
+                 gap flit, RAM port, beat pipeline of the  about 2.2 million
+                 transmitter, a lossy receiver
+===============  ========================================  ====================
+
+Both models pass. Variants of the pipeline model, each with one rule of this
+section removed, failed as follows, and each failure is repeated by a
+testbench case.
+
+==========================================  ===================================
+Rule removed                                Failure
+==========================================  ===================================
+Gap null flit before a replay               RAM read and written in one cycle
+                                            when a trigger precedes the start
+                                            of the flit after a new flit
+``o_seq`` following a data flit that ends   The next new flit reuses its
+in the start cycle                          number
+Decision from the next-state pointers       At half width a new flit ending
+                                            in the cycle before a flit start
+                                            is not counted, and its number is
+                                            given again
+Replay pointer moved by an overtaking ack   The replay restarts on a freed
+                                            flit
+==========================================  ===================================
+
+The message model showed that a window as large as the number space delivers
+a flit twice, and that acks outside the window never arrive on an in-order
+link, so ignoring them loses nothing. It treats timers as able to expire at
+any time, so an early expiry must be harmless, and it is. Choices made while
+writing the models were these: a NAK with nothing outstanding still costs one
+null flit, the replay pointer follows overtaking acks rather than resending
+freed flits, and the decision uses next-state values although the replay
+request alone would also be safe from the registered value.
+
+The models leave out the timer values, ``o_timeout_burst``, link clear and the
+inactive link, and the pipeline model lets the transmitter pause only between
+flits. With 8 numbers the pipeline model has about 7 million states and runs
+for longer than the five minutes allowed for a model run, so it is kept at 4
+numbers, the smallest space in which numbers wrap during a replay of a window
+of 2.
