@@ -1,0 +1,1074 @@
+// ============================================================================
+// hsd_tb_channel.sv : lane, eye and sideband channel between two dies
+// ============================================================================
+
+module hsd_tb_channel
+  import hsd_pkg::*;
+(
+    input logic i_clk,
+
+    // Die A
+    input  phy_words_t i_a_tx_word,
+    output phy_words_t o_a_rx_word,
+    output phy_mask_t  o_a_rx_valid,
+    input  phy_codes_t i_a_data_code,
+    input  phy_codes_t i_a_mon_code,
+    output phy_words_t o_a_mon_word,
+    output phy_mask_t  o_a_clk_good,
+    input  logic       i_a_sb_clk,
+    input  logic       i_a_sb_data,
+    output logic       o_a_sb_clk,
+    output logic       o_a_sb_data,
+
+    // Die B
+    input  phy_words_t i_b_tx_word,
+    output phy_words_t o_b_rx_word,
+    output phy_mask_t  o_b_rx_valid,
+    input  phy_codes_t i_b_data_code,
+    input  phy_codes_t i_b_mon_code,
+    output phy_words_t o_b_mon_word,
+    output phy_mask_t  o_b_clk_good,
+    input  logic       i_b_sb_clk,
+    input  logic       i_b_sb_data,
+    output logic       o_b_sb_clk,
+    output logic       o_b_sb_data
+);
+
+  import "DPI-C" function int unsigned hsd_zlib_crc32(
+    input bit [2047:0] data,
+    input int          nbytes
+  );
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam int DIR_AB = 0;
+  localparam int DIR_BA = 1;
+  localparam int NUM_DIRS = 2;
+  localparam int LANES = NUM_PHY_LANES;
+
+  // Wire history per lane, newest word in the top bits
+  localparam int HIST_WORDS = 16;
+  localparam int HIST_BITS = HIST_WORDS * WORD_W;
+  localparam int HIST_TOP = HIST_BITS - WORD_W;
+
+  // Fixed wire delay ahead of the lane skew, in UI
+  localparam int BASE_UI = 32;
+  localparam int MAX_SKEW_UI = 400;
+  localparam int DEFAULT_SKEW_UI = 200;
+
+  // Code pipeline: a code captured at an edge is used up to CODE_PIPE_MAX
+  // edges later, so a new code shows in the word presented in the fourth cycle
+  // after the code output changes, the latest that the PHY contract allows.
+  localparam int CODE_PIPE_MAX = CODE_LATENCY - 1;
+
+  localparam int SB_LINE_MAX = 16;
+  localparam int SB_IDLE_CYCLES = SB_GAP_BITS * SB_BIT_CYCLES;
+
+  localparam int FLIT_BYTES = 256;
+  localparam int FLIT_BITS = FLIT_BYTES * 8;
+  localparam int CRC0_BYTES = 128;
+  localparam int CRC1_BYTES = 120;
+  localparam int PAYLOAD_BYTES = 240;
+  localparam int SEQ_MOD = 256;
+
+  typedef enum int {
+    LANE_OK     = 0,
+    LANE_DEAD   = 1,
+    LANE_STUCK0 = 2,
+    LANE_STUCK1 = 3,
+    LANE_NOISE  = 4
+  } lane_mode_e;
+
+  typedef enum int {
+    MON_HUNT = 0,
+    MON_FLIT = 1
+  } mon_state_e;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  logic       [HIST_BITS-1:0] hist           [NUM_DIRS][LANES];
+  code_t                      data_code_q    [NUM_DIRS][LANES][CODE_PIPE_MAX+1];
+  code_t                      mon_code_q     [NUM_DIRS][LANES][CODE_PIPE_MAX+1];
+  longint                     err_gap        [NUM_DIRS];
+  phy_words_t                 rx_word_r      [NUM_DIRS];
+  phy_words_t                 mon_word_r     [NUM_DIRS];
+  phy_mask_t                  rx_valid_r     [NUM_DIRS];
+  phy_mask_t                  clk_good_r     [NUM_DIRS];
+
+  logic       [          1:0] sb_line        [NUM_DIRS][SB_LINE_MAX];
+  logic                       sb_prev_clk    [NUM_DIRS];
+  int                         sb_idle        [NUM_DIRS];
+  int                         sb_rise_count  [NUM_DIRS];
+  int                         sb_target_rise [NUM_DIRS];
+  int                         sb_corrupt_left[NUM_DIRS];
+  logic                       sb_flip_hold   [NUM_DIRS];
+  logic                       sb_drop_hold   [NUM_DIRS];
+  logic       [          1:0] sb_out_r       [NUM_DIRS];
+
+  typedef struct {
+    bit                 enabled;
+    mon_state_e         state;
+    int                 width;
+    int                 phys[NUM_DATA_LANES];
+    word_t              scram[NUM_DATA_LANES];
+    int                 cycle_in_beat;
+    int                 beat;
+    int                 flits_since_marker;
+    bit [FLIT_BITS-1:0] flit;
+    bit                 flit_hit;
+    bit                 flit_break;
+    bit                 pending_bad;
+    string              pending_msg;
+    bit                 x_reported;
+    int                 cycles_locked;
+    int                 prbs_bad_lane;
+    bit                 prbs_reported;
+
+    // Sequence and ack state of this transmitter
+    bit          seq_known;
+    int          next_new;
+    int          last_data;
+    int          acked;
+    int          rx_expected;
+    bit          ack_known;
+    int          last_ack;
+    bit          cred_known[NUM_CLASSES];
+    int          cred_count[NUM_CLASSES];
+    int unsigned content[SEQ_MOD];
+    bit          stored[SEQ_MOD];
+  } mon_t;
+
+  mon_t                            mon             [NUM_DIRS];
+  word_t                           mon_prev_word   [NUM_DIRS][LANES];
+  bit              [FLIT_BITS-1:0] mon_last_flit   [NUM_DIRS];
+  bit                              mon_last_hit    [NUM_DIRS];
+  bit                              mon_fatal;
+  int unsigned                     mon_error_count;
+  lane_map_t                       forced_map      [NUM_DIRS];
+  int                              forced_width    [NUM_DIRS];
+
+  // Counters per direction
+  longint unsigned                 mon_flits       [NUM_DIRS];
+  longint unsigned                 mon_data_flits  [NUM_DIRS];
+  longint unsigned                 mon_null_flits  [NUM_DIRS];
+  longint unsigned                 mon_corrupted   [NUM_DIRS];
+  longint unsigned                 mon_crc_errors  [NUM_DIRS];
+  longint unsigned                 mon_markers     [NUM_DIRS];
+  longint unsigned                 mon_streams     [NUM_DIRS];
+  longint unsigned                 mon_stream_ends [NUM_DIRS];
+  longint unsigned                 mon_replays     [NUM_DIRS];
+  longint unsigned                 mon_naks        [NUM_DIRS];
+  longint unsigned                 mon_errors_dir  [NUM_DIRS];
+
+  // --------------------------------------------------------------------------
+  // Control
+  // --------------------------------------------------------------------------
+  // Directions: DIR_AB (0) is die A's transmitter to die B's receivers,
+  // DIR_BA (1) the reverse. Configure after `configured` is set.
+  //
+  //   set_skew(dir, lane, ui)                 lane delay in UI, 0 to 400
+  //   set_eye(dir, lane, centre, width)       eye centre 0..63, width in codes
+  //   set_mon_offset(dir, lane, codes)        monitor sampler offset
+  //   set_code_delay(dir, lane, edges)        code pipeline, 0 to 3 edges
+  //   set_lane_mode(dir, lane, mode)          0 good, 1 dead, 2 stuck at 0,
+  //                                           3 stuck at 1, 4 noise
+  //   set_lane_dead(dir, lane)                clock good and valid low
+  //   set_drift(dir, lane, period, step)      eye moves step codes per period
+  //   set_drift_all(dir, period)              random step of +1 or -1 per lane
+  //   set_ber(dir, rate)                      bit error rate on the wire
+  //   set_flit_error_rate(dir, rate)          rate per 2,048-bit flit
+  //   set_sb_delay(cycles)                    sideband wire delay, 3 to 15
+  //   set_sb_error(dir, flip_rate, drop_rate) per clock pulse
+  //   corrupt_sideband(dir, frames)           one bit flip in each next frame
+  //   corrupt_markers(dir, count)             one bit flip in each next marker
+  //
+  //   inside_eye(dir, lane, code)             code samples the eye
+  //   in_eye(dir, lane)                       data sampler inside the eye
+  //   eye_residual(dir, lane)                 data code minus nearest centre
+  //   eye_centre(dir, lane)                   centre nearest the data code
+  //   mon_residual(dir, lane)                 same for the monitor sampler
+  //   lane_delay_ui(dir, lane)                UI from transmitter to sampler
+  //
+  //   start_flit_monitor(dir) / stop_flit_monitor(dir)
+  //   set_monitor_lane_map(dir, map, width)   lanes from the registers, or
+  //                                           width 0 to match markers
+  //   monitor_clear(dir)                      forget sequence, ack and credit
+  //                                           state; call at the first
+  //                                           link-up after a link-down
+  //   set_monitor_fatal(on)                   monitor errors call $error
+  //   monitor_errors()                        errors found by the monitor
+  //   report()                                prints the counters
+  //
+  // mon_last_flit[dir] holds the last CRC-good flit, descrambled, from the
+  // cycle mon_flits[dir] counts it until the next one, and mon_last_hit[dir]
+  // tells whether the wire flipped a bit of it.
+  //
+  // Counters per direction: mon_flits, mon_data_flits, mon_null_flits,
+  // mon_corrupted (flits with a bit flipped on the wire), mon_crc_errors,
+  // mon_markers, mon_streams, mon_stream_ends, mon_replays, mon_naks,
+  // bit_errors, markers_hit, drift_moves, sb_frames, sb_flips and sb_drops.
+  bit                              configured;
+
+  int                              skew_ui         [NUM_DIRS][LANES];
+  int                              eye_pos         [NUM_DIRS][LANES];
+  int                              eye_width       [NUM_DIRS][LANES];
+  int                              mon_offset      [NUM_DIRS][LANES];
+  int                              code_delay      [NUM_DIRS][LANES];
+  lane_mode_e                      lane_mode       [NUM_DIRS][LANES];
+  int                              drift_period    [NUM_DIRS][LANES];
+  int                              drift_step      [NUM_DIRS][LANES];
+  int                              drift_count     [NUM_DIRS][LANES];
+  real                             ber             [NUM_DIRS];
+  real                             sb_flip_rate    [NUM_DIRS];
+  real                             sb_drop_rate    [NUM_DIRS];
+  int                              sb_delay;
+
+  // Counters
+  longint unsigned                 cycle;
+  longint unsigned                 bit_errors      [NUM_DIRS];
+  longint unsigned                 drift_moves     [NUM_DIRS];
+  int unsigned                     sb_frames       [NUM_DIRS];
+  int unsigned                     sb_flips        [NUM_DIRS];
+  int unsigned                     sb_drops        [NUM_DIRS];
+  int                              marker_hits_left[NUM_DIRS];
+  int unsigned                     markers_hit     [NUM_DIRS];
+
+  function automatic void set_skew(int dir, int lane, int ui);
+    int old_ui;
+    if (ui < 0 || ui > MAX_SKEW_UI) $fatal(1, "channel: skew %0d UI out of range", ui);
+    old_ui             = skew_ui[dir][lane];
+    skew_ui[dir][lane] = ui;
+    eye_pos[dir][lane] += (ui - old_ui) * CODES_PER_UI;
+  endfunction
+
+  // Eye centre is given modulo one UI; the skew stays as set.
+  function automatic void set_eye(int dir, int lane, int centre, int width);
+    eye_pos[dir][lane]   = (BASE_UI + skew_ui[dir][lane]) * CODES_PER_UI + (centre % CODES_PER_UI);
+    eye_width[dir][lane] = width;
+  endfunction
+
+  function automatic void set_mon_offset(int dir, int lane, int codes);
+    mon_offset[dir][lane] = codes;
+  endfunction
+
+  function automatic void set_code_delay(int dir, int lane, int edges);
+    if (edges < 0 || edges > CODE_PIPE_MAX) $fatal(1, "channel: code delay %0d", edges);
+    code_delay[dir][lane] = edges;
+  endfunction
+
+  function automatic void set_lane_mode(int dir, int lane, int mode);
+    lane_mode[dir][lane] = lane_mode_e'(mode);
+  endfunction
+
+  function automatic void set_lane_dead(int dir, int lane);
+    lane_mode[dir][lane] = LANE_DEAD;
+  endfunction
+
+  function automatic void set_drift(int dir, int lane, int period, int step);
+    drift_period[dir][lane] = period;
+    drift_step[dir][lane]   = step;
+    drift_count[dir][lane]  = 0;
+  endfunction
+
+  function automatic void set_drift_all(int dir, int period);
+    for (int l = 0; l < LANES; l++) begin
+      set_drift(dir, l, period, ($urandom_range(1) != 0) ? 1 : -1);
+    end
+  endfunction
+
+  function automatic void set_ber(int dir, real rate);
+    ber[dir]     = rate;
+    err_gap[dir] = draw_gap(rate);
+  endfunction
+
+  function automatic void set_flit_error_rate(int dir, real rate);
+    set_ber(dir, 1.0 - $exp($ln(1.0 - rate) / real'(FLIT_BITS)));
+  endfunction
+
+  function automatic void set_sb_delay(int cycles);
+    if (cycles < 3 || cycles >= SB_LINE_MAX) $fatal(1, "channel: sideband delay %0d", cycles);
+    sb_delay = cycles;
+  endfunction
+
+  function automatic void set_sb_error(int dir, real flip_rate, real drop_rate);
+    sb_flip_rate[dir] = flip_rate;
+    sb_drop_rate[dir] = drop_rate;
+  endfunction
+
+  function automatic void corrupt_sideband(int dir, int frames);
+    sb_corrupt_left[dir] = frames;
+  endfunction
+
+  function automatic void corrupt_markers(int dir, int count);
+    marker_hits_left[dir] = count;
+  endfunction
+
+  // One flipped bit on a random active lane of the marker due in this cycle
+  function automatic phy_words_t marker_errors(int dir, phy_words_t tx);
+    phy_words_t flips;
+    int         lane;
+    flips = '0;
+    if (marker_hits_left[dir] == 0 || mon[dir].state != MON_FLIT || mon[dir].beat != 0 ||
+        mon[dir].cycle_in_beat != 0 || mon[dir].flits_since_marker != MARKER_INTERVAL ||
+        !is_marker_cycle(dir, tx)) begin
+      return flips;
+    end
+    lane                                  = mon[dir].phys[$urandom_range(mon[dir].width-1)];
+    flips[lane][$urandom_range(WORD_W-1)] = 1'b1;
+    marker_hits_left[dir]--;
+    markers_hit[dir]++;
+    return flips;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Eye geometry
+  // --------------------------------------------------------------------------
+  // A sampler at code k lies e = eye_pos - k codes ahead of the lane's bit
+  // zero. It takes the bit q = round(e / 64) UI back in the wire history, and
+  // r = e - 64 q is its distance from that bit's eye centre.
+  function automatic int bit_back(int dir, int lane, int code);
+    return (eye_pos[dir][lane] - code + CODES_PER_UI / 2) / CODES_PER_UI;
+  endfunction
+
+  function automatic int residual_at(int dir, int lane, int code);
+    return code + CODES_PER_UI * bit_back(dir, lane, code) - eye_pos[dir][lane];
+  endfunction
+
+  function automatic bit inside_eye(int dir, int lane, int code);
+    int r;
+    r = residual_at(dir, lane, code);
+    if (r < 0) r = -r;
+    return (2 * r <= eye_width[dir][lane] - 2);
+  endfunction
+
+  // Receiving die's data code for a direction
+  function automatic int data_code_of(int dir, int lane);
+    return (dir == DIR_AB) ? int'(i_b_data_code[lane]) : int'(i_a_data_code[lane]);
+  endfunction
+
+  function automatic int mon_code_of(int dir, int lane);
+    return (dir == DIR_AB) ? int'(i_b_mon_code[lane]) : int'(i_a_mon_code[lane]);
+  endfunction
+
+  function automatic int eye_residual(int dir, int lane);
+    return residual_at(dir, lane, data_code_of(dir, lane));
+  endfunction
+
+  function automatic int eye_centre(int dir, int lane);
+    return data_code_of(dir, lane) - eye_residual(dir, lane);
+  endfunction
+
+  function automatic int mon_residual(int dir, int lane);
+    return residual_at(dir, lane, mon_code_of(dir, lane) + mon_offset[dir][lane]);
+  endfunction
+
+  function automatic bit in_eye(int dir, int lane);
+    return inside_eye(dir, lane, data_code_of(dir, lane));
+  endfunction
+
+  // UI from the transmitter to the data sampler at its current code
+  function automatic int lane_delay_ui(int dir, int lane);
+    return bit_back(dir, lane, data_code_of(dir, lane));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Default channel from the seed
+  // --------------------------------------------------------------------------
+  initial begin
+    cycle    = 0;
+    sb_delay = 4;
+    for (int d = 0; d < NUM_DIRS; d++) begin
+      ber[d]              = 0.0;
+      err_gap[d]          = 0;
+      sb_flip_rate[d]     = 0.0;
+      sb_drop_rate[d]     = 0.0;
+      sb_corrupt_left[d]  = 0;
+      bit_errors[d]       = 0;
+      drift_moves[d]      = 0;
+      sb_frames[d]        = 0;
+      sb_flips[d]         = 0;
+      sb_drops[d]         = 0;
+      marker_hits_left[d] = 0;
+      markers_hit[d]      = 0;
+
+      for (int l = 0; l < LANES; l++) begin
+        skew_ui[d][l] = $urandom_range(DEFAULT_SKEW_UI);
+        eye_pos[d][l] = (BASE_UI + skew_ui[d][l]) * CODES_PER_UI + $urandom_range(CODES_PER_UI - 1);
+        eye_width[d][l] = $urandom_range(48, 24);
+        mon_offset[d][l] = $urandom_range(8) - 4;
+        code_delay[d][l] = $urandom_range(CODE_PIPE_MAX);
+        lane_mode[d][l] = LANE_OK;
+        drift_period[d][l] = 0;
+        drift_step[d][l] = 0;
+        drift_count[d][l] = 0;
+        hist[d][l] = '0;
+        for (int p = 0; p <= CODE_PIPE_MAX; p++) begin
+          data_code_q[d][l][p] = '0;
+          mon_code_q[d][l][p]  = '0;
+        end
+      end
+      for (int p = 0; p < SB_LINE_MAX; p++) sb_line[d][p] = 2'b00;
+      sb_prev_clk[d]    = 1'b0;
+      sb_idle[d]        = SB_IDLE_CYCLES;
+      sb_rise_count[d]  = 0;
+      sb_target_rise[d] = -1;
+      sb_flip_hold[d]   = 1'b0;
+      sb_drop_hold[d]   = 1'b0;
+      mon_init(d);
+    end
+    mon_fatal       = 1'b1;
+    mon_error_count = 0;
+    configured      = 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+
+  // Bits to the next error, geometric with the given rate
+  function automatic longint draw_gap(real rate);
+    real u;
+    if (rate <= 0.0) return 64'h7fff_ffff_ffff_ffff;
+    u = (real'($urandom) + 1.0) / 4294967297.0;
+    return longint'($floor(-$ln(u) / rate));
+  endfunction
+
+  function automatic phy_words_t draw_errors(int dir);
+    phy_words_t flips;
+    flips = '0;
+    if (ber[dir] <= 0.0) return flips;
+    while (err_gap[dir] < LANES * WORD_W) begin
+      flips[err_gap[dir]/WORD_W][err_gap[dir]%WORD_W] = 1'b1;
+      bit_errors[dir]++;
+      err_gap[dir] += 1 + draw_gap(ber[dir]);
+    end
+    err_gap[dir] -= LANES * WORD_W;
+    return flips;
+  endfunction
+
+  function automatic word_t sample_word(int dir, int lane, int code);
+    int back;
+    back = bit_back(dir, lane, code);
+    if (back < 0 || back > HIST_TOP || !inside_eye(dir, lane, code)) return $urandom;
+    return hist[dir][lane][HIST_TOP-back+:WORD_W];
+  endfunction
+
+  task automatic step_lanes(int dir, phy_words_t tx, phy_words_t flips, phy_codes_t data_code,
+                            phy_codes_t mon_code);
+    for (int l = 0; l < LANES; l++) begin
+      word_t data_word;
+      word_t mon_word;
+
+      hist[dir][l] = {tx[l] ^ flips[l], hist[dir][l][HIST_BITS-1:WORD_W]};
+
+      for (int p = CODE_PIPE_MAX; p > 0; p--) begin
+        data_code_q[dir][l][p] = data_code_q[dir][l][p-1];
+        mon_code_q[dir][l][p]  = mon_code_q[dir][l][p-1];
+      end
+      data_code_q[dir][l][0] = data_code[l];
+      mon_code_q[dir][l][0]  = mon_code[l];
+
+      // Drift moves both samplers with the eye
+      if (drift_period[dir][l] > 0) begin
+        drift_count[dir][l]++;
+        if (drift_count[dir][l] >= drift_period[dir][l]) begin
+          drift_count[dir][l] = 0;
+          eye_pos[dir][l] += drift_step[dir][l];
+          drift_moves[dir]++;
+        end
+      end
+
+      data_word = sample_word(dir, l, int'(data_code_q[dir][l][code_delay[dir][l]]));
+      mon_word =
+          sample_word(dir, l, int'(mon_code_q[dir][l][code_delay[dir][l]]) + mon_offset[dir][l]);
+      rx_valid_r[dir][l] <= 1'b1;
+      clk_good_r[dir][l] <= 1'b1;
+      case (lane_mode[dir][l])
+        LANE_DEAD: begin
+          data_word = $urandom;
+          mon_word  = $urandom;
+          rx_valid_r[dir][l] <= 1'b0;
+          clk_good_r[dir][l] <= 1'b0;
+        end
+        LANE_STUCK0: begin
+          data_word = '0;
+          mon_word  = '0;
+        end
+        LANE_STUCK1: begin
+          data_word = '1;
+          mon_word  = '1;
+        end
+        LANE_NOISE: begin
+          data_word = $urandom;
+          mon_word  = $urandom;
+        end
+        default: ;
+      endcase
+      rx_word_r[dir][l]  <= data_word;
+      mon_word_r[dir][l] <= mon_word;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sideband
+  // --------------------------------------------------------------------------
+  // Each direction is a delay line of {clk, data}. A flip inverts one data
+  // bit for its whole stable window around the rising edge, and a drop holds
+  // the clock low for one pulse.
+
+  function automatic bit chance(real rate);
+    if (rate <= 0.0) return 1'b0;
+    return (real'($urandom) / 4294967296.0) < rate;
+  endfunction
+
+  task automatic step_sideband(int dir, logic clk_in, logic data_in);
+    logic clk_now;
+    logic data_now;
+    bit   rise;
+    bit   flip;
+    bit   drop;
+
+    clk_now  = clk_in;
+    data_now = data_in;
+    rise     = clk_in && !sb_prev_clk[dir];
+
+    // Frame start after an idle clock
+    if (rise && sb_idle[dir] >= SB_IDLE_CYCLES) begin
+      sb_frames[dir]++;
+      sb_rise_count[dir]  = 0;
+      sb_target_rise[dir] = -1;
+      if (sb_corrupt_left[dir] > 0) begin
+        sb_corrupt_left[dir]--;
+        sb_target_rise[dir] = $urandom_range(SB_FRAME_W - 1);
+      end
+    end
+    if (clk_in) sb_idle[dir] = 0;
+    else if (sb_idle[dir] < SB_IDLE_CYCLES) sb_idle[dir]++;
+
+    if (!clk_in) begin
+      sb_flip_hold[dir] = 1'b0;
+      sb_drop_hold[dir] = 1'b0;
+    end
+
+    if (rise) begin
+      flip = chance(sb_flip_rate[dir]) || (sb_rise_count[dir] == sb_target_rise[dir]);
+      drop = !flip && chance(sb_drop_rate[dir]);
+      sb_rise_count[dir]++;
+      if (flip) begin
+        sb_flips[dir]++;
+        sb_flip_hold[dir] = 1'b1;
+        for (int p = 0; p < 2; p++) sb_line[dir][p][0] = !sb_line[dir][p][0];
+      end
+      if (drop) begin
+        sb_drops[dir]++;
+        sb_drop_hold[dir] = 1'b1;
+      end
+    end
+    if (sb_flip_hold[dir]) data_now = !data_now;
+    if (sb_drop_hold[dir]) clk_now = 1'b0;
+    sb_prev_clk[dir] = clk_in;
+
+    for (int p = SB_LINE_MAX - 1; p > 0; p--) sb_line[dir][p] = sb_line[dir][p-1];
+    sb_line[dir][0] = {clk_now, data_now};
+    sb_out_r[dir] <= sb_line[dir][sb_delay-1];
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Flit monitor
+  // --------------------------------------------------------------------------
+  // Decodes each transmitter's lanes before the wire: markers, descrambling,
+  // unstriping and the CRCs. A flit that had a bit flipped on an active lane
+  // of the wire is counted as corrupted, which the receiver must reject.
+
+  function automatic void mon_fail(int dir, string msg);
+    mon_error_count++;
+    mon_errors_dir[dir]++;
+    if (mon_fatal) $error("flit monitor %s cycle %0d: %s", dir_name(dir), cycle, msg);
+    else $display("flit monitor %s cycle %0d: %s (expected)", dir_name(dir), cycle, msg);
+  endfunction
+
+  function automatic string dir_name(int dir);
+    return (dir == DIR_AB) ? "A>B" : "B>A";
+  endfunction
+
+  function automatic void set_monitor_fatal(bit on);
+    mon_fatal = on;
+  endfunction
+
+  function automatic int unsigned monitor_errors();
+    return mon_error_count;
+  endfunction
+
+  function automatic void start_flit_monitor(int dir);
+    mon[dir].enabled = 1'b1;
+    mon[dir].state   = MON_HUNT;
+  endfunction
+
+  function automatic void stop_flit_monitor(int dir);
+    mon[dir].enabled = 1'b0;
+  endfunction
+
+  // Lane map read from the registers; width 0 goes back to matching markers
+  function automatic void set_monitor_lane_map(int dir, lane_map_t map, int width);
+    forced_map[dir]   = map;
+    forced_width[dir] = width;
+  endfunction
+
+  // Forget sequence, ack and credit state, as at a link-down event
+  function automatic void monitor_clear(int dir);
+    mon[dir].seq_known   = 1'b0;
+    mon[dir].ack_known   = 1'b0;
+    mon[dir].pending_bad = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) mon[dir].cred_known[c] = 1'b0;
+    for (int s = 0; s < SEQ_MOD; s++) mon[dir].stored[s] = 1'b0;
+  endfunction
+
+  function automatic void mon_init(int dir);
+    mon[dir].enabled     = 1'b1;
+    mon[dir].state       = MON_HUNT;
+    forced_width[dir]    = 0;
+    mon_flits[dir]       = 0;
+    mon_data_flits[dir]  = 0;
+    mon_null_flits[dir]  = 0;
+    mon_corrupted[dir]   = 0;
+    mon_crc_errors[dir]  = 0;
+    mon_markers[dir]     = 0;
+    mon_streams[dir]     = 0;
+    mon_stream_ends[dir] = 0;
+    mon_replays[dir]     = 0;
+    mon_naks[dir]        = 0;
+    mon_errors_dir[dir]  = 0;
+    monitor_clear(dir);
+  endfunction
+
+  // Scrambler: output bit n is o[n-18] ^ o[n-23], 32 bits per word
+  function automatic word_t lfsr_step(word_t prev);
+    logic [17:0] low;
+    logic [ 4:0] mid;
+    logic [ 8:0] high;
+    low  = 18'((prev >> 14) ^ (prev >> 9));
+    mid  = low[4:0] ^ prev[31:27];
+    high = low[13:5] ^ low[8:0];
+    return {high, mid, low};
+  endfunction
+
+  // The seed is the state before the first word: its bit k is o[-1-k]
+  function automatic word_t lfsr_seed_word(int lane);
+    logic  [22:0] seed;
+    word_t        prev;
+    seed = {5'(lane), 18'h2_D4B1};
+    prev = '0;
+    for (int k = 0; k < 23; k++) prev[31-k] = seed[k];
+    return prev;
+  endfunction
+
+  function automatic int seq_diff(int a, int b);
+    int d;
+    d = (a - b) & (SEQ_MOD - 1);
+    return (d >= SEQ_MOD / 2) ? d - SEQ_MOD : d;
+  endfunction
+
+  function automatic bit mon_try_lock(int dir, phy_words_t tx);
+    int count;
+    int lanes [$];
+    for (int l = 0; l < LANES; l++) begin
+      if (tx[l] == MARKER_WORD) lanes.push_back(l);
+    end
+    count = lanes.size();
+    if (forced_width[dir] != 0) begin
+      if (count < forced_width[dir]) return 1'b0;
+      mon[dir].width = forced_width[dir];
+      for (int i = 0; i < forced_width[dir]; i++) begin
+        mon[dir].phys[i] = int'(forced_map[dir][i]);
+        if (tx[mon[dir].phys[i]] != MARKER_WORD) return 1'b0;
+      end
+    end else begin
+      if (count != NUM_DATA_LANES && count != NUM_HALF_LANES) return 1'b0;
+      mon[dir].width = count;
+      for (int i = 0; i < count; i++) mon[dir].phys[i] = lanes[i];
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void mon_reseed(int dir);
+    for (int i = 0; i < NUM_DATA_LANES; i++) mon[dir].scram[i] = lfsr_seed_word(i);
+    mon[dir].cycle_in_beat      = 0;
+    mon[dir].beat               = 0;
+    mon[dir].flits_since_marker = 0;
+    mon[dir].flit_hit           = 1'b0;
+    mon[dir].flit_break         = 1'b0;
+  endfunction
+
+  function automatic bit is_marker_cycle(int dir, phy_words_t tx);
+    for (int i = 0; i < mon[dir].width; i++) begin
+      if (tx[mon[dir].phys[i]] != MARKER_WORD) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Training blocks or an idle transmitter show that the stream has ended
+  function automatic bit is_pattern_break(int dir, phy_words_t tx);
+    int commas;
+    int zeros;
+    commas = 0;
+    zeros  = 0;
+    for (int i = 0; i < mon[dir].width; i++) begin
+      if (tx[mon[dir].phys[i]] == COMMA_WORD) commas++;
+      if (tx[mon[dir].phys[i]] == '0) zeros++;
+    end
+    return (2 * commas >= mon[dir].width) || (zeros == mon[dir].width);
+  endfunction
+
+  function automatic void mon_end_stream(int dir);
+    mon_stream_ends[dir]++;
+    mon[dir].pending_bad = 1'b0;
+    mon[dir].state       = MON_HUNT;
+  endfunction
+
+  // Unused lanes carry the free-running PRBS in the active state: every bit
+  // of the window {current, previous} obeys o[n] = o[n-18] ^ o[n-23].
+  function automatic void mon_check_unused(int dir, phy_words_t tx);
+    logic  [2*WORD_W-1:0] window;
+    word_t                errors;
+    for (int l = 0; l < LANES; l++) begin
+      bit active;
+      active = 1'b0;
+      for (int i = 0; i < mon[dir].width; i++) if (mon[dir].phys[i] == l) active = 1'b1;
+      if (active || mon[dir].cycles_locked < 2) continue;
+      window = {tx[l], mon_prev_word[dir][l]};
+      errors = tx[l] ^ window[45:14] ^ window[40:9];
+      if (errors != '0 && mon[dir].prbs_bad_lane < 0) mon[dir].prbs_bad_lane = l;
+    end
+  endfunction
+
+  task automatic step_monitor(int dir, phy_words_t tx, phy_words_t flips);
+    if (!mon[dir].enabled) return;
+    if (mon[dir].state == MON_FLIT) begin
+      mon[dir].cycles_locked++;
+      mon_check_unused(dir, tx);
+    end
+    step_monitor_lanes(dir, tx, flips);
+    for (int l = 0; l < LANES; l++) mon_prev_word[dir][l] = tx[l];
+  endtask
+
+  task automatic step_monitor_lanes(int dir, phy_words_t tx, phy_words_t flips);
+
+    if (mon[dir].state == MON_HUNT) begin
+      if (mon_try_lock(dir, tx)) begin
+        mon[dir].state         = MON_FLIT;
+        mon[dir].x_reported    = 1'b0;
+        mon[dir].cycles_locked = 0;
+        mon[dir].prbs_bad_lane = -1;
+        mon[dir].prbs_reported = 1'b0;
+        mon_markers[dir]++;
+        mon_streams[dir]++;
+        mon_reseed(dir);
+      end
+      return;
+    end
+
+    // Marker after every MARKER_INTERVAL flits
+    if (mon[dir].beat == 0 && mon[dir].cycle_in_beat == 0 &&
+        mon[dir].flits_since_marker == MARKER_INTERVAL) begin
+      if (is_marker_cycle(dir, tx)) begin
+        mon_markers[dir]++;
+        mon_reseed(dir);
+      end else if (is_pattern_break(dir, tx)) begin
+        mon_end_stream(dir);
+      end else begin
+        mon_fail(dir, "marker missing after 256 flits");
+        mon_end_stream(dir);
+      end
+      return;
+    end
+
+    if (is_pattern_break(dir, tx)) mon[dir].flit_break = 1'b1;
+
+    // Unknown bits on an active lane are a design fault, reported once a stream
+    if (!mon[dir].x_reported) begin
+      for (int i = 0; i < mon[dir].width; i++) begin
+        if ($isunknown(tx[mon[dir].phys[i]])) begin
+          mon_fail(
+              dir, $sformatf(
+              "unknown bits on lane %0d in a flit: %08h", mon[dir].phys[i], tx[mon[dir].phys[i]]));
+          mon[dir].x_reported = 1'b1;
+          break;
+        end
+      end
+    end
+
+    // Descramble and unstripe
+    for (int i = 0; i < mon[dir].width; i++) begin
+      int    phys;
+      int    byte_index;
+      word_t data;
+      phys = mon[dir].phys[i];
+      mon[dir].scram[i] = lfsr_step(mon[dir].scram[i]);
+      data = tx[phys] ^ mon[dir].scram[i];
+      // At half width the second cycle carries bytes 32 to 63 of the beat
+      byte_index = BEAT_BYTES * mon[dir].beat + 4 * i + 4 * NUM_HALF_LANES * mon[dir].cycle_in_beat;
+      mon[dir].flit[8*byte_index+:WORD_W] = data;
+      if (flips[phys] != '0) mon[dir].flit_hit = 1'b1;
+    end
+
+    if (mon[dir].width == NUM_HALF_LANES && mon[dir].cycle_in_beat == 0) begin
+      mon[dir].cycle_in_beat = 1;
+      return;
+    end
+    mon[dir].cycle_in_beat = 0;
+    if (mon[dir].beat < BEATS_PER_FLIT - 1) begin
+      mon[dir].beat++;
+      return;
+    end
+    mon[dir].beat = 0;
+    mon[dir].flits_since_marker++;
+    mon_flit_done(dir);
+    mon[dir].flit_hit   = 1'b0;
+    mon[dir].flit_break = 1'b0;
+  endtask
+
+  function automatic void mon_flit_done(int dir);
+    bit          [FLIT_BITS-1:0] flit;
+    int unsigned                 crc0;
+    int unsigned                 crc1;
+    bit                          crc_ok;
+    string                       msg;
+
+    flit   = mon[dir].flit;
+    crc0   = hsd_zlib_crc32(flit, CRC0_BYTES);
+    crc1   = hsd_zlib_crc32(flit >> (8 * CRC0_BYTES), CRC1_BYTES);
+    crc_ok = (crc0 == flit[8*248+:32]) && (crc1 == flit[8*252+:32]);
+
+    if (!crc_ok) begin
+      msg = $sformatf(
+          "CRC mismatch: CRC0 %08h expected %08h, CRC1 %08h expected %08h",
+          flit[8*248+:32],
+          crc0,
+          flit[8*252+:32],
+          crc1
+      );
+      if (mon[dir].flit_break) begin
+        mon_end_stream(dir);
+      end else if (mon[dir].pending_bad) begin
+        // Two bad flits in a row: the stream was lost, not one flit
+        mon_end_stream(dir);
+      end else begin
+        mon[dir].pending_bad = 1'b1;
+        mon[dir].pending_msg = msg;
+      end
+      return;
+    end
+
+    if (mon[dir].pending_bad) begin
+      mon_crc_errors[dir]++;
+      mon_fail(dir, {"transmitted flit with bad ", mon[dir].pending_msg});
+      mon[dir].pending_bad = 1'b0;
+    end
+
+    // Judged only on good flits, because lanes change pattern as a stream ends
+    if (mon[dir].prbs_bad_lane >= 0 && !mon[dir].prbs_reported) begin
+      mon_fail(dir, $sformatf("unused lane %0d does not carry PRBS", mon[dir].prbs_bad_lane));
+      mon[dir].prbs_reported = 1'b1;
+    end
+    mon[dir].prbs_bad_lane = -1;
+
+    mon_flits[dir]++;
+    mon_last_flit[dir] = flit;
+    mon_last_hit[dir]  = mon[dir].flit_hit;
+    if (mon[dir].flit_hit) mon_corrupted[dir]++;
+    mon_check_flit(dir, flit, mon[dir].flit_hit);
+  endfunction
+
+  function automatic void mon_check_flit(int dir, bit [FLIT_BITS-1:0] flit, bit hit);
+    flit_hdr_t   hdr;
+    cred_field_t cred;
+    int          other;
+    int          seq;
+    bit          any_tag;
+
+    other   = 1 - dir;
+    hdr     = flit_hdr_t'(flit[8*240+:32]);
+    cred    = cred_field_t'(flit[8*244+:32]);
+
+    // Header fields
+    any_tag = 1'b0;
+    for (int c = 0; c < BEATS_PER_FLIT; c++) if (hdr.tags[c] != TAG_NONE) any_tag = 1'b1;
+    if (hdr.reserved != '0) mon_fail(dir, $sformatf("reserved header bits %b", hdr.reserved));
+    if (hdr.is_data && !any_tag) mon_fail(dir, "data flit without a tagged chunk");
+    if (!hdr.is_data && any_tag) mon_fail(dir, "null flit with a tagged chunk");
+    if (!hdr.is_data && hdr.seq != '0)
+      mon_fail(dir, $sformatf("null flit with sequence %0d", hdr.seq));
+    if (!hdr.ack_valid && hdr.ack != '0)
+      mon_fail(dir, $sformatf("ack %0d without ack_valid", hdr.ack));
+    if (hdr.nak) mon_naks[dir]++;
+
+    // Credit field: counts are cumulative and never go back
+    mon_check_credit(dir, cred.pending, hit);
+    mon_check_credit(dir, cred.rotate, hit);
+
+    // Ack of the partner's flits
+    if (hdr.ack_valid) mon_check_ack(other, int'(hdr.ack), hit);
+
+    if (!hdr.is_data) begin
+      mon_null_flits[dir]++;
+      return;
+    end
+    mon_data_flits[dir]++;
+    seq = int'(hdr.seq);
+    mon_check_seq(dir, seq, hsd_zlib_crc32(flit, PAYLOAD_BYTES) ^ {24'h0, hdr.tags}, hit);
+  endfunction
+
+  function automatic void mon_check_credit(int dir, cred_entry_t entry, bit hit);
+    int cls;
+    int delta;
+    cls = int'(entry.cls);
+    if (cls == int'(CLS_EMPTY)) return;
+    if (cls >= NUM_CLASSES) begin
+      mon_fail(dir, $sformatf("credit class %0d", cls));
+      return;
+    end
+    if (mon[dir].cred_known[cls]) begin
+      delta = (int'(entry.count) - mon[dir].cred_count[cls]) & ((1 << CRED_CNT_W) - 1);
+      if (delta >= (1 << (CRED_CNT_W - 1))) begin
+        mon_fail(dir, $sformatf(
+                 "credit count of class %0d went back from %0d to %0d",
+                 cls,
+                 mon[dir].cred_count[cls],
+                 entry.count));
+      end
+    end
+    mon[dir].cred_known[cls] = 1'b1;
+    mon[dir].cred_count[cls] = int'(entry.count);
+  endfunction
+
+  // An ack for the flits of direction dir, seen in a flit going the other way
+  function automatic void mon_check_ack(int dir, int ack, bit hit);
+    if (mon[dir].ack_known && seq_diff(ack, mon[dir].last_ack) < 0) begin
+      mon_fail(dir, $sformatf("cumulative ack went back from %0d to %0d", mon[dir].last_ack, ack));
+    end
+    if (mon[dir].seq_known && seq_diff(ack, mon[dir].rx_expected - 1) > 0) begin
+      mon_fail(dir, $sformatf(
+               "ack %0d covers a flit never delivered intact (next expected %0d)",
+               ack,
+               mon[dir].rx_expected & (SEQ_MOD - 1)));
+    end
+    mon[dir].ack_known = 1'b1;
+    mon[dir].last_ack  = ack;
+    // Only an ack in a clean flit can reach the transmitter
+    if (!hit && mon[dir].seq_known && seq_diff(ack, mon[dir].acked) > 0) mon[dir].acked = ack;
+  endfunction
+
+  function automatic void mon_check_seq(int dir, int seq, int unsigned content, bit hit);
+    int outstanding;
+
+    if (!mon[dir].seq_known) begin
+      mon[dir].seq_known   = 1'b1;
+      mon[dir].next_new    = (seq + 1) & (SEQ_MOD - 1);
+      mon[dir].last_data   = seq;
+      mon[dir].acked       = (seq - 1) & (SEQ_MOD - 1);
+      mon[dir].rx_expected = seq;
+      if (mon[dir].ack_known && seq_diff(mon[dir].last_ack, mon[dir].acked) > 0) begin
+        mon[dir].acked = mon[dir].last_ack;
+      end
+      mon[dir].content[seq] = content;
+      mon[dir].stored[seq]  = 1'b1;
+    end else if (seq_diff(seq, mon[dir].next_new) > 0) begin
+      mon_fail(dir, $sformatf(
+               "flit %0d skips ahead of the next new sequence %0d", seq, mon[dir].next_new));
+      mon[dir].next_new     = (seq + 1) & (SEQ_MOD - 1);
+      mon[dir].content[seq] = content;
+      mon[dir].stored[seq]  = 1'b1;
+    end else if (seq == mon[dir].next_new) begin
+      // New flit: the previous replay must have caught up first
+      if (mon[dir].last_data != ((seq - 1) & (SEQ_MOD - 1)) && seq_diff(
+              (seq - 1) & (SEQ_MOD - 1), mon[dir].acked
+          ) > 0) begin
+        mon_fail(dir, $sformatf(
+                 "new flit %0d sent before the replay reached it (last %0d, acked %0d)",
+                 seq,
+                 mon[dir].last_data,
+                 mon[dir].acked));
+      end
+      outstanding = (seq - mon[dir].acked) & (SEQ_MOD - 1);
+      if (outstanding > REPLAY_FLITS) begin
+        mon_fail(
+            dir, $sformatf(
+            "flit %0d leaves %0d flits outstanding (acked %0d)", seq, outstanding, mon[dir].acked));
+      end
+      mon[dir].next_new     = (seq + 1) & (SEQ_MOD - 1);
+      mon[dir].content[seq] = content;
+      mon[dir].stored[seq]  = 1'b1;
+    end else begin
+      // Resent flit
+      if (seq != ((mon[dir].last_data + 1) & (SEQ_MOD - 1))) begin
+        mon_replays[dir]++;
+        if (seq_diff(seq, (mon[dir].acked + 1) & (SEQ_MOD - 1)) > 0) begin
+          mon_fail(dir, $sformatf(
+                   "replay starts at %0d but %0d is the oldest flit not acked",
+                   seq,
+                   (mon[dir].acked + 1) & (SEQ_MOD - 1)));
+        end
+      end
+      if (mon[dir].stored[seq] && mon[dir].content[seq] != content) begin
+        mon_fail(dir, $sformatf("resent flit %0d differs from its first transmission", seq));
+      end
+    end
+    mon[dir].last_data = seq;
+
+    // Receiver model: accepts the expected flit when it arrives intact
+    if (!hit && seq == (mon[dir].rx_expected & (SEQ_MOD - 1))) begin
+      mon[dir].rx_expected = (seq + 1) & (SEQ_MOD - 1);
+    end
+  endfunction
+
+  function automatic void report();
+    for (int d = 0; d < NUM_DIRS; d++) begin
+      $display(
+          "channel %s: flits %0d (data %0d, null %0d), corrupted %0d, bad CRC %0d, markers %0d,",
+          dir_name(d), mon_flits[d], mon_data_flits[d], mon_null_flits[d], mon_corrupted[d],
+          mon_crc_errors[d], mon_markers[d]);
+      $display("  streams %0d, stream ends %0d, replays %0d, NAKs %0d, monitor errors %0d,",
+               mon_streams[d], mon_stream_ends[d], mon_replays[d], mon_naks[d], mon_errors_dir[d]);
+      $display("  bit errors %0d, markers hit %0d, drift steps %0d, sideband frames %0d, %s",
+               bit_errors[d], markers_hit[d], drift_moves[d], sb_frames[d],
+               $sformatf("flips %0d, drops %0d", sb_flips[d], sb_drops[d]));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cycle step
+  // --------------------------------------------------------------------------
+  always @(posedge i_clk) begin
+    phy_words_t flips;
+
+    cycle++;
+
+    flips = draw_errors(DIR_AB) | marker_errors(DIR_AB, i_a_tx_word);
+    step_lanes(DIR_AB, i_a_tx_word, flips, i_b_data_code, i_b_mon_code);
+    step_monitor(DIR_AB, i_a_tx_word, flips);
+
+    flips = draw_errors(DIR_BA) | marker_errors(DIR_BA, i_b_tx_word);
+    step_lanes(DIR_BA, i_b_tx_word, flips, i_a_data_code, i_a_mon_code);
+    step_monitor(DIR_BA, i_b_tx_word, flips);
+
+    step_sideband(DIR_AB, i_a_sb_clk, i_a_sb_data);
+    step_sideband(DIR_BA, i_b_sb_clk, i_b_sb_data);
+  end
+
+  assign o_b_rx_word  = rx_word_r[DIR_AB];
+  assign o_b_mon_word = mon_word_r[DIR_AB];
+  assign o_b_rx_valid = rx_valid_r[DIR_AB];
+  assign o_b_clk_good = clk_good_r[DIR_AB];
+  assign o_b_sb_clk   = sb_out_r[DIR_AB][1];
+  assign o_b_sb_data  = sb_out_r[DIR_AB][0];
+
+  assign o_a_rx_word  = rx_word_r[DIR_BA];
+  assign o_a_mon_word = mon_word_r[DIR_BA];
+  assign o_a_rx_valid = rx_valid_r[DIR_BA];
+  assign o_a_clk_good = clk_good_r[DIR_BA];
+  assign o_a_sb_clk   = sb_out_r[DIR_BA][1];
+  assign o_a_sb_data  = sb_out_r[DIR_BA][0];
+
+endmodule

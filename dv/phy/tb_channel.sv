@@ -1,0 +1,672 @@
+// ============================================================================
+// tb_channel.sv : checks of the channel model and flit monitor
+// ============================================================================
+
+module tb_channel;
+  import hsd_pkg::*;
+
+  import "DPI-C" function int unsigned hsd_zlib_crc32(
+    input bit [2047:0] data,
+    input int          nbytes
+  );
+
+  localparam int LANES = NUM_PHY_LANES;
+  localparam int DIR_AB = 0;
+  localparam int DIR_BA = 1;
+  localparam int LOG_WORDS = 64;
+  localparam int MAX_DELAY_BITS = 40 * WORD_W;
+  localparam int WATCHDOG_CYCLES = 400_000;
+
+  // --------------------------------------------------------------------------
+  // Clock, watchdog and channel
+  // --------------------------------------------------------------------------
+  logic       clk;
+  int         cycle;
+  int         checks;
+  int         failures;
+
+  phy_words_t a_tx_word;
+  phy_words_t b_tx_word;
+  phy_words_t a_rx_word;
+  phy_words_t b_rx_word;
+  phy_words_t a_mon_word;
+  phy_words_t b_mon_word;
+  phy_mask_t  a_rx_valid;
+  phy_mask_t  b_rx_valid;
+  phy_mask_t  a_clk_good;
+  phy_mask_t  b_clk_good;
+  phy_codes_t a_data_code;
+  phy_codes_t b_data_code;
+  phy_codes_t a_mon_code;
+  phy_codes_t b_mon_code;
+  logic       a_sb_clk;
+  logic       a_sb_data;
+  logic       b_sb_clk;
+  logic       b_sb_data;
+  logic       a_sb_clk_in;
+  logic       a_sb_data_in;
+  logic       b_sb_clk_in;
+  logic       b_sb_data_in;
+  phy_words_t prbs_word;
+  phy_words_t model_word;
+  bit         prbs_on;
+
+  assign a_tx_word = prbs_on ? prbs_word : model_word;
+
+  initial clk = 1'b0;
+  always #1.25ns clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  hsd_tb_channel u_channel (
+      .i_clk        (clk),
+      .i_a_tx_word  (a_tx_word),
+      .o_a_rx_word  (a_rx_word),
+      .o_a_rx_valid (a_rx_valid),
+      .i_a_data_code(a_data_code),
+      .i_a_mon_code (a_mon_code),
+      .o_a_mon_word (a_mon_word),
+      .o_a_clk_good (a_clk_good),
+      .i_a_sb_clk   (a_sb_clk),
+      .i_a_sb_data  (a_sb_data),
+      .o_a_sb_clk   (a_sb_clk_in),
+      .o_a_sb_data  (a_sb_data_in),
+      .i_b_tx_word  (b_tx_word),
+      .o_b_rx_word  (b_rx_word),
+      .o_b_rx_valid (b_rx_valid),
+      .i_b_data_code(b_data_code),
+      .i_b_mon_code (b_mon_code),
+      .o_b_mon_word (b_mon_word),
+      .o_b_clk_good (b_clk_good),
+      .i_b_sb_clk   (b_sb_clk),
+      .i_b_sb_data  (b_sb_data),
+      .o_b_sb_clk   (b_sb_clk_in),
+      .o_b_sb_data  (b_sb_data_in)
+  );
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $error("cycle %0d: %s", cycle, msg);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Bit-serial PRBS on die A's lanes
+  // --------------------------------------------------------------------------
+  logic  [22:0] prbs_state[LANES];
+  word_t        tx_log    [LANES][LOG_WORDS];
+
+  function automatic word_t serial_lfsr_word(ref logic [22:0] state);
+    word_t w;
+    for (int i = 0; i < WORD_W; i++) begin
+      w[i]  = state[22] ^ state[17];
+      state = {state[21:0], w[i]};
+    end
+    return w;
+  endfunction
+
+  // Die A's transmitter word of cycle c is logged at c modulo LOG_WORDS
+  always @(posedge clk) begin
+    if (prbs_on) begin
+      for (int l = 0; l < LANES; l++) begin
+        word_t w;
+        w = serial_lfsr_word(prbs_state[l]);
+        prbs_word[l] <= w;
+        tx_log[l][(cycle+1)%LOG_WORDS] = w;
+      end
+    end
+  end
+
+  // Delay in bits of a received word against the transmitted stream, or -1
+  function automatic int find_delay(int lane, word_t rx);
+    longint base;
+    base = longint'(cycle) * WORD_W;
+    for (int delay = 0; delay < MAX_DELAY_BITS; delay++) begin
+      word_t w;
+      for (int i = 0; i < WORD_W; i++) begin
+        longint pos;
+        pos  = base + i - delay;
+        w[i] = tx_log[lane][(pos/WORD_W)%LOG_WORDS][pos%WORD_W];
+      end
+      if (w == rx) return delay;
+    end
+    return -1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // PHY contract
+  // --------------------------------------------------------------------------
+  int centre[LANES];
+  int width [LANES];
+  int skew  [LANES];
+  int offset[LANES];
+
+  task automatic sweep(bit monitor, output bit pass[LANES][NUM_CODES],
+                       output int delay[LANES][NUM_CODES]);
+    for (int k = 0; k < NUM_CODES; k++) begin
+      @(posedge clk);
+      for (int l = 0; l < LANES; l++) begin
+        if (monitor) b_mon_code[l] <= code_t'(k);
+        else b_data_code[l] <= code_t'(k);
+        pass[l][k]  = 1'b1;
+        delay[l][k] = -2;
+      end
+      repeat (6) @(posedge clk);
+      for (int n = 0; n < 8; n++) begin
+        @(posedge clk);
+        for (int l = 0; l < LANES; l++) begin
+          int d;
+          d = find_delay(l, monitor ? b_mon_word[l] : b_rx_word[l]);
+          if (d < 0 || (delay[l][k] != -2 && d != delay[l][k])) pass[l][k] = 1'b0;
+          delay[l][k] = d;
+        end
+      end
+    end
+  endtask
+
+  // Runs of passing codes: returns their first codes and lengths
+  function automatic void windows(bit pass[NUM_CODES], ref int first[$], ref int len[$]);
+    int k;
+    first.delete();
+    len.delete();
+    k = 0;
+    while (k < NUM_CODES) begin
+      if (pass[k]) begin
+        int start;
+        start = k;
+        while (k < NUM_CODES && pass[k]) k++;
+        first.push_back(start);
+        len.push_back(k - start);
+      end else begin
+        k++;
+      end
+    end
+  endfunction
+
+  function automatic int wrap_dist(int a, int b);
+    int d;
+    d = (a - b) % CODES_PER_UI;
+    if (d < 0) d += CODES_PER_UI;
+    if (d > CODES_PER_UI / 2) d -= CODES_PER_UI;
+    return d;
+  endfunction
+
+  task automatic test_phy();
+    bit pass       [LANES][NUM_CODES];
+    int delay      [LANES][NUM_CODES];
+    int first      [$];
+    int len        [$];
+    int base_delay;
+    int inner_delay[LANES];
+
+    for (int l = 0; l < LANES; l++) begin
+      prbs_state[l] = 23'h1234 + 23'(l * 977);
+      skew[l]       = (l == 3) ? 256 : $urandom_range(200);
+      centre[l]     = $urandom_range(63);
+      width[l]      = $urandom_range(48, 24);
+      offset[l]     = $urandom_range(8) - 4;
+      u_channel.set_skew(DIR_AB, l, skew[l]);
+      u_channel.set_eye(DIR_AB, l, centre[l], width[l]);
+      u_channel.set_mon_offset(DIR_AB, l, offset[l]);
+      u_channel.set_code_delay(DIR_AB, l, $urandom_range(3));
+    end
+    prbs_on = 1'b1;
+    repeat (LOG_WORDS) @(posedge clk);
+
+    // Data sampler eye, framing and skew
+    sweep(1'b0, pass, delay);
+    base_delay = -1;
+    for (int l = 0; l < LANES; l++) begin
+      windows(pass[l], first, len);
+      check(first.size() >= 1 && first.size() <= 3, $sformatf(
+            "lane %0d: %0d windows", l, first.size()));
+      for (int w = 0; w < first.size(); w++) begin
+        int mid;
+        bit at_end;
+        mid    = first[w] + len[w] / 2;
+        at_end = (first[w] == 0) || (first[w] + len[w] == NUM_CODES);
+        if (!at_end) begin
+          // Codes within w/2 - 1 of the centre pass
+          check(len[w] == 2 * ((width[l] - 2) / 2) + 1, $sformatf(
+                "lane %0d: window of %0d codes, eye width %0d", l, len[w], width[l]));
+          check(wrap_dist(mid, centre[l]) == 0, $sformatf(
+                "lane %0d: window centre %0d, eye centre %0d", l, mid, centre[l]));
+        end
+        // Framing moves by one bit from one copy to the next
+        if (w > 0) begin
+          check(delay[l][first[w]] == delay[l][first[w-1]] - 1, $sformatf(
+                "lane %0d: copies at %0d and %0d take bits %0d and %0d back",
+                l,
+                first[w-1],
+                first[w],
+                delay[l][first[w-1]],
+                delay[l][first[w]]));
+        end
+      end
+      // Delay at the copy whose centre is the configured centre
+      inner_delay[l] = delay[l][centre[l]];
+      check(pass[l][centre[l]], $sformatf("lane %0d: eye centre %0d fails", l, centre[l]));
+      if (base_delay < 0) base_delay = inner_delay[l] - skew[l];
+      check(inner_delay[l] - skew[l] == base_delay, $sformatf(
+            "lane %0d: delay %0d bits with skew %0d UI, others %0d",
+            l,
+            inner_delay[l],
+            skew[l],
+            base_delay));
+    end
+
+    // Monitor sampler offset
+    sweep(1'b1, pass, delay);
+    for (int l = 0; l < LANES; l++) begin
+      windows(pass[l], first, len);
+      for (int w = 0; w < first.size(); w++) begin
+        if (first[w] != 0 && first[w] + len[w] != NUM_CODES) begin
+          int mid;
+          mid = first[w] + len[w] / 2;
+          check(wrap_dist(mid + offset[l], centre[l]) >= -1 && wrap_dist(mid + offset[l], centre[l]
+                ) <= 1, $sformatf(
+                "lane %0d: monitor window centre %0d, offset %0d, eye %0d",
+                l,
+                mid,
+                offset[l],
+                centre[l]));
+        end
+      end
+    end
+
+    // A new code shows within four cycles
+    @(posedge clk);
+    for (int l = 0; l < LANES; l++) b_data_code[l] <= code_t'(centre[l]);
+    repeat (8) @(posedge clk);
+    for (int l = 0; l < LANES; l++) begin
+      check(find_delay(l, b_rx_word[l]) == inner_delay[l], $sformatf("lane %0d: centre word", l));
+      b_data_code[l] <= code_t'(centre[l] + CODES_PER_UI / 2);
+    end
+    // The word presented in the fourth cycle after the change is read at the fifth edge
+    repeat (CODE_LATENCY + 1) @(posedge clk);
+    for (int l = 0; l < LANES; l++) begin
+      check(find_delay(l, b_rx_word[l]) != inner_delay[l], $sformatf(
+            "lane %0d: code change not seen after %0d cycles", l, CODE_LATENCY));
+      b_data_code[l] <= code_t'(centre[l]);
+    end
+    repeat (8) @(posedge clk);
+
+    // Lane modes
+    u_channel.set_lane_dead(DIR_AB, 5);
+    u_channel.set_lane_mode(DIR_AB, 6, 3);
+    u_channel.set_lane_mode(DIR_AB, 7, 2);
+    repeat (3) @(posedge clk);
+    check(!b_clk_good[5] && !b_rx_valid[5], "dead lane keeps its clock good");
+    check(b_clk_good[6] && b_rx_valid[6] && b_rx_word[6] == '1, "stuck-at-one lane");
+    check(b_clk_good[7] && b_rx_word[7] == '0, "stuck-at-zero lane");
+    check(b_clk_good[8] && b_rx_valid[8] && find_delay(8, b_rx_word[8]) == inner_delay[8],
+          "live lane beside dead ones");
+    for (int l = 5; l <= 7; l++) u_channel.set_lane_mode(DIR_AB, l, 0);
+    repeat (3) @(posedge clk);
+
+    // Bit errors at 1e-3
+    begin
+      int              errors;
+      int              bits;
+      longint unsigned injected;
+      errors   = 0;
+      bits     = 0;
+      injected = u_channel.bit_errors[DIR_AB];
+      u_channel.set_ber(DIR_AB, 1.0e-3);
+      repeat (2000) begin
+        @(posedge clk);
+        for (int l = 0; l < LANES; l++) begin
+          word_t expect_word;
+          for (int i = 0; i < WORD_W; i++) begin
+            longint pos;
+            pos            = longint'(cycle) * WORD_W + i - inner_delay[l];
+            expect_word[i] = tx_log[l][(pos/WORD_W)%LOG_WORDS][pos%WORD_W];
+          end
+          errors += $countones(expect_word ^ b_rx_word[l]);
+          bits += WORD_W;
+        end
+      end
+      u_channel.set_ber(DIR_AB, 0.0);
+      injected = u_channel.bit_errors[DIR_AB] - injected;
+      $display("RESULT channel bit error rate %.2e over %0d bits (injected %0d)",
+               real'(errors) / real'(bits), bits, injected);
+      check(errors > bits / 1000 * 8 / 10 && errors < bits / 1000 * 12 / 10, $sformatf(
+            "%0d bit errors in %0d bits at 1e-3", errors, bits));
+    end
+
+    // Drift: 20 codes later the window centre has moved by 20
+    u_channel.set_drift(DIR_AB, 9, 16, 1);
+    repeat (320) @(posedge clk);
+    u_channel.set_drift(DIR_AB, 9, 0, 0);
+    sweep(1'b0, pass, delay);
+    windows(pass[9], first, len);
+    begin
+      bit found;
+      found = 1'b0;
+      for (int w = 0; w < first.size(); w++) begin
+        int mid;
+        mid = first[w] + len[w] / 2;
+        if (first[w] != 0 && first[w] + len[w] != NUM_CODES &&
+            wrap_dist(mid, centre[9] + 20) >= -1 && wrap_dist(mid, centre[9] + 20) <= 1) begin
+          found = 1'b1;
+        end
+      end
+      check(found, "drifted eye not 20 codes on");
+    end
+    prbs_on = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sideband
+  // --------------------------------------------------------------------------
+  bit   sb_sent     [$];
+  bit   sb_seen     [$];
+  logic sb_clk_prev;
+
+  always @(posedge clk) begin
+    if (b_sb_clk_in && !sb_clk_prev) sb_seen.push_back(b_sb_data_in);
+    sb_clk_prev <= b_sb_clk_in;
+  end
+
+  task automatic send_frame();
+    sb_sent.delete();
+    sb_seen.delete();
+    for (int i = 0; i < SB_FRAME_W; i++) sb_sent.push_back($urandom_range(1));
+    for (int i = 0; i < SB_FRAME_W; i++) begin
+      @(posedge clk);
+      a_sb_data <= sb_sent[i];
+      a_sb_clk  <= 1'b0;
+      repeat (2) @(posedge clk);
+      a_sb_clk <= 1'b1;
+      @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
+    a_sb_clk <= 1'b0;
+    repeat (SB_GAP_BITS * SB_BIT_CYCLES + 20) @(posedge clk);
+  endtask
+
+  function automatic int frame_diffs();
+    int diffs;
+    diffs = 0;
+    if (sb_seen.size() != sb_sent.size()) return -1;
+    for (int i = 0; i < sb_sent.size(); i++) if (sb_sent[i] != sb_seen[i]) diffs++;
+    return diffs;
+  endfunction
+
+  task automatic test_sideband();
+    u_channel.set_sb_delay(5);
+    send_frame();
+    check(frame_diffs() == 0, $sformatf("clean frame: %0d bits differ", frame_diffs()));
+    u_channel.corrupt_sideband(DIR_AB, 1);
+    send_frame();
+    check(frame_diffs() == 1, $sformatf("one flip: %0d bits differ", frame_diffs()));
+    send_frame();
+    check(frame_diffs() == 0, "frame after a corrupted one");
+    u_channel.set_sb_error(DIR_AB, 0.0, 0.05);
+    send_frame();
+    check(sb_seen.size() < SB_FRAME_W && sb_seen.size() > SB_FRAME_W / 2, $sformatf(
+          "drops at 5%%: %0d bits of %0d", sb_seen.size(), SB_FRAME_W));
+    u_channel.set_sb_error(DIR_AB, 1.0, 0.0);
+    send_frame();
+    check(frame_diffs() == SB_FRAME_W, "every bit flipped");
+    u_channel.set_sb_error(DIR_AB, 0.0, 0.0);
+    send_frame();
+    check(frame_diffs() == 0, "clean frame after errors");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Model transmitter for the flit monitor
+  // --------------------------------------------------------------------------
+  typedef bit [2047:0] flit_bits_t;
+
+  int          tx_width;
+  int          tx_phys           [2][NUM_DATA_LANES];
+  logic [22:0] tx_scram          [2][NUM_DATA_LANES];
+  int          flits_sent        [2];
+  int          data_sent         [2];
+  int          flits_since_marker[2];
+  int          ack_to_send       [2];
+  bit          ack_on            [2];
+  int          cred_count        [2];
+  int          a_phase;
+
+  function automatic flit_bits_t make_flit(int die, bit is_data, int seq, int payload_seed);
+    flit_bits_t  f;
+    flit_hdr_t   hdr;
+    cred_field_t cred;
+    int unsigned rnd;
+    f   = '0;
+    hdr = '0;
+    rnd = payload_seed;
+    if (is_data) begin
+      for (int c = 0; c < BEATS_PER_FLIT; c++) begin
+        hdr.tags[c] = chunk_tag_e'((c + payload_seed) % 4);
+        if (hdr.tags[c] != TAG_NONE) begin
+          for (int b = 64 * c; b < 64 * c + ((c == 3) ? 48 : 64); b++) begin
+            rnd       = rnd * 1103515245 + 12345;
+            f[8*b+:8] = rnd[23:16];
+          end
+        end
+      end
+      if (hdr.tags == '0) hdr.tags[0] = TAG_AXI;
+      hdr.is_data = 1'b1;
+      hdr.seq     = seq_t'(seq);
+    end
+    hdr.ack_valid = ack_on[die];
+    hdr.ack       = seq_t'(ack_to_send[die]);
+    cred_count[die] += 3;
+    cred.pending.cls   = 3'(CLS_MSG0);
+    cred.pending.count = CRED_CNT_W'(cred_count[die]);
+    cred.rotate.cls    = CLS_EMPTY;
+    cred.rotate.count  = '0;
+    f[8*240+:32]       = hdr;
+    f[8*244+:32]       = cred;
+    f[8*248+:32]       = hsd_zlib_crc32(f, 128);
+    f[8*252+:32]       = hsd_zlib_crc32(f >> 1024, 120);
+    return f;
+  endfunction
+
+  // Free-running PRBS that unused lanes carry, unless one is spoiled
+  logic [22:0] idle_prbs [2][LANES];
+  int          spoil_lane[2];
+
+  function automatic void reseed(int die);
+    for (int i = 0; i < NUM_DATA_LANES; i++) tx_scram[die][i] = {5'(i), 18'h2_D4B1};
+  endfunction
+
+  task automatic drive(int die, phy_words_t words);
+    if (die == 0) model_word <= words;
+    else b_tx_word <= words;
+    @(posedge clk);
+  endtask
+
+  task automatic send_marker(int die);
+    phy_words_t words;
+    for (int l = 0; l < LANES; l++) words[l] = serial_lfsr_word(idle_prbs[die][l]);
+    for (int i = 0; i < tx_width; i++) words[tx_phys[die][i]] = MARKER_WORD;
+    reseed(die);
+    flits_since_marker[die] = 0;
+    drive(die, words);
+  endtask
+
+  task automatic send_flit(int die, flit_bits_t f);
+    int cycles;
+    if (flits_since_marker[die] == MARKER_INTERVAL) send_marker(die);
+    cycles = (tx_width == NUM_DATA_LANES) ? 4 : 8;
+    for (int c = 0; c < cycles; c++) begin
+      phy_words_t words;
+      for (int l = 0; l < LANES; l++) words[l] = serial_lfsr_word(idle_prbs[die][l]);
+      for (int i = 0; i < tx_width; i++) begin
+        int byte_index;
+        byte_index             = (tx_width == NUM_DATA_LANES) ? 64 * c + 4 * i : 32 * c + 4 * i;
+        words[tx_phys[die][i]] = f[8*byte_index+:32] ^ serial_lfsr_word(tx_scram[die][i]);
+      end
+      if (spoil_lane[die] >= 0) words[spoil_lane[die]] = $urandom;
+      drive(die, words);
+    end
+    flits_since_marker[die]++;
+    flits_sent[die]++;
+    if (f[8*242+2]) data_sent[die]++;
+  endtask
+
+  task automatic send_training(int die, int cycles);
+    for (int c = 0; c < cycles; c++) begin
+      phy_words_t words;
+      for (int l = 0; l < LANES; l++) words[l] = (c % TBLOCK_WORDS == 0) ? COMMA_WORD : $urandom;
+      drive(die, words);
+    end
+  endtask
+
+  task automatic send_data(int die, int first, int last, int seed);
+    for (int s = first; s <= last; s++) send_flit(die, make_flit(die, 1'b1, s & 255, s + seed));
+  endtask
+
+  task automatic test_monitor();
+    int         errors_before;
+    int         skip          [2];
+    flit_bits_t bad;
+
+    tx_width = $test$plusargs("half") ? NUM_HALF_LANES : NUM_DATA_LANES;
+    for (int die = 0; die < 2; die++) begin
+      int n;
+      skip[0] = $urandom_range(LANES - 1);
+      skip[1] = (tx_width == NUM_HALF_LANES) ? skip[0] : $urandom_range(LANES - 1);
+      n       = 0;
+      for (int l = 0; l < LANES && n < tx_width; l++) begin
+        if (tx_width == NUM_HALF_LANES && die == 1 && l < 9) continue;
+        if (l != skip[0] && l != skip[1]) tx_phys[die][n++] = l;
+      end
+      ack_on[die]      = 1'b0;
+      ack_to_send[die] = 0;
+      cred_count[die]  = 0;
+      flits_sent[die]  = 0;
+      data_sent[die]   = 0;
+    end
+    a_phase = 0;
+    for (int die = 0; die < 2; die++) begin
+      for (int l = 0; l < LANES; l++) idle_prbs[die][l] = 23'h5A5A5 + 23'(l * 131 + die);
+      spoil_lane[die] = -1;
+    end
+
+    fork
+      // Die A: data flits with a go-back-N replay, then planted faults
+      begin
+        send_training(0, 64);
+        send_marker(0);
+        send_data(0, 0, 19, 0);
+        while (!ack_on[1]) send_flit(0, make_flit(0, 1'b0, 0, 0));
+        repeat (4) send_flit(0, make_flit(0, 1'b0, 0, 0));
+        send_data(0, 10, 19, 0);
+        send_data(0, 20, 299, 0);
+        send_flit(0, make_flit(0, 1'b0, 0, 0));
+        send_data(0, 300, 599, 0);
+        a_phase = 1;
+        send_training(0, 48);
+
+        check(u_channel.mon_flits[DIR_AB] == flits_sent[0], $sformatf(
+              "monitor saw %0d flits of %0d", u_channel.mon_flits[DIR_AB], flits_sent[0]));
+        check(u_channel.mon_data_flits[DIR_AB] == data_sent[0], "data flit count");
+        check(u_channel.mon_null_flits[DIR_AB] == flits_sent[0] - data_sent[0], "null flit count");
+        check(u_channel.mon_flits[DIR_BA] + 1 >= flits_sent[1], "B>A flit count");
+        check(u_channel.mon_replays[DIR_AB] == 1, "one replay seen");
+        check(u_channel.mon_markers[DIR_AB] == 3, $sformatf(
+              "%0d markers seen", u_channel.mon_markers[DIR_AB]));
+        check(u_channel.mon_stream_ends[DIR_AB] == 1, "end of the first stream");
+        check(u_channel.monitor_errors() == 0, "monitor errors on good traffic");
+
+        u_channel.set_monitor_fatal(1'b0);
+        errors_before = u_channel.monitor_errors();
+        send_marker(0);
+        // Bad CRC between good flits
+        bad        = make_flit(0, 1'b1, 600, 600);
+        bad[8*100] = !bad[8*100];
+        send_flit(0, bad);
+        send_data(0, 601, 610, 0);
+        // Replay that skips the oldest flit not acked
+        send_data(0, 605, 610, 0);
+        // Flits sent on wire errors are counted, not flagged
+        u_channel.set_ber(DIR_AB, 1.0e-4);
+        send_data(0, 611, 640, 0);
+        u_channel.set_ber(DIR_AB, 0.0);
+        // An unused lane without its PRBS
+        for (int l = 0; l < LANES; l++) begin
+          bit used;
+          used = 1'b0;
+          for (int i = 0; i < tx_width; i++) if (tx_phys[0][i] == l) used = 1'b1;
+          if (!used && spoil_lane[0] < 0) spoil_lane[0] = l;
+        end
+        send_data(0, 641, 650, 0);
+        spoil_lane[0] = -1;
+        a_phase       = 2;
+        // Stream ends in training blocks
+        send_training(0, 64);
+        a_phase = 3;
+      end
+      // Die B: null flits acking die A, and one ack of a flit never sent
+      begin
+        send_training(1, 40);
+        send_marker(1);
+        while (a_phase < 2) begin
+          if (flits_sent[0] >= 12 && !ack_on[1]) begin
+            ack_on[1]      = 1'b1;
+            ack_to_send[1] = 9;
+          end
+          if (flits_sent[0] >= 40) ack_to_send[1] = (flits_sent[0] - 10 - 12) & 255;
+          if (a_phase == 1) ack_to_send[1] = 599;
+          send_flit(1, make_flit(1, 1'b0, 0, 0));
+        end
+        ack_to_send[1] = 700;
+        send_flit(1, make_flit(1, 1'b0, 0, 0));
+        send_training(1, 64);
+      end
+    join
+    repeat (10) @(posedge clk);
+    $display("monitor found %0d planted errors", u_channel.monitor_errors() - errors_before);
+    check(u_channel.mon_crc_errors[DIR_AB] == 1, "bad CRC not found");
+    // Bad CRC, the skip past it, the short replay, the spoiled lane and the ack
+    check(u_channel.monitor_errors() - errors_before == 5, $sformatf(
+          "%0d errors found for 5 planted", u_channel.monitor_errors() - errors_before));
+    check(u_channel.mon_corrupted[DIR_AB] > 0, "wire errors not counted");
+    check(u_channel.mon_stream_ends[DIR_AB] == 2, "stream end not seen");
+    u_channel.report();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test selection
+  // --------------------------------------------------------------------------
+  initial begin
+    cycle       = 0;
+    checks      = 0;
+    failures    = 0;
+    prbs_on     = 1'b0;
+    model_word  = '0;
+    prbs_word   = '0;
+    b_tx_word   = '0;
+    a_data_code = '0;
+    b_data_code = '0;
+    a_mon_code  = '0;
+    b_mon_code  = '0;
+    a_sb_clk    = 1'b0;
+    a_sb_data   = 1'b0;
+    b_sb_clk    = 1'b0;
+    b_sb_data   = 1'b0;
+    sb_clk_prev = 1'b0;
+    wait (u_channel.configured);
+    @(posedge clk);
+
+    if ($test$plusargs("phy")) test_phy();
+    if ($test$plusargs("sideband")) test_sideband();
+    if ($test$plusargs("monitor")) test_monitor();
+
+    $display("RESULT channel checks %0d, failures %0d", checks, failures);
+    if (checks > 0 && failures == 0) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+endmodule
