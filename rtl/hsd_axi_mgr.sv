@@ -449,8 +449,14 @@ module hsd_axi_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_take) begin
-      seg_id_r                     <= stage_id_r;
+    if (stage_take) seg_id_r <= stage_id_r;
+  end
+
+  // Beats past the end of a segment send RESP zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear || seg_close) begin
+      seg_resp_r <= '0;
+    end else if (stage_take) begin
       seg_resp_r[seg_beats_r[3:0]] <= stage_resp_r;
     end
   end

@@ -79,8 +79,8 @@ module hsd_axi_sub_rd
   // has been delivered. Failed entries are answered from the ring head with
   // SLVERR beats, and no read is accepted on a live link while any remain,
   // so they always form the oldest part of the ring.
-  logic      [ AXI_ID_W-1:0] ring_id_r      [MAX_READS];
-  logic      [          7:0] ring_len_r     [MAX_READS];
+  logic      [ AXI_ID_W-1:0] ring_id_r       [MAX_READS];
+  logic      [          7:0] ring_len_r      [MAX_READS];
   logic      [MAX_READS-1:0] ring_fail_r;
   logic      [MAX_READS-1:0] ring_refused_r;
   ring_ptr_t                 ring_head_r;
@@ -90,12 +90,18 @@ module hsd_axi_sub_rd
   rsv_t                      rsv_r;
 
   // Per ID: reads delivered but not yet retired, beats of the current burst
-  logic      [    CNT_W-1:0] done_count_r   [  NUM_IDS];
-  logic      [          7:0] beat_count_r   [  NUM_IDS];
+  logic      [    CNT_W-1:0] done_count_r    [  NUM_IDS];
+  logic      [          7:0] beat_count_r    [  NUM_IDS];
 
   logic                      ar_fifo_full;
   logic                      ar_fifo_empty;
   logic                      ar_hs;
+  logic                      stage_valid_r;
+  logic                      stage_fail_r;
+  logic                      stage_refused_r;
+  axi_req_t                  stage_req_r;
+  axi_req_t                  ar_req;
+  logic                      stage_move;
   logic                      room;
   logic      [      RSV_W:0] rsv_need;
   logic      [ AXI_ID_W-1:0] head_id;
@@ -104,24 +110,53 @@ module hsd_axi_sub_rd
   logic                      retire;
   logic                      gen_ready;
 
-  assign rsv_need = {1'b0, rsv_r} + (RSV_W + 1)'(i_arlen) + 1'b1;
+  // A request enters a one-entry stage, so ARREADY depends on registered
+  // state only. Its fate is fixed by the link state at the handshake and
+  // turns to failure on a link-down, and it moves into the ring once the
+  // reservation rules allow.
+  assign rsv_need = {1'b0, rsv_r} + (RSV_W + 1)'(stage_req_r.len) + 1'b1;
   assign room = (rsv_need <= (RSV_W + 1)'(RDB_BEATS));
 
-  assign o_arready = i_rst_n && !i_link_clear && (ring_count_r < ring_cnt_t'(MAX_READS))
-                     && (link_down || (link_ok && !ar_fifo_full && room && (fail_count_r == '0)));
+  assign stage_move = stage_valid_r && !i_link_clear && (ring_count_r < ring_cnt_t'(MAX_READS))
+                      && (stage_fail_r
+                          || (link_ok && !ar_fifo_full && room && (fail_count_r == '0)));
 
+  assign o_arready = i_rst_n && !i_link_clear && (link_down || link_ok)
+                     && (!stage_valid_r || stage_move);
   assign ar_hs = i_arvalid && o_arready;
 
-  assign head_id = ring_id_r[ring_head_r];
-  assign head_len = ring_len_r[ring_head_r];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r   <= 1'b0;
+      stage_fail_r    <= 1'b0;
+      stage_refused_r <= 1'b0;
+    end else begin
+      if (ar_hs) begin
+        stage_valid_r   <= 1'b1;
+        stage_fail_r    <= link_down;
+        stage_refused_r <= link_down;
+      end else if (stage_move) begin
+        stage_valid_r <= 1'b0;
+      end else if (i_link_clear) begin
+        stage_fail_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_hs) stage_req_r <= ar_req;
+  end
+
+  assign head_id   = ring_id_r[ring_head_r];
+  assign head_len  = ring_len_r[ring_head_r];
   assign head_fail = ring_fail_r[ring_head_r];
-  assign retire = (ring_count_r != '0) && (done_count_r[head_id] != '0);
+  assign retire    = (ring_count_r != '0) && (done_count_r[head_id] != '0);
   assign gen_ready = (ring_count_r != '0) && head_fail && (done_count_r[head_id] == '0);
 
   always_ff @(posedge i_clk) begin
-    if (ar_hs) begin
-      ring_id_r[ring_tail_r]  <= i_arid;
-      ring_len_r[ring_tail_r] <= i_arlen;
+    if (stage_move) begin
+      ring_id_r[ring_tail_r]  <= stage_req_r.id[AXI_ID_W-1:0];
+      ring_len_r[ring_tail_r] <= stage_req_r.len;
     end
   end
 
@@ -138,22 +173,20 @@ module hsd_axi_sub_rd
         ring_fail_r  <= '1;
         fail_count_r <= ring_count_r - ring_cnt_t'(retire);
       end else begin
-        if (ar_hs) ring_fail_r[ring_tail_r] <= link_down;
-        fail_count_r <= fail_count_r + ring_cnt_t'(ar_hs && link_down)
+        if (stage_move) ring_fail_r[ring_tail_r] <= stage_fail_r;
+        fail_count_r <= fail_count_r + ring_cnt_t'(stage_move && stage_fail_r)
                         - ring_cnt_t'(retire && head_fail);
       end
-      if (ar_hs) ring_refused_r[ring_tail_r] <= link_down;
-      if (ar_hs) ring_tail_r <= ring_tail_r + 1'b1;
+      if (stage_move) ring_refused_r[ring_tail_r] <= stage_refused_r;
+      if (stage_move) ring_tail_r <= ring_tail_r + 1'b1;
       if (retire) ring_head_r <= ring_head_r + 1'b1;
-      ring_count_r <= ring_count_r + ring_cnt_t'(ar_hs) - ring_cnt_t'(retire);
+      ring_count_r <= ring_count_r + ring_cnt_t'(stage_move) - ring_cnt_t'(retire);
     end
   end
 
   // ==========================================================================
   // AR packets
   // ==========================================================================
-
-  axi_req_t ar_req;
 
   always_comb begin
     ar_req        = '0;
@@ -177,8 +210,8 @@ module hsd_axi_sub_rd
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_clear(i_link_clear),
-    .i_push (ar_hs && !link_down),
-    .i_data (ar_req),
+    .i_push (stage_move && !stage_fail_r),
+    .i_data (stage_req_r),
     .o_full (ar_fifo_full),
     .i_pop  (i_ar_pop),
     .o_data (o_ar_req),
@@ -297,7 +330,8 @@ module hsd_axi_sub_rd
     if (!i_rst_n || i_link_clear) begin
       rsv_r <= '0;
     end else begin
-      rsv_r <= rsv_r + (ar_hs && !link_down ? RSV_W'(i_arlen) + 1'b1 : '0) - RSV_W'(rdb_pop);
+      rsv_r <= rsv_r + (stage_move && !stage_fail_r ? RSV_W'(stage_req_r.len) + 1'b1 : '0)
+               - RSV_W'(rdb_pop);
     end
   end
 

@@ -156,7 +156,7 @@ package hsd_axi_tb_pkg;
     t.die    = die;
     t.write  = write;
     t.id     = 8'($urandom_range(id_range - 1));
-    t.lock   = 1'b0;
+    t.lock   = 1'($urandom);
     t.cache  = 4'($urandom);
     t.prot   = 3'($urandom);
     t.qos    = 4'($urandom);
