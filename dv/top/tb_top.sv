@@ -1,0 +1,987 @@
+// ============================================================================
+// tb_top.sv : two dies joined through the channel, with traffic tests
+// ============================================================================
+
+module tb_top;
+  import hsd_pkg::*;
+  import hsd_tb_top_pkg::*;
+
+
+  // --------------------------------------------------------------------------
+  // Clock, bundles and wires between the dies
+  // --------------------------------------------------------------------------
+  logic clk;
+
+  initial clk = 1'b0;
+  always #1.25ns clk = ~clk;
+
+  hsd_tb_die_if die_a (.i_clk(clk));
+  hsd_tb_die_if die_b (.i_clk(clk));
+  hsd_tb_axi_if #(
+    .ID_W  (8),
+    .ADDR_W(64)
+  ) sub_a (
+    .i_clk(clk)
+  );
+  hsd_tb_axi_if #(
+    .ID_W  (8),
+    .ADDR_W(64)
+  ) sub_b (
+    .i_clk(clk)
+  );
+  hsd_tb_axi_if #(
+    .ID_W  (8),
+    .ADDR_W(64)
+  ) mgr_a (
+    .i_clk(clk)
+  );
+  hsd_tb_axi_if #(
+    .ID_W  (8),
+    .ADDR_W(64)
+  ) mgr_b (
+    .i_clk(clk)
+  );
+  hsd_tb_msg_if msg_a (.i_clk(clk));
+  hsd_tb_msg_if msg_b (.i_clk(clk));
+  hsd_tb_st_if st_a (.i_clk(clk));
+  hsd_tb_st_if st_b (.i_clk(clk));
+  hsd_tb_apb_if apb_a (.i_clk(clk));
+  hsd_tb_apb_if apb_b (.i_clk(clk));
+
+  phy_words_t a_phy_tx_word;
+  phy_words_t a_phy_rx_word;
+  phy_mask_t  a_phy_rx_valid;
+  phy_codes_t a_phy_data_code;
+  phy_codes_t a_phy_mon_code;
+  phy_words_t a_phy_mon_word;
+  phy_mask_t  a_phy_clk_good;
+  logic       a_out_sb_clk;
+  logic       a_out_sb_data;
+  logic       a_in_sb_clk;
+  logic       a_in_sb_data;
+
+  phy_words_t b_phy_tx_word;
+  phy_words_t b_phy_rx_word;
+  phy_mask_t  b_phy_rx_valid;
+  phy_codes_t b_phy_data_code;
+  phy_codes_t b_phy_mon_code;
+  phy_words_t b_phy_mon_word;
+  phy_mask_t  b_phy_clk_good;
+  logic       b_out_sb_clk;
+  logic       b_out_sb_data;
+  logic       b_in_sb_clk;
+  logic       b_in_sb_data;
+
+  // --------------------------------------------------------------------------
+  // Dies
+  // --------------------------------------------------------------------------
+  hsd_top #(
+    .AXI_ID_W  (8),
+    .AXI_ADDR_W(64),
+    .AXI_USER_W(0)
+  ) u_die_a (
+    .i_clk           (clk),
+    .i_rst_n         (die_a.rst_n),
+    .o_phy_tx_word   (a_phy_tx_word),
+    .i_phy_rx_word   (a_phy_rx_word),
+    .i_phy_rx_valid  (a_phy_rx_valid),
+    .o_phy_data_code (a_phy_data_code),
+    .o_phy_mon_code  (a_phy_mon_code),
+    .i_phy_mon_word  (a_phy_mon_word),
+    .i_phy_clk_good  (a_phy_clk_good),
+    .o_sb_clk        (a_out_sb_clk),
+    .o_sb_data       (a_out_sb_data),
+    .i_sb_clk        (a_in_sb_clk),
+    .i_sb_data       (a_in_sb_data),
+    .i_s_axi_awid    (sub_a.awid),
+    .i_s_axi_awaddr  (sub_a.awaddr),
+    .i_s_axi_awlen   (sub_a.awlen),
+    .i_s_axi_awsize  (sub_a.awsize),
+    .i_s_axi_awburst (sub_a.awburst),
+    .i_s_axi_awlock  (sub_a.awlock),
+    .i_s_axi_awcache (sub_a.awcache),
+    .i_s_axi_awprot  (sub_a.awprot),
+    .i_s_axi_awqos   (sub_a.awqos),
+    .i_s_axi_awregion(sub_a.awregion),
+    .i_s_axi_awuser  (1'b0),
+    .i_s_axi_awvalid (sub_a.awvalid),
+    .o_s_axi_awready (sub_a.awready),
+    .i_s_axi_wdata   (sub_a.wdata),
+    .i_s_axi_wstrb   (sub_a.wstrb),
+    .i_s_axi_wlast   (sub_a.wlast),
+    .i_s_axi_wvalid  (sub_a.wvalid),
+    .o_s_axi_wready  (sub_a.wready),
+    .o_s_axi_bid     (sub_a.bid),
+    .o_s_axi_bresp   (sub_a.bresp),
+    .o_s_axi_bvalid  (sub_a.bvalid),
+    .i_s_axi_bready  (sub_a.bready),
+    .i_s_axi_arid    (sub_a.arid),
+    .i_s_axi_araddr  (sub_a.araddr),
+    .i_s_axi_arlen   (sub_a.arlen),
+    .i_s_axi_arsize  (sub_a.arsize),
+    .i_s_axi_arburst (sub_a.arburst),
+    .i_s_axi_arlock  (sub_a.arlock),
+    .i_s_axi_arcache (sub_a.arcache),
+    .i_s_axi_arprot  (sub_a.arprot),
+    .i_s_axi_arqos   (sub_a.arqos),
+    .i_s_axi_arregion(sub_a.arregion),
+    .i_s_axi_aruser  (1'b0),
+    .i_s_axi_arvalid (sub_a.arvalid),
+    .o_s_axi_arready (sub_a.arready),
+    .o_s_axi_rid     (sub_a.rid),
+    .o_s_axi_rdata   (sub_a.rdata),
+    .o_s_axi_rresp   (sub_a.rresp),
+    .o_s_axi_rlast   (sub_a.rlast),
+    .o_s_axi_rvalid  (sub_a.rvalid),
+    .i_s_axi_rready  (sub_a.rready),
+    .o_m_axi_awid    (mgr_a.awid),
+    .o_m_axi_awaddr  (mgr_a.awaddr),
+    .o_m_axi_awlen   (mgr_a.awlen),
+    .o_m_axi_awsize  (mgr_a.awsize),
+    .o_m_axi_awburst (mgr_a.awburst),
+    .o_m_axi_awlock  (mgr_a.awlock),
+    .o_m_axi_awcache (mgr_a.awcache),
+    .o_m_axi_awprot  (mgr_a.awprot),
+    .o_m_axi_awqos   (mgr_a.awqos),
+    .o_m_axi_awregion(mgr_a.awregion),
+    .o_m_axi_awuser  (),
+    .o_m_axi_awvalid (mgr_a.awvalid),
+    .i_m_axi_awready (mgr_a.awready),
+    .o_m_axi_wdata   (mgr_a.wdata),
+    .o_m_axi_wstrb   (mgr_a.wstrb),
+    .o_m_axi_wlast   (mgr_a.wlast),
+    .o_m_axi_wvalid  (mgr_a.wvalid),
+    .i_m_axi_wready  (mgr_a.wready),
+    .i_m_axi_bid     (mgr_a.bid),
+    .i_m_axi_bresp   (mgr_a.bresp),
+    .i_m_axi_bvalid  (mgr_a.bvalid),
+    .o_m_axi_bready  (mgr_a.bready),
+    .o_m_axi_arid    (mgr_a.arid),
+    .o_m_axi_araddr  (mgr_a.araddr),
+    .o_m_axi_arlen   (mgr_a.arlen),
+    .o_m_axi_arsize  (mgr_a.arsize),
+    .o_m_axi_arburst (mgr_a.arburst),
+    .o_m_axi_arlock  (mgr_a.arlock),
+    .o_m_axi_arcache (mgr_a.arcache),
+    .o_m_axi_arprot  (mgr_a.arprot),
+    .o_m_axi_arqos   (mgr_a.arqos),
+    .o_m_axi_arregion(mgr_a.arregion),
+    .o_m_axi_aruser  (),
+    .o_m_axi_arvalid (mgr_a.arvalid),
+    .i_m_axi_arready (mgr_a.arready),
+    .i_m_axi_rid     (mgr_a.rid),
+    .i_m_axi_rdata   (mgr_a.rdata),
+    .i_m_axi_rresp   (mgr_a.rresp),
+    .i_m_axi_rlast   (mgr_a.rlast),
+    .i_m_axi_rvalid  (mgr_a.rvalid),
+    .o_m_axi_rready  (mgr_a.rready),
+    .i_msg_tx_valid  (msg_a.tx_valid),
+    .i_msg_tx_class  (msg_a.tx_class),
+    .i_msg_tx_data   (msg_a.tx_data),
+    .o_msg_tx_credit (msg_a.tx_credit),
+    .o_msg_rx_valid  (msg_a.rx_valid),
+    .o_msg_rx_class  (msg_a.rx_class),
+    .o_msg_rx_data   (msg_a.rx_data),
+    .i_msg_rx_credit (msg_a.rx_credit),
+    .i_st_tx_tvalid  (st_a.tx_tvalid),
+    .o_st_tx_tready  (st_a.tx_tready),
+    .i_st_tx_tdata   (st_a.tx_tdata),
+    .i_st_tx_tkeep   (st_a.tx_tkeep),
+    .i_st_tx_tlast   (st_a.tx_tlast),
+    .o_st_rx_tvalid  (st_a.rx_tvalid),
+    .i_st_rx_tready  (st_a.rx_tready),
+    .o_st_rx_tdata   (st_a.rx_tdata),
+    .o_st_rx_tkeep   (st_a.rx_tkeep),
+    .o_st_rx_tlast   (st_a.rx_tlast),
+    .i_apb_psel      (apb_a.psel),
+    .i_apb_penable   (apb_a.penable),
+    .i_apb_pwrite    (apb_a.pwrite),
+    .i_apb_paddr     (apb_a.paddr),
+    .i_apb_pwdata    (apb_a.pwdata),
+    .i_apb_pstrb     (apb_a.pstrb),
+    .i_apb_pprot     (apb_a.pprot),
+    .o_apb_prdata    (apb_a.prdata),
+    .o_apb_pready    (apb_a.pready),
+    .o_apb_pslverr   (apb_a.pslverr),
+    .o_link_up       (die_a.link_up),
+    .o_irq           (die_a.irq)
+  );
+
+  hsd_top #(
+    .AXI_ID_W  (8),
+    .AXI_ADDR_W(64),
+    .AXI_USER_W(0)
+  ) u_die_b (
+    .i_clk           (clk),
+    .i_rst_n         (die_b.rst_n),
+    .o_phy_tx_word   (b_phy_tx_word),
+    .i_phy_rx_word   (b_phy_rx_word),
+    .i_phy_rx_valid  (b_phy_rx_valid),
+    .o_phy_data_code (b_phy_data_code),
+    .o_phy_mon_code  (b_phy_mon_code),
+    .i_phy_mon_word  (b_phy_mon_word),
+    .i_phy_clk_good  (b_phy_clk_good),
+    .o_sb_clk        (b_out_sb_clk),
+    .o_sb_data       (b_out_sb_data),
+    .i_sb_clk        (b_in_sb_clk),
+    .i_sb_data       (b_in_sb_data),
+    .i_s_axi_awid    (sub_b.awid),
+    .i_s_axi_awaddr  (sub_b.awaddr),
+    .i_s_axi_awlen   (sub_b.awlen),
+    .i_s_axi_awsize  (sub_b.awsize),
+    .i_s_axi_awburst (sub_b.awburst),
+    .i_s_axi_awlock  (sub_b.awlock),
+    .i_s_axi_awcache (sub_b.awcache),
+    .i_s_axi_awprot  (sub_b.awprot),
+    .i_s_axi_awqos   (sub_b.awqos),
+    .i_s_axi_awregion(sub_b.awregion),
+    .i_s_axi_awuser  (1'b0),
+    .i_s_axi_awvalid (sub_b.awvalid),
+    .o_s_axi_awready (sub_b.awready),
+    .i_s_axi_wdata   (sub_b.wdata),
+    .i_s_axi_wstrb   (sub_b.wstrb),
+    .i_s_axi_wlast   (sub_b.wlast),
+    .i_s_axi_wvalid  (sub_b.wvalid),
+    .o_s_axi_wready  (sub_b.wready),
+    .o_s_axi_bid     (sub_b.bid),
+    .o_s_axi_bresp   (sub_b.bresp),
+    .o_s_axi_bvalid  (sub_b.bvalid),
+    .i_s_axi_bready  (sub_b.bready),
+    .i_s_axi_arid    (sub_b.arid),
+    .i_s_axi_araddr  (sub_b.araddr),
+    .i_s_axi_arlen   (sub_b.arlen),
+    .i_s_axi_arsize  (sub_b.arsize),
+    .i_s_axi_arburst (sub_b.arburst),
+    .i_s_axi_arlock  (sub_b.arlock),
+    .i_s_axi_arcache (sub_b.arcache),
+    .i_s_axi_arprot  (sub_b.arprot),
+    .i_s_axi_arqos   (sub_b.arqos),
+    .i_s_axi_arregion(sub_b.arregion),
+    .i_s_axi_aruser  (1'b0),
+    .i_s_axi_arvalid (sub_b.arvalid),
+    .o_s_axi_arready (sub_b.arready),
+    .o_s_axi_rid     (sub_b.rid),
+    .o_s_axi_rdata   (sub_b.rdata),
+    .o_s_axi_rresp   (sub_b.rresp),
+    .o_s_axi_rlast   (sub_b.rlast),
+    .o_s_axi_rvalid  (sub_b.rvalid),
+    .i_s_axi_rready  (sub_b.rready),
+    .o_m_axi_awid    (mgr_b.awid),
+    .o_m_axi_awaddr  (mgr_b.awaddr),
+    .o_m_axi_awlen   (mgr_b.awlen),
+    .o_m_axi_awsize  (mgr_b.awsize),
+    .o_m_axi_awburst (mgr_b.awburst),
+    .o_m_axi_awlock  (mgr_b.awlock),
+    .o_m_axi_awcache (mgr_b.awcache),
+    .o_m_axi_awprot  (mgr_b.awprot),
+    .o_m_axi_awqos   (mgr_b.awqos),
+    .o_m_axi_awregion(mgr_b.awregion),
+    .o_m_axi_awuser  (),
+    .o_m_axi_awvalid (mgr_b.awvalid),
+    .i_m_axi_awready (mgr_b.awready),
+    .o_m_axi_wdata   (mgr_b.wdata),
+    .o_m_axi_wstrb   (mgr_b.wstrb),
+    .o_m_axi_wlast   (mgr_b.wlast),
+    .o_m_axi_wvalid  (mgr_b.wvalid),
+    .i_m_axi_wready  (mgr_b.wready),
+    .i_m_axi_bid     (mgr_b.bid),
+    .i_m_axi_bresp   (mgr_b.bresp),
+    .i_m_axi_bvalid  (mgr_b.bvalid),
+    .o_m_axi_bready  (mgr_b.bready),
+    .o_m_axi_arid    (mgr_b.arid),
+    .o_m_axi_araddr  (mgr_b.araddr),
+    .o_m_axi_arlen   (mgr_b.arlen),
+    .o_m_axi_arsize  (mgr_b.arsize),
+    .o_m_axi_arburst (mgr_b.arburst),
+    .o_m_axi_arlock  (mgr_b.arlock),
+    .o_m_axi_arcache (mgr_b.arcache),
+    .o_m_axi_arprot  (mgr_b.arprot),
+    .o_m_axi_arqos   (mgr_b.arqos),
+    .o_m_axi_arregion(mgr_b.arregion),
+    .o_m_axi_aruser  (),
+    .o_m_axi_arvalid (mgr_b.arvalid),
+    .i_m_axi_arready (mgr_b.arready),
+    .i_m_axi_rid     (mgr_b.rid),
+    .i_m_axi_rdata   (mgr_b.rdata),
+    .i_m_axi_rresp   (mgr_b.rresp),
+    .i_m_axi_rlast   (mgr_b.rlast),
+    .i_m_axi_rvalid  (mgr_b.rvalid),
+    .o_m_axi_rready  (mgr_b.rready),
+    .i_msg_tx_valid  (msg_b.tx_valid),
+    .i_msg_tx_class  (msg_b.tx_class),
+    .i_msg_tx_data   (msg_b.tx_data),
+    .o_msg_tx_credit (msg_b.tx_credit),
+    .o_msg_rx_valid  (msg_b.rx_valid),
+    .o_msg_rx_class  (msg_b.rx_class),
+    .o_msg_rx_data   (msg_b.rx_data),
+    .i_msg_rx_credit (msg_b.rx_credit),
+    .i_st_tx_tvalid  (st_b.tx_tvalid),
+    .o_st_tx_tready  (st_b.tx_tready),
+    .i_st_tx_tdata   (st_b.tx_tdata),
+    .i_st_tx_tkeep   (st_b.tx_tkeep),
+    .i_st_tx_tlast   (st_b.tx_tlast),
+    .o_st_rx_tvalid  (st_b.rx_tvalid),
+    .i_st_rx_tready  (st_b.rx_tready),
+    .o_st_rx_tdata   (st_b.rx_tdata),
+    .o_st_rx_tkeep   (st_b.rx_tkeep),
+    .o_st_rx_tlast   (st_b.rx_tlast),
+    .i_apb_psel      (apb_b.psel),
+    .i_apb_penable   (apb_b.penable),
+    .i_apb_pwrite    (apb_b.pwrite),
+    .i_apb_paddr     (apb_b.paddr),
+    .i_apb_pwdata    (apb_b.pwdata),
+    .i_apb_pstrb     (apb_b.pstrb),
+    .i_apb_pprot     (apb_b.pprot),
+    .o_apb_prdata    (apb_b.prdata),
+    .o_apb_pready    (apb_b.pready),
+    .o_apb_pslverr   (apb_b.pslverr),
+    .o_link_up       (die_b.link_up),
+    .o_irq           (die_b.irq)
+  );
+
+  hsd_tb_channel u_channel (
+    .i_clk        (clk),
+    .i_a_tx_word  (a_phy_tx_word),
+    .o_a_rx_word  (a_phy_rx_word),
+    .o_a_rx_valid (a_phy_rx_valid),
+    .i_a_data_code(a_phy_data_code),
+    .i_a_mon_code (a_phy_mon_code),
+    .o_a_mon_word (a_phy_mon_word),
+    .o_a_clk_good (a_phy_clk_good),
+    .i_a_sb_clk   (a_out_sb_clk),
+    .i_a_sb_data  (a_out_sb_data),
+    .o_a_sb_clk   (a_in_sb_clk),
+    .o_a_sb_data  (a_in_sb_data),
+    .i_b_tx_word  (b_phy_tx_word),
+    .o_b_rx_word  (b_phy_rx_word),
+    .o_b_rx_valid (b_phy_rx_valid),
+    .i_b_data_code(b_phy_data_code),
+    .i_b_mon_code (b_phy_mon_code),
+    .o_b_mon_word (b_phy_mon_word),
+    .o_b_clk_good (b_phy_clk_good),
+    .i_b_sb_clk   (b_out_sb_clk),
+    .i_b_sb_data  (b_out_sb_data),
+    .o_b_sb_clk   (b_in_sb_clk),
+    .o_b_sb_data  (b_in_sb_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+  hsd_tb_cfg       cfg;
+  hsd_tb_env       env;
+  bit              gen_stop;
+  longint unsigned flits_seen  [2];
+  int unsigned     resets_seen [2];
+  bit              relink_clear[2];
+
+  // Flits for the slot count, and monitor state cleared across link-downs
+  always @(negedge clk) begin
+    if (env != null) begin
+      for (int d = 0; d < 2; d++) begin
+        if (env.st[d].resets != resets_seen[d]) begin
+          resets_seen[d]  = env.st[d].resets;
+          relink_clear[0] = 1'b1;
+          relink_clear[1] = 1'b1;
+          clear_flit_state();
+        end
+        if (relink_clear[d] && env.st[d].link_up) begin
+          relink_clear[d] = 1'b0;
+          clear_flit_state();
+        end
+      end
+      for (int d = 0; d < 2; d++) begin
+        if (u_channel.mon_flits[d] != flits_seen[d]) begin
+          flits_seen[d] = u_channel.mon_flits[d];
+          env.slots[d].flit(u_channel.mon[d].flit);
+        end
+      end
+    end
+  end
+
+  function automatic void clear_flit_state();
+    for (int d = 0; d < 2; d++) begin
+      u_channel.monitor_clear(d);
+      env.slots[d].seq_known = 1'b0;
+      for (int p = 0; p < 3; p++) env.slots[d].remaining[p] = 0;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Traffic
+  // --------------------------------------------------------------------------
+  task automatic wait_cycles(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_link_up();
+    longint start;
+    start = g_cycle;
+    while (!(env.st[0].link_up && env.st[1].link_up)) begin
+      @(posedge clk);
+      if (g_cycle - start > longint'(cfg.train_limit) + 20_000) begin
+        env.report();
+        $fatal(1, "link not up %0d cycles after reset (die A %0b, die B %0b)", g_cycle - start,
+               env.st[0].link_up, env.st[1].link_up);
+      end
+    end
+  endtask
+
+  task automatic axi_gen(input int d, input int unsigned count, input int unsigned depth);
+    for (int unsigned i = 0; i < count && !gen_stop; i++) begin
+      while (env.master[d].queued() >= depth && !gen_stop) @(posedge clk);
+      env.master[d].push(env.master[d].make());
+    end
+  endtask
+
+  // Each class has its own backlog, so a class held at its credits never
+  // holds back the generation of the others.
+  task automatic msg_gen(input int d, input int unsigned count);
+    int choices[$];
+    for (int unsigned i = 0; i < count && !gen_stop; i++) begin
+      choices.delete();
+      while (choices.size() == 0 && !gen_stop) begin
+        for (int c = 0; c < 4; c++) if (env.msg[d].tx_q[c].size() < 8) choices.push_back(c);
+        if (choices.size() == 0) @(posedge clk);
+      end
+      if (choices.size() > 0) env.msg[d].push(2'(choices[$urandom_range(choices.size() - 1)]));
+    end
+  endtask
+
+  task automatic stream_gen(input int d, input int unsigned count);
+    for (int unsigned i = 0; i < count && !gen_stop; i++) begin
+      while (env.stream[d].queued() >= 3 && !gen_stop) @(posedge clk);
+      env.stream[d].push(env.stream[d].make());
+    end
+  endtask
+
+  task automatic traffic(input int unsigned axi_count, input int unsigned msg_count,
+                         input int unsigned frame_count);
+    fork
+      axi_gen(0, axi_count, 6);
+      axi_gen(1, axi_count, 6);
+      msg_gen(0, msg_count);
+      msg_gen(1, msg_count);
+      stream_gen(0, frame_count);
+      stream_gen(1, frame_count);
+    join
+  endtask
+
+  task automatic wait_idle(input longint limit);
+    longint      start;
+    int unsigned quiet;
+    start = g_cycle;
+    quiet = 0;
+    while (quiet < 200 && g_cycle - start < limit) begin
+      @(posedge clk);
+      quiet = env.busy() ? 0 : quiet + 1;
+    end
+    tb_check(quiet >= 200, $sformatf(
+             "traffic still pending %0d cycles after the last request", limit));
+  endtask
+
+  // A write and a read presented in the first cycle after the next reset
+  function automatic void queue_first_cycle_access(input int d);
+    hsd_tb_axi_txn t;
+    t = env.master[d].make(1'b1, 1'b1);
+    env.master[d].push_first(t);
+    t = env.master[d].make(1'b1, 1'b0);
+    env.master[d].push_first(t);
+  endfunction
+
+  function automatic void check_first_cycle_access(input int d);
+    int unsigned count = 0;
+    for (int i = 0; i < env.master[d].first_cycle.size(); i++) begin
+      hsd_tb_axi_txn t = env.master[d].first_cycle[i];
+      tb_check(t.accepted && t.slverr_expected, $sformatf(
+               "die %0d: %s presented in the first cycle after reset was %s",
+               d,
+               t.describe(),
+               t.accepted ? "accepted after link-up" : "not accepted before link-up"
+               ));
+      count++;
+    end
+    tb_check(count >= 2, $sformatf("die %0d: only %0d first-cycle accesses were made", d, count));
+  endfunction
+
+  // Saturation settings: no back-pressure from the fabric
+  function automatic void saturate();
+    cfg.saturate         = 1'b1;
+    cfg.bready_percent   = 100;
+    cfg.rready_percent   = 100;
+    cfg.slave_ready_pct  = 100;
+    cfg.slave_latency    = 4;
+    cfg.msg_gap_percent  = 0;
+    cfg.msg_rx_buffer    = 32;
+    cfg.msg_return_delay = 2;
+    cfg.st_pause_percent = 0;
+    cfg.st_ready_pct     = 100;
+    cfg.st_max_beats     = 64;
+    cfg.error_percent    = 0;
+    cfg.w_first_percent  = 0;
+    cfg.aw_lead_max      = 0;
+  endfunction
+
+  // User bytes delivered in direction d so far
+  function automatic longint unsigned user_bytes(input int d);
+    return env.msg_model[d].bytes + env.st_model[d].bytes + 64 * env.slave[1-d].w_beats +
+           64 * env.master[1-d].r_beats_total;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  task automatic read_reg(input int d, input logic [15:0] addr, output logic [31:0] data);
+    bit error;
+    env.apb[d].read(addr, data, error);
+    tb_check(!error, $sformatf("die %0d: APB read of %h ended in PSLVERR", d, addr));
+  endtask
+
+  task automatic check_registers();
+    logic [31:0] data;
+    bit          error;
+    for (int d = 0; d < 2; d++) begin
+      read_reg(d, REG_ID, data);
+      tb_check(data == ID_VALUE, $sformatf("die %0d: ID reads %h", d, data));
+      read_reg(d, REG_VERSION, data);
+      tb_check(data == VERSION_VALUE, $sformatf("die %0d: VERSION reads %h", d, data));
+      read_reg(d, REG_LINK_STATUS, data);
+      tb_check(data[3:0] == 4'(LT_ACTIVE) && data[4], $sformatf(
+               "die %0d: LINK_STATUS reads %h with the link up", d, data));
+      env.apb[d].read(REG_UNMAPPED, data, error);
+      tb_check(error && data == '0, $sformatf(
+               "die %0d: unmapped read gave error %b data %h", d, error, data));
+      env.apb[d].write(REG_ID, 32'hFFFF_FFFF, error);
+      tb_check(error, $sformatf("die %0d: write to ID was not refused", d));
+      read_reg(d, REMOTE_WINDOW | REG_ID, data);
+      tb_check(data == ID_VALUE, $sformatf("die %0d: partner ID reads %h", d, data));
+    end
+  endtask
+
+  // Every transmit credit is back once the link is quiet
+  task automatic check_credits_at_rest();
+    logic [31:0] data;
+    int unsigned pool[7];
+    pool = '{POOL_AXI_WR, POOL_AXI_RD, POOL_MSG, POOL_MSG, POOL_MSG, POOL_MSG, POOL_STREAM};
+    for (int d = 0; d < 2; d++) begin
+      for (int c = 0; c < 7; c++) begin
+        read_reg(d, REG_CRED_AVAIL0 + 16'(4 * c), data);
+        tb_check(int'(data[12:0]) == pool[c], $sformatf(
+                 "die %0d: CRED_AVAIL%0d reads %0d at rest, pool %0d", d, c, data[12:0], pool[c]));
+      end
+      for (int c = 0; c < 4; c++) begin
+        tb_check(env.msg[d].tx_credits[c] == MSG_INGRESS_CREDITS, $sformatf(
+                 "die %0d: fabric holds %0d class %0d ingress credits at rest, expected %0d",
+                 d,
+                 env.msg[d].tx_credits[c],
+                 c,
+                 MSG_INGRESS_CREDITS
+                 ));
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task automatic test_basic();
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      traffic(cfg.axi_count, cfg.msg_count, cfg.frame_count);
+      check_registers();
+    join
+  endtask
+
+  // Software retrain under traffic: only back-pressure, nothing lost
+  task automatic test_retrain();
+    logic        [31:0] data;
+    bit                 error;
+    int unsigned        falls;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      traffic(1_000_000, 1_000_000, 1_000_000);
+      begin
+        wait_cycles(3_000);
+        falls = env.st[0].link_falls;
+        read_reg(0, REG_RETRAIN, data);
+        env.apb[0].write(REG_CTRL, CTRL_RESET | CTRL_SW_RETRAIN, error);
+        tb_check(!error, "CTRL write refused");
+        while (env.st[0].link_falls == falls && g_cycle < cfg.max_cycles) @(posedge clk);
+        wait_link_up();
+        read_reg(0, REG_RETRAIN, data);
+        tb_check(data >= 1, $sformatf("RETRAIN counter reads %0d after a software retrain", data));
+        for (int d = 0; d < 2; d++) begin
+          read_reg(d, REG_LINK_DOWN, data);
+          tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after a retrain", d, data));
+        end
+        wait_cycles(4_000);
+        gen_stop = 1'b1;
+      end
+    join
+  endtask
+
+  task automatic axi_directed(input int d);
+    hsd_tb_axi_txn t;
+    int unsigned   lens[$];
+    for (int w = 0; w < 2; w++) begin
+      for (int b = 0; b < 3; b++) begin
+        for (int s = 0; s <= 6; s++) begin
+          case (b)
+            0: lens = '{0, 1, 7, 15};
+            1: lens = '{0, 1, 15, 63, 4096 / (1 << s) - 1};
+            default: lens = '{1, 3, 7, 15};
+          endcase
+          foreach (lens[i]) begin
+            if (lens[i] > 255) continue;
+            while (env.master[d].queued() >= 6) @(posedge clk);
+            t = env.master[d].make_shape(w, b, s, int'(lens[i]), 0);
+            env.master[d].push(t);
+          end
+        end
+      end
+    end
+
+    // Narrow reads of 256 beats, mixed with short ones
+    for (int s = 0; s <= 4; s++) begin
+      for (int k = 0; k < 3; k++) begin
+        while (env.master[d].queued() >= 6) @(posedge clk);
+        t = env.master[d].make_shape(0, int'(AXI_INCR), s, 255, 0);
+        env.master[d].push(t);
+        t = env.master[d].make_shape(0, -1, -1, $urandom_range(3), -1);
+        env.master[d].push(t);
+      end
+    end
+  endtask
+
+  task automatic test_axi_bursts();
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      axi_directed(0);
+      axi_directed(1);
+    join
+  endtask
+
+  task automatic test_axi_order();
+    cfg.one_write_slave = 1'b1;
+    cfg.w_first_percent = 40;
+    cfg.aw_lead_max     = 48;
+    cfg.write_percent   = 70;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      axi_gen(0, cfg.axi_count, 12);
+      axi_gen(1, cfg.axi_count, 12);
+    join
+  endtask
+
+  // Saturated stream and messages with single-beat AXI accesses between them
+  task automatic test_axi_latency();
+    hsd_tb_axi_txn t;
+    saturate();
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      msg_gen(0, 1_000_000);
+      msg_gen(1, 1_000_000);
+      stream_gen(0, 1_000_000);
+      stream_gen(1, 1_000_000);
+      begin
+        for (int i = 0; i < 40; i++) begin
+          wait_cycles($urandom_range(600, 200));
+          for (int d = 0; d < 2; d++) begin
+            t = env.master[d].make_shape(i % 2, -1, -1, 0, 0);
+            env.master[d].push(t);
+          end
+        end
+        wait_cycles(2_000);
+        gen_stop = 1'b1;
+      end
+    join
+    for (int d = 0; d < 2; d++) begin
+      tb_check(env.master[d].writes_done + env.master[d].reads_done == 40, $sformatf(
+               "die %0d: %0d of 40 single-beat accesses completed",
+               d,
+               env.master[d].writes_done + env.master[d].reads_done
+               ));
+      tb_check(env.master[d].max_latency <= longint'(cfg.latency_bound), $sformatf(
+               "die %0d: AXI response took %0d cycles, bound %0d",
+               d,
+               env.master[d].max_latency,
+               cfg.latency_bound
+               ));
+      $display("RESULT axi_latency die %0d worst %0d cycles (bound %0d)", d,
+               env.master[d].max_latency, cfg.latency_bound);
+    end
+  endtask
+
+  // One class held at its fabric credits while the others keep flowing
+  task automatic test_msg_block();
+    int          blocked;
+    int unsigned start_count[4];
+    cfg.msg_rx_buffer = 6;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    blocked = (cfg.msg_block_class >= 0) ? cfg.msg_block_class : int'($urandom_range(3));
+    fork
+      msg_gen(0, cfg.msg_count);
+      msg_gen(1, cfg.msg_count);
+      begin
+        wait_cycles(500);
+        for (int d = 0; d < 2; d++) env.msg[d].blocked[blocked] = 1'b1;
+        for (int c = 0; c < 4; c++) start_count[c] = env.msg[1].received_count[c];
+        wait_cycles(4_000);
+        for (int c = 0; c < 4; c++) begin
+          if (c == blocked) continue;
+          tb_check(env.msg[1].received_count[c] - start_count[c] >= 20,
+                   $sformatf("class %0d delivered %0d messages while class %0d was blocked", c,
+                             env.msg[1].received_count[c] - start_count[c], blocked));
+        end
+        for (int d = 0; d < 2; d++) env.msg[d].blocked[blocked] = 1'b0;
+        wait_cycles(2_000);
+        gen_stop = 1'b1;
+      end
+    join
+  endtask
+
+  task automatic test_stream_keep();
+    cfg.st_max_beats = 24;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      stream_gen(0, cfg.frame_count);
+      stream_gen(1, cfg.frame_count);
+    join
+  endtask
+
+  // Accesses in the first cycle after reset; message and stream ingress held off
+  task automatic test_first_access();
+    while (!(env.st[0].rst_pre && env.st[1].rst_pre)) @(posedge clk);
+    wait_cycles(8);
+    for (int d = 0; d < 2; d++) begin
+      tb_check(env.apb[d].first_done, $sformatf("die %0d: no APB access in the first cycle", d));
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int i = 0; i < 8; i++) env.msg[d].push(2'(i));
+      env.stream[d].push(env.stream[d].make());
+    end
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    for (int d = 0; d < 2; d++) check_first_cycle_access(d);
+    traffic(cfg.axi_count / 2, cfg.msg_count / 2, cfg.frame_count / 2);
+  endtask
+
+  // Reset of one die under traffic in both directions
+  task automatic test_reset(input int die);
+    int                 partner;
+    int unsigned        falls;
+    logic        [31:0] data;
+    partner = 1 - die;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      traffic(1_000_000, 1_000_000, 1_000_000);
+      begin
+        wait_cycles(3_000);
+        falls = env.st[partner].link_falls;
+        env.start_reset(die, 32);
+        while (env.st[die].rst_pre) @(posedge clk);
+        queue_first_cycle_access(die);
+        env.apb[die].first_armed = 1'b1;
+        while (!env.st[die].rst_pre) @(posedge clk);
+        wait_cycles(8);
+        tb_check(env.apb[die].first_done, "no APB access in the first cycle after reset");
+        wait_link_up();
+        read_reg(partner, REG_LINK_DOWN, data);
+        tb_check(data >= 1, $sformatf(
+                 "die %0d: LINK_DOWN reads %0d after the partner's reset", partner, data));
+        for (int d = 0; d < 2; d++) begin
+          read_reg(d, REG_AXI_DISCARD, data);
+          $display("die %0d: AXI_DISCARD %0d", d, data);
+          read_reg(d, REG_MSG_DISCARD, data);
+          $display("die %0d: MSG_DISCARD %0d", d, data);
+          read_reg(d, REG_ST_DISCARD, data);
+          $display("die %0d: STREAM_DISCARD %0d", d, data);
+        end
+        tb_check(env.st[partner].link_falls >= env.partner_falls_at_reset[die],
+                 $sformatf("die %0d never saw the link go down after die %0d was reset", partner,
+                           die));
+        check_first_cycle_access(die);
+        wait_cycles(6_000);
+        gen_stop = 1'b1;
+      end
+    join
+  endtask
+
+  // Saturated traffic: slot use and user-data rate, then goodput under errors
+  task automatic measure(input int unsigned cycles, output longint unsigned bytes[2],
+                         output longint unsigned used[2], output longint unsigned flits[2]);
+    longint unsigned start[2];
+    for (int d = 0; d < 2; d++) begin
+      start[d] = user_bytes(d);
+      env.slots[d].clear();
+      env.slots[d].counting = 1'b1;
+    end
+    wait_cycles(cycles);
+    for (int d = 0; d < 2; d++) begin
+      env.slots[d].counting = 1'b0;
+      bytes[d] = user_bytes(d) - start[d];
+      used[d] = env.slots[d].used_slots;
+      flits[d] = env.slots[d].data_flits + env.slots[d].null_flits;
+    end
+  endtask
+
+  task automatic saturate_traffic();
+    fork
+      axi_gen(0, 100_000_000, 8);
+      axi_gen(1, 100_000_000, 8);
+      msg_gen(0, 100_000_000);
+      msg_gen(1, 100_000_000);
+      stream_gen(0, 100_000_000);
+      stream_gen(1, 100_000_000);
+    join
+  endtask
+
+  task automatic test_throughput();
+    longint unsigned bytes     [2];
+    longint unsigned used      [2];
+    longint unsigned flits     [2];
+    real             slot_rate;
+    real             user_rate;
+    saturate();
+    cfg.write_percent = 50;
+    cfg.max_len = 63;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      saturate_traffic();
+      begin
+        wait_cycles(5_000);
+        measure(cfg.measure_cycles, bytes, used, flits);
+        for (int d = 0; d < 2; d++) begin
+          slot_rate = real'(used[d]) / (15.0 * real'(cfg.measure_cycles) / 4.0);
+          user_rate = real'(bytes[d]) / real'(cfg.measure_cycles);
+          $display(
+              "RESULT slot_use dir %0d %0.4f of slot capacity (%0d slots, %0d flits, target 0.97)",
+              d, slot_rate, used[d], flits[d]);
+          $display("RESULT user_data dir %0d %0.2f bytes per cycle, %0.1f Gb/s", d, user_rate,
+                   user_rate * 8.0 * 0.4);
+          tb_check(slot_rate >= 0.97, $sformatf("dir %0d: slot use %0.4f below 0.97", d, slot_rate
+                   ));
+        end
+        gen_stop = 1'b1;
+      end
+    join
+  endtask
+
+  task automatic test_goodput();
+    longint unsigned        clean [2];
+    longint unsigned        noisy [2];
+    longint unsigned        used  [2];
+    longint unsigned        flits [2];
+    real                    ratio;
+    logic            [31:0] data;
+    saturate();
+    cfg.max_len = 63;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    fork
+      saturate_traffic();
+      begin
+        wait_cycles(5_000);
+        measure(cfg.measure_cycles, clean, used, flits);
+        for (int d = 0; d < 2; d++) begin
+          read_reg(d, REG_CRC_ERR, data);
+          read_reg(d, REG_RETRAIN, data);
+          read_reg(d, REG_REPLAY, data);
+        end
+        for (int d = 0; d < 2; d++) u_channel.set_flit_error_rate(d, cfg.flit_error_rate);
+        measure(cfg.measure_cycles, noisy, used, flits);
+        for (int d = 0; d < 2; d++) u_channel.set_flit_error_rate(d, 0.0);
+        for (int d = 0; d < 2; d++) begin
+          read_reg(d, REG_CRC_ERR, data);
+          $display("RESULT crc_errors die %0d %0d", d, data);
+          tb_check(data > 0, $sformatf("die %0d: no CRC error counted under injected errors", d));
+          read_reg(d, REG_REPLAY, data);
+          $display("RESULT replays die %0d %0d", d, data);
+          read_reg(d, REG_RETRAIN, data);
+          tb_check(data == 0, $sformatf(
+                   "die %0d: %0d retrains at a flit error rate of %g", d, data, cfg.flit_error_rate
+                   ));
+        end
+        for (int d = 0; d < 2; d++) begin
+          ratio = real'(noisy[d]) / real'((clean[d] > 0) ? clean[d] : 1);
+          $display(
+              "RESULT goodput dir %0d %0.4f of the error-free run (%0d and %0d bytes, flit error rate %g, target 0.95)",
+              d, ratio, noisy[d], clean[d], cfg.flit_error_rate);
+          tb_check(ratio >= 0.95, $sformatf("dir %0d: goodput %0.4f below 0.95", d, ratio));
+        end
+        gen_stop = 1'b1;
+      end
+    join
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  task automatic finish_test();
+    int unsigned errors;
+    wait_idle(100_000);
+    env.final_check();
+    tb_check(env.st[0].link_up && env.st[1].link_up, "link not up at the end of the test");
+    if (env.st[0].link_up && env.st[1].link_up) check_credits_at_rest();
+    errors = u_channel.monitor_errors();
+    tb_check(errors == 0, $sformatf("flit monitor found %0d errors", errors));
+    env.report();
+    u_channel.report();
+    if (g_errors == 0 && g_checks > 0) begin
+      $display("%0d checks", g_checks);
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d of %0d checks failed", g_errors, g_checks);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    cfg = new();
+    cfg.read_plusargs();
+    env =
+        new(cfg, die_a, die_b, sub_a, sub_b, mgr_a, mgr_b, msg_a, msg_b, st_a, st_b, apb_a, apb_b);
+
+    // Both dies start in reset, with nothing relying on initial values
+    die_a.rst_n = 1'b0;
+    die_b.rst_n = 1'b0;
+    env.start_reset(0, 32);
+    env.start_reset(1, 32);
+    if (cfg.test_name == "first_access") begin
+      queue_first_cycle_access(0);
+      queue_first_cycle_access(1);
+      env.apb[0].first_armed = 1'b1;
+      env.apb[1].first_armed = 1'b1;
+    end
+    fork
+      env.run();
+    join_none
+
+    case (cfg.test_name)
+      "basic":        test_basic();
+      "axi_bursts":   test_axi_bursts();
+      "axi_order":    test_axi_order();
+      "axi_latency":  test_axi_latency();
+      "msg_block":    test_msg_block();
+      "stream_keep":  test_stream_keep();
+      "first_access": test_first_access();
+      "reset_a":      test_reset(0);
+      "reset_b":      test_reset(1);
+      "retrain":      test_retrain();
+      "throughput":   test_throughput();
+      "goodput":      test_goodput();
+      default:        $fatal(1, "unknown test %s", cfg.test_name);
+    endcase
+    finish_test();
+  end
+
+endmodule
