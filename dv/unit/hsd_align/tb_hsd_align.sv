@@ -174,6 +174,30 @@ module tb_hsd_align;
     end
   end
 
+  // A search drops every delay at once. With +search_in_traffic the skews
+  // stay across a retrain, and the two words after the search, still in the
+  // old framing, must come out of each lane without its delay.
+  bit          search_in_traffic;
+  bit          search_armed;
+  int unsigned search_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && search_armed && tx_cycle >= search_cycle + 2 &&
+        tx_cycle <= search_cycle + 3) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (live[p]) begin
+          int unsigned sent;
+          sent = (tx_cycle - 1 - LATENCY - skew[p] / WORD_W) % TX_HIST;
+          checks++;
+          if (out_word[p] !== tx_hist[p][sent]) begin
+            fail($sformatf("lane %0d word %h after a search, expected %h without delay", p,
+                           out_word[p], tx_hist[p][sent]));
+          end
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Scenario
   // ==========================================================================
@@ -249,6 +273,7 @@ module tb_hsd_align;
       @(negedge clk);
       search = 1'b1;
       channel_step();
+      search_cycle = tx_cycle;
       @(negedge clk);
       search = 1'b0;
       channel_step();
@@ -349,6 +374,7 @@ module tb_hsd_align;
     void'($value$plusargs("done_bound=%d", done_bound));
     void'($value$plusargs("enable_drops=%d", enable_drops));
     edge_drive    = $test$plusargs("edge_drive");
+    search_in_traffic = $test$plusargs("search_in_traffic");
 
     errors        = 0;
     checks        = 0;
@@ -385,8 +411,10 @@ module tb_hsd_align;
 
     // Retrains with new skews, entered while traffic runs
     for (int r = 0; r < retrains; r++) begin
-      choose_skews();
+      if (!search_in_traffic) choose_skews();
+      search_armed = search_in_traffic;
       train_and_check(1'b1);
+      search_armed = 1'b0;
     end
 
     // Resets under traffic, then a search in the first cycle after reset

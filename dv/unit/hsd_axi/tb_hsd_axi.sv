@@ -186,6 +186,44 @@ module tb_hsd_axi #(
   `HSD_AXI_DUT(0, sub_if0, mgr_if0)
   `HSD_AXI_DUT(1, sub_if1, mgr_if1)
 
+  // Packer: the testbench keeps its own count of the slots at hand. Four are
+  // written whenever four are at hand, and fewer only in a cycle in which no
+  // slot was generated.
+  int unsigned pack_hand   [NUM_DIES];
+  int unsigned pack_expect [NUM_DIES];
+  bit          pack_armed  [NUM_DIES];
+
+  function automatic void pack_step(input int d, input bit clear, input bit advance,
+                                    input int unsigned generated, input bit out_valid,
+                                    input int unsigned out_count);
+    int unsigned at_hand;
+    if (pack_armed[d]) begin
+      check(out_valid == (pack_expect[d] != 0) && (!out_valid || out_count == pack_expect[d]),
+            $sformatf("die%0d: packer wrote %0d slots, expected %0d", d,
+                      out_valid ? out_count : 0, pack_expect[d]));
+    end
+    pack_armed[d] = 1'b0;
+    if (clear) begin
+      pack_hand[d] = 0;
+    end else if (advance) begin
+      at_hand = pack_hand[d] + generated;
+      if (at_hand >= SLOTS_PER_CHUNK) pack_expect[d] = SLOTS_PER_CHUNK;
+      else if (generated == 0) pack_expect[d] = at_hand;
+      else pack_expect[d] = 0;
+      pack_hand[d]  = at_hand - pack_expect[d];
+      pack_armed[d] = 1'b1;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    pack_step(0, rst_n[0] !== 1'b1 || link_clear[0] !== 1'b0, u_dut0.u_egress.advance === 1'b1,
+              u_dut0.u_egress.gen_count, u_dut0.u_egress.out_valid_r,
+              u_dut0.u_egress.out_count_r);
+    pack_step(1, rst_n[1] !== 1'b1 || link_clear[1] !== 1'b0, u_dut1.u_egress.advance === 1'b1,
+              u_dut1.u_egress.gen_count, u_dut1.u_egress.out_valid_r,
+              u_dut1.u_egress.out_count_r);
+  end
+
   // Bits above the design's widths read as zero
   if (ID_W < 8) begin : g_id_pad
     assign sub_if0.bid[7:ID_W]  = '0;

@@ -379,6 +379,39 @@ module tb_hsd_dll_ctl;
     end
   end
 
+  // Every tracking move of the data code follows the target rule, with the
+  // target taken as the sum of the reported edges. Clipped edges are skipped
+  // because the target itself is not clipped.
+  code_t step_code  [NUM_PHY_LANES];
+  bit    step_armed [NUM_PHY_LANES];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (rst_n && track_en && sweep_done && lane_pass[p]) begin
+        if (step_armed[p] && data_code[p] != step_code[p] && eye_lo[p] > 0 &&
+            eye_hi[p] < NUM_CODES - 1) begin
+          int target;
+          int code;
+          target = int'(eye_lo[p]) + int'(eye_hi[p]);
+          code   = int'(step_code[p]);
+          checks++;
+          if (int'(data_code[p]) == code + 1 && target < 2 * code + 2) begin
+            fail($sformatf("lane %0d data code stepped up from %0d with target %0d", p, code,
+                           target));
+          end
+          if (int'(data_code[p]) == code - 1 && target > 2 * code - 2) begin
+            fail($sformatf("lane %0d data code stepped down from %0d with target %0d", p, code,
+                           target));
+          end
+        end
+        step_code[p]  <= data_code[p];
+        step_armed[p] <= 1'b1;
+      end else begin
+        step_armed[p] <= 1'b0;
+      end
+    end
+  end
+
   // Edge of the chosen data eye nearest either end of the range, in codes
   function automatic int end_margin(input int p);
     int lo;
@@ -406,6 +439,18 @@ module tb_hsd_dll_ctl;
   int unsigned disabled_lanes = 1;
   int unsigned resets = 0;
   int unsigned min_width_arg = 8;
+  int unsigned idle_cycles = 0;
+
+  // Outputs stay idle after a reset until a sweep is started
+  task automatic check_idle(input int unsigned n);
+    for (int c = 0; c < n; c++) begin
+      run_cycles(1);
+      checks++;
+      if (sweep_done !== 1'b0 || lane_pass !== '0 || retrain_req !== 1'b0) begin
+        fail($sformatf("output active %0d cycles after reset without a sweep", c + 1));
+      end
+    end
+  endtask
 
   task automatic place_eye(input int p);
     lane_model l;
@@ -625,6 +670,7 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("disabled_lanes=%d", disabled_lanes));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("min_width=%d", min_width_arg));
+    void'($value$plusargs("idle_cycles=%d", idle_cycles));
 
     errors           = 0;
     checks           = 0;
@@ -644,6 +690,7 @@ module tb_hsd_dll_ctl;
     @(negedge clk);
     rst_n = 1'b1;
     phy_step();
+    check_idle(idle_cycles);
 
     // Static eyes give exact results
     train(1'b1);
@@ -662,6 +709,7 @@ module tb_hsd_dll_ctl;
       if (sweep_done !== 1'b0 || lane_pass !== '0 || retrain_req !== 1'b0) begin
         fail("training state survived the reset");
       end
+      check_idle(idle_cycles);
       for (int p = 0; p < NUM_PHY_LANES; p++) lanes[p].drift_dir = 0;
       train(1'b1);
       set_drift();

@@ -152,6 +152,7 @@ module tb_hsd_replay;
   replay_mode_e prev_mode;
   seq_t         prev_seq;
   bit           evt_replay_seen;
+  bit           first_flit;
 
   // Window model, acks applied as the DUT does
   seq_t         mb;
@@ -219,6 +220,7 @@ module tb_hsd_replay;
     prev_mode       = RP_NULL;
     prev_seq        = '0;
     evt_replay_seen = 0;
+    first_flit      = 1;
     mb              = '0;
     ack_due.delete();
     ack_val.delete();
@@ -251,6 +253,10 @@ module tb_hsd_replay;
       trig = 1;
     end
     if (trig) `CHECK(m == RP_NULL, ("flit after a replay trigger is %s, not the gap null", m.name()))
+
+    // Reset and link clear drop any replay request
+    if (first_flit) `CHECK(m == RP_NEW, ("first flit after a clear is %s, not new", m.name()))
+    first_flit = 0;
 
     cand = prev_seq + 1'b1;
     if (prev_mode == RP_REPLAY && seq_dist(mb, cand) > window_count()) begin
@@ -722,6 +728,25 @@ module tb_hsd_replay;
           while (sent_abs < 60 + r * 17) @(posedge clk);
           wait_cycles(r);
           pulse_clear();
+        end
+        data_limit = 300;
+        drain(20000);
+      end
+
+      // Resets and link clears at every phase of a flit under traffic
+      "restart": begin
+        data_limit = 1000;
+        for (int r = 0; r < 8; r++) begin
+          while (sent_abs < 40 + r * 9) @(posedge clk);
+          wait_cycles(r);
+          if (r % 2) begin
+            @(negedge clk);
+            rst_n = 1'b0;
+            @(negedge clk);
+            rst_n = 1'b1;
+          end else begin
+            pulse_clear();
+          end
         end
         data_limit = 300;
         drain(20000);

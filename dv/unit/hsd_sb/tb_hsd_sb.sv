@@ -403,8 +403,35 @@ module tb_hsd_sb;
     end
   endtask
 
+  // Exact quiet time after a reset of one side, with +quiet_exact. Only
+  // resets from reset_side are measured, because they change at a clock
+  // edge through a nonblocking assignment.
+  bit quiet_exact;
+  bit quiet_armed [SIDES];
+  bit quiet_open  [SIDES];
+  int quiet_count [SIDES];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (!rst_n[s]) begin
+        quiet_count[s] = 0;
+        quiet_open[s]  = quiet_armed[s];
+      end else if (quiet_open[s]) begin
+        if (req_ready[s][TRAIN] || req_ready[s][REG]) begin
+          quiet_open[s] = 1'b0;
+          `CHECK(quiet_count[s] == QUIET_CYCLES && req_ready[s][TRAIN] && req_ready[s][REG],
+                 $sformatf("side %0d: ready after %0d quiet cycles, expected %0d", s,
+                           quiet_count[s], QUIET_CYCLES))
+        end else begin
+          quiet_count[s]++;
+        end
+      end
+    end
+  end
+
   task automatic reset_side(input int s);
     epoch[s]++;
+    quiet_armed[s] = quiet_exact;
     rst_n[s] <= 1'b0;
     for (int k = 0; k < KINDS; k++) begin
       req_valid[s][k] <= 1'b0;
@@ -709,6 +736,7 @@ module tb_hsd_sb;
   initial begin
     if (!$value$plusargs("count=%d", count)) count = 20;
     debug = $test$plusargs("debug");
+    quiet_exact = $test$plusargs("quiet_exact");
     if (!$value$plusargs("per_mille=%d", per_mille)) per_mille = 150;
     timeout          = 16'd2500;
     retry_limit      = 4'd3;
