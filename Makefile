@@ -16,7 +16,7 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint test elab mutants model clean synth
+.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr
 
 all: ci
 
@@ -41,12 +41,27 @@ test: $(DPI_LIB)
 	  --out $(BUILD)/tests $(if $(ONLY),--only '$(ONLY)')
 
 # ----------------------------------------------------------------------------
+# Measured targets, each one test of the suite
+# ----------------------------------------------------------------------------
+training-time:
+	$(MAKE) test ONLY='^train_basic$$'
+
+drift:
+	$(MAKE) test ONLY='^train_drift$$'
+
+throughput:
+	$(MAKE) test ONLY='^top_throughput$$'
+
+goodput:
+	$(MAKE) test ONLY='^top_goodput$$'
+
+# ----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
 # ----------------------------------------------------------------------------
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr hsd_slot_queue
 
 mutants: $(DPI_LIB)
-	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=),@echo "mutants: no unit enabled")
+	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS),@echo "mutants: no unit enabled")
 
 # ----------------------------------------------------------------------------
 # Elaboration check
@@ -71,14 +86,41 @@ SYNTH_OUT    := $(BUILD)/syn
 
 # The RAM wrappers are black boxes until they map to the PDK macros, so the
 # paths at their pins are timed against estimated times, not the macros.
-synth:
-	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "synth: missing $$lib"; exit 1; }; done
+SYNTH_ENV    := SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" SYNTH_RESET=i_rst_n \
+                SYNTH_BLACKBOXES="$(RAM_WRAPPERS)" SYNTH_THREADS=$(JOBS) SYNTH_PATHS=20
+
+check-platform:
+	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
+
+synth: check-platform
 	mkdir -p $(SYNTH_OUT)
-	SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" SYNTH_RESET=i_rst_n \
-	  SYNTH_KEEP="$(UNITS)" SYNTH_GROUPS="$(UNITS:hsd_%=u_%)" SYNTH_BLACKBOXES="$(RAM_WRAPPERS)" \
-	  SYNTH_THREADS=$(JOBS) SYNTH_PATHS=20 \
+	$(SYNTH_ENV) SYNTH_KEEP="$(UNITS)" SYNTH_GROUPS="$(UNITS:hsd_%=u_%)" \
 	  $(SYNTH_CMD) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(SYNTH_OUT) 2>&1 | tee $(SYNTH_OUT)/synth.log; \
 	  test $${PIPESTATUS[0]} -eq 0
+
+# ----------------------------------------------------------------------------
+# Place and route of each unit at the slow and fast corners (outside CI)
+# ----------------------------------------------------------------------------
+# The units that hold RAM wrappers wait for the macro mapping, and hsd_axi
+# and hsd_msg are also past the size that is laid out whole.
+PNR_UNITS ?= hsd_ltsm hsd_sb hsd_credit hsd_lane_map hsd_csr hsd_tx hsd_rx \
+             hsd_align hsd_dll_ctl
+PNR_OUT   := $(CURDIR)/$(BUILD)/pnr
+
+pnr: check-platform
+	status=0; for unit in $(PNR_UNITS); do \
+	  out=$(PNR_OUT)/$$unit; rm -rf $$out; mkdir -p $$out; \
+	  if ! $(SYNTH_ENV) $(SYNTH_CMD) $$unit $(RTL_LIST) syn/$(TOP).sdc $$out/syn \
+	      > $$out/synth.log 2>&1; then \
+	    echo "$$unit: synthesis failed ($$out/synth.log)"; status=1; continue; \
+	  fi; \
+	  if ! $(MAKE) -C $$out -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	      DESIGN_NAME=$$unit WORK_HOME=$$out SYNTH_NETLIST_FILES=$$out/syn/$$unit.v \
+	      NUM_CORES=$(JOBS) $(PNR_FLOW_ARGS) finish > $$out/flow.log 2>&1; then \
+	    echo "$$unit: layout failed ($$out/flow.log)"; status=1; continue; \
+	  fi; \
+	  python3 syn/check_layout.py $$out/logs/asap7/$$unit/base || status=1; \
+	done; exit $$status
 
 # ----------------------------------------------------------------------------
 # Murphi models (outside CI)

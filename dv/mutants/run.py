@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import shutil
@@ -18,6 +19,7 @@ def main():
     parser.add_argument('--units', nargs='+', required=True)
     parser.add_argument('--dpi', required=True)
     parser.add_argument('--out', default='build/mutants')
+    parser.add_argument('--jobs', type=int, default=os.cpu_count())
     options = parser.parse_args()
 
     check_template = os.environ.get('SIM_CHECK_CMD')
@@ -39,8 +41,17 @@ def main():
     if not rows:
         sys.exit('no mutants for the given units')
 
-    killed = survived = broken = 0
-    for row in rows:
+    def find_test(name):
+        for dirpath, _, files in os.walk(os.path.join(root, 'dv')):
+            if 'tests.list' in files:
+                with open(os.path.join(dirpath, 'tests.list')) as handle:
+                    for line in handle:
+                        words = line.split()
+                        if words and words[0] == name:
+                            return words
+        return None
+
+    def run_mutant(row):
         work = os.path.join(root, options.out, row['id'])
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree(os.path.join(root, 'rtl'), os.path.join(work, 'rtl'))
@@ -49,34 +60,24 @@ def main():
         target = os.path.join(work, row['file'])
         with open(target) as handle:
             lines = handle.read().split('\n')
+
         # Edits above a drawn line move it: take the exact text nearest its
         # recorded line number
         recorded = int(row['line']) - 1
         matches = [i for i, text in enumerate(lines) if text.strip() == row['old']]
         if not matches:
-            print(f'{row["id"]}  LINE GONE   {row["file"]}:{row["line"]}')
-            broken += 1
-            continue
+            return row, 'LINE GONE'
         index = min(matches, key=lambda i: abs(i - recorded))
         lines[index] = lines[index].replace(row['old'], row['new'])
         with open(target, 'w') as handle:
             handle.write('\n'.join(lines))
 
-        test_line = None
-        for dirpath, _, files in os.walk(os.path.join(root, 'dv')):
-            if 'tests.list' in files:
-                with open(os.path.join(dirpath, 'tests.list')) as handle:
-                    for line in handle:
-                        words = line.split()
-                        if words and words[0] == row['test']:
-                            test_line = words
+        test_line = find_test(row['test'])
         if test_line is None:
-            sys.exit(f'{row["id"]}: test {row["test"]} is not listed')
+            return row, 'NO TEST'
         check = check_template.format(files=test_line[1], top=test_line[2])
         if subprocess.run(check, shell=True, cwd=work, capture_output=True).returncode != 0:
-            print(f'{row["id"]}  NO BUILD    {row["file"]}:{row["line"]}')
-            broken += 1
-            continue
+            return row, 'NO BUILD'
 
         result = subprocess.run(
             [sys.executable, os.path.join(root, 'dv/run_tests.py'), '--lists', 'dv/**/tests.list',
@@ -85,14 +86,22 @@ def main():
             cwd=work, capture_output=True, text=True)
         timed_out = 'wall-clock limit' in result.stdout
         if result.returncode != 0 and not timed_out:
-            killed += 1
-            verdict = 'KILLED'
-        elif row['id'] in waived:
-            verdict = 'WAIVED'
-        else:
-            survived += 1
-            verdict = 'SURVIVED' if not timed_out else 'SURVIVED (wall-clock limit, no kill)'
-        print(f'{row["id"]}  {verdict:10s}  {row["file"]}:{row["line"]}  {row["test"]}', flush=True)
+            return row, 'KILLED'
+        if row['id'] in waived:
+            return row, 'WAIVED'
+        return row, 'SURVIVED' if not timed_out else 'SURVIVED (wall-clock limit, no kill)'
+
+    killed = survived = broken = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for row, verdict in pool.map(run_mutant, rows):
+            if verdict == 'KILLED':
+                killed += 1
+            elif verdict.startswith('SURVIVED'):
+                survived += 1
+            elif verdict != 'WAIVED':
+                broken += 1
+            print(f'{row["id"]}  {verdict:10s}  {row["file"]}:{row["line"]}  {row["test"]}',
+                  flush=True)
 
     print(f'mutants: {killed} killed, {survived} survived, {broken} not run')
     return 1 if survived or broken else 0
