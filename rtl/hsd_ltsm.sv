@@ -698,11 +698,13 @@ module hsd_ltsm
       evt_retrain_r    <= evt_retrain_nxt;
       evt_train_fail_r <= evt_train_fail_nxt;
       link_active_r    <= (state_nxt == LT_ACTIVE);
+      // Null flits go on through the retrain state, because a partner that
+      // has not yet heard the RETRAIN report still checks every flit.
       unique case (state_nxt)
-        LT_DLL_TRAIN:                              pattern_r <= PAT_PRBS;
-        LT_ALIGN, LT_REPAIR, LT_PARAM, LT_RETRAIN: pattern_r <= PAT_TBLOCK;
-        LT_ACTIVE:                                 pattern_r <= PAT_FLIT;
-        default:                                   pattern_r <= PAT_OFF;
+        LT_DLL_TRAIN:                  pattern_r <= PAT_PRBS;
+        LT_ALIGN, LT_REPAIR, LT_PARAM: pattern_r <= PAT_TBLOCK;
+        LT_ACTIVE, LT_RETRAIN:         pattern_r <= PAT_FLIT;
+        default:                       pattern_r <= PAT_OFF;
       endcase
     end
   end

@@ -200,8 +200,8 @@ handshake
 6 Parameter     Training      The PARAM step is complete and its checks pass
 exchange        block
 7 Active        Flit          A retrain trigger or a link-down event
-8 Retrain       Training      The RETRAIN step is complete, then clock check
-                block
+8 Retrain       Flit (null    The RETRAIN step is complete, then clock check
+                flits only)
 ==============  ============  =================================================
 
 Training Messages
@@ -319,7 +319,9 @@ In the active state any of the following starts a retrain: ``i_rx_crc_burst``,
 ``i_sw_retrain``, the partner's RETRAIN report, or ``i_rx_framed`` still low
 65,536 cycles after the entry to the active state. The machine then enters
 the retrain state with ``o_link_active`` low and ``o_link_up`` high, pulses
-``o_evt_retrain``, and sends a RETRAIN report. When the RETRAIN step is
+``o_evt_retrain``, and sends a RETRAIN report. Its lanes keep carrying flits,
+all of them null flits, until the RETRAIN step is complete, because the
+partner checks every flit until it has heard the report. When the RETRAIN step is
 complete it runs clock check, DLL training, alignment, lane repair and a
 parameter confirmation, and returns to the active state.
 

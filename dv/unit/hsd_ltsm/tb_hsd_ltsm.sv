@@ -349,10 +349,10 @@ module tb_hsd_ltsm;
 
   function automatic tx_pattern_e pattern_of(input ltsm_state_e st);
     case (st)
-      LT_DLL_TRAIN:                              return PAT_PRBS;
-      LT_ALIGN, LT_REPAIR, LT_PARAM, LT_RETRAIN: return PAT_TBLOCK;
-      LT_ACTIVE:                                 return PAT_FLIT;
-      default:                                   return PAT_OFF;
+      LT_DLL_TRAIN:                  return PAT_PRBS;
+      LT_ALIGN, LT_REPAIR, LT_PARAM: return PAT_TBLOCK;
+      LT_ACTIVE, LT_RETRAIN:         return PAT_FLIT;
+      default:                       return PAT_OFF;
     endcase
   endfunction
 
