@@ -331,8 +331,8 @@ module hsd_msg_stx
     i_tvalid && !o_tready |=> i_tvalid)
   else $error("hsd_msg_stx: TVALID dropped before TREADY");
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    req_valid_r && !i_cred_gnt |=> req_valid_r && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !i_link_clear && req_valid_r && !i_cred_gnt |=> req_valid_r && $stable(
       o_cred_req_slots
   ))
   else $error("hsd_msg_stx: credit request changed before its grant");

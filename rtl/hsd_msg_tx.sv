@@ -334,8 +334,8 @@ module hsd_msg_tx
     else $error("hsd_msg_tx: class %0d grant queue overflow", c);
   end
   a_wr_stall_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    (wr_state_r == WR_DATA) && !i_wr_ready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !i_link_clear && (wr_state_r == WR_DATA) && !i_wr_ready |=> $stable(
       ram_rdata
   ))
   else $error("hsd_msg_tx: held message changed during a stall");

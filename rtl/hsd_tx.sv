@@ -378,12 +378,12 @@ module hsd_tx
     (o_egr_take != '0) |-> (mode_r == RP_NEW))
   else $error("hsd_tx: chunk taken outside a new flit");
   a_pre_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    o_beat_pre |=> beat_cycle || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !i_link_clear && o_beat_pre |=> beat_cycle)
   else $error("hsd_tx: beat pre without a beat");
   a_flit_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    beat_cycle && (idx_r != LAST_BEAT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !i_link_clear && beat_cycle && (idx_r != LAST_BEAT)
       |=> (role_r == ROLE_UPPER) || (beat_cycle && idx_r == $past(
       idx_r
   ) + 2'd1))
