@@ -374,6 +374,7 @@ module tb_top;
   longint unsigned flits_seen  [2];
   int unsigned     resets_seen [2];
   bit              relink_clear[2];
+  bit              relink_down [2];
 
   // Flits for the slot count, and monitor state cleared across link-downs
   always @(negedge clk) begin
@@ -385,8 +386,10 @@ module tb_top;
           relink_clear[1] = 1'b1;
           clear_flit_state();
         end
-        if (relink_clear[d] && env.st[d].link_up) begin
+        if (relink_clear[d] && !env.st[d].link_up) relink_down[d] = 1'b1;
+        if (relink_clear[d] && relink_down[d] && env.st[d].link_up) begin
           relink_clear[d] = 1'b0;
+          relink_down[d]  = 1'b0;
           clear_flit_state();
         end
       end
