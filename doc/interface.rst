@@ -55,7 +55,7 @@ The parameters of ``hsd_top`` are listed below. All other sizes are fixed.
 ==============  =======  ====================================================
 Parameter       Default  Meaning
 ==============  =======  ====================================================
-``AXI_ID_W``    8        AXI ID width of both AXI ports (1 to 16)
+``AXI_ID_W``    8        AXI ID width of both AXI ports (1 to 8)
 ``AXI_ADDR_W``  64       AXI address width of both AXI ports (12 to 64)
 ``AXI_USER_W``  0        AW and AR user width (0 to 8); with 0 the user ports
                          are one bit wide, ignored on input and driven low
@@ -255,11 +255,16 @@ AXI manager       No valid,    Issues nothing new.       Issues nothing new
                                                          already started.
 Message ingress   No credit    No credit is returned.    No credit is
                   returned                               returned.
-Message egress    No valid     No valid.                 Delivers messages
-                                                         already received.
+Message egress    No valid     A message already on the  Delivers messages
+                               port stays until taken.   already received.
+                               The receive queues are
+                               empty.
 Stream ingress    TREADY low   TREADY low.               TREADY low.
-Stream egress     TVALID low   TVALID low, except for    Delivers beats
-                               the abort beat below.     already received.
+Stream egress     TVALID low   A beat already on the     Delivers beats
+                               port stays until taken,   already received.
+                               followed by the abort
+                               beat below if its frame
+                               was open.
 APB               PREADY low   Local registers work.     Local registers
                                Remote accesses work      work. Remote
                                once the sideband         accesses work.
