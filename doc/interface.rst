@@ -337,6 +337,11 @@ AXI reads and writes                   No ordering between reads and writes,
                                        or between different IDs, as in AXI4.
 =====================================  ======================================
 
+Because an arbiter turn is never skipped for a partly filled chunk, a
+single-beat AXI request completes within 2,000 cycles while the message and
+stream channels are saturated, provided that the partner's fabric answers it
+within 100 cycles.
+
 .. include:: interface/physical.rst
 
 .. include:: interface/training.rst

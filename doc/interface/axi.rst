@@ -3,7 +3,7 @@
 .. ============================================================================
 
 AXI
----
+===
 
 The subordinate port takes requests from a local fabric master and forwards
 them over the link, and the manager port issues the partner's requests to a
@@ -16,7 +16,7 @@ burst type, size and length up to 4 KB is forwarded with all of its address
 channel fields unchanged.
 
 Subordinate Port
-~~~~~~~~~~~~~~~~
+----------------
 
 The subordinate accepts up to 64 writes and 64 reads. A write counts from its
 AW handshake to its B handshake, and a read from its AR handshake until its
@@ -62,7 +62,7 @@ of one ID come in request order and every burst ends with RLAST after exactly
 ARLEN+1 beats. The B and R outputs are registers.
 
 Manager Port
-~~~~~~~~~~~~
+------------
 
 The manager keeps three receive queues: AW (64 requests), AR (64 requests)
 and W (128 beats). Each channel is issued in its own arrival order, so write
@@ -82,7 +82,7 @@ below apply.
   ready depends on a valid input in the same cycle.
 
 AXI Packets
-~~~~~~~~~~~
+-----------
 
 Every packet starts with a header slot. Bits 3:0 hold the packet type and bits
 10:4 the number of data slots that follow the header. The packet types are
@@ -162,7 +162,7 @@ Bits       Field       Value
 =========  ==========  ========================================================
 
 AXI Segments
-~~~~~~~~~~~~
+------------
 
 Write data travels in W segments of 1 to 16 beats. A segment is closed when
 it holds 16 beats, when it takes the beat with WLAST, or in a cycle in which
@@ -176,7 +176,7 @@ beat with another RID waits one cycle in the input register while the open
 segment is closed.
 
 Credits
-~~~~~~~
+-------
 
 A packet needs credits of its class for all of its slots, and it leaves its
 staging queue when its credits are requested. Each class has one request
@@ -203,7 +203,7 @@ never has more than 64 writes outstanding, and the AR queue takes the 64
 slots of class 1.
 
 Egress Order
-~~~~~~~~~~~~
+------------
 
 The packet writer takes AW and W packets in grant order, AR packets in grant
 order, R segments in the order they were closed and B packets in the order
@@ -216,7 +216,7 @@ queue four at a time whenever four are at hand, and a shorter group is passed
 only in a cycle in which no slot was generated.
 
 AXI Link States
-~~~~~~~~~~~~~~~
+---------------
 
 While ``i_link_up`` is low (reset released, before the first active state,
 and after a link-down), the subordinate accepts every new request at once and
@@ -267,7 +267,7 @@ with SLVERR while the link was down are not counted. The pulses are spread
 out one per cycle.
 
 AXI Ordering
-~~~~~~~~~~~~
+------------
 
 The cases in which requests meet on one resource are listed below.
 

@@ -3,7 +3,7 @@
 .. ============================================================================
 
 Flits and Slot Streams
-----------------------
+======================
 
 Traffic crosses the link in flits of 256 bytes. A flit is four beats of 64
 bytes, and each beat carries one chunk of four 16-byte slots, except the last,
@@ -15,7 +15,7 @@ receive rules and dispatches the chunks of accepted flits to the protocol
 units.
 
 Flit Layout
-~~~~~~~~~~~
+-----------
 
 Byte *k* of a flit is bits 8\ *k* + 7 to 8\ *k*, and beat *b* holds bytes
 64\ *b* to 64\ *b* + 63. The flit layout is given below.
@@ -39,7 +39,7 @@ XOR 0xFFFFFFFF) over their bytes in increasing order, stored least significant
 byte first, so zlib's ``crc32`` over the same bytes returns the stored value.
 
 Header
-~~~~~~
+------
 
 The header is the 32-bit word at bytes 240 to 243, least significant byte
 first. Its fields are given below.
@@ -64,7 +64,7 @@ credit field, whatever its type. The credit field is the 32-bit word from
 ``hsd_credit``, stored like the header.
 
 Slot Streams
-~~~~~~~~~~~~
+------------
 
 Each tagged chunk belongs to the stream of its tag. Within a stream, slots
 follow each other as an unbroken sequence of packets across chunks and flits.
@@ -73,7 +73,7 @@ last slot, and padding only appears between packets. Chunk 3 carries at most
 three slots. An untagged chunk is all zeros.
 
 Egress Slot Queue
-~~~~~~~~~~~~~~~~~
+-----------------
 
 Every protocol stream has one ``hsd_slot_queue`` of ``DEPTH`` slots (default
 32, a multiple of 4 from 16 to 32). The protocol unit writes whole packets
@@ -114,7 +114,7 @@ every cycle. ``o_wr_ready`` is low in the first cycle after a reset or a
 clear.
 
 Chunk Arbitration
-~~~~~~~~~~~~~~~~~
+-----------------
 
 The arbiter grants each beat of a new flit to one protocol in weighted
 round-robin order, with protocol order AXI, message, stream. The current
@@ -131,7 +131,7 @@ a single slot waits at most for the turns of the two others, which is 30 beats
 with the largest weights.
 
 Transmit Sequence
-~~~~~~~~~~~~~~~~~
+-----------------
 
 In flit mode the transmitter first sends one marker, then flits back to back
 with a marker after every 256 flits. At full width one beat is sent per cycle,
@@ -173,7 +173,7 @@ pulses in the same cycle. The finisher then computes CRC0 and CRC1 in two
 registered stages.
 
 Lanes and Scrambling
-~~~~~~~~~~~~~~~~~~~~
+--------------------
 
 At full width logical lane *l* carries bytes 4\ *l* to 4\ *l* + 3 of each beat.
 At half width logical lanes 0 to 7 carry bytes 4\ *l* to 4\ *l* + 3 in the
@@ -202,7 +202,7 @@ PAT_FLIT        PRBS of the physical lane, for lanes without a logical lane
 ==============  =============================================================
 
 Receive Framing
-~~~~~~~~~~~~~~~
+---------------
 
 ``hsd_rx`` frames on the first cycle in which at least half of the active
 logical lanes (16, or 8 at half width) flag a marker on ``i_marker``, while
@@ -216,7 +216,7 @@ position), and a lane that misses four expected markers in a row raises
 any other state and by ``i_link_clear``, and ``o_framed`` shows the framing.
 
 Receive Rules
-~~~~~~~~~~~~~
+-------------
 
 A flit is processed only when ``i_state`` is LT_ACTIVE. During LT_RETRAIN the
 expected sequence number and the ack are kept. A flit whose CRCs both match is
@@ -266,7 +266,7 @@ count of 0 turns the detector off. It stays high until ``i_state`` leaves
 LT_ACTIVE.
 
 Simultaneous Events
-~~~~~~~~~~~~~~~~~~~
+-------------------
 
 The outcomes of events that meet in one cycle are given below.
 
@@ -287,7 +287,7 @@ expected flit                            raised again.
 =======================================  =====================================
 
 Latency
-~~~~~~~
+-------
 
 The fixed latencies are given below, counted from the cycle of the event.
 

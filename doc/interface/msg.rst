@@ -3,7 +3,7 @@
 .. ============================================================================
 
 Messages and Stream
--------------------
+===================
 
 The message interface and the stream channel each form their own slot stream
 on the link, with its own egress slot queue and its own packets. Messages use
@@ -12,7 +12,7 @@ The receiving die holds one queue per message class and one stream queue,
 sized to the default pools, and returns link credits as content leaves them.
 
 Message Ingress
-~~~~~~~~~~~~~~~
+---------------
 
 The fabric sends a message by raising ``i_msg_tx_valid`` for one cycle with
 its class and data, and it may do so only while it holds a credit of that
@@ -36,7 +36,7 @@ round-robin order, one header slot in one cycle and then one message per
 cycle, so the message stream carries at most 4 messages in 5 cycles.
 
 Message Packet
-~~~~~~~~~~~~~~
+--------------
 
 A message packet is one header slot followed by 4 data slots per message.
 Slot k of a message holds message bits 128k+127 to 128k. The header fields
@@ -51,7 +51,7 @@ Bits     Field         Value
 =======  ============  =====================================================
 
 Message Egress
-~~~~~~~~~~~~~~
+--------------
 
 The fabric gives the adapter egress credits by one-cycle pulses on
 ``i_msg_rx_credit[c]``, from the end of reset on and in every link state. The
@@ -67,7 +67,7 @@ one link credit when it is parsed, and a delivered message returns its 4 link
 credits in the cycle of its delivery.
 
 Stream Ingress
-~~~~~~~~~~~~~~
+--------------
 
 ``o_st_tx_tready`` is high only while the link is active and the 32-beat
 ingress buffer has room. Beats are collected into segments of up to 16 beats.
@@ -85,7 +85,7 @@ is written as one header slot and then one beat per cycle, slot k of a beat
 holding TDATA bits 128k+127 to 128k.
 
 Stream Packet
-~~~~~~~~~~~~~
+-------------
 
 A stream packet is one header slot followed by 4 data slots per beat. TKEEP
 and TLAST apply only to the last beat of the segment, because a beat with
@@ -104,7 +104,7 @@ Bits     Field         Value
 =======  ============  =====================================================
 
 Stream Egress
-~~~~~~~~~~~~~
+-------------
 
 The stream receive queue holds 128 beats. Beats are delivered in order with
 TDATA, TKEEP and TLAST exactly as sent, and every beat not marked PARTIAL
@@ -118,7 +118,7 @@ send a TLAST beat with TKEEP all zero, because the consumer would read it as
 an abort.
 
 Link States
-~~~~~~~~~~~
+-----------
 
 The ports behave as given in `Port Behaviour by Link State`_. In short,
 credits are returned and TREADY is high only in the active state, while

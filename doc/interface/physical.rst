@@ -3,7 +3,7 @@
 .. ============================================================================
 
 Physical Layer
---------------
+==============
 
 Each of the 18 physical lanes is received by two samplers with their own DLL
 delay codes. The data sampler delivers the lane's bits and the monitor sampler
@@ -15,7 +15,7 @@ same block lets the receiver remove lane-to-lane skew. A lane map then places
 the 16 logical lanes on the good physical lanes in each direction.
 
 PHY Contract
-~~~~~~~~~~~~
+------------
 
 The PHY is outside the adapter and is modelled in the testbenches. Every
 signal below exists once per physical lane and is synchronous to ``i_clk``.
@@ -53,7 +53,7 @@ offset from the data sampler's by up to 4 codes, so the monitor at code *k*
 behaves like the data sampler at a code between *k* − 4 and *k* + 4.
 
 Lane Patterns
-~~~~~~~~~~~~~
+-------------
 
 Every lane has a 23-bit LFSR (x\ :sup:`23` + x\ :sup:`18` + 1) that advances
 32 bits per cycle, seeded from the lane number. Its output obeys
@@ -77,7 +77,7 @@ A marker is the word ``MARKER_WORD`` = 0xDB2A_5613, sent unscrambled on every
 active lane in the same cycle.
 
 Eye Training
-~~~~~~~~~~~~
+------------
 
 ``hsd_dll_ctl`` trains all 18 lanes in parallel while the partner sends PRBS
 on every lane. Its control ports are listed below.
@@ -192,7 +192,7 @@ With the eye drifting by up to one code per 8,192 cycles, the applied data code
 stays within two codes of the eye centre and inside the eye.
 
 Alignment and Deskew
-~~~~~~~~~~~~~~~~~~~~
+--------------------
 
 ``hsd_align`` frames every enabled lane on the comma and delays the lanes to
 match the latest one. Its ports are listed below.
@@ -244,7 +244,7 @@ skew up to 8 words, every enabled lane is deskewed within 200 cycles of
 later state until the next search.
 
 Lane Map
-~~~~~~~~
+--------
 
 ``hsd_lane_map`` computes one map per direction on ``i_load``, from
 ``i_tx_good`` for the transmitter and ``i_rx_good`` for the receiver. A map

@@ -3,7 +3,7 @@
 .. ============================================================================
 
 Registers
----------
+=========
 
 The registers are reached through the APB4 port. Addresses are byte
 addresses of 32-bit registers. The lower half of the address space
@@ -13,7 +13,7 @@ sideband. The C header ``sw/hsd_regs.h`` gives the same names and offsets to
 software.
 
 Access
-~~~~~~
+------
 
 A local access always completes with one wait state: ``o_apb_pready`` is
 high in the second cycle of the access phase, whatever partner requests
@@ -29,7 +29,7 @@ write changes nothing and such a read returns zero.
 * A write goes to a register that is not writable (access RO or RC).
 
 Register Map
-~~~~~~~~~~~~
+------------
 
 The local registers are listed below. Access types are RW (read and write),
 RO (read only), RC (read only, cleared by a read) and W1C (read, and write one
@@ -71,7 +71,7 @@ RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. Every address
 from 0x0190 up to 0x7FFC is unmapped.
 
 Control Fields
-~~~~~~~~~~~~~~
+--------------
 
 The fields of the writable control registers are listed below. Bits not
 listed read as zero and ignore writes. A new value takes effect in the cycle
@@ -107,7 +107,7 @@ WRR_WEIGHT    11:8     STREAM            1        Arbiter weight of the
 ============  =======  ================  =======  ===========================
 
 Status Fields
-~~~~~~~~~~~~~
+-------------
 
 The read-only status registers show the live state of the other units. Their
 fields are listed below, and bits not listed read as zero.
@@ -143,7 +143,7 @@ LANE_EYEl      22:16    WIDTH         EYE_HI - EYE_LO + 1, or 0 when EYE_HI
 =============  =======  ============  =======================================
 
 Counters
-~~~~~~~~
+--------
 
 Each counter is 32 bits wide, counts one per event cycle, saturates at
 0xFFFFFFFF and is cleared by a read. The counters are listed below. The
@@ -179,7 +179,7 @@ reaches the counter in that same cycle is not lost: the counter holds 1
 afterwards.
 
 Interrupts
-~~~~~~~~~~
+----------
 
 IRQ_STATUS records the events below, and ``o_irq`` is high while any bit is
 set in both IRQ_STATUS and IRQ_ENABLE. ``o_irq`` follows a change of either
@@ -200,7 +200,7 @@ Bit    Name            Set by
 =====  ==============  ======================================================
 
 Remote Window
-~~~~~~~~~~~~~
+-------------
 
 An access with ``paddr[15]`` = 1 is sent to the partner as a register request
 over the sideband. The request carries ``paddr[14:0]`` as the partner's local
@@ -222,7 +222,7 @@ cycles after the request, or three when a local access started in the same
 cycle.
 
 Access Ordering
-~~~~~~~~~~~~~~~
+---------------
 
 Local accesses and partner requests share the register file and are executed
 one per cycle in the order in which they arrive. A local access arrives in its
@@ -233,7 +233,7 @@ local write. A local access that waits for a partner response does not hold
 the register file, and partner requests are served meanwhile.
 
 Reset
-~~~~~
+-----
 
 A reset returns every register to its reset value and clears the counters and
 interrupt status. It abandons a remote access in progress, together with the

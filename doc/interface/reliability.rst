@@ -3,7 +3,7 @@
 .. ============================================================================
 
 Reliability
------------
+===========
 
 Every data flit gets an 8-bit sequence number and a place in the replay buffer
 of ``hsd_replay`` until an ack covers it. Acks are cumulative and ride in the
@@ -14,7 +14,7 @@ first (go-back-N). A replay timer covers lost NAKs and lost acks. Credits
 receiver never back-pressures the link.
 
 Sequence Numbers and Replay Buffer
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+----------------------------------
 
 The first data flit after reset or ``i_link_clear`` has sequence number 0, and
 each further data flit takes the next number modulo 256. Null flits take no
@@ -61,7 +61,7 @@ Port                   Dir    Width  Meaning
 =====================  =====  =====  ==========================================
 
 Flit Source
-~~~~~~~~~~~
+-----------
 
 The transmitter samples ``o_mode`` and ``o_seq`` in the cycle of
 ``i_beat_pre`` with index 0, which is the start of the flit. ``o_mode`` is
@@ -90,7 +90,7 @@ flit must arrive no later than the start of the next flit, and the
 transmitter stops only at a flit boundary.
 
 Acks
-~~~~
+----
 
 Every CRC-good flit's header is used. An ack *a* covers every number up to
 *a*, and it frees the flits from the base to *a* when *a* lies in the window
@@ -106,7 +106,7 @@ base in the same cycle, so a replay never sends a freed flit and ends when it
 reaches the next number.
 
 NAKs and Replay
-~~~~~~~~~~~~~~~
+---------------
 
 A NAK frees the flits up to its ack as above and then requests a replay. A
 timer expiry and ``i_replay_all`` request one in the same way. Every flit
@@ -125,7 +125,7 @@ starts no replay. Replayed flits keep their number, chunks and tags, and get a
 fresh header, credit field and CRCs from the transmitter.
 
 Replay Timer
-~~~~~~~~~~~~
+------------
 
 The timer counts the cycles in which the link is active, flits are
 outstanding and no ack frees a flit. It restarts when an ack frees a flit,
@@ -140,7 +140,7 @@ starts again, and an ack that frees a flit clears it. The link training state
 machine answers the burst with a retrain.
 
 Retrain and Link Clear
-~~~~~~~~~~~~~~~~~~~~~~
+----------------------
 
 While ``i_link_active`` is low only null flits are offered and the timer is
 held at zero. A retrain keeps the window and the buffer, and on the return to
@@ -160,7 +160,7 @@ Event                  Pulses
 =====================  ========================================================
 
 Credits
-~~~~~~~
+-------
 
 Credits count slots of the partner's receive queues. A packet of H header and
 D data slots needs H + D credits of its class, granted at once before it
@@ -187,7 +187,7 @@ on the registered count, so credits arriving in a cycle can be granted from
 the next one. ``o_avail`` shows the available counts.
 
 Credit Returns
-~~~~~~~~~~~~~~
+--------------
 
 On the receive side ``i_ret`` gives the slots freed in each class in each
 cycle. The unit keeps a 13-bit count of freed slots per class since link-up,
@@ -232,7 +232,7 @@ Port                     Dir    Width       Meaning
 =======================  =====  ==========  ===================================
 
 Model Checking
-~~~~~~~~~~~~~~
+--------------
 
 The replay protocol was checked in Murphi before the logic was written, in two
 models kept with the design. Both check that every flit is delivered exactly

@@ -3,7 +3,7 @@
 .. ============================================================================
 
 Sideband Protocol
------------------
+=================
 
 Each direction of the sideband has one data wire and one forwarded clock wire
 at 100 Mb/s, one bit per ``SB_BIT_CYCLES`` = 4 cycles of ``i_clk``. A frame
@@ -19,7 +19,7 @@ which connects to the training state machine and to the registers inside the
 adapter.
 
 Frame Format
-~~~~~~~~~~~~
+------------
 
 A frame has 96 bits, sent bit 0 first. The message fields are listed below.
 
@@ -40,7 +40,7 @@ The payload of training messages is given in `Training Messages`_, and that of
 register messages with the remote register window in `Registers`_.
 
 Wire Timing
-~~~~~~~~~~~
+-----------
 
 The transmitter drives both wires from registers. Each bit takes four cycles,
 with the clock low for the first two and high for the last two, and the data
@@ -71,7 +71,7 @@ and ``o_evt_crc_err`` pulses once. A missing or extra clock pulse therefore
 costs only the frame in which it falls.
 
 Requests
-~~~~~~~~
+--------
 
 The upper unit of each kind offers a request with a valid and payload pair
 (``i_treq_valid`` and ``i_treq_payload`` for training, ``i_rreq_valid`` and
@@ -99,7 +99,7 @@ time every response that the partner may still send to a request from before
 the reset arrives and is ignored, because the restarted tags could match it.
 
 Responses and the Response Cache
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+--------------------------------
 
 A received request is presented once to the upper unit of its kind, with a
 one-cycle pulse on ``o_tind_valid`` or ``o_rind_valid`` and the payload held
@@ -135,7 +135,7 @@ is cleared once. A partner that was reset always starts with a hello, so a
 restarted tag never meets a stale cache entry.
 
 Transmit Priority
-~~~~~~~~~~~~~~~~~
+-----------------
 
 When the transmitter is free it starts the first waiting frame in the order
 below. A frame that has started is never interrupted.
@@ -146,7 +146,7 @@ below. A frame that has started is never interrupted.
 4. Register request, first sending or resend
 
 Events
-~~~~~~
+------
 
 The sideband reports the one-cycle events below, which the registers count.
 
@@ -160,7 +160,7 @@ Event                 Meaning
 ====================  ========================================================
 
 Training State Machine
-----------------------
+======================
 
 The training state machine brings the link from reset to the active state,
 retrains it, and decides link-down events. Both dies run the same machine and
@@ -177,7 +177,7 @@ The signals named in this section are ports of the training state machine
 port of the same name, which follows ``o_link_active``.
 
 States
-~~~~~~
+------
 
 The states, their lane patterns and the conditions to leave them are listed
 below. The pattern is on ``o_tx_pattern`` and the state on ``o_state`` in the
@@ -205,7 +205,7 @@ exchange        block
 ==============  ============  =================================================
 
 Training Messages
-~~~~~~~~~~~~~~~~~
+-----------------
 
 Every training request has its code in payload bits 3:0 and its report above
 it. The codes and report layouts are listed below. Payload bits not listed are
@@ -238,7 +238,7 @@ because the partner can be one step ahead. Reports heard before a new hello
 from the partner are discarded.
 
 Hello Handshake
-~~~~~~~~~~~~~~~
+---------------
 
 Each entry to the sideband handshake state starts a new session: the 8-bit
 session number is incremented. The hello carries the session, the fresh flag
@@ -263,7 +263,7 @@ In reset or the handshake state           Recorded for the handshake
 ========================================  ===================================
 
 Training Steps
-~~~~~~~~~~~~~~
+--------------
 
 In clock check the set of lanes with ``i_phy_clk_good`` and ``i_phy_rx_valid``
 both high must not change for 256 cycles and must not be empty. That set is
@@ -312,7 +312,7 @@ Output               Active      Retrain and   Reset and     After a link-down
 ===================  ==========  ============  ============  =================
 
 Retrain
-~~~~~~~
+-------
 
 In the active state any of the following starts a retrain: ``i_rx_crc_burst``,
 ``i_rx_lost_lock``, ``i_dll_retrain_req``, ``i_rp_timeout_burst``,
@@ -326,7 +326,7 @@ complete it runs clock check, DLL training, alignment, lane repair and a
 parameter confirmation, and returns to the active state.
 
 Timeouts and Link-Down
-~~~~~~~~~~~~~~~~~~~~~~
+----------------------
 
 Every training state has a timeout, counted from the entry to the state. The
 timeouts are listed below. They exceed the time that the sideband needs to
@@ -361,7 +361,7 @@ Fresh hello from the partner                        This side holds link state
 ==================================================  ==========================
 
 Training Time
-~~~~~~~~~~~~~
+-------------
 
 From the end of reset the handshake, the clock check and each step cost about
 one sideband exchange of 900 cycles, and the sweep takes 17,408 cycles. With
