@@ -354,23 +354,37 @@ module hsd_axi_sub_wr
   // Forwarded writes with all their data taken and no response yet. On a
   // link-down the scan answers each of them with SLVERR. Responses of one ID
   // carry nothing but the ID, so their order among SLVERRs is immaterial.
-  logic [   OUT_W-1:0] done_count_r [NUM_IDS];
-  logic [ NUM_IDS-1:0] done_nonzero;
-  logic                scan_found;
-  logic [AXI_ID_W-1:0] scan_first;
-  logic                scan_push;
-  logic [         2:0] local_base;
+  // The lowest waiting ID is found in groups, so the search is two short
+  // priority chains rather than one over every ID.
+  localparam int unsigned SCAN_GROUP   = (NUM_IDS < 16) ? NUM_IDS : 16;
+  localparam int unsigned SCAN_GROUPS  = NUM_IDS / SCAN_GROUP;
+  localparam int unsigned GROUP_IDX_W  = $clog2(SCAN_GROUP);
+  localparam int unsigned GROUPS_IDX_W = (SCAN_GROUPS > 1) ? $clog2(SCAN_GROUPS) : 1;
+
+  logic [       OUT_W-1:0]                  done_count_r [NUM_IDS];
+  logic [     NUM_IDS-1:0]                  done_nonzero_r;
+  logic [ SCAN_GROUPS-1:0]                  group_any;
+  logic [ SCAN_GROUPS-1:0][GROUP_IDX_W-1:0] group_first;
+  logic [GROUPS_IDX_W-1:0]                  first_group;
+  logic                                     scan_found;
+  logic [    AXI_ID_W-1:0]                  scan_first;
+  logic                                     scan_push;
+  logic [             2:0]                  local_base;
 
   always_comb begin
-    scan_found = 1'b0;
-    scan_first = '0;
-    for (int x = 0; x < NUM_IDS; x++) done_nonzero[x] = (done_count_r[x] != '0);
-    for (int x = NUM_IDS - 1; x >= 0; x--) begin
-      if (done_nonzero[x]) begin
-        scan_found = 1'b1;
-        scan_first = AXI_ID_W'(x);
+    for (int g = 0; g < SCAN_GROUPS; g++) begin
+      group_any[g]   = |done_nonzero_r[g*SCAN_GROUP+:SCAN_GROUP];
+      group_first[g] = '0;
+      for (int k = SCAN_GROUP - 1; k >= 0; k--) begin
+        if (done_nonzero_r[g*SCAN_GROUP+k]) group_first[g] = GROUP_IDX_W'(k);
       end
     end
+    first_group = '0;
+    for (int g = SCAN_GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) first_group = GROUPS_IDX_W'(g);
+    end
+    scan_found = |group_any;
+    scan_first = AXI_ID_W'(int'(first_group) * SCAN_GROUP + int'(group_first[first_group]));
   end
 
   assign local_base = i_b_count + 3'(wlast_fail);
@@ -379,15 +393,19 @@ module hsd_axi_sub_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int x = 0; x < NUM_IDS; x++) done_count_r[x] <= '0;
+      done_nonzero_r <= '0;
     end else begin
       for (int x = 0; x < NUM_IDS; x++) begin
-        logic [2:0] dec;
+        logic [    2:0] dec;
+        logic [OUT_W-1:0] count_nxt;
         dec = 3'(scan_push && (scan_id_r == AXI_ID_W'(x)));
         for (int l = 0; l < SLOTS_PER_CHUNK; l++) begin
           if (3'(l) < i_b_count && i_b[l].id[AXI_ID_W-1:0] == AXI_ID_W'(x)) dec = dec + 1'b1;
         end
-        done_count_r[x] <= done_count_r[x] + OUT_W'(wlast_fwd && (head_id == AXI_ID_W'(x)))
-                           - OUT_W'(dec);
+        count_nxt = done_count_r[x] + OUT_W'(wlast_fwd && (head_id == AXI_ID_W'(x)))
+            - OUT_W'(dec);
+        done_count_r[x]   <= count_nxt;
+        done_nonzero_r[x] <= (count_nxt != '0);
       end
     end
   end
