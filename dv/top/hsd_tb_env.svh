@@ -199,6 +199,11 @@ class hsd_tb_env;
       if (!st[d].rst_pre && rst_next) reset_end[d] = g_cycle;
 
       link = (die_vif[d].link_up === 1'b1);
+
+      // Outputs before the first reset edge hold whatever the flops started
+      // with, so a high o_link_up there is not a link coming up.
+      if (!st[d].rst_pre && st[d].reset_edges == 0 && !st[d].ever_up) link = 1'b0;
+
       if (st[d].rst_pre) begin
         tb_check(!$isunknown(die_vif[d].link_up), $sformatf("die %0d: o_link_up unknown", d));
       end else if (st[d].reset_edges > 0) begin

@@ -109,6 +109,7 @@ class hsd_tb_cfg;
 
   // Error injection
   real flit_error_rate = 0.0;
+  int  dead_lane = 5;
 
   // Saturation and measurement
   bit          saturate = 0;
@@ -123,6 +124,7 @@ class hsd_tb_cfg;
     if ($value$plusargs("FRAME_COUNT=%d", value)) frame_count = value;
     if ($value$plusargs("MEASURE=%d", value)) measure_cycles = value;
     if ($value$plusargs("ID_POOL=%d", value)) id_pool = value;
+    if ($value$plusargs("DEAD_LANE=%d", value)) dead_lane = value;
     if ($value$plusargs("FLIT_ERROR_RATE=%f", flit_error_rate)) begin
       tb_note($sformatf("flit error rate %g", flit_error_rate));
     end

@@ -375,6 +375,7 @@ module tb_top;
   int unsigned     resets_seen [2];
   bit              relink_clear[2];
   bit              relink_down [2];
+  bit              round_trip_on;
 
   // Flits for the slot count, and monitor state cleared across link-downs
   always @(negedge clk) begin
@@ -397,12 +398,80 @@ module tb_top;
         if (u_channel.mon_flits[d] != flits_seen[d]) begin
           flits_seen[d] = u_channel.mon_flits[d];
           env.slots[d].flit(u_channel.mon[d].flit);
+          if (round_trip_on) round_trip_flit(d);
         end
       end
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Round trip on the wire
+  // --------------------------------------------------------------------------
+  // From the first cycle of a data flit's first transmission to the last
+  // cycle of the first clean flit in the other direction whose cumulative ack
+  // covers it. Replays are not timed again.
+  typedef struct {
+    int     seq;
+    longint start;
+  } sent_flit_t;
+
+  sent_flit_t      unacked         [2][$];
+  bit              newest_known    [2];
+  int              newest_seq      [2];
+  longint unsigned round_trip_count[2];
+  longint unsigned round_trip_sum  [2];
+  longint          round_trip_worst[2];
+
+  function automatic void round_trip_clear();
+    for (int d = 0; d < 2; d++) begin
+      unacked[d].delete();
+      newest_known[d] = 1'b0;
+    end
+  endfunction
+
+  function automatic void round_trip_flit(input int d);
+    flit_hdr_t  hdr;
+    sent_flit_t sent;
+    int         other;
+    int         flit_cycles;
+    longint     elapsed;
+    other       = 1 - d;
+    hdr         = flit_hdr_t'(u_channel.mon_last_flit[d][8*240+:32]);
+    flit_cycles = (u_channel.mon[d].width == NUM_HALF_LANES) ? 2 * BEATS_PER_FLIT : BEATS_PER_FLIT;
+
+    if (!u_channel.mon_last_hit[d] && hdr.ack_valid) begin
+      while (unacked[other].size() > 0 &&
+             u_channel.seq_diff(int'(hdr.ack), unacked[other][0].seq) >= 0) begin
+        sent    = unacked[other].pop_front();
+        elapsed = g_cycle - sent.start;
+        round_trip_count[other]++;
+        round_trip_sum[other] += longint'(elapsed);
+        if (elapsed > round_trip_worst[other]) round_trip_worst[other] = elapsed;
+      end
+    end
+
+    if (hdr.is_data) begin
+      if (!newest_known[d] || u_channel.seq_diff(int'(hdr.seq), newest_seq[d]) > 0) begin
+        sent.seq   = int'(hdr.seq);
+        sent.start = g_cycle - flit_cycles + 1;
+        unacked[d].push_back(sent);
+        newest_known[d] = 1'b1;
+        newest_seq[d]   = int'(hdr.seq);
+      end
+    end
+  endfunction
+
+  function automatic void round_trip_report(input string label);
+    for (int d = 0; d < 2; d++) begin
+      tb_check(round_trip_count[d] > 0, $sformatf("dir %0d: no acked data flit was timed", d));
+      $display("RESULT round_trip %s dir %0d mean %0.1f worst %0d cycles over %0d flits", label, d,
+               real'(round_trip_sum[d]) / real'((round_trip_count[d] > 0) ? round_trip_count[d] : 1),
+               round_trip_worst[d], round_trip_count[d]);
+    end
+  endfunction
+
   function automatic void clear_flit_state();
+    round_trip_clear();
     for (int d = 0; d < 2; d++) begin
       u_channel.monitor_clear(d);
       env.slots[d].seq_known = 1'b0;
@@ -927,6 +996,193 @@ module tb_top;
   endtask
 
   // --------------------------------------------------------------------------
+  // Lane maps
+  // --------------------------------------------------------------------------
+  function automatic void expected_map(input phy_mask_t good, output int map[NUM_DATA_LANES],
+                                       output bit half, output bit ok);
+    int next;
+    int first;
+    int last;
+    foreach (map[i]) map[i] = 31;
+    half = 1'b0;
+    ok   = 1'b1;
+    next = 0;
+    if ($countones(good) >= NUM_DATA_LANES) begin
+      first = 0;
+      last  = NUM_PHY_LANES - 1;
+    end else if ($countones(good[8:0]) >= NUM_HALF_LANES) begin
+      half  = 1'b1;
+      first = 0;
+      last  = 8;
+    end else if ($countones(good[17:9]) >= NUM_HALF_LANES) begin
+      half  = 1'b1;
+      first = 9;
+      last  = 17;
+    end else begin
+      ok = 1'b0;
+      return;
+    end
+    for (int p = first; p <= last; p++) begin
+      if (good[p] && next < (half ? NUM_HALF_LANES : NUM_DATA_LANES)) map[next++] = p;
+    end
+  endfunction
+
+  // Map and width of each direction as read from both of its ends
+  task automatic check_lane_maps(input phy_mask_t good[2]);
+    int          map   [NUM_DATA_LANES];
+    bit          half;
+    bit          ok;
+    logic [31:0] data;
+    logic [15:0] map_reg;
+    for (int dir = 0; dir < 2; dir++) begin
+      expected_map(good[dir], map, half, ok);
+      tb_check(ok, $sformatf("dir %0d: good lanes %b give no map", dir, good[dir]));
+      for (int side = 0; side < 2; side++) begin
+        map_reg = (side == 0) ? REG_TX_MAP0 : REG_RX_MAP0;
+        for (int n = 0; n < 4; n++) begin
+          read_reg(side == 0 ? dir : 1 - dir, map_reg + 16'(4 * n), data);
+          for (int k = 0; k < 4; k++) begin
+            tb_check(int'(data[8*k+:5]) == map[4*n+k], $sformatf(
+                     "dir %0d: %s map of logical lane %0d is %0d, expected %0d",
+                     dir,
+                     side == 0 ? "transmit" : "receive",
+                     4 * n + k,
+                     data[8*k+:5],
+                     map[4*n+k]
+                     ));
+          end
+        end
+      end
+      read_reg(dir, REG_LINK_STATUS, data);
+      tb_check(data[5] == half, $sformatf("dir %0d: TX_HALF reads %0b, expected %0b", dir, data[5],
+                                          half));
+      read_reg(1 - dir, REG_LINK_STATUS, data);
+      tb_check(data[6] == half, $sformatf("dir %0d: RX_HALF reads %0b, expected %0b", dir, data[6],
+                                          half));
+      $display("RESULT width dir %0d %0d lanes (good lanes %b)", dir,
+               half ? NUM_HALF_LANES : NUM_DATA_LANES, good[dir]);
+    end
+  endtask
+
+  task automatic wait_configured();
+    while (!u_channel.configured) @(posedge clk);
+  endtask
+
+  // Polls the training state of die d until it is, or is not, active
+  task automatic wait_state(input int d, input bit active, input longint limit, output bit reached,
+                            output logic [31:0] data);
+    longint start;
+    start   = g_cycle;
+    reached = 1'b0;
+    while (!reached && g_cycle - start < limit) begin
+      read_reg(d, REG_LINK_STATUS, data);
+      reached = ((data[3:0] == 4'(LT_ACTIVE)) == active);
+      if (!reached) wait_cycles(16);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Width, round trip and lane repair
+  // --------------------------------------------------------------------------
+  task automatic test_round_trip();
+    phy_mask_t good[2];
+    good = '{default: '1};
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    check_lane_maps(good);
+    round_trip_clear();
+    round_trip_on = 1'b1;
+    traffic(cfg.axi_count, cfg.msg_count, cfg.frame_count);
+    round_trip_on = 1'b0;
+    round_trip_report("full_width");
+  endtask
+
+  // Three lanes of each direction dead from the start. Direction A to B keeps
+  // 8 good lanes among 0 to 8, while B to A keeps only 6 there and falls back
+  // to lanes 9 to 17.
+  task automatic test_half_width();
+    int        dead[2][3];
+    phy_mask_t good[2];
+    dead = '{'{2, 9, 15}, '{0, 3, 5}};
+    good = '{default: '1};
+    wait_configured();
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int i = 0; i < 3; i++) begin
+        u_channel.set_lane_dead(dir, dead[dir][i]);
+        good[dir][dead[dir][i]] = 1'b0;
+      end
+    end
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    check_lane_maps(good);
+    round_trip_clear();
+    round_trip_on = 1'b1;
+    traffic(cfg.axi_count, cfg.msg_count, cfg.frame_count);
+    round_trip_on = 1'b0;
+    round_trip_report("half_width");
+  endtask
+
+  // A lane of direction A to B dies under saturated traffic
+  task automatic test_lane_death();
+    phy_mask_t          good [2];
+    logic        [31:0] data;
+    bit                 reached;
+    longint unsigned    bytes[2];
+    longint             died;
+    good = '{default: '1};
+    saturate();
+    cfg.max_len = 63;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    check_lane_maps(good);
+    for (int d = 0; d < 2; d++) begin
+      read_reg(d, REG_RETRAIN, data);
+      read_reg(d, REG_LINK_DOWN, data);
+    end
+    fork
+      saturate_traffic();
+      begin
+        wait_cycles(5_000);
+        u_channel.set_lane_dead(0, cfg.dead_lane);
+        good[0][cfg.dead_lane] = 1'b0;
+        died = g_cycle;
+        tb_note($sformatf("lane %0d of direction A to B dead", cfg.dead_lane));
+
+        wait_state(1, 1'b0, 20_000, reached, data);
+        tb_check(reached, "die 1 did not leave the active state after losing a lane");
+        if (reached) begin
+          $display("RESULT lane_loss_detect %0d cycles", g_cycle - died);
+          tb_check(data[4], $sformatf("die 1: LINK_STATUS reads %h in the retrain, LINK_UP low",
+                                      data));
+          wait_state(1, 1'b1, 150_000, reached, data);
+          tb_check(reached, "die 1 did not return to the active state after the retrain");
+          $display("RESULT lane_repair %0d cycles from lane death to active", g_cycle - died);
+        end
+        wait_cycles(1_000);
+        check_lane_maps(good);
+        for (int d = 0; d < 2; d++) begin
+          read_reg(d, REG_RETRAIN, data);
+          $display("RESULT retrains die %0d %0d", d, data);
+          tb_check(data >= 1, $sformatf("die %0d: RETRAIN reads %0d after a lane died", d, data));
+          read_reg(d, REG_LINK_DOWN, data);
+          tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after a lane repair", d,
+                                        data));
+          bytes[d] = user_bytes(d);
+        end
+
+        wait_cycles(5_000);
+        for (int d = 0; d < 2; d++) begin
+          tb_check(user_bytes(d) > bytes[d], $sformatf(
+                   "dir %0d: nothing delivered in 5,000 cycles after the repair", d));
+          tb_check(u_channel.mon_replays[d] > 0, $sformatf(
+                   "dir %0d: no replay seen on the wire after the retrain", d));
+        end
+        gen_stop = 1'b1;
+      end
+    join
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   task automatic finish_test();
@@ -982,6 +1238,9 @@ module tb_top;
       "retrain":      test_retrain();
       "throughput":   test_throughput();
       "goodput":      test_goodput();
+      "round_trip":   test_round_trip();
+      "half_width":   test_half_width();
+      "lane_death":   test_lane_death();
       default:        $fatal(1, "unknown test %s", cfg.test_name);
     endcase
     finish_test();
