@@ -8,14 +8,76 @@ Known Issues
 
 .. sectnum::
 
+Failing Tests
+=============
+
+Every test of the suite passes at present. A test that fails is listed in the
+table below with its reason. It stays in the suite and is reported by
+``make test``, but it does not fail continuous integration.
+
+=====================================  ======================================
+Test                                   Reason
+=====================================  ======================================
+(none)                                 No test fails.
+=====================================  ======================================
+
 Open Items
 ==========
 
-Each open item has one row below. A row whose first column names a test lists
-a test that fails at present. The test stays in the suite and is reported, but
-it does not fail continuous integration.
+The items below are known weaknesses, checks not yet built and features not
+yet built. Each has a line and its reason.
 
-=====================================  ======================================
-Test or item                           Reason
-=====================================  ======================================
-=====================================  ======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Line and branch coverage (``make coverage``) is not built.
+     - The requirements add coverage, formal proofs and the mutants to
+       continuous integration once every unit runs at the top level. The
+       mutants run. The coverage target, its exclusions and the test plan's
+       cover points were not written yet.
+   * - Formal proofs (``make formal``) are not built.
+     - No SymbiYosys property set exists yet for ordering, ownership, loss,
+       duplication or progress, so those are covered by simulation and the
+       Murphi models only.
+   * - RAM wrappers are behavioural in synthesis.
+     - ``hsd_ram_1p`` and ``hsd_ram_1r1w`` do not yet map arrays over 4,096
+       bits to the PDK's macros. Synthesis treats them as black boxes, so
+       the memories are neither timed nor counted in the area.
+   * - Place and route (``make pnr``), equivalence of routed netlists and
+       the gate-level test from unknown state were not run.
+     - These belong to a release and were not attempted.
+   * - Selective replay, bonding of two modules, a low-power idle state, a
+       lightweight FEC and in-band lane-rate change are not built.
+     - The requirements list them as later hardware features.
+   * - A lane whose eye centre is near code 32 during a retrain can keep the
+       eye copy that is about to reach the range end.
+     - The sweep prefers copies clear of the range ends and then the centre
+       nearest code 64, but drift between the sweep and the calibration can
+       move the chosen copy towards an end. In ``train_drift_edge`` this costs
+       a second retrain of about 27,000 cycles soon after the first. No check
+       fails.
+   * - Messages and stream beats already in an egress slot queue or on the
+       link at a link-down are lost without being counted.
+     - The discard counters count what the protocol units drop from their
+       own queues and packets only.
+   * - ``AXI_ID_W`` is limited to 8.
+     - The subordinate keeps a response count for every ID value, and
+       elaboration stops above 8 bits.
+   * - Mutants M09 and M20 are waived.
+     - Both are equivalent to the design by the argument in
+       ``dv/mutants/waivers.tsv``. Neither was proved by an equivalence
+       checker.
+   * - The AXI unit testbench reads signals inside ``hsd_axi_egress``.
+     - Its packer check (four slots written whenever four are at hand) is a
+       white-box check, so it must follow changes of that module.
+   * - The pipeline model of the replay unit runs at 4 sequence numbers.
+     - At 8 sequence numbers it runs past five minutes. What each model
+       leaves out is listed in ``model/README.rst``. On a heavily loaded
+       machine the pipeline model has taken longer than the five-minute limit
+       of ``make model``.
+   * - Continuous integration takes about 13 minutes on 8 cores.
+     - The aim is ten minutes. The two-die tests take one to three minutes
+       each and dominate the run.
