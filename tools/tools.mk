@@ -18,3 +18,6 @@ SIM_CHECK_CMD ?= poppy sim --lint-only -f {files} --top {top}
 # Synthesis and timing of one top: TOP FILE_LIST SDC OUT_DIR, with the
 # libraries and options passed in the environment
 SYNTH_CMD ?= gatesyn tools/synth.tcl
+
+# Place and route: the stock OpenROAD flow, run by the router
+PNR_FLOW_ARGS ?= OPENROAD_EXE=$(shell command -v laypnr)

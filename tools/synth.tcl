@@ -1,0 +1,119 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis and timing of one top
+# ============================================================================
+
+# Arguments: TOP FILE_LIST SDC OUT_DIR, and settings in SYNTH_* variables
+lassign $argv top file_list sdc out_dir
+file mkdir $out_dir
+
+proc env_or {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+
+# File list
+set sources {}
+set handle [open $file_list]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $handle
+
+# Libraries
+set_thread_count [env_or SYNTH_THREADS 4]
+foreach lib [env_or SYNTH_LIBS ""] {
+  read_liberty $lib
+}
+if {[env_or SYNTH_DONT_USE ""] ne ""} {
+  set_dont_use [env_or SYNTH_DONT_USE ""]
+}
+
+# Design
+set rtl_options [list -top $top]
+foreach box [env_or SYNTH_BLACKBOXES ""] {
+  lappend rtl_options -blackbox $box
+}
+foreach define [env_or SYNTH_DEFINES ""] {
+  lappend rtl_options -define $define
+}
+read_rtl {*}$rtl_options {*}$sources
+if {[env_or SYNTH_KEEP ""] ne ""} {
+  set_keep_hierarchy {*}[env_or SYNTH_KEEP ""]
+}
+set_design_rules -same_polarity
+if {[env_or SYNTH_RESET ""] ne ""} {
+  set_reset_inputs [env_or SYNTH_RESET ""]
+}
+link_design $top
+read_sdc $sdc
+
+# Build
+synthesize -effort [env_or SYNTH_EFFORT medium] -removed $out_dir/$top.removed.rpt
+write_netlist $out_dir/$top.v
+
+# Reports
+set paths [env_or SYNTH_PATHS 200]
+report_design_area                           > $out_dir/$top.area.rpt
+report_results                               > $out_dir/$top.results.rpt
+report_cell_usage                            > $out_dir/$top.cells.rpt
+report_checks -path_count $paths             > $out_dir/$top.timing.rpt
+report_checks -path_count 1000000 -format end > $out_dir/$top.endpoints.rpt
+report_checks -from [all_registers] -path_count 1000000 -format end \
+  > $out_dir/$top.endpoints_from_registers.rpt
+report_wns                                   > $out_dir/$top.wns.rpt
+report_tns                                  >> $out_dir/$top.wns.rpt
+
+# Endpoints of one unit in slack order: worst slack, failing count, pins
+proc unit_endpoints {file inst count} {
+  set handle [open $file]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  set worst ""
+  set failing 0
+  set pins {}
+  foreach line $lines {
+    if {![regexp {^Endpoint (\S+), slack ([-0-9.e]+)} $line -> pin slack]} {
+      continue
+    }
+    if {![string match "$inst/*" $pin]} {
+      continue
+    }
+    if {$worst eq ""} {
+      set worst $slack
+    }
+    if {$slack < 0} {
+      incr failing
+    }
+    if {[llength $pins] < $count} {
+      lappend pins $pin
+    }
+  }
+  return [list $worst $failing $pins]
+}
+
+# Worst paths of each unit, from any start and from registers alone
+set summary [open $out_dir/$top.units.rpt w]
+puts $summary [format "%-12s %12s %12s %9s" unit worst from_regs failing]
+foreach inst [env_or SYNTH_GROUPS ""] {
+  lassign [unit_endpoints $out_dir/$top.endpoints.rpt $inst $paths] worst failing pins
+  lassign [unit_endpoints $out_dir/$top.endpoints_from_registers.rpt $inst 0] reg_worst
+  puts $summary [format "%-12s %12s %12s %9d" $inst $worst $reg_worst $failing]
+  if {[llength $pins] > 0} {
+    report_checks -to [get_pins $pins] -path_count $paths > $out_dir/$top.$inst.timing.rpt
+  }
+}
+close $summary
+
+# Fail on negative setup slack, once every report is written. Layout runs
+# turn this off and judge the slack after repair.
+set worst [worst_slack]
+if {[env_or SYNTH_FAIL_ON_SLACK 1] && $worst < 0} {
+  puts "setup slack of $worst ps at the slow corner"
+  exit 1
+}
