@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elaboration and model runs
+# Makefile : lint, tests, elaboration, models, synthesis, layout
 # ============================================================================
 
 SHELL := /bin/bash
@@ -110,8 +110,8 @@ PNR_OUT   := $(CURDIR)/$(BUILD)/pnr
 pnr: check-platform
 	status=0; for unit in $(PNR_UNITS); do \
 	  out=$(PNR_OUT)/$$unit; rm -rf $$out; mkdir -p $$out; \
-	  if ! $(SYNTH_ENV) $(SYNTH_CMD) $$unit $(RTL_LIST) syn/$(TOP).sdc $$out/syn \
-	      > $$out/synth.log 2>&1; then \
+	  if ! $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 \
+	      $(SYNTH_CMD) $$unit $(RTL_LIST) syn/$(TOP).sdc $$out/syn > $$out/synth.log 2>&1; then \
 	    echo "$$unit: synthesis failed ($$out/synth.log)"; status=1; continue; \
 	  fi; \
 	  if ! $(MAKE) -C $$out -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

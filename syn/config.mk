@@ -1,0 +1,40 @@
+# ============================================================================
+# config.mk : layout settings for the ASAP7 platform
+# ============================================================================
+
+HSD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Design
+export PLATFORM        = asap7
+export DESIGN_NAME     ?= hsd_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export VERILOG_FILES   = $(addprefix $(HSD_ROOT)/, \
+                           $(shell grep -v '^//' $(HSD_ROOT)/rtl/hsd.f))
+export SDC_FILE        = $(HSD_ROOT)/syn/hsd_top.sdc
+
+# Corners: slow for setup, fast for hold
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros, one-port fakeram7 and 1R1W fakeregfile
+RAM_MACROS             ?= fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 \
+                          fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS += $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS += $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan and placement. Units with some 3,000 pins get a larger die than
+# their cells need, so that every pin has a place on the edge.
+UTILIZATION_hsd_lane_map  = 15
+UTILIZATION_hsd_tx        = 25
+UTILIZATION_hsd_rx        = 25
+export CORE_UTILIZATION  ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.55
+
+# Hold repair keeps 10 ps in hand at every corner
+export HOLD_SLACK_MARGIN  = 10
