@@ -46,9 +46,25 @@ yet built. Each has a line and its reason.
      - ``hsd_ram_1p`` and ``hsd_ram_1r1w`` do not yet map arrays over 4,096
        bits to the PDK's macros. Synthesis treats them as black boxes, so
        the memories are neither timed nor counted in the area.
-   * - Place and route (``make pnr``), equivalence of routed netlists and
-       the gate-level test from unknown state were not run.
-     - These belong to a release and were not attempted.
+   * - Layout of ``hsd_lane_map`` fails hold by 88.7 ps at the fast
+       corner.
+     - Its inputs go straight to flops, and the unit-level minimum input
+       delay of 50 ps does not include the clock tree delay of about 138 ps.
+       Hold repair stopped at its buffer limit. The unit constraints need a
+       minimum input delay that includes the clock tree.
+   * - Layout of ``hsd_replay``, ``hsd_axi`` and ``hsd_msg`` was not run.
+     - They need the RAM macros, and ``hsd_axi`` and ``hsd_msg`` are over the
+       40,000 cells of one layout run.
+   * - Equivalence of routed netlists to the RTL, the top-level test on the
+       synthesized netlist and its start from unknown state were not run.
+     - These belong to a release.
+   * - Setup slack at the slow corner is small on three paths.
+     - ``i_rst_n`` arrives 1,000 ps into the cycle and fans out to about
+       72,000 flops (+2.6 ps into ``hsd_axi_sub_wr``). The read subordinate's
+       path from its ring head through the per-ID counts to its event counter
+       and the APB decode into ``hsd_csr`` have failed by up to 136 ps and
+       16 ps in earlier runs. A local reset register and one more pipeline
+       stage in each would give margin.
    * - Selective replay, bonding of two modules, a low-power idle state, a
        lightweight FEC and in-band lane-rate change are not built.
      - The requirements list them as later hardware features.

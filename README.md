@@ -89,5 +89,10 @@ target that measured it. The specification's target is given beside it.
 | Drift of one code per 8,192 cycles over 104,000 cycles | worst data code error 1, no CRC error | within 2 codes, no CRC error | `make drift` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 
-Synthesis results are in the synthesis section of `doc/known_issues.rst`
-together with what was not run.
+Synthesis of the whole design at the ASAP7 slow corner and 400 MHz
+(`make synth`) gave 347,454 cells, 72,780 registers and 49,513 um2, with
+every RAM wrapper taken as a black box, and a worst setup slack of +2.6 ps.
+Layout of single units (`make pnr`) routed ltsm, sb, credit, csr, tx, rx,
+align and dll_ctl with no router DRC violation and positive setup and hold
+slack at both corners. What failed or was not run is listed in
+`doc/known_issues.rst`.
