@@ -16,7 +16,7 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr
+.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr formal
 
 all: ci
 
@@ -81,16 +81,19 @@ SLOW_LIBS    := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
 DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 UNITS        := hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx \
                 hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr
-RAM_WRAPPERS := hsd_ram_1p hsd_ram_1r1w
+RAM_MACROS   := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
+                fakeregfile_32x46
+MACRO_LIBS   := $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 SYNTH_OUT    := $(BUILD)/syn
 
-# The RAM wrappers are black boxes until they map to the PDK macros, so the
-# paths at their pins are timed against estimated times, not the macros.
-SYNTH_ENV    := SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" SYNTH_RESET=i_rst_n \
-                SYNTH_BLACKBOXES="$(RAM_WRAPPERS)" SYNTH_THREADS=$(JOBS) SYNTH_PATHS=20
+# The RAM wrappers map arrays over 4,096 bits to the PDK macros, whose
+# libraries are read last because the first library sets the time unit.
+SYNTH_ENV    := SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
+                SYNTH_RESET=i_rst_n SYNTH_DEFINES=HSD_RAM_MACROS SYNTH_THREADS=$(JOBS) \
+                SYNTH_PATHS=20
 
 check-platform:
-	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
+	@for lib in $(SLOW_LIBS) $(MACRO_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
 
 synth: check-platform
 	mkdir -p $(SYNTH_OUT)
@@ -120,6 +123,24 @@ pnr: check-platform
 	    echo "$$unit: layout failed ($$out/flow.log)"; status=1; continue; \
 	  fi; \
 	  python3 syn/check_layout.py $$out/logs/asap7/$$unit/base || status=1; \
+	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Formal proofs at small sizes (outside CI)
+# ----------------------------------------------------------------------------
+# Each job is named as file or file:task of formal/*.sby and is stopped
+# after five minutes, which counts as a failure.
+FORMAL_JOBS ?= hsd_slot_queue hsd_credit:class0 hsd_replay
+FORMAL_OUT  := $(CURDIR)/$(BUILD)/formal
+
+formal:
+	mkdir -p $(FORMAL_OUT)
+	status=0; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$$(echo $$job | sed -n 's/.*://p'); name=$${job/:/_}; \
+	  start=$$(date +%s); \
+	  if (cd formal && timeout 300 sby -f -d $(FORMAL_OUT)/$$name $$file.sby $$task \
+	      > $(FORMAL_OUT)/$$name.log 2>&1); then result=PASS; else result=FAIL; status=1; fi; \
+	  echo "$$name: $$result in $$(( $$(date +%s) - start )) s ($(FORMAL_OUT)/$$name.log)"; \
 	done; exit $$status
 
 # ----------------------------------------------------------------------------
