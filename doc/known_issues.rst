@@ -42,10 +42,19 @@ yet built. Each has a line and its reason.
      - No SymbiYosys property set exists yet for ordering, ownership, loss,
        duplication or progress, so those are covered by simulation and the
        Murphi models only.
-   * - RAM wrappers are behavioural in synthesis.
-     - ``hsd_ram_1p`` and ``hsd_ram_1r1w`` do not yet map arrays over 4,096
-       bits to the PDK's macros. Synthesis treats them as black boxes, so
-       the memories are neither timed nor counted in the area.
+   * - Synthesis misses 400 MHz in ``hsd_axi`` (``make synth``).
+     - With the RAM macros in place the worst slack is -175.6 ps on paths
+       from ``i_rst_n``, which the ready outputs and their handshakes use as
+       logic, into the per-ID response counts of ``hsd_axi_sub_wr``, and
+       -2.6 ps between registers, from the ring head of ``hsd_axi_sub_rd``
+       to its per-ID counts. Two attempts were made: the search over the
+       waiting write IDs went from -437 ps to +2.6 ps before the macros were
+       mapped. Register-to-register paths of every other unit meet the clock.
+   * - The macro branch of the RAM wrappers is simulated only with models
+       written for the purpose.
+     - The platform's simulation models of the macros do not follow their
+       one-cycle read with held data, so the team's own models stand in for
+       them.
    * - Layout of ``hsd_lane_map`` fails hold by 88.7 ps at the fast
        corner.
      - Its inputs go straight to flops, and the unit-level minimum input
@@ -58,13 +67,11 @@ yet built. Each has a line and its reason.
    * - Equivalence of routed netlists to the RTL, the top-level test on the
        synthesized netlist and its start from unknown state were not run.
      - These belong to a release.
-   * - Setup slack at the slow corner is small on three paths.
+   * - Setup slack at the slow corner is small on the reset and APB paths.
      - ``i_rst_n`` arrives 1,000 ps into the cycle and fans out to about
-       72,000 flops (+2.6 ps into ``hsd_axi_sub_wr``). The read subordinate's
-       path from its ring head through the per-ID counts to its event counter
-       and the APB decode into ``hsd_csr`` have failed by up to 136 ps and
+       87,000 flops, and the APB decode into ``hsd_csr`` has failed by up to
        16 ps in earlier runs. A local reset register and one more pipeline
-       stage in each would give margin.
+       stage in the decode would give margin.
    * - Selective replay, bonding of two modules, a low-power idle state, a
        lightweight FEC and in-band lane-rate change are not built.
      - The requirements list them as later hardware features.
