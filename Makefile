@@ -129,11 +129,12 @@ pnr: check-platform
 # Formal proofs at small sizes (outside CI)
 # ----------------------------------------------------------------------------
 # Each job is named as file or file:task of formal/*.sby and is stopped
-# after five minutes, which counts as a failure.
-FORMAL_JOBS ?= hsd_slot_queue hsd_credit:class0 hsd_replay
+# after five minutes, which counts as a failure. The unit tests then run
+# again with the same properties bound in as concurrent assertions.
+FORMAL_JOBS ?= hsd_slot_queue hsd_credit:class0 hsd_credit:class6 hsd_replay
 FORMAL_OUT  := $(CURDIR)/$(BUILD)/formal
 
-formal:
+formal: $(DPI_LIB)
 	mkdir -p $(FORMAL_OUT)
 	status=0; for job in $(FORMAL_JOBS); do \
 	  file=$${job%%:*}; task=$$(echo $$job | sed -n 's/.*://p'); name=$${job/:/_}; \
@@ -141,7 +142,10 @@ formal:
 	  if (cd formal && timeout 300 sby -f -d $(FORMAL_OUT)/$$name $$file.sby $$task \
 	      > $(FORMAL_OUT)/$$name.log 2>&1); then result=PASS; else result=FAIL; status=1; fi; \
 	  echo "$$name: $$result in $$(( $$(date +%s) - start )) s ($(FORMAL_OUT)/$$name.log)"; \
-	done; exit $$status
+	done; \
+	python3 dv/run_tests.py --lists formal/tests.list --dpi $(DPI_LIB:.so=) --jobs $(JOBS) \
+	  --out $(BUILD)/formal/tests || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Murphi models (outside CI)

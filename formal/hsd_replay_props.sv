@@ -1,0 +1,134 @@
+// ============================================================================
+// hsd_replay_props.sv : replay window and entry free checks
+// ============================================================================
+
+module hsd_replay_props
+  import hsd_pkg::*;
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_link_clear,
+    input logic                 i_hdr_valid,
+    input logic                 i_hdr_ack_valid,
+    input seq_t                 i_hdr_ack,
+    input logic                 flit_start,
+    input replay_mode_e         mode_r,
+    input seq_t                 base_r,
+    input seq_t                 base_nxt,
+    input seq_t                 next_r,
+    input logic                 inflight_r,
+    input logic                 a_valid_r,
+    input logic                 a_ack_valid_r,
+    input seq_t                 a_ack_r,
+    input logic                 c_free_r,
+    input seq_t                 c_base_r
+);
+
+  logic clear;
+  seq_t count_now;
+
+  assign clear     = !i_rst_n || i_link_clear;
+  assign count_now = next_r - base_r;
+
+  // ==========================================================================
+  // Acks of the last two cycles
+  // ==========================================================================
+
+  logic ack_d1_r;
+  logic ack_d2_r;
+  seq_t ack_seq_d1_r;
+  seq_t ack_seq_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      ack_d1_r <= 1'b0;
+      ack_d2_r <= 1'b0;
+    end else begin
+      ack_d1_r <= i_hdr_valid && i_hdr_ack_valid;
+      ack_d2_r <= ack_d1_r;
+    end
+    ack_seq_d1_r <= i_hdr_ack;
+    ack_seq_d2_r <= ack_seq_d1_r;
+  end
+
+  // Freed entries run from base_r up to base_nxt. The last of them must be
+  // the flit acknowledged two cycles earlier, and it must have been sent.
+  logic window_ok;
+  logic free_ok;
+  logic new_room_ok;
+
+  assign window_ok   = count_now <= seq_t'(REPLAY_FLITS);
+  assign free_ok     = (base_nxt == base_r) ||
+                       (ack_d2_r && (base_nxt == ack_seq_d2_r + seq_t'(1)) &&
+                        (ack_seq_d2_r - base_r < count_now));
+  assign new_room_ok = !(flit_start && (mode_r == RP_NEW)) || (count_now < seq_t'(REPLAY_FLITS));
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // The partner acknowledges only flits it has received, in order, so each
+  // ack lies between the last one and the newest flit sent.
+  logic started_r = 1'b0;
+  seq_t last_ack_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    if (clear) last_ack_r <= '1;
+    else if (i_hdr_valid && i_hdr_ack_valid) last_ack_r <= i_hdr_ack;
+  end
+
+  always @(*) begin
+    if (!started_r) assume (!i_rst_n);
+    if (i_hdr_valid && i_hdr_ack_valid) assume (i_hdr_ack - last_ack_r <= next_r - seq_t'(1) - last_ack_r);
+  end
+
+  // ==========================================================================
+  // Properties for the proof
+  // ==========================================================================
+
+  always @(posedge i_clk) begin
+    if (started_r && !clear) begin
+      p_window : assert (window_ok);
+      p_free_covered : assert (free_ok);
+      p_new_room : assert (new_room_ok);
+    end
+  end
+
+  // Invariants of the ack pipeline and the window fill that let the
+  // induction close. They are checked like the properties.
+  always @(posedge i_clk) begin
+    if (started_r && !clear) begin
+      h_inflight_room : assert (!inflight_r || count_now < seq_t'(REPLAY_FLITS));
+      h_new_room : assert (mode_r != RP_NEW ||
+                           count_now < seq_t'(inflight_r ? REPLAY_FLITS - 1 : REPLAY_FLITS));
+      h_stage_a : assert ((a_valid_r && a_ack_valid_r) == ack_d1_r);
+      h_stage_a_seq : assert (!a_valid_r || a_ack_r == ack_seq_d1_r);
+      h_stage_a_last : assert (!a_ack_valid_r || a_ack_r == last_ack_r);
+      h_stage_c : assert (!c_free_r || (ack_d2_r && c_base_r == ack_seq_d2_r + seq_t'(1)));
+      h_last_ack : assert (last_ack_r + seq_t'(1) - base_r <= count_now);
+      h_stage_c_base : assert (!c_free_r ||
+                               (c_base_r - base_r <= last_ack_r + seq_t'(1) - base_r));
+    end
+  end
+`else
+  // ==========================================================================
+  // Properties for simulation
+  // ==========================================================================
+
+  a_window :
+  assert property (@(posedge i_clk) disable iff (clear) window_ok)
+  else $error("hsd_replay_props: window over %0d flits", REPLAY_FLITS);
+  a_free_covered :
+  assert property (@(posedge i_clk) disable iff (clear) base_nxt != base_r |-> free_ok)
+  else $error("hsd_replay_props: entry freed without an ack covering it");
+  a_new_room :
+  assert property (@(posedge i_clk) disable iff (clear)
+    flit_start && (mode_r == RP_NEW) |-> count_now < seq_t'(REPLAY_FLITS))
+  else $error("hsd_replay_props: new flit written into a full window");
+`endif
+
+endmodule
+
+bind hsd_replay hsd_replay_props u_props (.*);
