@@ -44,7 +44,9 @@ yet built. Each has a line and its reason.
        checked only to a bounded depth (10 cycles for class 0, 9 for class 6,
        because depth 10 ran past five minutes), which reaches no counter
        wrap, and classes 1 to 5 have no task. The other units have no
-       formal properties.
+       formal properties. The slot queue proof took 164 s on a quiet machine
+       but ran past the five-minute limit of ``make formal`` when it ran beside
+       the full test suite, which counts as a failure.
    * - Synthesis misses 400 MHz in ``hsd_axi`` (``make synth``).
      - With the RAM macros in place the worst slack is -175.6 ps on paths
        from ``i_rst_n``, which the ready outputs and their handshakes use as
