@@ -1,4 +1,5 @@
 rtl/hsd_pkg.sv
+dv/common/hsd_tb_lfsr_pkg.sv
 rtl/hsd_tx_crc.sv
 rtl/hsd_tx_arb.sv
 rtl/hsd_tx_lane.sv

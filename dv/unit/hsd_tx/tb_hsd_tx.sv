@@ -4,6 +4,7 @@
 
 module tb_hsd_tx;
   import hsd_pkg::*;
+  import hsd_tb_lfsr_pkg::*;
 
   import "DPI-C" function int unsigned hsd_zlib_crc32(input bit [2047:0] data, input int nbytes);
 
@@ -77,7 +78,7 @@ module tb_hsd_tx;
   );
 
   // ==========================================================================
-  // Bookkeeping and reference LFSR
+  // Bookkeeping
   // ==========================================================================
 
   longint unsigned cycle  = 0;
@@ -90,27 +91,6 @@ module tb_hsd_tx;
     errors++;
   endfunction
 
-  function automatic lfsr_t ref_seed(int unsigned lane);
-    return {5'(lane), 18'h2_D4B1};
-  endfunction
-
-  function automatic word_t ref_word(lfsr_t state);
-    word_t w;
-    lfsr_t st;
-    st = state;
-    for (int i = 0; i < 32; i++) begin
-      w[i] = st[22] ^ st[17];
-      st   = {st[21:0], w[i]};
-    end
-    return w;
-  endfunction
-
-  function automatic lfsr_t ref_advance(lfsr_t state);
-    lfsr_t st;
-    st = state;
-    for (int i = 0; i < 32; i++) st = {st[21:0], st[22] ^ st[17]};
-    return st;
-  endfunction
 
   // ==========================================================================
   // Pattern model
