@@ -4,63 +4,73 @@
 
 module hsd_credit
   import hsd_pkg::*;
-(
+#(
+    parameter  type         cnt_t   = cred_cnt_t,
+    parameter  type         field_t = cred_field_t,
+    localparam int unsigned CNT_W   = $bits(cnt_t)
+) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic                                          i_link_clear,
     input  logic                                          i_pool_load,
-    input  pool_vec_t                                     i_partner_pool,
+    input  cnt_t        [NUM_CLASSES-1:0]                 i_partner_pool,
     input  logic        [NUM_CLASSES-1:0]                 i_req_valid,
     input  logic        [NUM_CLASSES-1:0][CRED_REQ_W-1:0] i_req_slots,
     output logic        [NUM_CLASSES-1:0]                 o_gnt,
     input  logic        [NUM_CLASSES-1:0][CRED_RET_W-1:0] i_ret,
-    output cred_field_t                                   o_tx_field,
+    output field_t                                        o_tx_field,
     input  logic                                          i_tx_field_taken,
     input  logic                                          i_rx_field_valid,
-    input  cred_field_t                                   i_rx_field,
-    output pool_vec_t                                     o_avail
+    input  field_t                                        i_rx_field,
+    output cnt_t        [NUM_CLASSES-1:0]                 o_avail
 );
 
-  localparam int unsigned CLS_W = 3;
+  localparam int unsigned CLS_W   = 3;
+  localparam int unsigned CLS_NUM = 2 ** CLS_W;
 
   typedef logic [CLS_W-1:0] cls_t;
+  typedef cnt_t [NUM_CLASSES-1:0] cnt_vec_t;
+  typedef cnt_t [CLS_NUM-1:0] cnt_pad_t;
 
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
   // Transmit credits
-  pool_vec_t                     pool_r;
-  pool_vec_t                     avail_r;
-  pool_vec_t                     add_r;
-  logic        [NUM_CLASSES-1:0] gnt;
+  cnt_vec_t                  pool_r;
+  cnt_vec_t                  avail_r;
+  cnt_vec_t                  add_r;
+  logic    [NUM_CLASSES-1:0] gnt;
 
   // Pool load, applied through the add stage
-  logic                          load_r;
-  pool_vec_t                     load_delta_r;
+  logic                      load_r;
+  cnt_vec_t                  load_delta_r;
 
   // Received fields: stage 1 holds the field, stage 2 the differences
-  logic                          rxf_valid_r;
-  cred_field_t                   rxf_r;
-  pool_vec_t                     seen_r;
-  cls_t                          rx_pend_cls;
-  cls_t                          rx_rot_cls;
-  cred_cnt_t                     rx_pend_diff;
-  cred_cnt_t                     rx_rot_diff;
-  cls_t                          d_pend_cls_r;
-  cls_t                          d_rot_cls_r;
-  cred_cnt_t                     d_pend_diff_r;
-  cred_cnt_t                     d_rot_diff_r;
+  logic                      rxf_valid_r;
+  field_t                    rxf_r;
+  cnt_vec_t                  seen_r;
+  cnt_pad_t                  seen_pad;
+  cls_t                      rx_pend_cls;
+  cls_t                      rx_rot_cls;
+  cnt_t                      rx_pend_diff;
+  cnt_t                      rx_rot_diff;
+  cls_t                      d_pend_cls_r;
+  cls_t                      d_rot_cls_r;
+  cnt_t                      d_pend_diff_r;
+  cnt_t                      d_rot_diff_r;
 
   // Returns and the field to send
-  pool_vec_t                     ret_cnt_r;
-  pool_vec_t                     reported_r;
-  logic        [NUM_CLASSES-1:0] unreported;
-  cls_t                          pend_ptr_r;
-  cls_t                          rot_ptr_r;
-  cls_t                          pend_pick;
-  logic                          pend_found;
-  cred_field_t                   field_nxt;
-  cred_field_t                   field_r;
+  cnt_vec_t                  ret_cnt_r;
+  cnt_pad_t                  ret_cnt_pad;
+  cnt_vec_t                  reported_r;
+  logic    [NUM_CLASSES-1:0] unreported;
+  logic    [    CLS_NUM-1:0] unreported_pad;
+  cls_t                      pend_ptr_r;
+  cls_t                      rot_ptr_r;
+  cls_t                      pend_pick;
+  logic                      pend_found;
+  field_t                    field_nxt;
+  field_t                    field_r;
 
   function automatic cls_t cls_wrap(input cls_t cls, input logic [CLS_W:0] step);
     logic [CLS_W:0] sum;
@@ -80,7 +90,7 @@ module hsd_credit
   // in the same cycle wait for the next one.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      gnt[c] = i_req_valid[c] && (avail_r[c] >= CRED_CNT_W'(i_req_slots[c]));
+      gnt[c] = i_req_valid[c] && (avail_r[c] >= CNT_W'(i_req_slots[c]));
     end
   end
 
@@ -91,7 +101,7 @@ module hsd_credit
       avail_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        avail_r[c] <= avail_r[c] + add_r[c] - (gnt[c] ? CRED_CNT_W'(i_req_slots[c]) : '0);
+        avail_r[c] <= avail_r[c] + add_r[c] - (gnt[c] ? CNT_W'(i_req_slots[c]) : '0);
       end
     end
   end
@@ -128,8 +138,12 @@ module hsd_credit
       rxf_r.pending.cls
   ) && (rxf_r.pending.cls != rxf_r.rotate.cls)) ? rxf_r.pending.cls : CLS_EMPTY;
   assign rx_rot_cls = (rxf_valid_r && cls_valid(rxf_r.rotate.cls)) ? rxf_r.rotate.cls : CLS_EMPTY;
-  assign rx_pend_diff = rxf_r.pending.count - seen_r[rxf_r.pending.cls];
-  assign rx_rot_diff = rxf_r.rotate.count - seen_r[rxf_r.rotate.cls];
+
+  // Class indices are three bits wide, so every indexed read goes through a
+  // copy padded to eight classes whose last entry reads as zero.
+  assign seen_pad     = {cnt_t'(0), seen_r};
+  assign rx_pend_diff = rxf_r.pending.count - seen_pad[rxf_r.pending.cls];
+  assign rx_rot_diff  = rxf_r.rotate.count - seen_pad[rxf_r.rotate.cls];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
@@ -149,8 +163,10 @@ module hsd_credit
       d_rot_cls_r   <= rx_rot_cls;
       d_pend_diff_r <= rx_pend_diff;
       d_rot_diff_r  <= rx_rot_diff;
-      if (rx_pend_cls != CLS_EMPTY) seen_r[rx_pend_cls] <= rxf_r.pending.count;
-      if (rx_rot_cls != CLS_EMPTY) seen_r[rx_rot_cls] <= rxf_r.rotate.count;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (rx_pend_cls == cls_t'(c)) seen_r[c] <= rxf_r.pending.count;
+        if (rx_rot_cls == cls_t'(c)) seen_r[c] <= rxf_r.rotate.count;
+      end
 
       for (int c = 0; c < NUM_CLASSES; c++) begin
         add_r[c] <= (d_pend_cls_r == cls_t'(c) ? d_pend_diff_r : '0) +
@@ -168,7 +184,7 @@ module hsd_credit
       ret_cnt_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        ret_cnt_r[c] <= ret_cnt_r[c] + CRED_CNT_W'(i_ret[c]);
+        ret_cnt_r[c] <= ret_cnt_r[c] + CNT_W'(i_ret[c]);
       end
     end
   end
@@ -183,11 +199,14 @@ module hsd_credit
     end
   end
 
+  assign unreported_pad = {(CLS_NUM - NUM_CLASSES)'(0), unreported};
+  assign ret_cnt_pad    = {cnt_t'(0), ret_cnt_r};
+
   always_comb begin
     pend_pick  = CLS_EMPTY;
     pend_found = 1'b0;
     for (int step = 1; step <= NUM_CLASSES; step++) begin
-      if (!pend_found && unreported[cls_wrap(pend_ptr_r, (CLS_W+1)'(step))]) begin
+      if (!pend_found && unreported_pad[cls_wrap(pend_ptr_r, (CLS_W+1)'(step))]) begin
         pend_pick  = cls_wrap(pend_ptr_r, (CLS_W + 1)'(step));
         pend_found = 1'b1;
       end
@@ -196,9 +215,9 @@ module hsd_credit
 
   always_comb begin
     field_nxt.rotate.cls    = rot_ptr_r;
-    field_nxt.rotate.count  = ret_cnt_r[rot_ptr_r];
+    field_nxt.rotate.count  = ret_cnt_pad[rot_ptr_r];
     field_nxt.pending.cls   = pend_pick;
-    field_nxt.pending.count = pend_found ? ret_cnt_r[pend_pick] : '0;
+    field_nxt.pending.count = pend_found ? ret_cnt_pad[pend_pick] : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -210,12 +229,10 @@ module hsd_credit
     end else begin
       field_r <= field_nxt;
       if (i_tx_field_taken) begin
-        if (cls_valid(field_r.pending.cls)) begin
-          reported_r[field_r.pending.cls] <= field_r.pending.count;
-          pend_ptr_r                      <= field_r.pending.cls;
-        end
-        if (cls_valid(field_r.rotate.cls)) begin
-          reported_r[field_r.rotate.cls] <= field_r.rotate.count;
+        if (cls_valid(field_r.pending.cls)) pend_ptr_r <= field_r.pending.cls;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (field_r.pending.cls == cls_t'(c)) reported_r[c] <= field_r.pending.count;
+          if (field_r.rotate.cls == cls_t'(c)) reported_r[c] <= field_r.rotate.count;
         end
         rot_ptr_r <= cls_wrap(rot_ptr_r, (CLS_W + 1)'(1));
       end
@@ -232,7 +249,7 @@ module hsd_credit
   // available count
   int unsigned granted_sum_r [NUM_CLASSES];
   int unsigned returned_sum_r[NUM_CLASSES];
-  cred_cnt_t   ret_add_r     [NUM_CLASSES];
+  cnt_t        ret_add_r     [NUM_CLASSES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
