@@ -4,9 +4,10 @@
 
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -G DEPTH=16 --top hsd_slot_queue hsd_pkg.sv hsd_slot_queue.sv hsd_slot_queue_props.sv

@@ -5,22 +5,33 @@
 module hsd_slot_queue_props
   import hsd_pkg::*;
 #(
-    parameter int unsigned DEPTH = 32
+    parameter  int unsigned DEPTH = 32,
+    localparam int unsigned ROWS  = DEPTH / SLOTS_PER_CHUNK,
+    localparam int unsigned ROW_W = $clog2(ROWS),
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic         i_clk,
-    input logic         i_rst_n,
-    input logic         i_clear,
-    input logic         i_wr_valid,
-    input logic   [2:0] i_wr_count,
-    input chunk_t       i_wr_slots,
-    input logic   [3:0] i_wr_end,
-    input logic         o_wr_ready,
-    input logic         o_chunk_valid,
-    input logic         o_chunk_more,
-    input logic   [2:0] o_chunk_count,
-    input chunk_t       o_chunk_slots,
-    input logic         i_chunk_take,
-    input logic         i_chunk_short
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_clear,
+    input logic               i_wr_valid,
+    input logic   [      2:0] i_wr_count,
+    input chunk_t             i_wr_slots,
+    input logic   [      3:0] i_wr_end,
+    input logic               o_wr_ready,
+    input logic               o_chunk_valid,
+    input logic               o_chunk_more,
+    input logic   [      2:0] o_chunk_count,
+    input chunk_t             o_chunk_slots,
+    input logic               i_chunk_take,
+    input logic               i_chunk_short,
+    input logic   [CNT_W-1:0] count_r,
+    input logic   [ROW_W-1:0] rd_row_r,
+    input logic   [      1:0] rd_off_r,
+    input logic   [ROW_W-1:0] wr_row_r,
+    input logic   [      1:0] wr_off_r,
+    input logic               wr_ready_r,
+    input slot_t              slot_mem_r [ROWS] [SLOTS_PER_CHUNK],
+    input logic   [      3:0] end_mem_r  [ROWS]
 );
 
   // Slots are numbered in write order modulo twice the depth. The proof
@@ -152,6 +163,36 @@ module hsd_slot_queue_props
         assert ((3'(j) >= o_chunk_count) || order_ok[j]);
         assert ((3'(j) < o_chunk_count) || padding_ok[j]);
       end
+    end
+  end
+
+  // Invariants of the pointers and the storage, which let the induction
+  // close. Every held slot sits at its number modulo DEPTH, which holds
+  // because the proof runs only at power-of-two depths.
+  logic [DEPTH-1:0] stored_ok;
+
+  always_comb begin
+    for (int p = 0; p < DEPTH; p++) begin
+      seq_t position;
+      seq_t number;
+      position     = seq_t'(p) - seq_t'(rd_seq_r % seq_t'(DEPTH));
+      position     = position % seq_t'(DEPTH);
+      number       = rd_seq_r + position;
+      stored_ok[p] = (position >= present) ||
+                     ((slot_mem_r[p / SLOTS_PER_CHUNK][p % SLOTS_PER_CHUNK][CHECK_W-1:0] == number) &&
+                      (end_mem_r[p / SLOTS_PER_CHUNK][p % SLOTS_PER_CHUNK] == end_hist_r[number]));
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      h_count : assert (seq_t'(count_r) == present);
+      h_read : assert ((seq_t'(rd_row_r) * seq_t'(SLOTS_PER_CHUNK) + seq_t'(rd_off_r)) ==
+                       rd_seq_r % seq_t'(DEPTH));
+      h_write : assert ((seq_t'(wr_row_r) * seq_t'(SLOTS_PER_CHUNK) + seq_t'(wr_off_r)) ==
+                        wr_seq_r % seq_t'(DEPTH));
+      h_ready : assert (!wr_ready_r || (count_r <= CNT_W'(DEPTH - SLOTS_PER_CHUNK)));
+      h_stored : assert (&stored_ok);
     end
   end
 `else
