@@ -1,0 +1,14 @@
+// ============================================================================
+// hsd_rx.f : link testbench with the receive sequence checker
+// ============================================================================
+rtl/hsd_pkg.sv
+dv/common/hsd_tb_lfsr_pkg.sv
+rtl/hsd_slot_queue.sv
+rtl/hsd_tx_crc.sv
+rtl/hsd_tx_arb.sv
+rtl/hsd_tx_lane.sv
+rtl/hsd_tx.sv
+rtl/hsd_rx_frame.sv
+rtl/hsd_rx.sv
+dv/unit/hsd_rx/tb_hsd_link.sv
+formal/hsd_rx_props.sv

@@ -1,0 +1,21 @@
+# ============================================================================
+# hsd_rx.sby : receive sequence order proof by induction
+# ============================================================================
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top hsd_rx hsd_pkg.sv hsd_tx_crc.sv hsd_rx_frame.sv hsd_rx.sv hsd_rx_props.sv
+prep -top hsd_rx
+
+[files]
+../rtl/hsd_pkg.sv
+../rtl/hsd_tx_crc.sv
+../rtl/hsd_rx_frame.sv
+../rtl/hsd_rx.sv
+hsd_rx_props.sv
