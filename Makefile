@@ -20,7 +20,7 @@ ONLY       ?=
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -126,25 +126,21 @@ pnr: check-platform
 	done; exit $$status
 
 # ----------------------------------------------------------------------------
-# Formal proofs at small sizes (outside CI)
+# Formal proofs
 # ----------------------------------------------------------------------------
-# Each job is named as file or file:task of formal/*.sby and is stopped
-# after five minutes, which counts as a failure. The unit tests then run
-# again with the same properties bound in as concurrent assertions.
-FORMAL_JOBS ?= hsd_slot_queue hsd_credit:class0 hsd_credit:class6 hsd_replay
-FORMAL_OUT  := $(CURDIR)/$(BUILD)/formal
+# Each job is named as file or file:task of formal/*.sby. Jobs run $(JOBS)
+# at a time and each is stopped after five minutes, which counts as a
+# failure, as does any undecided proof. The unit tests then run again with
+# the same properties bound in as concurrent assertions.
+FORMAL_JOBS ?= hsd_slot_queue $(addprefix hsd_credit:class,0 1 2 3 4 5 6) hsd_credit:wrap \
+               hsd_replay hsd_rx
+FORMAL_OUT  := $(BUILD)/formal
 
 formal: $(DPI_LIB)
-	mkdir -p $(FORMAL_OUT)
-	status=0; for job in $(FORMAL_JOBS); do \
-	  file=$${job%%:*}; task=$$(echo $$job | sed -n 's/.*://p'); name=$${job/:/_}; \
-	  start=$$(date +%s); \
-	  if (cd formal && timeout 300 sby -f -d $(FORMAL_OUT)/$$name $$file.sby $$task \
-	      > $(FORMAL_OUT)/$$name.log 2>&1); then result=PASS; else result=FAIL; status=1; fi; \
-	  echo "$$name: $$result in $$(( $$(date +%s) - start )) s ($(FORMAL_OUT)/$$name.log)"; \
-	done; \
+	status=0; \
+	python3 formal/run.py --parallel $(JOBS) --limit 300 --out $(FORMAL_OUT) $(FORMAL_JOBS) || status=1; \
 	python3 dv/run_tests.py --lists formal/tests.list --dpi $(DPI_LIB:.so=) --jobs $(JOBS) \
-	  --out $(BUILD)/formal/tests || status=1; \
+	  --out $(FORMAL_OUT)/tests || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------

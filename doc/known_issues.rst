@@ -38,15 +38,12 @@ yet built. Each has a line and its reason.
        continuous integration once every unit runs at the top level. The
        mutants run. The coverage target, its exclusions and the test plan's
        cover points were not written yet.
-   * - Formal proofs (``make formal``) cover three units and are not in
-       continuous integration.
-     - The slot queue and the replay unit are proved. The credit unit is
-       checked only to a bounded depth (10 cycles for class 0, 9 for class 6,
-       because depth 10 ran past five minutes), which reaches no counter
-       wrap, and classes 1 to 5 have no task. The other units have no
-       formal properties. The slot queue proof took 164 s on a quiet machine
-       but ran past the five-minute limit of ``make formal`` when it ran beside
-       the full test suite, which counts as a failure.
+   * - Formal proofs (``make formal``) cover four units, and the credit
+       unit only at narrow counts.
+     - The credit proof runs at 6-bit counts rather than 13, one class per
+       task, and its cover of a count wrap at 4 bits, because wider counts
+       did not finish within the five-minute limit. The other units have no
+       formal properties.
    * - Synthesis misses 400 MHz in ``hsd_axi`` (``make synth``).
      - With the RAM macros in place the worst slack is -175.6 ps on paths
        from ``i_rst_n``, which the ready outputs and their handshakes use as

@@ -7,7 +7,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top hsd_replay hsd_pkg.sv hsd_ram_1p_free.sv hsd_replay.sv hsd_replay_props.sv

@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : runs the proof jobs in parallel with a time limit
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+
+
+def read_options(path, task):
+    # Mode, depth and engine of one task, from the [options] and [engines]
+    # sections, where a line may be limited to tasks by a "task:" prefix
+    settings = {'mode': None, 'depth': None, 'engine': None}
+    section = None
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith('#'):
+                continue
+            match = re.match(r'^\[(\w+)\]$', line)
+            if match:
+                section = match.group(1)
+                continue
+            match = re.match(r'^([\w~ ]+):\s*(.*)$', line)
+            if match and section in ('options', 'engines'):
+                names = match.group(1).split()
+                chosen = any(task == n or (n.startswith('~') and task != n[1:]) for n in names)
+                if not chosen:
+                    continue
+                line = match.group(2)
+            words = line.split()
+            if section == 'options' and words[0] in ('mode', 'depth'):
+                settings[words[0]] = words[1]
+            elif section == 'engines' and settings['engine'] is None:
+                settings['engine'] = ' '.join(words)
+    return settings
+
+
+def describe(settings):
+    engine = settings['engine']
+    depth = settings['depth'] or '20'
+    if settings['mode'] == 'prove':
+        if engine.startswith('smtbmc'):
+            return f'{engine}, k-induction to depth {depth}'
+        return f'{engine}, unbounded'
+    if settings['mode'] == 'bmc':
+        return f'{engine}, bounded to depth {depth}'
+    return f'{engine}, {settings["mode"]} to depth {depth}'
+
+
+def run_job(job, folder, out, limit):
+    name, _, task = job.partition(':')
+    sby_file = os.path.join(folder, name + '.sby')
+    label = job.replace(':', '_')
+    work = os.path.join(out, label)
+    log_path = os.path.join(out, label + '.log')
+    if not os.path.exists(sby_file):
+        return job, 'FAIL', 0.0, f'no file {sby_file}', log_path
+    settings = read_options(sby_file, task)
+    command = ['sby', '-f', '-d', work, name + '.sby'] + ([task] if task else [])
+
+    # The job runs in a session of its own, so that the solvers it starts
+    # are stopped with it at the limit
+    start = time.monotonic()
+    with open(log_path, 'w') as log:
+        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    elapsed = time.monotonic() - start
+
+    with open(log_path, errors='replace') as log:
+        text = log.read()
+    done = re.findall(r'DONE \((\w+), rc=(\d+)\)', text)
+    if code is None:
+        verdict = f'FAIL (stopped after {limit} s)'
+    elif code == 0 and done and done[-1] == ('PASS', '0'):
+        verdict = 'PASS'
+    else:
+        verdict = f'FAIL ({done[-1][0] if done else "no result"}, exit {code})'
+    return job, verdict, elapsed, describe(settings), log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('jobs', nargs='+', help='FILE or FILE:TASK of the .sby files')
+    parser.add_argument('--folder', default='formal')
+    parser.add_argument('--out', default='build/formal')
+    parser.add_argument('--parallel', type=int, default=2)
+    parser.add_argument('--limit', type=int, default=300)
+    options = parser.parse_args()
+
+    out = os.path.abspath(options.out)
+    os.makedirs(out, exist_ok=True)
+    start = time.monotonic()
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.parallel) as pool:
+        futures = [pool.submit(run_job, job, options.folder, out, options.limit)
+                   for job in options.jobs]
+        for future in concurrent.futures.as_completed(futures):
+            job, verdict, elapsed, how, log_path = future.result()
+            if verdict != 'PASS':
+                failed += 1
+            print(f'{verdict:12s} {job:20s} {elapsed:6.1f} s  {how}  ({os.path.relpath(log_path)})',
+                  flush=True)
+
+    print(f'proofs: {len(options.jobs) - failed} passed, {failed} failed, '
+          f'{time.monotonic() - start:.0f} s wall time')
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())

@@ -71,8 +71,9 @@ make ci
 
 which runs `make lint` (Verilator and slang), `make test` (every unit and
 top-level test in the simulator), `make elab` (elaboration check of the whole
-design) and `make mutants`. `make model` runs the Murphi models of the replay
-protocol.
+design), `make mutants` and `make formal` (the proofs of `formal/README.rst`,
+with the same properties run in simulation). `make model` runs the Murphi
+models of the replay protocol.
 
 ## Measured results
 
