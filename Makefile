@@ -16,7 +16,7 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr formal
+.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr formal equiv-mutants
 
 all: ci
 
@@ -142,6 +142,14 @@ formal: $(DPI_LIB)
 	python3 dv/run_tests.py --lists formal/tests.list --dpi $(DPI_LIB:.so=) --jobs $(JOBS) \
 	  --out $(FORMAL_OUT)/tests || status=1; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Equivalence of the waived mutants to the design (outside CI)
+# ----------------------------------------------------------------------------
+EQUIV_MUTANTS ?= M09 M20
+
+equiv-mutants:
+	python3 formal/mutant_equiv.py --jobs $(JOBS) --out $(BUILD)/equiv $(EQUIV_MUTANTS)
 
 # ----------------------------------------------------------------------------
 # Murphi models (outside CI)

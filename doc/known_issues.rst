@@ -93,8 +93,9 @@ yet built. Each has a line and its reason.
        elaboration stops above 8 bits.
    * - Mutants M09 and M20 are waived.
      - Both are equivalent to the design by the argument in
-       ``dv/mutants/waivers.tsv``. Neither was proved by an equivalence
-       checker.
+       ``dv/mutants/waivers.tsv``. ``make equiv-mutants`` proves M20
+       equivalent but leaves M09 undecided, because the sideband quiet
+       counter counts 2,048 cycles before it is read.
    * - The AXI unit testbench reads signals inside ``hsd_axi_egress``.
      - Its packer check (four slots written whenever four are at hand) is a
        white-box check, so it must follow changes of that module.
