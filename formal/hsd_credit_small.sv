@@ -22,7 +22,7 @@ module hsd_credit_small
     entry_t pending;
   } field_t;
 
-  // Inputs left undriven become free inputs of the proof
+  // Free inputs of the proof
   (* anyseq *) logic                                   rst_n;
   (* anyseq *) logic                                   link_clear;
   (* anyseq *) logic                                   pool_load;
