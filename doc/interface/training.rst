@@ -325,6 +325,13 @@ partner checks every flit until it has heard the report. When the RETRAIN step i
 complete it runs clock check, DLL training, alignment, lane repair and a
 parameter confirmation, and returns to the active state.
 
+A lane that slips by a bit or a word in the active state corrupts every flit
+that it carries from then on, so the CRC burst detector starts the retrain
+within a few flits. Lost lock needs four missed markers in a row, about 3,000
+cycles at full width, and is the backstop for a slip that the CRC burst
+detector does not see (for example with ``CRC_BURST.COUNT`` set to zero). The
+trigger of the last retrain is shown in ``LINK_STATUS.RETRAIN_CAUSE``.
+
 Timeouts and Link-Down
 ----------------------
 
