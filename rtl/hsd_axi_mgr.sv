@@ -95,6 +95,19 @@ module hsd_axi_mgr
   localparam int unsigned SEGB_CNT_W = $clog2(SEG_BUF_BEATS + 1);
 
   // ==========================================================================
+  // Port enable
+  // ==========================================================================
+
+  // Every ready output is qualified by this register, so no output is a
+  // function of the reset input.
+  logic port_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) port_en_r <= 1'b0;
+    else port_en_r <= 1'b1;
+  end
+
+  // ==========================================================================
   // Request queues
   // ==========================================================================
 
@@ -297,7 +310,8 @@ module hsd_axi_mgr
 
   assign b_in     = '{resp: i_bresp, id: id_t'(i_bid)};
 
-  assign o_bready = i_rst_n && !i_link_clear && (wr_drain_r || (i_link_active && !bfifo_full));
+  assign o_bready = port_en_r && !i_link_clear
+                    && (wr_drain_r || (i_link_active && !bfifo_full));
   assign b_hs     = i_bvalid && o_bready;
 
   hsd_fifo #(
@@ -406,7 +420,7 @@ module hsd_axi_mgr
   assign seg_room = !rsegq_full && (int'(rbuf_count) < SEG_BUF_BEATS);
   assign stage_take = stage_valid_r && !id_switch && seg_room;
 
-  assign o_rready = i_rst_n && !i_link_clear
+  assign o_rready = port_en_r && !i_link_clear
                     && (rd_drain_r || (i_link_active && (!stage_valid_r || stage_take)));
   assign r_hs = i_rvalid && o_rready;
 

@@ -72,6 +72,19 @@ module hsd_axi_sub_rd
   assign link_ok   = i_link_up && i_link_active;
 
   // ==========================================================================
+  // Port enable
+  // ==========================================================================
+
+  // Every ready output is qualified by this register, so no output is a
+  // function of the reset input.
+  logic port_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) port_en_r <= 1'b0;
+    else port_en_r <= 1'b1;
+  end
+
+  // ==========================================================================
   // Read ring
   // ==========================================================================
 
@@ -121,7 +134,7 @@ module hsd_axi_sub_rd
                       && (stage_fail_r
                           || (link_ok && !ar_fifo_full && room && (fail_count_r == '0)));
 
-  assign o_arready = i_rst_n && !i_link_clear && (link_down || link_ok)
+  assign o_arready = port_en_r && !i_link_clear && (link_down || link_ok)
                      && (!stage_valid_r || stage_move);
   assign ar_hs = i_arvalid && o_arready;
 

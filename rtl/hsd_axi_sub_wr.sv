@@ -85,6 +85,19 @@ module hsd_axi_sub_wr
   assign link_ok   = i_link_up && i_link_active;
 
   // ==========================================================================
+  // Port enable
+  // ==========================================================================
+
+  // Every ready output is qualified by this register, so no output is a
+  // function of the reset input.
+  logic port_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) port_en_r <= 1'b0;
+    else port_en_r <= 1'b1;
+  end
+
+  // ==========================================================================
   // Writes waiting for their data
   // ==========================================================================
 
@@ -116,11 +129,11 @@ module hsd_axi_sub_wr
   assign head_fail = pend_fail_r[pend_head_r];
   assign head_id = pend_id_r[pend_head_r];
 
-  assign o_awready = i_rst_n && !i_link_clear && !scan_act_r
+  assign o_awready = port_en_r && !i_link_clear && !scan_act_r
                      && (wr_out_r < out_cnt_t'(MAX_WRITES))
                      && (link_down || (link_ok && !aw_fifo_full && (pend_fail_count_r == '0)));
 
-  assign o_wready = i_rst_n && !i_link_clear && (pend_count_r != '0)
+  assign o_wready = port_en_r && !i_link_clear && (pend_count_r != '0)
                     && (head_fail ? (link_down || link_ok) : (link_ok && seg_room));
 
   assign aw_hs = i_awvalid && o_awready;

@@ -48,6 +48,8 @@ module tb_hsd_axi #(
   int unsigned                    resets;
   int unsigned                    retrain_cycles;
   int unsigned                    downs;
+  int unsigned                    first_lead = 0;
+  int unsigned                    early_shown[NUM_DIES];
 
   // ==========================================================================
   // Devices
@@ -415,6 +417,7 @@ module tb_hsd_axi #(
     void'($value$plusargs("down_max=%d", down_max));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_die=%d", reset_die));
+    void'($value$plusargs("first_lead=%d", first_lead));
   endtask
 
   // Directed shapes: every burst type and size, and the longest narrow reads
@@ -464,12 +467,22 @@ module tb_hsd_axi #(
     end
   endtask
 
+  function automatic bit sub_valid(input int d);
+    return (d == 0) ? (sub_if0.awvalid || sub_if0.wvalid || sub_if0.arvalid)
+                    : (sub_if1.awvalid || sub_if1.wvalid || sub_if1.arvalid);
+  endfunction
+
   // ==========================================================================
   // Link control
   // ==========================================================================
 
   int unsigned down_left;
   int unsigned retrain_left;
+
+  // Negative edges until the reset is released
+  function automatic int unsigned release_in();
+    return (cycle < 16) ? 16 - int'(cycle) : reset_left;
+  endfunction
 
   // A reset of one die is a link-down for the other
   function automatic void link_drive();
@@ -567,8 +580,8 @@ module tb_hsd_axi #(
       clear_seen       = link_clear;
       rst_seen         = rst_n;
 
-      // No transfer while in reset
-      if (cycle > 1 && !rst_seen[0] && !rst_prev[0]) begin
+      // No transfer in reset, nor at the first edge after it
+      if (cycle > 1 && !rst_prev[0]) begin
         check(
           !sub_if0.awready && !sub_if0.wready && !sub_if0.arready && !sub_if0.bvalid
               && !sub_if0.rvalid && !mgr_if0.awvalid && !mgr_if0.wvalid && !mgr_if0.arvalid
@@ -576,7 +589,7 @@ module tb_hsd_axi #(
               && cred_ret[0] == '0 && !egr_valid[0],
           "die0: a port is live during reset");
       end
-      if (cycle > 1 && !rst_seen[1] && !rst_prev[1]) begin
+      if (cycle > 1 && !rst_prev[1]) begin
         check(
           !sub_if1.awready && !sub_if1.wready && !sub_if1.arready && !sub_if1.bvalid
               && !sub_if1.rvalid && !mgr_if1.awvalid && !mgr_if1.wvalid && !mgr_if1.arvalid
@@ -630,20 +643,25 @@ module tb_hsd_axi #(
       @(negedge clk);
       cycle++;
       if (cycle == 16) rst_n = '1;
-      if (cycle >= 16) begin
-        link_drive();
-        for (int d = 0; d < NUM_DIES; d++) begin
-          if (rst_n[d]) begin
-            master[d].generate_some(txns);
-            master[d].drive();
-            slave[d].drive();
-          end else begin
-            master[d].reset_drive();
-            slave[d].reset_drive();
-          end
+      if (cycle >= 16) link_drive();
+
+      // Requests presented up to first_lead cycles before the reset is
+      // released must wait for the port enable
+      for (int d = 0; d < NUM_DIES; d++) begin
+        if (cycle >= 16 && rst_n[d]) begin
+          master[d].generate_some(txns);
+          master[d].drive();
+          slave[d].drive();
+        end else if (release_in() <= first_lead) begin
+          master[d].drive();
+          slave[d].reset_drive();
+          if (sub_valid(d)) early_shown[d]++;
+        end else begin
+          master[d].reset_drive();
+          slave[d].reset_drive();
         end
-        channel_drive();
       end
+      if (cycle >= 16) channel_drive();
     end
 
     // Quiescence: every credit back, nothing left anywhere
@@ -665,6 +683,13 @@ module tb_hsd_axi #(
         d, master[d].done_wr, master[d].done_rd, master[d].slverr_seen, master[d].data_beats,
         slots_sent[d], chunks_taken[d], discards[d], slave[d].fill_beats);
     end
+    // Requests presented before the reset was released
+    if (first_lead != 0) begin
+      check(early_shown[0] + early_shown[1] != 0, "no request was presented in reset");
+      $display("requests presented in reset: die0 %0d, die1 %0d cycles", early_shown[0],
+               early_shown[1]);
+    end
+
     // Discard events only follow a link-down
     for (int d = 0; d < NUM_DIES; d++) begin
       if (downs == 0 && resets == 0)
