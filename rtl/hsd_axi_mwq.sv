@@ -41,10 +41,23 @@ module hsd_axi_mwq #(
   logic [LANES-1:0][WIDTH-1:0] bank_rdata;
   logic                        pop;
   logic                        rd_issue;
+  logic                        issue_free;
+  logic                        issue_full;
+  logic [CNT_W-1:0]            ram_count_in;
+  logic [CNT_W-1:0]            count_in;
   logic                        buf_tail;
 
   assign pop = i_pop && (buf_count_r != 2'd0);
-  assign rd_issue = (ram_count_r != '0) && (({1'b0, buf_count_r} + 3'(inflight_r) - 3'(pop)) <= 3'd1);
+
+  // Read issue and counts
+  // The pop arrives late, so it only selects between results prepared from
+  // registers.
+  assign issue_free   = (ram_count_r != '0) && (({1'b0, buf_count_r} + 3'(inflight_r)) <= 3'd1);
+  assign issue_full   = (ram_count_r != '0) && !issue_free;
+  assign rd_issue     = issue_free || (issue_full && pop);
+  assign ram_count_in = ram_count_r + CNT_W'(i_push_count);
+  assign count_in     = count_r + CNT_W'(i_push_count);
+
   assign buf_tail = buf_head_r ^ buf_count_r[0];
 
   // Lane to bank rotation
@@ -87,8 +100,8 @@ module hsd_axi_mwq #(
     end else begin
       wr_ptr_r <= wr_ptr_r + PTR_W'(i_push_count);
       if (rd_issue) rd_ptr_r <= rd_ptr_r + 1'b1;
-      ram_count_r     <= ram_count_r + CNT_W'(i_push_count) - CNT_W'(rd_issue);
-      count_r         <= count_r + CNT_W'(i_push_count) - CNT_W'(pop);
+      ram_count_r     <= rd_issue ? ram_count_in - 1'b1 : ram_count_in;
+      count_r         <= pop ? count_in - 1'b1 : count_in;
       inflight_r      <= rd_issue;
       inflight_bank_r <= rd_ptr_r[1:0];
       buf_count_r     <= buf_count_r + 2'(inflight_r) - 2'(pop);

@@ -41,6 +41,10 @@ module hsd_axi_ramq #(
   logic [SIDE_W-1:0] ram_side;
   logic              pop;
   logic              rd_issue;
+  logic              issue_free;
+  logic              issue_full;
+  logic [ CNT_W-1:0] ram_count_in;
+  logic [ CNT_W-1:0] count_in;
   logic              buf_tail;
 
   function automatic logic [ADDR_W-1:0] ptr_inc(input logic [ADDR_W-1:0] ptr);
@@ -48,7 +52,16 @@ module hsd_axi_ramq #(
   endfunction
 
   assign pop = i_pop && (buf_count_r != 2'd0);
-  assign rd_issue = (ram_count_r != '0) && (({1'b0, buf_count_r} + 3'(inflight_r) - 3'(pop)) <= 3'd1);
+
+  // Read issue and counts
+  // The pop arrives late, so it only selects between results prepared from
+  // registers.
+  assign issue_free   = (ram_count_r != '0) && (({1'b0, buf_count_r} + 3'(inflight_r)) <= 3'd1);
+  assign issue_full   = (ram_count_r != '0) && !issue_free;
+  assign rd_issue     = issue_free || (issue_full && pop);
+  assign ram_count_in = ram_count_r + CNT_W'(i_push);
+  assign count_in     = count_r + CNT_W'(i_push);
+
   assign buf_tail = buf_head_r ^ buf_count_r[0];
 
   // Storage
@@ -91,8 +104,8 @@ module hsd_axi_ramq #(
     end else begin
       if (i_push) wr_ptr_r <= ptr_inc(wr_ptr_r);
       if (rd_issue) rd_ptr_r <= ptr_inc(rd_ptr_r);
-      ram_count_r <= ram_count_r + CNT_W'(i_push) - CNT_W'(rd_issue);
-      count_r     <= count_r + CNT_W'(i_push) - CNT_W'(pop);
+      ram_count_r <= rd_issue ? ram_count_in - 1'b1 : ram_count_in;
+      count_r     <= pop ? count_in - 1'b1 : count_in;
       inflight_r  <= rd_issue;
       buf_count_r <= buf_count_r + 2'(inflight_r) - 2'(pop);
       if (pop) buf_head_r <= !buf_head_r;

@@ -104,6 +104,7 @@ module hsd_axi_sub_rd
 
   // Per ID: reads delivered but not yet retired, beats of the current burst
   logic      [    CNT_W-1:0] done_count_r    [  NUM_IDS];
+  logic      [  NUM_IDS-1:0] done_nonzero_r;
   logic      [          7:0] beat_count_r    [  NUM_IDS];
 
   logic                      ar_fifo_full;
@@ -117,8 +118,8 @@ module hsd_axi_sub_rd
   logic                      stage_move;
   logic                      room;
   logic      [      RSV_W:0] rsv_need;
-  logic      [ AXI_ID_W-1:0] head_id;
-  logic      [          7:0] head_len;
+  logic      [ AXI_ID_W-1:0] head_id_r;
+  logic      [          7:0] head_len_r;
   logic                      head_fail;
   logic                      retire;
   logic                      gen_ready;
@@ -160,16 +161,38 @@ module hsd_axi_sub_rd
     if (ar_hs) stage_req_r <= ar_req;
   end
 
-  assign head_id   = ring_id_r[ring_head_r];
-  assign head_len  = ring_len_r[ring_head_r];
   assign head_fail = ring_fail_r[ring_head_r];
-  assign retire    = (ring_count_r != '0) && (done_count_r[head_id] != '0);
-  assign gen_ready = (ring_count_r != '0) && head_fail && (done_count_r[head_id] == '0);
+  assign retire    = (ring_count_r != '0) && done_nonzero_r[head_id_r];
+  assign gen_ready = (ring_count_r != '0) && head_fail && !done_nonzero_r[head_id_r];
 
   always_ff @(posedge i_clk) begin
     if (stage_move) begin
       ring_id_r[ring_tail_r]  <= stage_req_r.id[AXI_ID_W-1:0];
       ring_len_r[ring_tail_r] <= stage_req_r.len;
+    end
+  end
+
+  // Head entry copy
+  // The ID and length of the head entry are kept in registers, so the
+  // per-ID lookups start from a register rather than from the ring mux.
+  // A request written at the new head position in the same cycle bypasses
+  // the ring.
+  ring_ptr_t head_plus_one;
+
+  assign head_plus_one = ring_head_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (retire) begin
+      if (stage_move && (ring_tail_r == head_plus_one)) begin
+        head_id_r  <= stage_req_r.id[AXI_ID_W-1:0];
+        head_len_r <= stage_req_r.len;
+      end else begin
+        head_id_r  <= ring_id_r[head_plus_one];
+        head_len_r <= ring_len_r[head_plus_one];
+      end
+    end else if (stage_move && (ring_tail_r == ring_head_r)) begin
+      head_id_r  <= stage_req_r.id[AXI_ID_W-1:0];
+      head_len_r <= stage_req_r.len;
     end
   end
 
@@ -279,14 +302,18 @@ module hsd_axi_sub_rd
   logic                 rlast_r;
   logic                 load;
   logic                 gen_load;
+  logic                 load_any;
   logic  [AXI_ID_W-1:0] load_id;
   logic                 load_last;
 
+  // The ID and RLAST of the next beat come from registers alone, so RREADY
+  // only gates the per-ID updates.
   assign load      = !rvalid_r || i_rready;
   assign rdb_pop   = load && rdb_valid && !i_link_clear;
   assign gen_load  = load && !rdb_valid && gen_ready && !i_link_clear;
-  assign load_id   = rdb_pop ? rdb_side.id[AXI_ID_W-1:0] : head_id;
-  assign load_last = rdb_pop ? rdb_side.last : (beat_count_r[head_id] == head_len);
+  assign load_any  = rdb_pop || gen_load;
+  assign load_id   = rdb_valid ? rdb_side.id[AXI_ID_W-1:0] : head_id_r;
+  assign load_last = rdb_valid ? rdb_side.last : (beat_count_r[head_id_r] == head_len_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,19 +349,32 @@ module hsd_axi_sub_rd
   // Per-ID counts and reservation
   // ==========================================================================
 
+  logic [NUM_IDS-1:0] load_sel;
+  logic [NUM_IDS-1:0] head_sel;
+
+  always_comb begin
+    for (int x = 0; x < NUM_IDS; x++) begin
+      load_sel[x] = (load_id == AXI_ID_W'(x));
+      head_sel[x] = (head_id_r == AXI_ID_W'(x));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int x = 0; x < NUM_IDS; x++) begin
         done_count_r[x] <= '0;
         beat_count_r[x] <= '0;
       end
+      done_nonzero_r <= '0;
     end else begin
       for (int x = 0; x < NUM_IDS; x++) begin
-        logic hit;
-        hit = (rdb_pop || gen_load) && (load_id == AXI_ID_W'(x));
+        logic             hit;
+        logic [CNT_W-1:0] count_nxt;
+        hit = load_any && load_sel[x];
         if (hit) beat_count_r[x] <= load_last ? 8'd0 : beat_count_r[x] + 1'b1;
-        done_count_r[x] <= done_count_r[x] + CNT_W'(hit && load_last)
-                           - CNT_W'(retire && (head_id == AXI_ID_W'(x)));
+        count_nxt = done_count_r[x] + CNT_W'(hit && load_last) - CNT_W'(retire && head_sel[x]);
+        done_count_r[x]   <= count_nxt;
+        done_nonzero_r[x] <= (count_nxt != '0);
       end
     end
   end
@@ -375,12 +415,21 @@ module hsd_axi_sub_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_r_valid && !i_link_clear |-> rsv_r != '0)
   else $error("hsd_axi_sub_rd: read data without a reservation");
+  a_head_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ring_count_r != '0
+      |-> head_id_r == ring_id_r[ring_head_r] && head_len_r == ring_len_r[ring_head_r])
+  else $error("hsd_axi_sub_rd: head copy differs from the ring");
+  a_nonzero_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ring_count_r != '0 |-> done_nonzero_r[head_id_r] == (done_count_r[head_id_r] != '0))
+  else $error("hsd_axi_sub_rd: nonzero flag differs from its count");
   a_fail_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_count_r <= ring_count_r)
   else $error("hsd_axi_sub_rd: failed count above ring count");
   a_no_mix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rdb_valid |-> !(head_fail && ring_count_r != '0 && done_count_r[head_id] == '0
+    rdb_valid |-> !(head_fail && ring_count_r != '0 && done_count_r[head_id_r] == '0
                     && fail_count_r != '0 && !i_link_up))
   else $error("hsd_axi_sub_rd: buffered data while failed reads are pending");
 `endif
