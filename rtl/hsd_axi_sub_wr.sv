@@ -70,6 +70,8 @@ module hsd_axi_sub_wr
   localparam int unsigned SEGQ_DEPTH = 8;
   localparam int unsigned STRQ_DEPTH = 2 * MAX_STRB_SLOTS;
   localparam int unsigned SEGB_CNT_W = $clog2(SEG_BUF_BEATS + 1);
+  localparam int unsigned SEGQ_CNT_W = $clog2(SEGQ_DEPTH + 1);
+  localparam int unsigned STRQ_CNT_W = $clog2(STRQ_DEPTH + 1);
 
   typedef logic [PEND_W-1:0] pend_ptr_t;
   typedef logic [OUT_W-1:0] out_cnt_t;
@@ -121,7 +123,6 @@ module hsd_axi_sub_wr
   logic                       head_fail;
   logic      [  AXI_ID_W-1:0] head_id;
   logic                       w_fwd;
-  logic                       wlast_fwd;
   logic                       wlast_fail;
   logic                       seg_room;
   logic                       b_hs;
@@ -139,7 +140,6 @@ module hsd_axi_sub_wr
   assign aw_hs = i_awvalid && o_awready;
   assign w_hs = i_wvalid && o_wready;
   assign w_fwd = w_hs && !head_fail;
-  assign wlast_fwd = w_fwd && i_wlast;
   assign wlast_fail = w_hs && head_fail && i_wlast;
 
   always_ff @(posedge i_clk) begin
@@ -214,6 +214,14 @@ module hsd_axi_sub_wr
   // W segments
   // ==========================================================================
 
+  // A forwarded beat enters the beat buffer at its handshake, while its
+  // strobes and WLAST wait one cycle in a stage register before the segment
+  // logic sees them. WREADY reserves queue room for what the segment logic
+  // pushes in the same cycle, so a staged beat is always taken.
+  logic                        beat_valid_r;
+  strb_t                       beat_strb_r;
+  logic                        beat_last_r;
+  logic       [  AXI_ID_W-1:0] beat_id_r;
   logic       [           4:0] seg_beats_r;
   beat_mask_t                  seg_partial_r;
   logic       [           3:0] seg_pairs_r;
@@ -221,8 +229,10 @@ module hsd_axi_sub_wr
   strb_t                       half_r;
   logic                        segq_full;
   logic                        segq_empty;
+  logic       [SEGQ_CNT_W-1:0] segq_count;
   logic                        strq_full;
   logic                        strq_empty;
+  logic       [STRQ_CNT_W-1:0] strq_count;
   logic       [SEGB_CNT_W-1:0] segb_count;
   logic                        close_ok;
   logic                        partial_beat;
@@ -235,9 +245,24 @@ module hsd_axi_sub_wr
   logic       [           3:0] pairs_after;
   logic                        half_valid_after;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) beat_valid_r <= 1'b0;
+    else beat_valid_r <= w_fwd;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_fwd) begin
+      beat_strb_r <= i_wstrb;
+      beat_last_r <= i_wlast;
+      beat_id_r   <= head_id;
+    end
+  end
+
   assign close_ok     = !segq_full && !strq_full;
-  assign seg_room     = close_ok && (int'(segb_count) < SEG_BUF_BEATS);
-  assign partial_beat = (i_wstrb != '1);
+  assign seg_room     = (int'(segq_count) + int'(seg_close) < SEGQ_DEPTH)
+                        && (int'(strq_count) + int'(pair_push) < STRQ_DEPTH)
+                        && (int'(segb_count) < SEG_BUF_BEATS);
+  assign partial_beat = (beat_strb_r != '1);
 
   // A segment closes at 16 beats, at WLAST, or in a cycle without a beat
   always_comb begin
@@ -248,31 +273,31 @@ module hsd_axi_sub_wr
     pair_push        = 1'b0;
     pair_data        = {half_r, half_r};
     seg_close        = 1'b0;
-    if (w_fwd) begin
+    if (beat_valid_r) begin
       beats_after = seg_beats_r + 1'b1;
       if (partial_beat) begin
         partial_after[seg_beats_r[3:0]] = 1'b1;
         if (half_valid_r) begin
           pair_push        = 1'b1;
-          pair_data        = {i_wstrb, half_r};
+          pair_data        = {beat_strb_r, half_r};
           pairs_after      = seg_pairs_r + 1'b1;
           half_valid_after = 1'b0;
         end else begin
           half_valid_after = 1'b1;
         end
       end
-      seg_close = (beats_after == 5'(SEG_BEATS)) || i_wlast;
+      seg_close = (beats_after == 5'(SEG_BEATS)) || beat_last_r;
     end else begin
       seg_close = (seg_beats_r != '0) && close_ok;
     end
     if (seg_close && half_valid_after) begin
       pair_push   = 1'b1;
-      pair_data   = {{STRB_W{1'b0}}, (w_fwd && partial_beat) ? i_wstrb : half_r};
+      pair_data   = {{STRB_W{1'b0}}, (beat_valid_r && partial_beat) ? beat_strb_r : half_r};
       pairs_after = pairs_after + 1'b1;
     end
     seg_desc.partial    = partial_after;
     seg_desc.strb_slots = pairs_after;
-    seg_desc.last       = w_fwd && i_wlast;
+    seg_desc.last       = beat_valid_r && beat_last_r;
     seg_desc.beats_m1   = 4'(beats_after - 5'd1);
   end
 
@@ -296,7 +321,7 @@ module hsd_axi_sub_wr
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_fwd && partial_beat && !half_valid_r) half_r <= i_wstrb;
+    if (beat_valid_r && partial_beat && !half_valid_r) half_r <= beat_strb_r;
   end
 
   hsd_fifo #(
@@ -312,10 +337,7 @@ module hsd_axi_sub_wr
     .i_pop  (i_wseg_pop),
     .o_data (o_wseg),
     .o_empty(segq_empty),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .o_count(segq_count)
   );
 
   assign o_wseg_valid = !segq_empty;
@@ -333,10 +355,7 @@ module hsd_axi_sub_wr
     .i_pop  (i_wstrb_pop),
     .o_data (o_wstrb_slot),
     .o_empty(strq_empty),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .o_count(strq_count)
   );
 
   hsd_axi_ramq #(
@@ -382,7 +401,6 @@ module hsd_axi_sub_wr
   logic                                     scan_found;
   logic [    AXI_ID_W-1:0]                  scan_first;
   logic                                     scan_push;
-  logic [             2:0]                  local_base;
 
   always_comb begin
     for (int g = 0; g < SCAN_GROUPS; g++) begin
@@ -400,8 +418,9 @@ module hsd_axi_sub_wr
     scan_first = AXI_ID_W'(int'(first_group) * SCAN_GROUP + int'(group_first[first_group]));
   end
 
-  assign local_base = i_b_count + 3'(wlast_fail);
-  assign scan_push  = scan_act_r && scan_sel_r && (local_base < 3'(SLOTS_PER_CHUNK));
+  // The scan leaves a lane free for a SLVERR made at WLAST in the same
+  // cycle, so it does not wait on the W handshake.
+  assign scan_push = scan_act_r && scan_sel_r && (i_b_count < 3'(SLOTS_PER_CHUNK - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,8 +434,9 @@ module hsd_axi_sub_wr
         for (int l = 0; l < SLOTS_PER_CHUNK; l++) begin
           if (3'(l) < i_b_count && i_b[l].id[AXI_ID_W-1:0] == AXI_ID_W'(x)) dec = dec + 1'b1;
         end
-        count_nxt = done_count_r[x] + OUT_W'(wlast_fwd && (head_id == AXI_ID_W'(x)))
-            - OUT_W'(dec);
+        count_nxt = done_count_r[x]
+                    + OUT_W'(beat_valid_r && beat_last_r && (beat_id_r == AXI_ID_W'(x)))
+                    - OUT_W'(dec);
         done_count_r[x]   <= count_nxt;
         done_nonzero_r[x] <= (count_nxt != '0);
       end
@@ -551,7 +571,8 @@ module hsd_axi_sub_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wstrb_pop |-> !strq_empty)
   else $error("hsd_axi_sub_wr: strobe slot taken while absent");
   a_seg_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fwd |-> (seg_beats_r < 5'(SEG_BEATS)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r |-> (seg_beats_r < 5'(SEG_BEATS)))
   else $error("hsd_axi_sub_wr: segment overrun");
 `endif
 
