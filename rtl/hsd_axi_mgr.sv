@@ -195,10 +195,6 @@ module hsd_axi_mgr
   logic     [      7:0] wlen_head;
   logic                 aw_hs;
   logic                 b_hs;
-  logic                 wvalid_r;
-  data_t                wdata_r;
-  strb_t                wstrb_r;
-  logic                 wlast_r;
   logic     [      7:0] wbeat_r;
   logic                 w_load;
   logic                 wlast_load;
@@ -245,29 +241,56 @@ module hsd_axi_mgr
   // W issue
   // ==========================================================================
 
+  // Beats are loaded into a two-entry output queue whose head is on the
+  // port, so the load depends on registers only and not on WREADY. At a
+  // link-down the beat waiting behind the head becomes a fill beat, because
+  // only the beat already on the port may still carry real data.
+  localparam int unsigned WOUT_DEPTH = 2;
+
+  logic                  wvalid_r;
+  logic [           1:0] wout_count_r;
+  logic                  wout_head_r;
+  data_t                 wout_data_r [WOUT_DEPTH];
+  strb_t                 wout_strb_r [WOUT_DEPTH];
+  logic [WOUT_DEPTH-1:0] wout_last_r;
+  logic [           1:0] wout_count_nxt;
+  logic                  wout_tail;
+  logic                  w_take;
+
   // A burst is served only after its AW has entered the AW register
   assign w_fill = wr_drain_r;
-  assign w_load     = (!wvalid_r || i_wready) && !wlen_empty && (w_fill || wdq_valid)
+  assign w_load     = (wout_count_r != 2'(WOUT_DEPTH)) && !wlen_empty && (w_fill || wdq_valid)
                       && !(i_link_clear && !w_fill);
   assign wdq_pop = w_load && !w_fill;
   assign wlast_load = w_load && (wbeat_r == wlen_head);
+  assign w_take = wvalid_r && i_wready;
+  assign wout_tail = wout_head_r ^ wout_count_r[0];
+  assign wout_count_nxt = wout_count_r + 2'(w_load) - 2'(w_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wvalid_r <= 1'b0;
-      wbeat_r  <= '0;
+      wvalid_r     <= 1'b0;
+      wout_count_r <= '0;
+      wout_head_r  <= 1'b0;
+      wbeat_r      <= '0;
     end else begin
-      if (w_load) wvalid_r <= 1'b1;
-      else if (i_wready) wvalid_r <= 1'b0;
+      wvalid_r     <= (wout_count_nxt != '0);
+      wout_count_r <= wout_count_nxt;
+      if (w_take) wout_head_r <= !wout_head_r;
       if (w_load) wbeat_r <= wlast_load ? 8'd0 : wbeat_r + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_load) begin
-      wdata_r <= w_fill ? '0 : wdq_data;
-      wstrb_r <= w_fill ? '0 : wdq_side.strb;
-      wlast_r <= wlast_load;
+    for (int e = 0; e < WOUT_DEPTH; e++) begin
+      if (w_load && (wout_tail == 1'(e))) begin
+        wout_data_r[e] <= w_fill ? '0 : wdq_data;
+        wout_strb_r[e] <= w_fill ? '0 : wdq_side.strb;
+        wout_last_r[e] <= wlast_load;
+      end else if (i_link_clear && (wout_head_r != 1'(e))) begin
+        wout_data_r[e] <= '0;
+        wout_strb_r[e] <= '0;
+      end
     end
   end
 
@@ -296,9 +319,9 @@ module hsd_axi_mgr
   assign o_awregion = aw_r.region;
   assign o_awuser   = (AXI_USER_W > 0) ? AXI_USER_PW'(aw_r.user) : '0;
   assign o_wvalid   = wvalid_r;
-  assign o_wdata    = wdata_r;
-  assign o_wstrb    = wstrb_r;
-  assign o_wlast    = wlast_r;
+  assign o_wdata    = wout_data_r[wout_head_r];
+  assign o_wstrb    = wout_strb_r[wout_head_r];
+  assign o_wlast    = wout_last_r[wout_head_r];
 
   // ==========================================================================
   // B responses
@@ -556,6 +579,9 @@ module hsd_axi_mgr
     o_araddr
   ))
   else $error("hsd_axi_mgr: AR changed before ARREADY");
+  a_wout_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wvalid_r == (wout_count_r != '0))
+  else $error("hsd_axi_mgr: WVALID differs from the output queue");
   a_wlast_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wdq_pop |-> (wdq_side.last == wlast_load))
