@@ -165,10 +165,10 @@ AXI Segments
 ------------
 
 Write data travels in W segments of 1 to 16 beats. A segment is closed when
-it holds 16 beats, when it takes the beat with WLAST, or in a cycle in which
-no beat is taken while the segment is open. It then requests its credits and
-enters the egress queue once they are granted. A W segment is never sent
-ahead of the AW packet of its burst.
+it holds 16 beats, when it takes the beat with WLAST, or in the cycle after a
+cycle in which no beat was taken while the segment was open. It then
+requests its credits and enters the egress queue once they are granted. A W
+segment is never sent ahead of the AW packet of its burst.
 
 Read data returns in R segments built the same way from the beats of the R
 input register, with one more rule: a segment holds beats of one ID only. A
@@ -214,6 +214,29 @@ written with its first strobe slot, or with its first beat when it has no
 strobe slots, and one beat per cycle follows. Slots are passed to the egress
 queue four at a time whenever four are at hand, and a shorter group is passed
 only in a cycle in which no slot was generated.
+
+AXI Reset
+---------
+
+The subordinate write channels, the subordinate read channels and the
+manager each hold a port-enable register. The unit reset clears it, and it
+is set at the first edge at which the unit runs. AWREADY, WREADY and ARREADY
+of the subordinate and BREADY and RREADY of the manager are qualified by it,
+so no AXI output is a function of ``i_rst_n``. BVALID and RVALID of the
+subordinate and AWVALID, WVALID and ARVALID of the manager are registers
+cleared by the unit reset.
+
+The edges below are rising edges of ``i_clk``. Edge F is the first at which
+``i_rst_n`` is sampled low and edge R the first at which it is sampled high
+again. The unit is in reset at edges F+2 to R+1 and runs from edge R+2.
+
+* Every AXI ready and valid output is low after edge F+2 and stays low until
+  edge R+2.
+* A transfer that completes at edge F+2 or earlier is lost, as is every
+  transaction in flight at the reset.
+* A request presented after edge R, R+1 or R+2 waits with its VALID held and
+  completes at edge R+3 or later. It is then handled as in any other cycle
+  with the link down, so it is answered with SLVERR.
 
 AXI Link States
 ---------------
