@@ -172,11 +172,10 @@ module hsd_axi_sub_rd
     end
   end
 
-  // Head entry copy
-  // The ID and length of the head entry are kept in registers, so the
-  // per-ID lookups start from a register rather than from the ring mux.
-  // A request written at the new head position in the same cycle bypasses
-  // the ring.
+  // The ID and length of the head entry are held in registers, so the
+  // per-ID lookups start from a register rather than from the ring mux. A
+  // request written at the new head position in the same cycle bypasses the
+  // ring.
   ring_ptr_t head_plus_one;
 
   assign head_plus_one = ring_head_r + 1'b1;
