@@ -394,8 +394,10 @@ module hsd_axi_sub_rd
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // A master in reset drops ARVALID up to two edges before the unit reset
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid && !o_arready |=> i_arvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_arvalid && !o_arready ##1 !i_arvalid |-> ##[1:2] !i_rst_n)
   else $error("hsd_axi_sub_rd: ARVALID dropped before ARREADY");
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

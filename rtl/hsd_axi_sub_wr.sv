@@ -542,8 +542,12 @@ module hsd_axi_sub_wr
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The unit reset follows the fabric reset by up to two edges, and a master
+  // in reset drops AWVALID, so a drop is an error only when no unit reset
+  // follows it.
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_awvalid && !o_awready |=> i_awvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_awvalid && !o_awready ##1 !i_awvalid |-> ##[1:2] !i_rst_n)
   else $error("hsd_axi_sub_wr: AWVALID dropped before AWREADY");
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

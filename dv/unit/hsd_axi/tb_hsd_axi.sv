@@ -49,6 +49,10 @@ module tb_hsd_axi #(
   int unsigned                    retrain_cycles;
   int unsigned                    downs;
   int unsigned                    first_lead = 0;
+  int unsigned                    fabric_lead = 0;
+  int unsigned                    lead_left;
+  int unsigned                    lead_die;
+  logic            [NUM_DIES-1:0] fabric_rst;
   int unsigned                    early_shown[NUM_DIES];
 
   // ==========================================================================
@@ -418,6 +422,7 @@ module tb_hsd_axi #(
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_die=%d", reset_die));
     void'($value$plusargs("first_lead=%d", first_lead));
+    void'($value$plusargs("fabric_lead=%d", fabric_lead));
   endtask
 
   // Directed shapes: every burst type and size, and the longest narrow reads
@@ -485,6 +490,19 @@ module tb_hsd_axi #(
   endfunction
 
   // A reset of one die is a link-down for the other
+  function automatic void start_die_reset(input int unsigned d);
+    rst_n[d]        = 1'b0;
+    fabric_rst[d]   = 1'b0;
+    link_clear[1-d] = 1'b1;
+    link_up         = 1'b0;
+    link_active     = 1'b0;
+    reset_left      = $urandom_range(40, 16);
+    down_left       = reset_left + $urandom_range(down_max, 50);
+  endfunction
+
+  // With fabric_lead set, the fabric of a die enters reset that many cycles
+  // before the die itself, as the registered reset copies of the top level
+  // make it.
   function automatic void link_drive();
     link_clear = '0;
     if (reset_left != 0) begin
@@ -494,6 +512,9 @@ module tb_hsd_axi #(
     if (cycle < 20) begin
       link_up     = 1'b0;
       link_active = 1'b0;
+    end else if (lead_left != 0) begin
+      lead_left--;
+      if (lead_left == 0) start_die_reset(lead_die);
     end else if (down_left != 0) begin
       down_left--;
       if (down_left == 0) begin
@@ -510,13 +531,14 @@ module tb_hsd_axi #(
       if (retrain_left == 0) link_active = 1'b1;
     end else if ((reset_at != 0 && cycle == reset_at) || ($urandom_range(999999) < reset_pm)) begin
       int unsigned d;
-      d               = (reset_at != 0) ? reset_die : $urandom_range(1);
-      rst_n[d]        = 1'b0;
-      link_clear[1-d] = 1'b1;
-      link_up         = 1'b0;
-      link_active     = 1'b0;
-      reset_left      = $urandom_range(40, 16);
-      down_left       = reset_left + $urandom_range(down_max, 50);
+      d = (reset_at != 0) ? reset_die : $urandom_range(1);
+      if (fabric_lead != 0) begin
+        lead_die      = d;
+        lead_left     = fabric_lead;
+        fabric_rst[d] = 1'b1;
+      end else begin
+        start_die_reset(d);
+      end
     end else if ((down_at != 0 && cycle == down_at) || ($urandom_range(999999) < down_pm)) begin
       link_clear  = '1;
       link_up     = 1'b0;
@@ -553,6 +575,8 @@ module tb_hsd_axi #(
       master[d].eager = 1'b1;
     end
     rst_n       = '0;
+    fabric_rst  = '0;
+    lead_left   = 0;
     link_up     = 1'b0;
     link_active = 1'b0;
     link_clear  = 1'b0;
@@ -648,11 +672,11 @@ module tb_hsd_axi #(
       // Requests presented up to first_lead cycles before the reset is
       // released must wait for the port enable
       for (int d = 0; d < NUM_DIES; d++) begin
-        if (cycle >= 16 && rst_n[d]) begin
+        if (cycle >= 16 && rst_n[d] && !fabric_rst[d]) begin
           master[d].generate_some(txns);
           master[d].drive();
           slave[d].drive();
-        end else if (release_in() <= first_lead) begin
+        end else if (!fabric_rst[d] && release_in() <= first_lead) begin
           master[d].drive();
           slave[d].reset_drive();
           if (sub_valid(d)) early_shown[d]++;
