@@ -589,12 +589,16 @@ module hsd_axi_mgr
   a_drain_no_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_drain_r |-> !awq_pop)
   else $error("hsd_axi_mgr: AW issued during a drain");
+  // The fabric enters reset up to two edges before the unit and keeps no
+  // protocol from then on, so an unexpected response is an error only when
+  // no unit reset follows it.
   a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_hs |-> (wr_out_r != '0) || aw_hs)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_hs && (wr_out_r == '0) && !aw_hs |-> ##[1:2] !i_rst_n)
   else $error("hsd_axi_mgr: B without an outstanding write");
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_hs && i_rlast |-> (rd_out_r != '0) || ar_hs)
+    r_hs && i_rlast && (rd_out_r == '0) && !ar_hs |-> ##[1:2] !i_rst_n)
   else $error("hsd_axi_mgr: RLAST without an outstanding read");
 `endif
 

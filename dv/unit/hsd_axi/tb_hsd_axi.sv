@@ -477,6 +477,52 @@ module tb_hsd_axi #(
                     : (sub_if1.awvalid || sub_if1.wvalid || sub_if1.arvalid);
   endfunction
 
+  // A fabric in reset keeps no protocol: every input of the die is random
+  task automatic scramble_master(virtual hsd_axi_tb_if vif);
+    vif.awvalid = chance(50);
+    vif.awid    = 8'($urandom);
+    vif.awaddr  = {$urandom, $urandom};
+    vif.awlen   = 8'($urandom);
+    vif.awsize  = 3'($urandom);
+    vif.awburst = 2'($urandom);
+    vif.wvalid  = chance(50);
+    vif.wdata   = {16{$urandom}};
+    vif.wstrb   = {$urandom, $urandom};
+    vif.wlast   = chance(50);
+    vif.bready  = chance(50);
+    vif.arvalid = chance(50);
+    vif.arid    = 8'($urandom);
+    vif.araddr  = {$urandom, $urandom};
+    vif.arlen   = 8'($urandom);
+    vif.arsize  = 3'($urandom);
+    vif.arburst = 2'($urandom);
+    vif.rready  = chance(50);
+  endtask
+
+  task automatic scramble_slave(virtual hsd_axi_tb_if vif);
+    vif.awready = chance(50);
+    vif.wready  = chance(50);
+    vif.arready = chance(50);
+    vif.bvalid  = chance(50);
+    vif.bid     = 8'($urandom);
+    vif.bresp   = 2'($urandom);
+    vif.rvalid  = chance(50);
+    vif.rid     = 8'($urandom);
+    vif.rdata   = {16{$urandom}};
+    vif.rresp   = 2'($urandom);
+    vif.rlast   = chance(50);
+  endtask
+
+  task automatic scramble(input int d);
+    if (d == 0) begin
+      scramble_master(sub_if0);
+      scramble_slave(mgr_if0);
+    end else begin
+      scramble_master(sub_if1);
+      scramble_slave(mgr_if1);
+    end
+  endtask
+
   // ==========================================================================
   // Link control
   // ==========================================================================
@@ -563,6 +609,7 @@ module tb_hsd_axi #(
     logic            [NUM_DIES-1:0] clear_seen;
     logic            [NUM_DIES-1:0] rst_seen;
     logic            [NUM_DIES-1:0] rst_prev;
+    logic            [NUM_DIES-1:0] fabric_seen;
     longint unsigned                quiet;
     longint unsigned                start_cycle;
     configure();
@@ -603,6 +650,7 @@ module tb_hsd_axi #(
       link_active_seen = link_active;
       clear_seen       = link_clear;
       rst_seen         = rst_n;
+      fabric_seen      = fabric_rst;
 
       // No transfer in reset, nor at the first edge after it
       if (cycle > 1 && !rst_prev[0]) begin
@@ -625,7 +673,7 @@ module tb_hsd_axi #(
       if (cycle >= 16) begin
         for (int d = 0; d < NUM_DIES; d++) begin
           master[d].now = cycle;
-          if (rst_seen[d]) begin
+          if (rst_seen[d] && !fabric_seen[d]) begin
             master[d].sample(link_up_seen, link_up_seen && !link_active_seen);
             slave[d].sample(retrain_cycles >= 2);
           end
@@ -676,7 +724,9 @@ module tb_hsd_axi #(
           master[d].generate_some(txns);
           master[d].drive();
           slave[d].drive();
-        end else if (!fabric_rst[d] && release_in() <= first_lead) begin
+        end else if (fabric_rst[d]) begin
+          scramble(d);
+        end else if (release_in() <= first_lead) begin
           master[d].drive();
           slave[d].reset_drive();
           if (sub_valid(d)) early_shown[d]++;
