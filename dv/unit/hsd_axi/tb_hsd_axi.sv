@@ -48,6 +48,12 @@ module tb_hsd_axi #(
   int unsigned                    resets;
   int unsigned                    retrain_cycles;
   int unsigned                    downs;
+  int unsigned                    first_lead = 0;
+  int unsigned                    fabric_lead = 0;
+  int unsigned                    lead_left;
+  int unsigned                    lead_die;
+  logic            [NUM_DIES-1:0] fabric_rst;
+  int unsigned                    early_shown[NUM_DIES];
 
   // ==========================================================================
   // Devices
@@ -415,6 +421,8 @@ module tb_hsd_axi #(
     void'($value$plusargs("down_max=%d", down_max));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_die=%d", reset_die));
+    void'($value$plusargs("first_lead=%d", first_lead));
+    void'($value$plusargs("fabric_lead=%d", fabric_lead));
   endtask
 
   // Directed shapes: every burst type and size, and the longest narrow reads
@@ -464,6 +472,57 @@ module tb_hsd_axi #(
     end
   endtask
 
+  function automatic bit sub_valid(input int d);
+    return (d == 0) ? (sub_if0.awvalid || sub_if0.wvalid || sub_if0.arvalid)
+                    : (sub_if1.awvalid || sub_if1.wvalid || sub_if1.arvalid);
+  endfunction
+
+  // A fabric in reset keeps no protocol: every input of the die is random
+  task automatic scramble_master(virtual hsd_axi_tb_if vif);
+    vif.awvalid = chance(50);
+    vif.awid    = 8'($urandom);
+    vif.awaddr  = {$urandom, $urandom};
+    vif.awlen   = 8'($urandom);
+    vif.awsize  = 3'($urandom);
+    vif.awburst = 2'($urandom);
+    vif.wvalid  = chance(50);
+    vif.wdata   = {16{$urandom}};
+    vif.wstrb   = {$urandom, $urandom};
+    vif.wlast   = chance(50);
+    vif.bready  = chance(50);
+    vif.arvalid = chance(50);
+    vif.arid    = 8'($urandom);
+    vif.araddr  = {$urandom, $urandom};
+    vif.arlen   = 8'($urandom);
+    vif.arsize  = 3'($urandom);
+    vif.arburst = 2'($urandom);
+    vif.rready  = chance(50);
+  endtask
+
+  task automatic scramble_slave(virtual hsd_axi_tb_if vif);
+    vif.awready = chance(50);
+    vif.wready  = chance(50);
+    vif.arready = chance(50);
+    vif.bvalid  = chance(50);
+    vif.bid     = 8'($urandom);
+    vif.bresp   = 2'($urandom);
+    vif.rvalid  = chance(50);
+    vif.rid     = 8'($urandom);
+    vif.rdata   = {16{$urandom}};
+    vif.rresp   = 2'($urandom);
+    vif.rlast   = chance(50);
+  endtask
+
+  task automatic scramble(input int d);
+    if (d == 0) begin
+      scramble_master(sub_if0);
+      scramble_slave(mgr_if0);
+    end else begin
+      scramble_master(sub_if1);
+      scramble_slave(mgr_if1);
+    end
+  endtask
+
   // ==========================================================================
   // Link control
   // ==========================================================================
@@ -471,7 +530,25 @@ module tb_hsd_axi #(
   int unsigned down_left;
   int unsigned retrain_left;
 
+  // Negative edges until the reset is released
+  function automatic int unsigned release_in();
+    return (cycle < 16) ? 16 - int'(cycle) : reset_left;
+  endfunction
+
   // A reset of one die is a link-down for the other
+  function automatic void start_die_reset(input int unsigned d);
+    rst_n[d]        = 1'b0;
+    fabric_rst[d]   = 1'b0;
+    link_clear[1-d] = 1'b1;
+    link_up         = 1'b0;
+    link_active     = 1'b0;
+    reset_left      = $urandom_range(40, 16);
+    down_left       = reset_left + $urandom_range(down_max, 50);
+  endfunction
+
+  // With fabric_lead set, the fabric of a die enters reset that many cycles
+  // before the die itself, as the registered reset copies of the top level
+  // make it.
   function automatic void link_drive();
     link_clear = '0;
     if (reset_left != 0) begin
@@ -481,6 +558,9 @@ module tb_hsd_axi #(
     if (cycle < 20) begin
       link_up     = 1'b0;
       link_active = 1'b0;
+    end else if (lead_left != 0) begin
+      lead_left--;
+      if (lead_left == 0) start_die_reset(lead_die);
     end else if (down_left != 0) begin
       down_left--;
       if (down_left == 0) begin
@@ -497,13 +577,14 @@ module tb_hsd_axi #(
       if (retrain_left == 0) link_active = 1'b1;
     end else if ((reset_at != 0 && cycle == reset_at) || ($urandom_range(999999) < reset_pm)) begin
       int unsigned d;
-      d               = (reset_at != 0) ? reset_die : $urandom_range(1);
-      rst_n[d]        = 1'b0;
-      link_clear[1-d] = 1'b1;
-      link_up         = 1'b0;
-      link_active     = 1'b0;
-      reset_left      = $urandom_range(40, 16);
-      down_left       = reset_left + $urandom_range(down_max, 50);
+      d = (reset_at != 0) ? reset_die : $urandom_range(1);
+      if (fabric_lead != 0) begin
+        lead_die      = d;
+        lead_left     = fabric_lead;
+        fabric_rst[d] = 1'b1;
+      end else begin
+        start_die_reset(d);
+      end
     end else if ((down_at != 0 && cycle == down_at) || ($urandom_range(999999) < down_pm)) begin
       link_clear  = '1;
       link_up     = 1'b0;
@@ -528,6 +609,7 @@ module tb_hsd_axi #(
     logic            [NUM_DIES-1:0] clear_seen;
     logic            [NUM_DIES-1:0] rst_seen;
     logic            [NUM_DIES-1:0] rst_prev;
+    logic            [NUM_DIES-1:0] fabric_seen;
     longint unsigned                quiet;
     longint unsigned                start_cycle;
     configure();
@@ -540,6 +622,8 @@ module tb_hsd_axi #(
       master[d].eager = 1'b1;
     end
     rst_n       = '0;
+    fabric_rst  = '0;
+    lead_left   = 0;
     link_up     = 1'b0;
     link_active = 1'b0;
     link_clear  = 1'b0;
@@ -566,9 +650,10 @@ module tb_hsd_axi #(
       link_active_seen = link_active;
       clear_seen       = link_clear;
       rst_seen         = rst_n;
+      fabric_seen      = fabric_rst;
 
-      // No transfer while in reset
-      if (cycle > 1 && !rst_seen[0] && !rst_prev[0]) begin
+      // No transfer in reset, nor at the first edge after it
+      if (cycle > 1 && !rst_prev[0]) begin
         check(
           !sub_if0.awready && !sub_if0.wready && !sub_if0.arready && !sub_if0.bvalid
               && !sub_if0.rvalid && !mgr_if0.awvalid && !mgr_if0.wvalid && !mgr_if0.arvalid
@@ -576,7 +661,7 @@ module tb_hsd_axi #(
               && cred_ret[0] == '0 && !egr_valid[0],
           "die0: a port is live during reset");
       end
-      if (cycle > 1 && !rst_seen[1] && !rst_prev[1]) begin
+      if (cycle > 1 && !rst_prev[1]) begin
         check(
           !sub_if1.awready && !sub_if1.wready && !sub_if1.arready && !sub_if1.bvalid
               && !sub_if1.rvalid && !mgr_if1.awvalid && !mgr_if1.wvalid && !mgr_if1.arvalid
@@ -588,7 +673,7 @@ module tb_hsd_axi #(
       if (cycle >= 16) begin
         for (int d = 0; d < NUM_DIES; d++) begin
           master[d].now = cycle;
-          if (rst_seen[d]) begin
+          if (rst_seen[d] && !fabric_seen[d]) begin
             master[d].sample(link_up_seen, link_up_seen && !link_active_seen);
             slave[d].sample(retrain_cycles >= 2);
           end
@@ -630,20 +715,27 @@ module tb_hsd_axi #(
       @(negedge clk);
       cycle++;
       if (cycle == 16) rst_n = '1;
-      if (cycle >= 16) begin
-        link_drive();
-        for (int d = 0; d < NUM_DIES; d++) begin
-          if (rst_n[d]) begin
-            master[d].generate_some(txns);
-            master[d].drive();
-            slave[d].drive();
-          end else begin
-            master[d].reset_drive();
-            slave[d].reset_drive();
-          end
+      if (cycle >= 16) link_drive();
+
+      // Requests presented up to first_lead cycles before the reset is
+      // released must wait for the port enable
+      for (int d = 0; d < NUM_DIES; d++) begin
+        if (cycle >= 16 && rst_n[d] && !fabric_rst[d]) begin
+          master[d].generate_some(txns);
+          master[d].drive();
+          slave[d].drive();
+        end else if (fabric_rst[d]) begin
+          scramble(d);
+        end else if (release_in() <= first_lead) begin
+          master[d].drive();
+          slave[d].reset_drive();
+          if (sub_valid(d)) early_shown[d]++;
+        end else begin
+          master[d].reset_drive();
+          slave[d].reset_drive();
         end
-        channel_drive();
       end
+      if (cycle >= 16) channel_drive();
     end
 
     // Quiescence: every credit back, nothing left anywhere
@@ -665,6 +757,13 @@ module tb_hsd_axi #(
         d, master[d].done_wr, master[d].done_rd, master[d].slverr_seen, master[d].data_beats,
         slots_sent[d], chunks_taken[d], discards[d], slave[d].fill_beats);
     end
+    // Requests presented before the reset was released
+    if (first_lead != 0) begin
+      check(early_shown[0] + early_shown[1] != 0, "no request was presented in reset");
+      $display("requests presented in reset: die0 %0d, die1 %0d cycles", early_shown[0],
+               early_shown[1]);
+    end
+
     // Discard events only follow a link-down
     for (int d = 0; d < NUM_DIES; d++) begin
       if (downs == 0 && resets == 0)
