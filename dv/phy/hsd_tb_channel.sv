@@ -105,6 +105,7 @@ module hsd_tb_channel
   int                         sb_corrupt_left[NUM_DIRS];
   logic                       sb_flip_hold   [NUM_DIRS];
   logic                       sb_drop_hold   [NUM_DIRS];
+  bit                         sb_frame_hit   [NUM_DIRS];
   logic       [          1:0] sb_out_r       [NUM_DIRS];
 
   typedef struct {
@@ -208,7 +209,8 @@ module hsd_tb_channel
   // Counters per direction: mon_flits, mon_data_flits, mon_null_flits,
   // mon_corrupted (flits with a bit flipped on the wire), mon_crc_errors,
   // mon_markers, mon_streams, mon_stream_ends, mon_replays, mon_naks,
-  // bit_errors, markers_hit, drift_moves, sb_frames, sb_flips and sb_drops.
+  // bit_errors, markers_hit, drift_moves, sb_frames, sb_flips, sb_drops and
+  // sb_corrupted (frames with at least one flip or drop).
   bit                              configured;
 
   int                              skew_ui         [NUM_DIRS][LANES];
@@ -232,6 +234,7 @@ module hsd_tb_channel
   int unsigned                     sb_frames       [NUM_DIRS];
   int unsigned                     sb_flips        [NUM_DIRS];
   int unsigned                     sb_drops        [NUM_DIRS];
+  int unsigned                     sb_corrupted    [NUM_DIRS];
   int                              marker_hits_left[NUM_DIRS];
   int unsigned                     markers_hit     [NUM_DIRS];
 
@@ -390,6 +393,7 @@ module hsd_tb_channel
       sb_frames[d]        = 0;
       sb_flips[d]         = 0;
       sb_drops[d]         = 0;
+      sb_corrupted[d]     = 0;
       marker_hits_left[d] = 0;
       markers_hit[d]      = 0;
 
@@ -539,6 +543,7 @@ module hsd_tb_channel
       sb_frames[dir]++;
       sb_rise_count[dir]  = 0;
       sb_target_rise[dir] = -1;
+      sb_frame_hit[dir]   = 1'b0;
       if (sb_corrupt_left[dir] > 0) begin
         sb_corrupt_left[dir]--;
         sb_target_rise[dir] = $urandom_range(SB_FRAME_W - 1);
@@ -564,6 +569,10 @@ module hsd_tb_channel
       if (drop) begin
         sb_drops[dir]++;
         sb_drop_hold[dir] = 1'b1;
+      end
+      if ((flip || drop) && !sb_frame_hit[dir]) begin
+        sb_frame_hit[dir] = 1'b1;
+        sb_corrupted[dir]++;
       end
     end
     if (sb_flip_hold[dir]) data_now = !data_now;
@@ -1033,7 +1042,8 @@ module hsd_tb_channel
                mon_streams[d], mon_stream_ends[d], mon_replays[d], mon_naks[d], mon_errors_dir[d]);
       $display("  bit errors %0d, markers hit %0d, drift steps %0d, sideband frames %0d, %s",
                bit_errors[d], markers_hit[d], drift_moves[d], sb_frames[d],
-               $sformatf("flips %0d, drops %0d", sb_flips[d], sb_drops[d]));
+               $sformatf("flips %0d, drops %0d, corrupted frames %0d", sb_flips[d], sb_drops[d],
+                         sb_corrupted[d]));
     end
   endfunction
 
