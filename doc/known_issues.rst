@@ -11,14 +11,27 @@ Known Issues
 Failing Tests
 =============
 
-Every test of the suite passes at present. A test that fails is listed in the
-table below with its reason. It stays in the suite and is reported by
-``make test``, but it does not fail continuous integration.
+A test that fails is listed in the table below with its reason. It stays in
+the suite and is reported by ``make test``, but it does not fail continuous
+integration.
 
 =====================================  ======================================
 Test                                   Reason
 =====================================  ======================================
-(none)                                 No test fails.
+``top_first_access``                   The ports do not yet follow the reset
+                                       timing. The AXI subordinate takes AW
+                                       and AR at the second edge that
+                                       samples ``i_rst_n`` high (R+1), an
+                                       egress credit pulse at that edge is
+                                       counted, and a message sent before
+                                       the first credit is queued and
+                                       delivered.
+``top_first_access_mid_a``             As ``top_first_access``, after a
+                                       reset of die A under traffic. The
+                                       uncredited message also breaks the
+                                       order of its class.
+``top_first_access_mid_b``             As ``top_first_access_mid_a``, with
+                                       die B reset.
 =====================================  ======================================
 
 Open Items
@@ -106,6 +119,17 @@ yet built. Each has a line and its reason.
        leaves out is listed in ``model/README.rst``. On a heavily loaded
        machine the pipeline model has taken longer than the five-minute limit
        of ``make model``.
+   * - Ready, valid and credit outputs at the first three edges that sample
+       ``i_rst_n`` high are checked only in the first-access tests.
+     - The other tests that reset a die check these outputs only while
+       ``i_rst_n`` is sampled low (from the third such edge on), so that
+       they keep passing until the ports follow the reset timing. The check
+       can then be turned on for every reset.
+   * - The handling of a message sent before the fabric's first credit is
+       not specified.
+     - The first-access tests expect the message to be dropped and the
+       fabric to receive exactly 8 credits per class, which is their
+       reading of the reset rules.
    * - Continuous integration takes about 13 minutes on 8 cores.
      - The aim is ten minutes. The two-die tests take one to three minutes
        each and dominate the run.

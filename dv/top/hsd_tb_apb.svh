@@ -6,7 +6,10 @@
 localparam logic [15:0] REG_ID = 16'h0000;
 localparam logic [15:0] REG_VERSION = 16'h0004;
 localparam logic [15:0] REG_CTRL = 16'h0008;
+localparam logic [15:0] REG_WRR_WEIGHT = 16'h001C;
 localparam logic [15:0] REG_LINK_STATUS = 16'h0020;
+localparam logic [15:0] REG_IRQ_STATUS = 16'h0024;
+localparam logic [15:0] REG_IRQ_ENABLE = 16'h0028;
 localparam logic [15:0] REG_TX_MAP0 = 16'h0030;
 localparam logic [15:0] REG_RX_MAP0 = 16'h0040;
 localparam logic [15:0] REG_CRED_AVAIL0 = 16'h0060;
@@ -14,6 +17,9 @@ localparam logic [15:0] REG_CRC_ERR = 16'h0080;
 localparam logic [15:0] REG_REPLAY = 16'h0094;
 localparam logic [15:0] REG_RETRAIN = 16'h009C;
 localparam logic [15:0] REG_LINK_DOWN = 16'h00A4;
+localparam logic [15:0] REG_SB_CRC_ERR = 16'h00A8;
+localparam logic [15:0] REG_SB_RETRY = 16'h00AC;
+localparam logic [15:0] REG_SB_GIVE_UP = 16'h00B0;
 localparam logic [15:0] REG_AXI_DISCARD = 16'h00B4;
 localparam logic [15:0] REG_MSG_DISCARD = 16'h00B8;
 localparam logic [15:0] REG_ST_DISCARD = 16'h00BC;
@@ -24,17 +30,38 @@ localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 localparam logic [31:0] CTRL_RESET = 32'h0000_0031;
 localparam logic [31:0] CTRL_SW_RETRAIN = 32'h0000_0002;
 
+class hsd_tb_apb_op;
+  bit          write;
+  logic [15:0] addr;
+  logic [31:0] wdata;
+  logic [31:0] rdata_expected;
+  bit          check_data;
+
+  // Data is written, or expected from a read
+  function new(bit write, logic [15:0] addr, logic [31:0] data);
+    this.write = write;
+    this.addr = addr;
+    this.wdata = write ? data : '0;
+    this.rdata_expected = data;
+    this.check_data = !write;
+  endfunction
+endclass
+
 class hsd_tb_apb_agent;
   virtual hsd_tb_apb_if vif;
   int                   die;
   int unsigned          timeout = 100_000;
   int unsigned          accesses;
 
-  // Read of ID whose setup phase is the first cycle after reset
-  bit          first_armed;
-  int          first_state;
-  int unsigned first_wait;
-  bit          first_done;
+  // Accesses run back to back from the first cycle the fabric may use after
+  // reset. The first must complete at edge R+3 or later, each after one wait
+  // state.
+  hsd_tb_apb_op first_ops[$];
+  bit           first_armed;
+  int           first_state;
+  int unsigned  first_wait;
+  bit           first_done;
+  longint       first_complete;
 
   function new(int die, virtual hsd_tb_apb_if vif);
     this.die = die;
@@ -81,16 +108,23 @@ class hsd_tb_apb_agent;
     accesses++;
   endtask
 
+  function void drive_setup(hsd_tb_apb_op op);
+    vif.psel    <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite  <= op.write;
+    vif.paddr   <= op.addr;
+    vif.pwdata  <= op.wdata;
+    vif.pstrb   <= op.write ? 4'hF : 4'h0;
+    vif.pprot   <= 3'($urandom());
+  endfunction
+
   // Called at every clock edge by the environment
   function void step(bit release_now);
+    hsd_tb_apb_op op;
     case (first_state)
       0: begin
-        if (first_armed && release_now) begin
-          vif.psel    <= 1'b1;
-          vif.penable <= 1'b0;
-          vif.pwrite  <= 1'b0;
-          vif.paddr   <= REG_ID;
-          vif.pstrb   <= 4'h0;
+        if (first_armed && release_now && first_ops.size() > 0) begin
+          drive_setup(first_ops[0]);
           first_state = 1;
         end
       end
@@ -102,19 +136,29 @@ class hsd_tb_apb_agent;
       default: begin
         first_wait++;
         if (vif.pready === 1'b1 || first_wait > 16) begin
-          tb_check(vif.pready === 1'b1 && first_wait == 2 && vif.prdata == ID_VALUE && !vif.pslverr,
-                   $sformatf(
-                   "die %0d: ID read in the first cycle after reset: ready %b after %0d cycles, data %h, error %b",
+          op = first_ops.pop_front();
+          tb_check(vif.pready === 1'b1 && first_wait == 2 && !vif.pslverr &&
+                   (!op.check_data || vif.prdata == op.rdata_expected), $sformatf(
+                   "die %0d: %s of %h after reset: ready %b after %0d access cycles, data %h (expected %h), error %b",
                    die,
+                   op.write ? "write" : "read",
+                   op.addr,
                    vif.pready,
                    first_wait,
                    vif.prdata,
+                   op.rdata_expected,
                    vif.pslverr
                    ));
-          drive_idle();
-          first_state = 0;
-          first_armed = 1'b0;
-          first_done  = 1'b1;
+          if (!first_done) first_complete = g_cycle;
+          first_done = 1'b1;
+          if (first_ops.size() > 0) begin
+            drive_setup(first_ops[0]);
+            first_state = 1;
+          end else begin
+            drive_idle();
+            first_state = 0;
+            first_armed = 1'b0;
+          end
         end
       end
     endcase

@@ -69,6 +69,7 @@ class hsd_tb_axi_txn;
   int unsigned w_sent;
   bit          accepted;
   longint      accept_cycle;
+  bit          first_access;
   bit          slverr_expected;
   bit          maybe;
   bit          cut;
@@ -393,8 +394,30 @@ class hsd_tb_die_state;
   // A link-down is possible from a reset of either die until this die is up again
   bit down_window;
 
+  // Edges since the first one that sampled i_rst_n high (edge R), and the
+  // edge after which the fabric first presents a transfer
+  int unsigned run_edges;
+  int          first_offset;
+  bit          check_run_quiet;
+
   function new(int die);
     this.die = die;
+  endfunction
+
+  // Ready, valid and credit outputs are low at edges F+3 to R+2. Edges R to
+  // R+2 are checked only where a test asks for it.
+  function bit quiet();
+    if (!rst_pre) return reset_edges >= 3;
+    return check_run_quiet && run_edges <= 2;
+  endfunction
+
+  // Edge of this step counted from R, with R-1 as -1
+  function int offset();
+    return rst_pre ? int'(run_edges) : -1;
+  endfunction
+
+  function bit may_present();
+    return rst_next && offset() >= first_offset;
   endfunction
 
   function bit near_change(int unsigned tolerance);
@@ -497,6 +520,7 @@ class hsd_tb_axi_master;
     t.w_first = 1'b0;
     t.aw_delay = 0;
     t.w_delay = 0;
+    t.first_access = 1'b1;
     first_cycle.push_back(t);
     if (t.is_write) begin
       aw_q.push_front(t);
@@ -782,12 +806,12 @@ class hsd_tb_axi_master;
     vif.wlast <= 1'($urandom());
   endfunction
 
-  // Valids toggle in reset to show that nothing is taken, and are low in the
-  // last reset cycle so that the first cycle out of reset starts clean.
+  // Valids toggle in reset to show that nothing is taken, and are low from
+  // the last reset cycle until the fabric may present its first transfer.
   function void drive_idle();
-    vif.awvalid <= !st.rst_last && chance(50);
-    vif.wvalid  <= !st.rst_last && chance(50);
-    vif.arvalid <= !st.rst_last && chance(50);
+    vif.awvalid <= !st.rst_last && !st.rst_next && chance(50);
+    vif.wvalid  <= !st.rst_last && !st.rst_next && chance(50);
+    vif.arvalid <= !st.rst_last && !st.rst_next && chance(50);
     vif.bready  <= chance(50);
     vif.rready  <= chance(50);
     scramble_aw();
@@ -836,7 +860,7 @@ class hsd_tb_axi_master;
         w_cur.w_started = 1'b1;
       end
     end
-    if (w_cur != null && !w_valid) w_valid = chance(85);
+    if (w_cur != null && !w_valid) w_valid = w_cur.first_access || chance(85);
     vif.wvalid <= w_valid;
     if (w_valid) begin
       vif.wdata <= w_cur.wdata[w_cur.w_sent];
@@ -876,13 +900,12 @@ class hsd_tb_axi_master;
   endfunction
 
   function void step();
-    if (!st.rst_pre) begin
-      if (st.reset_edges > 0) check_reset_outputs();
-    end else begin
-      observe();
-    end
+    if (st.quiet()) check_reset_outputs();
+    if (st.rst_pre) observe();
     if (!st.rst_next) begin
       if (st.rst_pre) abandon();
+      drive_idle();
+    end else if (!st.may_present()) begin
       drive_idle();
     end else begin
       drive();
@@ -1298,8 +1321,8 @@ class hsd_tb_axi_slave;
     vif.awready <= chance(50);
     vif.wready  <= chance(50);
     vif.arready <= chance(50);
-    vif.bvalid  <= !st.rst_last && chance(50);
-    vif.rvalid  <= !st.rst_last && chance(50);
+    vif.bvalid  <= !st.rst_last && !st.rst_next && chance(50);
+    vif.rvalid  <= !st.rst_last && !st.rst_next && chance(50);
     vif.bid     <= 8'($urandom());
     vif.bresp   <= 2'($urandom());
     vif.rid     <= 8'($urandom());
@@ -1309,13 +1332,12 @@ class hsd_tb_axi_slave;
   endfunction
 
   function void step();
-    if (!st.rst_pre) begin
-      if (st.reset_edges > 0) check_reset_outputs();
-    end else begin
-      observe();
-    end
+    if (st.quiet()) check_reset_outputs();
+    if (st.rst_pre) observe();
     if (!st.rst_next) begin
       if (st.rst_pre) abandon();
+      drive_idle();
+    end else if (!st.may_present()) begin
       drive_idle();
     end else begin
       drive();

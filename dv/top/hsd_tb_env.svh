@@ -180,6 +180,11 @@ class hsd_tb_env;
     st_model[p].flush_dead();
   endfunction
 
+  function string reset_edge_name(int d);
+    if (!st[d].rst_pre) return $sformatf("F+%0d", st[d].reset_edges);
+    return $sformatf("R+%0d", st[d].run_edges);
+  endfunction
+
   // --------------------------------------------------------------------------
   // One clock edge
   // --------------------------------------------------------------------------
@@ -206,7 +211,7 @@ class hsd_tb_env;
 
       if (st[d].rst_pre) begin
         tb_check(!$isunknown(die_vif[d].link_up), $sformatf("die %0d: o_link_up unknown", d));
-      end else if (st[d].reset_edges > 0) begin
+      end else if (st[d].reset_edges >= 3) begin
         tb_check(!link, $sformatf("die %0d: o_link_up high in reset", d));
       end
       if (link != st[d].link_up) begin
@@ -219,10 +224,11 @@ class hsd_tb_env;
     end
 
     for (int d = 0; d < 2; d++) begin
-      if (!st[d].rst_pre && st[d].reset_edges > 0) begin
-        tb_check(apb[d].vif.pready !== 1'b1, $sformatf("die %0d: PREADY high in reset", d));
+      if (st[d].quiet()) begin
+        tb_check(apb[d].vif.pready !== 1'b1, $sformatf(
+                 "die %0d: PREADY high at edge %s", d, reset_edge_name(d)));
       end
-      apb[d].step(!st[d].rst_pre && st[d].rst_next);
+      apb[d].step(st[d].may_present() && st[d].offset() == st[d].first_offset);
       master[d].step();
       slave[d].step();
       msg[d].step();
@@ -235,8 +241,13 @@ class hsd_tb_env;
     end
 
     for (int d = 0; d < 2; d++) begin
-      if (!st[d].rst_pre) st[d].reset_edges++;
-      else st[d].reset_edges = 0;
+      if (!st[d].rst_pre) begin
+        st[d].reset_edges++;
+        st[d].run_edges = 0;
+      end else begin
+        st[d].reset_edges = 0;
+        if (st[d].run_edges < 1_000_000) st[d].run_edges++;
+      end
     end
 
     // Watchdogs

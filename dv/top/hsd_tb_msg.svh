@@ -133,6 +133,12 @@ class hsd_tb_msg_agent;
   int unsigned received_count[4];
   longint      last_rx_cycle[4];
 
+  // Transfers presented in the first cycle the fabric may use after reset.
+  // The message is sent with no credit, and the credit pulse is counted by
+  // the adapter only from edge R+2.
+  bit first_armed;
+  bit first_done;
+
   function new(int die, virtual hsd_tb_msg_if vif, hsd_tb_cfg cfg, hsd_tb_die_state st,
                hsd_tb_msg_model tx_model, hsd_tb_msg_model rx_model);
     this.die = die;
@@ -230,15 +236,22 @@ class hsd_tb_msg_agent;
     if (tx_cur != null) begin
       vif.tx_class <= tx_cur.cls;
       vif.tx_data  <= tx_cur.data;
+    end else if (first_armed && st.offset() == st.first_offset) begin
+      vif.tx_valid <= 1'b1;
+      vif.tx_class <= 2'($urandom());
+      vif.tx_data  <= rand_beat();
     end else begin
       vif.tx_class <= 2'($urandom());
       vif.tx_data  <= rand_beat();
     end
 
-    // Egress credits: the initial grant after reset, then one per message taken
+    // Egress credits: the initial grant from edge R+2, then one per message taken
     credit = '0;
-    for (int c = 0; c < 4; c++) begin
-      if (rx_initial_left[c] > 0) begin
+    if (first_armed && st.offset() == st.first_offset) begin
+      credit = 4'hF;
+      if (st.offset() >= 1) for (int c = 0; c < 4; c++) rx_granted[c]++;
+    end else for (int c = 0; c < 4; c++) begin
+      if (rx_initial_left[c] > 0 && st.offset() >= 1 && st.offset() > st.first_offset) begin
         rx_initial_left[c]--;
         credit[c] = 1'b1;
       end else if (!blocked[c] && rx_return[c].size() > 0 && rx_return[c][0] <= g_cycle) begin
@@ -248,6 +261,10 @@ class hsd_tb_msg_agent;
       if (credit[c]) rx_granted[c]++;
     end
     vif.rx_credit <= credit;
+    if (first_armed && st.offset() == st.first_offset) begin
+      first_armed = 1'b0;
+      first_done  = 1'b1;
+    end
   endfunction
 
   function void check_reset_outputs();
@@ -256,17 +273,14 @@ class hsd_tb_msg_agent;
   endfunction
 
   function void step();
-    if (!st.rst_pre) begin
-      if (st.reset_edges > 0) check_reset_outputs();
-    end else begin
-      observe();
-    end
-    if (!st.rst_next) begin
-      reset_state();
-      vif.tx_valid  <= !st.rst_last && chance(50);
+    if (st.quiet()) check_reset_outputs();
+    if (st.rst_pre) observe();
+    if (!st.rst_next) reset_state();
+    if (!st.may_present()) begin
+      vif.tx_valid  <= !st.rst_last && !st.rst_next && chance(50);
       vif.tx_class  <= 2'($urandom());
       vif.tx_data   <= rand_beat();
-      vif.rx_credit <= st.rst_last ? 4'h0 : 4'($urandom());
+      vif.rx_credit <= (st.rst_last || st.rst_next) ? 4'h0 : 4'($urandom());
     end else begin
       drive();
     end

@@ -220,6 +220,11 @@ class hsd_tb_st_agent;
   bit              rx_held;
   logic [576:0]    rx_held_beat;
 
+  // Frame whose first beat is presented in the first cycle the fabric may
+  // use after reset
+  hsd_tb_st_frame  first_frame;
+  longint          first_taken;
+
   function new(int die, virtual hsd_tb_st_if vif, hsd_tb_cfg cfg, hsd_tb_die_state st,
                hsd_tb_st_model tx_model, hsd_tb_st_model rx_model);
     this.die = die;
@@ -267,6 +272,7 @@ class hsd_tb_st_agent;
     end
     if (vif.tx_tvalid && vif.tx_tready) begin
       if (tx_cur.sent_beats == 0) begin
+        if (first_taken < 0) first_taken = g_cycle;
         if (st.down_window) begin
           tx_cur.optional = 1'b1;
           tx_cur.cut = 1'b1;
@@ -297,6 +303,11 @@ class hsd_tb_st_agent;
   endfunction
 
   function void drive();
+    if (first_frame != null && st.offset() == st.first_offset) begin
+      tx_cur = first_frame;
+      tx_valid = 1'b1;
+      first_frame = null;
+    end
     if (tx_cur == null && tx_q.size() > 0) tx_cur = tx_q.pop_front();
     if (tx_cur != null && !tx_valid) tx_valid = !chance(cfg.st_pause_percent);
     vif.tx_tvalid <= tx_valid;
@@ -318,14 +329,11 @@ class hsd_tb_st_agent;
   endfunction
 
   function void step();
-    if (!st.rst_pre) begin
-      if (st.reset_edges > 0) check_reset_outputs();
-    end else begin
-      observe();
-    end
-    if (!st.rst_next) begin
-      abandon();
-      vif.tx_tvalid <= !st.rst_last && chance(50);
+    if (st.quiet()) check_reset_outputs();
+    if (st.rst_pre) observe();
+    if (!st.rst_next) abandon();
+    if (!st.may_present()) begin
+      vif.tx_tvalid <= !st.rst_last && !st.rst_next && chance(50);
       vif.tx_tdata  <= rand_beat();
       vif.tx_tkeep  <= rand_mask64();
       vif.tx_tlast  <= chance(50);

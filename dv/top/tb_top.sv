@@ -561,6 +561,14 @@ module tb_top;
     env.master[d].push_first(t);
   endfunction
 
+  // ID read whose setup phase follows the first edge that samples reset high
+  function automatic void arm_first_read(input int d);
+    hsd_tb_apb_op op;
+    op = new(1'b0, REG_ID, ID_VALUE);
+    env.apb[d].first_ops.push_back(op);
+    env.apb[d].first_armed = 1'b1;
+  endfunction
+
   function automatic void check_first_cycle_access(input int d);
     int unsigned count = 0;
     for (int i = 0; i < env.master[d].first_cycle.size(); i++) begin
@@ -828,23 +836,6 @@ module tb_top;
     join
   endtask
 
-  // Accesses in the first cycle after reset; message and stream ingress held off
-  task automatic test_first_access();
-    while (!(env.st[0].rst_pre && env.st[1].rst_pre)) @(posedge clk);
-    wait_cycles(8);
-    for (int d = 0; d < 2; d++) begin
-      tb_check(env.apb[d].first_done, $sformatf("die %0d: no APB access in the first cycle", d));
-    end
-    for (int d = 0; d < 2; d++) begin
-      for (int i = 0; i < 8; i++) env.msg[d].push(2'(i));
-      env.stream[d].push(env.stream[d].make());
-    end
-    wait_link_up();
-    env.watch_stall = 1'b1;
-    for (int d = 0; d < 2; d++) check_first_cycle_access(d);
-    traffic(cfg.axi_count / 2, cfg.msg_count / 2, cfg.frame_count / 2);
-  endtask
-
   // Reset of one die under traffic in both directions
   task automatic test_reset(input int die);
     int                 partner;
@@ -861,7 +852,7 @@ module tb_top;
         env.start_reset(die, 32);
         while (env.st[die].rst_pre) @(posedge clk);
         queue_first_cycle_access(die);
-        env.apb[die].first_armed = 1'b1;
+        arm_first_read(die);
         while (!env.st[die].rst_pre) @(posedge clk);
         wait_cycles(8);
         tb_check(env.apb[die].first_done, "no APB access in the first cycle after reset");
@@ -1182,6 +1173,8 @@ module tb_top;
     join
   endtask
 
+  `include "hsd_tb_tests_ctl.svh"
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1216,10 +1209,8 @@ module tb_top;
     env.start_reset(0, 32);
     env.start_reset(1, 32);
     if (cfg.test_name == "first_access") begin
-      queue_first_cycle_access(0);
-      queue_first_cycle_access(1);
-      env.apb[0].first_armed = 1'b1;
-      env.apb[1].first_armed = 1'b1;
+      arm_first_access(0, 0);
+      arm_first_access(1, 0);
     end
     fork
       env.run();
@@ -1232,7 +1223,9 @@ module tb_top;
       "axi_latency":  test_axi_latency();
       "msg_block":    test_msg_block();
       "stream_keep":  test_stream_keep();
-      "first_access": test_first_access();
+      "first_access": test_first_access_ctl();
+      "first_access_mid_a": test_first_access_mid(0);
+      "first_access_mid_b": test_first_access_mid(1);
       "reset_a":      test_reset(0);
       "reset_b":      test_reset(1);
       "retrain":      test_retrain();
