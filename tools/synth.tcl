@@ -110,10 +110,86 @@ foreach inst [env_or SYNTH_GROUPS ""] {
 }
 close $summary
 
-# Fail on negative setup slack, once every report is written. Layout runs
-# turn this off and judge the slack after repair.
+# Reset copies: registers each one reaches through its buffer tree, and the
+# worst slack of the paths it starts
+set reset_cells [env_or SYNTH_RESET_CELLS ""]
+if {$reset_cells ne ""} {
+  set copies [get_cells -hierarchical $reset_cells]
+  if {[llength $copies] == 0} {
+    puts "no register matches $reset_cells"
+    exit 1
+  }
+  set handle [open $out_dir/$top.reset.rpt w]
+  puts $handle [format "%-40s %10s %10s" register endpoints slack]
+  foreach cell $copies {
+    set pin [lindex [get_pins -of_objects $cell -filter "direction == output"] 0]
+    set reached [llength [get_fanout -from $pin -endpoints_only]]
+    puts $handle [format "%-40s %10d %10.1f" [get_full_name $cell] $reached \
+      [get_property $pin slack_max]]
+  }
+  close $handle
+}
+
+# Combinational paths from input ports to output ports, by bus, compared
+# with the allowed list: one "input output" pair of bus names a line
+proc bus_name {port} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] "" name
+  return $name
+}
+
+set port_paths_ok 1
+set allowed_file [env_or SYNTH_PORT_PATHS ""]
+if {$allowed_file ne ""} {
+  set allowed {}
+  set handle [open $allowed_file]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line]} {
+      continue
+    }
+    lappend allowed "[lindex $line 0] [lindex $line 1]"
+  }
+  close $handle
+
+  set buses [dict create]
+  foreach port [all_inputs -no_clocks] {
+    dict lappend buses [bus_name $port] $port
+  }
+  set handle [open $out_dir/$top.port_paths.rpt w]
+  set found 0
+  dict for {bus ports} $buses {
+    set outputs {}
+    foreach endpoint [get_fanout -from $ports -endpoints_only] {
+      if {[get_property $endpoint is_port]} {
+        set name [bus_name $endpoint]
+        if {$name ni $outputs} {
+          lappend outputs $name
+        }
+      }
+    }
+    foreach output [lsort $outputs] {
+      incr found
+      if {"$bus $output" in $allowed} {
+        puts $handle "$bus $output allowed"
+      } else {
+        puts $handle "$bus $output NOT ALLOWED"
+        puts "combinational path from $bus to $output is not in $allowed_file"
+        set port_paths_ok 0
+      }
+    }
+  }
+  puts $handle "$found input to output paths, [dict size $buses] input buses checked"
+  close $handle
+}
+
+# Fail on negative setup slack and on a path not allowed, once every report
+# is written. Layout runs turn the slack check off and judge the slack after
+# repair.
 set worst [worst_slack]
 if {[env_or SYNTH_FAIL_ON_SLACK 1] && $worst < 0} {
   puts "setup slack of $worst ps at the slow corner"
+  exit 1
+}
+if {!$port_paths_ok} {
   exit 1
 }

@@ -9,8 +9,16 @@ SIM_CMD ?= poppy sim --cache build/simcache -f {files} --top {top} --seed {seed}
 # Simulator from random register state: {module} is the design top
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 
-# Elaboration check: no latch, loop, undriven or multiply driven net
+# Elaboration check: no latch, loop, undriven or multiply driven net, with
+# the RAM wrappers on flops and on the macros (their models stand in for the
+# macros and are not judged).
 ELAB_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches -f rtl/hsd.f
+ELAB_MACRO_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches -D HSD_RAM_MACROS \
+                  $(addprefix --ours ,$(RAM_MODELS)) -f rtl/hsd.f
+
+# Warnings of the elaboration log that fail the check: an array read whose
+# index can pass the end
+ELAB_ERRORS ?= \[SV-276\]
 
 # Build check of one test without running it (mutant runs)
 SIM_CHECK_CMD ?= poppy sim --lint-only -f {files} --top {top}
