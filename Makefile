@@ -95,9 +95,12 @@ SYNTH_ENV    := SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_U
 check-platform:
 	@for lib in $(SLOW_LIBS) $(MACRO_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
 
+# The top run also reports the reset copies and fails on a combinational
+# path from an input port to an output port that port_paths.txt does not list.
 synth: check-platform
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH_ENV) SYNTH_KEEP="$(UNITS)" SYNTH_GROUPS="$(UNITS:hsd_%=u_%)" \
+	  SYNTH_RESET_CELLS="u_rst_*" SYNTH_PORT_PATHS=syn/port_paths.txt \
 	  $(SYNTH_CMD) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(SYNTH_OUT) 2>&1 | tee $(SYNTH_OUT)/synth.log; \
 	  test $${PIPESTATUS[0]} -eq 0
 

@@ -1,6 +1,7 @@
 // Hallstatt-D2D RTL, package first
 rtl/hsd_pkg.sv
 // wrappers
+rtl/hsd_reset.sv
 rtl/hsd_sync.sv
 rtl/hsd_ram_1p.sv
 rtl/hsd_ram_1r1w.sv

@@ -286,12 +286,52 @@ module hsd_top
   assign o_link_up = link_active;
 
   // ==========================================================================
+  // Reset distribution
+  // ==========================================================================
+
+  // Units, one reset copy each
+  localparam int unsigned RST_SB       = 0;
+  localparam int unsigned RST_LTSM     = 1;
+  localparam int unsigned RST_DLL_CTL  = 2;
+  localparam int unsigned RST_ALIGN    = 3;
+  localparam int unsigned RST_LANE_MAP = 4;
+  localparam int unsigned RST_TX       = 5;
+  localparam int unsigned RST_RX       = 6;
+  localparam int unsigned RST_REPLAY   = 7;
+  localparam int unsigned RST_CREDIT   = 8;
+  localparam int unsigned RST_AXI      = 9;
+  localparam int unsigned RST_MSG      = 10;
+  localparam int unsigned RST_CSR      = 11;
+  localparam int unsigned RST_UNITS    = 12;
+
+  logic                 root_rst_n;
+  logic [RST_UNITS-1:0] unit_rst_n;
+
+  // The reset input is registered once and then copied per unit, so it
+  // reaches no unit logic and no output port in the cycle it arrives.
+  hsd_reset #(
+    .COPIES (1)
+  ) u_rst_root (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .o_rst_n             (root_rst_n)
+  );
+
+  hsd_reset #(
+    .COPIES (RST_UNITS)
+  ) u_rst_unit (
+    .i_clk               (i_clk),
+    .i_rst_n             (root_rst_n),
+    .o_rst_n             (unit_rst_n)
+  );
+
+  // ==========================================================================
   // Physical layer
   // ==========================================================================
 
   hsd_sb u_sb (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_SB]),
     .o_sb_clk            (o_sb_clk),
     .o_sb_data           (o_sb_data),
     .i_sb_clk            (i_sb_clk),
@@ -326,7 +366,7 @@ module hsd_top
 
   hsd_ltsm u_ltsm (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_LTSM]),
     .i_train_enable      (cfg.train_enable),
     .i_sw_retrain        (cfg.sw_retrain),
     .i_retrain_limit     (cfg.retrain_limit),
@@ -381,7 +421,7 @@ module hsd_top
 
   hsd_dll_ctl u_dll_ctl (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_DLL_CTL]),
     .i_rx_word           (i_phy_rx_word),
     .i_rx_valid          (i_phy_rx_valid),
     .i_mon_word          (i_phy_mon_word),
@@ -400,7 +440,7 @@ module hsd_top
 
   hsd_align u_align (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_ALIGN]),
     .i_rx_word           (i_phy_rx_word),
     .i_rx_valid          (i_phy_rx_valid),
     .i_search            (align_search),
@@ -414,7 +454,7 @@ module hsd_top
 
   hsd_lane_map u_lane_map (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_LANE_MAP]),
     .i_load              (map_load),
     .i_tx_good           (map_tx_good),
     .i_rx_good           (map_rx_good),
@@ -440,7 +480,7 @@ module hsd_top
 
   hsd_tx u_tx (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_TX]),
     .i_wrr_weight        (cfg.wrr_weight),
     .i_pattern           (tx_pattern),
     .i_half              (map_tx_half),
@@ -475,7 +515,7 @@ module hsd_top
 
   hsd_rx u_rx (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_RX]),
     .i_word              (rx_logical_word),
     .i_marker            (rx_logical_marker),
     .i_half              (map_rx_half),
@@ -508,7 +548,7 @@ module hsd_top
 
   hsd_replay u_replay (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_REPLAY]),
     .i_link_clear        (link_clear),
     .i_link_active       (link_active),
     .i_replay_all        (rp_replay_all),
@@ -539,7 +579,7 @@ module hsd_top
 
   hsd_credit u_credit (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_CREDIT]),
     .i_link_clear        (link_clear),
     .i_pool_load         (pool_load),
     .i_partner_pool      (partner_pool),
@@ -564,7 +604,7 @@ module hsd_top
     .AXI_USER_W (AXI_USER_W)
   ) u_axi (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_AXI]),
     .i_s_axi_awid        (i_s_axi_awid),
     .i_s_axi_awaddr      (i_s_axi_awaddr),
     .i_s_axi_awlen       (i_s_axi_awlen),
@@ -669,7 +709,7 @@ module hsd_top
 
   hsd_msg u_msg (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_MSG]),
     .i_msg_tx_valid      (i_msg_tx_valid),
     .i_msg_tx_class      (i_msg_tx_class),
     .i_msg_tx_data       (i_msg_tx_data),
@@ -715,7 +755,7 @@ module hsd_top
 
   hsd_csr u_csr (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (unit_rst_n[RST_CSR]),
     .i_apb_psel          (i_apb_psel),
     .i_apb_penable       (i_apb_penable),
     .i_apb_pwrite        (i_apb_pwrite),
