@@ -66,9 +66,15 @@ mutants: $(DPI_LIB)
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
+# Both builds of the RAM wrappers are elaborated, and the warnings that
+# ELAB_ERRORS names fail the check.
+RAM_MODELS := $(wildcard dv/models/*.sv)
+
 elab:
 	mkdir -p $(BUILD)
-	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log; test $${PIPESTATUS[0]} -eq 0
+	{ $(ELAB_CMD) && $(ELAB_MACRO_CMD); } 2>&1 | tee $(BUILD)/elab.log; test $${PIPESTATUS[0]} -eq 0
+	@if grep -E '$(ELAB_ERRORS)' $(BUILD)/elab.log; then \
+	  echo "elab: the warnings above fail the check"; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing at the slow corner (ASAP7 platform of the flow)

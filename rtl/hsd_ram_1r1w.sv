@@ -108,7 +108,18 @@ module hsd_ram_1r1w #(
       end
     end
 
-    assign o_rdata = rdata[rd_bank_r][WIDTH-1:0];
+    // Bank select by compare, so that a bank index past the last bank reads
+    // bank 0 instead of past the end of the array
+    logic [COLUMNS*MACRO_W-1:0] bank_rdata;
+
+    always_comb begin
+      bank_rdata = rdata[0];
+      for (int b = 1; b < BANKS; b++) begin
+        if (rd_bank_r == BANK_W'(b)) bank_rdata = rdata[b];
+      end
+    end
+
+    assign o_rdata = bank_rdata[WIDTH-1:0];
 
   end else begin : g_flops
     // Read data follows one cycle after a read and is held until the next
