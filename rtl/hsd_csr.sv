@@ -155,13 +155,58 @@ module hsd_csr
   endfunction
 
   // ==========================================================================
+  // Port enable and APB capture
+  // ==========================================================================
+
+  // The APB request is registered before it is decoded, so the decode starts
+  // from a register instead of an input that arrives late in the cycle. This
+  // costs a local access its second wait state.
+  logic            port_en_r;
+  logic            loc_busy_r;
+  logic            apb_valid_r;
+  logic            apb_write_r;
+  addr_t           apb_addr_r;
+  data_t           apb_wdata_r;
+  logic [     3:0] apb_strb_r;
+  logic            apb_take;
+  logic            pready_r;
+
+  assign apb_take = i_apb_psel && !loc_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_en_r <= 1'b0;
+    end else begin
+      port_en_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loc_busy_r <= 1'b0;
+    end else if (apb_take) begin
+      loc_busy_r <= 1'b1;
+    end else if (pready_r) begin
+      loc_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (apb_take) begin
+      apb_write_r <= i_apb_pwrite;
+      apb_addr_r  <= i_apb_paddr;
+      apb_wdata_r <= i_apb_pwdata;
+      apb_strb_r  <= i_apb_pstrb;
+    end
+  end
+
+  // ==========================================================================
   // Request selection
   // ==========================================================================
 
-  // Requests are served in arrival order. A local setup phase and a remote
-  // request in the same cycle go local first, and the remote one waits in
-  // rem_pend_r for at most one cycle.
-  logic     loc_busy_r;
+  // Requests are served in arrival order. A captured local access and a
+  // remote request in the same cycle go local first, and the remote one waits
+  // in rem_pend_r for at most one cycle.
   logic     rem_pend_r;
   sb_rreq_t rem_hold_r;
   sb_rreq_t rind;
@@ -169,21 +214,21 @@ module hsd_csr
   /* verilator lint_off UNUSEDSIGNAL */
   sb_rreq_t rem_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     loc_req;
   logic     take_loc;
   logic     take_rem;
 
   assign rind     = sb_rreq_t'(i_rind_payload);
-  assign loc_req  = i_apb_psel && !loc_busy_r;
-  assign take_rem = rem_pend_r || (i_rind_valid && !loc_req);
-  assign take_loc = loc_req && !rem_pend_r;
+  assign take_rem = rem_pend_r || (i_rind_valid && !apb_valid_r);
+  assign take_loc = apb_valid_r && !rem_pend_r;
   assign rem_req  = rem_pend_r ? rem_hold_r : rind;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rem_pend_r <= 1'b0;
+      apb_valid_r <= 1'b0;
+      rem_pend_r  <= 1'b0;
     end else begin
-      rem_pend_r <= i_rind_valid && take_loc;
+      apb_valid_r <= apb_take || (apb_valid_r && !take_loc);
+      rem_pend_r  <= i_rind_valid && take_loc;
     end
   end
 
@@ -212,8 +257,8 @@ module hsd_csr
   logic                     sel_window;
 
   always_comb begin
-    sel_addr   = take_rem ? rem_req.addr : i_apb_paddr;
-    sel_write  = take_rem ? rem_req.write : i_apb_pwrite;
+    sel_addr   = take_rem ? rem_req.addr : apb_addr_r;
+    sel_write  = take_rem ? rem_req.write : apb_write_r;
     sel_window = sel_addr[WINDOW_BIT];
     sel_dec    = decode(sel_addr);
   end
@@ -231,8 +276,8 @@ module hsd_csr
   always_ff @(posedge i_clk) begin
     d_window_r <= sel_window;
     d_write_r  <= sel_write;
-    d_wdata_r  <= take_rem ? rem_req.wdata : i_apb_pwdata;
-    d_strb_r   <= take_rem ? rem_req.strb : i_apb_pstrb;
+    d_wdata_r  <= take_rem ? rem_req.wdata : apb_wdata_r;
+    d_strb_r   <= take_rem ? rem_req.strb : apb_strb_r;
     d_addr_r   <= sel_addr[WINDOW_BIT-1:0];
     d_kind_r   <= sel_dec.kind;
     d_index_r  <= sel_dec.index;
@@ -481,7 +526,6 @@ module hsd_csr
   logic            win_done;
   logic            win_refused;
   logic     [15:0] accept_wait_r;
-  logic            pready_r;
   logic            pslverr_r;
   data_t           prdata_r;
   logic            rsp_valid_r;
@@ -502,7 +546,6 @@ module hsd_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loc_busy_r   <= 1'b0;
       win_wait_r   <= 1'b0;
       rreq_valid_r <= 1'b0;
       pready_r     <= 1'b0;
@@ -514,8 +557,6 @@ module hsd_csr
     end else begin
       pready_r    <= 1'b0;
       rsp_valid_r <= 1'b0;
-      if (take_loc) loc_busy_r <= 1'b1;
-      else if (pready_r) loc_busy_r <= 1'b0;
 
       // Local register file access
       if (d_valid_r && !d_remote_r && !d_window_r) begin
@@ -564,8 +605,8 @@ module hsd_csr
     end
   end
 
-  assign o_apb_pready       = pready_r;
-  assign o_apb_pslverr      = pready_r && pslverr_r;
+  assign o_apb_pready       = port_en_r && pready_r;
+  assign o_apb_pslverr      = port_en_r && pready_r && pslverr_r;
   assign o_apb_prdata       = prdata_r;
   assign o_rreq_valid       = rreq_valid_r;
   assign o_rreq_payload     = sb_payload_t'(rreq_r);
@@ -586,8 +627,11 @@ module hsd_csr
   ))
   else $error("hsd_csr: APB request changed before PREADY");
   a_one_local :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_loc |-> !loc_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_take |-> !apb_valid_r)
   else $error("hsd_csr: second local access taken");
+  a_pready_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pready_r |-> port_en_r)
+  else $error("hsd_csr: PREADY raised before the port was enabled");
   a_rem_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rind_valid |-> !rem_pend_r)
   else $error("hsd_csr: partner request while one is waiting");

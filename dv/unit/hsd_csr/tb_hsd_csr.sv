@@ -7,6 +7,11 @@ module tb_hsd_csr;
 
   localparam longint unsigned WATCHDOG = 200_000;
 
+  // Wait states of a local access, and cycles from its setup phase to the
+  // cycle in which it reaches the register file
+  localparam int unsigned LOCAL_WAITS   = 2;
+  localparam int unsigned LOCAL_ARRIVAL = 1;
+
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
@@ -292,14 +297,18 @@ module tb_hsd_csr;
   task automatic rd(input logic [15:0] addr, output logic [31:0] data, output bit err);
     int waits;
     apb(1'b0, addr, 32'h0, 4'h0, data, err, waits);
-    if (addr[15] == 1'b0 && waits != 1) fail($sformatf("read of %h took %0d wait states, expected 1", addr, waits));
+    if (addr[15] == 1'b0 && waits != LOCAL_WAITS) begin
+      fail($sformatf("read of %h took %0d wait states, expected %0d", addr, waits, LOCAL_WAITS));
+    end
   endtask
 
   task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb, output bit err);
     logic [31:0] unused;
     int waits;
     apb(1'b1, addr, data, strb, unused, err, waits);
-    if (addr[15] == 1'b0 && waits != 1) fail($sformatf("write of %h took %0d wait states, expected 1", addr, waits));
+    if (addr[15] == 1'b0 && waits != LOCAL_WAITS) begin
+      fail($sformatf("write of %h took %0d wait states, expected %0d", addr, waits, LOCAL_WAITS));
+    end
   endtask
 
   // Expected read of a local register, applying its side effect in the model
@@ -661,12 +670,12 @@ module tb_hsd_csr;
       wr(A_IRQ_ENABLE, 32'h0, 4'hF, err);
     end
 
-    // An event pulse in the setup cycle of the clearing write takes effect
-    // in the same cycle as the clear and wins over it
+    // An event pulse in the cycle in which the clearing write reaches the
+    // register file takes effect in the same cycle as the clear and wins
     fork
       wr(A_IRQ_STATUS, 32'h10, 4'h1, err);
       begin
-        @(posedge clk);
+        repeat (1 + LOCAL_ARRIVAL) @(posedge clk);
         #1;
         evt.crc_err = 1'b1;
         @(posedge clk);
@@ -764,7 +773,8 @@ module tb_hsd_csr;
     if (!rsp.error) fail("partner write of a read-only register not refused");
   endtask
 
-  // A local setup phase and a partner request in one cycle: local first
+  // A local access and a partner request reaching the register file in one
+  // cycle: local first
   task automatic test_collide();
     logic [31:0] got;
     bit err;
@@ -788,7 +798,7 @@ module tb_hsd_csr;
           apb(1'b1, A_EYE_CFG, a, 4'hF, got, err, waits);
         end
         begin
-          @(posedge clk);
+          repeat (1 + LOCAL_ARRIVAL) @(posedge clk);
           #1;
           if (offset == 2) begin
             @(posedge clk);
@@ -799,7 +809,7 @@ module tb_hsd_csr;
       join
       rw_value[A_EYE_CFG] = (offset == 1) ? a : b;
       checks++;
-      if (waits != 1) fail($sformatf("local write took %0d wait states beside a partner request", waits));
+      if (waits != LOCAL_WAITS) fail($sformatf("local write took %0d wait states beside a partner request", waits));
       if (latency > 3) fail($sformatf("partner write answered after %0d cycles in a collision", latency));
       check_read(find_reg(A_EYE_CFG));
     end
@@ -808,7 +818,7 @@ module tb_hsd_csr;
     fork
       apb(1'b1, A_EYE_CFG, 32'h55, 4'hF, got, err, waits);
       begin
-        @(posedge clk);
+        repeat (1 + LOCAL_ARRIVAL) @(posedge clk);
         #1;
         partner(1'b0, A_EYE_CFG, 32'h0, 4'h0, rsp, latency);
       end
@@ -880,6 +890,90 @@ module tb_hsd_csr;
     test_reset_values();
   endtask
 
+  // An access presented while the unit is in reset, held by the master,
+  // completes LOCAL_WAITS + 1 edges after the first edge out of reset and is
+  // then executed. An access whose setup phase is sampled at that first edge
+  // completes at the same edge.
+  task automatic first_access(input bit write, input logic [31:0] wdata, input bit in_reset,
+                              output logic [31:0] rdata, output bit err);
+    int unsigned edges;
+    int unsigned done_edge;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    if (in_reset) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = write;
+      paddr   = A_EYE_CFG;
+      pwdata  = wdata;
+      pstrb   = write ? 4'hF : 4'h0;
+    end
+    repeat (2) @(posedge clk);
+    #1;
+    if (in_reset) penable = 1'b1;
+    repeat (14) begin
+      @(posedge clk);
+      #1;
+      checks++;
+      if (pready !== 1'b0) fail("PREADY high in reset");
+    end
+    rst_n = 1'b1;
+    model_reset();
+    if (!in_reset) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = write;
+      paddr   = A_EYE_CFG;
+      pwdata  = wdata;
+      pstrb   = write ? 4'hF : 4'h0;
+    end
+
+    // Edge 1 below is the first edge that samples the reset high
+    edges     = 0;
+    done_edge = 0;
+    while (done_edge == 0 && edges < 20) begin
+      if (pready === 1'b1) done_edge = edges + 1;
+      rdata = prdata;
+      err   = pslverr;
+      @(posedge clk);
+      #1;
+      edges++;
+      if (!in_reset && edges == 1) penable = 1'b1;
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    checks++;
+    if (done_edge != LOCAL_WAITS + 2) begin
+      fail($sformatf("first access after reset completed at edge %0d after reset, expected %0d",
+                     done_edge, LOCAL_WAITS + 2));
+    end
+  endtask
+
+  task automatic test_first_access();
+    logic [31:0] got;
+    bit err;
+
+    // Read held through reset sees the reset value
+    wr(A_EYE_CFG, 32'h33, 4'hF, err);
+    first_access(1'b0, 32'h0, 1'b1, got, err);
+    checks++;
+    if (got !== 32'h8 || err) fail($sformatf("read held through reset: %h error %0d, expected 8", got, err));
+
+    // Write held through reset takes effect
+    first_access(1'b1, 32'h44, 1'b1, got, err);
+    rw_value[A_EYE_CFG] = 32'h44;
+    checks++;
+    if (err) fail("write held through reset gave PSLVERR");
+    check_read(find_reg(A_EYE_CFG));
+
+    // Setup phase sampled at the first edge out of reset
+    first_access(1'b0, 32'h0, 1'b0, got, err);
+    checks++;
+    if (got !== 32'h8 || err) fail($sformatf("read set up at reset release: %h error %0d, expected 8", got, err));
+    test_reset_values();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -929,6 +1023,7 @@ module tb_hsd_csr;
     if (test_name == "remote" || test_name == "all") test_remote();
     if (test_name == "collide" || test_name == "all") test_collide();
     if (test_name == "reset_mid" || test_name == "all") test_reset_mid();
+    if (test_name == "first_access" || test_name == "all") test_first_access();
 
     repeat (5) @(posedge clk);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
