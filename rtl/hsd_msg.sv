@@ -56,6 +56,22 @@ module hsd_msg
   localparam int unsigned DISC_W = 10;
 
   // ==========================================================================
+  // Port enable
+  // ==========================================================================
+
+  // Qualifies TREADY and the credit pulses, so that no ready or credit output
+  // follows the reset input within a cycle
+  logic port_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_en_r <= 1'b0;
+    end else begin
+      port_en_r <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Message transmit
   // ==========================================================================
 
@@ -73,6 +89,7 @@ module hsd_msg
       .i_rst_n         (i_rst_n),
       .i_link_active   (i_link_active),
       .i_link_clear    (i_link_clear),
+      .i_port_en       (port_en_r),
       .i_msg_valid     (i_msg_tx_valid),
       .i_msg_class     (i_msg_tx_class),
       .i_msg_data      (i_msg_tx_data),
@@ -125,6 +142,7 @@ module hsd_msg
       .i_rst_n         (i_rst_n),
       .i_link_active   (i_link_active),
       .i_link_clear    (i_link_clear),
+      .i_port_en       (port_en_r),
       .i_tvalid        (i_st_tx_tvalid),
       .o_tready        (o_st_tx_tready),
       .i_tdata         (i_st_tx_tdata),

@@ -76,13 +76,16 @@ module hsd_msg_srx
   // next read, so a read is issued only when the presented beat is taken.
   logic out_valid_r;
   logic abort_out_r;
+  logic tvalid_r;
+  logic out_valid_nxt;
+  logic abort_out_nxt;
   logic abort_pend_r;
   logic open_r;
   logic accept;
   logic out_free;
   logic open_nxt;
 
-  assign o_tvalid = out_valid_r || abort_out_r;
+  assign o_tvalid = tvalid_r;
   // TKEEP and TLAST are driven low while idle, so they are known before the
   // first read of the RAM
   assign o_tdata  = abort_out_r ? '0 : rd_beat.data;
@@ -92,6 +95,16 @@ module hsd_msg_srx
   assign accept   = o_tvalid && i_tready;
   assign out_free = !o_tvalid || accept;
   assign ram_re   = (count_r != '0) && out_free && !abort_pend_r && !i_link_clear;
+
+  always_comb begin
+    out_valid_nxt = out_valid_r;
+    if (ram_re) out_valid_nxt = 1'b1;
+    else if (accept) out_valid_nxt = 1'b0;
+
+    abort_out_nxt = abort_out_r;
+    if (abort_pend_r && out_free && !i_link_clear) abort_out_nxt = 1'b1;
+    else if (accept) abort_out_nxt = 1'b0;
+  end
 
   // Frame state at the fabric after this cycle's transfer
   always_comb begin
@@ -106,6 +119,7 @@ module hsd_msg_srx
       count_r      <= '0;
       out_valid_r  <= 1'b0;
       abort_out_r  <= 1'b0;
+      tvalid_r     <= 1'b0;
       abort_pend_r <= 1'b0;
       open_r       <= 1'b0;
     end else begin
@@ -121,8 +135,9 @@ module hsd_msg_srx
         count_r <= count_r + cnt_t'(ram_we) - cnt_t'(ram_re);
       end
 
-      if (ram_re) out_valid_r <= 1'b1;
-      else if (accept) out_valid_r <= 1'b0;
+      out_valid_r <= out_valid_nxt;
+      abort_out_r <= abort_out_nxt;
+      tvalid_r    <= out_valid_nxt || abort_out_nxt;
 
       // A presented beat survives the clear; the abort follows it when the
       // frame is still open after it.
@@ -132,9 +147,6 @@ module hsd_msg_srx
       end else if (abort_pend_r && out_free) begin
         abort_pend_r <= 1'b0;
       end
-
-      if (abort_pend_r && out_free && !i_link_clear) abort_out_r <= 1'b1;
-      else if (accept) abort_out_r <= 1'b0;
     end
   end
 
@@ -174,6 +186,9 @@ module hsd_msg_srx
       o_tlast
   ))
   else $error("hsd_msg_srx: beat changed before TREADY");
+  a_tvalid_sources :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid == (out_valid_r || abort_out_r))
+  else $error("hsd_msg_srx: TVALID register out of step with its sources");
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid_r && abort_out_r))
   else $error("hsd_msg_srx: abort and data presented together");

@@ -19,6 +19,9 @@ module hsd_msg_stx
     input logic i_link_active,
     input logic i_link_clear,
 
+    // Fabric port enable
+    input logic i_port_en,
+
     // Fabric
     input  logic  i_tvalid,
     output logic  o_tready,
@@ -69,7 +72,7 @@ module hsd_msg_stx
   logic room_r;
   logic fire;
 
-  assign o_tready = room_r && i_link_active;
+  assign o_tready = i_port_en && room_r && i_link_active;
   assign fire     = i_tvalid && o_tready;
 
   hsd_ram_1r1w #(
@@ -99,17 +102,22 @@ module hsd_msg_stx
   logic   close;
   seg_t   close_seg;
 
+  // The segment fields are chosen by TVALID alone, not by the transfer, to
+  // keep TREADY off the late select of 600 queue bits. With TVALID high and
+  // TREADY low nothing is written, so the fields do not matter then.
   always_comb begin
     close_seg = '0;
     close     = 1'b0;
-    if (fire) begin
+    if (i_tvalid) begin
       close_seg.start   = open_r ? open_start_r : wptr_r;
       close_seg.beats   = open_r ? open_beats_r + 1'b1 : '0;
       close_seg.last    = i_tlast;
       close_seg.partial = (i_tkeep != '1);
       close_seg.keep    = i_tkeep;
-      close             = i_tlast || (i_tkeep != '1) || (close_seg.beats == '1);
-    end else if (open_r && !i_tvalid) begin
+      if (o_tready) begin
+        close             = i_tlast || (i_tkeep != '1) || (close_seg.beats == '1);
+      end
+    end else if (open_r) begin
       close_seg.start = open_start_r;
       close_seg.beats = open_beats_r;
       close_seg.keep  = '1;

@@ -39,7 +39,11 @@ module hsd_msg_tx
     output logic   [3:0] o_wr_end,
     input  logic         i_wr_ready,
 
-    // Messages of credited packets removed by a link clear
+    // Fabric port enable
+    input logic i_port_en,
+
+    // Messages of credited packets removed by a link clear, and messages
+    // sent without a credit
     output logic [DISC_W-1:0] o_discard
 );
 
@@ -88,6 +92,9 @@ module hsd_msg_tx
   logic [NCLS-1:0]               credit;
   logic [NCLS-1:0][  WAIT_W-1:0] wait_r;
 
+  logic [NCLS-1:0]               held;
+  logic                          accept;
+  logic                          drop;
   logic [NCLS-1:0]               push;
   logic [NCLS-1:0]               grant;
   logic [NCLS-1:0]               gq_pop;
@@ -96,12 +103,24 @@ module hsd_msg_tx
   num_t [NCLS-1:0]               req_num_nxt;
   cnt_t [NCLS-1:0]               unpacked;
 
-  assign ram_we    = i_msg_valid;
+  // The fabric holds every credit that is neither owed nor used by a queued
+  // message, and may use a credit in the cycle of its pulse. A message of a
+  // class without a credit is dropped, so a fabric that sends early cannot
+  // overrun its queue.
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      held[c] = credit[c] || ((int'(owed_r[c]) + int'(count_r[c])) < IQ_DEPTH);
+    end
+  end
+
+  assign accept    = i_msg_valid && held[i_msg_class];
+  assign drop      = i_msg_valid && !held[i_msg_class];
+  assign ram_we    = accept;
   assign ram_waddr = {i_msg_class, wptr_r[i_msg_class]};
 
   always_comb begin
     for (int c = 0; c < NCLS; c++) begin
-      push[c] = i_msg_valid && (i_msg_class == msg_cls_t'(c));
+      push[c] = accept && (i_msg_class == msg_cls_t'(c));
       grant[c] = req_valid_r[c] && i_cred_gnt[c] && !i_link_clear;
       unpacked[c] = count_r[c] - granted_r[c] - (req_valid_r[c] ? cnt_t'(req_num_r[c]) : '0);
 
@@ -109,7 +128,7 @@ module hsd_msg_tx
       // after MAX_WAIT cycles. Interleaved classes still fill their packets
       // under load, and the wait limit bounds the delay of a sparse class.
       req_start[c] = !req_valid_r[c] && (unpacked[c] != '0) && (gq_count_r[c] < 3'(GQ_DEPTH))
-                     && ((unpacked[c] >= cnt_t'(MSGS_PER_PKT)) || !i_msg_valid
+                     && ((unpacked[c] >= cnt_t'(MSGS_PER_PKT)) || !accept
                          || (wait_r[c] == WAIT_W'(MAX_WAIT)));
       req_num_nxt[c] = (unpacked[c] >= cnt_t'(MSGS_PER_PKT)) ? num_t'(MSGS_PER_PKT)
                                                               : num_t'(unpacked[c]);
@@ -226,7 +245,7 @@ module hsd_msg_tx
     if (!i_rst_n) begin
       o_discard <= '0;
     end else begin
-      o_discard <= i_link_clear ? discard_sum : '0;
+      o_discard <= (i_link_clear ? discard_sum : '0) + DISC_W'(drop);
     end
   end
 
@@ -299,7 +318,7 @@ module hsd_msg_tx
   // The pulse follows the link state in the same cycle, so no credit leaves
   // in the first cycle of a retrain.
   always_comb begin
-    for (int c = 0; c < NCLS; c++) credit[c] = i_link_active && (owed_r[c] != '0);
+    for (int c = 0; c < NCLS; c++) credit[c] = i_port_en && i_link_active && (owed_r[c] != '0);
   end
 
   assign o_msg_credit = credit;
@@ -313,7 +332,7 @@ module hsd_msg_tx
     a_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push[c] |-> (count_r[c] < cnt_t'(IQ_DEPTH)))
-    else $error("hsd_msg_tx: class %0d message sent without a credit", c);
+    else $error("hsd_msg_tx: class %0d ingress queue overflow", c);
     a_credit_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(owed_r[c]) + int'(count_r[c]) <= IQ_DEPTH)
