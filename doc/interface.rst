@@ -41,11 +41,73 @@ Every port, the sideband logic and the PHY interface are synchronous to
 asynchronous inputs and pass through two-flop synchronizers.
 
 ``i_rst_n`` is a synchronous, active-low reset of the whole instance. It must
-be held low for at least 16 cycles. While it is low no port accepts a transfer:
-every ready output and every valid output is low, no credit is returned and
-``o_apb_pready`` is low. The reset of one die while its partner runs is a
+be held low for at least 16 cycles. It is registered once at the top level,
+and each unit receives its own registered copy of that register. No output
+port depends on ``i_rst_n`` through logic alone, and no output port depends
+on any input port within the same cycle. Each unit with a port towards the
+fabric or APB holds a port-enable register, which its reset clears, and which
+qualifies every ready output, ``o_apb_pready`` and ``o_msg_tx_credit``. Every
+valid output is a register that the reset clears.
+
+Reset timing is counted in rising edges of ``i_clk``. Edge F is the first
+edge at which ``i_rst_n`` is sampled low, and edge R the first edge at which it
+is sampled high again. The events of a reset are listed below.
+
+===========  ================================================================
+Edge         Event
+===========  ================================================================
+F            ``i_rst_n`` is sampled low. The ports still work as before.
+F+2          The units are in reset from this edge. After it every ready,
+             valid and credit output and ``o_apb_pready`` is low.
+R            ``i_rst_n`` is sampled high. The units stay in reset.
+R+1          Last edge at which the units are in reset.
+R+2          The units run and set their port enables. Credit pulses on
+             ``i_msg_rx_credit`` are counted from this edge.
+R+3          Earliest edge at which a transfer can complete on any port.
+===========  ================================================================
+
+A transfer that completes at edge F+2 or earlier is lost with the rest of the
+state of the die, and so is everything in flight at a reset. A transfer that
+is presented in the cycles after edges R, R+1 and R+2 waits, with its VALID
+held or, on APB, in its access phase. It completes at edge R+3 or later and
+is then executed normally. The reset of one die while its partner runs is a
 link-down event for the partner, handled as described in
 `Port Behaviour by Link State`_.
+
+The first edge at which each port can take a transfer after reset is listed
+below, with what happens to a transfer that is presented earlier. The link
+comes up only after training, so every port that needs the link waits for the
+active state as well.
+
+======================  ========================  ==========================
+Port                    First transfer            Transfer presented earlier
+======================  ========================  ==========================
+AXI subordinate AW, W   R+3 (AWREADY, WREADY and  Waits with its VALID held.
+and AR                  ARREADY high after R+2)   In the down state it is
+                                                  then answered with SLVERR.
+AXI manager B and R     R+3 (BREADY and RREADY    Waits with its VALID held.
+                        high after R+2)
+AXI subordinate B and   After the first response  Nothing is presented
+R, manager AW, W and    or request, at R+3 or     before, because every
+AR                      later                     VALID is low.
+Message ingress         First credit pulse in     A message sampled before
+                        the first active cycle,   its first credit is
+                        at R+3 or later           dropped, and counted as
+                                                  given in `Message
+                                                  Ingress`_.
+Message egress          After the first received  Nothing is delivered. A
+                        message and fabric        credit pulse sampled
+                        credit, at R+3 or later   before R+2 is lost.
+Stream ingress          First active cycle, at    Waits with TVALID held.
+                        R+3 or later
+Stream egress           After the first received  Nothing is delivered.
+                        beat, at R+3 or later
+APB                     R+5 for an access whose   Waits in its access phase
+                        setup phase is sampled    and is executed after the
+                        at R+2 or earlier. One    reset.
+                        sampled at edge k after
+                        R+2 completes at k+3.
+======================  ========================  ==========================
 
 Parameters
 ==========
@@ -228,7 +290,7 @@ state machine (`Training State Machine`_) drives the transitions.
 =============  ==============================================================
 State          Definition
 =============  ==============================================================
-Reset          ``i_rst_n`` is low.
+Reset          From edge F+2 to edge R+1 of `Clock and Reset`_.
 Down           From the end of reset until the first entry to the active
                training state, and from a link-down event until the next
                entry to the active state.
@@ -254,7 +316,9 @@ AXI manager       No valid,    Issues nothing new.       Issues nothing new
                                issued (see below).       completes bursts
                                                          already started.
 Message ingress   No credit    No credit is returned.    No credit is
-                  returned                               returned.
+                  returned,                              returned.
+                  messages
+                  ignored.
 Message egress    No valid     A message already on the  Delivers messages
                                port stays until taken.   already received.
                                The receive queues are

@@ -16,15 +16,22 @@ Message Ingress
 
 The fabric sends a message by raising ``i_msg_tx_valid`` for one cycle with
 its class and data, and it may do so only while it holds a credit of that
-class. Each class has an ingress queue of 8 messages. The fabric holds no
-credit after reset. While the link is active, the adapter returns one credit
-per free ingress entry, as a one-cycle pulse on ``o_msg_tx_credit[c]``, at
-most one per class per cycle. All 8 credits of each class are therefore
-returned in the first 8 cycles of the first active state. An entry is freed
-when its message is written into the egress slot queue, and its credit pulse
-follows in the next cycle that the link is active. Credits that the fabric
-holds stay valid in every link state, and a message sent while the link is
-not active is queued.
+class. A credit can be used from the cycle of its pulse on. Each class has an
+ingress queue of 8 messages. The fabric holds no credit after reset. While the
+link is active, the adapter returns one credit per free ingress entry, as a
+one-cycle pulse on ``o_msg_tx_credit[c]``, at most one per class per cycle.
+All 8 credits of each class are therefore returned in the first 8 cycles of
+the first active state. An entry is freed when its message is written into
+the egress slot queue, and its credit pulse follows in the next cycle that the
+link is active. Credits that the fabric holds stay valid in every link state,
+and a message sent while the link is not active is queued.
+
+A message sent without a credit of its class is a protocol error. The adapter
+counts the credits that the fabric holds per class, drops such a message
+without queueing it, and adds one to the MSG_DISCARD counter. The queues and
+credits of the other messages are not disturbed. A message sampled while the
+unit is in reset (edges F+2 to R+1 of `Clock and Reset`_) is ignored and not
+counted.
 
 Messages are packed per class into packets of 1 to 4 messages. A packet is
 closed when 4 messages of its class are waiting, in a cycle in which
@@ -54,7 +61,8 @@ Message Egress
 --------------
 
 The fabric gives the adapter egress credits by one-cycle pulses on
-``i_msg_rx_credit[c]``, from the end of reset on and in every link state. The
+``i_msg_rx_credit[c]`` in every link state. Pulses are counted from edge R+2
+of `Clock and Reset`_, and a pulse sampled earlier is lost. The
 adapter counts up to 255 credits per class. It delivers a message by raising
 ``o_msg_rx_valid`` for one cycle with the class and data, only while it holds
 a credit of that class, and the delivery uses that credit. At most one
@@ -144,5 +152,6 @@ protocols, as listed below.
 
 Each discarded message and each discarded or dropped stream beat adds one to
 the MSG_DISCARD or STREAM_DISCARD counter, at one per cycle after the clear.
+A message dropped for want of a credit is counted in MSG_DISCARD too.
 Messages and beats that were already in the egress slot queue or on the link
 are lost without being counted.

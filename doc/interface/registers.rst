@@ -15,10 +15,25 @@ software.
 Access
 ------
 
-A local access always completes with one wait state: ``o_apb_pready`` is
-high in the second cycle of the access phase, whatever partner requests
-arrive. Writes apply ``i_apb_pstrb`` per byte lane, and ``i_apb_pprot`` is
-ignored.
+The request is registered in its setup phase and decoded in the first
+cycle of the access phase, and the register file executes it in the second.
+The wait states of each kind of access are listed below. Partner requests
+never add a wait state to a local access.
+
+==================================  ===========  ============================
+Access                              Wait states  ``o_apb_pready`` high in
+==================================  ===========  ============================
+Local register, or an error         2            Third cycle of the access
+                                                 phase
+Partner window, misaligned          2            Third cycle of the access
+                                                 phase
+Partner window                      3 + S        Cycle after the sideband
+                                                 response
+==================================  ===========  ============================
+
+S is the number of cycles from the cycle in which the request is raised to
+the sideband to the cycle in which its response arrives. Writes apply
+``i_apb_pstrb`` per byte lane, and ``i_apb_pprot`` is ignored.
 
 An access completes with ``o_apb_pslverr`` high in the cases below. Such a
 write changes nothing and such a read returns zero.
@@ -167,15 +182,16 @@ Offset   Name              Counts
 0x00AC   SB_RETRY          Sideband requests resent
 0x00B0   SB_GIVE_UP        Sideband requests given up
 0x00B4   AXI_DISCARD       AXI transactions discarded by a link-down
-0x00B8   MSG_DISCARD       Messages discarded by a link-down
+0x00B8   MSG_DISCARD       Messages discarded by a link-down or sent
+                           without a credit
 0x00BC   STREAM_DISCARD    Stream beats discarded by a link-down or dropped
                            from a cut frame
 =======  ================  ===================================================
 
 An event pulse is registered on entry, so it reaches its counter and its
 interrupt status bit at the end of the cycle after the pulse. A read clears
-its counter at the end of the cycle after its setup phase. An event that
-reaches the counter in that same cycle is not lost: the counter holds 1
+its counter at the end of the second cycle of its access phase. An event that
+reaches the counter in that same cycle is not lost, and the counter holds 1
 afterwards.
 
 Interrupts
@@ -184,9 +200,9 @@ Interrupts
 IRQ_STATUS records the events below, and ``o_irq`` is high while any bit is
 set in both IRQ_STATUS and IRQ_ENABLE. ``o_irq`` follows a change of either
 register one cycle later. Writing 1 to a status bit clears it, at the end of
-the cycle after the write's setup phase. When an event and the clear of its
-bit take effect in the same cycle, the bit stays set. An event pulse in the
-setup cycle of the clearing write is such a case.
+the second cycle of the write's access phase. When an event and the clear of
+its bit take effect in the same cycle, the bit stays set. An event pulse in
+the first cycle of the access phase of the clearing write is such a case.
 
 =====  ==============  ======================================================
 Bit    Name            Set by
@@ -204,9 +220,9 @@ Remote Window
 
 An access with ``paddr[15]`` = 1 is sent to the partner as a register request
 over the sideband. The request carries ``paddr[14:0]`` as the partner's local
-address, the write flag, and for a write the data and strobes. It starts at
-the end of the cycle after the setup phase, and ``o_apb_pready`` stays low
-until the response has arrived. The access then completes with the partner's
+address, the write flag, and for a write the data and strobes. It is raised
+at the end of the second cycle of the access phase, and ``o_apb_pready``
+stays low until the response has arrived. The access then completes with the partner's
 read data, and with ``o_apb_pslverr`` when the partner refused the request or
 the sideband gave up after its retries. A request that the sideband does not
 take within SB_CFG.TIMEOUT cycles, for example before the sideband handshake,
@@ -218,15 +234,16 @@ The partner's requests are executed on the local register file with the same
 rules as local accesses, and their side effects (clear on read, write one to
 clear) are the same. A partner request whose address has bit 15 set is
 refused, so requests are never forwarded further. The response leaves two
-cycles after the request, or three when a local access started in the same
+cycles after the request, or three when a local access arrives in the same
 cycle.
 
 Access Ordering
 ---------------
 
 Local accesses and partner requests share the register file and are executed
-one per cycle in the order in which they arrive. A local access arrives in its
-setup phase and a partner request in the cycle of its request pulse. When
+one per cycle in the order in which they arrive. A local access arrives in
+the first cycle of its access phase and a partner request in the cycle of its
+request pulse. When
 both arrive in the same cycle, the local access is executed first and the
 partner request in the next cycle, so a partner read in that cycle sees the
 local write. A local access that waits for a partner response does not hold
@@ -237,5 +254,6 @@ Reset
 
 A reset returns every register to its reset value and clears the counters and
 interrupt status. It abandons a remote access in progress, together with the
-sideband's request. ``o_apb_pready`` is low while ``i_rst_n`` is low. An access whose setup phase is in the first cycle after
-reset completes normally.
+sideband's request. ``o_apb_pready`` is low from edge F+2 to edge R+2 of
+`Clock and Reset`_. A local access that the master holds through the reset
+is executed after it and completes at edge R+5.
