@@ -618,13 +618,14 @@ module hsd_csr
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Judged two edges late, so that a master which ends its access with the
+  // reset input is excused by the reset, which reaches this unit two edges
+  // after the input
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_apb_psel && i_apb_penable && !o_apb_pready |=> i_apb_psel && $stable(
-      i_apb_paddr
-  ) && $stable(
-      i_apb_pwrite
-  ))
+    (i_apb_psel && i_apb_penable && !o_apb_pready) ##3 1'b1 |->
+      $past(i_apb_psel, 2) && ($past(i_apb_paddr, 2) == $past(i_apb_paddr, 3))
+      && ($past(i_apb_pwrite, 2) == $past(i_apb_pwrite, 3)))
   else $error("hsd_csr: APB request changed before PREADY");
   a_one_local :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_take |-> !apb_valid_r)

@@ -334,9 +334,12 @@ module hsd_msg_stx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(seg_count_r) <= SEG_DEPTH && seg_gnt_r <= seg_count_r)
   else $error("hsd_msg_stx: segment queue overflow");
+  // The hold is judged two edges late, so that a source which drops TVALID
+  // with the reset input is excused by the reset, which reaches this unit two
+  // edges after the input.
   a_tvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    i_tvalid && !o_tready |=> i_tvalid)
+    (i_tvalid && !o_tready) ##3 1'b1 |-> $past(i_tvalid, 2))
   else $error("hsd_msg_stx: TVALID dropped before TREADY");
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
