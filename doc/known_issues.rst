@@ -48,13 +48,11 @@ yet built. Each has a line and its reason.
        but ran past the five-minute limit of ``make formal`` when it ran beside
        the full test suite, which counts as a failure.
    * - Synthesis misses 400 MHz in ``hsd_axi`` (``make synth``).
-     - With the RAM macros in place the worst slack is -175.6 ps on paths
-       from ``i_rst_n``, which the ready outputs and their handshakes use as
-       logic, into the per-ID response counts of ``hsd_axi_sub_wr``, and
-       -2.6 ps between registers, from the ring head of ``hsd_axi_sub_rd``
-       to its per-ID counts. Two attempts were made: the search over the
-       waiting write IDs went from -437 ps to +2.6 ps before the macros were
-       mapped. Register-to-register paths of every other unit meet the clock.
+     - With the RAM macros in place and the reset registered at the top, the
+       worst slack is -232.2 ps on paths from ``i_m_axi_wready`` into the
+       write data queue count of ``hsd_axi_mgr``, and -143.2 ps between
+       registers, from the ring head of ``hsd_axi_sub_rd`` to its per-ID
+       counts. Every other unit meets the clock.
    * - The macro branch of the RAM wrappers is simulated only with models
        written for the purpose.
      - The platform's simulation models of the macros do not follow their
@@ -72,11 +70,6 @@ yet built. Each has a line and its reason.
    * - Equivalence of routed netlists to the RTL, the top-level test on the
        synthesized netlist and its start from unknown state were not run.
      - These belong to a release.
-   * - Setup slack at the slow corner is small on the reset and APB paths.
-     - ``i_rst_n`` arrives 1,000 ps into the cycle and fans out to about
-       87,000 flops, and the APB decode into ``hsd_csr`` has failed by up to
-       16 ps in earlier runs. A local reset register and one more pipeline
-       stage in the decode would give margin.
    * - Selective replay, bonding of two modules, a low-power idle state, a
        lightweight FEC and in-band lane-rate change are not built.
      - The requirements list them as later hardware features.
