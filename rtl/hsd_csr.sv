@@ -24,6 +24,7 @@ module hsd_csr
     output csr_cfg_t                     o_cfg,
     input  csr_evt_t                     i_evt,
     input  ltsm_state_e                  i_state,
+    input  retrain_cause_e               i_retrain_cause,
     input  logic                         i_link_up,
     input  logic                         i_tx_half,
     input  logic                         i_rx_half,
@@ -79,7 +80,7 @@ module hsd_csr
 
   localparam int unsigned NUM_MAP_WORDS = NUM_DATA_LANES / 4;
   localparam int unsigned NUM_COUNTERS = 16;
-  localparam int unsigned NUM_IRQ = 6;
+  localparam int unsigned NUM_IRQ = 8;
   localparam int unsigned WINDOW_BIT = APB_ADDR_W - 1;
 
   localparam addr_t A_TX_MAP_END = A_TX_MAP + addr_t'(4 * NUM_MAP_WORDS);
@@ -404,7 +405,14 @@ module hsd_csr
   };
 
   assign irq_set = {
-    evt_r.sb_give_up, evt_r.crc_err, evt_r.train_fail, evt_r.retrain, evt_r.link_down, evt_r.link_up
+    evt_r.lane_fail,
+    evt_r.replay,
+    evt_r.sb_give_up,
+    evt_r.crc_err,
+    evt_r.train_fail,
+    evt_r.retrain,
+    evt_r.link_down,
+    evt_r.link_up
   };
 
   // A read clears its counter, and an event in the same cycle counts after
@@ -494,7 +502,7 @@ module hsd_csr
       R_SB_CFG:      rdata = sb_cfg_r;
       R_EYE_CFG:     rdata = eye_cfg_r;
       R_WRR:         rdata = wrr_r;
-      R_LINK:        rdata = {25'd0, i_rx_half, i_tx_half, i_link_up, i_state};
+      R_LINK:        rdata = {21'd0, i_retrain_cause, 1'b0, i_rx_half, i_tx_half, i_link_up, i_state};
       R_IRQ_STATUS:  rdata = APB_DATA_W'(irq_status_r);
       R_IRQ_ENABLE:  rdata = APB_DATA_W'(irq_enable_r);
       R_TX_MAP: begin

@@ -63,7 +63,9 @@ module hsd_ltsm
   output logic              o_evt_link_up,
   output logic              o_evt_link_down,
   output logic              o_evt_retrain,
-  output logic              o_evt_train_fail
+  output logic              o_evt_train_fail,
+  output logic              o_evt_lane_fail,
+  output retrain_cause_e    o_retrain_cause
 );
 
   // ==========================================================================
@@ -219,6 +221,9 @@ module hsd_ltsm
   logic                        evt_link_down_r;
   logic                        evt_retrain_r;
   logic                        evt_train_fail_r;
+  logic                        evt_lane_fail_r;
+  retrain_cause_e              retrain_cause_r;
+  retrain_cause_e              retrain_cause;
   tx_pattern_e                 pattern_r;
   logic                        link_active_r;
   logic                        tind_rsp_valid_r;
@@ -281,6 +286,17 @@ module hsd_ltsm
   assign retrain_trigger = i_rx_crc_burst || i_rx_lost_lock || i_dll_retrain_req
                         || i_rp_timeout_burst || i_sw_retrain || rcvd_r[TC_RETRAIN[2:0]]
                         || (!i_rx_framed && (timer_r == state_limit));
+
+  // Cause of a retrain that starts in this cycle
+  always_comb begin
+    if (i_rx_crc_burst) retrain_cause = RC_CRC_BURST;
+    else if (i_rx_lost_lock) retrain_cause = RC_LOST_LOCK;
+    else if (i_dll_retrain_req) retrain_cause = RC_EYE_EDGE;
+    else if (i_rp_timeout_burst) retrain_cause = RC_REPLAY_TIMEOUT;
+    else if (!i_rx_framed && (timer_r == state_limit)) retrain_cause = RC_NO_FRAMING;
+    else if (i_sw_retrain) retrain_cause = RC_SOFTWARE;
+    else retrain_cause = RC_PARTNER;
+  end
 
   assign param_ok = (partner_param_r.tx_half == rx_half_r)
                  && (partner_param_r.rx_half == tx_half_r)
@@ -684,6 +700,8 @@ module hsd_ltsm
       evt_link_down_r  <= 1'b0;
       evt_retrain_r    <= 1'b0;
       evt_train_fail_r <= 1'b0;
+      evt_lane_fail_r  <= 1'b0;
+      retrain_cause_r  <= RC_NONE;
       pattern_r        <= PAT_OFF;
       link_active_r    <= 1'b0;
     end else begin
@@ -697,6 +715,9 @@ module hsd_ltsm
       evt_link_down_r  <= evt_link_down_nxt;
       evt_retrain_r    <= evt_retrain_nxt;
       evt_train_fail_r <= evt_train_fail_nxt;
+      // A lane of either direction left out of the map just loaded
+      evt_lane_fail_r  <= map_load_r && ((partner_good_r != '1) || (rx_good_r != '1));
+      if (evt_retrain_nxt) retrain_cause_r <= retrain_cause;
       link_active_r    <= (state_nxt == LT_ACTIVE);
       // Null flits go on through the retrain state, because a partner that
       // has not yet heard the RETRAIN report still checks every flit.
@@ -752,6 +773,8 @@ module hsd_ltsm
   assign o_evt_link_down = evt_link_down_r;
   assign o_evt_retrain = evt_retrain_r;
   assign o_evt_train_fail = evt_train_fail_r;
+  assign o_evt_lane_fail = evt_lane_fail_r;
+  assign o_retrain_cause = retrain_cause_r;
 
   // verilog_format: off
 `ifndef SYNTHESIS

@@ -294,6 +294,18 @@ package hsd_pkg;
     LT_RETRAIN   = 4'd8
   } ltsm_state_e;
 
+  // Cause of the last retrain, by priority when several meet
+  typedef enum logic [2:0] {
+    RC_NONE           = 3'd0,
+    RC_CRC_BURST      = 3'd1,
+    RC_LOST_LOCK      = 3'd2,
+    RC_EYE_EDGE       = 3'd3,
+    RC_REPLAY_TIMEOUT = 3'd4,
+    RC_NO_FRAMING     = 3'd5,
+    RC_SOFTWARE       = 3'd6,
+    RC_PARTNER        = 3'd7
+  } retrain_cause_e;
+
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
@@ -332,6 +344,7 @@ package hsd_pkg;
     logic axi_discard;
     logic msg_discard;
     logic stream_discard;
+    logic lane_fail;
   } csr_evt_t;
 
 endpackage

@@ -162,11 +162,12 @@ module hsd_top
   csr_evt_t    evt;
 
   // Link state
-  ltsm_state_e lt_state;
-  logic        link_active;
-  logic        link_up;
-  logic        link_clear;
-  tx_pattern_e tx_pattern;
+  ltsm_state_e    lt_state;
+  retrain_cause_e lt_retrain_cause;
+  logic           link_active;
+  logic           link_up;
+  logic           link_clear;
+  tx_pattern_e    tx_pattern;
 
   // Sideband training traffic
   logic        sb_treq_valid;
@@ -416,7 +417,9 @@ module hsd_top
     .o_evt_link_up       (evt.link_up),
     .o_evt_link_down     (evt.link_down),
     .o_evt_retrain       (evt.retrain),
-    .o_evt_train_fail    (evt.train_fail)
+    .o_evt_train_fail    (evt.train_fail),
+    .o_evt_lane_fail     (evt.lane_fail),
+    .o_retrain_cause     (lt_retrain_cause)
   );
 
   hsd_dll_ctl u_dll_ctl (
@@ -770,6 +773,7 @@ module hsd_top
     .o_cfg               (cfg),
     .i_evt               (evt),
     .i_state             (lt_state),
+    .i_retrain_cause     (lt_retrain_cause),
     .i_link_up           (link_up),
     .i_tx_half           (map_tx_half),
     .i_rx_half           (map_rx_half),

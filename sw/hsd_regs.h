@@ -99,6 +99,16 @@
 #define HSD_LINK_UP                0x00000010u
 #define HSD_LINK_TX_HALF           0x00000020u
 #define HSD_LINK_RX_HALF           0x00000040u
+#define HSD_LINK_RETRAIN_CAUSE(v)  (((v) >> 8) & 0x7u)
+
+#define HSD_CAUSE_NONE             0u
+#define HSD_CAUSE_CRC_BURST        1u
+#define HSD_CAUSE_LOST_LOCK        2u
+#define HSD_CAUSE_EYE_EDGE         3u
+#define HSD_CAUSE_REPLAY_TIMEOUT   4u
+#define HSD_CAUSE_NO_FRAMING       5u
+#define HSD_CAUSE_SOFTWARE         6u
+#define HSD_CAUSE_PARTNER          7u
 
 #define HSD_STATE_RESET            0u
 #define HSD_STATE_SB_HELLO         1u
@@ -140,6 +150,8 @@
 #define HSD_IRQ_TRAIN_FAIL         0x00000008u
 #define HSD_IRQ_CRC_ERR            0x00000010u
 #define HSD_IRQ_SB_GIVE_UP         0x00000020u
-#define HSD_IRQ_ALL                0x0000003Fu
+#define HSD_IRQ_REPLAY             0x00000040u
+#define HSD_IRQ_LANE_FAIL          0x00000080u
+#define HSD_IRQ_ALL                0x000000FFu
 
 #endif /* HSD_REGS_H */

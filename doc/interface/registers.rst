@@ -127,35 +127,56 @@ Status Fields
 The read-only status registers show the live state of the other units. Their
 fields are listed below, and bits not listed read as zero.
 
-=============  =======  ============  =======================================
-Register       Bits     Field         Description
-=============  =======  ============  =======================================
-LINK_STATUS    3:0      STATE         Training state (0 reset, 1 sideband
-                                      handshake, 2 clock check, 3 DLL
-                                      training, 4 alignment, 5 lane repair,
-                                      6 parameter exchange, 7 active,
-                                      8 retrain)
-LINK_STATUS    4        LINK_UP       Link up (from the first active state
-                                      to a link-down)
-LINK_STATUS    5        TX_HALF       Transmit direction at half width
-LINK_STATUS    6        RX_HALF       Receive direction at half width
-TX_MAPn        8k+4:8k  LANE          Physical lane of logical lane 4n+k,
-                                      k = 0 to 3
-RX_MAPn        8k+4:8k  LANE          As TX_MAPn for the receive direction
-CRED_AVAILn    12:0     SLOTS         Transmit credits held for class n
-                                      (0 AXI write, 1 AXI read, 2 to 5
-                                      message classes 0 to 3, 6 stream)
-LANE_STATUSl   0        CLK_GOOD      Forwarded clock present
-LANE_STATUSl   1        EYE_PASS      Eye training passed
-LANE_STATUSl   2        LOCKED        Word alignment locked
-LANE_STATUSl   3        DESKEWED      Deskew done
-LANE_STATUSl   14:8     DATA_CODE     DLL code of the data sampler
-LANE_STATUSl   22:16    MON_CODE      DLL code of the monitor sampler
-LANE_EYEl      6:0      EYE_LO        Low edge of the eye, in codes
-LANE_EYEl      14:8     EYE_HI        High edge of the eye, in codes
-LANE_EYEl      22:16    WIDTH         EYE_HI - EYE_LO + 1, or 0 when EYE_HI
-                                      is below EYE_LO
-=============  =======  ============  =======================================
+=============  =======  ==============  =======================================
+Register       Bits     Field           Description
+=============  =======  ==============  =======================================
+LINK_STATUS    3:0      STATE           Training state (0 reset, 1 sideband
+                                        handshake, 2 clock check, 3 DLL
+                                        training, 4 alignment, 5 lane repair,
+                                        6 parameter exchange, 7 active,
+                                        8 retrain)
+LINK_STATUS    4        LINK_UP         Link up (from the first active state
+                                        to a link-down)
+LINK_STATUS    5        TX_HALF         Transmit direction at half width
+LINK_STATUS    6        RX_HALF         Receive direction at half width
+LINK_STATUS    10:8     RETRAIN_CAUSE   Cause of the last entry to the retrain
+                                        state, 0 until the first (see below)
+TX_MAPn        8k+4:8k  LANE            Physical lane of logical lane 4n+k,
+                                        k = 0 to 3
+RX_MAPn        8k+4:8k  LANE            As TX_MAPn for the receive direction
+CRED_AVAILn    12:0     SLOTS           Transmit credits held for class n
+                                        (0 AXI write, 1 AXI read, 2 to 5
+                                        message classes 0 to 3, 6 stream)
+LANE_STATUSl   0        CLK_GOOD        Forwarded clock present
+LANE_STATUSl   1        EYE_PASS        Eye training passed
+LANE_STATUSl   2        LOCKED          Word alignment locked
+LANE_STATUSl   3        DESKEWED        Deskew done
+LANE_STATUSl   14:8     DATA_CODE       DLL code of the data sampler
+LANE_STATUSl   22:16    MON_CODE        DLL code of the monitor sampler
+LANE_EYEl      6:0      EYE_LO          Low edge of the eye, in codes
+LANE_EYEl      14:8     EYE_HI          High edge of the eye, in codes
+LANE_EYEl      22:16    WIDTH           EYE_HI - EYE_LO + 1, or 0 when EYE_HI
+                                        is below EYE_LO
+=============  =======  ==============  =======================================
+
+RETRAIN_CAUSE holds the trigger of the last retrain, as listed below. When
+several triggers meet in one cycle, the one listed first is recorded.
+
+=====  ===================  ==================================================
+Value  Name                 Trigger
+=====  ===================  ==================================================
+0      NONE                 No retrain since reset
+1      CRC_BURST            CRC_BURST.COUNT errors within CRC_BURST.WINDOW
+                            flits
+2      LOST_LOCK            Four missed markers in a row
+3      EYE_EDGE             The drift tracking of a lane reached the end of
+                            the DLL code range
+4      REPLAY_TIMEOUT       A burst of replay timeouts
+5      NO_FRAMING           No flit framed within the frame timeout of the
+                            active state
+6      SOFTWARE             A write of 1 to CTRL.SW_RETRAIN
+7      PARTNER              The partner's retrain request
+=====  ===================  ==================================================
 
 Counters
 --------
@@ -176,7 +197,9 @@ Offset   Name              Counts
 0x0094   REPLAY            Replays started
 0x0098   REPLAY_TIMEOUT    Replays started by the replay timer
 0x009C   RETRAIN           Entries to the retrain state
-0x00A0   TRAIN_FAIL        Training state timeouts
+0x00A0   TRAIN_FAIL        Training failures: a state timeout, a failed
+                           lane map or parameter check, or a sideband
+                           failure before the link is up
 0x00A4   LINK_DOWN         Link-down events
 0x00A8   SB_CRC_ERR        Sideband frames dropped for CRC or length
 0x00AC   SB_RETRY          Sideband requests resent
@@ -210,9 +233,13 @@ Bit    Name            Set by
 0      LINK_UP         The link came up
 1      LINK_DOWN       A link-down event
 2      RETRAIN         Entry to the retrain state
-3      TRAIN_FAIL      A training state timeout
+3      TRAIN_FAIL      A training failure, as counted by TRAIN_FAIL
 4      CRC_ERR         A received flit with a CRC error
 5      SB_GIVE_UP      A sideband request given up after its retries
+6      REPLAY          A replay start, as counted by REPLAY
+7      LANE_FAIL       A lane map load that leaves out one or more of the
+                       18 physical lanes of either direction, so that a
+                       repair or half width is in effect or a spare is lost
 =====  ==============  ======================================================
 
 Remote Window

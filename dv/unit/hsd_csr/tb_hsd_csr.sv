@@ -32,6 +32,7 @@ module tb_hsd_csr;
   csr_cfg_t    cfg;
   csr_evt_t    evt;
   ltsm_state_e state;
+  retrain_cause_e retrain_cause;
   logic        link_up;
   logic        tx_half;
   logic        rx_half;
@@ -76,6 +77,7 @@ module tb_hsd_csr;
     .o_cfg              (cfg),
     .i_evt              (evt),
     .i_state            (state),
+    .i_retrain_cause    (retrain_cause),
     .i_link_up          (link_up),
     .i_tx_half          (tx_half),
     .i_rx_half          (rx_half),
@@ -130,6 +132,8 @@ module tb_hsd_csr;
   localparam logic [15:0] A_COUNTER    = 16'h0080;
   localparam logic [15:0] A_LANE       = 16'h0100;
   localparam int unsigned NUM_COUNTERS = 16;
+  localparam int unsigned NUM_IRQ      = 8;
+  localparam logic [31:0] IRQ_ALL      = 32'h0000_00FF;
 
   string counter_names[NUM_COUNTERS] = '{
     "CRC_ERR", "PROTO_ERR", "MARKER_MISS", "NAK_SENT", "NAK_RCVD", "REPLAY",
@@ -158,8 +162,8 @@ module tb_hsd_csr;
     add_reg("EYE_CFG",     16'h0018, K_RW,  32'h0000_0008, 32'h0000_007F);
     add_reg("WRR_WEIGHT",  16'h001C, K_RW,  32'h0000_0111, 32'h0000_0FFF);
     add_reg("LINK_STATUS", 16'h0020, K_RO,  32'h0,         32'h0);
-    add_reg("IRQ_STATUS",  16'h0024, K_W1C, 32'h0,         32'h0000_003F);
-    add_reg("IRQ_ENABLE",  16'h0028, K_RW,  32'h0,         32'h0000_003F);
+    add_reg("IRQ_STATUS",  16'h0024, K_W1C, 32'h0,         IRQ_ALL);
+    add_reg("IRQ_ENABLE",  16'h0028, K_RW,  32'h0,         IRQ_ALL);
     for (int i = 0; i < 4; i++) add_reg($sformatf("TX_MAP%0d", i), 16'h0030 + 16'(4 * i), K_RO, 32'h0, 32'h0);
     for (int i = 0; i < 4; i++) add_reg($sformatf("RX_MAP%0d", i), 16'h0040 + 16'(4 * i), K_RO, 32'h0, 32'h0);
     for (int i = 0; i < 7; i++) add_reg($sformatf("CRED_AVAIL%0d", i), 16'h0060 + 16'(4 * i), K_RO, 32'h0, 32'h0);
@@ -181,7 +185,7 @@ module tb_hsd_csr;
 
   logic [31:0] rw_value[logic [15:0]];
   longint unsigned cnt_model[NUM_COUNTERS];
-  logic [5:0]  irq_model;
+  logic [NUM_IRQ-1:0] irq_model;
   int unsigned errors = 0;
   int unsigned checks = 0;
   longint unsigned cycle = 0;
@@ -209,7 +213,7 @@ module tb_hsd_csr;
     logic [31:0] v;
     int unsigned i;
     v = '0;
-    if (addr == 16'h0020) v = {25'd0, rx_half, tx_half, link_up, 4'(state)};
+    if (addr == 16'h0020) v = {21'd0, 3'(retrain_cause), 1'b0, rx_half, tx_half, link_up, 4'(state)};
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
       for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(tx_map[4*i+k]);
@@ -239,6 +243,7 @@ module tb_hsd_csr;
 
   function automatic void randomize_status();
     state     = ltsm_state_e'($urandom % 9);
+    retrain_cause = retrain_cause_e'($urandom);
     link_up   = $urandom;
     tx_half   = $urandom;
     rx_half   = $urandom;
@@ -373,8 +378,9 @@ module tb_hsd_csr;
             e.replay, e.nak_rcvd, e.nak_sent, e.marker_miss, e.proto_err, e.crc_err};
   endfunction
 
-  function automatic logic [5:0] evt_irq_bits(csr_evt_t e);
-    return {e.sb_give_up, e.crc_err, e.train_fail, e.retrain, e.link_down, e.link_up};
+  function automatic logic [NUM_IRQ-1:0] evt_irq_bits(csr_evt_t e);
+    return {e.lane_fail, e.replay, e.sb_give_up, e.crc_err, e.train_fail, e.retrain, e.link_down,
+            e.link_up};
   endfunction
 
   // ==========================================================================
@@ -625,9 +631,9 @@ module tb_hsd_csr;
     bit err;
     evt = '0;
     repeat (3) @(posedge clk);
-    wr(A_IRQ_STATUS, 32'h3F, 4'h1, err);
+    wr(A_IRQ_STATUS, IRQ_ALL, 4'h1, err);
     wr(A_IRQ_ENABLE, 32'h0, 4'hF, err);
-    for (int b = 0; b < 6; b++) begin
+    for (int b = 0; b < NUM_IRQ; b++) begin
       csr_evt_t e;
       e = '0;
       // One event of this source only
@@ -639,7 +645,9 @@ module tb_hsd_csr;
         2: evt.retrain    = 1'b1;
         3: evt.train_fail = 1'b1;
         4: evt.crc_err    = 1'b1;
-        default: evt.sb_give_up = 1'b1;
+        5: evt.sb_give_up = 1'b1;
+        6: evt.replay     = 1'b1;
+        default: evt.lane_fail = 1'b1;
       endcase
       @(posedge clk);
       #1;
@@ -654,7 +662,7 @@ module tb_hsd_csr;
       repeat (2) @(posedge clk);
       #1;
       if (!irq) fail($sformatf("o_irq low with bit %0d set and enabled", b));
-      wr(A_IRQ_ENABLE, 32'(1 << ((b + 1) % 6)), 4'h1, err);
+      wr(A_IRQ_ENABLE, 32'(1 << ((b + 1) % NUM_IRQ)), 4'h1, err);
       repeat (2) @(posedge clk);
       #1;
       if (irq) fail($sformatf("o_irq high with bit %0d set but disabled", b));
@@ -687,7 +695,7 @@ module tb_hsd_csr;
     checks++;
     if (got[4] !== 1'b1) fail("event in the clearing cycle was lost");
     repeat (3) @(posedge clk);
-    wr(A_IRQ_STATUS, 32'h3F, 4'h1, err);
+    wr(A_IRQ_STATUS, IRQ_ALL, 4'h1, err);
     rd(A_IRQ_STATUS, got, err);
     if (got !== 32'h0) fail("IRQ_STATUS not cleared");
     rw_value[A_IRQ_ENABLE] = 32'h0;
@@ -993,7 +1001,7 @@ module tb_hsd_csr;
     #1;
     // Directed tests drive evt themselves
     if (evt_random) begin
-      evt = csr_evt_t'(17'($urandom) & 17'($urandom));
+      evt = csr_evt_t'($bits(csr_evt_t)'($urandom) & $bits(csr_evt_t)'($urandom));
       evt.link_up = 1'b0;
     end
   end

@@ -97,6 +97,8 @@ module tb_hsd_ltsm;
   logic        evt_link_down    [SIDES];
   logic        evt_retrain      [SIDES];
   logic        evt_train_fail   [SIDES];
+  logic        evt_lane_fail    [SIDES];
+  retrain_cause_e retrain_cause [SIDES];
   logic        evt_sb_crc_err   [SIDES];
   logic        evt_sb_retry     [SIDES];
   logic        evt_sb_give_up   [SIDES];
@@ -192,7 +194,9 @@ module tb_hsd_ltsm;
       .o_evt_link_up      (evt_link_up[s]),
       .o_evt_link_down    (evt_link_down[s]),
       .o_evt_retrain      (evt_retrain[s]),
-      .o_evt_train_fail   (evt_train_fail[s])
+      .o_evt_train_fail   (evt_train_fail[s]),
+      .o_evt_lane_fail    (evt_lane_fail[s]),
+      .o_retrain_cause    (retrain_cause[s])
     );
   end
 
@@ -343,6 +347,7 @@ module tb_hsd_ltsm;
   int n_clear      [SIDES];
   int n_retrain    [SIDES];
   int n_train_fail [SIDES];
+  int n_lane_fail  [SIDES];
   int n_replay     [SIDES];
   int n_pool_load  [SIDES];
   bit up_prev      [SIDES];
@@ -388,6 +393,7 @@ module tb_hsd_ltsm;
         if (link_clear[s]) n_clear[s]++;
         if (evt_retrain[s]) n_retrain[s]++;
         if (evt_train_fail[s]) n_train_fail[s]++;
+        if (evt_lane_fail[s]) n_lane_fail[s]++;
         if (rp_replay_all[s]) n_replay[s]++;
         if (pool_load[s]) n_pool_load[s]++;
         up_prev[s] = link_up[s];
@@ -405,6 +411,7 @@ module tb_hsd_ltsm;
   int base_clear      [SIDES];
   int base_retrain    [SIDES];
   int base_train_fail [SIDES];
+  int base_lane_fail  [SIDES];
   int base_replay     [SIDES];
   int base_pool_load  [SIDES];
 
@@ -415,6 +422,7 @@ module tb_hsd_ltsm;
       base_clear[s]      = n_clear[s];
       base_retrain[s]    = n_retrain[s];
       base_train_fail[s] = n_train_fail[s];
+      base_lane_fail[s]  = n_lane_fail[s];
       base_replay[s]     = n_replay[s];
       base_pool_load[s]  = n_pool_load[s];
     end
@@ -528,6 +536,11 @@ module tb_hsd_ltsm;
     rst_n[1] = 1'b1;
     wait_active(train_limit, "initial", taken);
     for (int s = 0; s < SIDES; s++) expect_counts("initial", s, 1, 0, 0, 0, 1);
+    for (int s = 0; s < SIDES; s++) begin
+      `CHECK(retrain_cause[s] == RC_NONE, $sformatf("side %0d: retrain cause %s before any retrain",
+                                                   s, retrain_cause[s].name()));
+      `CHECK(n_lane_fail[s] == base_lane_fail[s], $sformatf("side %0d: lane failure with every lane good", s));
+    end
     hold_active(3000);
 
     // Software retrain on A, then a CRC burst on B
@@ -537,12 +550,19 @@ module tb_hsd_ltsm;
     `CHECK(!link_active[0] && link_up[0], "software retrain: link not frozen");
     wait_active(train_limit, "retrain", taken);
     for (int s = 0; s < SIDES; s++) expect_counts("retrain", s, 1, 0, 1, 1, 0);
+    `CHECK(retrain_cause[0] == RC_SOFTWARE && retrain_cause[1] == RC_PARTNER, $sformatf(
+           "software retrain: causes %s and %s", retrain_cause[0].name(), retrain_cause[1].name()));
     hold_active(2000);
     snapshot();
     `PULSE(rx_crc_burst[1])
     wait_left("crc burst");
     wait_active(train_limit, "crc burst", taken);
     for (int s = 0; s < SIDES; s++) expect_counts("crc burst", s, 1, 0, 1, 1, 0);
+    `CHECK(retrain_cause[0] == RC_PARTNER && retrain_cause[1] == RC_CRC_BURST, $sformatf(
+           "crc burst: causes %s and %s", retrain_cause[0].name(), retrain_cause[1].name()));
+    for (int s = 0; s < SIDES; s++) begin
+      `CHECK(n_lane_fail[s] == base_lane_fail[s], $sformatf("side %0d: lane failure in a retrain with every lane good", s));
+    end
     hold_active(2000);
 
     // A lane dies: the retrain repairs it and the link stays up
@@ -554,6 +574,12 @@ module tb_hsd_ltsm;
     for (int s = 0; s < SIDES; s++) expect_counts("lane repair", s, 1, 0, 1, 1, 0);
     `CHECK(map_rx_good[0] == ~18'h0_0010 && map_tx_good[1] == ~18'h0_0010,
            "lane repair: dead lane still in the good sets");
+    `CHECK(retrain_cause[0] == RC_EYE_EDGE && retrain_cause[1] == RC_PARTNER, $sformatf(
+           "lane repair: causes %s and %s", retrain_cause[0].name(), retrain_cause[1].name()));
+    for (int s = 0; s < SIDES; s++) begin
+      `CHECK(n_lane_fail[s] - base_lane_fail[s] == 1, $sformatf("side %0d: %0d lane failure events at the repair",
+                                                                s, n_lane_fail[s] - base_lane_fail[s]));
+    end
     hold_active(2000);
 
     // Partner reset: A hears a fresh hello and takes the link down
