@@ -49,10 +49,11 @@ yet built. Each has a line and its reason.
        the full test suite, which counts as a failure.
    * - Synthesis misses 400 MHz in ``hsd_axi`` (``make synth``).
      - With the RAM macros in place and the reset registered at the top, the
-       worst slack is -232.2 ps on paths from ``i_m_axi_wready`` into the
-       write data queue count of ``hsd_axi_mgr``, and -143.2 ps between
-       registers, from the ring head of ``hsd_axi_sub_rd`` to its per-ID
-       counts. Every other unit meets the clock.
+       worst slack is -252.9 ps on paths from ``i_m_axi_wready`` into the
+       write data queue count of ``hsd_axi_mgr``, and -173.8 ps between
+       registers, from the granted-write queue of ``hsd_axi_egress`` to the
+       read beat buffer count of ``hsd_axi_mgr``. Every other unit meets the
+       clock.
    * - The macro branch of the RAM wrappers is simulated only with models
        written for the purpose.
      - The platform's simulation models of the macros do not follow their

@@ -90,9 +90,9 @@ target that measured it. The specification's target is given beside it.
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 
 Synthesis of the whole design at the ASAP7 slow corner and 400 MHz
-(`make synth`), with every array over 4,096 bits in PDK macros, gave 394,919
-cells, 87,216 registers and 78,619 um2. The worst setup slack is -232.2 ps on
-paths from the AXI input ports and -143.2 ps between registers, both in
+(`make synth`), with every array over 4,096 bits in PDK macros, gave 395,842
+cells, 87,225 registers and 78,713 um2. The worst setup slack is -252.9 ps on
+paths from the AXI input ports and -173.8 ps between registers, both in
 `hsd_axi`. Every other unit meets the clock, and no input port reaches an
 output port through logic. Layout of single units
 (`make pnr`) routed ltsm, sb, credit, csr, tx, rx, align and dll_ctl with no
