@@ -102,11 +102,12 @@ Stream ingress          First active cycle, at    Waits with TVALID held.
                         R+3 or later
 Stream egress           After the first received  Nothing is delivered.
                         beat, at R+3 or later
-APB                     R+5 for an access whose   Waits in its access phase
-                        setup phase is sampled    and is executed after the
-                        at R+2 or earlier. One    reset.
-                        sampled at edge k after
-                        R+2 completes at k+3.
+APB                     R+5 for a local access    Waits in its access phase
+                        whose setup phase is      and is executed after the
+                        sampled at R+2 or         reset.
+                        earlier. One sampled at
+                        edge k after R+2
+                        completes at k+3.
 ======================  ========================  ==========================
 
 Parameters
