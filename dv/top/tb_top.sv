@@ -1182,6 +1182,8 @@ module tb_top;
     join
   endtask
 
+  `include "hsd_tb_tests_link.svh"
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1241,6 +1243,10 @@ module tb_top;
       "round_trip":   test_round_trip();
       "half_width":   test_half_width();
       "lane_death":   test_lane_death();
+      "bit_slip":     test_slip(1);
+      "word_slip":    test_slip(WORD_W);
+      "drift":        test_drift();
+      "retrain_fail": test_retrain_fail();
       default:        $fatal(1, "unknown test %s", cfg.test_name);
     endcase
     finish_test();

@@ -1,0 +1,626 @@
+// ============================================================================
+// hsd_tb_tests_link.svh : lane slip, drift and failed retrain tests
+// ============================================================================
+
+// --------------------------------------------------------------------------
+// Registers and limits
+// --------------------------------------------------------------------------
+localparam logic [15:0] LINK_REG_CRC_BURST    = 16'h000C;
+localparam logic [15:0] LINK_REG_IRQ_STATUS   = 16'h0024;
+localparam logic [15:0] LINK_REG_IRQ_ENABLE   = 16'h0028;
+localparam logic [15:0] LINK_REG_MARKER_MISS  = 16'h0088;
+localparam logic [15:0] LINK_REG_TRAIN_FAIL   = 16'h00A0;
+localparam logic [15:0] LINK_REG_LANE_STATUS0 = 16'h0100;
+localparam logic [31:0] LINK_IRQ_LINK_DOWN    = 32'h0000_0002;
+localparam logic [31:0] LINK_CTRL_TRAIN       = 32'h0000_0001;
+
+// A lost lock needs four missed markers in a row, and a replay timeout burst
+// four default timeouts of 512 cycles, so a retrain that starts sooner than
+// this after a slip can only come from the CRC burst detector.
+localparam int LINK_BURST_BOUND = 4 * 512;
+localparam int LINK_LOST_LOCK_MISSES = 4;
+
+localparam int LINK_DRIFT_PERIOD   = 8_192;
+localparam int LINK_CODE_TOLERANCE = 2;
+localparam int LINK_POLL_CYCLES    = 32;
+
+// A range-end retrain fires on an edge at code 2 or 125. The monitor's own
+// offset of up to 4 codes and one drift step since the last update put the
+// data eye edge of the channel at most 7 codes from the range end.
+localparam int LINK_END_MARGIN = 2 + 4 + 1;
+
+// An event reaches its status bit at the end of the cycle after its pulse,
+// and o_irq follows one cycle later.
+localparam int LINK_IRQ_LATENCY = 3;
+
+// --------------------------------------------------------------------------
+// Link-down bookkeeping
+// --------------------------------------------------------------------------
+bit     link_watch;
+longint link_down_cycle   [2] = '{-1, -1};
+bit     link_down_now     [2];
+longint link_first_slverr [2] = '{-1, -1};
+longint link_first_accept [2] = '{-1, -1};
+int     link_outstanding  [2];
+int     link_down_messages[2];
+int     link_down_beats   [2];
+int     link_down_aborts  [2];
+
+function automatic int link_rx_die(input int dir);
+  return 1 - dir;
+endfunction
+
+// Die d saw a link-down: its outstanding requests end in SLVERR and never
+// reach the partner, and what was in flight either way may be lost.
+function automatic void link_down_seen(input int d);
+  link_down_cycle[d] = g_cycle;
+  link_down_now[d]   = 1'b1;
+  tb_note($sformatf("die %0d link-down interrupt", d));
+  env.st[d].down_window = 1'b1;
+
+  link_outstanding[d] = 0;
+  for (int id = 0; id < 256; id++) begin
+    for (int i = 0; i < env.master[d].out_wr[id].size(); i++) begin
+      env.master[d].out_wr[id][i].slverr_expected = 1'b1;
+      link_outstanding[d]++;
+    end
+    for (int i = 0; i < env.master[d].out_rd[id].size(); i++) begin
+      env.master[d].out_rd[id][i].slverr_expected = 1'b1;
+      link_outstanding[d]++;
+    end
+  end
+  env.axi_model[d].flush(1'b0);
+
+  for (int s = 0; s < 2; s++) begin
+    env.msg_model[s].mark_optional(1'b0);
+    env.st_model[s].mark_optional(1'b0);
+  end
+  relink_clear[0] = 1'b1;
+  relink_clear[1] = 1'b1;
+  clear_flit_state();
+endfunction
+
+// Messages taken by a die after its own link-down wait in its ingress for
+// the next link-up, so they must all arrive.
+function automatic void link_messages_strict();
+  for (int s = 0; s < 2; s++) begin
+    if (link_down_cycle[s] < 0) continue;
+    for (int c = 0; c < 4; c++) begin
+      for (int i = 0; i < env.msg_model[s].exp_q[c].size(); i++) begin
+        if (env.msg_model[s].exp_q[c][i].sent_cycle > link_down_cycle[s]) begin
+          env.msg_model[s].exp_q[c][i].optional = 1'b0;
+        end
+      end
+    end
+  end
+endfunction
+
+// Port watch while the link-down test runs
+always @(posedge clk) begin
+  if (env != null && link_watch) begin
+    for (int d = 0; d < 2; d++) begin
+      logic       irq;
+      logic       b_slverr;
+      logic       r_slverr;
+      logic       msg_out;
+      logic       beat_out;
+      logic       beat_abort;
+      logic       taken;
+
+      irq        = (d == 0) ? die_a.irq : die_b.irq;
+      b_slverr   = (d == 0) ? (sub_a.bvalid && sub_a.bready && sub_a.bresp == AXI_SLVERR) :
+                              (sub_b.bvalid && sub_b.bready && sub_b.bresp == AXI_SLVERR);
+      r_slverr   = (d == 0) ? (sub_a.rvalid && sub_a.rready && sub_a.rresp == AXI_SLVERR) :
+                              (sub_b.rvalid && sub_b.rready && sub_b.rresp == AXI_SLVERR);
+      msg_out    = (d == 0) ? msg_a.rx_valid : msg_b.rx_valid;
+      beat_out   = (d == 0) ? (st_a.rx_tvalid && st_a.rx_tready) : (st_b.rx_tvalid && st_b.rx_tready);
+      beat_abort = (d == 0) ? (st_a.rx_tlast && st_a.rx_tkeep == '0) :
+                              (st_b.rx_tlast && st_b.rx_tkeep == '0);
+      taken      = (d == 0) ? ((sub_a.awvalid && sub_a.awready) || (sub_a.wvalid && sub_a.wready) ||
+                               (sub_a.arvalid && sub_a.arready)) :
+                              ((sub_b.awvalid && sub_b.awready) || (sub_b.wvalid && sub_b.wready) ||
+                               (sub_b.arvalid && sub_b.arready));
+
+      if (irq === 1'b1 && link_down_cycle[d] < 0) link_down_seen(d);
+      if ((b_slverr === 1'b1 || r_slverr === 1'b1) && link_first_slverr[d] < 0) begin
+        link_first_slverr[d] = g_cycle;
+      end
+      if (taken === 1'b1 && !env.st[d].link_up && !env.st[d].near_change(LINK_TOLERANCE) &&
+          link_first_accept[d] < 0) begin
+        link_first_accept[d] = g_cycle;
+      end
+
+      // Egress in the down state
+      if (link_down_now[d] && !env.st[d].link_up) begin
+        if (msg_out === 1'b1) link_down_messages[d]++;
+        if (beat_out === 1'b1) begin
+          if (beat_abort) link_down_aborts[d]++;
+          else link_down_beats[d]++;
+        end
+      end
+      if (link_down_now[d] && env.st[d].link_up) link_down_now[d] = 1'b0;
+    end
+  end
+end
+
+// --------------------------------------------------------------------------
+// Helpers
+// --------------------------------------------------------------------------
+function automatic int link_plusarg(input string name, input int fallback);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+task automatic link_clear_counters(input int d);
+  logic [31:0] data;
+  read_reg(d, REG_CRC_ERR, data);
+  read_reg(d, LINK_REG_MARKER_MISS, data);
+  read_reg(d, REG_RETRAIN, data);
+  read_reg(d, LINK_REG_TRAIN_FAIL, data);
+  read_reg(d, REG_LINK_DOWN, data);
+  read_reg(d, REG_AXI_DISCARD, data);
+  read_reg(d, REG_MSG_DISCARD, data);
+  read_reg(d, REG_ST_DISCARD, data);
+endtask
+
+task automatic link_write(input int d, input logic [15:0] addr, input logic [31:0] value);
+  bit error;
+  env.apb[d].write(addr, value, error);
+  tb_check(!error, $sformatf("die %0d: APB write of %h to %h ended in PSLVERR", d, value, addr));
+endtask
+
+// Waits for o_link_up of die d to fall
+task automatic link_wait_fall(input int d, input int unsigned falls, input longint limit,
+                              output bit fell);
+  longint start;
+  start = g_cycle;
+  while (env.st[d].link_falls == falls && g_cycle - start < limit) @(posedge clk);
+  fell = (env.st[d].link_falls != falls);
+endtask
+
+// ============================================================================
+// Bit or word slip of one lane under traffic
+// ============================================================================
+task automatic test_slip(input int slip_ui);
+  int                 dir;
+  int                 lane;
+  int                 rx;
+  int                 tx;
+  int                 burst_count;
+  int unsigned        falls;
+  longint             slipped;
+  longint             detect;
+  bit                 fell;
+  string              label;
+  logic        [31:0] data;
+  logic        [31:0] crc_errors [2];
+  logic        [31:0] misses     [2];
+  logic        [31:0] retrains   [2];
+  longint unsigned    bytes      [2];
+  phy_mask_t          good       [2];
+
+  dir   = link_plusarg("SLIP_DIR", 0);
+  lane  = link_plusarg("SLIP_LANE", 7);
+  rx    = link_rx_die(dir);
+  tx    = 1 - rx;
+  label = (slip_ui == 1) ? "bit_slip" : "word_slip";
+  good  = '{default: '1};
+
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  read_reg(rx, LINK_REG_CRC_BURST, data);
+  burst_count = int'(data[3:0]);
+  for (int d = 0; d < 2; d++) link_clear_counters(d);
+
+  fork
+    traffic(1_000_000, 1_000_000, 1_000_000);
+    begin
+      wait_cycles(4_000);
+
+      // Slip the lane later by one bit or one word
+      falls = env.st[rx].link_falls;
+      u_channel.set_skew(dir, lane, u_channel.skew_ui[dir][lane] + slip_ui);
+      slipped = g_cycle;
+      tb_note($sformatf("%s: lane %0d of %s slips by %0d UI", label, lane,
+                        u_channel.dir_name(dir), slip_ui));
+
+      // Retrain trigger
+      link_wait_fall(rx, falls, 20_000, fell);
+      tb_check(fell, $sformatf("die %0d stayed active after lane %0d slipped", rx, lane));
+      detect = g_cycle - slipped;
+      if (fell) begin
+        tb_check(detect < LINK_BURST_BOUND, $sformatf(
+                 "die %0d left the active state %0d cycles after the slip, CRC burst bound %0d",
+                 rx, detect, LINK_BURST_BOUND));
+        read_reg(rx, REG_LINK_STATUS, data);
+        tb_check(data[4] && data[3:0] != 4'(LT_ACTIVE), $sformatf(
+                 "die %0d: LINK_STATUS reads %h after the slip, expected a retrain with LINK_UP",
+                 rx, data));
+      end
+
+      // Return to the active state
+      wait_link_up();
+      $display("RESULT %s detect %0d cycles, active again after %0d cycles", label, detect,
+               g_cycle - slipped);
+      for (int d = 0; d < 2; d++) begin
+        read_reg(d, REG_CRC_ERR, crc_errors[d]);
+        read_reg(d, LINK_REG_MARKER_MISS, misses[d]);
+        read_reg(d, REG_RETRAIN, retrains[d]);
+        read_reg(d, REG_LINK_DOWN, data);
+        tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after a slip", d, data));
+        tb_check(retrains[d] == 1, $sformatf(
+                 "die %0d: RETRAIN reads %0d after one slip, expected 1", d, retrains[d]));
+        $display("RESULT %s die %0d: %0d CRC errors, %0d marker misses, %0d retrains", label, d,
+                 crc_errors[d], misses[d], retrains[d]);
+      end
+      tb_check(crc_errors[rx] >= burst_count, $sformatf(
+               "die %0d: CRC_ERR reads %0d, below the burst count %0d that starts the retrain",
+               rx, crc_errors[rx], burst_count));
+      tb_check(misses[rx] < LINK_LOST_LOCK_MISSES, $sformatf(
+               "die %0d: MARKER_MISS reads %0d, enough for a lost lock", rx, misses[rx]));
+      tb_check(crc_errors[tx] == 0, $sformatf(
+               "die %0d: CRC_ERR reads %0d although its receive lanes were clean", tx,
+               crc_errors[tx]));
+      check_lane_maps(good);
+
+      // Traffic after the retrain
+      for (int d = 0; d < 2; d++) bytes[d] = user_bytes(d);
+      wait_cycles(6_000);
+      for (int d = 0; d < 2; d++) begin
+        tb_check(user_bytes(d) > bytes[d], $sformatf(
+                 "dir %0d: nothing delivered in 6,000 cycles after the retrain", d));
+        read_reg(d, REG_CRC_ERR, data);
+        tb_check(data == 0, $sformatf("die %0d: %0d CRC errors after the retrain", d, data));
+      end
+      tb_check(u_channel.mon_replays[dir] > 0, $sformatf(
+               "%s: no replay on the wire after the retrain", u_channel.dir_name(dir)));
+      gen_stop = 1'b1;
+    end
+  join
+endtask
+
+// ============================================================================
+// Eye drift on every lane under traffic
+// ============================================================================
+// Distance from the range ends to the nearest edge of the eye copy in use
+function automatic int link_end_distance(input bit passed[2][NUM_PHY_LANES], output int near_dir,
+                                         output int near_lane);
+  int nearest;
+  nearest   = NUM_CODES;
+  near_dir  = 0;
+  near_lane = 0;
+  for (int dir = 0; dir < 2; dir++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      int centre;
+      int half;
+      int distance;
+      if (!passed[link_rx_die(dir)][l]) continue;
+      centre   = u_channel.eye_centre(dir, l);
+      half     = u_channel.eye_width[dir][l] / 2 - 1;
+      distance = centre - half;
+      if (NUM_CODES - 1 - (centre + half) < distance) distance = NUM_CODES - 1 - (centre + half);
+      if (distance < nearest) begin
+        nearest   = distance;
+        near_dir  = dir;
+        near_lane = l;
+      end
+    end
+  end
+  return nearest;
+endfunction
+
+task automatic test_drift();
+  int                 cycles;
+  int                 active;
+  int                 elapsed;
+  int                 worst;
+  int                 off_centre;
+  int                 distance;
+  int                 near_dir;
+  int                 near_lane;
+  bit                 was_up;
+  int                 inactive   [2];
+  bit                 passed     [2][NUM_PHY_LANES];
+  logic        [31:0] data;
+  logic        [31:0] crc_errors;
+  logic        [31:0] retrains;
+  int unsigned        falls      [2];
+  int unsigned        start_aw   [2];
+  int unsigned        start_msgs [2];
+  int unsigned        start_frames[2];
+  longint unsigned    moves;
+
+  cycles = link_plusarg("DRIFT_CYCLES", 200_000);
+  wait_link_up();
+  env.watch_stall = 1'b1;
+
+  // Lanes that passed eye training
+  for (int d = 0; d < 2; d++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      read_reg(d, LINK_REG_LANE_STATUS0 + 16'(8 * l), data);
+      passed[d][l] = data[1];
+      tb_check(data[1], $sformatf("die %0d: lane %0d failed eye training", d, l));
+    end
+    link_clear_counters(d);
+    falls[d] = env.st[d].link_falls;
+    start_aw[d] = env.axi_model[d].delivered_aw + env.axi_model[d].delivered_ar;
+    start_msgs[d] = env.msg_model[d].delivered[0] + env.msg_model[d].delivered[1] +
+                    env.msg_model[d].delivered[2] + env.msg_model[d].delivered[3];
+    start_frames[d] = env.st_model[d].frames_done;
+  end
+  for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, LINK_DRIFT_PERIOD);
+
+  worst      = 0;
+  off_centre = 0;
+  active     = 0;
+  elapsed    = 0;
+  was_up     = 1'b1;
+  inactive   = '{0, 0};
+  fork
+    traffic(100_000_000, 100_000_000, 100_000_000);
+    begin
+      // Data code against the eye centre of the channel, every cycle, until
+      // the link has carried traffic in both directions for the full time
+      while (active < cycles && elapsed < 2 * cycles) begin
+        @(negedge clk);
+        elapsed++;
+        if (env.st[0].link_up && env.st[1].link_up) active++;
+
+        // A retrain must come from an eye edge at a range end
+        if (was_up && !(env.st[0].link_up && env.st[1].link_up)) begin
+          distance = link_end_distance(passed, near_dir, near_lane);
+          tb_note($sformatf("drift: retrain with %s lane %0d eye edge %0d codes from a range end",
+                            u_channel.dir_name(near_dir), near_lane, distance));
+          tb_check(distance <= LINK_END_MARGIN, $sformatf(
+                   "retrain under drift with every eye edge more than %0d codes from a range end, nearest %0d",
+                   LINK_END_MARGIN, distance));
+        end
+        was_up = env.st[0].link_up && env.st[1].link_up;
+        for (int dir = 0; dir < 2; dir++) begin
+          int rx;
+          rx = link_rx_die(dir);
+          if (!env.st[rx].link_up) begin
+            inactive[dir]++;
+            continue;
+          end
+          for (int l = 0; l < NUM_PHY_LANES; l++) begin
+            int residual;
+            if (!passed[rx][l]) continue;
+            residual = u_channel.eye_residual(dir, l);
+            if (residual < 0) residual = -residual;
+            if (residual > worst) worst = residual;
+            if (residual > LINK_CODE_TOLERANCE || !u_channel.in_eye(dir, l)) begin
+              off_centre++;
+              if (off_centre <= 10) begin
+                tb_check(1'b0, $sformatf(
+                         "%s lane %0d: data code %0d is %0d codes from the eye centre %0d",
+                         u_channel.dir_name(dir), l, u_channel.data_code_of(dir, l),
+                         u_channel.eye_residual(dir, l), u_channel.eye_centre(dir, l)));
+              end
+            end
+          end
+        end
+      end
+      for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
+      gen_stop = 1'b1;
+    end
+  join
+
+  // Figures and counters
+  moves = u_channel.drift_moves[0] + u_channel.drift_moves[1];
+  $display("RESULT drift over %0d cycles, %0d of them active: worst code error %0d (limit %0d), %0d drift steps",
+           elapsed, active, worst, LINK_CODE_TOLERANCE, moves);
+  tb_check(active >= cycles, $sformatf("link active for %0d of %0d cycles", active, elapsed));
+  tb_check(worst <= LINK_CODE_TOLERANCE && off_centre == 0, $sformatf(
+           "data codes off the eye centre in %0d lane cycles, worst %0d codes", off_centre, worst));
+  tb_check(moves >= longint'(2 * NUM_PHY_LANES * (elapsed / LINK_DRIFT_PERIOD - 1)),
+           $sformatf("only %0d drift steps in %0d cycles", moves, elapsed));
+  for (int d = 0; d < 2; d++) begin
+    int unsigned messages;
+    read_reg(d, REG_CRC_ERR, crc_errors);
+    read_reg(d, REG_RETRAIN, retrains);
+    read_reg(d, REG_LINK_DOWN, data);
+    $display("RESULT drift die %0d: %0d CRC errors, %0d retrains, %0d cycles not active", d,
+             crc_errors, retrains, inactive[1-d]);
+    $display("RESULT drift flit monitor %s: %0d flits, %0d bad CRC", u_channel.dir_name(d),
+             u_channel.mon_flits[d], u_channel.mon_crc_errors[d]);
+    tb_check(crc_errors == 0, $sformatf("die %0d: CRC_ERR reads %0d under drift", d, crc_errors));
+    tb_check(u_channel.mon_crc_errors[d] == 0, $sformatf(
+             "%s: flit monitor saw %0d flits with a bad CRC", u_channel.dir_name(d),
+             u_channel.mon_crc_errors[d]));
+    tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d under drift", d, data));
+    tb_check(retrains == env.st[d].link_falls - falls[d], $sformatf(
+             "die %0d: RETRAIN reads %0d, o_link_up fell %0d times", d, retrains,
+             env.st[d].link_falls - falls[d]));
+
+    // Every protocol carried traffic in both directions
+    messages = env.msg_model[d].delivered[0] + env.msg_model[d].delivered[1] +
+               env.msg_model[d].delivered[2] + env.msg_model[d].delivered[3];
+    tb_check(env.axi_model[d].delivered_aw + env.axi_model[d].delivered_ar > start_aw[d] &&
+             messages > start_msgs[d] && env.st_model[d].frames_done > start_frames[d],
+             $sformatf("dir %0d: a protocol carried nothing during the drift", d));
+  end
+endtask
+
+// ============================================================================
+// Retrain that cannot succeed, link-down and recovery
+// ============================================================================
+// Four dead lanes leave 7 good lanes in each half, so no lane map can be built.
+
+// Counts the returns of die d to the reset state with the link state held,
+// until its link-down is seen
+task automatic link_count_failures(input int d, input longint limit, output int returns);
+  longint      start;
+  longint      cleared;
+  bit          in_reset;
+  logic [31:0] data;
+  start    = g_cycle;
+  cleared  = -1;
+  in_reset = 1'b0;
+  returns  = 0;
+  while (link_down_cycle[d] < 0 && g_cycle - start < limit) begin
+    read_reg(d, REG_LINK_STATUS, data);
+    if (data[4] && data[3:0] == 4'(LT_RESET)) begin
+      if (!in_reset) returns++;
+      in_reset = 1'b1;
+    end else begin
+      in_reset = 1'b0;
+    end
+    if (!data[4] && cleared < 0) cleared = g_cycle;
+    if (cleared >= 0 && g_cycle - cleared > 16) break;
+    wait_cycles(LINK_POLL_CYCLES);
+  end
+  if (cleared >= 0 || link_down_cycle[d] >= 0) begin
+    tb_check(link_down_cycle[d] >= 0, $sformatf(
+             "die %0d: LINK_UP cleared but o_irq did not show the link-down", d));
+    if (link_down_cycle[d] < 0) link_down_seen(d);
+  end
+endtask
+
+task automatic test_retrain_fail();
+  int                 limit;
+  int                 dead      [4];
+  int                 returns   [2];
+  int unsigned        falls     [2];
+  longint             died;
+  longint             restored;
+  bit                 fell;
+  logic        [31:0] data;
+  longint unsigned    bytes     [2];
+  phy_mask_t          good      [2];
+
+  limit = link_plusarg("RETRAIN_LIMIT", 2);
+  dead  = '{0, 1, 9, 10};
+  good  = '{default: '1};
+  cfg.error_percent = 0;
+
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  for (int d = 0; d < 2; d++) begin
+    link_write(d, REG_CTRL, LINK_CTRL_TRAIN | 32'(limit << 4));
+    read_reg(d, REG_CTRL, data);
+    tb_check(data[7:4] == 4'(limit), $sformatf("die %0d: CTRL reads %h", d, data));
+    link_write(d, LINK_REG_IRQ_ENABLE, LINK_IRQ_LINK_DOWN);
+    link_clear_counters(d);
+  end
+
+  fork
+    traffic(100_000_000, 100_000_000, 100_000_000);
+    begin
+      wait_cycles(4_000);
+
+      // Lanes die in both directions
+      for (int d = 0; d < 2; d++) falls[d] = env.st[d].link_falls;
+      foreach (dead[i]) begin
+        u_channel.set_lane_dead(0, dead[i]);
+        u_channel.set_lane_dead(1, dead[i]);
+      end
+      died = g_cycle;
+      tb_note("retrain_fail: lanes 0, 1, 9 and 10 dead in both directions");
+      for (int d = 0; d < 2; d++) begin
+        link_wait_fall(d, falls[d], 20_000, fell);
+        tb_check(fell, $sformatf("die %0d stayed active after four lanes died", d));
+      end
+
+      // The link-down is seen through o_irq a few cycles late, so the agents
+      // take SLVERR and new requests from here on, and the port watch checks
+      // that neither came before the link-down.
+      for (int d = 0; d < 2; d++) begin
+        env.master[d].cut_outstanding();
+        env.st[d].down_window = 1'b1;
+      end
+      link_watch = 1'b1;
+      fork
+        link_count_failures(0, 65_536 * (limit + 2), returns[0]);
+        link_count_failures(1, 65_536 * (limit + 2), returns[1]);
+      join
+
+      // Link-down after the programmed number of failures
+      for (int d = 0; d < 2; d++) begin
+        read_reg(d, LINK_REG_TRAIN_FAIL, data);
+        tb_check(data == limit, $sformatf(
+                 "die %0d: TRAIN_FAIL reads %0d at the link-down, RETRAIN_LIMIT %0d", d, data,
+                 limit));
+        $display("RESULT retrain_fail die %0d: link-down %0d cycles after the lanes died, %0d %s, TRAIN_FAIL %0d",
+                 d, link_down_cycle[d] - died, returns[d] + 1,
+                 "failed retrains", data);
+        tb_check(link_down_cycle[d] >= 0, $sformatf("die %0d: no link-down", d));
+        tb_check(returns[d] + 1 == limit, $sformatf(
+                 "die %0d: link went down after %0d failed retrains, RETRAIN_LIMIT %0d", d,
+                 returns[d] + 1, limit));
+        read_reg(d, REG_LINK_DOWN, data);
+        tb_check(data == 1, $sformatf("die %0d: LINK_DOWN reads %0d", d, data));
+        read_reg(d, REG_RETRAIN, data);
+        tb_check(data == 1, $sformatf("die %0d: RETRAIN reads %0d, expected 1", d, data));
+        read_reg(d, LINK_REG_IRQ_STATUS, data);
+        tb_check(data[1], $sformatf("die %0d: IRQ_STATUS reads %h", d, data));
+        link_write(d, LINK_REG_IRQ_STATUS, LINK_IRQ_LINK_DOWN);
+        wait_cycles(4);
+        tb_check((d == 0 ? die_a.irq : die_b.irq) === 1'b0, $sformatf(
+                 "die %0d: o_irq still high after LINK_DOWN was cleared", d));
+        read_reg(d, REG_LINK_STATUS, data);
+        tb_check(!data[4], $sformatf("die %0d: LINK_STATUS reads %h after the link-down", d, data));
+        tb_check(link_first_slverr[d] < 0 ||
+                 link_first_slverr[d] >= link_down_cycle[d] - LINK_IRQ_LATENCY - 1, $sformatf(
+                 "die %0d: SLVERR at cycle %0d, before the link-down at %0d", d,
+                 link_first_slverr[d], link_down_cycle[d] - LINK_IRQ_LATENCY));
+        tb_check(link_first_accept[d] < 0 ||
+                 link_first_accept[d] >= link_down_cycle[d] - LINK_IRQ_LATENCY - 1, $sformatf(
+                 "die %0d: subordinate took a transfer at cycle %0d in the retrain, %s %0d",
+                 d, link_first_accept[d], "before the link-down at",
+                 link_down_cycle[d] - LINK_IRQ_LATENCY));
+        $display("RESULT retrain_fail die %0d: %0d AXI transactions outstanding at the link-down",
+                 d, link_outstanding[d]);
+      end
+
+      // Down state with the lanes still dead
+      wait_cycles(8_000);
+      for (int d = 0; d < 2; d++) begin
+        tb_check(link_down_messages[d] == 0, $sformatf(
+                 "die %0d delivered %0d messages in the down state", d, link_down_messages[d]));
+        tb_check(link_down_beats[d] <= 1 && link_down_aborts[d] <= 1, $sformatf(
+                 "die %0d delivered %0d stream beats and %0d abort beats in the down state", d,
+                 link_down_beats[d], link_down_aborts[d]));
+        tb_check(env.st_model[1-d].rx_pos == 0, $sformatf(
+                 "die %0d left a stream frame open after %0d beats in the down state", d,
+                 env.st_model[1-d].rx_pos));
+        read_reg(d, REG_AXI_DISCARD, data);
+        if (link_outstanding[d] > 0) begin
+          tb_check(data > 0, $sformatf(
+                   "die %0d: AXI_DISCARD reads 0 with %0d transactions cut off", d,
+                   link_outstanding[d]));
+        end
+        $display("RESULT retrain_fail die %0d: AXI_DISCARD %0d, %0d messages and %0d %s", d,
+                 data, link_down_messages[d], link_down_beats[d] + link_down_aborts[d],
+                 "stream beats delivered while down");
+        read_reg(d, REG_MSG_DISCARD, data);
+        $display("RESULT retrain_fail die %0d: MSG_DISCARD %0d", d, data);
+        read_reg(d, REG_ST_DISCARD, data);
+        $display("RESULT retrain_fail die %0d: STREAM_DISCARD %0d", d, data);
+      end
+
+      // Lanes restored
+      foreach (dead[i]) begin
+        u_channel.set_lane_mode(0, dead[i], 0);
+        u_channel.set_lane_mode(1, dead[i], 0);
+      end
+      restored = g_cycle;
+      wait_link_up();
+      link_messages_strict();
+      $display("RESULT retrain_fail link up %0d cycles after the lanes were restored",
+               g_cycle - restored);
+      check_lane_maps(good);
+
+      // Traffic after the new link-up
+      for (int d = 0; d < 2; d++) bytes[d] = user_bytes(d);
+      wait_cycles(6_000);
+      for (int d = 0; d < 2; d++) begin
+        tb_check(user_bytes(d) > bytes[d], $sformatf(
+                 "dir %0d: nothing delivered in 6,000 cycles after the link came back", d));
+      end
+      link_watch = 1'b0;
+      gen_stop = 1'b1;
+    end
+  join
+endtask
