@@ -47,7 +47,7 @@ training-time:
 	$(MAKE) test ONLY='^train_basic$$'
 
 drift:
-	$(MAKE) test ONLY='^train_drift$$'
+	$(MAKE) test ONLY='^top_drift$$'
 
 throughput:
 	$(MAKE) test ONLY='^top_throughput$$'

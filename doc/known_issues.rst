@@ -87,6 +87,13 @@ yet built. Each has a line and its reason.
        move the chosen copy towards an end. In ``train_drift_edge`` this costs
        a second retrain of about 27,000 cycles soon after the first. No check
        fails.
+   * - Drift on every lane keeps the link out of the active state for long
+       stretches.
+     - In ``top_drift`` (``make drift``) the eyes moved by one code per 8,192
+       cycles in random directions, and three range-end retrains of about
+       27,000 cycles each left the link inactive for 81,633 of 282,068
+       cycles. Nothing was lost and no CRC error was counted, but the worst
+       data code error reached the 2-code limit.
    * - Messages and stream beats already in an egress slot queue or on the
        link at a link-down are lost without being counted.
      - The discard counters count what the protocol units drop from their

@@ -86,7 +86,7 @@ target that measured it. The specification's target is given beside it.
 | Slot use, all protocols saturated, 100,000 cycles | 99.87% and 99.88% of slot capacity | at least 97% | `make throughput` |
 | User data in the same run | 161.4 and 163.1 Gb/s | reported only | `make throughput` |
 | Goodput at a flit error rate of 1e-3 | 98.8% and 97.7% of the error-free run, nothing lost or duplicated | at least 95% | `make goodput` |
-| Drift of one code per 8,192 cycles over 104,000 cycles | worst data code error 1, no CRC error | within 2 codes, no CRC error | `make drift` |
+| Drift of up to one code per 8,192 cycles on every lane, all three protocols running, 200,000 active cycles | worst data code error 2, no CRC error, 3 range-end retrains with nothing lost | within 2 codes, no CRC error | `make drift` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 
 Synthesis of the whole design at the ASAP7 slow corner and 400 MHz
