@@ -6,6 +6,7 @@
 // Registers and limits
 // --------------------------------------------------------------------------
 localparam logic [15:0] LINK_REG_CRC_BURST    = 16'h000C;
+localparam logic [15:0] LINK_REG_TIMERS       = 16'h0010;
 localparam logic [15:0] LINK_REG_IRQ_STATUS   = 16'h0024;
 localparam logic [15:0] LINK_REG_IRQ_ENABLE   = 16'h0028;
 localparam logic [15:0] LINK_REG_MARKER_MISS  = 16'h0088;
@@ -13,12 +14,20 @@ localparam logic [15:0] LINK_REG_TRAIN_FAIL   = 16'h00A0;
 localparam logic [15:0] LINK_REG_LANE_STATUS0 = 16'h0100;
 localparam logic [31:0] LINK_IRQ_LINK_DOWN    = 32'h0000_0002;
 localparam logic [31:0] LINK_CTRL_TRAIN       = 32'h0000_0001;
+localparam logic [31:0] LINK_BURST_OFF        = 32'h0000_4000;
+localparam logic [31:0] LINK_REPLAY_TIMER_OFF = 32'h0100_0000;
 
 // A lost lock needs four missed markers in a row, and a replay timeout burst
 // four default timeouts of 512 cycles, so a retrain that starts sooner than
 // this after a slip can only come from the CRC burst detector.
 localparam int LINK_BURST_BOUND = 4 * 512;
 localparam int LINK_LOST_LOCK_MISSES = 4;
+
+// Markers are 1,024 data cycles apart at full width. The fourth miss in a row
+// falls three to four marker periods after the slip.
+localparam int LINK_MARKER_PERIOD = MARKER_INTERVAL * BEATS_PER_FLIT + 1;
+localparam int LINK_LOCK_EARLIEST = 3 * MARKER_INTERVAL * BEATS_PER_FLIT;
+localparam int LINK_LOCK_LATEST   = 5 * LINK_MARKER_PERIOD;
 
 localparam int LINK_DRIFT_PERIOD   = 8_192;
 localparam int LINK_CODE_TOLERANCE = 2;
@@ -182,7 +191,11 @@ endtask
 // ============================================================================
 // Bit or word slip of one lane under traffic
 // ============================================================================
+// With +SLIP_TRIGGER=lock the CRC burst detector and the replay timer are
+// turned off, so the slip must be caught as a lost lock.
 task automatic test_slip(input int slip_ui);
+  bit                 lock;
+  string              trigger;
   int                 dir;
   int                 lane;
   int                 rx;
@@ -206,9 +219,17 @@ task automatic test_slip(input int slip_ui);
   tx    = 1 - rx;
   label = (slip_ui == 1) ? "bit_slip" : "word_slip";
   good  = '{default: '1};
+  lock  = $value$plusargs("SLIP_TRIGGER=%s", trigger) && trigger == "lock";
+  if (lock) label = {label, "_lock"};
 
   wait_link_up();
   env.watch_stall = 1'b1;
+  if (lock) begin
+    for (int d = 0; d < 2; d++) begin
+      link_write(d, LINK_REG_CRC_BURST, LINK_BURST_OFF);
+      link_write(d, LINK_REG_TIMERS, LINK_REPLAY_TIMER_OFF);
+    end
+  end
   read_reg(rx, LINK_REG_CRC_BURST, data);
   burst_count = int'(data[3:0]);
   for (int d = 0; d < 2; d++) link_clear_counters(d);
@@ -229,10 +250,17 @@ task automatic test_slip(input int slip_ui);
       link_wait_fall(rx, falls, 20_000, fell);
       tb_check(fell, $sformatf("die %0d stayed active after lane %0d slipped", rx, lane));
       detect = g_cycle - slipped;
-      if (fell) begin
+      if (fell && lock) begin
+        tb_check(detect >= LINK_LOCK_EARLIEST && detect <= LINK_LOCK_LATEST, $sformatf(
+                 "die %0d left the active state %0d cycles after the slip, %s %0d to %0d", rx,
+                 detect, "lost lock expected from", LINK_LOCK_EARLIEST, LINK_LOCK_LATEST));
+      end
+      if (fell && !lock) begin
         tb_check(detect < LINK_BURST_BOUND, $sformatf(
                  "die %0d left the active state %0d cycles after the slip, CRC burst bound %0d",
                  rx, detect, LINK_BURST_BOUND));
+      end
+      if (fell) begin
         read_reg(rx, REG_LINK_STATUS, data);
         tb_check(data[4] && data[3:0] != 4'(LT_ACTIVE), $sformatf(
                  "die %0d: LINK_STATUS reads %h after the slip, expected a retrain with LINK_UP",
@@ -254,11 +282,17 @@ task automatic test_slip(input int slip_ui);
         $display("RESULT %s die %0d: %0d CRC errors, %0d marker misses, %0d retrains", label, d,
                  crc_errors[d], misses[d], retrains[d]);
       end
-      tb_check(crc_errors[rx] >= burst_count, $sformatf(
-               "die %0d: CRC_ERR reads %0d, below the burst count %0d that starts the retrain",
-               rx, crc_errors[rx], burst_count));
-      tb_check(misses[rx] < LINK_LOST_LOCK_MISSES, $sformatf(
-               "die %0d: MARKER_MISS reads %0d, enough for a lost lock", rx, misses[rx]));
+      if (lock) begin
+        tb_check(crc_errors[rx] > 0, $sformatf("die %0d: no CRC error after the slip", rx));
+        tb_check(misses[rx] >= LINK_LOST_LOCK_MISSES, $sformatf(
+                 "die %0d: MARKER_MISS reads %0d, too few for a lost lock", rx, misses[rx]));
+      end else begin
+        tb_check(crc_errors[rx] >= burst_count, $sformatf(
+                 "die %0d: CRC_ERR reads %0d, below the burst count %0d that starts the retrain",
+                 rx, crc_errors[rx], burst_count));
+        tb_check(misses[rx] < LINK_LOST_LOCK_MISSES, $sformatf(
+                 "die %0d: MARKER_MISS reads %0d, enough for a lost lock", rx, misses[rx]));
+      end
       tb_check(crc_errors[tx] == 0, $sformatf(
                "die %0d: CRC_ERR reads %0d although its receive lanes were clean", tx,
                crc_errors[tx]));
@@ -482,6 +516,7 @@ task automatic test_retrain_fail();
   int                 limit;
   int                 dead      [4];
   int                 returns   [2];
+  logic        [31:0] discarded [2];
   int unsigned        falls     [2];
   longint             died;
   longint             restored;
@@ -594,8 +629,8 @@ task automatic test_retrain_fail();
         $display("RESULT retrain_fail die %0d: AXI_DISCARD %0d, %0d messages and %0d %s", d,
                  data, link_down_messages[d], link_down_beats[d] + link_down_aborts[d],
                  "stream beats delivered while down");
-        read_reg(d, REG_MSG_DISCARD, data);
-        $display("RESULT retrain_fail die %0d: MSG_DISCARD %0d", d, data);
+        read_reg(d, REG_MSG_DISCARD, discarded[d]);
+        $display("RESULT retrain_fail die %0d: MSG_DISCARD %0d", d, discarded[d]);
         read_reg(d, REG_ST_DISCARD, data);
         $display("RESULT retrain_fail die %0d: STREAM_DISCARD %0d", d, data);
       end
@@ -618,6 +653,11 @@ task automatic test_retrain_fail();
       for (int d = 0; d < 2; d++) begin
         tb_check(user_bytes(d) > bytes[d], $sformatf(
                  "dir %0d: nothing delivered in 6,000 cycles after the link came back", d));
+
+        // Messages counted as discarded on a die were never delivered there
+        tb_check(discarded[d] <= env.msg_model[1-d].lost, $sformatf(
+                 "die %0d: MSG_DISCARD reads %0d, but only %0d messages to it were lost", d,
+                 discarded[d], env.msg_model[1-d].lost));
       end
       link_watch = 1'b0;
       gen_stop = 1'b1;
