@@ -51,13 +51,13 @@ or run that covers it. Tests are named as in their ``tests.list`` files.
      - An eye 40 to 60 codes wide sits near one end of the range and drifts past code 0 or 127. The monitor loses the edge, the data code lags by more than two codes and no retrain fires before CRC errors.
      - Serious
      - Training picks the eye copy whose centre is nearest code 64. A measured edge within 2 codes of the range end requests a retrain.
-     - dll_near_ends, dll_wide_eye_retrain, train_eye_low, train_eye_high, train_drift_edge
+     - dll_near_ends, dll_wide_eye_retrain, train_eye_low, train_eye_high, train_drift_edge, top_drift
 
    * - DR-5
      - The monitor's delay line differs from the data sampler's by 3 codes. Tracking moves the data code 3 codes off centre with no drift at all.
      - Serious
      - The monitor is calibrated on the chosen eye at the end of training, and tracking works on the difference from that calibration.
-     - dll_static_exact, dll_drift, train_drift
+     - dll_static_exact, dll_drift, train_drift, top_drift
 
    * - DR-6
      - The stream is saturated with full chunks. A lone AR never wins the arbiter because a full chunk beats a partial one, so the AXI master hangs.
@@ -117,13 +117,13 @@ or run that covers it. Tests are named as in their ``tests.list`` files.
      - Lanes 0, 1, 9 and 10 die under traffic, so no lane map exists. Every retrain fails, the sideband still works and neither side is reset, so no link-down ever happens and outstanding AXI transactions hang.
      - Serious
      - A retrain that fails a programmable number of times in a row (default 3) is a link-down event. That side clears its link state and sends a fresh hello, which clears the partner too.
-     - ltsm_train_retrain, ltsm_train_retrain_s5
+     - ltsm_train_retrain, ltsm_train_retrain_s5, top_retrain_fail
 
    * - S-3
      - A 100-beat stream frame is cut by a link-down after 48 beats were delivered. The consumer sees those 48 beats joined to the next frame, or the frame with its middle missing, as one well-formed frame.
      - Serious
      - The receiver ends an open frame with an abort beat (TLAST with TKEEP zero), and the sender discards the rest of a cut frame up to its TLAST.
-     - msg_link_down, msg_link_down_s6, msg_reset
+     - msg_link_down, msg_link_down_s6, msg_reset, top_retrain_fail
 
    * - S-4
      - One lost sideband frame lets a die start its eye sweep while the partner still sends nothing. The silent codes fail or pass falsely, so the data code is set off centre or a good lane is failed.
@@ -135,7 +135,7 @@ or run that covers it. Tests are named as in their ``tests.list`` files.
      - The eye drifts one code per 8,192 cycles during training. The drift between the sweep passing the centre and the monitor calibration becomes a permanent offset of about 1.5 codes, and with the update interval and rounding the data code leaves the two-code limit.
      - Serious
      - After the sweep both edges of the chosen eye are measured again with the data sampler, in the same pass as the monitor calibration, and the trained centre is taken from that measurement.
-     - dll_wide_eye_retrain, train_drift_edge
+     - dll_wide_eye_retrain, train_drift_edge, top_drift
 
 
 Budgets
