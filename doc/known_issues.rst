@@ -120,17 +120,6 @@ yet built. Each has a line and its reason.
        leaves out is listed in ``model/README.rst``. On a heavily loaded
        machine the pipeline model has taken longer than the five-minute limit
        of ``make model``.
-   * - Ready, valid and credit outputs at the first three edges that sample
-       ``i_rst_n`` high are checked only in the first-access tests.
-     - The other tests that reset a die check these outputs only while
-       ``i_rst_n`` is sampled low (from the third such edge on), so that
-       they keep passing until the ports follow the reset timing. The check
-       can then be turned on for every reset.
-   * - The handling of a message sent before the fabric's first credit is
-       not specified.
-     - The first-access tests expect the message to be dropped and the
-       fabric to receive exactly 8 credits per class, which is their
-       reading of the reset rules.
    * - Continuous integration takes about 13 minutes on 8 cores.
      - The aim is ten minutes. The two-die tests take one to three minutes
        each and dominate the run.

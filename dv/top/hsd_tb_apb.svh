@@ -54,14 +54,16 @@ class hsd_tb_apb_agent;
   int unsigned          accesses;
 
   // Accesses run back to back from the first cycle the fabric may use after
-  // reset. The first must complete at edge R+3 or later, each after one wait
-  // state.
+  // reset. A local access whose setup phase is sampled at edge k completes at
+  // k+3, but not before R+5.
   hsd_tb_apb_op first_ops[$];
   bit           first_armed;
   int           first_state;
   int unsigned  first_wait;
+  longint       first_setup;
   bit           first_done;
   longint       first_complete;
+  longint       release_edge;
 
   function new(int die, virtual hsd_tb_apb_if vif);
     this.die = die;
@@ -99,8 +101,8 @@ class hsd_tb_apb_agent;
     tb_check(waited < timeout, $sformatf("die %0d: APB access to %h never completed", die, addr));
     if (!addr[15]) begin
       tb_check(
-          waited == 2, $sformatf(
-          "die %0d: local APB access to %h took %0d access cycles, expected 2", die, addr, waited));
+          waited == 3, $sformatf(
+          "die %0d: local APB access to %h took %0d access cycles, expected 3", die, addr, waited));
     end
     rdata = vif.prdata;
     error = vif.pslverr;
@@ -121,6 +123,7 @@ class hsd_tb_apb_agent;
   // Called at every clock edge by the environment
   function void step(bit release_now);
     hsd_tb_apb_op op;
+    longint       expected;
     case (first_state)
       0: begin
         if (first_armed && release_now && first_ops.size() > 0) begin
@@ -131,20 +134,24 @@ class hsd_tb_apb_agent;
       1: begin
         vif.penable <= 1'b1;
         first_wait  = 0;
+        first_setup = g_cycle;
         first_state = 2;
       end
       default: begin
         first_wait++;
         if (vif.pready === 1'b1 || first_wait > 16) begin
           op = first_ops.pop_front();
-          tb_check(vif.pready === 1'b1 && first_wait == 2 && !vif.pslverr &&
+          expected = first_setup + 3;
+          if (expected < release_edge + 5) expected = release_edge + 5;
+          tb_check(vif.pready === 1'b1 && g_cycle == expected && !vif.pslverr &&
                    (!op.check_data || vif.prdata == op.rdata_expected), $sformatf(
-                   "die %0d: %s of %h after reset: ready %b after %0d access cycles, data %h (expected %h), error %b",
+                   "die %0d: %s of %h after reset: ready %b at edge R+%0d, expected R+%0d, data %h (expected %h), error %b",
                    die,
                    op.write ? "write" : "read",
                    op.addr,
                    vif.pready,
-                   first_wait,
+                   g_cycle - release_edge,
+                   expected - release_edge,
                    vif.prdata,
                    op.rdata_expected,
                    vif.pslverr

@@ -398,17 +398,15 @@ class hsd_tb_die_state;
   // edge after which the fabric first presents a transfer
   int unsigned run_edges;
   int          first_offset;
-  bit          check_run_quiet;
 
   function new(int die);
     this.die = die;
   endfunction
 
-  // Ready, valid and credit outputs are low at edges F+3 to R+2. Edges R to
-  // R+2 are checked only where a test asks for it.
+  // Ready, valid and credit outputs are low at edges F+3 to R+2
   function bit quiet();
     if (!rst_pre) return reset_edges >= 3;
-    return check_run_quiet && run_edges <= 2;
+    return run_edges <= 2;
   endfunction
 
   // Edge of this step counted from R, with R-1 as -1

@@ -201,18 +201,20 @@ class hsd_tb_env;
       st[d].rst_last = !rst_next && reset_left[d] == 0;
       die_vif[d].rst_n <= rst_next;
       die_vif[d].cycle <= g_cycle;
-      if (!st[d].rst_pre && rst_next) reset_end[d] = g_cycle;
+      if (!st[d].rst_pre && rst_next) begin
+        reset_end[d] = g_cycle;
+        apb[d].release_edge = g_cycle + 1;
+      end
 
-      link = (die_vif[d].link_up === 1'b1);
-
-      // Outputs before the first reset edge hold whatever the flops started
-      // with, so a high o_link_up there is not a link coming up.
-      if (!st[d].rst_pre && st[d].reset_edges == 0 && !st[d].ever_up) link = 1'b0;
+      // The die counts as down from edge F, although o_link_up can stay high
+      // up to edge F+2 and before the first reset holds whatever its flop
+      // started with.
+      link = (die_vif[d].link_up === 1'b1) && st[d].rst_pre;
 
       if (st[d].rst_pre) begin
         tb_check(!$isunknown(die_vif[d].link_up), $sformatf("die %0d: o_link_up unknown", d));
       end else if (st[d].reset_edges >= 3) begin
-        tb_check(!link, $sformatf("die %0d: o_link_up high in reset", d));
+        tb_check(die_vif[d].link_up !== 1'b1, $sformatf("die %0d: o_link_up high in reset", d));
       end
       if (link != st[d].link_up) begin
         st[d].link_up = link;

@@ -2,6 +2,17 @@
 // hsd_tb_tests_ctl.svh : reset, remote register and interrupt tests
 // ============================================================================
 
+// Interrupt bits
+localparam int IRQ_LINK_UP = 0;
+localparam int IRQ_LINK_DOWN = 1;
+localparam int IRQ_RETRAIN = 2;
+localparam int IRQ_TRAIN_FAIL = 3;
+localparam int IRQ_CRC_ERR = 4;
+localparam int IRQ_SB_GIVE_UP = 5;
+localparam int IRQ_REPLAY = 6;
+localparam int IRQ_LANE_FAIL = 7;
+localparam logic [31:0] IRQ_ALL = 32'h0000_00FF;
+
 // ----------------------------------------------------------------------------
 // First transfers after reset
 // ----------------------------------------------------------------------------
@@ -15,7 +26,6 @@ logic [31:0] first_irq_pattern[2];
 function automatic void arm_first_access(input int d, input int offset);
   hsd_tb_apb_op op;
   env.st[d].first_offset = offset;
-  env.st[d].check_run_quiet = 1'b1;
   queue_first_cycle_access(d);
 
   first_irq_pattern[d] = $urandom();
@@ -24,7 +34,7 @@ function automatic void arm_first_access(input int d, input int offset);
   env.apb[d].first_ops.push_back(op);
   op = new(1'b0, REG_ID, ID_VALUE);
   env.apb[d].first_ops.push_back(op);
-  op = new(1'b0, REG_IRQ_ENABLE, first_irq_pattern[d] & 32'h3F);
+  op = new(1'b0, REG_IRQ_ENABLE, first_irq_pattern[d] & IRQ_ALL);
   env.apb[d].first_ops.push_back(op);
   op = new(1'b1, REG_IRQ_ENABLE, 32'h0);
   env.apb[d].first_ops.push_back(op);
@@ -80,19 +90,22 @@ task automatic check_egress_credits(input int d);
 endtask
 
 task automatic check_first_access(input int d);
-  longint edge_r;
-  int     offset;
+  longint      edge_r;
+  int          offset;
+  int          apb_edge;
+  logic [31:0] data;
   edge_r = env.reset_end[d] + 1;
   offset = env.st[d].first_offset;
 
-  // APB with one wait state
+  // APB held through reset, or set up after it
+  apb_edge = (offset + 4 > 5) ? offset + 4 : 5;
   tb_check(env.apb[d].first_done && env.apb[d].first_ops.size() == 0, $sformatf(
            "die %0d: %0d APB accesses after reset did not run", d, env.apb[d].first_ops.size()));
-  tb_check(env.apb[d].first_complete == edge_r + offset + 3, $sformatf(
+  tb_check(env.apb[d].first_complete == edge_r + apb_edge, $sformatf(
            "die %0d: first APB access completed at edge R+%0d, expected R+%0d",
            d,
            env.apb[d].first_complete - edge_r,
-           offset + 3
+           apb_edge
            ));
 
   // AXI subordinate, SLVERR while down
@@ -117,7 +130,16 @@ task automatic check_first_access(input int d);
 
   // The message without credit must not reach the partner (its model would
   // flag it), and the fabric ends up with exactly its 8 credits per class.
+  // Sampled at edge R+1 it is ignored by the unit in reset, later it is
+  // dropped and counted.
   tb_check(env.msg[d].first_done, $sformatf("die %0d: no message presented after reset", d));
+  read_reg(d, REG_MSG_DISCARD, data);
+  tb_check(data == ((offset >= 1) ? 1 : 0), $sformatf(
+           "die %0d: MSG_DISCARD reads %0d after a message sampled at edge R+%0d without a credit",
+           d,
+           data,
+           offset + 1
+           ));
 endtask
 
 // Both dies reset, offsets 0 to 2
@@ -247,7 +269,7 @@ task automatic remote_accesses(input int d, input int unsigned count);
         value = $urandom();
         env.apb[d].write(REMOTE_WINDOW | REG_IRQ_ENABLE, value, error);
         tb_check(!error, $sformatf("die %0d: partner IRQ_ENABLE write refused", d));
-        remote_irq_enable[p] = value & 32'h3F;
+        remote_irq_enable[p] = value & IRQ_ALL;
         env.apb[d].read(REMOTE_WINDOW | REG_IRQ_ENABLE, data, error);
         tb_check(!error && data == remote_irq_enable[p], $sformatf(
                  "die %0d: partner IRQ_ENABLE reads %h, expected %h, error %b",
@@ -356,13 +378,6 @@ endtask
 // ----------------------------------------------------------------------------
 // Interrupts
 // ----------------------------------------------------------------------------
-localparam int IRQ_LINK_UP = 0;
-localparam int IRQ_LINK_DOWN = 1;
-localparam int IRQ_RETRAIN = 2;
-localparam int IRQ_TRAIN_FAIL = 3;
-localparam int IRQ_CRC_ERR = 4;
-localparam int IRQ_SB_GIVE_UP = 5;
-
 bit          irq_watch;
 logic [31:0] irq_enable_shadow[2];
 longint      irq_enable_changed[2];
@@ -379,8 +394,8 @@ always @(posedge clk) begin
   end
 end
 
-// A write to IRQ_ENABLE or IRQ_STATUS takes effect at the end of the cycle
-// after its setup phase, and o_irq follows one cycle later: the completion
+// A write to IRQ_ENABLE or IRQ_STATUS takes effect at the end of the second
+// cycle of its access phase, and o_irq follows one cycle later. The completion
 // edge still shows the old level and the next edge the new one.
 task automatic irq_write(input int d, input logic [15:0] addr, input logic [31:0] value,
                          input bit irq_before, input bit irq_after, input string what);
@@ -388,7 +403,7 @@ task automatic irq_write(input int d, input logic [15:0] addr, input logic [31:0
   env.apb[d].write(addr, value, error);
   tb_check(!error, $sformatf("die %0d: write of %h refused", d, addr));
   if (addr == REG_IRQ_ENABLE) begin
-    irq_enable_shadow[d]  = value & 32'h3F;
+    irq_enable_shadow[d]  = value & IRQ_ALL;
     irq_enable_changed[d] = g_cycle;
   end
   tb_check(env.die_vif[d].irq === irq_before, $sformatf(
@@ -417,7 +432,7 @@ task automatic check_irq_source(input int d, input int b);
   tb_check(data[b], $sformatf("die %0d: IRQ_STATUS reads %h, %s not set by its cause", d, data,
                               name));
   if (!data[b]) return;
-  irq_write(d, REG_IRQ_ENABLE, 32'h3F & ~(32'h1 << b) & ~data, 1'b0, 1'b0,
+  irq_write(d, REG_IRQ_ENABLE, IRQ_ALL & ~(32'h1 << b) & ~data, 1'b0, 1'b0,
             $sformatf("enabling the clear sources other than %s", name));
   irq_write(d, REG_IRQ_ENABLE, 32'h1 << b, 1'b0, 1'b1, $sformatf("enabling %s", name));
   irq_write(d, REG_IRQ_STATUS, 32'h0, 1'b1, 1'b1, "a status write of zero");
@@ -443,7 +458,7 @@ endtask
 
 task automatic clear_irq_status(input int d);
   bit error;
-  env.apb[d].write(REG_IRQ_STATUS, 32'h3F, error);
+  env.apb[d].write(REG_IRQ_STATUS, IRQ_ALL, error);
   tb_check(!error, "IRQ_STATUS write refused");
 endtask
 
