@@ -30,6 +30,22 @@ localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 localparam logic [31:0] CTRL_RESET = 32'h0000_0031;
 localparam logic [31:0] CTRL_SW_RETRAIN = 32'h0000_0002;
 
+// LINK_STATUS.RETRAIN_CAUSE
+typedef enum logic [2:0] {
+  CAUSE_NONE           = 3'd0,
+  CAUSE_CRC_BURST      = 3'd1,
+  CAUSE_LOST_LOCK      = 3'd2,
+  CAUSE_EYE_EDGE       = 3'd3,
+  CAUSE_REPLAY_TIMEOUT = 3'd4,
+  CAUSE_NO_FRAMING     = 3'd5,
+  CAUSE_SOFTWARE       = 3'd6,
+  CAUSE_PARTNER        = 3'd7
+} retrain_cause_t;
+
+function automatic retrain_cause_t retrain_cause(input logic [31:0] link_status);
+  return retrain_cause_t'(link_status[10:8]);
+endfunction
+
 class hsd_tb_apb_op;
   bit          write;
   logic [15:0] addr;

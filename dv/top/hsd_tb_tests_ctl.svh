@@ -444,6 +444,16 @@ task automatic check_irq_source(input int d, input int b);
   irq_write(d, REG_IRQ_ENABLE, 32'h0, 1'b0, 1'b0, $sformatf("disabling %s", name));
 endtask
 
+task automatic check_retrain_cause(input int d, input retrain_cause_t expected,
+                                   input string when);
+  logic   [31:0] data;
+  retrain_cause_t seen;
+  read_reg(d, REG_LINK_STATUS, data);
+  seen = retrain_cause(data);
+  tb_check(seen == expected, $sformatf("die %0d: RETRAIN_CAUSE reads %0d (%s) %s, expected %0d (%s)",
+                                       d, seen, seen.name(), when, expected, expected.name()));
+endtask
+
 task automatic poll_irq_status(input int d, input int b, input longint limit, output bit seen);
   logic [31:0] data;
   longint      start;
@@ -461,6 +471,8 @@ task automatic clear_irq_status(input int d);
   env.apb[d].write(REG_IRQ_STATUS, IRQ_ALL, error);
   tb_check(!error, "IRQ_STATUS write refused");
 endtask
+
+localparam int IRQ_SPARE_LANE = 5;
 
 task automatic test_irq();
   logic [31:0]     data;
@@ -500,8 +512,12 @@ task automatic test_irq();
       tb_check(data == 32'h1 << IRQ_CRC_ERR, $sformatf(
                "die 1: IRQ_STATUS reads %h after a CRC error and its replay", data));
       read_reg(0, REG_IRQ_STATUS, data);
-      tb_check(data == 0, $sformatf("die 0: IRQ_STATUS reads %h after a replay", data));
+      tb_check(data == 32'h1 << IRQ_REPLAY, $sformatf(
+               "die 0: IRQ_STATUS reads %h after its replay", data));
+      read_reg(0, REG_REPLAY, data);
+      tb_check(data >= 1, $sformatf("die 0: REPLAY reads %0d after a replay on the wire", data));
       check_irq_source(1, IRQ_CRC_ERR);
+      check_irq_source(0, IRQ_REPLAY);
 
       // Four lanes of direction A to B fail, which leaves no lane map. The
       // retrain fails, and the lanes recover before the retrain limit.
@@ -516,6 +532,8 @@ task automatic test_irq();
       tb_note("lanes of direction A to B recovered");
       wait_link_up();
       wait_cycles(500);
+      check_retrain_cause(1, CAUSE_CRC_BURST, "after its lanes failed");
+      check_retrain_cause(0, CAUSE_PARTNER, "after the partner's lanes failed");
       for (int d = 0; d < 2; d++) begin
         read_reg(d, REG_IRQ_STATUS, data);
         $display("RESULT irq die %0d status %h after the failed retrain", d, data);
@@ -528,6 +546,26 @@ task automatic test_irq();
         env.apb[d].write(REG_CTRL, CTRL_RESET, error);
         tb_check(!error, "CTRL write refused");
       end
+
+      // One lane of direction B to A fails and is repaired by a spare
+      wait_cycles(2_000);
+      u_channel.set_lane_dead(1, IRQ_SPARE_LANE);
+      tb_note($sformatf("lane %0d of direction B to A dead", IRQ_SPARE_LANE));
+      poll_irq_status(0, IRQ_LANE_FAIL, 200_000, seen);
+      wait_link_up();
+      wait_cycles(500);
+      check_retrain_cause(0, CAUSE_CRC_BURST, "after a lane failed");
+      check_retrain_cause(1, CAUSE_PARTNER, "after the partner lost a lane");
+      for (int d = 0; d < 2; d++) begin
+        read_reg(d, REG_IRQ_STATUS, data);
+        $display("RESULT irq die %0d status %h after the lane repair", d, data);
+        tb_check(data[IRQ_LANE_FAIL] && data[IRQ_RETRAIN] && !data[IRQ_LINK_DOWN] &&
+                 !data[IRQ_TRAIN_FAIL], $sformatf(
+                 "die %0d: IRQ_STATUS reads %h after a lane repair", d, data));
+        check_irq_source(d, IRQ_LANE_FAIL);
+        clear_irq_status(d);
+      end
+      u_channel.set_lane_mode(1, IRQ_SPARE_LANE, 0);
       gen_stop = 1'b1;
     end
   join
@@ -631,10 +669,17 @@ task automatic test_reset_retrain(input int die);
                die, g_cycle - start, data[3:0]);
       tb_check(data[3:0] != 4'(LT_ACTIVE) && data[4], $sformatf(
                "die %0d: LINK_STATUS reads %h, the retrain is over before the reset", 1 - die, data));
+      check_retrain_cause(0, CAUSE_SOFTWARE, "in its software retrain");
+      check_retrain_cause(1, CAUSE_PARTNER, "in the partner's software retrain");
       env.start_reset(die, 32);
       while (env.st[die].rst_pre) @(posedge clk);
       while (!env.st[die].rst_pre) @(posedge clk);
       check_recovery(die);
+
+      // A reset clears the cause, and the partner's link-down keeps its own
+      check_retrain_cause(die, CAUSE_NONE, "after its reset");
+      check_retrain_cause(1 - die, (die == 0) ? CAUSE_PARTNER : CAUSE_SOFTWARE,
+                          "after the partner's reset");
       gen_stop = 1'b1;
     end
   join

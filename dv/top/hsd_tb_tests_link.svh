@@ -202,6 +202,7 @@ task automatic test_slip(input int slip_ui);
   int                 tx;
   int                 burst_count;
   int unsigned        falls;
+  int unsigned        tx_falls;
   longint             slipped;
   longint             detect;
   bit                 fell;
@@ -241,6 +242,7 @@ task automatic test_slip(input int slip_ui);
 
       // Slip the lane later by one bit or one word
       falls = env.st[rx].link_falls;
+      tx_falls = env.st[tx].link_falls;
       u_channel.set_skew(dir, lane, u_channel.skew_ui[dir][lane] + slip_ui);
       slipped = g_cycle;
       tb_note($sformatf("%s: lane %0d of %s slips by %0d UI", label, lane,
@@ -265,6 +267,10 @@ task automatic test_slip(input int slip_ui);
         tb_check(data[4] && data[3:0] != 4'(LT_ACTIVE), $sformatf(
                  "die %0d: LINK_STATUS reads %h after the slip, expected a retrain with LINK_UP",
                  rx, data));
+        check_retrain_cause(rx, lock ? CAUSE_LOST_LOCK : CAUSE_CRC_BURST, "after the slip");
+        link_wait_fall(tx, tx_falls, 20_000, fell);
+        tb_check(fell, $sformatf("die %0d stayed active after the partner's retrain", tx));
+        check_retrain_cause(tx, CAUSE_PARTNER, "after the partner's slip");
       end
 
       // Return to the active state
@@ -344,6 +350,42 @@ function automatic int link_end_distance(input bit passed[2][NUM_PHY_LANES], out
   return nearest;
 endfunction
 
+// Both dies are read once each retrain under drift has reached both of them.
+// One must name the range end and the other the range end or its partner.
+bit          drift_running;
+int unsigned drift_causes_read;
+
+task automatic link_drift_causes();
+  bit             up;
+  bit             was_up;
+  longint         start;
+  logic    [31:0] data;
+  retrain_cause_t cause[2];
+  was_up = 1'b1;
+  while (drift_running) begin
+    @(posedge clk);
+    up = env.st[0].link_up && env.st[1].link_up;
+    if (was_up && !up) begin
+      start = g_cycle;
+      while ((env.st[0].link_up || env.st[1].link_up) && g_cycle - start < 20_000) @(posedge clk);
+      tb_check(!env.st[0].link_up && !env.st[1].link_up, "only one die retrained under drift");
+      for (int d = 0; d < 2; d++) begin
+        read_reg(d, REG_LINK_STATUS, data);
+        cause[d] = retrain_cause(data);
+      end
+      drift_causes_read++;
+      tb_note($sformatf("drift: RETRAIN_CAUSE %s on die 0, %s on die 1", cause[0].name(),
+                        cause[1].name()));
+      tb_check((cause[0] == CAUSE_EYE_EDGE || cause[1] == CAUSE_EYE_EDGE) &&
+               (cause[0] == CAUSE_EYE_EDGE || cause[0] == CAUSE_PARTNER) &&
+               (cause[1] == CAUSE_EYE_EDGE || cause[1] == CAUSE_PARTNER), $sformatf(
+               "retrain under drift with RETRAIN_CAUSE %s on die 0 and %s on die 1",
+               cause[0].name(), cause[1].name()));
+    end
+    was_up = up;
+  end
+endtask
+
 task automatic test_drift();
   int                 cycles;
   int                 active;
@@ -391,8 +433,11 @@ task automatic test_drift();
   elapsed    = 0;
   was_up     = 1'b1;
   inactive   = '{0, 0};
+  drift_running = 1'b1;
+  drift_causes_read = 0;
   fork
     traffic(100_000_000, 100_000_000, 100_000_000);
+    link_drift_causes();
     begin
       // Data code against the eye centre of the channel, every cycle, until
       // the link has carried traffic in both directions for the full time
@@ -437,6 +482,7 @@ task automatic test_drift();
         end
       end
       for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
+      drift_running = 1'b0;
       gen_stop = 1'b1;
     end
   join
@@ -467,6 +513,9 @@ task automatic test_drift();
     tb_check(retrains == env.st[d].link_falls - falls[d], $sformatf(
              "die %0d: RETRAIN reads %0d, o_link_up fell %0d times", d, retrains,
              env.st[d].link_falls - falls[d]));
+    tb_check(drift_causes_read == env.st[d].link_falls - falls[d], $sformatf(
+             "RETRAIN_CAUSE read after %0d retrains, o_link_up of die %0d fell %0d times",
+             drift_causes_read, d, env.st[d].link_falls - falls[d]));
 
     // Every protocol carried traffic in both directions
     messages = env.msg_model[d].delivered[0] + env.msg_model[d].delivered[1] +
