@@ -50,6 +50,7 @@ longint link_down_cycle   [2] = '{-1, -1};
 bit     link_down_now     [2];
 longint link_first_slverr [2] = '{-1, -1};
 longint link_first_accept [2] = '{-1, -1};
+longint link_early_abort  [2] = '{-1, -1};
 int     link_outstanding  [2];
 int     link_down_messages[2];
 int     link_down_beats   [2];
@@ -148,6 +149,26 @@ always @(posedge clk) begin
         end
       end
       if (link_down_now[d] && env.st[d].link_up) link_down_now[d] = 1'b0;
+    end
+  end
+end
+
+// The abort beat of a cut frame can reach the port up to the interrupt
+// latency before o_irq shows the link-down. Its frame is taken as cut one
+// half cycle before the beat is sampled, and the link-down must follow in
+// time (checked at the end of the test).
+always @(negedge clk) begin
+  if (env != null && link_watch) begin
+    for (int d = 0; d < 2; d++) begin
+      logic abort_next;
+      abort_next = (d == 0) ? (st_a.rx_tvalid && st_a.rx_tready && st_a.rx_tlast && st_a.rx_tkeep == '0) :
+                              (st_b.rx_tvalid && st_b.rx_tready && st_b.rx_tlast && st_b.rx_tkeep == '0);
+      if (abort_next === 1'b1 && link_down_cycle[d] < 0 && link_early_abort[d] < 0 &&
+          env.st_model[1-d].exp_q.size() > 0 && !env.st_model[1-d].exp_q[0].cut) begin
+        env.st_model[1-d].exp_q[0].cut = 1'b1;
+        link_early_abort[d] = g_cycle + 1;
+        tb_note($sformatf("die %0d: abort beat ahead of the link-down interrupt", d));
+      end
     end
   end
 end
@@ -656,6 +677,10 @@ task automatic test_retrain_fail();
                  link_down_cycle[d] - LINK_IRQ_LATENCY));
         $display("RESULT retrain_fail die %0d: %0d AXI transactions outstanding at the link-down",
                  d, link_outstanding[d]);
+        tb_check(link_early_abort[d] < 0 ||
+                 link_down_cycle[d] - link_early_abort[d] <= LINK_IRQ_LATENCY + 1, $sformatf(
+                 "die %0d: stream abort beat at cycle %0d, link-down interrupt at %0d", d,
+                 link_early_abort[d], link_down_cycle[d]));
       end
 
       // Down state with the lanes still dead
