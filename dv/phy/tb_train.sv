@@ -667,8 +667,31 @@ module tb_train;
     end
   endtask
 
+  // A tracking update walks each monitor across both eye edges for 356
+  // cycles. The codes are compared once no monitor code has moved for 128
+  // cycles, which is longer than one step of a walk.
+  task automatic wait_monitors_parked(string what);
+    phy_codes_t last  [NUM_DIES];
+    int         still;
+    int         waited;
+    still  = 0;
+    waited = 0;
+    for (int d = 0; d < NUM_DIES; d++) last[d] = mon_code[d];
+    while (still < 128 && waited < 2_000) begin
+      @(posedge clk);
+      waited++;
+      still++;
+      for (int d = 0; d < NUM_DIES; d++) begin
+        if (mon_code[d] !== last[d]) still = 0;
+        last[d] = mon_code[d];
+      end
+    end
+    check(still >= 128, $sformatf("%s: monitor codes still moving after %0d cycles", what, waited));
+  endtask
+
   // After drift the trained copy is kept, so only fresh training follows the copy rule
   task automatic link_checks(string what, bit copy_rule = 1'b1);
+    wait_monitors_parked(what);
     if (copy_rule) check_codes(what);
     else check_centred(what);
     // Let the first marker and flits pass before the lanes are compared
