@@ -18,20 +18,18 @@ integration.
 =====================================  ======================================
 Test                                   Reason
 =====================================  ======================================
-``top_first_access``                   The ports do not yet follow the reset
-                                       timing. The AXI subordinate takes AW
-                                       and AR at the second edge that
-                                       samples ``i_rst_n`` high (R+1), an
-                                       egress credit pulse at that edge is
-                                       counted, and a message sent before
-                                       the first credit is queued and
-                                       delivered.
-``top_first_access_mid_a``             As ``top_first_access``, after a
-                                       reset of die A under traffic. The
-                                       uncredited message also breaks the
-                                       order of its class.
-``top_first_access_mid_b``             As ``top_first_access_mid_a``, with
-                                       die B reset.
+``top_first_access``                   The assertions of the AXI manager on
+                                       B and R fire at edge F of a reset,
+                                       when the fabric drives B and R at
+                                       random. The units are not yet in
+                                       reset there. Every testbench check
+                                       passes.
+``top_first_access_mid_a``             The assertions of the AXI
+                                       subordinate on AWVALID and ARVALID
+                                       fire at edge F of a reset, when the
+                                       fabric drops VALID. Every testbench
+                                       check passes.
+``top_first_access_mid_b``             As ``top_first_access_mid_a``.
 =====================================  ======================================
 
 Open Items
@@ -120,6 +118,14 @@ yet built. Each has a line and its reason.
        leaves out is listed in ``model/README.rst``. On a heavily loaded
        machine the pipeline model has taken longer than the five-minute limit
        of ``make model``.
+   * - The duties of the fabric at edges F and F+1 of a reset are not
+       specified.
+     - The ports still work at these edges. The testbench drives the fabric
+       inputs at random from edge F on, as a fabric in its own reset may,
+       while the assertions of the AXI unit expect the AXI rules to hold
+       until the unit is reset at edge F+2. ``top_reset_a`` and
+       ``top_reset_b`` pass only because their random inputs at edge F do
+       not trip these assertions.
    * - Continuous integration takes about 13 minutes on 8 cores.
      - The aim is ten minutes. The two-die tests take one to three minutes
        each and dominate the run.
