@@ -47,7 +47,7 @@ training-time:
 	$(MAKE) test ONLY='^train_basic$$'
 
 drift:
-	$(MAKE) test ONLY='^train_drift$$'
+	$(MAKE) test ONLY='^top_drift$$'
 
 throughput:
 	$(MAKE) test ONLY='^top_throughput$$'
@@ -66,9 +66,15 @@ mutants: $(DPI_LIB)
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
+# Both builds of the RAM wrappers are elaborated, and the warnings that
+# ELAB_ERRORS names fail the check.
+RAM_MODELS := $(wildcard dv/models/*.sv)
+
 elab:
 	mkdir -p $(BUILD)
-	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log; test $${PIPESTATUS[0]} -eq 0
+	{ $(ELAB_CMD) && $(ELAB_MACRO_CMD); } 2>&1 | tee $(BUILD)/elab.log; test $${PIPESTATUS[0]} -eq 0
+	@if grep -E '$(ELAB_ERRORS)' $(BUILD)/elab.log; then \
+	  echo "elab: the warnings above fail the check"; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing at the slow corner (ASAP7 platform of the flow)
@@ -95,9 +101,12 @@ SYNTH_ENV    := SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_U
 check-platform:
 	@for lib in $(SLOW_LIBS) $(MACRO_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
 
+# The top run also reports the reset copies and fails on a combinational
+# path from an input port to an output port that port_paths.txt does not list.
 synth: check-platform
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH_ENV) SYNTH_KEEP="$(UNITS)" SYNTH_GROUPS="$(UNITS:hsd_%=u_%)" \
+	  SYNTH_RESET_CELLS="u_rst_*" SYNTH_PORT_PATHS=syn/port_paths.txt \
 	  $(SYNTH_CMD) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(SYNTH_OUT) 2>&1 | tee $(SYNTH_OUT)/synth.log; \
 	  test $${PIPESTATUS[0]} -eq 0
 

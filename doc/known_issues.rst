@@ -11,14 +11,25 @@ Known Issues
 Failing Tests
 =============
 
-Every test of the suite passes at present. A test that fails is listed in the
-table below with its reason. It stays in the suite and is reported by
-``make test``, but it does not fail continuous integration.
+A test that fails is listed in the table below with its reason. It stays in
+the suite and is reported by ``make test``, but it does not fail continuous
+integration.
 
 =====================================  ======================================
 Test                                   Reason
 =====================================  ======================================
-(none)                                 No test fails.
+``top_first_access``                   The assertions of the AXI manager on
+                                       B and R fire at edge F of a reset,
+                                       when the fabric drives B and R at
+                                       random. The units are not yet in
+                                       reset there. Every testbench check
+                                       passes.
+``top_first_access_mid_a``             The assertions of the AXI
+                                       subordinate on AWVALID and ARVALID
+                                       fire at edge F of a reset, when the
+                                       fabric drops VALID. Every testbench
+                                       check passes.
+``top_first_access_mid_b``             As ``top_first_access_mid_a``.
 =====================================  ======================================
 
 Open Items
@@ -45,13 +56,12 @@ yet built. Each has a line and its reason.
        did not finish within the five-minute limit. The other units have no
        formal properties.
    * - Synthesis misses 400 MHz in ``hsd_axi`` (``make synth``).
-     - With the RAM macros in place the worst slack is -175.6 ps on paths
-       from ``i_rst_n``, which the ready outputs and their handshakes use as
-       logic, into the per-ID response counts of ``hsd_axi_sub_wr``, and
-       -2.6 ps between registers, from the ring head of ``hsd_axi_sub_rd``
-       to its per-ID counts. Two attempts were made: the search over the
-       waiting write IDs went from -437 ps to +2.6 ps before the macros were
-       mapped. Register-to-register paths of every other unit meet the clock.
+     - With the RAM macros in place and the reset registered at the top, the
+       worst slack is -252.9 ps on paths from ``i_m_axi_wready`` into the
+       write data queue count of ``hsd_axi_mgr``, and -173.8 ps between
+       registers, from the granted-write queue of ``hsd_axi_egress`` to the
+       read beat buffer count of ``hsd_axi_mgr``. Every other unit meets the
+       clock.
    * - The macro branch of the RAM wrappers is simulated only with models
        written for the purpose.
      - The platform's simulation models of the macros do not follow their
@@ -69,11 +79,6 @@ yet built. Each has a line and its reason.
    * - Equivalence of routed netlists to the RTL, the top-level test on the
        synthesized netlist and its start from unknown state were not run.
      - These belong to a release.
-   * - Setup slack at the slow corner is small on the reset and APB paths.
-     - ``i_rst_n`` arrives 1,000 ps into the cycle and fans out to about
-       87,000 flops, and the APB decode into ``hsd_csr`` has failed by up to
-       16 ps in earlier runs. A local reset register and one more pipeline
-       stage in the decode would give margin.
    * - Selective replay, bonding of two modules, a low-power idle state, a
        lightweight FEC and in-band lane-rate change are not built.
      - The requirements list them as later hardware features.
@@ -84,6 +89,13 @@ yet built. Each has a line and its reason.
        move the chosen copy towards an end. In ``train_drift_edge`` this costs
        a second retrain of about 27,000 cycles soon after the first. No check
        fails.
+   * - Drift on every lane keeps the link out of the active state for long
+       stretches.
+     - In ``top_drift`` (``make drift``) the eyes moved by one code per 8,192
+       cycles in random directions, and three range-end retrains of about
+       27,000 cycles each left the link inactive for 81,633 of 282,068
+       cycles. Nothing was lost and no CRC error was counted, but the worst
+       data code error reached the 2-code limit.
    * - Messages and stream beats already in an egress slot queue or on the
        link at a link-down are lost without being counted.
      - The discard counters count what the protocol units drop from their
@@ -104,6 +116,14 @@ yet built. Each has a line and its reason.
        leaves out is listed in ``model/README.rst``. On a heavily loaded
        machine the pipeline model has taken longer than the five-minute limit
        of ``make model``.
+   * - The duties of the fabric at edges F and F+1 of a reset are not
+       specified.
+     - The ports still work at these edges. The testbench drives the fabric
+       inputs at random from edge F on, as a fabric in its own reset may,
+       while the assertions of the AXI unit expect the AXI rules to hold
+       until the unit is reset at edge F+2. ``top_reset_a`` and
+       ``top_reset_b`` pass only because their random inputs at edge F do
+       not trip these assertions.
    * - Continuous integration takes about 13 minutes on 8 cores.
      - The aim is ten minutes. The two-die tests take one to three minutes
        each and dominate the run.

@@ -180,6 +180,11 @@ class hsd_tb_env;
     st_model[p].flush_dead();
   endfunction
 
+  function string reset_edge_name(int d);
+    if (!st[d].rst_pre) return $sformatf("F+%0d", st[d].reset_edges);
+    return $sformatf("R+%0d", st[d].run_edges);
+  endfunction
+
   // --------------------------------------------------------------------------
   // One clock edge
   // --------------------------------------------------------------------------
@@ -196,18 +201,20 @@ class hsd_tb_env;
       st[d].rst_last = !rst_next && reset_left[d] == 0;
       die_vif[d].rst_n <= rst_next;
       die_vif[d].cycle <= g_cycle;
-      if (!st[d].rst_pre && rst_next) reset_end[d] = g_cycle;
+      if (!st[d].rst_pre && rst_next) begin
+        reset_end[d] = g_cycle;
+        apb[d].release_edge = g_cycle + 1;
+      end
 
-      link = (die_vif[d].link_up === 1'b1);
-
-      // Outputs before the first reset edge hold whatever the flops started
-      // with, so a high o_link_up there is not a link coming up.
-      if (!st[d].rst_pre && st[d].reset_edges == 0 && !st[d].ever_up) link = 1'b0;
+      // The die counts as down from edge F, although o_link_up can stay high
+      // up to edge F+2 and before the first reset holds whatever its flop
+      // started with.
+      link = (die_vif[d].link_up === 1'b1) && st[d].rst_pre;
 
       if (st[d].rst_pre) begin
         tb_check(!$isunknown(die_vif[d].link_up), $sformatf("die %0d: o_link_up unknown", d));
-      end else if (st[d].reset_edges > 0) begin
-        tb_check(!link, $sformatf("die %0d: o_link_up high in reset", d));
+      end else if (st[d].reset_edges >= 3) begin
+        tb_check(die_vif[d].link_up !== 1'b1, $sformatf("die %0d: o_link_up high in reset", d));
       end
       if (link != st[d].link_up) begin
         st[d].link_up = link;
@@ -219,10 +226,11 @@ class hsd_tb_env;
     end
 
     for (int d = 0; d < 2; d++) begin
-      if (!st[d].rst_pre && st[d].reset_edges > 0) begin
-        tb_check(apb[d].vif.pready !== 1'b1, $sformatf("die %0d: PREADY high in reset", d));
+      if (st[d].quiet()) begin
+        tb_check(apb[d].vif.pready !== 1'b1, $sformatf(
+                 "die %0d: PREADY high at edge %s", d, reset_edge_name(d)));
       end
-      apb[d].step(!st[d].rst_pre && st[d].rst_next);
+      apb[d].step(st[d].may_present() && st[d].offset() == st[d].first_offset);
       master[d].step();
       slave[d].step();
       msg[d].step();
@@ -235,8 +243,13 @@ class hsd_tb_env;
     end
 
     for (int d = 0; d < 2; d++) begin
-      if (!st[d].rst_pre) st[d].reset_edges++;
-      else st[d].reset_edges = 0;
+      if (!st[d].rst_pre) begin
+        st[d].reset_edges++;
+        st[d].run_edges = 0;
+      end else begin
+        st[d].reset_edges = 0;
+        if (st[d].run_edges < 1_000_000) st[d].run_edges++;
+      end
     end
 
     // Watchdogs

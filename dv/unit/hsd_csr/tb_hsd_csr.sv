@@ -7,6 +7,11 @@ module tb_hsd_csr;
 
   localparam longint unsigned WATCHDOG = 200_000;
 
+  // Wait states of a local access, and cycles from its setup phase to the
+  // cycle in which it reaches the register file
+  localparam int unsigned LOCAL_WAITS   = 2;
+  localparam int unsigned LOCAL_ARRIVAL = 1;
+
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
@@ -27,6 +32,7 @@ module tb_hsd_csr;
   csr_cfg_t    cfg;
   csr_evt_t    evt;
   ltsm_state_e state;
+  retrain_cause_e retrain_cause;
   logic        link_up;
   logic        tx_half;
   logic        rx_half;
@@ -71,6 +77,7 @@ module tb_hsd_csr;
     .o_cfg              (cfg),
     .i_evt              (evt),
     .i_state            (state),
+    .i_retrain_cause    (retrain_cause),
     .i_link_up          (link_up),
     .i_tx_half          (tx_half),
     .i_rx_half          (rx_half),
@@ -125,6 +132,8 @@ module tb_hsd_csr;
   localparam logic [15:0] A_COUNTER    = 16'h0080;
   localparam logic [15:0] A_LANE       = 16'h0100;
   localparam int unsigned NUM_COUNTERS = 16;
+  localparam int unsigned NUM_IRQ      = 8;
+  localparam logic [31:0] IRQ_ALL      = 32'h0000_00FF;
 
   string counter_names[NUM_COUNTERS] = '{
     "CRC_ERR", "PROTO_ERR", "MARKER_MISS", "NAK_SENT", "NAK_RCVD", "REPLAY",
@@ -153,8 +162,8 @@ module tb_hsd_csr;
     add_reg("EYE_CFG",     16'h0018, K_RW,  32'h0000_0008, 32'h0000_007F);
     add_reg("WRR_WEIGHT",  16'h001C, K_RW,  32'h0000_0111, 32'h0000_0FFF);
     add_reg("LINK_STATUS", 16'h0020, K_RO,  32'h0,         32'h0);
-    add_reg("IRQ_STATUS",  16'h0024, K_W1C, 32'h0,         32'h0000_003F);
-    add_reg("IRQ_ENABLE",  16'h0028, K_RW,  32'h0,         32'h0000_003F);
+    add_reg("IRQ_STATUS",  16'h0024, K_W1C, 32'h0,         IRQ_ALL);
+    add_reg("IRQ_ENABLE",  16'h0028, K_RW,  32'h0,         IRQ_ALL);
     for (int i = 0; i < 4; i++) add_reg($sformatf("TX_MAP%0d", i), 16'h0030 + 16'(4 * i), K_RO, 32'h0, 32'h0);
     for (int i = 0; i < 4; i++) add_reg($sformatf("RX_MAP%0d", i), 16'h0040 + 16'(4 * i), K_RO, 32'h0, 32'h0);
     for (int i = 0; i < 7; i++) add_reg($sformatf("CRED_AVAIL%0d", i), 16'h0060 + 16'(4 * i), K_RO, 32'h0, 32'h0);
@@ -176,7 +185,7 @@ module tb_hsd_csr;
 
   logic [31:0] rw_value[logic [15:0]];
   longint unsigned cnt_model[NUM_COUNTERS];
-  logic [5:0]  irq_model;
+  logic [NUM_IRQ-1:0] irq_model;
   int unsigned errors = 0;
   int unsigned checks = 0;
   longint unsigned cycle = 0;
@@ -204,7 +213,7 @@ module tb_hsd_csr;
     logic [31:0] v;
     int unsigned i;
     v = '0;
-    if (addr == 16'h0020) v = {25'd0, rx_half, tx_half, link_up, 4'(state)};
+    if (addr == 16'h0020) v = {21'd0, 3'(retrain_cause), 1'b0, rx_half, tx_half, link_up, 4'(state)};
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
       for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(tx_map[4*i+k]);
@@ -234,6 +243,7 @@ module tb_hsd_csr;
 
   function automatic void randomize_status();
     state     = ltsm_state_e'($urandom % 9);
+    retrain_cause = retrain_cause_e'($urandom);
     link_up   = $urandom;
     tx_half   = $urandom;
     rx_half   = $urandom;
@@ -292,14 +302,18 @@ module tb_hsd_csr;
   task automatic rd(input logic [15:0] addr, output logic [31:0] data, output bit err);
     int waits;
     apb(1'b0, addr, 32'h0, 4'h0, data, err, waits);
-    if (addr[15] == 1'b0 && waits != 1) fail($sformatf("read of %h took %0d wait states, expected 1", addr, waits));
+    if (addr[15] == 1'b0 && waits != LOCAL_WAITS) begin
+      fail($sformatf("read of %h took %0d wait states, expected %0d", addr, waits, LOCAL_WAITS));
+    end
   endtask
 
   task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb, output bit err);
     logic [31:0] unused;
     int waits;
     apb(1'b1, addr, data, strb, unused, err, waits);
-    if (addr[15] == 1'b0 && waits != 1) fail($sformatf("write of %h took %0d wait states, expected 1", addr, waits));
+    if (addr[15] == 1'b0 && waits != LOCAL_WAITS) begin
+      fail($sformatf("write of %h took %0d wait states, expected %0d", addr, waits, LOCAL_WAITS));
+    end
   endtask
 
   // Expected read of a local register, applying its side effect in the model
@@ -364,8 +378,9 @@ module tb_hsd_csr;
             e.replay, e.nak_rcvd, e.nak_sent, e.marker_miss, e.proto_err, e.crc_err};
   endfunction
 
-  function automatic logic [5:0] evt_irq_bits(csr_evt_t e);
-    return {e.sb_give_up, e.crc_err, e.train_fail, e.retrain, e.link_down, e.link_up};
+  function automatic logic [NUM_IRQ-1:0] evt_irq_bits(csr_evt_t e);
+    return {e.lane_fail, e.replay, e.sb_give_up, e.crc_err, e.train_fail, e.retrain, e.link_down,
+            e.link_up};
   endfunction
 
   // ==========================================================================
@@ -616,9 +631,9 @@ module tb_hsd_csr;
     bit err;
     evt = '0;
     repeat (3) @(posedge clk);
-    wr(A_IRQ_STATUS, 32'h3F, 4'h1, err);
+    wr(A_IRQ_STATUS, IRQ_ALL, 4'h1, err);
     wr(A_IRQ_ENABLE, 32'h0, 4'hF, err);
-    for (int b = 0; b < 6; b++) begin
+    for (int b = 0; b < NUM_IRQ; b++) begin
       csr_evt_t e;
       e = '0;
       // One event of this source only
@@ -630,7 +645,9 @@ module tb_hsd_csr;
         2: evt.retrain    = 1'b1;
         3: evt.train_fail = 1'b1;
         4: evt.crc_err    = 1'b1;
-        default: evt.sb_give_up = 1'b1;
+        5: evt.sb_give_up = 1'b1;
+        6: evt.replay     = 1'b1;
+        default: evt.lane_fail = 1'b1;
       endcase
       @(posedge clk);
       #1;
@@ -645,7 +662,7 @@ module tb_hsd_csr;
       repeat (2) @(posedge clk);
       #1;
       if (!irq) fail($sformatf("o_irq low with bit %0d set and enabled", b));
-      wr(A_IRQ_ENABLE, 32'(1 << ((b + 1) % 6)), 4'h1, err);
+      wr(A_IRQ_ENABLE, 32'(1 << ((b + 1) % NUM_IRQ)), 4'h1, err);
       repeat (2) @(posedge clk);
       #1;
       if (irq) fail($sformatf("o_irq high with bit %0d set but disabled", b));
@@ -661,12 +678,12 @@ module tb_hsd_csr;
       wr(A_IRQ_ENABLE, 32'h0, 4'hF, err);
     end
 
-    // An event pulse in the setup cycle of the clearing write takes effect
-    // in the same cycle as the clear and wins over it
+    // An event pulse in the cycle in which the clearing write reaches the
+    // register file takes effect in the same cycle as the clear and wins
     fork
       wr(A_IRQ_STATUS, 32'h10, 4'h1, err);
       begin
-        @(posedge clk);
+        repeat (1 + LOCAL_ARRIVAL) @(posedge clk);
         #1;
         evt.crc_err = 1'b1;
         @(posedge clk);
@@ -678,7 +695,7 @@ module tb_hsd_csr;
     checks++;
     if (got[4] !== 1'b1) fail("event in the clearing cycle was lost");
     repeat (3) @(posedge clk);
-    wr(A_IRQ_STATUS, 32'h3F, 4'h1, err);
+    wr(A_IRQ_STATUS, IRQ_ALL, 4'h1, err);
     rd(A_IRQ_STATUS, got, err);
     if (got !== 32'h0) fail("IRQ_STATUS not cleared");
     rw_value[A_IRQ_ENABLE] = 32'h0;
@@ -764,7 +781,8 @@ module tb_hsd_csr;
     if (!rsp.error) fail("partner write of a read-only register not refused");
   endtask
 
-  // A local setup phase and a partner request in one cycle: local first
+  // A local access and a partner request reaching the register file in one
+  // cycle: local first
   task automatic test_collide();
     logic [31:0] got;
     bit err;
@@ -788,7 +806,7 @@ module tb_hsd_csr;
           apb(1'b1, A_EYE_CFG, a, 4'hF, got, err, waits);
         end
         begin
-          @(posedge clk);
+          repeat (1 + LOCAL_ARRIVAL) @(posedge clk);
           #1;
           if (offset == 2) begin
             @(posedge clk);
@@ -799,7 +817,7 @@ module tb_hsd_csr;
       join
       rw_value[A_EYE_CFG] = (offset == 1) ? a : b;
       checks++;
-      if (waits != 1) fail($sformatf("local write took %0d wait states beside a partner request", waits));
+      if (waits != LOCAL_WAITS) fail($sformatf("local write took %0d wait states beside a partner request", waits));
       if (latency > 3) fail($sformatf("partner write answered after %0d cycles in a collision", latency));
       check_read(find_reg(A_EYE_CFG));
     end
@@ -808,7 +826,7 @@ module tb_hsd_csr;
     fork
       apb(1'b1, A_EYE_CFG, 32'h55, 4'hF, got, err, waits);
       begin
-        @(posedge clk);
+        repeat (1 + LOCAL_ARRIVAL) @(posedge clk);
         #1;
         partner(1'b0, A_EYE_CFG, 32'h0, 4'h0, rsp, latency);
       end
@@ -880,6 +898,90 @@ module tb_hsd_csr;
     test_reset_values();
   endtask
 
+  // An access presented while the unit is in reset, held by the master,
+  // completes LOCAL_WAITS + 1 edges after the first edge out of reset and is
+  // then executed. An access whose setup phase is sampled at that first edge
+  // completes at the same edge.
+  task automatic first_access(input bit write, input logic [31:0] wdata, input bit in_reset,
+                              output logic [31:0] rdata, output bit err);
+    int unsigned edges;
+    int unsigned done_edge;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    if (in_reset) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = write;
+      paddr   = A_EYE_CFG;
+      pwdata  = wdata;
+      pstrb   = write ? 4'hF : 4'h0;
+    end
+    repeat (2) @(posedge clk);
+    #1;
+    if (in_reset) penable = 1'b1;
+    repeat (14) begin
+      @(posedge clk);
+      #1;
+      checks++;
+      if (pready !== 1'b0) fail("PREADY high in reset");
+    end
+    rst_n = 1'b1;
+    model_reset();
+    if (!in_reset) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = write;
+      paddr   = A_EYE_CFG;
+      pwdata  = wdata;
+      pstrb   = write ? 4'hF : 4'h0;
+    end
+
+    // Edge 1 below is the first edge that samples the reset high
+    edges     = 0;
+    done_edge = 0;
+    while (done_edge == 0 && edges < 20) begin
+      if (pready === 1'b1) done_edge = edges + 1;
+      rdata = prdata;
+      err   = pslverr;
+      @(posedge clk);
+      #1;
+      edges++;
+      if (!in_reset && edges == 1) penable = 1'b1;
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    checks++;
+    if (done_edge != LOCAL_WAITS + 2) begin
+      fail($sformatf("first access after reset completed at edge %0d after reset, expected %0d",
+                     done_edge, LOCAL_WAITS + 2));
+    end
+  endtask
+
+  task automatic test_first_access();
+    logic [31:0] got;
+    bit err;
+
+    // Read held through reset sees the reset value
+    wr(A_EYE_CFG, 32'h33, 4'hF, err);
+    first_access(1'b0, 32'h0, 1'b1, got, err);
+    checks++;
+    if (got !== 32'h8 || err) fail($sformatf("read held through reset: %h error %0d, expected 8", got, err));
+
+    // Write held through reset takes effect
+    first_access(1'b1, 32'h44, 1'b1, got, err);
+    rw_value[A_EYE_CFG] = 32'h44;
+    checks++;
+    if (err) fail("write held through reset gave PSLVERR");
+    check_read(find_reg(A_EYE_CFG));
+
+    // Setup phase sampled at the first edge out of reset
+    first_access(1'b0, 32'h0, 1'b0, got, err);
+    checks++;
+    if (got !== 32'h8 || err) fail($sformatf("read set up at reset release: %h error %0d, expected 8", got, err));
+    test_reset_values();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -899,7 +1001,7 @@ module tb_hsd_csr;
     #1;
     // Directed tests drive evt themselves
     if (evt_random) begin
-      evt = csr_evt_t'(17'($urandom) & 17'($urandom));
+      evt = csr_evt_t'($bits(csr_evt_t)'($urandom) & $bits(csr_evt_t)'($urandom));
       evt.link_up = 1'b0;
     end
   end
@@ -929,6 +1031,7 @@ module tb_hsd_csr;
     if (test_name == "remote" || test_name == "all") test_remote();
     if (test_name == "collide" || test_name == "all") test_collide();
     if (test_name == "reset_mid" || test_name == "all") test_reset_mid();
+    if (test_name == "first_access" || test_name == "all") test_first_access();
 
     repeat (5) @(posedge clk);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
