@@ -67,7 +67,10 @@ R+3          Earliest edge at which a transfer can complete on any port.
 ===========  ================================================================
 
 A transfer that completes at edge F+2 or earlier is lost with the rest of the
-state of the die, and so is everything in flight at a reset. A transfer that
+state of the die, and so is everything in flight at a reset. The fabric is
+reset by the same ``i_rst_n`` and need not keep the AXI, stream, message or
+APB rules from edge F on, because whatever it presents at edges F and F+1 is
+lost in the same way and is not flagged by the adapter. A transfer that
 is presented in the cycles after edges R, R+1 and R+2 waits, with its VALID
 held or, on APB, in its access phase. It completes at edge R+3 or later and
 is then executed normally. The reset of one die while its partner runs is a
