@@ -12,6 +12,10 @@ SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 # Elaboration check: no latch, loop, undriven or multiply driven net
 ELAB_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches -f rtl/hsd.f
 
+# Simulator options for a netlist on the kit's cell models, which carry
+# specify blocks with zero delays
+SIM_NETLIST_ARGS ?= -nospecify
+
 # Build check of one test without running it (mutant runs)
 SIM_CHECK_CMD ?= poppy sim --lint-only -f {files} --top {top}
 
@@ -19,5 +23,10 @@ SIM_CHECK_CMD ?= poppy sim --lint-only -f {files} --top {top}
 # libraries and options passed in the environment
 SYNTH_CMD ?= gatesyn tools/synth.tcl
 
-# Place and route: the stock OpenROAD flow, run by the router
-PNR_FLOW_ARGS ?= OPENROAD_EXE=$(shell command -v laypnr)
+# Place and route: the stock OpenROAD flow, run by laypnr. The virtual clock
+# of the port delays follows the clock tree at every step.
+PNR_FLOW_ARGS ?= OPENROAD_EXE=$(shell command -v laypnr) \
+                 POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl
+
+# Equivalence of a routed netlist to the RTL: WORK_DIR TOP NETLIST LIBERTY...
+EQUIV_CMD ?= tools/equiv.sh
