@@ -16,7 +16,8 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr formal
+.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr \
+        equiv formal
 
 all: ci
 
@@ -104,25 +105,59 @@ synth: check-platform
 # ----------------------------------------------------------------------------
 # Place and route of each unit at the slow and fast corners (outside CI)
 # ----------------------------------------------------------------------------
-# The units that hold RAM wrappers wait for the macro mapping, and hsd_axi
-# and hsd_msg are also past the size that is laid out whole.
-PNR_UNITS ?= hsd_ltsm hsd_sb hsd_credit hsd_lane_map hsd_csr hsd_tx hsd_rx \
-             hsd_align hsd_dll_ctl
-PNR_OUT   := $(CURDIR)/$(BUILD)/pnr
+# A unit over PNR_MAX_CELLS is laid out as the parts listed for it. A part is
+# a module, with the parameters that its parent passes written after a colon
+# (module:NAME=VALUE,NAME=VALUE) where they differ from its defaults.
+PNR_UNITS     ?= hsd_lane_map hsd_replay hsd_ltsm hsd_sb hsd_tx hsd_rx hsd_align \
+                 hsd_dll_ctl hsd_credit hsd_csr hsd_axi hsd_msg
+PNR_MAX_CELLS := 40000
+PNR_CORES     ?= 3
+PNR_OUT       := $(CURDIR)/$(BUILD)/pnr
+
+# hsd_axi is laid out as its parts. Its manager takes 4-bit IDs and 16-bit
+# addresses, and its two request queues (hsd_axi_mwq) are laid out whole on
+# their own. The egress takes queues of 16 slots in place of 32, and one
+# full-size slot queue stands for the three of the egress and the two of
+# hsd_msg.
+PNR_PARTS_hsd_axi := hsd_axi_parse hsd_axi_sub_wr hsd_axi_sub_rd \
+                     hsd_axi_mgr:AXI_ID_W=4,AXI_ADDR_W=16 hsd_axi_mwq \
+                     hsd_axi_egress:QUEUE_DEPTH=16 hsd_slot_queue
+PNR_PARTS_hsd_msg := hsd_msg_tx hsd_msg_stx hsd_msg_rx hsd_msg_srx hsd_msg_unpack \
+                     hsd_slot_queue
+PNR_RUNS          := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 
 pnr: check-platform
-	status=0; for unit in $(PNR_UNITS); do \
-	  out=$(PNR_OUT)/$$unit; rm -rf $$out; mkdir -p $$out; \
-	  if ! $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 \
-	      $(SYNTH_CMD) $$unit $(RTL_LIST) syn/$(TOP).sdc $$out/syn > $$out/synth.log 2>&1; then \
-	    echo "$$unit: synthesis failed ($$out/synth.log)"; status=1; continue; \
+	mkdir -p $(PNR_OUT)
+	status=0; done_runs=; for run in $(PNR_RUNS); do \
+	  case " $$done_runs " in *" $$run "*) continue;; esac; done_runs="$$done_runs $$run"; \
+	  top=$${run%%:*}; params=$$(echo "$$run" | sed -n 's/^[^:]*://p' | tr ',' ' '); \
+	  out=$(PNR_OUT)/$$top; rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
+	  if ! $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 SYNTH_THREADS=$(PNR_CORES) \
+	      SYNTH_PARAMS="$$params" SYNTH_MAX_CELLS=$(PNR_MAX_CELLS) SYNTH_REFERENCE=1 \
+	      $(SYNTH_CMD) $$top $(RTL_LIST) syn/$(TOP).sdc $$out/syn > $$out/synth.log 2>&1; then \
+	    echo "$$top: synthesis failed ($$out/synth.log)"; status=1; continue; \
 	  fi; \
 	  if ! $(MAKE) -C $$out -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	      DESIGN_NAME=$$unit WORK_HOME=$$out SYNTH_NETLIST_FILES=$$out/syn/$$unit.v \
-	      NUM_CORES=$(JOBS) $(PNR_FLOW_ARGS) finish > $$out/flow.log 2>&1; then \
-	    echo "$$unit: layout failed ($$out/flow.log)"; status=1; continue; \
+	      DESIGN_NAME=$$top WORK_HOME=$$out SYNTH_NETLIST_FILES=$$out/syn/$$top.v \
+	      NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) finish > $$out/flow.log 2>&1; then \
+	    echo "$$top: layout failed ($$out/flow.log)"; status=1; continue; \
 	  fi; \
-	  python3 syn/check_layout.py $$out/logs/asap7/$$unit/base || status=1; \
+	  python3 syn/check_layout.py $$out $$top --params "$$params" \
+	    --minutes $$(( ($$(date +%s) - start + 59) / 60 )) | tee $$out/check.txt; \
+	  test $${PIPESTATUS[0]} -eq 0 || status=1; \
+	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Equivalence of each routed netlist to its RTL (outside CI)
+# ----------------------------------------------------------------------------
+equiv: check-platform
+	status=0; done_runs=; for run in $(PNR_RUNS); do \
+	  case " $$done_runs " in *" $$run "*) continue;; esac; done_runs="$$done_runs $$run"; \
+	  top=$${run%%:*}; out=$(PNR_OUT)/$$top; start=$$(date +%s); \
+	  if $(EQUIV_CMD) $$out $$top $$out/results/asap7/$$top/base/6_final.v $(SLOW_LIBS) $(MACRO_LIBS) \
+	      > $$out/equiv.log 2>&1; then result=PASS; else result="FAIL (exit $$?)"; status=1; fi; \
+	  echo "$$top: equivalence $$result in $$(( $$(date +%s) - start )) s ($$out/equiv.log)" \
+	    | tee $$out/equiv.txt; \
 	done; exit $$status
 
 # ----------------------------------------------------------------------------

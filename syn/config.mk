@@ -38,3 +38,6 @@ export PLACE_DENSITY     ?= 0.55
 
 # Hold repair keeps 10 ps in hand at every corner
 export HOLD_SLACK_MARGIN  = 10
+
+# Sign-off figures per corner, ports and unrouted nets
+export POST_FINAL_REPORT_TCL = $(HSD_ROOT)/syn/signoff.tcl
