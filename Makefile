@@ -17,7 +17,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 
 .PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr \
-        equiv formal
+        equiv gate-basic gate-reset formal
 
 all: ci
 
@@ -159,6 +159,32 @@ equiv: check-platform
 	  echo "$$top: equivalence $$result in $$(( $$(date +%s) - start )) s ($$out/equiv.log)" \
 	    | tee $$out/equiv.txt; \
 	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized netlist (outside CI)
+# ----------------------------------------------------------------------------
+# Both dies run the full-size netlist on the kit's cell models, with every
+# register starting unknown.
+GATE_OUT     := $(BUILD)/gate
+GATE_CELLS    = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+GATE_TIMEOUT ?= 14400
+
+$(GATE_OUT)/hsd_top_netlist.sv: $(shell grep -v '^//' $(RTL_LIST)) syn/$(TOP).sdc tools/synth.tcl | check-platform
+	mkdir -p $(GATE_OUT)/syn
+	$(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 SYNTH_KEEP="$(UNITS)" \
+	  $(SYNTH_CMD) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(GATE_OUT)/syn > $(GATE_OUT)/synth.log 2>&1
+	python3 dv/gate/prepare_netlist.py --rtl rtl/$(TOP).sv --netlist $(GATE_OUT)/syn/$(TOP).v \
+	  --top $(TOP) --out $@
+	test -n "$(GATE_CELLS)"
+	printf '%s\n' $(SIM_NETLIST_ARGS) $(GATE_CELLS) > $(GATE_OUT)/cells.f
+
+gate-basic: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
+	python3 dv/run_tests.py --lists dv/gate/tests.list --dpi $(DPI_LIB:.so=) --jobs 1 \
+	  --out $(GATE_OUT)/tests --timeout $(GATE_TIMEOUT) --only '^gate_top_basic$$'
+
+gate-reset: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
+	python3 dv/run_tests.py --lists dv/gate/tests.list --dpi $(DPI_LIB:.so=) --jobs 1 \
+	  --out $(GATE_OUT)/tests --timeout $(GATE_TIMEOUT) --only '^gate_reset$$'
 
 # ----------------------------------------------------------------------------
 # Formal proofs at small sizes (outside CI)
