@@ -33,7 +33,11 @@ fi
   echo "verilog_design2_top: '$top'"
   echo "liberty_files: [$(printf "'%s', " "$@" | sed 's/, $//')]"
   echo "mode: replace"
-  echo "golden_x: free"
+  if [ "${EQUIV_X_AS_ANY:-0}" = 1 ]; then
+    echo "golden_x: dont_care"
+  else
+    echo "golden_x: free"
+  fi
   echo "coarse_cells: true"
   echo "clock: ['i_clk']"
   echo "hints: ['in/st']"
