@@ -150,11 +150,17 @@ pnr: check-platform
 # ----------------------------------------------------------------------------
 # Equivalence of each routed netlist to its RTL (outside CI)
 # ----------------------------------------------------------------------------
+# hsd_credit reads its per-class arrays with the empty class, one past their
+# end, where the RTL value is unknown. Its proof lets such an unknown take
+# any value, so the claim excludes those reads.
+EQUIV_X_AS_ANY := hsd_credit
+
 equiv: check-platform
 	status=0; done_runs=; for run in $(PNR_RUNS); do \
 	  case " $$done_runs " in *" $$run "*) continue;; esac; done_runs="$$done_runs $$run"; \
 	  top=$${run%%:*}; out=$(PNR_OUT)/$$top; start=$$(date +%s); \
-	  if $(EQUIV_CMD) $$out $$top $$out/results/asap7/$$top/base/6_final.v $(SLOW_LIBS) $(MACRO_LIBS) \
+	  x_as_any=$$(case " $(EQUIV_X_AS_ANY) " in *" $$top "*) echo 1;; *) echo 0;; esac); \
+	  if EQUIV_X_AS_ANY=$$x_as_any $(EQUIV_CMD) $$out $$top $$out/results/asap7/$$top/base/6_final.v $(SLOW_LIBS) $(MACRO_LIBS) \
 	      > $$out/equiv.log 2>&1; then result=PASS; else result="FAIL (exit $$?)"; status=1; fi; \
 	  echo "$$top: equivalence $$result in $$(( $$(date +%s) - start )) s ($$out/equiv.log)" \
 	    | tee $$out/equiv.txt; \

@@ -26,11 +26,14 @@ export ADDITIONAL_LIBS += $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# Floorplan and placement. Units with some 3,000 pins get a larger die than
-# their cells need, so that every pin has a place on the edge.
+# Floorplan and placement. Units with some 3,000 pins, and parts with
+# 1,000 pins beside a RAM macro, get a larger die than their cells need, so
+# that every pin has a place on the edge and room to be routed.
 UTILIZATION_hsd_lane_map  = 15
 UTILIZATION_hsd_tx        = 25
 UTILIZATION_hsd_rx        = 25
+UTILIZATION_hsd_msg_rx    = 20
+UTILIZATION_hsd_msg_srx   = 20
 export CORE_UTILIZATION  ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
@@ -38,6 +41,7 @@ export PLACE_DENSITY     ?= 0.55
 
 # Hold repair keeps 10 ps in hand at every corner
 export HOLD_SLACK_MARGIN  = 10
+export POST_CTS_TCL       = $(HSD_ROOT)/syn/hold_repair.tcl
 
 # Sign-off figures per corner, ports and unrouted nets
 export POST_FINAL_REPORT_TCL = $(HSD_ROOT)/syn/signoff.tcl
