@@ -151,9 +151,10 @@ pnr: check-platform
 # Equivalence of each routed netlist to its RTL (outside CI)
 # ----------------------------------------------------------------------------
 # hsd_credit reads its per-class arrays with the empty class, one past their
-# end, where the RTL value is unknown. Its proof lets such an unknown take
-# any value, so the claim excludes those reads.
-EQUIV_X_AS_ANY := hsd_credit
+# end, and the packer of hsd_axi_egress can pass an unset carry_end_r into
+# its slot queue. The RTL value is unknown there, and the proofs of these
+# parts let it take any value, so their claim excludes those cases.
+EQUIV_X_AS_ANY := hsd_credit hsd_axi_egress
 
 equiv: check-platform
 	status=0; done_runs=; for run in $(PNR_RUNS); do \

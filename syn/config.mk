@@ -25,18 +25,22 @@ export ADDITIONAL_LEFS += $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS += $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 HALO_hsd_msg_rx         = 6 6
 HALO_hsd_msg_srx        = 6 6
+HALO_hsd_axi_sub_rd     = 6 6
+HALO_hsd_axi_mgr        = 6 6
 export MACRO_PLACE_HALO = $(or $(HALO_$(DESIGN_NAME)),2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
-# Floorplan and placement. Units with some 3,000 pins, and parts with
-# 1,000 pins beside eight or ten RAM macros, get a larger die than their
-# cells need, so that every pin has a place on the edge and room to be
-# routed. The macros of those parts also keep wider channels between them.
+# Floorplan and placement. Units with some 3,000 pins, and parts with many
+# pins beside eight or more RAM macros, get a larger die than their cells
+# need, so that every pin has a place on the edge and room to be routed.
+# The macros of those parts also keep wider channels between them.
 UTILIZATION_hsd_lane_map  = 15
 UTILIZATION_hsd_tx        = 25
 UTILIZATION_hsd_rx        = 25
 UTILIZATION_hsd_msg_rx    = 15
 UTILIZATION_hsd_msg_srx   = 15
+UTILIZATION_hsd_axi_sub_rd = 25
+UTILIZATION_hsd_axi_mgr   = 25
 export CORE_UTILIZATION  ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY     ?= 0.55
@@ -44,7 +48,8 @@ export PLACE_DENSITY     ?= 0.55
 # Parts with RAM macros beside many pins keep 10 um between the core and
 # the die edge. The macro placer puts the macros against the core edge, and
 # with less room the router left shorts and spacing faults between the pin
-# wires and the power pins of the macros.
+# wires and the power pins of the macros. The two AXI parts still fail with
+# fewer faults, as listed in the known issues.
 MARGIN_hsd_msg_rx         = 10
 MARGIN_hsd_msg_srx        = 10
 MARGIN_hsd_axi_sub_rd     = 10
