@@ -11,14 +11,25 @@ Known Issues
 Failing Tests
 =============
 
-Every test of the suite passes at present. A test that fails is listed in the
-table below with its reason. It stays in the suite and is reported by
-``make test``, but it does not fail continuous integration.
+Every test run by continuous integration passes at present. The two
+gate-level tests, which run outside it, fail. A test that fails is listed in
+the table below with its reason. It stays in its list and is reported by its
+make target, but it does not fail that target or continuous integration.
 
 =====================================  ======================================
 Test                                   Reason
 =====================================  ======================================
-(none)                                 No test fails.
+``gate_top_basic``                     The RAM macro models stop the run
+                                       with an error at the first clock edge
+                                       of reset, where the netlist drives
+                                       the macro enables and addresses from
+                                       registers that still hold unknown
+                                       values. Every check of the test
+                                       itself passed (``make gate-basic``).
+``gate_reset``                         The same errors at the first clock
+                                       edge. Every control output was known
+                                       in each of the 2,000 cycles after
+                                       reset (``make gate-reset``).
 =====================================  ======================================
 
 Open Items
@@ -48,30 +59,52 @@ yet built. Each has a line and its reason.
        but ran past the five-minute limit of ``make formal`` when it ran beside
        the full test suite, which counts as a failure.
    * - Synthesis misses 400 MHz in ``hsd_axi`` (``make synth``).
-     - With the RAM macros in place the worst slack is -175.6 ps on paths
-       from ``i_rst_n``, which the ready outputs and their handshakes use as
-       logic, into the per-ID response counts of ``hsd_axi_sub_wr``, and
-       -2.6 ps between registers, from the ring head of ``hsd_axi_sub_rd``
-       to its per-ID counts. Two attempts were made: the search over the
-       waiting write IDs went from -437 ps to +2.6 ps before the macros were
-       mapped. Register-to-register paths of every other unit meet the clock.
+     - With the RAM macros in place the worst slack is -45.5 ps at 268
+       endpoints, between registers from the ring head of
+       ``hsd_axi_sub_rd`` to its per-ID counts. Paths from the ports,
+       ``i_rst_n`` among them, keep 86.8 ps or more. Two attempts were made:
+       the search over the waiting write IDs went from -437 ps to +2.6 ps
+       before the macros were mapped. Register-to-register paths of every
+       other unit meet the clock.
    * - The macro branch of the RAM wrappers is simulated only with models
        written for the purpose.
      - The platform's simulation models of the macros do not follow their
        one-cycle read with held data, so the team's own models stand in for
        them.
-   * - Layout of ``hsd_lane_map`` fails hold by 88.7 ps at the fast
-       corner.
-     - Its inputs go straight to flops, and the unit-level minimum input
-       delay of 50 ps does not include the clock tree delay of about 138 ps.
-       Hold repair stopped at its buffer limit. The unit constraints need a
-       minimum input delay that includes the clock tree.
-   * - Layout of ``hsd_replay``, ``hsd_axi`` and ``hsd_msg`` was not run.
-     - They need the RAM macros, and ``hsd_axi`` and ``hsd_msg`` are over the
-       40,000 cells of one layout run.
-   * - Equivalence of routed netlists to the RTL, the top-level test on the
-       synthesized netlist and its start from unknown state were not run.
-     - These belong to a release.
+   * - The RAM macros can be written at an unknown address in the first
+       clock cycle of reset.
+     - The wrappers drive the macro enables from registers that the reset
+       has not yet cleared, so a power-up state can write one word. No
+       content is relied upon after reset, but the gate-level tests fail on
+       it. Gating the enables with the reset in the wrappers would remove it.
+   * - ``hsd_axi`` and ``hsd_msg`` are laid out as their parts, not whole.
+     - Each is over the 40,000 cells of one layout run (190,926 and 70,708
+       cells in ``make synth``). The parts and their parameters are listed
+       in the README. The manager of ``hsd_axi`` is laid out with 4-bit IDs
+       and 16-bit addresses and the egress with queues of 16 slots, and the
+       logic of the two units outside their parts (about 300 cells) is not
+       laid out.
+   * - Routing of ``hsd_axi_sub_rd`` and ``hsd_axi_mgr`` ends with 1,570 and
+       261 DRC violations (``make pnr``).
+     - The faults are shorts and spacing faults on M4 between signal wires
+       and the power pins of their RAM macros (18 ``fakeregfile_128x64`` in
+       the first, 9 of them and 12 ``fakeregfile_32x46`` in the second). A core margin of 10 um, 25 % utilization and
+       6 um macro halos reduced them from 1,719 and 1,054 but did not clear
+       them. Both parts have no timing or equivalence result.
+   * - The equivalence proofs of ``hsd_credit`` and ``hsd_axi_egress`` let
+       unknown RTL values take any value.
+     - ``hsd_credit`` reads ``seen_r``, ``unreported`` and ``ret_cnt_r`` with
+       the empty class, one past the end of these arrays, and the packer of
+       ``hsd_axi_egress`` can pass an unset ``carry_end_r`` into its slot
+       queue. Simulation and the netlist may then differ. Without the option
+       both proofs end undecided. Arrays of eight entries and a defined
+       value for the unset carry bits would allow full proofs.
+   * - Unit layouts take the top-level clock tree to reach neighbouring
+       units within the hold uncertainty of 20 ps.
+     - Port delays are timed against a virtual clock that follows the
+       earliest clock arrival at the unit's own registers. No layout of the
+       whole adapter checks that the tree between units is balanced that
+       well.
    * - Setup slack at the slow corner is small on the reset and APB paths.
      - ``i_rst_n`` arrives 1,000 ps into the cycle and fans out to about
        87,000 flops, and the APB decode into ``hsd_csr`` has failed by up to

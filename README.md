@@ -90,11 +90,67 @@ target that measured it. The specification's target is given beside it.
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 
 Synthesis of the whole design at the ASAP7 slow corner and 400 MHz
-(`make synth`), with every array over 4,096 bits in PDK macros, gave 396,618
-cells, 87,040 registers and 78,841 um2. The worst setup slack between
-registers is -2.6 ps, and -175.6 ps on paths from the reset input, both in
-`hsd_axi`. Every other unit meets the clock. Layout of single units
-(`make pnr`) routed ltsm, sb, credit, csr, tx, rx, align and dll_ctl with no
-router DRC violation and positive setup and hold slack at both corners.
-What failed or was not run is listed in
+(`make synth`), with every array over 4,096 bits in PDK macros, gave 394,796
+cells, 87,040 registers and 78,758 um2. The worst setup slack is -45.5 ps at
+268 endpoints, all in `hsd_axi`, on paths between registers from the ring
+head of `hsd_axi_sub_rd` to its per-ID counts. Every other unit meets the
+clock. What failed or was not run is
+listed in `doc/known_issues.rst`.
+
+### Layout
+
+Each unit is placed and routed on its own by `make pnr` at 400 MHz, with the
+slow corner (WC) for setup and the fast corner (BC) for hold, and `make equiv`
+proves each routed netlist equal to its RTL. Port delays are given against a
+virtual clock that follows the unit's own clock tree, for the reason stated in
+`syn/hsd_top.sdc`. `hsd_axi` and `hsd_msg` are over the 40,000 cells of one
+run and are laid out as the parts listed in the Makefile (`PNR_PARTS_hsd_axi`
+and `PNR_PARTS_hsd_msg`). Parameters are shown where a part is laid out at a
+smaller size than in the adapter.
+
+The table below gives the figures of `make pnr` (cells, area, slack and router
+DRC violations) and `make equiv` (equivalence). Cells include the buffers
+added in layout, and area includes the RAM macros. The targets are no DRC
+violation and no negative slack. `hsd_axi_sub_rd` and `hsd_axi_mgr` fail
+routing, so their runs stop before the final timing.
+
+| Layout top | Part of | Parameters | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalent |
+|---|---|---|---:|---:|---:|---:|---:|---|
+| `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
+| `hsd_ltsm` |  |  | 1,913 | 229 | 730.7 / 1038.0 | 14.0 / 17.0 | 0 | yes |
+| `hsd_dll_ctl` |  |  | 44,511 | 5,949 | 962.8 / 1083.0 | 23.2 / 9.0 | 0 | yes |
+| `hsd_align` |  |  | 42,244 | 5,646 | 861.0 / 1059.4 | 20.1 / 8.7 | 0 | yes |
+| `hsd_lane_map` |  |  | 10,915 | 1,260 | 204.5 / 749.2 | 26.2 / 16.4 | 0 | yes |
+| `hsd_tx` |  |  | 27,500 | 3,526 | 158.3 / 227.3 | 37.4 / 11.3 | 0 | yes |
+| `hsd_rx` |  |  | 27,982 | 3,942 | 652.4 / 959.1 | 30.4 / 11.5 | 0 | yes |
+| `hsd_replay` |  |  | 4,618 + 2 RAM | 6,108 | 176.3 / 271.1 | 19.2 / 13.2 | 0 | yes |
+| `hsd_credit` |  |  | 4,410 | 590 | 43.6 / 211.3 | 30.5 / 13.6 | 0 | yes |
+| `hsd_csr` |  |  | 7,081 | 833 | 629.2 / 980.5 | 22.1 / 17.0 | 0 | yes |
+| `hsd_axi_parse` | hsd_axi |  | 27,586 | 3,570 | 371.4 / 831.4 | 38.4 / 17.2 | 0 | yes |
+| `hsd_axi_sub_wr` | hsd_axi |  | 42,464 + 12 RAM | 6,660 | 31.8 / 149.9 | 27.2 / 12.1 | 0 | yes |
+| `hsd_axi_sub_rd` | hsd_axi |  | | | not reached | not reached | 1,570 | not run |
+| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=16 | | | not reached | not reached | 261 | not run |
+| `hsd_axi_mwq` | hsd_axi |  | 31,888 | 4,637 | 672.7 / 962.4 | 40.3 / 19.3 | 0 | yes |
+| `hsd_axi_egress` | hsd_axi | QUEUE_DEPTH=16 | 33,094 | 4,389 | 110.9 / 217.1 | 29.1 / 13.6 | 0 | yes |
+| `hsd_slot_queue` | hsd_axi, hsd_msg |  | 32,042 | 4,170 | 464.8 / 861.7 | 61.4 / 16.2 | 0 | yes |
+| `hsd_msg_tx` | hsd_msg |  | 4,888 + 12 RAM | 1,660 | 190.8 / 254.0 | 22.7 / 18.4 | 0 | yes |
+| `hsd_msg_stx` | hsd_msg |  | 7,405 + 12 RAM | 2,021 | 175.6 / 232.3 | 17.7 / 13.8 | 0 | yes |
+| `hsd_msg_rx` | hsd_msg |  | 3,877 + 8 RAM | 2,579 | 798.3 / 1036.9 | 26.5 / 20.8 | 0 | yes |
+| `hsd_msg_srx` | hsd_msg |  | 6,045 + 10 RAM | 3,278 | 621.8 / 936.8 | 27.0 / 14.2 | 0 | yes |
+| `hsd_msg_unpack` | hsd_msg |  | 10,008 | 1,351 | 458.2 / 881.9 | 26.1 / 9.1 | 0 | yes |
+
+The proofs of `hsd_credit` and `hsd_axi_egress` let unknown RTL values take
+any value, for the reason given in `doc/known_issues.rst`. A unit is laid
+out again and proved after a change to its RTL by one make call, for example
+`make -k pnr equiv PNR_UNITS='hsd_axi hsd_msg hsd_csr hsd_credit'`.
+
+### Gate level
+
+`make gate-basic` runs `top_basic` with both dies on the synthesized
+full-size netlist, and `make gate-reset` holds one die in reset from unknown
+register state and checks every output that is not data in each of the
+2,000 cycles that follow. Every register of the netlist starts unknown in
+both. All 557,804 checks of `top_basic` and all 44,000 of the reset test
+passed, but both runs fail because the RAM macro models report unknown
+enables at the first clock edge of reset, as listed in
 `doc/known_issues.rst`.
