@@ -16,7 +16,8 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr formal equiv-mutants
+.PHONY: all ci lint test elab mutants coverage model clean training-time drift throughput goodput synth \
+        check-platform pnr equiv gate-basic gate-reset formal equiv-mutants
 
 all: ci
 
@@ -113,26 +114,92 @@ synth: check-platform
 # ----------------------------------------------------------------------------
 # Place and route of each unit at the slow and fast corners (outside CI)
 # ----------------------------------------------------------------------------
-# The units that hold RAM wrappers wait for the macro mapping, and hsd_axi
-# and hsd_msg are also past the size that is laid out whole.
-PNR_UNITS ?= hsd_ltsm hsd_sb hsd_credit hsd_lane_map hsd_csr hsd_tx hsd_rx \
-             hsd_align hsd_dll_ctl
-PNR_OUT   := $(CURDIR)/$(BUILD)/pnr
+# A unit over PNR_MAX_CELLS is laid out as the parts listed for it. A part is
+# a module, with the parameters that its parent passes written after a colon
+# (module:NAME=VALUE,NAME=VALUE) where they differ from its defaults.
+PNR_UNITS     ?= hsd_lane_map hsd_replay hsd_ltsm hsd_sb hsd_tx hsd_rx hsd_align \
+                 hsd_dll_ctl hsd_credit hsd_csr hsd_axi hsd_msg
+PNR_MAX_CELLS := 40000
+PNR_CORES     ?= 3
+PNR_OUT       := $(CURDIR)/$(BUILD)/pnr
+
+# hsd_axi is laid out as its parts. Its manager takes 4-bit IDs and 16-bit
+# addresses, and its two request queues (hsd_axi_mwq) are laid out whole on
+# their own. The egress takes queues of 16 slots in place of 32, and one
+# full-size slot queue stands for the three of the egress and the two of
+# hsd_msg.
+PNR_PARTS_hsd_axi := hsd_axi_parse hsd_axi_sub_wr hsd_axi_sub_rd \
+                     hsd_axi_mgr:AXI_ID_W=4,AXI_ADDR_W=16 hsd_axi_mwq \
+                     hsd_axi_egress:QUEUE_DEPTH=16 hsd_slot_queue
+PNR_PARTS_hsd_msg := hsd_msg_tx hsd_msg_stx hsd_msg_rx hsd_msg_srx hsd_msg_unpack \
+                     hsd_slot_queue
+PNR_RUNS          := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 
 pnr: check-platform
-	status=0; for unit in $(PNR_UNITS); do \
-	  out=$(PNR_OUT)/$$unit; rm -rf $$out; mkdir -p $$out; \
-	  if ! $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 \
-	      $(SYNTH_CMD) $$unit $(RTL_LIST) syn/$(TOP).sdc $$out/syn > $$out/synth.log 2>&1; then \
-	    echo "$$unit: synthesis failed ($$out/synth.log)"; status=1; continue; \
+	mkdir -p $(PNR_OUT)
+	status=0; done_runs=; for run in $(PNR_RUNS); do \
+	  case " $$done_runs " in *" $$run "*) continue;; esac; done_runs="$$done_runs $$run"; \
+	  top=$${run%%:*}; params=$$(echo "$$run" | sed -n 's/^[^:]*://p' | tr ',' ' '); \
+	  out=$(PNR_OUT)/$$top; rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
+	  if ! $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 SYNTH_THREADS=$(PNR_CORES) \
+	      SYNTH_PARAMS="$$params" SYNTH_MAX_CELLS=$(PNR_MAX_CELLS) SYNTH_REFERENCE=1 \
+	      $(SYNTH_CMD) $$top $(RTL_LIST) syn/$(TOP).sdc $$out/syn > $$out/synth.log 2>&1; then \
+	    echo "$$top: synthesis failed ($$out/synth.log)"; status=1; continue; \
 	  fi; \
 	  if ! $(MAKE) -C $$out -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	      DESIGN_NAME=$$unit WORK_HOME=$$out SYNTH_NETLIST_FILES=$$out/syn/$$unit.v \
-	      NUM_CORES=$(JOBS) $(PNR_FLOW_ARGS) finish > $$out/flow.log 2>&1; then \
-	    echo "$$unit: layout failed ($$out/flow.log)"; status=1; continue; \
+	      DESIGN_NAME=$$top WORK_HOME=$$out SYNTH_NETLIST_FILES=$$out/syn/$$top.v \
+	      NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) finish > $$out/flow.log 2>&1; then \
+	    echo "$$top: layout failed ($$out/flow.log)"; status=1; continue; \
 	  fi; \
-	  python3 syn/check_layout.py $$out/logs/asap7/$$unit/base || status=1; \
+	  python3 syn/check_layout.py $$out $$top --params "$$params" \
+	    --minutes $$(( ($$(date +%s) - start + 59) / 60 )) | tee $$out/check.txt; \
+	  test $${PIPESTATUS[0]} -eq 0 || status=1; \
 	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Equivalence of each routed netlist to its RTL (outside CI)
+# ----------------------------------------------------------------------------
+# The packer of hsd_axi_egress can pass an unset carry_end_r into its slot
+# queue. The RTL value is unknown there, and the proof of that part lets it
+# take any value, so its claim excludes that case.
+EQUIV_X_AS_ANY := hsd_axi_egress
+
+equiv: check-platform
+	status=0; done_runs=; for run in $(PNR_RUNS); do \
+	  case " $$done_runs " in *" $$run "*) continue;; esac; done_runs="$$done_runs $$run"; \
+	  top=$${run%%:*}; out=$(PNR_OUT)/$$top; start=$$(date +%s); \
+	  x_as_any=$$(case " $(EQUIV_X_AS_ANY) " in *" $$top "*) echo 1;; *) echo 0;; esac); \
+	  if EQUIV_X_AS_ANY=$$x_as_any $(EQUIV_CMD) $$out $$top $$out/results/asap7/$$top/base/6_final.v $(SLOW_LIBS) $(MACRO_LIBS) \
+	      > $$out/equiv.log 2>&1; then result=PASS; else result="FAIL (exit $$?)"; status=1; fi; \
+	  echo "$$top: equivalence $$result in $$(( $$(date +%s) - start )) s ($$out/equiv.log)" \
+	    | tee $$out/equiv.txt; \
+	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized netlist (outside CI)
+# ----------------------------------------------------------------------------
+# Both dies run the full-size netlist on the kit's cell models, with every
+# register starting unknown.
+GATE_OUT     := $(BUILD)/gate
+GATE_CELLS    = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+GATE_TIMEOUT ?= 14400
+
+$(GATE_OUT)/hsd_top_netlist.sv: $(shell grep -v '^//' $(RTL_LIST)) syn/$(TOP).sdc tools/synth.tcl | check-platform
+	mkdir -p $(GATE_OUT)/syn
+	$(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 SYNTH_KEEP="$(UNITS)" \
+	  $(SYNTH_CMD) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(GATE_OUT)/syn > $(GATE_OUT)/synth.log 2>&1
+	python3 dv/gate/prepare_netlist.py --rtl rtl/$(TOP).sv --netlist $(GATE_OUT)/syn/$(TOP).v \
+	  --top $(TOP) --out $@
+	test -n "$(GATE_CELLS)"
+	printf '%s\n' $(SIM_NETLIST_ARGS) $(GATE_CELLS) > $(GATE_OUT)/cells.f
+
+gate-basic: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
+	python3 dv/run_tests.py --lists dv/gate/tests.list --dpi $(DPI_LIB:.so=) --jobs 1 \
+	  --out $(GATE_OUT)/tests --timeout $(GATE_TIMEOUT) --only '^gate_top_basic$$'
+
+gate-reset: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
+	python3 dv/run_tests.py --lists dv/gate/tests.list --dpi $(DPI_LIB:.so=) --jobs 1 \
+	  --out $(GATE_OUT)/tests --timeout $(GATE_TIMEOUT) --only '^gate_reset$$'
 
 # ----------------------------------------------------------------------------
 # Formal proofs
