@@ -42,6 +42,9 @@ foreach box [env_or SYNTH_BLACKBOXES ""] {
 foreach define [env_or SYNTH_DEFINES ""] {
   lappend rtl_options -define $define
 }
+foreach parameter [env_or SYNTH_PARAMS ""] {
+  lappend rtl_options -parameter $parameter
+}
 read_rtl {*}$rtl_options {*}$sources
 if {[env_or SYNTH_KEEP ""] ne ""} {
   set_keep_hierarchy {*}[env_or SYNTH_KEEP ""]
@@ -53,8 +56,16 @@ if {[env_or SYNTH_RESET ""] ne ""} {
 link_design $top
 read_sdc $sdc
 
+# Reference for the equivalence check, and the stages that guide it
+set synth_options [list -effort [env_or SYNTH_EFFORT medium] -removed $out_dir/$top.removed.rpt]
+if {[env_or SYNTH_REFERENCE 0]} {
+  file mkdir $out_dir/ref
+  write_reference -findings $out_dir/ref/$top.findings $out_dir/ref/$top.ref.v
+  lappend synth_options -stages $out_dir/stages
+}
+
 # Build
-synthesize -effort [env_or SYNTH_EFFORT medium] -removed $out_dir/$top.removed.rpt
+synthesize {*}$synth_options
 write_netlist $out_dir/$top.v
 
 # Reports
@@ -180,6 +191,13 @@ if {$allowed_file ne ""} {
   }
   puts $handle "$found input to output paths, [dict size $buses] input buses checked"
   close $handle
+}
+
+# Fail on a top past the cell limit of one layout run
+set cells [llength [get_cells -hierarchical *]]
+if {[env_or SYNTH_MAX_CELLS 0] > 0 && $cells > [env_or SYNTH_MAX_CELLS 0]} {
+  puts "$top has $cells cells, over the limit of [env_or SYNTH_MAX_CELLS 0]"
+  exit 1
 }
 
 # Fail on negative setup slack and on a path not allowed, once every report
