@@ -15,7 +15,9 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the architecture. They worked concrete cases through it
 (operations that meet on the same state, full queues, errors and resets in
 mid-operation) and recomputed its budgets. A second reading of the plan and
-the requirements added the cases S-1 to S-5. The table below lists each
+the requirements added the cases S-1 to S-5. The cases R-1 to R-5 were found
+by synthesis and by the top-level tests when the reset of the block was
+changed from one input to registered copies per unit. The table below lists each
 failing case with its severity, the fix made to the architecture and the test
 or run that covers it. Tests are named as in their ``tests.list`` files.
 
@@ -137,6 +139,35 @@ or run that covers it. Tests are named as in their ``tests.list`` files.
      - After the sweep both edges of the chosen eye are measured again with the data sampler, in the same pass as the monitor calibration, and the trained centre is taken from that measurement.
      - dll_wide_eye_retrain, train_drift_edge, top_drift
 
+   * - R-1
+     - ``i_rst_n`` reaches about 87,000 flops and the AXI ready outputs use it as logic. A reset that arrives 1,000 ps into the cycle misses 400 MHz by 175 ps, and the block has a combinational path from an input port to its output ports.
+     - Serious
+     - The reset is registered once at the top and copied per unit. Every ready, credit and PREADY output is qualified by a port-enable register that the unit's own reset clears, and synthesis fails on any path from an input port to an output port.
+     - make synth, top_first_access, axi_first_access, msg_first_access, csr_first_access
+
+   * - R-2
+     - With the reset registered, a request presented in the first cycle after ``i_rst_n`` rises is taken at edge R+1, while the AXI unit is still in reset, and is lost.
+     - Serious
+     - The port enables leave reset one edge after the units, so the first transfer on any port completes at edge R+3.
+     - top_first_access, top_first_access_mid_a, top_first_access_mid_b, axi_first_access
+
+   * - R-3
+     - The fabric is reset by the same ``i_rst_n`` and drops AWVALID or presents a B response without a request at edge F, two edges before the units are reset. The design's protocol assertions report a fault that the specification allows.
+     - Minor
+     - The specification lets the fabric abandon its protocol from edge F, and every input-protocol assertion is excused when a unit reset follows within two edges.
+     - axi_fabric_reset_lead, csr_abandon, msg_first_access, top_reset_a, top_reset_b
+
+   * - R-4
+     - A message presented before the fabric's first credit is queued, and the fabric still receives 8 credits of its class, so 9 messages meet 8 entries and the order of that class breaks.
+     - Serious
+     - A message of a class without a held credit is dropped and counted in MSG_DISCARD.
+     - msg_first_access, top_first_access_mid_a
+
+   * - R-5
+     - An egress credit pulse sampled at edge R+1 is counted, so the fabric's credit count and the adapter's differ by one after every reset.
+     - Moderate
+     - Credit pulses count from edge R+2, when the message unit leaves reset, and the specification says so.
+     - top_first_access, msg_first_access
 
 Budgets
 =======
