@@ -13,18 +13,29 @@ module fakeram7_64x256 (
 
   logic [255:0] mem [64];
 
-  // Read data is held through a write and through idle cycles
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      else rd_out <= mem[addr_in];
-    end
-  end
+  // Read data is held through a write and through idle cycles. An unknown
+  // control leaves every word and the read data unknown, as the silicon
+  // would, and it is an error from edge +ram_check_edge on (the first edge
+  // by default). A gate-level run from unknown state sets a later edge,
+  // because the controls stay unknown until the reset reaches the registers
+  // that drive them.
+  int unsigned check_edge = 1;
+  int unsigned edges      = 0;
 
-  // Unknown controls
+  initial void'($value$plusargs("ram_check_edge=%d", check_edge));
+
   always @(posedge clk) begin
-    if ($isunknown(ce_in) || (ce_in === 1'b1 && $isunknown({we_in, addr_in})))
-      $error("fakeram7_64x256: unknown enable or address");
+    edges++;
+    if ($isunknown(ce_in) || (ce_in === 1'b1 && $isunknown({we_in, addr_in}))) begin
+      if (edges >= check_edge) $error("fakeram7_64x256: unknown enable or address");
+      foreach (mem[i]) mem[i] <= 'x;
+      rd_out <= 'x;
+    end else begin
+      if (ce_in) begin
+        if (we_in) mem[addr_in] <= wd_in;
+        else rd_out <= mem[addr_in];
+      end
+    end
   end
 
 endmodule
