@@ -982,6 +982,50 @@ module tb_hsd_csr;
     test_reset_values();
   endtask
 
+  // The master is reset with the unit and may abandon an access at random at
+  // the two edges before the unit reset. Nothing it does there may be flagged.
+  task automatic test_abandon();
+    logic [31:0] got;
+    bit err;
+    repeat (40) begin
+      @(posedge clk);
+      #1;
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = $urandom;
+      paddr   = ($urandom % 2) ? 16'h8000 | (16'($urandom) & 16'h7FFC) : A_EYE_CFG;
+      pwdata  = $urandom;
+      pstrb   = 4'hF;
+      @(posedge clk);
+      #1;
+      penable = 1'b1;
+      repeat ($urandom % 6) begin
+        @(posedge clk);
+        #1;
+      end
+      repeat (1 + $urandom % 2) begin
+        psel    = $urandom;
+        penable = $urandom;
+        pwrite  = $urandom;
+        paddr   = $urandom;
+        @(posedge clk);
+        #1;
+      end
+      rst_n   = 1'b0;
+      psel    = 1'b0;
+      penable = 1'b0;
+      repeat (4) @(posedge clk);
+      #1;
+      checks++;
+      if (pready !== 1'b0) fail("PREADY high in reset");
+      rst_n = 1'b1;
+      model_reset();
+    end
+    rd(A_EYE_CFG, got, err);
+    checks++;
+    if (got !== 32'h8 || err) fail($sformatf("read after abandoned accesses: %h error %0d", got, err));
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1032,6 +1076,7 @@ module tb_hsd_csr;
     if (test_name == "collide" || test_name == "all") test_collide();
     if (test_name == "reset_mid" || test_name == "all") test_reset_mid();
     if (test_name == "first_access" || test_name == "all") test_first_access();
+    if (test_name == "abandon" || test_name == "all") test_abandon();
 
     repeat (5) @(posedge clk);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
