@@ -18,6 +18,7 @@ module tb_hsd_msg_first;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic link_active = 1'b1;
 
   always #5 clk = !clk;
 
@@ -75,7 +76,7 @@ module tb_hsd_msg_first;
     .o_st_rx_tkeep       (st_rx_tkeep),
     .o_st_rx_tlast       (st_rx_tlast),
     .i_link_up           (1'b1),
-    .i_link_active       (1'b1),
+    .i_link_active       (link_active),
     .i_link_clear        (1'b0),
     .o_egr_valid         (egr_valid),
     .o_egr_more          (egr_more),
@@ -311,6 +312,36 @@ module tb_hsd_msg_first;
           expect_true(e.data === delivered[i].data, $sformatf("class %0d message data differs", c));
         end
       end
+    end
+
+    // The fabric is reset with the unit and may drop TVALID before TREADY, or
+    // pulse credits at random, at the two edges before the unit reset.
+    // Nothing it does there may be flagged. TREADY is held low by the link.
+    repeat (20) begin
+      @(negedge clk);
+      #1;
+      link_active   = 1'b0;
+      st_tx_tvalid  = 1'b1;
+      st_tx_tdata   = pattern($urandom);
+      st_tx_tkeep   = '1;
+      st_tx_tlast   = 1'b1;
+      msg_rx_credit = '0;
+      repeat (1 + $urandom % 4) @(negedge clk);
+      #1;
+      repeat (1 + $urandom % 2) begin
+        st_tx_tvalid  = $urandom;
+        msg_rx_credit = 4'($urandom);
+        @(negedge clk);
+        #1;
+      end
+      rst_n         = 1'b0;
+      st_tx_tvalid  = 1'b0;
+      msg_rx_credit = '0;
+      repeat (4) @(negedge clk);
+      #1;
+      expect_true(st_tx_tready === 1'b0 && msg_tx_credit === '0, "ready or credit in reset");
+      rst_n       = 1'b1;
+      link_active = 1'b1;
     end
 
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
