@@ -16,11 +16,11 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint test elab mutants model clean training-time drift throughput goodput synth check-platform pnr formal
+.PHONY: all ci lint test elab mutants coverage model clean training-time drift throughput goodput synth check-platform pnr formal
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -62,6 +62,13 @@ MUTANT_UNITS ?= hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx
 
 mutants: $(DPI_LIB)
 	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS),@echo "mutants: no unit enabled")
+
+# ----------------------------------------------------------------------------
+# Line and branch coverage in Verilator, and the top-level cover points
+# ----------------------------------------------------------------------------
+coverage: $(DPI_LIB)
+	python3 dv/coverage/run.py --lists $(TEST_LISTS) --dpi $(DPI_LIB) --jobs $(JOBS) \
+	  --out $(BUILD)/coverage $(if $(ONLY),--only '$(ONLY)')
 
 # ----------------------------------------------------------------------------
 # Elaboration check
