@@ -14,6 +14,7 @@ localparam logic [15:0] REG_CRC_ERR = 16'h0080;
 localparam logic [15:0] REG_REPLAY = 16'h0094;
 localparam logic [15:0] REG_RETRAIN = 16'h009C;
 localparam logic [15:0] REG_LINK_DOWN = 16'h00A4;
+localparam logic [15:0] REG_SB_RETRY = 16'h00AC;
 localparam logic [15:0] REG_AXI_DISCARD = 16'h00B4;
 localparam logic [15:0] REG_MSG_DISCARD = 16'h00B8;
 localparam logic [15:0] REG_ST_DISCARD = 16'h00BC;

@@ -110,6 +110,7 @@ class hsd_tb_cfg;
   // Error injection
   real flit_error_rate = 0.0;
   int  dead_lane = 5;
+  int  second_dead_lane = -1;
 
   // Saturation and measurement
   bit          saturate = 0;
@@ -125,6 +126,8 @@ class hsd_tb_cfg;
     if ($value$plusargs("MEASURE=%d", value)) measure_cycles = value;
     if ($value$plusargs("ID_POOL=%d", value)) id_pool = value;
     if ($value$plusargs("DEAD_LANE=%d", value)) dead_lane = value;
+    if ($value$plusargs("SECOND_DEAD_LANE=%d", value)) second_dead_lane = value;
+    if ($value$plusargs("BLOCK_CLASS=%d", value)) msg_block_class = value;
     if ($value$plusargs("FLIT_ERROR_RATE=%f", flit_error_rate)) begin
       tb_note($sformatf("flit error rate %g", flit_error_rate));
     end

@@ -1122,13 +1122,35 @@ module tb_top;
     round_trip_report("half_width");
   endtask
 
-  // A lane of direction A to B dies under saturated traffic
+  // A lane of direction A to B dies under saturated traffic and is repaired
+  // by a retrain, without a link-down
+  task automatic kill_lane(input int lane, inout phy_mask_t good[2]);
+    logic   [31:0] data;
+    bit            reached;
+    longint        died;
+    u_channel.set_lane_dead(0, lane);
+    good[0][lane] = 1'b0;
+    died = g_cycle;
+    tb_note($sformatf("lane %0d of direction A to B dead", lane));
+
+    wait_state(1, 1'b0, 20_000, reached, data);
+    tb_check(reached, "die 1 did not leave the active state after losing a lane");
+    if (reached) begin
+      $display("RESULT lane_loss_detect %0d cycles", g_cycle - died);
+      tb_check(data[4], $sformatf("die 1: LINK_STATUS reads %h in the retrain, LINK_UP low",
+                                  data));
+      wait_state(1, 1'b1, 150_000, reached, data);
+      tb_check(reached, "die 1 did not return to the active state after the retrain");
+      $display("RESULT lane_repair %0d cycles from lane death to active", g_cycle - died);
+    end
+    wait_cycles(1_000);
+    check_lane_maps(good);
+  endtask
+
   task automatic test_lane_death();
     phy_mask_t          good [2];
     logic        [31:0] data;
-    bit                 reached;
     longint unsigned    bytes[2];
-    longint             died;
     good = '{default: '1};
     saturate();
     cfg.max_len = 63;
@@ -1143,23 +1165,11 @@ module tb_top;
       saturate_traffic();
       begin
         wait_cycles(5_000);
-        u_channel.set_lane_dead(0, cfg.dead_lane);
-        good[0][cfg.dead_lane] = 1'b0;
-        died = g_cycle;
-        tb_note($sformatf("lane %0d of direction A to B dead", cfg.dead_lane));
-
-        wait_state(1, 1'b0, 20_000, reached, data);
-        tb_check(reached, "die 1 did not leave the active state after losing a lane");
-        if (reached) begin
-          $display("RESULT lane_loss_detect %0d cycles", g_cycle - died);
-          tb_check(data[4], $sformatf("die 1: LINK_STATUS reads %h in the retrain, LINK_UP low",
-                                      data));
-          wait_state(1, 1'b1, 150_000, reached, data);
-          tb_check(reached, "die 1 did not return to the active state after the retrain");
-          $display("RESULT lane_repair %0d cycles from lane death to active", g_cycle - died);
+        kill_lane(cfg.dead_lane, good);
+        if (cfg.second_dead_lane >= 0) begin
+          wait_cycles(2_000);
+          kill_lane(cfg.second_dead_lane, good);
         end
-        wait_cycles(1_000);
-        check_lane_maps(good);
         for (int d = 0; d < 2; d++) begin
           read_reg(d, REG_RETRAIN, data);
           $display("RESULT retrains die %0d %0d", d, data);
@@ -1177,6 +1187,134 @@ module tb_top;
           tb_check(u_channel.mon_replays[d] > 0, $sformatf(
                    "dir %0d: no replay seen on the wire after the retrain", d));
         end
+        gen_stop = 1'b1;
+      end
+    join
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Flit errors, a CRC burst and a lost sideband response
+  // --------------------------------------------------------------------------
+  // Waits for the flit monitor to finish a data flit numbered seq
+  task automatic wait_data_flit(input int dir, input int seq);
+    longint unsigned seen;
+    flit_hdr_t       hdr;
+    do begin
+      seen = u_channel.mon_flits[dir];
+      while (u_channel.mon_flits[dir] == seen) @(posedge clk);
+      hdr = flit_hdr_t'(u_channel.mon_last_flit[dir][8*240+:32]);
+    end while (!(hdr.is_data && int'(hdr.seq) == seq));
+  endtask
+
+  // About 23 flipped bits over the next 4 cycles, enough to break one flit
+  task automatic corrupt_next_flit(input int dir);
+    u_channel.set_ber(dir, 0.01);
+    wait_cycles(4);
+    u_channel.set_ber(dir, 0.0);
+  endtask
+
+  // Random flit errors at the plusarg's rate, then flits broken just before
+  // number 255 so that each replay runs across the wrap, with a second error
+  // in each replay. A burst of errors then forces a retrain, and last a remote
+  // read loses its response frame, so the request is resent and answered again.
+  task automatic test_replay_errors();
+    logic            [31:0] data;
+    bit                     reached;
+    longint unsigned        replays;
+    saturate();
+    cfg.max_len = 63;
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    for (int d = 0; d < 2; d++) begin
+      read_reg(d, REG_REPLAY, data);
+      read_reg(d, REG_RETRAIN, data);
+    end
+    fork
+      saturate_traffic();
+      begin
+        wait_cycles(2_000);
+        for (int d = 0; d < 2; d++) u_channel.set_flit_error_rate(d, cfg.flit_error_rate);
+        wait_cycles(cfg.measure_cycles);
+        for (int d = 0; d < 2; d++) u_channel.set_flit_error_rate(d, 0.0);
+
+        for (int round = 0; round < 4; round++) begin
+          for (int dir = 0; dir < 2; dir++) begin
+            wait_data_flit(dir, 250);
+            replays = u_channel.mon_replays[dir];
+            corrupt_next_flit(dir);
+            while (u_channel.mon_replays[dir] == replays) @(posedge clk);
+            corrupt_next_flit(dir);
+          end
+        end
+        wait_cycles(2_000);
+        for (int d = 0; d < 2; d++) begin
+          read_reg(d, REG_REPLAY, data);
+          $display("RESULT replays die %0d %0d", d, data);
+          tb_check(data >= 4, $sformatf("die %0d: %0d replays for 8 broken flits", d, data));
+        end
+
+        u_channel.set_flit_error_rate(0, 0.2);
+        wait_state(1, 1'b0, 20_000, reached, data);
+        u_channel.set_flit_error_rate(0, 0.0);
+        tb_check(reached, "die 1 did not retrain under a burst of flit errors");
+        wait_link_up();
+        wait_cycles(2_000);
+        for (int d = 0; d < 2; d++) begin
+          read_reg(d, REG_RETRAIN, data);
+          $display("RESULT retrains die %0d %0d", d, data);
+          tb_check(data >= 1, $sformatf("die %0d: no retrain after the error burst", d));
+          read_reg(d, REG_LINK_DOWN, data);
+          tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after the retrain", d, data));
+        end
+
+        u_channel.corrupt_sideband(1, 1);
+        read_reg(0, REMOTE_WINDOW | REG_ID, data);
+        tb_check(data == ID_VALUE, $sformatf("partner ID reads %h after a lost response", data));
+        read_reg(0, REG_SB_RETRY, data);
+        tb_check(data >= 1, $sformatf("SB_RETRY reads %0d after a lost response", data));
+        wait_cycles(2_000);
+        gen_stop = 1'b1;
+      end
+    join
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Drift to the end of the code range under traffic
+  // --------------------------------------------------------------------------
+  // Lane 3 of direction A to B gets an eye 40 codes wide with copies centred
+  // at codes 30 and 94. Training takes the copy at 94, whose upper edge is
+  // about 12 codes from the range end, and the eye then drifts up by one
+  // code per 2,048 cycles until the tracking asks for a retrain.
+  task automatic test_drift_retrain();
+    logic   [31:0] data;
+    bit            reached;
+    longint        start;
+    wait_configured();
+    u_channel.set_eye(0, 3, 30, 40);
+    wait_link_up();
+    env.watch_stall = 1'b1;
+    for (int d = 0; d < 2; d++) read_reg(d, REG_RETRAIN, data);
+    fork
+      traffic(1_000_000, 1_000_000, 1_000_000);
+      begin
+        wait_cycles(2_000);
+        u_channel.set_drift(0, 3, 2_048, 1);
+        start = g_cycle;
+        wait_state(1, 1'b0, 80_000, reached, data);
+        tb_check(reached, "die 1 did not retrain with its eye drifting to the range end");
+        $display("RESULT drift_retrain %0d cycles after the drift started", g_cycle - start);
+        u_channel.set_drift(0, 3, 0, 0);
+        wait_link_up();
+        wait_cycles(2_000);
+        for (int d = 0; d < 2; d++) begin
+          read_reg(d, REG_RETRAIN, data);
+          tb_check(data >= 1, $sformatf("die %0d: RETRAIN reads %0d after the drift", d, data));
+          read_reg(d, REG_LINK_DOWN, data);
+          tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after the drift", d, data));
+          read_reg(d, REG_CRC_ERR, data);
+          $display("RESULT crc_errors die %0d %0d", d, data);
+        end
+        wait_cycles(4_000);
         gen_stop = 1'b1;
       end
     join
@@ -1228,22 +1366,24 @@ module tb_top;
     join_none
 
     case (cfg.test_name)
-      "basic":        test_basic();
-      "axi_bursts":   test_axi_bursts();
-      "axi_order":    test_axi_order();
-      "axi_latency":  test_axi_latency();
-      "msg_block":    test_msg_block();
-      "stream_keep":  test_stream_keep();
-      "first_access": test_first_access();
-      "reset_a":      test_reset(0);
-      "reset_b":      test_reset(1);
-      "retrain":      test_retrain();
-      "throughput":   test_throughput();
-      "goodput":      test_goodput();
-      "round_trip":   test_round_trip();
-      "half_width":   test_half_width();
-      "lane_death":   test_lane_death();
-      default:        $fatal(1, "unknown test %s", cfg.test_name);
+      "basic":         test_basic();
+      "axi_bursts":    test_axi_bursts();
+      "axi_order":     test_axi_order();
+      "axi_latency":   test_axi_latency();
+      "msg_block":     test_msg_block();
+      "stream_keep":   test_stream_keep();
+      "first_access":  test_first_access();
+      "reset_a":       test_reset(0);
+      "reset_b":       test_reset(1);
+      "retrain":       test_retrain();
+      "throughput":    test_throughput();
+      "goodput":       test_goodput();
+      "round_trip":    test_round_trip();
+      "half_width":    test_half_width();
+      "lane_death":    test_lane_death();
+      "replay_errors": test_replay_errors();
+      "drift_retrain": test_drift_retrain();
+      default:         $fatal(1, "unknown test %s", cfg.test_name);
     endcase
     finish_test();
   end
