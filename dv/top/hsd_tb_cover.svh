@@ -127,6 +127,7 @@ longint unsigned cov_drift_at_up  [2];
 bit              cov_link_prev    [2];
 bit              cov_rst_prev     [2];
 bit              cov_retraining   [2];
+int              cov_cause        [2];
 longint          cov_sw_retrain_at[2];
 int unsigned     cov_aborts       [2];
 int unsigned     cov_blocked_run  [2][4];
@@ -155,6 +156,7 @@ initial begin
     cov_link_prev[d]     = 1'b0;
     cov_rst_prev[d]      = 1'b0;
     cov_retraining[d]    = 1'b0;
+    cov_cause[d]         = -1;
     cov_sw_retrain_at[d] = -1_000_000;
     cov_aborts[d]        = 0;
     cov_sb_clk_prev[d]   = 1'b0;
@@ -297,17 +299,25 @@ function automatic void cov_stream(input int dir);
 endfunction
 
 // ----------------------------------------------------------------------------
-// Retrain causes, judged from what the channel and the APB port saw before it
+// Retrain causes
 // ----------------------------------------------------------------------------
-function automatic void cov_retrain_report(input int d);
+// Judged when o_link_up falls, from what the channel and the APB port saw
+// before it, and counted once the die's RETRAIN report shows that the fall
+// was a retrain and not a link-down.
+function automatic int cov_retrain_cause(input int d);
   int rx;
   rx = cov_rx_dir(d);
-  if (cov_retraining[1-d]) cover_event[CP_RETRAIN_PARTNER] = 1'b1;
-  else if (g_cycle - cov_sw_retrain_at[d] < CP_SW_RETRAIN_CYCLES)
-    cover_event[CP_RETRAIN_SOFTWARE] = 1'b1;
-  else if (cov_lane_lost(rx)) cover_event[CP_RETRAIN_LANE_LOSS] = 1'b1;
-  else if (cov_recent_hits(rx) >= CP_BURST_COUNT) cover_event[CP_RETRAIN_CRC_BURST] = 1'b1;
-  else if (u_channel.drift_moves[rx] != cov_drift_at_up[rx]) cover_event[CP_RETRAIN_DRIFT] = 1'b1;
+  if (cov_retraining[1-d]) return CP_RETRAIN_PARTNER;
+  if (g_cycle - cov_sw_retrain_at[d] < CP_SW_RETRAIN_CYCLES) return CP_RETRAIN_SOFTWARE;
+  if (cov_lane_lost(rx)) return CP_RETRAIN_LANE_LOSS;
+  if (cov_recent_hits(rx) >= CP_BURST_COUNT) return CP_RETRAIN_CRC_BURST;
+  if (u_channel.drift_moves[rx] != cov_drift_at_up[rx]) return CP_RETRAIN_DRIFT;
+  return -1;
+endfunction
+
+function automatic void cov_retrain_report(input int d);
+  if (cov_cause[d] >= 0) cover_event[cov_cause[d]] = 1'b1;
+  cov_cause[d]      = -1;
   cov_retraining[d] = 1'b1;
 endfunction
 
@@ -411,6 +421,7 @@ function automatic void cov_die(input int d);
     cov_state(0);
     cov_retraining[d] = 1'b0;
   end
+  if (!link && cov_link_prev[d]) cov_cause[d] = cov_retrain_cause(d);
   if (link && !cov_link_prev[d]) begin
     cov_state(7);
     cov_retraining[d]   = 1'b0;
