@@ -23,6 +23,31 @@ BUILD_THREADS = 4
 
 
 # ----------------------------------------------------------------------------
+# Processes
+# ----------------------------------------------------------------------------
+# Runs a command into a log and returns its exit code and the processor time
+# of it and its children, or exit -1 past the timeout.
+def run_logged(command, log_path, timeout=None):
+    start = time.monotonic()
+    with open(log_path, 'w') as log:
+        log.write(' '.join(command) + '\n')
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if timeout is not None and time.monotonic() - start > timeout:
+                process.kill()
+                pid, status, usage = os.wait4(process.pid, 0)
+                process.returncode = -1
+                return -1, usage.ru_utime + usage.ru_stime
+            time.sleep(0.1)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+# ----------------------------------------------------------------------------
 # Testbenches and tests
 # ----------------------------------------------------------------------------
 def bench_name(test):
@@ -52,6 +77,7 @@ class Runner:
         self.results = {}
         self.builds = {}
         self.durations = {}
+        self.cpu = {}
         path = os.path.join(self.out, 'durations.json')
         if os.path.exists(path):
             with open(path) as handle:
@@ -68,15 +94,13 @@ class Runner:
                     '-LDFLAGS', f'{dpi} -Wl,-rpath,{os.path.dirname(dpi)} -lz'])
         log_path = os.path.join(bench_dir, 'build.log')
         start = time.monotonic()
-        with open(log_path, 'w') as log:
-            log.write(' '.join(command) + '\n')
-            log.flush()
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+        code, cpu = run_logged(command, log_path)
         elapsed = time.monotonic() - start
         binary = os.path.join(bench_dir, 'obj', 'sim')
         ok = code == 0 and os.path.exists(binary)
         with self.lock:
             self.builds[bench] = (ok, elapsed, log_path)
+            self.cpu['build:' + bench] = (cpu, threads)
         print(f'{"BUILT" if ok else "BUILD FAILED":20s} {bench:40s} {elapsed:7.1f} s'
               f'{"" if ok else "  [" + log_path + "]"}', flush=True)
         return ok, binary
@@ -89,16 +113,12 @@ class Runner:
         command = [binary] + run_args(test) + [f'+verilator+coverage+file+{data_path}']
         start = time.monotonic()
         reason = None
-        try:
-            with open(log_path, 'w') as log:
-                log.write(' '.join(command) + '\n')
-                log.flush()
-                code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                      timeout=self.options.timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = -1
+        code, cpu = run_logged(command, log_path, self.options.timeout)
+        if code == -1:
             reason = f'wall-clock limit of {self.options.timeout} s'
         elapsed = time.monotonic() - start
+        with self.lock:
+            self.cpu[test['name']] = (cpu, 1)
         with open(log_path, errors='replace') as log:
             text = log.read()
         passed = code == 0 and re.search(r'^TEST PASSED', text, re.M) is not None
@@ -211,6 +231,41 @@ class Scheduler:
 
 
 # ----------------------------------------------------------------------------
+# Wall time on a quiet machine
+# ----------------------------------------------------------------------------
+# Replays the schedule with each job lasting its processor time, a build
+# counted at half its processor time for its parallel compile. A loaded
+# machine stretches the measured wall time, which this leaves out.
+def estimate_wall(cpu, tests, slots):
+    benches = {}
+    for test in tests:
+        benches.setdefault(bench_name(test), []).append(test['name'])
+    build_slots = min(BUILD_THREADS, slots)
+    ready = []
+    for bench, names in benches.items():
+        if 'build:' + bench not in cpu:
+            return None
+        length = cpu['build:' + bench][0] / 2
+        longest = max((cpu[n][0] for n in names if n in cpu), default=0.0)
+        heapq.heappush(ready, (-(length + longest), bench, build_slots, length))
+    now = 0.0
+    free = slots
+    running = []
+    while ready or running:
+        while ready and ready[0][2] <= free:
+            _, name, need, length = heapq.heappop(ready)
+            free -= need
+            heapq.heappush(running, (now + length, name, need))
+        end, name, need = heapq.heappop(running)
+        now = end
+        free += need
+        for test in benches.get(name, []):
+            if test in cpu:
+                heapq.heappush(ready, (-cpu[test][0], test, 1, cpu[test][0]))
+    return now
+
+
+# ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 def main():
@@ -268,7 +323,12 @@ def main():
                            partial=options.only is not None)
 
     if not options.report_only:
-        print(f'coverage run: {len(tests)} tests on {options.jobs} jobs in {wall:.0f} s wall time')
+        processor = sum(value[0] for value in runner.cpu.values())
+        print(f'coverage run: {len(tests)} tests on {options.jobs} jobs in {wall:.0f} s wall time, '
+              f'{processor:.0f} s of processor time')
+        quiet = estimate_wall(runner.cpu, tests, 8)
+        if quiet is not None:
+            print(f'estimated wall time on 8 quiet cores: {quiet:.0f} s')
     if known_failed:
         print(f'failed, listed as known issues: {" ".join(sorted(known_failed))}')
     if failed:
