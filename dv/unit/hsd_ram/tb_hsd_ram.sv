@@ -368,8 +368,9 @@ module tb_hsd_ram;
   localparam int unsigned SIZES_1R1W = 14;
   localparam int unsigned CHECKERS   = SIZES_1P + SIZES_1R1W;
 
-  // DEPTH, WIDTH
-  localparam int unsigned SIZE_1P [SIZES_1P][2] = '{
+  // DEPTH, WIDTH. Packed, because Verilator takes no element of an unpacked
+  // parameter array as a constant.
+  localparam bit [0:SIZES_1P-1][0:1][31:0] SIZE_1P = '{
     '{256, 512},  // replay buffer
     '{ 64, 128},  // narrow macro
     '{512, 300},  // two banks, partial column
@@ -377,7 +378,7 @@ module tb_hsd_ram;
     '{ 16,  64}   // flops
   };
 
-  localparam int unsigned SIZE_1R1W [SIZES_1R1W][2] = '{
+  localparam bit [0:SIZES_1R1W-1][0:1][31:0] SIZE_1R1W = '{
     '{128, 577},  // stream receive queue
     '{128, 512},  // message receive queue, write data queue
     '{ 32, 512},  // message queues, beat buffers
