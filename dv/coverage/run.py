@@ -20,6 +20,7 @@ import points  # noqa: E402
 VERILATOR_FLAGS = ['--binary', '--timing', '--assert', '--coverage-line', '--coverage-user',
                    '-Wno-fatal', '-Wno-lint', '-Wno-style', '-Wno-WIDTH']
 BUILD_THREADS = 4
+LARGE_FILES_MK = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'large_files.mk')
 
 
 # ----------------------------------------------------------------------------
@@ -27,12 +28,12 @@ BUILD_THREADS = 4
 # ----------------------------------------------------------------------------
 # Runs a command into a log and returns its exit code and the processor time
 # of it and its children, or exit -1 past the timeout.
-def run_logged(command, log_path, timeout=None):
+def run_logged(command, log_path, timeout=None, env=None):
     start = time.monotonic()
     with open(log_path, 'w') as log:
         log.write(' '.join(command) + '\n')
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env)
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
@@ -94,7 +95,8 @@ class Runner:
                     '-LDFLAGS', f'{dpi} -Wl,-rpath,{os.path.dirname(dpi)} -lz'])
         log_path = os.path.join(bench_dir, 'build.log')
         start = time.monotonic()
-        code, cpu = run_logged(command, log_path)
+        env = dict(os.environ, MAKEFILES=LARGE_FILES_MK)
+        code, cpu = run_logged(command, log_path, env=env)
         elapsed = time.monotonic() - start
         binary = os.path.join(bench_dir, 'obj', 'sim')
         ok = code == 0 and os.path.exists(binary)
