@@ -239,6 +239,7 @@ module tb_hsd_tx;
 
   bit              pre_d = 1'b0;
   beat_idx_t       pre_idx_d = '0;
+  bit              clear_d = 1'b0;
   longint unsigned last_pre = 0;
   beat_idx_t       next_idx = '0;
   bit              in_flit = 1'b0;
@@ -263,8 +264,11 @@ module tb_hsd_tx;
       next_idx = '0;
     end
 
-    // Beat 3 takes the credit field and carries the NAK
-    if (cred_taken != (pre_d && pre_idx_d == 2'd3)) fail("credit field taken outside beat 3");
+    // Beat 3 takes the credit field and carries the NAK. A link clear in the
+    // cycle of its pre pulse drops the beat.
+    if (cred_taken != (pre_d && pre_idx_d == 2'd3 && !clear_d)) begin
+      fail("credit field taken outside beat 3");
+    end
     if (nak_sent != (cred_taken && nak_req)) fail("NAK sent does not follow beat 3");
     if (cred_taken) begin
       flit_hdr_t h;
@@ -278,6 +282,7 @@ module tb_hsd_tx;
     if (egr_take != '0 || new_beat_valid) fail("null mode took a chunk");
     pre_d     = beat_pre;
     pre_idx_d = beat_pre_idx;
+    clear_d   = link_clear;
   endtask
 
   // ==========================================================================
