@@ -938,6 +938,13 @@ module tb_train;
     link_checks("after the reset");
   endtask
 
+  // Shared with the counter polling that test_drift forks. They are static
+  // because Verilator gives a forked process its own copy of the automatic
+  // variables of the task that forks it.
+  bit drift_polling;
+  bit drift_polled;
+  int drift_crc_total[NUM_DIES];
+
   task automatic test_drift(bit near_end);
     int              cycles;
     int              worst;
@@ -945,10 +952,7 @@ module tb_train;
     longint unsigned ends     [       2];
     int unsigned     errors;
     longint unsigned moves;
-    bit              polling;
-    bit              polled;
     bit              was_up;
-    int              crc_total[NUM_DIES];
 
     if (near_end) begin
       // Wide eyes whose chosen copy drifts toward code 0
@@ -988,18 +992,18 @@ module tb_train;
       int unused;
       read_counter(die, REG_CRC_ERR, unused);
       read_counter(die, REG_RETRAIN, unused);
-      crc_total[die] = 0;
+      drift_crc_total[die] = 0;
     end
     cycles  = $test$plusargs("long") ? 200_000 : 104_000;
     worst   = 0;
     lost    = 0;
 
     // CRC error counters polled, so that errors can be placed against retrains
-    polling = 1'b1;
-    polled  = 1'b0;
+    drift_polling = 1'b1;
+    drift_polled  = 1'b0;
     fork
       begin
-        while (polling) begin
+        while (drift_polling) begin
           repeat (POLL_CYCLES) @(posedge clk);
           for (int die = 0; die < NUM_DIES; die++) begin
             int count;
@@ -1007,10 +1011,10 @@ module tb_train;
             if (count > 0) begin
               $display("cycle %0d: die %0d counted %0d CRC errors", cycle, die, count);
             end
-            crc_total[die] += count;
+            drift_crc_total[die] += count;
           end
         end
-        polled = 1'b1;
+        drift_polled = 1'b1;
       end
     join_none
 
@@ -1050,8 +1054,8 @@ module tb_train;
         end
       end
     end
-    polling = 1'b0;
-    wait (polled);
+    drift_polling = 1'b0;
+    wait (drift_polled);
 
     $display("RESULT drift over %0d cycles: worst code error %0d, %0d cycles not active, %0d %s",
              cycles, worst, lost, u_channel.drift_moves[0] + u_channel.drift_moves[1],
@@ -1070,7 +1074,7 @@ module tb_train;
       int retrains;
       read_counter(die, REG_CRC_ERR, crc_errors);
       read_counter(die, REG_RETRAIN, retrains);
-      crc_errors += crc_total[die];
+      crc_errors += drift_crc_total[die];
       $display("RESULT drift die %0d: %0d CRC errors, %0d retrains", die, crc_errors, retrains);
       check(crc_errors == 0, $sformatf(
             "die %0d counted %0d CRC errors during drift", die, crc_errors));
