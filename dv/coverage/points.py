@@ -77,8 +77,9 @@ def unit_of(path):
 # ----------------------------------------------------------------------------
 # Each row: file, line, kind, text found on that line, reason. The text
 # guards against the row drifting when the file changes. Kinds: line (the
-# line), branch (every branch point on the line) and region (every point from
-# an `ifndef SYNTHESIS line to its `endif).
+# line), branch (every branch point on the line), region (every point from
+# an `ifndef SYNTHESIS line to its `endif) and function (every point from a
+# function's first line to its endfunction).
 def read_exclusions(path):
     rows = []
     with open(path) as handle:
@@ -89,7 +90,7 @@ def read_exclusions(path):
             fields = line.split('\t')
             fields = [f.strip() for f in fields if f.strip()]
             if (len(fields) != 5 or not fields[1].isdigit() or
-                    fields[2] not in ('line', 'branch', 'region')):
+                    fields[2] not in ('line', 'branch', 'region', 'function')):
                 raise InputError(f'{path}:{number}: unparsed exclusion')
             file_name, line_no, kind, text, reason = fields
             if len(reason.split()) < 3:
@@ -105,6 +106,10 @@ def read_exclusions(path):
                 last = region_end(source_text, int(line_no))
                 if last is None:
                     raise InputError(f'{path}:{number}: no `endif closes the region')
+            if kind == 'function':
+                last = function_end(source_text, int(line_no))
+                if last is None:
+                    raise InputError(f'{path}:{number}: no endfunction closes the function')
             rows.append({'file': os.path.normpath(file_name), 'line': int(line_no), 'last': last,
                          'kind': kind, 'text': text, 'reason': reason, 'row': number, 'used': 0})
     return rows
@@ -122,6 +127,13 @@ def region_end(source_text, first):
             depth -= 1
             if depth == 0:
                 return number
+    return None
+
+
+def function_end(source_text, first):
+    for number in range(first, len(source_text) + 1):
+        if source_text[number - 1].strip().startswith('endfunction'):
+            return number
     return None
 
 
@@ -149,12 +161,12 @@ def code_tables(totals, exclusions):
     excluded_lines = set()
     excluded_branches = set()
     for row in exclusions:
-        if row['kind'] in ('line', 'region'):
+        if row['kind'] in ('line', 'region', 'function'):
             for number in range(row['line'], row['last'] + 1):
                 if (row['file'], number) in lines:
                     excluded_lines.add((row['file'], number))
                     row['used'] += 1
-        if row['kind'] in ('branch', 'region'):
+        if row['kind'] in ('branch', 'region', 'function'):
             for branch in branches:
                 if branch[0] == row['file'] and row['line'] <= branch[1] <= row['last']:
                     excluded_branches.add(branch)

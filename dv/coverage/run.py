@@ -310,9 +310,10 @@ def main():
                 (known_failed if test['name'] in known else failed).append(test['name'])
 
     data_files = [os.path.join(runner.out, 'tests', t['name'] + '.dat') for t in tests]
-    missing = [path for path in data_files if not os.path.exists(path)]
+    missing = [t['name'] for t in tests if t['name'] not in known and
+               not os.path.exists(os.path.join(runner.out, 'tests', t['name'] + '.dat'))]
     if options.report_only and missing:
-        print(f'FAILED: no coverage data from {len(missing)} tests, first {missing[0]}')
+        print(f'FAILED: no coverage data from {len(missing)} tests: {" ".join(missing)}')
         return 1
     data_files = [path for path in data_files if os.path.exists(path)]
     top_list = os.path.normpath(options.top_list)
