@@ -11,14 +11,33 @@ Known Issues
 Failing Tests
 =============
 
-Every test of the suite passes at present. A test that fails is listed in the
-table below with its reason. It stays in the suite and is reported by
-``make test``, but it does not fail continuous integration.
+Every test of the suite passes in the simulator (``make test``). The tests
+below fail only in Verilator (``make coverage``), on the seeds of the test
+lists, whose random streams differ from the simulator's. A test that fails is
+listed in the table below with its reason. It stays in the suite and is
+reported, but it does not fail continuous integration. Note that a row also
+keeps a failure of the same test in ``make test`` from failing continuous
+integration.
 
 =====================================  ======================================
 Test                                   Reason
 =====================================  ======================================
-(none)                                 No test fails.
+``axi_link_down_random``               The manager side reports a fill beat
+                                       with data after a link-down. It fails
+                                       with seeds 4 and 11 and passes with
+                                       1 to 3. A beat with no strobes sent
+                                       before the cut may be taken for a
+                                       fill beat by the testbench, which was
+                                       not confirmed.
+``link_marker_errors``                 No marker miss is counted with seed
+                                       10, although 400 of 1,000 markers get
+                                       a bit error. It passes with seeds 1
+                                       to 3. Not analysed.
+``sb_random_init``                     A response arrives after 4 lost frames
+                                       with a retry limit of 3. Verilator
+                                       also starts the testbench from random
+                                       values. It passes with seeds 1 to 4.
+                                       Not analysed.
 =====================================  ======================================
 
 Open Items
@@ -33,11 +52,21 @@ yet built. Each has a line and its reason.
 
    * - Item
      - Reason
-   * - Line and branch coverage (``make coverage``) is not built.
-     - The requirements add coverage, formal proofs and the mutants to
-       continuous integration once every unit runs at the top level. The
-       mutants run. The coverage target, its exclusions and the test plan's
-       cover points were not written yet.
+   * - Two retrain causes have no cover point of their own.
+     - A burst of replay timeouts and a receiver that is not framed 65,536
+       cycles after the entry to the active state need lost or broken flits,
+       which also make the receiver count CRC errors, so at the ports such
+       a retrain is counted as a CRC burst. The unit test of the training
+       state machine pulses only the software, CRC burst and DLL retrain
+       inputs, so no test drives either cause alone.
+   * - A lane that dies is counted as one retrain cause, lane loss.
+     - Its receiver loses lock and counts CRC errors at about the same time,
+       and the ports do not show which of the two started the retrain.
+   * - In Verilator a test from random register state starts the whole model
+       from random values.
+     - Verilator has no random start for one module, so ``make coverage``
+       randomizes the testbench's own variables as well. The simulator's run
+       of the same test starts only the named module from random state.
    * - Formal proofs (``make formal``) cover three units and are not in
        continuous integration.
      - The slot queue and the replay unit are proved. The credit unit is
@@ -106,6 +135,12 @@ yet built. Each has a line and its reason.
        leaves out is listed in ``model/README.rst``. On a heavily loaded
        machine the pipeline model has taken longer than the five-minute limit
        of ``make model``.
-   * - Continuous integration takes about 13 minutes on 8 cores.
+   * - Continuous integration takes about 13 minutes on 8 cores, and
+       ``make coverage`` adds an estimated 10 minutes.
      - The aim is ten minutes. The two-die tests take one to three minutes
-       each and dominate the run.
+       each and dominate the simulator run. The coverage run was measured
+       only with ``JOBS=2`` on a shared machine (28 minutes wall time, 40
+       minutes of processor time). The 10 minutes on 8 cores are replayed
+       from the processor time of each job, not measured. Half of the
+       processor time goes to the Verilator builds, of which ``tb_train``,
+       ``tb_hsd_align`` and ``tb_top`` take about 3 to 4 minutes each.

@@ -71,8 +71,9 @@ make ci
 
 which runs `make lint` (Verilator and slang), `make test` (every unit and
 top-level test in the simulator), `make elab` (elaboration check of the whole
-design) and `make mutants`. `make model` runs the Murphi models of the replay
-protocol.
+design), `make mutants` and `make coverage` (line, branch and cover point
+coverage of every test in Verilator, described in `dv/coverage/README.rst`).
+`make model` runs the Murphi models of the replay protocol.
 
 ## Measured results
 
@@ -88,6 +89,8 @@ target that measured it. The specification's target is given beside it.
 | Goodput at a flit error rate of 1e-3 | 98.8% and 97.7% of the error-free run, nothing lost or duplicated | at least 95% | `make goodput` |
 | Drift of one code per 8,192 cycles over 104,000 cycles | worst data code error 1, no CRC error | within 2 codes, no CRC error | `make drift` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
+| Line and branch coverage of `rtl/`, all tests in Verilator | 99.7% of lines, 98.7% of branches | at least 90% each | `make coverage` |
+| Cover points of the test plan, top-level suite | 55 of 55 hit | every point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros, gave 396,618
