@@ -21,7 +21,7 @@ ONLY       ?=
 
 all: ci
 
-ci: lint test elab mutants formal
+ci: lint test elab mutants coverage formal
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -63,6 +63,13 @@ MUTANT_UNITS ?= hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx
 
 mutants: $(DPI_LIB)
 	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS),@echo "mutants: no unit enabled")
+
+# ----------------------------------------------------------------------------
+# Line and branch coverage in Verilator, and the top-level cover points
+# ----------------------------------------------------------------------------
+coverage: $(DPI_LIB)
+	python3 dv/coverage/run.py --lists $(TEST_LISTS) --dpi $(DPI_LIB) --jobs $(JOBS) \
+	  --out $(BUILD)/coverage $(if $(ONLY),--only '$(ONLY)')
 
 # ----------------------------------------------------------------------------
 # Elaboration check

@@ -74,6 +74,9 @@ top-level test in the simulator), `make elab` (elaboration check of the whole
 design), `make mutants` and `make formal` (the proofs of `formal/README.rst`,
 with the same properties run in simulation). `make model` runs the Murphi
 models of the replay protocol.
+design), `make mutants` and `make coverage` (line, branch and cover point
+coverage of every test in Verilator, described in `dv/coverage/README.rst`).
+`make model` runs the Murphi models of the replay protocol.
 
 ## Measured results
 
@@ -89,6 +92,8 @@ target that measured it. The specification's target is given beside it.
 | Goodput at a flit error rate of 1e-3 | 98.8% and 97.7% of the error-free run, nothing lost or duplicated | at least 95% | `make goodput` |
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols running, 200,000 active cycles | worst data code error 2, no CRC error, 3 range-end retrains with nothing lost | within 2 codes, no CRC error | `make drift` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
+| Line and branch coverage of `rtl/`, all tests in Verilator | 99.7% of lines, 98.7% of branches | at least 90% each | `make coverage` |
+| Cover points of the test plan, top-level suite | 55 of 55 hit | every point | `make coverage` |
 
 Synthesis of the whole design at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros, gave 395,842
