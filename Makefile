@@ -16,7 +16,7 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint test elab mutants coverage model clean training-time drift throughput goodput synth \
+.PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
         check-platform pnr equiv gate-basic gate-reset formal equiv-mutants
 
 all: ci
@@ -29,6 +29,17 @@ ci: lint test elab mutants coverage formal
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(RTL_LIST)
 	slang --top $(TOP) -f $(RTL_LIST)
+
+# ----------------------------------------------------------------------------
+# Formatting of every SystemVerilog file (outside CI)
+# ----------------------------------------------------------------------------
+FORMAT_FILES = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh' 'formal/*.sv')
+
+format:
+	@status=0; for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --flagfile=verible-format.flags --verify $$file > /dev/null 2>&1 \
+	    || { echo "$$file: not in the formatter's layout, or not parsed"; status=1; }; \
+	done; exit $$status
 
 # ----------------------------------------------------------------------------
 # Simulation tests

@@ -31,8 +31,8 @@ module hsd_credit_props
     input logic [            1:0][   ENTRY_W-1:0] rxf_r,
     input logic [            2:0]                 d_pend_cls_r,
     input logic [            2:0]                 d_rot_cls_r,
-    input logic [     CNT_W-1:0]                  d_pend_diff_r,
-    input logic [     CNT_W-1:0]                  d_rot_diff_r
+    input logic [      CNT_W-1:0]                 d_pend_diff_r,
+    input logic [      CNT_W-1:0]                 d_rot_diff_r
 );
 
   typedef logic [CNT_W-1:0] cnt_t;
@@ -53,7 +53,7 @@ module hsd_credit_props
   assign rx_field = i_rx_field;
 
   // Cycles from a pool load and from a received field to the available count
-  localparam int unsigned POOL_DELAY   = 3;
+  localparam int unsigned POOL_DELAY = 3;
   localparam int unsigned RETURN_DELAY = 4;
 
   logic clear;
@@ -130,7 +130,7 @@ module hsd_credit_props
   cnt_vec_t held;
 
   // Left undriven, so that the proof script makes it a free input
-  (* anyseq *) cnt_vec_t release_step;
+  (* anyseq *)cnt_vec_t release_step;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
@@ -187,9 +187,9 @@ module hsd_credit_props
   // Invariants of the unit's pipeline and of the order of the reference
   // counts, which let the induction close. They are checked like the
   // properties.
-  field_t                 rxf;
-  logic [NUM_CLASSES-1:0] pipe_ok;
-  logic [NUM_CLASSES-1:0] order_ok;
+  field_t                   rxf;
+  logic   [NUM_CLASSES-1:0] pipe_ok;
+  logic   [NUM_CLASSES-1:0] order_ok;
 
   assign rxf = rxf_r;
 
@@ -201,12 +201,12 @@ module hsd_credit_props
       cnt_t diff_sum;
       cnt_t staged;
 
-      pool_0   = pool_line_r[0][c];
-      pool_1   = pool_line_r[1][c];
-      pool_2   = pool_line_r[2][c];
+      pool_0 = pool_line_r[0][c];
+      pool_1 = pool_line_r[1][c];
+      pool_2 = pool_line_r[2][c];
       diff_sum = (d_pend_cls_r == 3'(c) ? d_pend_diff_r : '0) +
                  (d_rot_cls_r == 3'(c) ? d_rot_diff_r : '0);
-      staged   = return_line_r[1][c];
+      staged = return_line_r[1][c];
       if (rxf_valid_r && rxf.pending.cls == 3'(c)) staged = rxf.pending.count;
       if (rxf_valid_r && rxf.rotate.cls == 3'(c)) staged = rxf.rotate.count;
 
@@ -239,7 +239,8 @@ module hsd_credit_props
     if (clear) wrapped_r <= '0;
     else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (o_gnt[c] && (granted_r[c] + CNT_W'(i_req_slots[c]) < granted_r[c])) wrapped_r[c] <= 1'b1;
+        if (o_gnt[c] && (granted_r[c] + CNT_W'(i_req_slots[c]) < granted_r[c]))
+          wrapped_r[c] <= 1'b1;
       end
     end
   end

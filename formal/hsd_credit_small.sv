@@ -23,20 +23,20 @@ module hsd_credit_small
   } field_t;
 
   // Free inputs of the proof
-  (* anyseq *) logic                                   rst_n;
-  (* anyseq *) logic                                   link_clear;
-  (* anyseq *) logic                                   pool_load;
-  (* anyseq *) cnt_t [NUM_CLASSES-1:0]                 partner_pool;
-  (* anyseq *) logic [NUM_CLASSES-1:0]                 req_valid;
-  (* anyseq *) logic [NUM_CLASSES-1:0][CRED_REQ_W-1:0] req_slots;
-  (* anyseq *) logic [NUM_CLASSES-1:0][CRED_RET_W-1:0] ret;
-  (* anyseq *) logic                                   tx_field_taken;
-  (* anyseq *) logic                                   rx_field_valid;
-  (* anyseq *) field_t                                 rx_field;
+  (* anyseq *)logic                                     rst_n;
+  (* anyseq *)logic                                     link_clear;
+  (* anyseq *)logic                                     pool_load;
+  (* anyseq *)cnt_t   [NUM_CLASSES-1:0]                 partner_pool;
+  (* anyseq *)logic   [NUM_CLASSES-1:0]                 req_valid;
+  (* anyseq *)logic   [NUM_CLASSES-1:0][CRED_REQ_W-1:0] req_slots;
+  (* anyseq *)logic   [NUM_CLASSES-1:0][CRED_RET_W-1:0] ret;
+  (* anyseq *)logic                                     tx_field_taken;
+  (* anyseq *)logic                                     rx_field_valid;
+  (* anyseq *)field_t                                   rx_field;
 
-  logic   [NUM_CLASSES-1:0] gnt;
-  field_t                   tx_field;
-  cnt_t   [NUM_CLASSES-1:0] avail;
+  logic   [NUM_CLASSES-1:0]                 gnt;
+  field_t                                   tx_field;
+  cnt_t   [NUM_CLASSES-1:0]                 avail;
 
   hsd_credit #(
       .cnt_t  (cnt_t),

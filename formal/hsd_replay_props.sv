@@ -5,23 +5,23 @@
 module hsd_replay_props
   import hsd_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_link_clear,
-    input logic                 i_hdr_valid,
-    input logic                 i_hdr_ack_valid,
-    input seq_t                 i_hdr_ack,
-    input logic                 flit_start,
-    input replay_mode_e         mode_r,
-    input seq_t                 base_r,
-    input seq_t                 base_nxt,
-    input seq_t                 next_r,
-    input logic                 inflight_r,
-    input logic                 a_valid_r,
-    input logic                 a_ack_valid_r,
-    input seq_t                 a_ack_r,
-    input logic                 c_free_r,
-    input seq_t                 c_base_r
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic         i_link_clear,
+    input logic         i_hdr_valid,
+    input logic         i_hdr_ack_valid,
+    input seq_t         i_hdr_ack,
+    input logic         flit_start,
+    input replay_mode_e mode_r,
+    input seq_t         base_r,
+    input seq_t         base_nxt,
+    input seq_t         next_r,
+    input logic         inflight_r,
+    input logic         a_valid_r,
+    input logic         a_ack_valid_r,
+    input seq_t         a_ack_r,
+    input logic         c_free_r,
+    input seq_t         c_base_r
 );
 
   logic clear;
@@ -57,7 +57,7 @@ module hsd_replay_props
   logic free_ok;
   logic new_room_ok;
 
-  assign window_ok   = count_now <= seq_t'(REPLAY_FLITS);
+  assign window_ok = count_now <= seq_t'(REPLAY_FLITS);
   assign free_ok     = (base_nxt == base_r) ||
                        (ack_d2_r && (base_nxt == ack_seq_d2_r + seq_t'(1)) &&
                         (ack_seq_d2_r - base_r < count_now));
@@ -81,7 +81,8 @@ module hsd_replay_props
 
   always @(*) begin
     if (!started_r) assume (!i_rst_n);
-    if (i_hdr_valid && i_hdr_ack_valid) assume (i_hdr_ack - last_ack_r <= next_r - seq_t'(1) - last_ack_r);
+    if (i_hdr_valid && i_hdr_ack_valid)
+      assume (i_hdr_ack - last_ack_r <= next_r - seq_t'(1) - last_ack_r);
   end
 
   // ==========================================================================
@@ -101,15 +102,14 @@ module hsd_replay_props
   always @(posedge i_clk) begin
     if (started_r && !clear) begin
       h_inflight_room : assert (!inflight_r || count_now < seq_t'(REPLAY_FLITS));
-      h_new_room : assert (mode_r != RP_NEW ||
-                           count_now < seq_t'(inflight_r ? REPLAY_FLITS - 1 : REPLAY_FLITS));
+      h_new_room :
+      assert (mode_r != RP_NEW || count_now < seq_t'(inflight_r ? REPLAY_FLITS - 1 : REPLAY_FLITS));
       h_stage_a : assert ((a_valid_r && a_ack_valid_r) == ack_d1_r);
       h_stage_a_seq : assert (!a_valid_r || a_ack_r == ack_seq_d1_r);
       h_stage_a_last : assert (!a_ack_valid_r || a_ack_r == last_ack_r);
       h_stage_c : assert (!c_free_r || (ack_d2_r && c_base_r == ack_seq_d2_r + seq_t'(1)));
       h_last_ack : assert (last_ack_r + seq_t'(1) - base_r <= count_now);
-      h_stage_c_base : assert (!c_free_r ||
-                               (c_base_r - base_r <= last_ack_r + seq_t'(1) - base_r));
+      h_stage_c_base : assert (!c_free_r || (c_base_r - base_r <= last_ack_r + seq_t'(1) - base_r));
     end
   end
 `else

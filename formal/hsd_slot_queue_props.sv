@@ -30,14 +30,14 @@ module hsd_slot_queue_props
     input logic   [ROW_W-1:0] wr_row_r,
     input logic   [      1:0] wr_off_r,
     input logic               wr_ready_r,
-    input slot_t              slot_mem_r [ROWS] [SLOTS_PER_CHUNK],
-    input logic   [      3:0] end_mem_r  [ROWS]
+    input slot_t              slot_mem_r   [ROWS][SLOTS_PER_CHUNK],
+    input logic   [      3:0] end_mem_r    [ROWS]
 );
 
   // Slots are numbered in write order modulo twice the depth. The proof
   // writes each slot's own number into its low bits and compares only
   // those, which is sound because the queue never looks at slot contents.
-  localparam int unsigned SEQ_W   = $clog2(DEPTH) + 1;
+  localparam int unsigned SEQ_W = $clog2(DEPTH) + 1;
   localparam int unsigned HISTORY = 2 ** SEQ_W;
 `ifdef FORMAL
   localparam int unsigned CHECK_W = SEQ_W;
@@ -52,20 +52,20 @@ module hsd_slot_queue_props
   // Reference count of written and taken slots
   // ==========================================================================
 
-  seq_t         wr_seq_r;
-  seq_t         rd_seq_r;
-  logic [HISTORY-1:0] end_hist_r;
-  value_t       value_hist_r [HISTORY];
-  logic         wr_fire;
-  logic   [2:0] written;
-  logic   [2:0] consumed;
-  seq_t         present;
+  seq_t                 wr_seq_r;
+  seq_t                 rd_seq_r;
+  logic   [HISTORY-1:0] end_hist_r;
+  value_t               value_hist_r[HISTORY];
+  logic                 wr_fire;
+  logic   [        2:0] written;
+  logic   [        2:0] consumed;
+  seq_t                 present;
 
-  assign wr_fire  = i_wr_valid && o_wr_ready;
-  assign written  = wr_fire ? i_wr_count : 3'd0;
+  assign wr_fire = i_wr_valid && o_wr_ready;
+  assign written = wr_fire ? i_wr_count : 3'd0;
   assign consumed = !i_chunk_take ? 3'd0 :
                     (i_chunk_short && (o_chunk_count == 3'd4)) ? 3'd3 : o_chunk_count;
-  assign present  = wr_seq_r - rd_seq_r;
+  assign present = wr_seq_r - rd_seq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -80,8 +80,8 @@ module hsd_slot_queue_props
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < SLOTS_PER_CHUNK; k++) begin
       if (3'(k) < written) begin
-        end_hist_r[seq_t'(wr_seq_r + seq_t'(k))]   <= i_wr_end[k];
-        value_hist_r[seq_t'(wr_seq_r + seq_t'(k))] <= i_wr_slots[k][CHECK_W-1:0];
+        end_hist_r[seq_t'(wr_seq_r+seq_t'(k))]   <= i_wr_end[k];
+        value_hist_r[seq_t'(wr_seq_r+seq_t'(k))] <= i_wr_slots[k][CHECK_W-1:0];
       end
     end
   end
@@ -90,10 +90,10 @@ module hsd_slot_queue_props
   // Expected offer
   // ==========================================================================
 
-  logic   [2:0] offer_expected;
-  logic         more_expected;
-  logic   [3:0] order_ok;
-  logic   [3:0] padding_ok;
+  logic [2:0] offer_expected;
+  logic       more_expected;
+  logic [3:0] order_ok;
+  logic [3:0] padding_ok;
 
   always_comb begin
     offer_expected = 3'd0;
@@ -101,21 +101,22 @@ module hsd_slot_queue_props
       offer_expected = 3'd4;
     end else begin
       for (int j = 0; j < 3; j++) begin
-        if (seq_t'(j) < present && end_hist_r[seq_t'(rd_seq_r + seq_t'(j))]) offer_expected = 3'(j + 1);
+        if (seq_t'(j) < present && end_hist_r[seq_t'(rd_seq_r+seq_t'(j))])
+          offer_expected = 3'(j + 1);
       end
     end
 
     more_expected = (present >= seq_t'(8));
     for (int j = 4; j < 8; j++) begin
-      if (seq_t'(j) < present && end_hist_r[seq_t'(rd_seq_r + seq_t'(j))]) more_expected = 1'b1;
+      if (seq_t'(j) < present && end_hist_r[seq_t'(rd_seq_r+seq_t'(j))]) more_expected = 1'b1;
     end
     if (present < seq_t'(4)) more_expected = 1'b0;
 
     for (int j = 0; j < SLOTS_PER_CHUNK; j++) begin
 `ifdef FORMAL
-      order_ok[j]   = o_chunk_slots[j][CHECK_W-1:0] == value_t'(rd_seq_r + seq_t'(j));
+      order_ok[j] = o_chunk_slots[j][CHECK_W-1:0] == value_t'(rd_seq_r + seq_t'(j));
 `else
-      order_ok[j]   = o_chunk_slots[j][CHECK_W-1:0] == value_hist_r[seq_t'(rd_seq_r + seq_t'(j))];
+      order_ok[j] = o_chunk_slots[j][CHECK_W-1:0] == value_hist_r[seq_t'(rd_seq_r+seq_t'(j))];
 `endif
       padding_ok[j] = o_chunk_slots[j][CHECK_W-1:0] == value_t'(NOP_SLOT);
     end
@@ -175,9 +176,9 @@ module hsd_slot_queue_props
     for (int p = 0; p < DEPTH; p++) begin
       seq_t position;
       seq_t number;
-      position     = seq_t'(p) - seq_t'(rd_seq_r % seq_t'(DEPTH));
-      position     = position % seq_t'(DEPTH);
-      number       = rd_seq_r + position;
+      position = seq_t'(p) - seq_t'(rd_seq_r % seq_t'(DEPTH));
+      position = position % seq_t'(DEPTH);
+      number = rd_seq_r + position;
       stored_ok[p] = (position >= present) ||
                      ((slot_mem_r[p / SLOTS_PER_CHUNK][p % SLOTS_PER_CHUNK][CHECK_W-1:0] == number) &&
                       (end_mem_r[p / SLOTS_PER_CHUNK][p % SLOTS_PER_CHUNK] == end_hist_r[number]));
@@ -187,9 +188,11 @@ module hsd_slot_queue_props
   always @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
       h_count : assert (seq_t'(count_r) == present);
-      h_read : assert ((seq_t'(rd_row_r) * seq_t'(SLOTS_PER_CHUNK) + seq_t'(rd_off_r)) ==
+      h_read :
+      assert ((seq_t'(rd_row_r) * seq_t'(SLOTS_PER_CHUNK) + seq_t'(rd_off_r)) ==
                        rd_seq_r % seq_t'(DEPTH));
-      h_write : assert ((seq_t'(wr_row_r) * seq_t'(SLOTS_PER_CHUNK) + seq_t'(wr_off_r)) ==
+      h_write :
+      assert ((seq_t'(wr_row_r) * seq_t'(SLOTS_PER_CHUNK) + seq_t'(wr_off_r)) ==
                         wr_seq_r % seq_t'(DEPTH));
       h_ready : assert (!wr_ready_r || (count_r <= CNT_W'(DEPTH - SLOTS_PER_CHUNK)));
       h_stored : assert (&stored_ok);

@@ -5,17 +5,17 @@
 module hsd_align
   import hsd_pkg::*;
 (
-  input  logic       i_clk,
-  input  logic       i_rst_n,
-  input  phy_words_t i_rx_word,
-  input  phy_mask_t  i_rx_valid,
-  input  logic       i_search,
-  input  phy_mask_t  i_lane_enable,
-  output phy_mask_t  o_lane_locked,
-  output phy_mask_t  o_lane_deskewed,
-  output logic       o_done,
-  output phy_words_t o_word,
-  output phy_mask_t  o_marker
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  phy_words_t i_rx_word,
+    input  phy_mask_t  i_rx_valid,
+    input  logic       i_search,
+    input  phy_mask_t  i_lane_enable,
+    output phy_mask_t  o_lane_locked,
+    output phy_mask_t  o_lane_deskewed,
+    output logic       o_done,
+    output phy_words_t o_word,
+    output phy_mask_t  o_marker
 );
 
   localparam int unsigned TIME_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
@@ -48,23 +48,23 @@ module hsd_align
 
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
     hsd_align_lane #(
-      .TIME_W   (TIME_W),
-      .DELAY_W  (DELAY_W),
-      .MAX_DELAY(MAX_DELAY)
+        .TIME_W   (TIME_W),
+        .DELAY_W  (DELAY_W),
+        .MAX_DELAY(MAX_DELAY)
     ) u_lane (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_clear        (i_search),
-      .i_enable       (i_lane_enable[p]),
-      .i_rx_word      (i_rx_word[p]),
-      .i_rx_valid     (i_rx_valid[p]),
-      .i_time         (time_r),
-      .o_locked       (lane_locked[p]),
-      .o_arrival_valid(arrival_valid[p]),
-      .o_arrival      (arrival[p]),
-      .i_delay        (lane_delay_r[p]),
-      .o_word         (o_word[p]),
-      .o_marker       (o_marker[p])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_clear        (i_search),
+        .i_enable       (i_lane_enable[p]),
+        .i_rx_word      (i_rx_word[p]),
+        .i_rx_valid     (i_rx_valid[p]),
+        .i_time         (time_r),
+        .o_locked       (lane_locked[p]),
+        .o_arrival_valid(arrival_valid[p]),
+        .o_arrival      (arrival[p]),
+        .i_delay        (lane_delay_r[p]),
+        .o_word         (o_word[p]),
+        .o_marker       (o_marker[p])
     );
   end
 

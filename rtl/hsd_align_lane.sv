@@ -5,24 +5,24 @@
 module hsd_align_lane
   import hsd_pkg::*;
 #(
-  parameter  int unsigned TIME_W    = 12,
-  parameter  int unsigned DELAY_W   = 4,
-  parameter  int unsigned MAX_DELAY = 8,
-  localparam int unsigned OFFSET_W  = $clog2(WORD_W)
+    parameter  int unsigned TIME_W    = 12,
+    parameter  int unsigned DELAY_W   = 4,
+    parameter  int unsigned MAX_DELAY = 8,
+    localparam int unsigned OFFSET_W  = $clog2(WORD_W)
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  logic                i_clear,
-  input  logic                i_enable,
-  input  word_t               i_rx_word,
-  input  logic                i_rx_valid,
-  input  logic  [ TIME_W-1:0] i_time,
-  output logic                o_locked,
-  output logic                o_arrival_valid,
-  output logic  [ TIME_W-1:0] o_arrival,
-  input  logic  [DELAY_W-1:0] i_delay,
-  output word_t               o_word,
-  output logic                o_marker
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_clear,
+    input  logic                i_enable,
+    input  word_t               i_rx_word,
+    input  logic                i_rx_valid,
+    input  logic  [ TIME_W-1:0] i_time,
+    output logic                o_locked,
+    output logic                o_arrival_valid,
+    output logic  [ TIME_W-1:0] o_arrival,
+    input  logic  [DELAY_W-1:0] i_delay,
+    output word_t               o_word,
+    output logic                o_marker
 );
 
   localparam int unsigned COMMAS_TO_LOCK = 4;

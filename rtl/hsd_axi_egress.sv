@@ -6,53 +6,53 @@ module hsd_axi_egress
   import hsd_pkg::*;
   import hsd_axi_pkg::*;
 #(
-  parameter int unsigned QUEUE_DEPTH = 32
+    parameter int unsigned QUEUE_DEPTH = 32
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_link_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_clear,
 
-  // AW and AR requests
-  input  logic     i_aw_valid,
-  input  axi_req_t i_aw_req,
-  output logic     o_aw_pop,
-  input  logic     i_ar_valid,
-  input  axi_req_t i_ar_req,
-  output logic     o_ar_pop,
+    // AW and AR requests
+    input  logic     i_aw_valid,
+    input  axi_req_t i_aw_req,
+    output logic     o_aw_pop,
+    input  logic     i_ar_valid,
+    input  axi_req_t i_ar_req,
+    output logic     o_ar_pop,
 
-  // W segments
-  input  logic   i_wseg_valid,
-  input  w_seg_t i_wseg,
-  output logic   o_wseg_pop,
-  input  slot_t  i_wstrb_slot,
-  output logic   o_wstrb_pop,
-  input  logic   i_wbeat_valid,
-  input  data_t  i_wbeat,
-  output logic   o_wbeat_pop,
+    // W segments
+    input  logic   i_wseg_valid,
+    input  w_seg_t i_wseg,
+    output logic   o_wseg_pop,
+    input  slot_t  i_wstrb_slot,
+    output logic   o_wstrb_pop,
+    input  logic   i_wbeat_valid,
+    input  data_t  i_wbeat,
+    output logic   o_wbeat_pop,
 
-  // R segments and B responses
-  input  logic   i_rseg_valid,
-  input  r_seg_t i_rseg,
-  output logic   o_rseg_pop,
-  input  logic   i_rbeat_valid,
-  input  data_t  i_rbeat,
-  output logic   o_rbeat_pop,
-  input  logic   i_b_valid,
-  input  axi_b_t i_b,
-  output logic   o_b_pop,
+    // R segments and B responses
+    input  logic   i_rseg_valid,
+    input  r_seg_t i_rseg,
+    output logic   o_rseg_pop,
+    input  logic   i_rbeat_valid,
+    input  data_t  i_rbeat,
+    output logic   o_rbeat_pop,
+    input  logic   i_b_valid,
+    input  axi_b_t i_b,
+    output logic   o_b_pop,
 
-  // Credits
-  output logic [1:0]                 o_cred_req_valid,
-  output logic [1:0][CRED_REQ_W-1:0] o_cred_req_slots,
-  input  logic [1:0]                 i_cred_gnt,
+    // Credits
+    output logic [1:0]                 o_cred_req_valid,
+    output logic [1:0][CRED_REQ_W-1:0] o_cred_req_slots,
+    input  logic [1:0]                 i_cred_gnt,
 
-  // Chunk side
-  output logic         o_egr_valid,
-  output logic         o_egr_more,
-  output logic   [2:0] o_egr_count,
-  output chunk_t       o_egr_slots,
-  input  logic         i_egr_take,
-  input  logic         i_egr_short
+    // Chunk side
+    output logic         o_egr_valid,
+    output logic         o_egr_more,
+    output logic   [2:0] o_egr_count,
+    output chunk_t       o_egr_slots,
+    input  logic         i_egr_take,
+    input  logic         i_egr_short
 );
 
   localparam int unsigned WR = CLS_AXI_WR;
@@ -147,35 +147,35 @@ module hsd_axi_egress
   end
 
   hsd_fifo #(
-    .DEPTH(GQ_DEPTH),
-    .WIDTH($bits(granted_t))
+      .DEPTH(GQ_DEPTH),
+      .WIDTH($bits(granted_t))
   ) u_wr_granted (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_link_clear),
-    .i_push (wr_req_r && i_cred_gnt[WR] && !i_link_clear),
-    .i_data (wr_req_pkt_r),
-    .o_full (wr_gq_full),
-    .i_pop  (wr_gq_pop),
-    .o_data (wr_gq_head),
-    .o_empty(wr_gq_empty),
-    .o_count(wr_gq_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_link_clear),
+      .i_push (wr_req_r && i_cred_gnt[WR] && !i_link_clear),
+      .i_data (wr_req_pkt_r),
+      .o_full (wr_gq_full),
+      .i_pop  (wr_gq_pop),
+      .o_data (wr_gq_head),
+      .o_empty(wr_gq_empty),
+      .o_count(wr_gq_count)
   );
 
   hsd_fifo #(
-    .DEPTH(GQ_DEPTH),
-    .WIDTH($bits(axi_req_t))
+      .DEPTH(GQ_DEPTH),
+      .WIDTH($bits(axi_req_t))
   ) u_rd_granted (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_link_clear),
-    .i_push (rd_req_r && i_cred_gnt[RD] && !i_link_clear),
-    .i_data (rd_req_pkt_r),
-    .o_full (rd_gq_full),
-    .i_pop  (rd_gq_pop),
-    .o_data (rd_gq_head),
-    .o_empty(rd_gq_empty),
-    .o_count(rd_gq_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_link_clear),
+      .i_push (rd_req_r && i_cred_gnt[RD] && !i_link_clear),
+      .i_data (rd_req_pkt_r),
+      .o_full (rd_gq_full),
+      .i_pop  (rd_gq_pop),
+      .o_data (rd_gq_head),
+      .o_empty(rd_gq_empty),
+      .o_count(rd_gq_count)
   );
 
   always_comb begin
@@ -276,7 +276,7 @@ module hsd_axi_egress
     b_head = '0;
     w_head.head.pkt_type = AXI_PKT_W;
     w_head.head.data_slots =
-      PKT_COUNT_W'(w_seg_slots(wr_gq_head.seg.strb_slots, wr_gq_head.seg.beats_m1) - 1'b1);
+        PKT_COUNT_W'(w_seg_slots(wr_gq_head.seg.strb_slots, wr_gq_head.seg.beats_m1) - 1'b1);
     w_head.seg = wr_gq_head.seg;
     r_head.head.pkt_type = AXI_PKT_R;
     r_head.head.data_slots = PKT_COUNT_W'({i_rseg.beats_m1, 2'b00}) + PKT_COUNT_W'(SLOTS_PER_BEAT);
@@ -484,22 +484,22 @@ module hsd_axi_egress
   // ==========================================================================
 
   hsd_slot_queue #(
-    .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_clear      (i_link_clear),
-    .i_wr_valid   (out_valid_r),
-    .i_wr_count   (out_count_r),
-    .i_wr_slots   (out_slots_r),
-    .i_wr_end     (out_end_r),
-    .o_wr_ready   (q_ready),
-    .o_chunk_valid(o_egr_valid),
-    .o_chunk_more (o_egr_more),
-    .o_chunk_count(o_egr_count),
-    .o_chunk_slots(o_egr_slots),
-    .i_chunk_take (i_egr_take),
-    .i_chunk_short(i_egr_short)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_link_clear),
+      .i_wr_valid   (out_valid_r),
+      .i_wr_count   (out_count_r),
+      .i_wr_slots   (out_slots_r),
+      .i_wr_end     (out_end_r),
+      .o_wr_ready   (q_ready),
+      .o_chunk_valid(o_egr_valid),
+      .o_chunk_more (o_egr_more),
+      .o_chunk_count(o_egr_count),
+      .o_chunk_slots(o_egr_slots),
+      .i_chunk_take (i_egr_take),
+      .i_chunk_short(i_egr_short)
   );
 
   // ==========================================================================
@@ -522,7 +522,7 @@ module hsd_axi_egress
   a_wr_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
     wr_req_r && !i_cred_gnt[WR] |=> wr_req_r && $stable(
-    wr_req_slots_r
+      wr_req_slots_r
   ))
   else $error("hsd_axi_egress: write credit request dropped");
   a_gnt_requested :

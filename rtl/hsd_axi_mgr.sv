@@ -6,87 +6,87 @@ module hsd_axi_mgr
   import hsd_pkg::*;
   import hsd_axi_pkg::*;
 #(
-  parameter  int unsigned AXI_ID_W    = 8,
-  parameter  int unsigned AXI_ADDR_W  = 64,
-  parameter  int unsigned AXI_USER_W  = 0,
-  localparam int unsigned AXI_USER_PW = (AXI_USER_W > 0) ? AXI_USER_W : 1
+    parameter  int unsigned AXI_ID_W    = 8,
+    parameter  int unsigned AXI_ADDR_W  = 64,
+    parameter  int unsigned AXI_USER_W  = 0,
+    localparam int unsigned AXI_USER_PW = (AXI_USER_W > 0) ? AXI_USER_W : 1
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_link_active,
-  input logic i_link_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_active,
+    input logic i_link_clear,
 
-  // AXI4 manager
-  output logic  [   AXI_ID_W-1:0] o_awid,
-  output logic  [ AXI_ADDR_W-1:0] o_awaddr,
-  output logic  [            7:0] o_awlen,
-  output logic  [            2:0] o_awsize,
-  output logic  [            1:0] o_awburst,
-  output logic                    o_awlock,
-  output logic  [            3:0] o_awcache,
-  output logic  [            2:0] o_awprot,
-  output logic  [            3:0] o_awqos,
-  output logic  [            3:0] o_awregion,
-  output logic  [AXI_USER_PW-1:0] o_awuser,
-  output logic                    o_awvalid,
-  input  logic                    i_awready,
-  output data_t                   o_wdata,
-  output strb_t                   o_wstrb,
-  output logic                    o_wlast,
-  output logic                    o_wvalid,
-  input  logic                    i_wready,
-  input  logic  [   AXI_ID_W-1:0] i_bid,
-  input  logic  [            1:0] i_bresp,
-  input  logic                    i_bvalid,
-  output logic                    o_bready,
-  output logic  [   AXI_ID_W-1:0] o_arid,
-  output logic  [ AXI_ADDR_W-1:0] o_araddr,
-  output logic  [            7:0] o_arlen,
-  output logic  [            2:0] o_arsize,
-  output logic  [            1:0] o_arburst,
-  output logic                    o_arlock,
-  output logic  [            3:0] o_arcache,
-  output logic  [            2:0] o_arprot,
-  output logic  [            3:0] o_arqos,
-  output logic  [            3:0] o_arregion,
-  output logic  [AXI_USER_PW-1:0] o_aruser,
-  output logic                    o_arvalid,
-  input  logic                    i_arready,
-  input  logic  [   AXI_ID_W-1:0] i_rid,
-  input  data_t                   i_rdata,
-  input  logic  [            1:0] i_rresp,
-  input  logic                    i_rlast,
-  input  logic                    i_rvalid,
-  output logic                    o_rready,
+    // AXI4 manager
+    output logic  [   AXI_ID_W-1:0] o_awid,
+    output logic  [ AXI_ADDR_W-1:0] o_awaddr,
+    output logic  [            7:0] o_awlen,
+    output logic  [            2:0] o_awsize,
+    output logic  [            1:0] o_awburst,
+    output logic                    o_awlock,
+    output logic  [            3:0] o_awcache,
+    output logic  [            2:0] o_awprot,
+    output logic  [            3:0] o_awqos,
+    output logic  [            3:0] o_awregion,
+    output logic  [AXI_USER_PW-1:0] o_awuser,
+    output logic                    o_awvalid,
+    input  logic                    i_awready,
+    output data_t                   o_wdata,
+    output strb_t                   o_wstrb,
+    output logic                    o_wlast,
+    output logic                    o_wvalid,
+    input  logic                    i_wready,
+    input  logic  [   AXI_ID_W-1:0] i_bid,
+    input  logic  [            1:0] i_bresp,
+    input  logic                    i_bvalid,
+    output logic                    o_bready,
+    output logic  [   AXI_ID_W-1:0] o_arid,
+    output logic  [ AXI_ADDR_W-1:0] o_araddr,
+    output logic  [            7:0] o_arlen,
+    output logic  [            2:0] o_arsize,
+    output logic  [            1:0] o_arburst,
+    output logic                    o_arlock,
+    output logic  [            3:0] o_arcache,
+    output logic  [            2:0] o_arprot,
+    output logic  [            3:0] o_arqos,
+    output logic  [            3:0] o_arregion,
+    output logic  [AXI_USER_PW-1:0] o_aruser,
+    output logic                    o_arvalid,
+    input  logic                    i_arready,
+    input  logic  [   AXI_ID_W-1:0] i_rid,
+    input  data_t                   i_rdata,
+    input  logic  [            1:0] i_rresp,
+    input  logic                    i_rlast,
+    input  logic                    i_rvalid,
+    output logic                    o_rready,
 
-  // Requests from the parser
-  input logic     [                2:0] i_aw_count,
-  input axi_req_t [SLOTS_PER_CHUNK-1:0] i_aw_req,
-  input logic     [                2:0] i_ar_count,
-  input axi_req_t [SLOTS_PER_CHUNK-1:0] i_ar_req,
-  input logic                           i_w_valid,
-  input data_t                          i_w_data,
-  input w_side_t                        i_w_side,
+    // Requests from the parser
+    input logic     [                2:0] i_aw_count,
+    input axi_req_t [SLOTS_PER_CHUNK-1:0] i_aw_req,
+    input logic     [                2:0] i_ar_count,
+    input axi_req_t [SLOTS_PER_CHUNK-1:0] i_ar_req,
+    input logic                           i_w_valid,
+    input data_t                          i_w_data,
+    input w_side_t                        i_w_side,
 
-  // R segments to the egress
-  output logic   o_rseg_valid,
-  output r_seg_t o_rseg,
-  input  logic   i_rseg_pop,
-  output logic   o_rbeat_valid,
-  output data_t  o_rbeat,
-  input  logic   i_rbeat_pop,
+    // R segments to the egress
+    output logic   o_rseg_valid,
+    output r_seg_t o_rseg,
+    input  logic   i_rseg_pop,
+    output logic   o_rbeat_valid,
+    output data_t  o_rbeat,
+    input  logic   i_rbeat_pop,
 
-  // B packets to the egress
-  output logic   o_b_valid,
-  output axi_b_t o_b,
-  input  logic   i_b_pop,
+    // B packets to the egress
+    output logic   o_b_valid,
+    output axi_b_t o_b,
+    input  logic   i_b_pop,
 
-  // Slots freed from the request queues
-  output logic [2:0] o_wr_ret,
-  output logic       o_rd_ret,
+    // Slots freed from the request queues
+    output logic [2:0] o_wr_ret,
+    output logic       o_rd_ret,
 
-  // Responses discarded after a link-down
-  output logic [1:0] o_evt_add
+    // Responses discarded after a link-down
+    output logic [1:0] o_evt_add
 );
 
   localparam int unsigned WLEN_DEPTH = 16;
@@ -123,60 +123,60 @@ module hsd_axi_mgr
   logic     wdq_pop;
 
   hsd_axi_mwq #(
-    .DEPTH(AWQ_DEPTH),
-    .WIDTH($bits(axi_req_t))
+      .DEPTH(AWQ_DEPTH),
+      .WIDTH($bits(axi_req_t))
   ) u_aw_queue (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_clear     (i_link_clear),
-    .i_push_count(i_aw_count),
-    .i_push_data (i_aw_req),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count     (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .i_pop       (awq_pop),
-    .o_valid     (awq_valid),
-    .o_data      (awq_head)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_link_clear),
+      .i_push_count(i_aw_count),
+      .i_push_data (i_aw_req),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_pop       (awq_pop),
+      .o_valid     (awq_valid),
+      .o_data      (awq_head)
   );
 
   hsd_axi_mwq #(
-    .DEPTH(ARQ_DEPTH),
-    .WIDTH($bits(axi_req_t))
+      .DEPTH(ARQ_DEPTH),
+      .WIDTH($bits(axi_req_t))
   ) u_ar_queue (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_clear     (i_link_clear),
-    .i_push_count(i_ar_count),
-    .i_push_data (i_ar_req),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count     (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .i_pop       (arq_pop),
-    .o_valid     (arq_valid),
-    .o_data      (arq_head)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_link_clear),
+      .i_push_count(i_ar_count),
+      .i_push_data (i_ar_req),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_pop       (arq_pop),
+      .o_valid     (arq_valid),
+      .o_data      (arq_head)
   );
 
   hsd_axi_ramq #(
-    .DEPTH (WDQ_BEATS),
-    .DATA_W(DATA_W),
-    .SIDE_W($bits(w_side_t))
+      .DEPTH (WDQ_BEATS),
+      .DATA_W(DATA_W),
+      .SIDE_W($bits(w_side_t))
   ) u_wdq (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_clear    (i_link_clear),
-    .i_push     (i_w_valid && !i_link_clear),
-    .i_push_data(i_w_data),
-    .i_push_side(i_w_side),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count    (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .i_pop      (wdq_pop),
-    .o_valid    (wdq_valid),
-    .o_data     (wdq_data),
-    .o_side     (wdq_side)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_link_clear),
+      .i_push     (i_w_valid && !i_link_clear),
+      .i_push_data(i_w_data),
+      .i_push_side(i_w_side),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_pop      (wdq_pop),
+      .o_valid    (wdq_valid),
+      .o_data     (wdq_data),
+      .o_side     (wdq_side)
   );
 
   // ==========================================================================
@@ -219,22 +219,22 @@ module hsd_axi_mgr
   end
 
   hsd_fifo #(
-    .DEPTH(WLEN_DEPTH),
-    .WIDTH(8)
+      .DEPTH(WLEN_DEPTH),
+      .WIDTH(8)
   ) u_wlen_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(1'b0),
-    .i_push (awq_pop),
-    .i_data (awq_head.len),
-    .o_full (wlen_full),
-    .i_pop  (wlast_load),
-    .o_data (wlen_head),
-    .o_empty(wlen_empty),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (awq_pop),
+      .i_data (awq_head.len),
+      .o_full (wlen_full),
+      .i_pop  (wlast_load),
+      .o_data (wlen_head),
+      .o_empty(wlen_empty),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ==========================================================================
@@ -247,15 +247,15 @@ module hsd_axi_mgr
   // only the beat already on the port may still carry real data.
   localparam int unsigned WOUT_DEPTH = 2;
 
-  logic                  wvalid_r;
-  logic [           1:0] wout_count_r;
-  logic                  wout_head_r;
-  data_t                 wout_data_r [WOUT_DEPTH];
-  strb_t                 wout_strb_r [WOUT_DEPTH];
-  logic [WOUT_DEPTH-1:0] wout_last_r;
-  logic [           1:0] wout_count_nxt;
-  logic                  wout_tail;
-  logic                  w_take;
+  logic                   wvalid_r;
+  logic  [           1:0] wout_count_r;
+  logic                   wout_head_r;
+  data_t                  wout_data_r    [WOUT_DEPTH];
+  strb_t                  wout_strb_r    [WOUT_DEPTH];
+  logic  [WOUT_DEPTH-1:0] wout_last_r;
+  logic  [           1:0] wout_count_nxt;
+  logic                   wout_tail;
+  logic                   w_take;
 
   // A burst is served only after its AW has entered the AW register
   assign w_fill = wr_drain_r;
@@ -333,27 +333,26 @@ module hsd_axi_mgr
 
   assign b_in     = '{resp: i_bresp, id: id_t'(i_bid)};
 
-  assign o_bready = port_en_r && !i_link_clear
-                    && (wr_drain_r || (i_link_active && !bfifo_full));
+  assign o_bready = port_en_r && !i_link_clear && (wr_drain_r || (i_link_active && !bfifo_full));
   assign b_hs     = i_bvalid && o_bready;
 
   hsd_fifo #(
-    .DEPTH(4),
-    .WIDTH($bits(axi_b_t))
+      .DEPTH(4),
+      .WIDTH($bits(axi_b_t))
   ) u_b_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_link_clear),
-    .i_push (b_hs && !wr_drain_r),
-    .i_data (b_in),
-    .o_full (bfifo_full),
-    .i_pop  (i_b_pop),
-    .o_data (o_b),
-    .o_empty(bfifo_empty),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_link_clear),
+      .i_push (b_hs && !wr_drain_r),
+      .i_data (b_in),
+      .o_full (bfifo_full),
+      .i_pop  (i_b_pop),
+      .o_data (o_b),
+      .o_empty(bfifo_empty),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_b_valid = !bfifo_empty;
@@ -499,45 +498,45 @@ module hsd_axi_mgr
   end
 
   hsd_fifo #(
-    .DEPTH(RSEGQ_DEPTH),
-    .WIDTH($bits(r_seg_t))
+      .DEPTH(RSEGQ_DEPTH),
+      .WIDTH($bits(r_seg_t))
   ) u_rseg_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_link_clear),
-    .i_push (seg_close && !i_link_clear),
-    .i_data (seg_desc),
-    .o_full (rsegq_full),
-    .i_pop  (i_rseg_pop),
-    .o_data (o_rseg),
-    .o_empty(rsegq_empty),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_link_clear),
+      .i_push (seg_close && !i_link_clear),
+      .i_data (seg_desc),
+      .o_full (rsegq_full),
+      .i_pop  (i_rseg_pop),
+      .o_data (o_rseg),
+      .o_empty(rsegq_empty),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_rseg_valid = !rsegq_empty;
 
   hsd_axi_ramq #(
-    .DEPTH (SEG_BUF_BEATS),
-    .DATA_W(DATA_W),
-    .SIDE_W(1)
+      .DEPTH (SEG_BUF_BEATS),
+      .DATA_W(DATA_W),
+      .SIDE_W(1)
   ) u_rbeat_buf (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_clear    (i_link_clear),
-    .i_push     (stage_take),
-    .i_push_data(stage_data_r),
-    .i_push_side(1'b0),
-    .o_count    (rbuf_count),
-    .i_pop      (i_rbeat_pop),
-    .o_valid    (o_rbeat_valid),
-    .o_data     (o_rbeat),
-    // Beats of a segment carry no side fields
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_side     ()
-    /* verilator lint_on PINCONNECTEMPTY */
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_link_clear),
+      .i_push     (stage_take),
+      .i_push_data(stage_data_r),
+      .i_push_side(1'b0),
+      .o_count    (rbuf_count),
+      .i_pop      (i_rbeat_pop),
+      .o_valid    (o_rbeat_valid),
+      .o_data     (o_rbeat),
+      // Beats of a segment carry no side fields
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_side     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ==========================================================================
@@ -556,27 +555,27 @@ module hsd_axi_mgr
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_awvalid && !i_awready |=> o_awvalid && $stable(
-    o_awid
+      o_awid
   ) && $stable(
-    o_awaddr
+      o_awaddr
   ) && $stable(
-    o_awlen
+      o_awlen
   ))
   else $error("hsd_axi_mgr: AW changed before AWREADY");
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wvalid && !i_wready |=> o_wvalid && $stable(
-    o_wlast
+      o_wlast
   ) && $stable(
-    o_wstrb
+      o_wstrb
   ))
   else $error("hsd_axi_mgr: W changed before WREADY");
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_arvalid && !i_arready |=> o_arvalid && $stable(
-    o_arid
+      o_arid
   ) && $stable(
-    o_araddr
+      o_araddr
   ))
   else $error("hsd_axi_mgr: AR changed before ARREADY");
   a_wout_valid :

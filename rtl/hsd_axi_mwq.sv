@@ -3,23 +3,23 @@
 // ============================================================================
 
 module hsd_axi_mwq #(
-  parameter  int unsigned DEPTH = 64,
-  parameter  int unsigned WIDTH = 117,
-  localparam int unsigned LANES = 4,
-  localparam int unsigned ROWS  = DEPTH / LANES,
-  localparam int unsigned PTR_W = $clog2(DEPTH),
-  localparam int unsigned ROW_W = $clog2(ROWS),
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH = 117,
+    localparam int unsigned LANES = 4,
+    localparam int unsigned ROWS  = DEPTH / LANES,
+    localparam int unsigned PTR_W = $clog2(DEPTH),
+    localparam int unsigned ROW_W = $clog2(ROWS),
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  logic                        i_clear,
-  input  logic [      2:0]            i_push_count,
-  input  logic [LANES-1:0][WIDTH-1:0] i_push_data,
-  output logic [CNT_W-1:0]            o_count,
-  input  logic                        i_pop,
-  output logic                        o_valid,
-  output logic [WIDTH-1:0]            o_data
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_clear,
+    input  logic [      2:0]            i_push_count,
+    input  logic [LANES-1:0][WIDTH-1:0] i_push_data,
+    output logic [CNT_W-1:0]            o_count,
+    input  logic                        i_pop,
+    output logic                        o_valid,
+    output logic [WIDTH-1:0]            o_data
 );
 
   // Entry e sits in bank e mod 4 at row e / 4, so the up to four entries of
@@ -47,7 +47,7 @@ module hsd_axi_mwq #(
   logic [CNT_W-1:0]            count_in;
   logic                        buf_tail;
 
-  assign pop = i_pop && (buf_count_r != 2'd0);
+  assign pop          = i_pop && (buf_count_r != 2'd0);
 
   // Read issue and counts
   // The pop arrives late, so it only selects between results prepared from
@@ -58,7 +58,7 @@ module hsd_axi_mwq #(
   assign ram_count_in = ram_count_r + CNT_W'(i_push_count);
   assign count_in     = count_r + CNT_W'(i_push_count);
 
-  assign buf_tail = buf_head_r ^ buf_count_r[0];
+  assign buf_tail     = buf_head_r ^ buf_count_r[0];
 
   // Lane to bank rotation
   always_comb begin
@@ -73,16 +73,16 @@ module hsd_axi_mwq #(
 
   for (genvar b = 0; b < LANES; b++) begin : g_bank
     hsd_ram_1r1w #(
-      .DEPTH(ROWS),
-      .WIDTH(WIDTH)
+        .DEPTH(ROWS),
+        .WIDTH(WIDTH)
     ) u_ram (
-      .i_clk  (i_clk),
-      .i_we   (bank_we[b]),
-      .i_waddr(bank_waddr[b]),
-      .i_wdata(bank_wdata[b]),
-      .i_re   (rd_issue && (rd_ptr_r[1:0] == 2'(b))),
-      .i_raddr(rd_ptr_r[PTR_W-1:2]),
-      .o_rdata(bank_rdata[b])
+        .i_clk  (i_clk),
+        .i_we   (bank_we[b]),
+        .i_waddr(bank_waddr[b]),
+        .i_wdata(bank_wdata[b]),
+        .i_re   (rd_issue && (rd_ptr_r[1:0] == 2'(b))),
+        .i_raddr(rd_ptr_r[PTR_W-1:2]),
+        .o_rdata(bank_rdata[b])
     );
   end
 

@@ -6,36 +6,36 @@ module hsd_axi_parse
   import hsd_pkg::*;
   import hsd_axi_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
 
-  // Ingress chunks
-  input logic       i_ing_valid,
-  input chunk_tag_e i_ing_tag,
-  input logic       i_ing_short,
-  input chunk_t     i_ing_chunk,
+    // Ingress chunks
+    input logic       i_ing_valid,
+    input chunk_tag_e i_ing_tag,
+    input logic       i_ing_short,
+    input chunk_t     i_ing_chunk,
 
-  // Single-slot packets, compacted lanes
-  output logic     [                2:0] o_aw_count,
-  output axi_req_t [SLOTS_PER_CHUNK-1:0] o_aw_req,
-  output logic     [                2:0] o_ar_count,
-  output axi_req_t [SLOTS_PER_CHUNK-1:0] o_ar_req,
-  output logic     [                2:0] o_b_count,
-  output axi_b_t   [SLOTS_PER_CHUNK-1:0] o_b,
+    // Single-slot packets, compacted lanes
+    output logic     [                2:0] o_aw_count,
+    output axi_req_t [SLOTS_PER_CHUNK-1:0] o_aw_req,
+    output logic     [                2:0] o_ar_count,
+    output axi_req_t [SLOTS_PER_CHUNK-1:0] o_ar_req,
+    output logic     [                2:0] o_b_count,
+    output axi_b_t   [SLOTS_PER_CHUNK-1:0] o_b,
 
-  // Write data beats to the manager
-  output logic    o_w_valid,
-  output data_t   o_w_data,
-  output w_side_t o_w_side,
+    // Write data beats to the manager
+    output logic    o_w_valid,
+    output data_t   o_w_data,
+    output w_side_t o_w_side,
 
-  // Read data beats to the subordinate
-  output logic    o_r_valid,
-  output data_t   o_r_data,
-  output r_side_t o_r_side,
+    // Read data beats to the subordinate
+    output logic    o_r_valid,
+    output data_t   o_r_data,
+    output r_side_t o_r_side,
 
-  // Write-class slots freed at parse time
-  output logic [2:0] o_wr_ret
+    // Write-class slots freed at parse time
+    output logic [2:0] o_wr_ret
 );
 
   localparam int unsigned CHUNK = SLOTS_PER_CHUNK;
@@ -226,9 +226,9 @@ module hsd_axi_parse
   data_t             r_beat;
 
   function automatic void assemble(
-    input chunk_t slots, input kind_e [CHUNK-1:0] kinds, input kind_e want, input logic valid,
-    input slot_t [CHUNK-2:0] hold, input logic [1:0] hold_count, output logic done,
-    output data_t beat, output slot_t [CHUNK-2:0] hold_nxt, output logic [1:0] hold_count_nxt);
+      input chunk_t slots, input kind_e [CHUNK-1:0] kinds, input kind_e want, input logic valid,
+      input slot_t [CHUNK-2:0] hold, input logic [1:0] hold_count, output logic done,
+      output data_t beat, output slot_t [CHUNK-2:0] hold_nxt, output logic [1:0] hold_count_nxt);
     slot_t [CHUNK-1:0] incoming;
     slot_t [SEQ_N-1:0] seq;
     logic  [      2:0] count;

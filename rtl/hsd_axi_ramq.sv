@@ -3,23 +3,23 @@
 // ============================================================================
 
 module hsd_axi_ramq #(
-  parameter  int unsigned DEPTH  = 32,
-  parameter  int unsigned DATA_W = 512,
-  parameter  int unsigned SIDE_W = 1,
-  localparam int unsigned ADDR_W = $clog2(DEPTH),
-  localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH  = 32,
+    parameter  int unsigned DATA_W = 512,
+    parameter  int unsigned SIDE_W = 1,
+    localparam int unsigned ADDR_W = $clog2(DEPTH),
+    localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic              i_clear,
-  input  logic              i_push,
-  input  logic [DATA_W-1:0] i_push_data,
-  input  logic [SIDE_W-1:0] i_push_side,
-  output logic [ CNT_W-1:0] o_count,
-  input  logic              i_pop,
-  output logic              o_valid,
-  output logic [DATA_W-1:0] o_data,
-  output logic [SIDE_W-1:0] o_side
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_clear,
+    input  logic              i_push,
+    input  logic [DATA_W-1:0] i_push_data,
+    input  logic [SIDE_W-1:0] i_push_side,
+    output logic [ CNT_W-1:0] o_count,
+    input  logic              i_pop,
+    output logic              o_valid,
+    output logic [DATA_W-1:0] o_data,
+    output logic [SIDE_W-1:0] o_side
 );
 
   // The RAM has one cycle of read latency, so the head is kept in a two-entry
@@ -35,8 +35,8 @@ module hsd_axi_ramq #(
   logic              inflight_r;
   logic [       1:0] buf_count_r;
   logic              buf_head_r;
-  logic [DATA_W-1:0] buf_data_r  [BUF_DEPTH];
-  logic [SIDE_W-1:0] buf_side_r  [BUF_DEPTH];
+  logic [DATA_W-1:0] buf_data_r   [BUF_DEPTH];
+  logic [SIDE_W-1:0] buf_side_r   [BUF_DEPTH];
   logic [DATA_W-1:0] ram_data;
   logic [SIDE_W-1:0] ram_side;
   logic              pop;
@@ -51,7 +51,7 @@ module hsd_axi_ramq #(
     return (int'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign pop = i_pop && (buf_count_r != 2'd0);
+  assign pop          = i_pop && (buf_count_r != 2'd0);
 
   // Read issue and counts
   // The pop arrives late, so it only selects between results prepared from
@@ -62,33 +62,33 @@ module hsd_axi_ramq #(
   assign ram_count_in = ram_count_r + CNT_W'(i_push);
   assign count_in     = count_r + CNT_W'(i_push);
 
-  assign buf_tail = buf_head_r ^ buf_count_r[0];
+  assign buf_tail     = buf_head_r ^ buf_count_r[0];
 
   // Storage
   hsd_ram_1r1w #(
-    .DEPTH(DEPTH),
-    .WIDTH(DATA_W)
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_W)
   ) u_data_ram (
-    .i_clk  (i_clk),
-    .i_we   (i_push),
-    .i_waddr(wr_ptr_r),
-    .i_wdata(i_push_data),
-    .i_re   (rd_issue),
-    .i_raddr(rd_ptr_r),
-    .o_rdata(ram_data)
+      .i_clk  (i_clk),
+      .i_we   (i_push),
+      .i_waddr(wr_ptr_r),
+      .i_wdata(i_push_data),
+      .i_re   (rd_issue),
+      .i_raddr(rd_ptr_r),
+      .o_rdata(ram_data)
   );
 
   hsd_ram_1r1w #(
-    .DEPTH(DEPTH),
-    .WIDTH(SIDE_W)
+      .DEPTH(DEPTH),
+      .WIDTH(SIDE_W)
   ) u_side_ram (
-    .i_clk  (i_clk),
-    .i_we   (i_push),
-    .i_waddr(wr_ptr_r),
-    .i_wdata(i_push_side),
-    .i_re   (rd_issue),
-    .i_raddr(rd_ptr_r),
-    .o_rdata(ram_side)
+      .i_clk  (i_clk),
+      .i_we   (i_push),
+      .i_waddr(wr_ptr_r),
+      .i_wdata(i_push_side),
+      .i_re   (rd_issue),
+      .i_raddr(rd_ptr_r),
+      .o_rdata(ram_side)
   );
 
   // Pointers and counts

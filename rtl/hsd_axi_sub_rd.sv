@@ -6,51 +6,51 @@ module hsd_axi_sub_rd
   import hsd_pkg::*;
   import hsd_axi_pkg::*;
 #(
-  parameter  int unsigned AXI_ID_W    = 8,
-  parameter  int unsigned AXI_ADDR_W  = 64,
-  parameter  int unsigned AXI_USER_W  = 0,
-  localparam int unsigned AXI_USER_PW = (AXI_USER_W > 0) ? AXI_USER_W : 1,
-  localparam int unsigned NUM_IDS     = 1 << AXI_ID_W
+    parameter  int unsigned AXI_ID_W    = 8,
+    parameter  int unsigned AXI_ADDR_W  = 64,
+    parameter  int unsigned AXI_USER_W  = 0,
+    localparam int unsigned AXI_USER_PW = (AXI_USER_W > 0) ? AXI_USER_W : 1,
+    localparam int unsigned NUM_IDS     = 1 << AXI_ID_W
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_link_up,
-  input logic i_link_active,
-  input logic i_link_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
+    input logic i_link_active,
+    input logic i_link_clear,
 
-  // AXI4 subordinate read channels
-  input  logic  [   AXI_ID_W-1:0] i_arid,
-  input  logic  [ AXI_ADDR_W-1:0] i_araddr,
-  input  logic  [            7:0] i_arlen,
-  input  logic  [            2:0] i_arsize,
-  input  logic  [            1:0] i_arburst,
-  input  logic                    i_arlock,
-  input  logic  [            3:0] i_arcache,
-  input  logic  [            2:0] i_arprot,
-  input  logic  [            3:0] i_arqos,
-  input  logic  [            3:0] i_arregion,
-  input  logic  [AXI_USER_PW-1:0] i_aruser,
-  input  logic                    i_arvalid,
-  output logic                    o_arready,
-  output logic  [   AXI_ID_W-1:0] o_rid,
-  output data_t                   o_rdata,
-  output logic  [            1:0] o_rresp,
-  output logic                    o_rlast,
-  output logic                    o_rvalid,
-  input  logic                    i_rready,
+    // AXI4 subordinate read channels
+    input  logic  [   AXI_ID_W-1:0] i_arid,
+    input  logic  [ AXI_ADDR_W-1:0] i_araddr,
+    input  logic  [            7:0] i_arlen,
+    input  logic  [            2:0] i_arsize,
+    input  logic  [            1:0] i_arburst,
+    input  logic                    i_arlock,
+    input  logic  [            3:0] i_arcache,
+    input  logic  [            2:0] i_arprot,
+    input  logic  [            3:0] i_arqos,
+    input  logic  [            3:0] i_arregion,
+    input  logic  [AXI_USER_PW-1:0] i_aruser,
+    input  logic                    i_arvalid,
+    output logic                    o_arready,
+    output logic  [   AXI_ID_W-1:0] o_rid,
+    output data_t                   o_rdata,
+    output logic  [            1:0] o_rresp,
+    output logic                    o_rlast,
+    output logic                    o_rvalid,
+    input  logic                    i_rready,
 
-  // AR packets to the egress
-  output logic     o_ar_valid,
-  output axi_req_t o_ar_req,
-  input  logic     i_ar_pop,
+    // AR packets to the egress
+    output logic     o_ar_valid,
+    output axi_req_t o_ar_req,
+    input  logic     i_ar_pop,
 
-  // Read data from the parser
-  input logic    i_r_valid,
-  input data_t   i_r_data,
-  input r_side_t i_r_side,
+    // Read data from the parser
+    input logic    i_r_valid,
+    input data_t   i_r_data,
+    input r_side_t i_r_side,
 
-  // Reads cut by a link-down
-  output logic o_evt
+    // Reads cut by a link-down
+    output logic o_evt
 );
 
   localparam int unsigned RING_W = $clog2(MAX_READS);
@@ -239,22 +239,22 @@ module hsd_axi_sub_rd
   end
 
   hsd_fifo #(
-    .DEPTH(4),
-    .WIDTH($bits(axi_req_t))
+      .DEPTH(4),
+      .WIDTH($bits(axi_req_t))
   ) u_ar_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_link_clear),
-    .i_push (stage_move && !stage_fail_r),
-    .i_data (stage_req_r),
-    .o_full (ar_fifo_full),
-    .i_pop  (i_ar_pop),
-    .o_data (o_ar_req),
-    .o_empty(ar_fifo_empty),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_link_clear),
+      .i_push (stage_move && !stage_fail_r),
+      .i_data (stage_req_r),
+      .o_full (ar_fifo_full),
+      .i_pop  (i_ar_pop),
+      .o_data (o_ar_req),
+      .o_empty(ar_fifo_empty),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_ar_valid = !ar_fifo_empty;
@@ -269,24 +269,24 @@ module hsd_axi_sub_rd
   logic    rdb_pop;
 
   hsd_axi_ramq #(
-    .DEPTH (RDB_BEATS),
-    .DATA_W(DATA_W),
-    .SIDE_W($bits(r_side_t))
+      .DEPTH (RDB_BEATS),
+      .DATA_W(DATA_W),
+      .SIDE_W($bits(r_side_t))
   ) u_rdb (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_clear    (i_link_clear),
-    .i_push     (i_r_valid && !i_link_clear),
-    .i_push_data(i_r_data),
-    .i_push_side(i_r_side),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count    (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .i_pop      (rdb_pop),
-    .o_valid    (rdb_valid),
-    .o_data     (rdb_data),
-    .o_side     (rdb_side)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_link_clear),
+      .i_push     (i_r_valid && !i_link_clear),
+      .i_push_data(i_r_data),
+      .i_push_side(i_r_side),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_pop      (rdb_pop),
+      .o_valid    (rdb_valid),
+      .o_data     (rdb_data),
+      .o_side     (rdb_side)
   );
 
   // ==========================================================================
@@ -402,11 +402,11 @@ module hsd_axi_sub_rd
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rvalid && !i_rready |=> o_rvalid && $stable(
-    o_rid
+      o_rid
   ) && $stable(
-    o_rlast
+      o_rlast
   ) && $stable(
-    o_rresp
+      o_rresp
   ))
   else $error("hsd_axi_sub_rd: R changed before RREADY");
   a_rsv_range :

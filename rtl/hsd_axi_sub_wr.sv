@@ -6,63 +6,63 @@ module hsd_axi_sub_wr
   import hsd_pkg::*;
   import hsd_axi_pkg::*;
 #(
-  parameter  int unsigned AXI_ID_W    = 8,
-  parameter  int unsigned AXI_ADDR_W  = 64,
-  parameter  int unsigned AXI_USER_W  = 0,
-  localparam int unsigned AXI_USER_PW = (AXI_USER_W > 0) ? AXI_USER_W : 1,
-  localparam int unsigned NUM_IDS     = 1 << AXI_ID_W
+    parameter  int unsigned AXI_ID_W    = 8,
+    parameter  int unsigned AXI_ADDR_W  = 64,
+    parameter  int unsigned AXI_USER_W  = 0,
+    localparam int unsigned AXI_USER_PW = (AXI_USER_W > 0) ? AXI_USER_W : 1,
+    localparam int unsigned NUM_IDS     = 1 << AXI_ID_W
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_link_up,
-  input logic i_link_active,
-  input logic i_link_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
+    input logic i_link_active,
+    input logic i_link_clear,
 
-  // AXI4 subordinate write channels
-  input  logic  [   AXI_ID_W-1:0] i_awid,
-  input  logic  [ AXI_ADDR_W-1:0] i_awaddr,
-  input  logic  [            7:0] i_awlen,
-  input  logic  [            2:0] i_awsize,
-  input  logic  [            1:0] i_awburst,
-  input  logic                    i_awlock,
-  input  logic  [            3:0] i_awcache,
-  input  logic  [            2:0] i_awprot,
-  input  logic  [            3:0] i_awqos,
-  input  logic  [            3:0] i_awregion,
-  input  logic  [AXI_USER_PW-1:0] i_awuser,
-  input  logic                    i_awvalid,
-  output logic                    o_awready,
-  input  data_t                   i_wdata,
-  input  strb_t                   i_wstrb,
-  input  logic                    i_wlast,
-  input  logic                    i_wvalid,
-  output logic                    o_wready,
-  output logic  [   AXI_ID_W-1:0] o_bid,
-  output logic  [            1:0] o_bresp,
-  output logic                    o_bvalid,
-  input  logic                    i_bready,
+    // AXI4 subordinate write channels
+    input  logic  [   AXI_ID_W-1:0] i_awid,
+    input  logic  [ AXI_ADDR_W-1:0] i_awaddr,
+    input  logic  [            7:0] i_awlen,
+    input  logic  [            2:0] i_awsize,
+    input  logic  [            1:0] i_awburst,
+    input  logic                    i_awlock,
+    input  logic  [            3:0] i_awcache,
+    input  logic  [            2:0] i_awprot,
+    input  logic  [            3:0] i_awqos,
+    input  logic  [            3:0] i_awregion,
+    input  logic  [AXI_USER_PW-1:0] i_awuser,
+    input  logic                    i_awvalid,
+    output logic                    o_awready,
+    input  data_t                   i_wdata,
+    input  strb_t                   i_wstrb,
+    input  logic                    i_wlast,
+    input  logic                    i_wvalid,
+    output logic                    o_wready,
+    output logic  [   AXI_ID_W-1:0] o_bid,
+    output logic  [            1:0] o_bresp,
+    output logic                    o_bvalid,
+    input  logic                    i_bready,
 
-  // AW packets to the egress
-  output logic     o_aw_valid,
-  output axi_req_t o_aw_req,
-  input  logic     i_aw_pop,
+    // AW packets to the egress
+    output logic     o_aw_valid,
+    output axi_req_t o_aw_req,
+    input  logic     i_aw_pop,
 
-  // W segments to the egress
-  output logic   o_wseg_valid,
-  output w_seg_t o_wseg,
-  input  logic   i_wseg_pop,
-  output slot_t  o_wstrb_slot,
-  input  logic   i_wstrb_pop,
-  output logic   o_wbeat_valid,
-  output data_t  o_wbeat,
-  input  logic   i_wbeat_pop,
+    // W segments to the egress
+    output logic   o_wseg_valid,
+    output w_seg_t o_wseg,
+    input  logic   i_wseg_pop,
+    output slot_t  o_wstrb_slot,
+    input  logic   i_wstrb_pop,
+    output logic   o_wbeat_valid,
+    output data_t  o_wbeat,
+    input  logic   i_wbeat_pop,
 
-  // Write responses from the parser
-  input logic   [                2:0] i_b_count,
-  input axi_b_t [SLOTS_PER_CHUNK-1:0] i_b,
+    // Write responses from the parser
+    input logic   [                2:0] i_b_count,
+    input axi_b_t [SLOTS_PER_CHUNK-1:0] i_b,
 
-  // Transactions cut by a link-down
-  output logic [6:0] o_evt_add
+    // Transactions cut by a link-down
+    output logic [6:0] o_evt_add
 );
 
   localparam int unsigned PEND_W = $clog2(MAX_WRITES);
@@ -190,22 +190,22 @@ module hsd_axi_sub_wr
   end
 
   hsd_fifo #(
-    .DEPTH(4),
-    .WIDTH($bits(axi_req_t))
+      .DEPTH(4),
+      .WIDTH($bits(axi_req_t))
   ) u_aw_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_link_clear),
-    .i_push (aw_hs && !link_down),
-    .i_data (aw_req),
-    .o_full (aw_fifo_full),
-    .i_pop  (i_aw_pop),
-    .o_data (o_aw_req),
-    .o_empty(aw_fifo_empty),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count()
-    /* verilator lint_on PINCONNECTEMPTY */
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_link_clear),
+      .i_push (aw_hs && !link_down),
+      .i_data (aw_req),
+      .o_full (aw_fifo_full),
+      .i_pop  (i_aw_pop),
+      .o_data (o_aw_req),
+      .o_empty(aw_fifo_empty),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_aw_valid = !aw_fifo_empty;
@@ -258,7 +258,7 @@ module hsd_axi_sub_wr
     end
   end
 
-  assign close_ok     = !segq_full && !strq_full;
+  assign close_ok = !segq_full && !strq_full;
   assign seg_room     = (int'(segq_count) + int'(seg_close) < SEGQ_DEPTH)
                         && (int'(strq_count) + int'(pair_push) < STRQ_DEPTH)
                         && (int'(segb_count) < SEG_BUF_BEATS);
@@ -325,58 +325,58 @@ module hsd_axi_sub_wr
   end
 
   hsd_fifo #(
-    .DEPTH(SEGQ_DEPTH),
-    .WIDTH($bits(w_seg_t))
+      .DEPTH(SEGQ_DEPTH),
+      .WIDTH($bits(w_seg_t))
   ) u_seg_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_link_clear),
-    .i_push (seg_close && !i_link_clear),
-    .i_data (seg_desc),
-    .o_full (segq_full),
-    .i_pop  (i_wseg_pop),
-    .o_data (o_wseg),
-    .o_empty(segq_empty),
-    .o_count(segq_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_link_clear),
+      .i_push (seg_close && !i_link_clear),
+      .i_data (seg_desc),
+      .o_full (segq_full),
+      .i_pop  (i_wseg_pop),
+      .o_data (o_wseg),
+      .o_empty(segq_empty),
+      .o_count(segq_count)
   );
 
   assign o_wseg_valid = !segq_empty;
 
   hsd_fifo #(
-    .DEPTH(STRQ_DEPTH),
-    .WIDTH(SLOT_W)
+      .DEPTH(STRQ_DEPTH),
+      .WIDTH(SLOT_W)
   ) u_strb_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_link_clear),
-    .i_push (pair_push && !i_link_clear),
-    .i_data (pair_data),
-    .o_full (strq_full),
-    .i_pop  (i_wstrb_pop),
-    .o_data (o_wstrb_slot),
-    .o_empty(strq_empty),
-    .o_count(strq_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_link_clear),
+      .i_push (pair_push && !i_link_clear),
+      .i_data (pair_data),
+      .o_full (strq_full),
+      .i_pop  (i_wstrb_pop),
+      .o_data (o_wstrb_slot),
+      .o_empty(strq_empty),
+      .o_count(strq_count)
   );
 
   hsd_axi_ramq #(
-    .DEPTH (SEG_BUF_BEATS),
-    .DATA_W(DATA_W),
-    .SIDE_W(1)
+      .DEPTH (SEG_BUF_BEATS),
+      .DATA_W(DATA_W),
+      .SIDE_W(1)
   ) u_beat_buf (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_clear    (i_link_clear),
-    .i_push     (w_fwd),
-    .i_push_data(i_wdata),
-    .i_push_side(1'b0),
-    .o_count    (segb_count),
-    .i_pop      (i_wbeat_pop),
-    .o_valid    (o_wbeat_valid),
-    .o_data     (o_wbeat),
-    // Beats of a segment carry no side fields
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_side     ()
-    /* verilator lint_on PINCONNECTEMPTY */
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_link_clear),
+      .i_push     (w_fwd),
+      .i_push_data(i_wdata),
+      .i_push_side(1'b0),
+      .o_count    (segb_count),
+      .i_pop      (i_wbeat_pop),
+      .o_valid    (o_wbeat_valid),
+      .o_data     (o_wbeat),
+      // Beats of a segment carry no side fields
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_side     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ==========================================================================
@@ -388,12 +388,12 @@ module hsd_axi_sub_wr
   // carry nothing but the ID, so their order among SLVERRs is immaterial.
   // The lowest waiting ID is found in groups, so the search is two short
   // priority chains rather than one over every ID.
-  localparam int unsigned SCAN_GROUP   = (NUM_IDS < 16) ? NUM_IDS : 16;
-  localparam int unsigned SCAN_GROUPS  = NUM_IDS / SCAN_GROUP;
-  localparam int unsigned GROUP_IDX_W  = $clog2(SCAN_GROUP);
+  localparam int unsigned SCAN_GROUP = (NUM_IDS < 16) ? NUM_IDS : 16;
+  localparam int unsigned SCAN_GROUPS = NUM_IDS / SCAN_GROUP;
+  localparam int unsigned GROUP_IDX_W = $clog2(SCAN_GROUP);
   localparam int unsigned GROUPS_IDX_W = (SCAN_GROUPS > 1) ? $clog2(SCAN_GROUPS) : 1;
 
-  logic [       OUT_W-1:0]                  done_count_r [NUM_IDS];
+  logic [       OUT_W-1:0]                  done_count_r   [NUM_IDS];
   logic [     NUM_IDS-1:0]                  done_nonzero_r;
   logic [ SCAN_GROUPS-1:0]                  group_any;
   logic [ SCAN_GROUPS-1:0][GROUP_IDX_W-1:0] group_first;
@@ -428,7 +428,7 @@ module hsd_axi_sub_wr
       done_nonzero_r <= '0;
     end else begin
       for (int x = 0; x < NUM_IDS; x++) begin
-        logic [    2:0] dec;
+        logic [      2:0] dec;
         logic [OUT_W-1:0] count_nxt;
         dec = 3'(scan_push && (scan_id_r == AXI_ID_W'(x)));
         for (int l = 0; l < SLOTS_PER_CHUNK; l++) begin
@@ -495,21 +495,21 @@ module hsd_axi_sub_wr
   end
 
   hsd_axi_mwq #(
-    .DEPTH(MAX_WRITES),
-    .WIDTH($bits(axi_b_t))
+      .DEPTH(MAX_WRITES),
+      .WIDTH($bits(axi_b_t))
   ) u_b_queue (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_clear     (1'b0),
-    .i_push_count(bq_push_count),
-    .i_push_data (bq_push_data),
-    // Occupancy is bounded by the admission rules
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count     (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .i_pop       (bq_pop),
-    .o_valid     (bq_valid),
-    .o_data      (bq_head)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (1'b0),
+      .i_push_count(bq_push_count),
+      .i_push_data (bq_push_data),
+      // Occupancy is bounded by the admission rules
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_pop       (bq_pop),
+      .o_valid     (bq_valid),
+      .o_data      (bq_head)
   );
 
   assign bq_pop = bq_valid && (!bvalid_r || i_bready);
@@ -552,9 +552,9 @@ module hsd_axi_sub_wr
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bvalid && !i_bready |=> o_bvalid && $stable(
-    o_bid
+      o_bid
   ) && $stable(
-    o_bresp
+      o_bresp
   ))
   else $error("hsd_axi_sub_wr: B changed before BREADY");
   a_out_range :

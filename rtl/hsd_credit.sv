@@ -9,23 +9,23 @@ module hsd_credit
     parameter  type         field_t = cred_field_t,
     localparam int unsigned CNT_W   = $bits(cnt_t)
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                                          i_link_clear,
-    input  logic                                          i_pool_load,
-    input  cnt_t        [NUM_CLASSES-1:0]                 i_partner_pool,
-    input  logic        [NUM_CLASSES-1:0]                 i_req_valid,
-    input  logic        [NUM_CLASSES-1:0][CRED_REQ_W-1:0] i_req_slots,
-    output logic        [NUM_CLASSES-1:0]                 o_gnt,
-    input  logic        [NUM_CLASSES-1:0][CRED_RET_W-1:0] i_ret,
-    output field_t                                        o_tx_field,
-    input  logic                                          i_tx_field_taken,
-    input  logic                                          i_rx_field_valid,
-    input  field_t                                        i_rx_field,
-    output cnt_t        [NUM_CLASSES-1:0]                 o_avail
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_link_clear,
+    input  logic                                     i_pool_load,
+    input  cnt_t   [NUM_CLASSES-1:0]                 i_partner_pool,
+    input  logic   [NUM_CLASSES-1:0]                 i_req_valid,
+    input  logic   [NUM_CLASSES-1:0][CRED_REQ_W-1:0] i_req_slots,
+    output logic   [NUM_CLASSES-1:0]                 o_gnt,
+    input  logic   [NUM_CLASSES-1:0][CRED_RET_W-1:0] i_ret,
+    output field_t                                   o_tx_field,
+    input  logic                                     i_tx_field_taken,
+    input  logic                                     i_rx_field_valid,
+    input  field_t                                   i_rx_field,
+    output cnt_t   [NUM_CLASSES-1:0]                 o_avail
 );
 
-  localparam int unsigned CLS_W   = 3;
+  localparam int unsigned CLS_W = 3;
   localparam int unsigned CLS_NUM = 2 ** CLS_W;
 
   typedef logic [CLS_W-1:0] cls_t;
@@ -36,41 +36,41 @@ module hsd_credit
   // Declarations
   // --------------------------------------------------------------------------
   // Transmit credits
-  cnt_vec_t                  pool_r;
-  cnt_vec_t                  avail_r;
-  cnt_vec_t                  add_r;
-  logic    [NUM_CLASSES-1:0] gnt;
+  cnt_vec_t                   pool_r;
+  cnt_vec_t                   avail_r;
+  cnt_vec_t                   add_r;
+  logic     [NUM_CLASSES-1:0] gnt;
 
   // Pool load, applied through the add stage
-  logic                      load_r;
-  cnt_vec_t                  load_delta_r;
+  logic                       load_r;
+  cnt_vec_t                   load_delta_r;
 
   // Received fields: stage 1 holds the field, stage 2 the differences
-  logic                      rxf_valid_r;
-  field_t                    rxf_r;
-  cnt_vec_t                  seen_r;
-  cnt_pad_t                  seen_pad;
-  cls_t                      rx_pend_cls;
-  cls_t                      rx_rot_cls;
-  cnt_t                      rx_pend_diff;
-  cnt_t                      rx_rot_diff;
-  cls_t                      d_pend_cls_r;
-  cls_t                      d_rot_cls_r;
-  cnt_t                      d_pend_diff_r;
-  cnt_t                      d_rot_diff_r;
+  logic                       rxf_valid_r;
+  field_t                     rxf_r;
+  cnt_vec_t                   seen_r;
+  cnt_pad_t                   seen_pad;
+  cls_t                       rx_pend_cls;
+  cls_t                       rx_rot_cls;
+  cnt_t                       rx_pend_diff;
+  cnt_t                       rx_rot_diff;
+  cls_t                       d_pend_cls_r;
+  cls_t                       d_rot_cls_r;
+  cnt_t                       d_pend_diff_r;
+  cnt_t                       d_rot_diff_r;
 
   // Returns and the field to send
-  cnt_vec_t                  ret_cnt_r;
-  cnt_pad_t                  ret_cnt_pad;
-  cnt_vec_t                  reported_r;
-  logic    [NUM_CLASSES-1:0] unreported;
-  logic    [    CLS_NUM-1:0] unreported_pad;
-  cls_t                      pend_ptr_r;
-  cls_t                      rot_ptr_r;
-  cls_t                      pend_pick;
-  logic                      pend_found;
-  field_t                    field_nxt;
-  field_t                    field_r;
+  cnt_vec_t                   ret_cnt_r;
+  cnt_pad_t                   ret_cnt_pad;
+  cnt_vec_t                   reported_r;
+  logic     [NUM_CLASSES-1:0] unreported;
+  logic     [    CLS_NUM-1:0] unreported_pad;
+  cls_t                       pend_ptr_r;
+  cls_t                       rot_ptr_r;
+  cls_t                       pend_pick;
+  logic                       pend_found;
+  field_t                     field_nxt;
+  field_t                     field_r;
 
   function automatic cls_t cls_wrap(input cls_t cls, input logic [CLS_W:0] step);
     logic [CLS_W:0] sum;
@@ -141,9 +141,9 @@ module hsd_credit
 
   // Class indices are three bits wide, so every indexed read goes through a
   // copy padded to eight classes whose last entry reads as zero.
-  assign seen_pad     = {cnt_t'(0), seen_r};
+  assign seen_pad = {cnt_t'(0), seen_r};
   assign rx_pend_diff = rxf_r.pending.count - seen_pad[rxf_r.pending.cls];
-  assign rx_rot_diff  = rxf_r.rotate.count - seen_pad[rxf_r.rotate.cls];
+  assign rx_rot_diff = rxf_r.rotate.count - seen_pad[rxf_r.rotate.cls];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin

@@ -5,50 +5,50 @@
 module hsd_csr
   import hsd_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_apb_psel,
-    input  logic                         i_apb_penable,
-    input  logic                         i_apb_pwrite,
-    input  logic        [APB_ADDR_W-1:0] i_apb_paddr,
-    input  logic        [APB_DATA_W-1:0] i_apb_pwdata,
-    input  logic        [           3:0] i_apb_pstrb,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_apb_psel,
+    input  logic                            i_apb_penable,
+    input  logic                            i_apb_pwrite,
+    input  logic           [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic           [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic           [           3:0] i_apb_pstrb,
     // Protection attributes are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [           2:0] i_apb_pprot,
+    input  logic           [           2:0] i_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [APB_DATA_W-1:0] o_apb_prdata,
-    output logic                         o_apb_pready,
-    output logic                         o_apb_pslverr,
-    output logic                         o_irq,
-    output csr_cfg_t                     o_cfg,
-    input  csr_evt_t                     i_evt,
-    input  ltsm_state_e                  i_state,
-    input  retrain_cause_e               i_retrain_cause,
-    input  logic                         i_link_up,
-    input  logic                         i_tx_half,
-    input  logic                         i_rx_half,
-    input  lane_map_t                    i_tx_map,
-    input  lane_map_t                    i_rx_map,
-    input  phy_mask_t                    i_clk_good,
-    input  phy_mask_t                    i_lane_pass,
-    input  phy_mask_t                    i_lane_locked,
-    input  phy_mask_t                    i_lane_deskewed,
-    input  phy_codes_t                   i_data_code,
-    input  phy_codes_t                   i_mon_code,
-    input  phy_codes_t                   i_eye_lo,
-    input  phy_codes_t                   i_eye_hi,
-    input  pool_vec_t                    i_cred_avail,
-    output logic                         o_rreq_valid,
-    output sb_payload_t                  o_rreq_payload,
-    input  logic                         i_rreq_ready,
-    input  logic                         i_rrsp_valid,
-    input  sb_payload_t                  i_rrsp_payload,
-    input  logic                         i_rreq_fail,
-    input  logic                         i_rind_valid,
-    input  sb_payload_t                  i_rind_payload,
-    output logic                         o_rind_rsp_valid,
-    output sb_payload_t                  o_rind_rsp_payload
+    output logic           [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                            o_apb_pready,
+    output logic                            o_apb_pslverr,
+    output logic                            o_irq,
+    output csr_cfg_t                        o_cfg,
+    input  csr_evt_t                        i_evt,
+    input  ltsm_state_e                     i_state,
+    input  retrain_cause_e                  i_retrain_cause,
+    input  logic                            i_link_up,
+    input  logic                            i_tx_half,
+    input  logic                            i_rx_half,
+    input  lane_map_t                       i_tx_map,
+    input  lane_map_t                       i_rx_map,
+    input  phy_mask_t                       i_clk_good,
+    input  phy_mask_t                       i_lane_pass,
+    input  phy_mask_t                       i_lane_locked,
+    input  phy_mask_t                       i_lane_deskewed,
+    input  phy_codes_t                      i_data_code,
+    input  phy_codes_t                      i_mon_code,
+    input  phy_codes_t                      i_eye_lo,
+    input  phy_codes_t                      i_eye_hi,
+    input  pool_vec_t                       i_cred_avail,
+    output logic                            o_rreq_valid,
+    output sb_payload_t                     o_rreq_payload,
+    input  logic                            i_rreq_ready,
+    input  logic                            i_rrsp_valid,
+    input  sb_payload_t                     i_rrsp_payload,
+    input  logic                            i_rreq_fail,
+    input  logic                            i_rind_valid,
+    input  sb_payload_t                     i_rind_payload,
+    output logic                            o_rind_rsp_valid,
+    output sb_payload_t                     o_rind_rsp_payload
 );
 
   typedef logic [APB_DATA_W-1:0] data_t;
@@ -162,15 +162,15 @@ module hsd_csr
   // The APB request is registered before it is decoded, so the decode starts
   // from a register instead of an input that arrives late in the cycle. This
   // costs a local access its second wait state.
-  logic            port_en_r;
-  logic            loc_busy_r;
-  logic            apb_valid_r;
-  logic            apb_write_r;
-  addr_t           apb_addr_r;
-  data_t           apb_wdata_r;
-  logic [     3:0] apb_strb_r;
-  logic            apb_take;
-  logic            pready_r;
+  logic        port_en_r;
+  logic        loc_busy_r;
+  logic        apb_valid_r;
+  logic        apb_write_r;
+  addr_t       apb_addr_r;
+  data_t       apb_wdata_r;
+  logic  [3:0] apb_strb_r;
+  logic        apb_take;
+  logic        pready_r;
 
   assign apb_take = i_apb_psel && !loc_busy_r;
 
@@ -494,28 +494,28 @@ module hsd_csr
   always_comb begin
     rdata = '0;
     unique case (d_kind_r)
-      R_ID:          rdata = ID_VALUE;
-      R_VERSION:     rdata = VERSION_VALUE;
-      R_CTRL:        rdata = ctrl_r;
-      R_CRC_BURST:   rdata = crc_burst_r;
-      R_TIMERS:      rdata = timers_r;
-      R_SB_CFG:      rdata = sb_cfg_r;
-      R_EYE_CFG:     rdata = eye_cfg_r;
-      R_WRR:         rdata = wrr_r;
-      R_LINK:        rdata = {21'd0, i_retrain_cause, 1'b0, i_rx_half, i_tx_half, i_link_up, i_state};
-      R_IRQ_STATUS:  rdata = APB_DATA_W'(irq_status_r);
-      R_IRQ_ENABLE:  rdata = APB_DATA_W'(irq_enable_r);
+      R_ID: rdata = ID_VALUE;
+      R_VERSION: rdata = VERSION_VALUE;
+      R_CTRL: rdata = ctrl_r;
+      R_CRC_BURST: rdata = crc_burst_r;
+      R_TIMERS: rdata = timers_r;
+      R_SB_CFG: rdata = sb_cfg_r;
+      R_EYE_CFG: rdata = eye_cfg_r;
+      R_WRR: rdata = wrr_r;
+      R_LINK: rdata = {21'd0, i_retrain_cause, 1'b0, i_rx_half, i_tx_half, i_link_up, i_state};
+      R_IRQ_STATUS: rdata = APB_DATA_W'(irq_status_r);
+      R_IRQ_ENABLE: rdata = APB_DATA_W'(irq_enable_r);
       R_TX_MAP: begin
         for (int k = 0; k < 4; k++) rdata[8*k+:8] = 8'(i_tx_map[4*d_index_r[1:0]+k]);
       end
       R_RX_MAP: begin
         for (int k = 0; k < 4; k++) rdata[8*k+:8] = 8'(i_rx_map[4*d_index_r[1:0]+k]);
       end
-      R_CRED:        rdata = cred_word;
-      R_COUNTER:     rdata = cnt_r[d_index_r[3:0]];
+      R_CRED: rdata = cred_word;
+      R_COUNTER: rdata = cnt_r[d_index_r[3:0]];
       R_LANE_STATUS: rdata = lane_status;
-      R_LANE_EYE:    rdata = lane_eye;
-      default:       rdata = '0;
+      R_LANE_EYE: rdata = lane_eye;
+      default: rdata = '0;
     endcase
   end
 
@@ -632,8 +632,17 @@ module hsd_csr
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_apb_psel && i_apb_penable && !o_apb_pready) ##3 1'b1 |->
-      $past(i_apb_psel, 2) && ($past(i_apb_paddr, 2) == $past(i_apb_paddr, 3))
-      && ($past(i_apb_pwrite, 2) == $past(i_apb_pwrite, 3)))
+      $past(
+      i_apb_psel, 2
+  ) && ($past(
+      i_apb_paddr, 2
+  ) == $past(
+      i_apb_paddr, 3
+  )) && ($past(
+      i_apb_pwrite, 2
+  ) == $past(
+      i_apb_pwrite, 3
+  )))
   else $error("hsd_csr: APB request changed before PREADY");
   a_one_local :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_take |-> !apb_valid_r)

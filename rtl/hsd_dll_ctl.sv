@@ -6,22 +6,22 @@ module hsd_dll_ctl
   import hsd_pkg::*;
   import hsd_dll_ctl_pkg::*;
 (
-  input  logic       i_clk,
-  input  logic       i_rst_n,
-  input  phy_words_t i_rx_word,
-  input  phy_mask_t  i_rx_valid,
-  input  phy_words_t i_mon_word,
-  output phy_codes_t o_data_code,
-  output phy_codes_t o_mon_code,
-  input  code_t      i_min_width,
-  input  phy_mask_t  i_lane_enable,
-  input  logic       i_sweep_start,
-  output logic       o_sweep_done,
-  output phy_mask_t  o_lane_pass,
-  input  logic       i_track_en,
-  output logic       o_retrain_req,
-  output phy_codes_t o_eye_lo,
-  output phy_codes_t o_eye_hi
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  phy_words_t i_rx_word,
+    input  phy_mask_t  i_rx_valid,
+    input  phy_words_t i_mon_word,
+    output phy_codes_t o_data_code,
+    output phy_codes_t o_mon_code,
+    input  code_t      i_min_width,
+    input  phy_mask_t  i_lane_enable,
+    input  logic       i_sweep_start,
+    output logic       o_sweep_done,
+    output phy_mask_t  o_lane_pass,
+    input  logic       i_track_en,
+    output logic       o_retrain_req,
+    output phy_codes_t o_eye_lo,
+    output phy_codes_t o_eye_hi
 );
 
   // --------------------------------------------------------------------------
@@ -220,25 +220,25 @@ module hsd_dll_ctl
 
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
     hsd_dll_ctl_lane #(
-      .CAL_MARGIN(CAL_MARGIN),
-      .TRACK_SPAN(TRACK_SPAN),
-      .EDGE_GUARD(EDGE_GUARD)
+        .CAL_MARGIN(CAL_MARGIN),
+        .TRACK_SPAN(TRACK_SPAN),
+        .EDGE_GUARD(EDGE_GUARD)
     ) u_lane (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rx_word  (i_rx_word[p]),
-      .i_rx_valid (i_rx_valid[p]),
-      .i_mon_word (i_mon_word[p]),
-      .o_data_code(o_data_code[p]),
-      .o_mon_code (o_mon_code[p]),
-      .i_enable   (i_lane_enable[p]),
-      .i_min_width(i_min_width),
-      .i_ctl      (ctl),
-      .o_walk_last(walk_last[p]),
-      .o_pass     (o_lane_pass[p]),
-      .o_retrain  (lane_retrain[p]),
-      .o_eye_lo   (o_eye_lo[p]),
-      .o_eye_hi   (o_eye_hi[p])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_rx_word  (i_rx_word[p]),
+        .i_rx_valid (i_rx_valid[p]),
+        .i_mon_word (i_mon_word[p]),
+        .o_data_code(o_data_code[p]),
+        .o_mon_code (o_mon_code[p]),
+        .i_enable   (i_lane_enable[p]),
+        .i_min_width(i_min_width),
+        .i_ctl      (ctl),
+        .o_walk_last(walk_last[p]),
+        .o_pass     (o_lane_pass[p]),
+        .o_retrain  (lane_retrain[p]),
+        .o_eye_lo   (o_eye_lo[p]),
+        .o_eye_hi   (o_eye_hi[p])
     );
   end
 

@@ -5,26 +5,26 @@
 module hsd_dll_ctl_lane
   import hsd_pkg::*;
 #(
-  parameter  int unsigned CAL_MARGIN = 8,
-  parameter  int unsigned TRACK_SPAN = 3,
-  parameter  int unsigned EDGE_GUARD = 2,
-  localparam int unsigned SUM_W      = CODE_W + 1
+    parameter  int unsigned CAL_MARGIN = 8,
+    parameter  int unsigned TRACK_SPAN = 3,
+    parameter  int unsigned EDGE_GUARD = 2,
+    localparam int unsigned SUM_W      = CODE_W + 1
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  word_t                 i_rx_word,
-  input  logic                  i_rx_valid,
-  input  word_t                 i_mon_word,
-  output code_t                 o_data_code,
-  output code_t                 o_mon_code,
-  input  logic                  i_enable,
-  input  code_t                 i_min_width,
-  input  hsd_dll_ctl_pkg::ctl_t i_ctl,
-  output logic                  o_walk_last,
-  output logic                  o_pass,
-  output logic                  o_retrain,
-  output code_t                 o_eye_lo,
-  output code_t                 o_eye_hi
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  word_t                 i_rx_word,
+    input  logic                  i_rx_valid,
+    input  word_t                 i_mon_word,
+    output code_t                 o_data_code,
+    output code_t                 o_mon_code,
+    input  logic                  i_enable,
+    input  code_t                 i_min_width,
+    input  hsd_dll_ctl_pkg::ctl_t i_ctl,
+    output logic                  o_walk_last,
+    output logic                  o_pass,
+    output logic                  o_retrain,
+    output code_t                 o_eye_lo,
+    output code_t                 o_eye_hi
 );
 
   import hsd_dll_ctl_pkg::*;
@@ -151,41 +151,41 @@ module hsd_dll_ctl_lane
   assign target_sum = (i_ctl.phase == PH_SWEEP) ? SUM_W'(NUM_CODES) : target_sum_r;
 
   hsd_dll_ctl_window u_data_window (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_clear     (finder_clear),
-    .i_step      (data_step),
-    .i_code      (data_code_r),
-    .i_pass      (window_pass),
-    .i_inner_pass(data_pass),
-    .i_last      (step_last),
-    .i_bound_lo  (bound_lo),
-    .i_bound_hi  (bound_hi),
-    .i_target_sum(target_sum),
-    .i_min_width (i_min_width),
-    .i_guard     (guard),
-    .o_found     (data_found),
-    .o_lo        (data_lo),
-    .o_hi        (data_hi)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (finder_clear),
+      .i_step      (data_step),
+      .i_code      (data_code_r),
+      .i_pass      (window_pass),
+      .i_inner_pass(data_pass),
+      .i_last      (step_last),
+      .i_bound_lo  (bound_lo),
+      .i_bound_hi  (bound_hi),
+      .i_target_sum(target_sum),
+      .i_min_width (i_min_width),
+      .i_guard     (guard),
+      .o_found     (data_found),
+      .o_lo        (data_lo),
+      .o_hi        (data_hi)
   );
 
   hsd_dll_ctl_window u_mon_window (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_clear     (finder_clear),
-    .i_step      (mon_step),
-    .i_code      (mon_code_r),
-    .i_pass      (mon_pass),
-    .i_inner_pass(mon_pass),
-    .i_last      (step_last),
-    .i_bound_lo  (bound_lo),
-    .i_bound_hi  (bound_hi),
-    .i_target_sum(target_sum),
-    .i_min_width (mon_min_width),
-    .i_guard     (guard),
-    .o_found     (mon_found),
-    .o_lo        (mon_lo),
-    .o_hi        (mon_hi)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (finder_clear),
+      .i_step      (mon_step),
+      .i_code      (mon_code_r),
+      .i_pass      (mon_pass),
+      .i_inner_pass(mon_pass),
+      .i_last      (step_last),
+      .i_bound_lo  (bound_lo),
+      .i_bound_hi  (bound_hi),
+      .i_target_sum(target_sum),
+      .i_min_width (mon_min_width),
+      .i_guard     (guard),
+      .o_found     (mon_found),
+      .o_lo        (mon_lo),
+      .o_hi        (mon_hi)
   );
 
   // --------------------------------------------------------------------------

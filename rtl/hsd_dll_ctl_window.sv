@@ -5,24 +5,24 @@
 module hsd_dll_ctl_window
   import hsd_pkg::*;
 #(
-  localparam int unsigned SUM_W = CODE_W + 1
+    localparam int unsigned SUM_W = CODE_W + 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic              i_clear,
-  input  logic              i_step,
-  input  code_t             i_code,
-  input  logic              i_pass,
-  input  logic              i_inner_pass,
-  input  logic              i_last,
-  input  code_t             i_bound_lo,
-  input  code_t             i_bound_hi,
-  input  logic  [SUM_W-1:0] i_target_sum,
-  input  code_t             i_min_width,
-  input  code_t             i_guard,
-  output logic              o_found,
-  output code_t             o_lo,
-  output code_t             o_hi
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_clear,
+    input  logic              i_step,
+    input  code_t             i_code,
+    input  logic              i_pass,
+    input  logic              i_inner_pass,
+    input  logic              i_last,
+    input  code_t             i_bound_lo,
+    input  code_t             i_bound_hi,
+    input  logic  [SUM_W-1:0] i_target_sum,
+    input  code_t             i_min_width,
+    input  code_t             i_guard,
+    output logic              o_found,
+    output code_t             o_lo,
+    output code_t             o_hi
 );
 
   // --------------------------------------------------------------------------

@@ -3,24 +3,24 @@
 // ============================================================================
 
 module hsd_fifo #(
-  parameter int unsigned DEPTH  = 4,
-  parameter int unsigned WIDTH  = 8,
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_clear,
-  input  logic             i_push,
-  input  logic [WIDTH-1:0] i_data,
-  output logic             o_full,
-  input  logic             i_pop,
-  output logic [WIDTH-1:0] o_data,
-  output logic             o_empty,
-  output logic [CNT_W-1:0] o_count
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_clear,
+    input  logic             i_push,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_full,
+    input  logic             i_pop,
+    output logic [WIDTH-1:0] o_data,
+    output logic             o_empty,
+    output logic [CNT_W-1:0] o_count
 );
 
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [WIDTH-1:0] mem_r    [DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [CNT_W-1:0] count_r;
@@ -58,15 +58,15 @@ module hsd_fifo #(
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
-  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> !o_full || i_clear)
-    else $error("hsd_fifo: push while full");
-  a_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop |-> !o_empty || i_clear)
-    else $error("hsd_fifo: pop while empty");
-  a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(count_r) <= DEPTH)
-    else $error("hsd_fifo: count out of range");
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_clear)
+  else $error("hsd_fifo: push while full");
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty || i_clear)
+  else $error("hsd_fifo: pop while empty");
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
+  else $error("hsd_fifo: count out of range");
 `endif
 
 endmodule

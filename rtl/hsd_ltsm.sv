@@ -5,67 +5,67 @@
 module hsd_ltsm
   import hsd_pkg::*;
 #(
-  parameter int unsigned HOLD_OFF_CYCLES = 256,
-  parameter int unsigned STABLE_CYCLES   = 256,
-  parameter int unsigned HELLO_TIMEOUT   = 65536,
-  parameter int unsigned SWEEP_TIMEOUT   = 98304,
-  parameter int unsigned STEP_TIMEOUT    = 65536,
-  parameter int unsigned FRAME_TIMEOUT   = 65536
+    parameter int unsigned HOLD_OFF_CYCLES = 256,
+    parameter int unsigned STABLE_CYCLES   = 256,
+    parameter int unsigned HELLO_TIMEOUT   = 65536,
+    parameter int unsigned SWEEP_TIMEOUT   = 98304,
+    parameter int unsigned STEP_TIMEOUT    = 65536,
+    parameter int unsigned FRAME_TIMEOUT   = 65536
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic              i_train_enable,
-  input  logic              i_sw_retrain,
-  input  logic        [3:0] i_retrain_limit,
-  input  phy_mask_t         i_phy_clk_good,
-  input  phy_mask_t         i_phy_rx_valid,
-  output logic              o_treq_valid,
-  output sb_payload_t       o_treq_payload,
-  input  logic              i_treq_ready,
-  input  logic              i_trsp_valid,
-  input  sb_payload_t       i_trsp_payload,
-  input  logic              i_treq_fail,
-  input  logic              i_tind_valid,
-  input  sb_payload_t       i_tind_payload,
-  input  logic              i_tind_hello,
-  output logic              o_tind_rsp_valid,
-  output sb_payload_t       o_tind_rsp_payload,
-  input  logic              i_rreq_fail,
-  output phy_mask_t         o_dll_lane_enable,
-  output logic              o_dll_sweep_start,
-  input  logic              i_dll_sweep_done,
-  input  phy_mask_t         i_dll_lane_pass,
-  output logic              o_dll_track_en,
-  input  logic              i_dll_retrain_req,
-  output logic              o_align_search,
-  output phy_mask_t         o_align_lane_enable,
-  input  logic              i_align_done,
-  input  phy_mask_t         i_align_lane_ok,
-  output logic              o_map_load,
-  output phy_mask_t         o_map_tx_good,
-  output phy_mask_t         o_map_rx_good,
-  input  logic              i_map_tx_ok,
-  input  logic              i_map_rx_ok,
-  input  logic              i_map_tx_half,
-  input  logic              i_map_rx_half,
-  output tx_pattern_e       o_tx_pattern,
-  input  logic              i_rx_framed,
-  input  logic              i_rx_lost_lock,
-  input  logic              i_rx_crc_burst,
-  input  logic              i_rp_timeout_burst,
-  output logic              o_rp_replay_all,
-  output logic              o_pool_load,
-  output pool_vec_t         o_partner_pool,
-  output ltsm_state_e       o_state,
-  output logic              o_link_active,
-  output logic              o_link_up,
-  output logic              o_link_clear,
-  output logic              o_evt_link_up,
-  output logic              o_evt_link_down,
-  output logic              o_evt_retrain,
-  output logic              o_evt_train_fail,
-  output logic              o_evt_lane_fail,
-  output retrain_cause_e    o_retrain_cause
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_train_enable,
+    input  logic                 i_sw_retrain,
+    input  logic           [3:0] i_retrain_limit,
+    input  phy_mask_t            i_phy_clk_good,
+    input  phy_mask_t            i_phy_rx_valid,
+    output logic                 o_treq_valid,
+    output sb_payload_t          o_treq_payload,
+    input  logic                 i_treq_ready,
+    input  logic                 i_trsp_valid,
+    input  sb_payload_t          i_trsp_payload,
+    input  logic                 i_treq_fail,
+    input  logic                 i_tind_valid,
+    input  sb_payload_t          i_tind_payload,
+    input  logic                 i_tind_hello,
+    output logic                 o_tind_rsp_valid,
+    output sb_payload_t          o_tind_rsp_payload,
+    input  logic                 i_rreq_fail,
+    output phy_mask_t            o_dll_lane_enable,
+    output logic                 o_dll_sweep_start,
+    input  logic                 i_dll_sweep_done,
+    input  phy_mask_t            i_dll_lane_pass,
+    output logic                 o_dll_track_en,
+    input  logic                 i_dll_retrain_req,
+    output logic                 o_align_search,
+    output phy_mask_t            o_align_lane_enable,
+    input  logic                 i_align_done,
+    input  phy_mask_t            i_align_lane_ok,
+    output logic                 o_map_load,
+    output phy_mask_t            o_map_tx_good,
+    output phy_mask_t            o_map_rx_good,
+    input  logic                 i_map_tx_ok,
+    input  logic                 i_map_rx_ok,
+    input  logic                 i_map_tx_half,
+    input  logic                 i_map_rx_half,
+    output tx_pattern_e          o_tx_pattern,
+    input  logic                 i_rx_framed,
+    input  logic                 i_rx_lost_lock,
+    input  logic                 i_rx_crc_burst,
+    input  logic                 i_rp_timeout_burst,
+    output logic                 o_rp_replay_all,
+    output logic                 o_pool_load,
+    output pool_vec_t            o_partner_pool,
+    output ltsm_state_e          o_state,
+    output logic                 o_link_active,
+    output logic                 o_link_up,
+    output logic                 o_link_clear,
+    output logic                 o_evt_link_up,
+    output logic                 o_evt_link_down,
+    output logic                 o_evt_retrain,
+    output logic                 o_evt_train_fail,
+    output logic                 o_evt_lane_fail,
+    output retrain_cause_e       o_retrain_cause
 );
 
   // ==========================================================================
@@ -137,120 +137,120 @@ module hsd_ltsm
 
   typedef logic [TIMER_W-1:0] timer_t;
 
-  ltsm_state_e                 state_r;
-  ltsm_state_e                 state_nxt;
-  timer_t                      timer_r;
-  timer_t                      timer_nxt;
-  phase_e                      phase_r;
-  phase_e                      phase_nxt;
+  ltsm_state_e                    state_r;
+  ltsm_state_e                    state_nxt;
+  timer_t                         timer_r;
+  timer_t                         timer_nxt;
+  phase_e                         phase_r;
+  phase_e                         phase_nxt;
 
   // Own report of the current step
-  logic        [  TCODE_W-1:0] code_r;
-  logic        [  TCODE_W-1:0] code_nxt;
-  logic        [   DATA_W-1:0] data_r;
-  logic        [   DATA_W-1:0] data_nxt;
-  logic                        pend_r;
-  logic                        pend_nxt;
-  logic                        sent_r;
-  logic                        sent_nxt;
-  logic                        acked_r;
-  logic                        acked_nxt;
+  logic           [  TCODE_W-1:0] code_r;
+  logic           [  TCODE_W-1:0] code_nxt;
+  logic           [   DATA_W-1:0] data_r;
+  logic           [   DATA_W-1:0] data_nxt;
+  logic                           pend_r;
+  logic                           pend_nxt;
+  logic                           sent_r;
+  logic                           sent_nxt;
+  logic                           acked_r;
+  logic                           acked_nxt;
 
   // Partner reports
-  logic        [ NUM_CODE-1:0] rcvd_r;
-  logic        [ NUM_CODE-1:0] rcvd_nxt;
-  phy_mask_t                   partner_good_r;
-  phy_mask_t                   partner_good_nxt;
-  param_t                      partner_param_r;
-  param_t                      partner_param_nxt;
+  logic           [ NUM_CODE-1:0] rcvd_r;
+  logic           [ NUM_CODE-1:0] rcvd_nxt;
+  phy_mask_t                      partner_good_r;
+  phy_mask_t                      partner_good_nxt;
+  param_t                         partner_param_r;
+  param_t                         partner_param_nxt;
 
   // Hello handshake
-  logic        [SESSION_W-1:0] session_r;
-  logic        [SESSION_W-1:0] session_nxt;
-  hello_t                      last_hello_r;
-  hello_t                      last_hello_nxt;
-  logic                        heard_r;
-  logic                        heard_nxt;
-  logic        [  SESSION_W:0] sent_echo_r;
-  logic        [  SESSION_W:0] sent_echo_nxt;
+  logic           [SESSION_W-1:0] session_r;
+  logic           [SESSION_W-1:0] session_nxt;
+  hello_t                         last_hello_r;
+  hello_t                         last_hello_nxt;
+  logic                           heard_r;
+  logic                           heard_nxt;
+  logic           [  SESSION_W:0] sent_echo_r;
+  logic           [  SESSION_W:0] sent_echo_nxt;
 
   // Lane sets and training results
-  phy_mask_t                   found_r;
-  phy_mask_t                   found_prev_r;
-  logic        [ STABLE_W-1:0] stable_r;
-  phy_mask_t                   clk_set_r;
-  phy_mask_t                   clk_set_nxt;
-  phy_mask_t                   pass_r;
-  phy_mask_t                   pass_nxt;
-  phy_mask_t                   rx_good_r;
-  phy_mask_t                   rx_good_nxt;
-  logic                        armed_r;
-  logic                        armed_nxt;
-  logic                        tx_half_r;
-  logic                        tx_half_nxt;
-  logic                        rx_half_r;
-  logic                        rx_half_nxt;
+  phy_mask_t                      found_r;
+  phy_mask_t                      found_prev_r;
+  logic           [ STABLE_W-1:0] stable_r;
+  phy_mask_t                      clk_set_r;
+  phy_mask_t                      clk_set_nxt;
+  phy_mask_t                      pass_r;
+  phy_mask_t                      pass_nxt;
+  phy_mask_t                      rx_good_r;
+  phy_mask_t                      rx_good_nxt;
+  logic                           armed_r;
+  logic                           armed_nxt;
+  logic                           tx_half_r;
+  logic                           tx_half_nxt;
+  logic                           rx_half_r;
+  logic                           rx_half_nxt;
 
   // Link state
-  logic                        link_up_r;
-  logic                        link_up_nxt;
-  logic        [          3:0] fails_r;
-  logic        [          3:0] fails_nxt;
-  pool_vec_t                   pool_r;
-  pool_vec_t                   pool_nxt;
+  logic                           link_up_r;
+  logic                           link_up_nxt;
+  logic           [          3:0] fails_r;
+  logic           [          3:0] fails_nxt;
+  pool_vec_t                      pool_r;
+  pool_vec_t                      pool_nxt;
 
   // One-cycle outputs
-  logic                        sweep_start_nxt;
-  logic                        align_search_nxt;
-  logic                        map_load_nxt;
-  logic                        pool_load_nxt;
-  logic                        replay_all_nxt;
-  logic                        link_clear_nxt;
-  logic                        evt_link_up_nxt;
-  logic                        evt_link_down_nxt;
-  logic                        evt_retrain_nxt;
-  logic                        evt_train_fail_nxt;
+  logic                           sweep_start_nxt;
+  logic                           align_search_nxt;
+  logic                           map_load_nxt;
+  logic                           pool_load_nxt;
+  logic                           replay_all_nxt;
+  logic                           link_clear_nxt;
+  logic                           evt_link_up_nxt;
+  logic                           evt_link_down_nxt;
+  logic                           evt_retrain_nxt;
+  logic                           evt_train_fail_nxt;
 
-  logic                        sweep_start_r;
-  logic                        align_search_r;
-  logic                        map_load_r;
-  logic                        pool_load_r;
-  logic                        replay_all_r;
-  logic                        link_clear_r;
-  logic                        evt_link_up_r;
-  logic                        evt_link_down_r;
-  logic                        evt_retrain_r;
-  logic                        evt_train_fail_r;
-  logic                        evt_lane_fail_r;
-  retrain_cause_e              retrain_cause_r;
-  retrain_cause_e              retrain_cause;
-  tx_pattern_e                 pattern_r;
-  logic                        link_active_r;
-  logic                        tind_rsp_valid_r;
-  sb_payload_t                 tind_rsp_payload_r;
+  logic                           sweep_start_r;
+  logic                           align_search_r;
+  logic                           map_load_r;
+  logic                           pool_load_r;
+  logic                           replay_all_r;
+  logic                           link_clear_r;
+  logic                           evt_link_up_r;
+  logic                           evt_link_down_r;
+  logic                           evt_retrain_r;
+  logic                           evt_train_fail_r;
+  logic                           evt_lane_fail_r;
+  retrain_cause_e                 retrain_cause_r;
+  retrain_cause_e                 retrain_cause;
+  tx_pattern_e                    pattern_r;
+  logic                           link_active_r;
+  logic                           tind_rsp_valid_r;
+  sb_payload_t                    tind_rsp_payload_r;
 
   // ==========================================================================
   // Decoded inputs
   // ==========================================================================
 
-  logic        [  TCODE_W-1:0] tind_code;
-  hello_t                      tind_hello_info;
-  logic                        hello_in;
-  logic                        hello_new;
-  logic                        report_in;
-  logic                        partner_echo_ok;
-  logic        [  SESSION_W:0] partner_id;
-  hello_t                      own_hello;
-  logic                        step_done;
-  logic                        handshake;
-  logic                        timed_out;
-  logic                        retrain_trigger;
-  logic                        param_ok;
-  timer_t                      state_limit;
-  logic                        stable;
+  logic           [  TCODE_W-1:0] tind_code;
+  hello_t                         tind_hello_info;
+  logic                           hello_in;
+  logic                           hello_new;
+  logic                           report_in;
+  logic                           partner_echo_ok;
+  logic           [  SESSION_W:0] partner_id;
+  hello_t                         own_hello;
+  logic                           step_done;
+  logic                           handshake;
+  logic                           timed_out;
+  logic                           retrain_trigger;
+  logic                           param_ok;
+  timer_t                         state_limit;
+  logic                           stable;
 
   // Answer state fields and the top payload bit are informational
-  logic                        unused_payload;
+  logic                           unused_payload;
   assign unused_payload = ^{i_trsp_payload[SB_PAYLOAD_W-1:TCODE_W], i_tind_payload[SB_PAYLOAD_W-1]};
 
   assign tind_code = i_tind_payload[TCODE_W-1:0];
@@ -718,7 +718,7 @@ module hsd_ltsm
       // A lane of either direction left out of the map just loaded
       evt_lane_fail_r  <= map_load_r && ((partner_good_r != '1) || (rx_good_r != '1));
       if (evt_retrain_nxt) retrain_cause_r <= retrain_cause;
-      link_active_r    <= (state_nxt == LT_ACTIVE);
+      link_active_r <= (state_nxt == LT_ACTIVE);
       // Null flits go on through the retrain state, because a partner that
       // has not yet heard the RETRAIN report still checks every flit.
       unique case (state_nxt)

@@ -188,8 +188,9 @@ module hsd_msg_rx
     // Judged two edges late, so that a pulse of a fabric that is already in
     // reset is excused by the unit reset that follows
     a_fab_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ##2 !$past(i_msg_credit[c] && (fab_r[c] == '1), 2))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ##2 !$past(
+        i_msg_credit[c] && (fab_r[c] == '1), 2
+    ))
     else $error("hsd_msg_rx: class %0d fabric credit counter overflow", c);
   end
   a_hdr_type :

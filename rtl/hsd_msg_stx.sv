@@ -115,7 +115,7 @@ module hsd_msg_stx
       close_seg.partial = (i_tkeep != '1);
       close_seg.keep    = i_tkeep;
       if (o_tready) begin
-        close             = i_tlast || (i_tkeep != '1) || (close_seg.beats == '1);
+        close = i_tlast || (i_tkeep != '1) || (close_seg.beats == '1);
       end
     end else if (open_r) begin
       close_seg.start = open_start_r;
@@ -339,7 +339,9 @@ module hsd_msg_stx
   // edges after the input.
   a_tvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    (i_tvalid && !o_tready) ##3 1'b1 |-> $past(i_tvalid, 2))
+    (i_tvalid && !o_tready) ##3 1'b1 |-> $past(
+      i_tvalid, 2
+  ))
   else $error("hsd_msg_stx: TVALID dropped before TREADY");
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,15 +7,15 @@ package hsd_pkg;
   // --------------------------------------------------------------------------
   // Lanes and PHY
   // --------------------------------------------------------------------------
-  localparam int unsigned NUM_PHY_LANES  = 18;
+  localparam int unsigned NUM_PHY_LANES = 18;
   localparam int unsigned NUM_DATA_LANES = 16;
   localparam int unsigned NUM_HALF_LANES = 8;
-  localparam int unsigned LANE_IDX_W     = 5;
-  localparam int unsigned WORD_W         = 32;
-  localparam int unsigned CODE_W         = 7;
-  localparam int unsigned NUM_CODES      = 128;
-  localparam int unsigned CODES_PER_UI   = 64;
-  localparam int unsigned CODE_LATENCY   = 4;
+  localparam int unsigned LANE_IDX_W = 5;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned CODE_W = 7;
+  localparam int unsigned NUM_CODES = 128;
+  localparam int unsigned CODES_PER_UI = 64;
+  localparam int unsigned CODE_LATENCY = 4;
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [CODE_W-1:0] code_t;
@@ -29,13 +29,13 @@ package hsd_pkg;
   // --------------------------------------------------------------------------
   // Lane patterns
   // --------------------------------------------------------------------------
-  localparam word_t COMMA_WORD  = 32'hE19A_6762;
+  localparam word_t COMMA_WORD = 32'hE19A_6762;
   localparam word_t MARKER_WORD = 32'hDB2A_5613;
 
   // Training block word 1: {TBLOCK_TAG, lane, block count}
-  localparam int unsigned TBLOCK_WORDS   = 16;
+  localparam int unsigned TBLOCK_WORDS = 16;
   localparam int unsigned TBLOCK_COUNT_W = 8;
-  localparam logic [18:0] TBLOCK_TAG     = 19'h6_A5C3;
+  localparam logic [18:0] TBLOCK_TAG = 19'h6_A5C3;
 
   // Flits between markers
   localparam int unsigned MARKER_INTERVAL = 256;
@@ -86,8 +86,8 @@ package hsd_pkg;
   // Bits of a 64-bit window {current word, previous word} that break the
   // recurrence; only bits 23 to 63 can be checked.
   function automatic word_t prbs_errors(input word_t cur, input word_t prev);
-    logic [63:0] win;
-    word_t       err;
+    logic  [63:0] win;
+    word_t        err;
     win = {cur, prev};
     for (int i = 0; i < WORD_W; i++) begin
       err[i] = win[32+i] ^ win[32+i-18] ^ win[32+i-23];
@@ -99,7 +99,7 @@ package hsd_pkg;
   // CRC-32 (zlib: reflected 0xEDB88320, init and final XOR all ones)
   // --------------------------------------------------------------------------
   localparam logic [31:0] CRC32_POLY_REFL = 32'hEDB8_8320;
-  localparam logic [31:0] CRC32_INIT      = 32'hFFFF_FFFF;
+  localparam logic [31:0] CRC32_INIT = 32'hFFFF_FFFF;
 
   typedef logic [31:0] crc_t;
 
@@ -123,16 +123,16 @@ package hsd_pkg;
   // --------------------------------------------------------------------------
   // Flit format
   // --------------------------------------------------------------------------
-  localparam int unsigned BEAT_W          = 512;
-  localparam int unsigned BEAT_BYTES      = 64;
-  localparam int unsigned BEATS_PER_FLIT  = 4;
-  localparam int unsigned SLOT_W          = 128;
+  localparam int unsigned BEAT_W = 512;
+  localparam int unsigned BEAT_BYTES = 64;
+  localparam int unsigned BEATS_PER_FLIT = 4;
+  localparam int unsigned SLOT_W = 128;
   localparam int unsigned SLOTS_PER_CHUNK = 4;
-  localparam int unsigned SEQ_W           = 8;
-  localparam int unsigned REPLAY_FLITS    = 64;
+  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned REPLAY_FLITS = 64;
 
   // Beat 3 byte offsets
-  localparam int unsigned HDR_BYTE  = 48;
+  localparam int unsigned HDR_BYTE = 48;
   localparam int unsigned CRED_BYTE = 52;
   localparam int unsigned CRC0_BYTE = 56;
   localparam int unsigned CRC1_BYTE = 60;
@@ -151,9 +151,9 @@ package hsd_pkg;
   } chunk_tag_e;
 
   localparam int unsigned NUM_PROTOCOLS = 3;
-  localparam int unsigned PROTO_AXI     = 0;
-  localparam int unsigned PROTO_MSG     = 1;
-  localparam int unsigned PROTO_STREAM  = 2;
+  localparam int unsigned PROTO_AXI = 0;
+  localparam int unsigned PROTO_MSG = 1;
+  localparam int unsigned PROTO_STREAM = 2;
 
   typedef chunk_tag_e [BEATS_PER_FLIT-1:0] flit_tags_t;
 
@@ -191,9 +191,9 @@ package hsd_pkg;
   // --------------------------------------------------------------------------
   // Slot streams
   // --------------------------------------------------------------------------
-  localparam int unsigned PKT_TYPE_W  = 4;
+  localparam int unsigned PKT_TYPE_W = 4;
   localparam int unsigned PKT_COUNT_W = 7;
-  localparam slot_t       NOP_SLOT    = '0;
+  localparam slot_t NOP_SLOT = '0;
 
   // Common start of every header slot; protocol fields follow from bit 11
   typedef struct packed {
@@ -206,21 +206,21 @@ package hsd_pkg;
   // --------------------------------------------------------------------------
   // Credit classes and default pools (slots)
   // --------------------------------------------------------------------------
-  localparam int unsigned NUM_CLASSES  = 7;
-  localparam int unsigned CLS_AXI_WR   = 0;
-  localparam int unsigned CLS_AXI_RD   = 1;
-  localparam int unsigned CLS_MSG0     = 2;
-  localparam int unsigned CLS_STREAM   = 6;
-  localparam logic [2:0]  CLS_EMPTY    = 3'd7;
-  localparam int unsigned CRED_REQ_W   = 8;
-  localparam int unsigned CRED_RET_W   = 4;
-  localparam int unsigned POOL_UNIT    = 16;
-  localparam int unsigned POOL_CODE_W  = 7;
+  localparam int unsigned NUM_CLASSES = 7;
+  localparam int unsigned CLS_AXI_WR = 0;
+  localparam int unsigned CLS_AXI_RD = 1;
+  localparam int unsigned CLS_MSG0 = 2;
+  localparam int unsigned CLS_STREAM = 6;
+  localparam logic [2:0] CLS_EMPTY = 3'd7;
+  localparam int unsigned CRED_REQ_W = 8;
+  localparam int unsigned CRED_RET_W = 4;
+  localparam int unsigned POOL_UNIT = 16;
+  localparam int unsigned POOL_CODE_W = 7;
 
-  localparam int unsigned POOL_AXI_WR  = 512;
-  localparam int unsigned POOL_AXI_RD  = 64;
-  localparam int unsigned POOL_MSG     = 128;
-  localparam int unsigned POOL_STREAM  = 512;
+  localparam int unsigned POOL_AXI_WR = 512;
+  localparam int unsigned POOL_AXI_RD = 64;
+  localparam int unsigned POOL_MSG = 128;
+  localparam int unsigned POOL_STREAM = 512;
 
   typedef logic [CRED_CNT_W-1:0] cred_cnt_t;
   typedef cred_cnt_t [NUM_CLASSES-1:0] pool_vec_t;
@@ -237,12 +237,12 @@ package hsd_pkg;
   // --------------------------------------------------------------------------
   // Sideband
   // --------------------------------------------------------------------------
-  localparam int unsigned SB_MSG_W        = 64;
-  localparam int unsigned SB_FRAME_W      = 96;
-  localparam int unsigned SB_BIT_CYCLES   = 4;
-  localparam int unsigned SB_GAP_BITS     = 8;
-  localparam int unsigned SB_PAYLOAD_W    = 56;
-  localparam int unsigned SB_TAG_W        = 4;
+  localparam int unsigned SB_MSG_W = 64;
+  localparam int unsigned SB_FRAME_W = 96;
+  localparam int unsigned SB_BIT_CYCLES = 4;
+  localparam int unsigned SB_GAP_BITS = 8;
+  localparam int unsigned SB_PAYLOAD_W = 56;
+  localparam int unsigned SB_TAG_W = 4;
 
   typedef logic [SB_PAYLOAD_W-1:0] sb_payload_t;
 
@@ -255,9 +255,9 @@ package hsd_pkg;
   } sb_op_e;
 
   typedef struct packed {
-    sb_payload_t          payload;
-    logic [SB_TAG_W-1:0]  tag;
-    sb_op_e               opcode;
+    sb_payload_t         payload;
+    logic [SB_TAG_W-1:0] tag;
+    sb_op_e              opcode;
   } sb_msg_t;
 
   // Training payload: code in bits 3:0, the rest per code
@@ -313,17 +313,17 @@ package hsd_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   typedef struct packed {
-    logic                train_enable;
-    logic                sw_retrain;
-    logic [3:0]          retrain_limit;
-    logic [3:0]          crc_burst_count;
-    logic [7:0]          crc_burst_window;
-    logic [11:0]         replay_timeout;
-    logic [9:0]          nak_timeout;
-    logic [15:0]         sb_timeout;
-    logic [3:0]          sb_retry_limit;
-    logic [CODE_W-1:0]   eye_min_width;
-    logic [2:0][3:0]     wrr_weight;
+    logic              train_enable;
+    logic              sw_retrain;
+    logic [3:0]        retrain_limit;
+    logic [3:0]        crc_burst_count;
+    logic [7:0]        crc_burst_window;
+    logic [11:0]       replay_timeout;
+    logic [9:0]        nak_timeout;
+    logic [15:0]       sb_timeout;
+    logic [3:0]        sb_retry_limit;
+    logic [CODE_W-1:0] eye_min_width;
+    logic [2:0][3:0]   wrr_weight;
   } csr_cfg_t;
 
   typedef struct packed {

@@ -3,17 +3,17 @@
 // ============================================================================
 
 module hsd_ram_1r1w #(
-  parameter int unsigned DEPTH  = 64,
-  parameter int unsigned WIDTH  = 128,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 128,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
 `ifdef HSD_RAM_MACROS
@@ -23,21 +23,21 @@ module hsd_ram_1r1w #(
 `endif
 
   // Macro shape (fakeregfile_32x46, fakeregfile_64x64 or fakeregfile_128x64)
-  localparam int unsigned MACRO_DEPTH  = DEPTH <= 32 ? 32 : DEPTH <= 64 ? 64 : 128;
-  localparam int unsigned MACRO_W      = MACRO_DEPTH == 32 ? 46 : 64;
+  localparam int unsigned MACRO_DEPTH = DEPTH <= 32 ? 32 : DEPTH <= 64 ? 64 : 128;
+  localparam int unsigned MACRO_W = MACRO_DEPTH == 32 ? 46 : 64;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int unsigned BANKS        = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int unsigned COLUMNS      = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int unsigned BANK_W       = BANKS > 1 ? $clog2(BANKS) : 1;
+  localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1;
 
   if (MACRO) begin : g_macro
     logic [COLUMNS*MACRO_W-1:0] wdata;
-    logic [COLUMNS*MACRO_W-1:0] rdata [BANKS];
-    logic [MACRO_ADDR_W-1:0]    wr_row;
-    logic [MACRO_ADDR_W-1:0]    rd_row;
-    logic [BANK_W-1:0]          wr_bank;
-    logic [BANK_W-1:0]          rd_bank;
-    logic [BANK_W-1:0]          rd_bank_r;
+    logic [COLUMNS*MACRO_W-1:0] rdata     [BANKS];
+    logic [   MACRO_ADDR_W-1:0] wr_row;
+    logic [   MACRO_ADDR_W-1:0] rd_row;
+    logic [         BANK_W-1:0] wr_bank;
+    logic [         BANK_W-1:0] rd_bank;
+    logic [         BANK_W-1:0] rd_bank_r;
 
     assign wdata = (COLUMNS * MACRO_W)'(i_wdata);
 
@@ -66,43 +66,43 @@ module hsd_ram_1r1w #(
 
         assign bank_we = i_we && (wr_bank == BANK_W'(b));
         assign bank_re = i_re && (rd_bank == BANK_W'(b));
-        assign rdata[b][c*MACRO_W +: MACRO_W] = cell_rdata;
+        assign rdata[b][c*MACRO_W+:MACRO_W] = cell_rdata;
 
         if (MACRO_DEPTH == 32) begin : g_32
           fakeregfile_32x46 u_cell (
-            .wclk     (i_clk),
-            .wen_in   (bank_we),
-            .waddr_in (wr_row),
-            .wdata_in (wdata[c*MACRO_W +: MACRO_W]),
-            .wmask_in ('1),
-            .rclk     (i_clk),
-            .ren_in   (bank_re),
-            .raddr_in (rd_row),
-            .rdata_out(cell_rdata)
+              .wclk     (i_clk),
+              .wen_in   (bank_we),
+              .waddr_in (wr_row),
+              .wdata_in (wdata[c*MACRO_W+:MACRO_W]),
+              .wmask_in ('1),
+              .rclk     (i_clk),
+              .ren_in   (bank_re),
+              .raddr_in (rd_row),
+              .rdata_out(cell_rdata)
           );
         end else if (MACRO_DEPTH == 64) begin : g_64
           fakeregfile_64x64 u_cell (
-            .wclk     (i_clk),
-            .wen_in   (bank_we),
-            .waddr_in (wr_row),
-            .wdata_in (wdata[c*MACRO_W +: MACRO_W]),
-            .wmask_in ('1),
-            .rclk     (i_clk),
-            .ren_in   (bank_re),
-            .raddr_in (rd_row),
-            .rdata_out(cell_rdata)
+              .wclk     (i_clk),
+              .wen_in   (bank_we),
+              .waddr_in (wr_row),
+              .wdata_in (wdata[c*MACRO_W+:MACRO_W]),
+              .wmask_in ('1),
+              .rclk     (i_clk),
+              .ren_in   (bank_re),
+              .raddr_in (rd_row),
+              .rdata_out(cell_rdata)
           );
         end else begin : g_128
           fakeregfile_128x64 u_cell (
-            .wclk     (i_clk),
-            .wen_in   (bank_we),
-            .waddr_in (wr_row),
-            .wdata_in (wdata[c*MACRO_W +: MACRO_W]),
-            .wmask_in ('1),
-            .rclk     (i_clk),
-            .ren_in   (bank_re),
-            .raddr_in (rd_row),
-            .rdata_out(cell_rdata)
+              .wclk     (i_clk),
+              .wen_in   (bank_we),
+              .waddr_in (wr_row),
+              .wdata_in (wdata[c*MACRO_W+:MACRO_W]),
+              .wmask_in ('1),
+              .rclk     (i_clk),
+              .ren_in   (bank_re),
+              .raddr_in (rd_row),
+              .rdata_out(cell_rdata)
           );
         end
       end
@@ -125,7 +125,7 @@ module hsd_ram_1r1w #(
     // Read data follows one cycle after a read and is held until the next
     // one. A read of the address written in the same cycle returns the old
     // word, so callers must not rely on write-through.
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
@@ -140,10 +140,12 @@ module hsd_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  a_waddr_range: assert property (@(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH))
-    else $error("hsd_ram_1r1w: write address out of range");
-  a_raddr_range: assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH))
-    else $error("hsd_ram_1r1w: read address out of range");
+  a_waddr_range :
+  assert property (@(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH))
+  else $error("hsd_ram_1r1w: write address out of range");
+  a_raddr_range :
+  assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH))
+  else $error("hsd_ram_1r1w: read address out of range");
 `endif
 
 endmodule

@@ -3,11 +3,11 @@
 // ============================================================================
 
 module hsd_reset #(
-  parameter int unsigned COPIES = 1
+    parameter int unsigned COPIES = 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  output logic [COPIES-1:0] o_rst_n
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    output logic [COPIES-1:0] o_rst_n
 );
 
   // Each copy carries keep so that synthesis does not join the copies, which

@@ -5,38 +5,38 @@
 module hsd_sb
   import hsd_pkg::*;
 (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  output logic               o_sb_clk,
-  output logic               o_sb_data,
-  input  logic               i_sb_clk,
-  input  logic               i_sb_data,
-  input  logic        [15:0] i_timeout,
-  input  logic        [ 3:0] i_retry_limit,
-  input  logic               i_treq_valid,
-  input  sb_payload_t        i_treq_payload,
-  output logic               o_treq_ready,
-  output logic               o_trsp_valid,
-  output sb_payload_t        o_trsp_payload,
-  output logic               o_treq_fail,
-  output logic               o_tind_valid,
-  output sb_payload_t        o_tind_payload,
-  output logic               o_tind_hello,
-  input  logic               i_tind_rsp_valid,
-  input  sb_payload_t        i_tind_rsp_payload,
-  input  logic               i_rreq_valid,
-  input  sb_payload_t        i_rreq_payload,
-  output logic               o_rreq_ready,
-  output logic               o_rrsp_valid,
-  output sb_payload_t        o_rrsp_payload,
-  output logic               o_rreq_fail,
-  output logic               o_rind_valid,
-  output sb_payload_t        o_rind_payload,
-  input  logic               i_rind_rsp_valid,
-  input  sb_payload_t        i_rind_rsp_payload,
-  output logic               o_evt_crc_err,
-  output logic               o_evt_retry,
-  output logic               o_evt_give_up
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    output logic               o_sb_clk,
+    output logic               o_sb_data,
+    input  logic               i_sb_clk,
+    input  logic               i_sb_data,
+    input  logic        [15:0] i_timeout,
+    input  logic        [ 3:0] i_retry_limit,
+    input  logic               i_treq_valid,
+    input  sb_payload_t        i_treq_payload,
+    output logic               o_treq_ready,
+    output logic               o_trsp_valid,
+    output sb_payload_t        o_trsp_payload,
+    output logic               o_treq_fail,
+    output logic               o_tind_valid,
+    output sb_payload_t        o_tind_payload,
+    output logic               o_tind_hello,
+    input  logic               i_tind_rsp_valid,
+    input  sb_payload_t        i_tind_rsp_payload,
+    input  logic               i_rreq_valid,
+    input  sb_payload_t        i_rreq_payload,
+    output logic               o_rreq_ready,
+    output logic               o_rrsp_valid,
+    output sb_payload_t        o_rrsp_payload,
+    output logic               o_rreq_fail,
+    output logic               o_rind_valid,
+    output sb_payload_t        o_rind_payload,
+    input  logic               i_rind_rsp_valid,
+    input  sb_payload_t        i_rind_rsp_payload,
+    output logic               o_evt_crc_err,
+    output logic               o_evt_retry,
+    output logic               o_evt_give_up
 );
 
   // ==========================================================================
@@ -50,23 +50,23 @@ module hsd_sb
   sb_msg_t rx_msg;
 
   hsd_sb_tx u_tx (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_start  (tx_start),
-    .i_msg    (tx_msg),
-    .o_ready  (tx_ready),
-    .o_sb_clk (o_sb_clk),
-    .o_sb_data(o_sb_data)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (tx_start),
+      .i_msg    (tx_msg),
+      .o_ready  (tx_ready),
+      .o_sb_clk (o_sb_clk),
+      .o_sb_data(o_sb_data)
   );
 
   hsd_sb_rx u_rx (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_sb_clk (i_sb_clk),
-    .i_sb_data(i_sb_data),
-    .o_valid  (rx_valid),
-    .o_msg    (rx_msg),
-    .o_crc_err(o_evt_crc_err)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_sb_clk (i_sb_clk),
+      .i_sb_data(i_sb_data),
+      .o_valid  (rx_valid),
+      .o_msg    (rx_msg),
+      .o_crc_err(o_evt_crc_err)
   );
 
   // Received message dispatch
@@ -111,49 +111,49 @@ module hsd_sb
   logic    rreq_retry;
 
   hsd_sb_req #(
-    .REQ_OP(SB_OP_TREQ)
+      .REQ_OP(SB_OP_TREQ)
   ) u_treq (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_timeout    (i_timeout),
-    .i_retry_limit(i_retry_limit),
-    .i_enable     (quiet_done),
-    .i_req_valid  (i_treq_valid),
-    .i_req_payload(i_treq_payload),
-    .o_req_ready  (o_treq_ready),
-    .o_rsp_valid  (o_trsp_valid),
-    .o_rsp_payload(o_trsp_payload),
-    .o_fail       (o_treq_fail),
-    .i_rx_valid   (rx_trsp),
-    .i_rx_tag     (rx_msg.tag),
-    .i_rx_payload (rx_msg.payload),
-    .o_tx_req     (treq_tx_req),
-    .o_tx_msg     (treq_tx_msg),
-    .i_tx_grant   (treq_tx_grant),
-    .o_evt_retry  (treq_retry)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_timeout    (i_timeout),
+      .i_retry_limit(i_retry_limit),
+      .i_enable     (quiet_done),
+      .i_req_valid  (i_treq_valid),
+      .i_req_payload(i_treq_payload),
+      .o_req_ready  (o_treq_ready),
+      .o_rsp_valid  (o_trsp_valid),
+      .o_rsp_payload(o_trsp_payload),
+      .o_fail       (o_treq_fail),
+      .i_rx_valid   (rx_trsp),
+      .i_rx_tag     (rx_msg.tag),
+      .i_rx_payload (rx_msg.payload),
+      .o_tx_req     (treq_tx_req),
+      .o_tx_msg     (treq_tx_msg),
+      .i_tx_grant   (treq_tx_grant),
+      .o_evt_retry  (treq_retry)
   );
 
   hsd_sb_req #(
-    .REQ_OP(SB_OP_RREQ)
+      .REQ_OP(SB_OP_RREQ)
   ) u_rreq (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_timeout    (i_timeout),
-    .i_retry_limit(i_retry_limit),
-    .i_enable     (quiet_done),
-    .i_req_valid  (i_rreq_valid),
-    .i_req_payload(i_rreq_payload),
-    .o_req_ready  (o_rreq_ready),
-    .o_rsp_valid  (o_rrsp_valid),
-    .o_rsp_payload(o_rrsp_payload),
-    .o_fail       (o_rreq_fail),
-    .i_rx_valid   (rx_rrsp),
-    .i_rx_tag     (rx_msg.tag),
-    .i_rx_payload (rx_msg.payload),
-    .o_tx_req     (rreq_tx_req),
-    .o_tx_msg     (rreq_tx_msg),
-    .i_tx_grant   (rreq_tx_grant),
-    .o_evt_retry  (rreq_retry)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_timeout    (i_timeout),
+      .i_retry_limit(i_retry_limit),
+      .i_enable     (quiet_done),
+      .i_req_valid  (i_rreq_valid),
+      .i_req_payload(i_rreq_payload),
+      .o_req_ready  (o_rreq_ready),
+      .o_rsp_valid  (o_rrsp_valid),
+      .o_rsp_payload(o_rrsp_payload),
+      .o_fail       (o_rreq_fail),
+      .i_rx_valid   (rx_rrsp),
+      .i_rx_tag     (rx_msg.tag),
+      .i_rx_payload (rx_msg.payload),
+      .o_tx_req     (rreq_tx_req),
+      .o_tx_msg     (rreq_tx_msg),
+      .i_tx_grant   (rreq_tx_grant),
+      .o_evt_retry  (rreq_retry)
   );
 
   // ==========================================================================
@@ -169,44 +169,44 @@ module hsd_sb
   logic    hello_seen;
 
   hsd_sb_rsp #(
-    .RSP_OP      (SB_OP_TRSP),
-    .HELLO_BYPASS(1'b1)
+      .RSP_OP      (SB_OP_TRSP),
+      .HELLO_BYPASS(1'b1)
   ) u_trsp (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_rx_valid   (rx_treq),
-    .i_rx_msg     (rx_msg),
-    .i_cache_clear(1'b0),
-    .o_hello      (hello_seen),
-    .o_ind_valid  (o_tind_valid),
-    .o_ind_payload(o_tind_payload),
-    .i_rsp_valid  (i_tind_rsp_valid),
-    .i_rsp_payload(i_tind_rsp_payload),
-    .o_tx_req     (trsp_tx_req),
-    .o_tx_msg     (trsp_tx_msg),
-    .i_tx_grant   (trsp_tx_grant)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rx_valid   (rx_treq),
+      .i_rx_msg     (rx_msg),
+      .i_cache_clear(1'b0),
+      .o_hello      (hello_seen),
+      .o_ind_valid  (o_tind_valid),
+      .o_ind_payload(o_tind_payload),
+      .i_rsp_valid  (i_tind_rsp_valid),
+      .i_rsp_payload(i_tind_rsp_payload),
+      .o_tx_req     (trsp_tx_req),
+      .o_tx_msg     (trsp_tx_msg),
+      .i_tx_grant   (trsp_tx_grant)
   );
 
   hsd_sb_rsp #(
-    .RSP_OP      (SB_OP_RRSP),
-    .HELLO_BYPASS(1'b0)
+      .RSP_OP      (SB_OP_RRSP),
+      .HELLO_BYPASS(1'b0)
   ) u_rrsp (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_rx_valid   (rx_rreq),
-    .i_rx_msg     (rx_msg),
-    .i_cache_clear(hello_seen),
-    // Register requests carry no hello
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_hello      (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .o_ind_valid  (o_rind_valid),
-    .o_ind_payload(o_rind_payload),
-    .i_rsp_valid  (i_rind_rsp_valid),
-    .i_rsp_payload(i_rind_rsp_payload),
-    .o_tx_req     (rrsp_tx_req),
-    .o_tx_msg     (rrsp_tx_msg),
-    .i_tx_grant   (rrsp_tx_grant)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rx_valid   (rx_rreq),
+      .i_rx_msg     (rx_msg),
+      .i_cache_clear(hello_seen),
+      // Register requests carry no hello
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_hello      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_ind_valid  (o_rind_valid),
+      .o_ind_payload(o_rind_payload),
+      .i_rsp_valid  (i_rind_rsp_valid),
+      .i_rsp_payload(i_rind_rsp_payload),
+      .o_tx_req     (rrsp_tx_req),
+      .o_tx_msg     (rrsp_tx_msg),
+      .i_tx_grant   (rrsp_tx_grant)
   );
 
   assign o_tind_hello  = o_tind_valid && (o_tind_payload[3:0] == SB_TCODE_HELLO);

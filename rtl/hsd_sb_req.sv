@@ -5,32 +5,32 @@
 module hsd_sb_req
   import hsd_pkg::*;
 #(
-  parameter sb_op_e REQ_OP = SB_OP_TREQ
+    parameter sb_op_e REQ_OP = SB_OP_TREQ
 ) (
-  input logic        i_clk,
-  input logic        i_rst_n,
-  input logic [15:0] i_timeout,
-  input logic [ 3:0] i_retry_limit,
-  input logic        i_enable,
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [15:0] i_timeout,
+    input logic [ 3:0] i_retry_limit,
+    input logic        i_enable,
 
-  // Upper unit
-  input  logic        i_req_valid,
-  input  sb_payload_t i_req_payload,
-  output logic        o_req_ready,
-  output logic        o_rsp_valid,
-  output sb_payload_t o_rsp_payload,
-  output logic        o_fail,
+    // Upper unit
+    input  logic        i_req_valid,
+    input  sb_payload_t i_req_payload,
+    output logic        o_req_ready,
+    output logic        o_rsp_valid,
+    output sb_payload_t o_rsp_payload,
+    output logic        o_fail,
 
-  // Received responses of this kind
-  input logic                       i_rx_valid,
-  input logic        [SB_TAG_W-1:0] i_rx_tag,
-  input sb_payload_t                i_rx_payload,
+    // Received responses of this kind
+    input logic                       i_rx_valid,
+    input logic        [SB_TAG_W-1:0] i_rx_tag,
+    input sb_payload_t                i_rx_payload,
 
-  // Transmit arbiter
-  output logic    o_tx_req,
-  output sb_msg_t o_tx_msg,
-  input  logic    i_tx_grant,
-  output logic    o_evt_retry
+    // Transmit arbiter
+    output logic    o_tx_req,
+    output sb_msg_t o_tx_msg,
+    input  logic    i_tx_grant,
+    output logic    o_evt_retry
 );
 
   logic                       busy_r;

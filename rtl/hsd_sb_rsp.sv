@@ -5,28 +5,28 @@
 module hsd_sb_rsp
   import hsd_pkg::*;
 #(
-  parameter sb_op_e RSP_OP       = SB_OP_TRSP,
-  parameter logic   HELLO_BYPASS = 1'b0
+    parameter sb_op_e RSP_OP       = SB_OP_TRSP,
+    parameter logic   HELLO_BYPASS = 1'b0
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Received requests of this kind
-  input  logic    i_rx_valid,
-  input  sb_msg_t i_rx_msg,
-  input  logic    i_cache_clear,
-  output logic    o_hello,
+    // Received requests of this kind
+    input  logic    i_rx_valid,
+    input  sb_msg_t i_rx_msg,
+    input  logic    i_cache_clear,
+    output logic    o_hello,
 
-  // Upper unit
-  output logic        o_ind_valid,
-  output sb_payload_t o_ind_payload,
-  input  logic        i_rsp_valid,
-  input  sb_payload_t i_rsp_payload,
+    // Upper unit
+    output logic        o_ind_valid,
+    output sb_payload_t o_ind_payload,
+    input  logic        i_rsp_valid,
+    input  sb_payload_t i_rsp_payload,
 
-  // Transmit arbiter
-  output logic    o_tx_req,
-  output sb_msg_t o_tx_msg,
-  input  logic    i_tx_grant
+    // Transmit arbiter
+    output logic    o_tx_req,
+    output sb_msg_t o_tx_msg,
+    input  logic    i_tx_grant
 );
 
   // Cycles the upper unit may take to answer an indication

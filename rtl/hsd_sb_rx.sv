@@ -5,13 +5,13 @@
 module hsd_sb_rx
   import hsd_pkg::*;
 (
-  input  logic    i_clk,
-  input  logic    i_rst_n,
-  input  logic    i_sb_clk,
-  input  logic    i_sb_data,
-  output logic    o_valid,
-  output sb_msg_t o_msg,
-  output logic    o_crc_err
+    input  logic    i_clk,
+    input  logic    i_rst_n,
+    input  logic    i_sb_clk,
+    input  logic    i_sb_data,
+    output logic    o_valid,
+    output sb_msg_t o_msg,
+    output logic    o_crc_err
 );
 
   localparam int unsigned IDLE_CYCLES = SB_GAP_BITS * SB_BIT_CYCLES;
@@ -38,17 +38,17 @@ module hsd_sb_rx
 
   // Wire synchronizers
   hsd_sync u_sync_clk (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_async(i_sb_clk),
-    .o_sync (sb_clk_sync)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_sb_clk),
+      .o_sync (sb_clk_sync)
   );
 
   hsd_sync u_sync_data (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_async(i_sb_data),
-    .o_sync (sb_data_sync)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_sb_data),
+      .o_sync (sb_data_sync)
   );
 
   always_ff @(posedge i_clk) begin

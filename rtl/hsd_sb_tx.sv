@@ -5,13 +5,13 @@
 module hsd_sb_tx
   import hsd_pkg::*;
 (
-  input  logic    i_clk,
-  input  logic    i_rst_n,
-  input  logic    i_start,
-  input  sb_msg_t i_msg,
-  output logic    o_ready,
-  output logic    o_sb_clk,
-  output logic    o_sb_data
+    input  logic    i_clk,
+    input  logic    i_rst_n,
+    input  logic    i_start,
+    input  sb_msg_t i_msg,
+    output logic    o_ready,
+    output logic    o_sb_clk,
+    output logic    o_sb_data
 );
 
   localparam int unsigned FRAME_BITS = SB_FRAME_W + SB_GAP_BITS;

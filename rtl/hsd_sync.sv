@@ -3,12 +3,12 @@
 // ============================================================================
 
 module hsd_sync #(
-  parameter logic RESET_VALUE = 1'b0
+    parameter logic RESET_VALUE = 1'b0
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_async,
-  output logic o_sync
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_async,
+    output logic o_sync
 );
 
   logic meta_r;

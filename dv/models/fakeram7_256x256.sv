@@ -3,15 +3,15 @@
 // ============================================================================
 
 module fakeram7_256x256 (
-  input  logic         clk,
-  input  logic         ce_in,
-  input  logic         we_in,
-  input  logic [7:0]   addr_in,
-  input  logic [255:0] wd_in,
-  output logic [255:0] rd_out
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
 );
 
-  logic [255:0] mem [256];
+  logic        [255:0] mem            [256];
 
   // Read data is held through a write and through idle cycles. An unknown
   // control leaves every word and the read data unknown, as the silicon
@@ -19,8 +19,8 @@ module fakeram7_256x256 (
   // by default). A gate-level run from unknown state sets a later edge,
   // because the controls stay unknown until the reset reaches the registers
   // that drive them.
-  int unsigned check_edge = 1;
-  int unsigned edges      = 0;
+  int unsigned         check_edge = 1;
+  int unsigned         edges = 0;
 
   initial void'($value$plusargs("ram_check_edge=%d", check_edge));
 

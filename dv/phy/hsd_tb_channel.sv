@@ -88,16 +88,16 @@ module hsd_tb_channel
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  logic       [HIST_BITS-1:0] hist           [NUM_DIRS][LANES];
-  code_t                      data_code_q    [NUM_DIRS][LANES][CODE_PIPE_MAX+1];
-  code_t                      mon_code_q     [NUM_DIRS][LANES][CODE_PIPE_MAX+1];
+  logic       [HIST_BITS-1:0] hist           [NUM_DIRS] [      LANES];
+  code_t                      data_code_q    [NUM_DIRS] [      LANES] [CODE_PIPE_MAX+1];
+  code_t                      mon_code_q     [NUM_DIRS] [      LANES] [CODE_PIPE_MAX+1];
   longint                     err_gap        [NUM_DIRS];
   phy_words_t                 rx_word_r      [NUM_DIRS];
   phy_words_t                 mon_word_r     [NUM_DIRS];
   phy_mask_t                  rx_valid_r     [NUM_DIRS];
   phy_mask_t                  clk_good_r     [NUM_DIRS];
 
-  logic       [          1:0] sb_line        [NUM_DIRS][SB_LINE_MAX];
+  logic       [          1:0] sb_line        [NUM_DIRS] [SB_LINE_MAX];
   logic                       sb_prev_clk    [NUM_DIRS];
   int                         sb_idle        [NUM_DIRS];
   int                         sb_rise_count  [NUM_DIRS];
@@ -142,7 +142,7 @@ module hsd_tb_channel
   } mon_t;
 
   mon_t                            mon             [NUM_DIRS];
-  word_t                           mon_prev_word   [NUM_DIRS][LANES];
+  word_t                           mon_prev_word   [NUM_DIRS] [LANES];
   bit              [FLIT_BITS-1:0] mon_last_flit   [NUM_DIRS];
   bit                              mon_last_hit    [NUM_DIRS];
   bit                              mon_fatal;
@@ -213,15 +213,15 @@ module hsd_tb_channel
   // sb_corrupted (frames with at least one flip or drop).
   bit                              configured;
 
-  int                              skew_ui         [NUM_DIRS][LANES];
-  int                              eye_pos         [NUM_DIRS][LANES];
-  int                              eye_width       [NUM_DIRS][LANES];
-  int                              mon_offset      [NUM_DIRS][LANES];
-  int                              code_delay      [NUM_DIRS][LANES];
-  lane_mode_e                      lane_mode       [NUM_DIRS][LANES];
-  int                              drift_period    [NUM_DIRS][LANES];
-  int                              drift_step      [NUM_DIRS][LANES];
-  int                              drift_count     [NUM_DIRS][LANES];
+  int                              skew_ui         [NUM_DIRS] [LANES];
+  int                              eye_pos         [NUM_DIRS] [LANES];
+  int                              eye_width       [NUM_DIRS] [LANES];
+  int                              mon_offset      [NUM_DIRS] [LANES];
+  int                              code_delay      [NUM_DIRS] [LANES];
+  lane_mode_e                      lane_mode       [NUM_DIRS] [LANES];
+  int                              drift_period    [NUM_DIRS] [LANES];
+  int                              drift_step      [NUM_DIRS] [LANES];
+  int                              drift_count     [NUM_DIRS] [LANES];
   real                             ber             [NUM_DIRS];
   real                             sb_flip_rate    [NUM_DIRS];
   real                             sb_drop_rate    [NUM_DIRS];
@@ -315,7 +315,9 @@ module hsd_tb_channel
     flips = '0;
     if (marker_hits_left[dir] == 0 || mon[dir].state != MON_FLIT || mon[dir].beat != 0 ||
         mon[dir].cycle_in_beat != 0 || mon[dir].flits_since_marker != MARKER_INTERVAL ||
-        !is_marker_cycle(dir, tx)) begin
+        !is_marker_cycle(
+            dir, tx
+        )) begin
       return flips;
     end
     lane                                  = mon[dir].phys[$urandom_range(mon[dir].width-1)];
@@ -945,7 +947,8 @@ module hsd_tb_channel
                  "credit count of class %0d went back from %0d to %0d",
                  cls,
                  mon[dir].cred_count[cls],
-                 entry.count));
+                 entry.count
+                 ));
       end
     end
     mon[dir].cred_known[cls] = 1'b1;
@@ -961,7 +964,8 @@ module hsd_tb_channel
       mon_fail(dir, $sformatf(
                "ack %0d covers a flit never delivered intact (next expected %0d)",
                ack,
-               mon[dir].rx_expected & (SEQ_MOD - 1)));
+               mon[dir].rx_expected & (SEQ_MOD - 1)
+               ));
     end
     mon[dir].ack_known = 1'b1;
     mon[dir].last_ack  = ack;
@@ -998,7 +1002,8 @@ module hsd_tb_channel
                  "new flit %0d sent before the replay reached it (last %0d, acked %0d)",
                  seq,
                  mon[dir].last_data,
-                 mon[dir].acked));
+                 mon[dir].acked
+                 ));
       end
       outstanding = (seq - mon[dir].acked) & (SEQ_MOD - 1);
       if (outstanding > REPLAY_FLITS) begin
@@ -1017,7 +1022,8 @@ module hsd_tb_channel
           mon_fail(dir, $sformatf(
                    "replay starts at %0d but %0d is the oldest flit not acked",
                    seq,
-                   (mon[dir].acked + 1) & (SEQ_MOD - 1)));
+                   (mon[dir].acked + 1) & (SEQ_MOD - 1)
+                   ));
         end
       end
       if (mon[dir].stored[seq] && mon[dir].content[seq] != content) begin

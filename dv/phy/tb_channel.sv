@@ -99,7 +99,7 @@ module tb_channel;
   // Bit-serial PRBS on die A's lanes
   // --------------------------------------------------------------------------
   logic  [22:0] prbs_state[LANES];
-  word_t        tx_log    [LANES][LOG_WORDS];
+  word_t        tx_log    [LANES] [LOG_WORDS];
 
   function automatic word_t serial_lfsr_word(ref logic [22:0] state);
     word_t w;
@@ -197,10 +197,10 @@ module tb_channel;
   endfunction
 
   task automatic test_phy();
-    bit pass       [LANES][NUM_CODES];
-    int delay      [LANES][NUM_CODES];
-    int first      [$];
-    int len        [$];
+    bit pass       [LANES] [NUM_CODES];
+    int delay      [LANES] [NUM_CODES];
+    int first      [    $];
+    int len        [    $];
     int base_delay;
     int inner_delay[LANES];
 
@@ -245,7 +245,8 @@ module tb_channel;
                 first[w-1],
                 first[w],
                 delay[l][first[w-1]],
-                delay[l][first[w]]));
+                delay[l][first[w]]
+                ));
         end
       end
       // Delay at the copy whose centre is the configured centre
@@ -257,7 +258,8 @@ module tb_channel;
             l,
             inner_delay[l],
             skew[l],
-            base_delay));
+            base_delay
+            ));
     end
 
     // Monitor sampler offset
@@ -274,7 +276,8 @@ module tb_channel;
                 l,
                 mid,
                 offset[l],
-                centre[l]));
+                centre[l]
+                ));
         end
       end
     end
@@ -351,8 +354,11 @@ module tb_channel;
       for (int w = 0; w < first.size(); w++) begin
         int mid;
         mid = first[w] + len[w] / 2;
-        if (first[w] != 0 && first[w] + len[w] != NUM_CODES &&
-            wrap_dist(mid, centre[9] + 20) >= -1 && wrap_dist(mid, centre[9] + 20) <= 1) begin
+        if (first[w] != 0 && first[w] + len[w] != NUM_CODES && wrap_dist(
+                mid, centre[9] + 20
+            ) >= -1 && wrap_dist(
+                mid, centre[9] + 20
+            ) <= 1) begin
           found = 1'b1;
         end
       end
@@ -425,8 +431,8 @@ module tb_channel;
   typedef bit [2047:0] flit_bits_t;
 
   int          tx_width;
-  int          tx_phys           [2][NUM_DATA_LANES];
-  logic [22:0] tx_scram          [2][NUM_DATA_LANES];
+  int          tx_phys           [2] [NUM_DATA_LANES];
+  logic [22:0] tx_scram          [2] [NUM_DATA_LANES];
   int          flits_sent        [2];
   int          data_sent         [2];
   int          flits_since_marker[2];
@@ -472,7 +478,7 @@ module tb_channel;
   endfunction
 
   // Free-running PRBS that unused lanes carry, unless one is spoiled
-  logic [22:0] idle_prbs [2][LANES];
+  logic [22:0] idle_prbs [2] [LANES];
   int          spoil_lane[2];
 
   function automatic void reseed(int die);

@@ -364,7 +364,7 @@ module tb_train;
         if (k == 0 || last == NUM_CODES - 1 || low < 0 || high - low + 1 < MIN_EYE_CODES) continue;
         preferred = (k > 2) && (last < NUM_CODES - 3);
         better = (preferred == best_preferred) &&
-                 (abs_int(low + high - NUM_CODES) < abs_int(best_sum - NUM_CODES));
+            (abs_int(low + high - NUM_CODES) < abs_int(best_sum - NUM_CODES));
         if (!found || (preferred && !best_preferred) || better) begin
           found          = 1'b1;
           best_preferred = preferred;
@@ -487,8 +487,11 @@ module tb_train;
               name,
               data,
               expect_data,
-              window_text(dir, l),
-              u_channel.mon_offset[dir][l]));
+              window_text(
+                  dir, l
+              ),
+              u_channel.mon_offset[dir][l]
+              ));
         check(monitor >= expect_mon - 1 && monitor <= expect_mon + 1, $sformatf(
               "%s monitor code %0d, expected %0d", name, monitor, expect_mon));
       end
@@ -505,10 +508,15 @@ module tb_train;
         check(r >= -CODE_TOLERANCE && r <= CODE_TOLERANCE, $sformatf(
               "%s: %s lane %0d data code %0d is %0d codes off the eye centre",
               what,
-              u_channel.dir_name(dir),
+              u_channel.dir_name(
+                  dir
+              ),
               l,
-              data_code[rx_die(dir)][l],
-              r));
+              data_code[rx_die(
+                  dir
+              )][l],
+              r
+              ));
       end
     end
   endfunction
@@ -527,10 +535,13 @@ module tb_train;
       check(same, $sformatf(
             "%s: %s markers not on lanes %p (markers seen %0d, width %0d)",
             what,
-            u_channel.dir_name(dir),
+            u_channel.dir_name(
+                dir
+            ),
             lanes,
             u_channel.mon_markers[dir],
-            u_channel.mon[dir].width));
+            u_channel.mon[dir].width
+            ));
     end
   endfunction
 
@@ -564,7 +575,8 @@ module tb_train;
               name,
               i,
               value[8*(i%4)+:LANE_IDX_W],
-              tx_lanes[i]));
+              tx_lanes[i]
+              ));
       end
       for (int i = 0; i < rx_lanes.size(); i++) begin
         apb_read(die, REG_RX_MAP0 + APB_ADDR_W'(4 * (i / 4)), value);
@@ -573,7 +585,8 @@ module tb_train;
               name,
               i,
               value[8*(i%4)+:LANE_IDX_W],
-              rx_lanes[i]));
+              rx_lanes[i]
+              ));
       end
 
       for (int l = 0; l < LANES; l++) begin
@@ -605,7 +618,8 @@ module tb_train;
               l,
               eye[6:0],
               eye[14:8],
-              value[14:8]));
+              value[14:8]
+              ));
         check(
             int'(eye[22:16]) >= true_width - EYE_TOLERANCE &&
               int'(eye[22:16]) <= true_width + EYE_TOLERANCE,
@@ -663,7 +677,8 @@ module tb_train;
             what,
             die,
             crc_errors,
-            missed));
+            missed
+            ));
     end
   endtask
 
@@ -671,7 +686,7 @@ module tb_train;
   // cycles. The codes are compared once no monitor code has moved for 128
   // cycles, which is longer than one step of a walk.
   task automatic wait_monitors_parked(string what);
-    phy_codes_t last  [NUM_DIES];
+    phy_codes_t last   [NUM_DIES];
     int         still;
     int         waited;
     still  = 0;
@@ -809,9 +824,14 @@ module tb_train;
       for (int i = 0; i < placed[dir].size(); i++) begin
         check(comma_offset(dir, placed[dir][i]) == WORD_W - 1, $sformatf(
               "%s lane %0d: comma at offset %0d, not 31",
-              u_channel.dir_name(dir),
+              u_channel.dir_name(
+                  dir
+              ),
               placed[dir][i],
-              comma_offset(dir, placed[dir][i])));
+              comma_offset(
+                  dir, placed[dir][i]
+              )
+              ));
       end
     end
     link_checks("comma at offset 31");
@@ -842,9 +862,16 @@ module tb_train;
       check(u_channel.lane_delay_ui(dir, late[dir]) - u_channel.lane_delay_ui(dir, other
             ) == 8 * WORD_W, $sformatf(
             "%s lane %0d: skew %0d UI",
-            u_channel.dir_name(dir),
+            u_channel.dir_name(
+                dir
+            ),
             late[dir],
-            u_channel.lane_delay_ui(dir, late[dir]) - u_channel.lane_delay_ui(dir, other)));
+            u_channel.lane_delay_ui(
+                dir, late[dir]
+            ) - u_channel.lane_delay_ui(
+                dir, other
+            )
+            ));
     end
     link_checks("skew of 8 words");
   endtask
@@ -972,7 +999,7 @@ module tb_train;
     int              cycles;
     int              worst;
     int              lost;
-    longint unsigned ends     [       2];
+    longint unsigned ends   [2];
     int unsigned     errors;
     longint unsigned moves;
     bit              was_up;
@@ -1047,8 +1074,8 @@ module tb_train;
       up = (link_up[DIE_A] === 1'b1) && (link_up[DIE_B] === 1'b1);
       if (up != was_up) begin
         $display("cycle %0d: link %s, eye edges from code %0d to %0d", cycle,
-                 up ? "active again" : "left the active state", lowest_edge(1'b0),
-                 lowest_edge(1'b1));
+                 up ? "active again" : "left the active state", lowest_edge(1'b0), lowest_edge(1'b1
+                 ));
         was_up = up;
       end
       if (!up) begin
@@ -1066,11 +1093,19 @@ module tb_train;
           if (r > CODE_TOLERANCE) begin
             msg = $sformatf(
                 "drift: %s lane %0d data code %0d is %0d codes off centre %0d",
-                u_channel.dir_name(dir),
+                u_channel.dir_name(
+                    dir
+                ),
                 l,
-                data_code[rx_die(dir)][l],
-                u_channel.eye_residual(dir, l),
-                u_channel.eye_centre(dir, l)
+                data_code[rx_die(
+                    dir
+                )][l],
+                u_channel.eye_residual(
+                    dir, l
+                ),
+                u_channel.eye_centre(
+                    dir, l
+                )
             );
             check(1'b0, msg);
           end
@@ -1111,7 +1146,7 @@ module tb_train;
 
   task automatic test_lane_death();
     int dir;
-    int lanes    [$];
+    int lanes    [       $];
     int victim;
     bit went_down[NUM_DIES];
     reset_dies(0, 0);
@@ -1140,7 +1175,8 @@ module tb_train;
     check(went_down[DIE_A] && went_down[DIE_B], $sformatf(
           "dead lane: link left the active state on die A %0b, die B %0b",
           went_down[DIE_A],
-          went_down[DIE_B]));
+          went_down[DIE_B]
+          ));
     wait_link_up(TRAIN_LIMIT * 2, "after the retrain");
     $display("RESULT lane death: retrain took %0d cycles on die A, %0d on die B", train_cycles[0],
              train_cycles[1]);
@@ -1190,9 +1226,12 @@ module tb_train;
       check(corrupted[dir] > 0, "no flit was corrupted");
       check(crc_errors == int'(corrupted[dir]), $sformatf(
             "%s: %0d CRC errors counted for %0d corrupted flits",
-            u_channel.dir_name(dir),
+            u_channel.dir_name(
+                dir
+            ),
             crc_errors,
-            corrupted[dir]));
+            corrupted[dir]
+            ));
       check(retrains == 0, $sformatf("%s: %0d retrains", u_channel.dir_name(dir), retrains));
     end
     link_checks("after wire errors");
@@ -1238,14 +1277,18 @@ module tb_train;
       read_counter(rx_die(dir), REG_RETRAIN, retrains);
       $display("RESULT marker errors %s: %0d missed markers, %0d CRC errors, %0d retrains",
                u_channel.dir_name(dir), missed, crc_errors, retrains);
-      check(missed == MARKER_HITS, $sformatf(
-            "%s: %0d missed markers counted for %0d hit", u_channel.dir_name(dir), missed,
-            MARKER_HITS));
+      check(
+          missed == MARKER_HITS, $sformatf(
+          "%s: %0d missed markers counted for %0d hit", u_channel.dir_name(dir), missed, MARKER_HITS
+          ));
       check(crc_errors == 0 && retrains == 0, $sformatf(
             "%s: %0d CRC errors and %0d retrains after marker errors",
-            u_channel.dir_name(dir),
+            u_channel.dir_name(
+                dir
+            ),
             crc_errors,
-            retrains));
+            retrains
+            ));
     end
     link_checks("after marker errors");
   endtask

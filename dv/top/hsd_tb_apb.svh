@@ -66,20 +66,20 @@ endclass
 class hsd_tb_apb_agent;
   virtual hsd_tb_apb_if vif;
   int                   die;
-  int unsigned          timeout = 100_000;
+  int unsigned          timeout             = 100_000;
   int unsigned          accesses;
 
   // Accesses run back to back from the first cycle the fabric may use after
   // reset. A local access whose setup phase is sampled at edge k completes at
   // k+3, but not before R+5.
-  hsd_tb_apb_op first_ops[$];
-  bit           first_armed;
-  int           first_state;
-  int unsigned  first_wait;
-  longint       first_setup;
-  bit           first_done;
-  longint       first_complete;
-  longint       release_edge;
+  hsd_tb_apb_op         first_ops      [$];
+  bit                   first_armed;
+  int                   first_state;
+  int unsigned          first_wait;
+  longint               first_setup;
+  bit                   first_done;
+  longint               first_complete;
+  longint               release_edge;
 
   function new(int die, virtual hsd_tb_apb_if vif);
     this.die = die;
@@ -159,19 +159,21 @@ class hsd_tb_apb_agent;
           op = first_ops.pop_front();
           expected = first_setup + 3;
           if (expected < release_edge + 5) expected = release_edge + 5;
-          tb_check(vif.pready === 1'b1 && g_cycle == expected && !vif.pslverr &&
-                   (!op.check_data || vif.prdata == op.rdata_expected), $sformatf(
-                   "die %0d: %s of %h after reset: ready %b at edge R+%0d, expected R+%0d, data %h (expected %h), error %b",
-                   die,
-                   op.write ? "write" : "read",
-                   op.addr,
-                   vif.pready,
-                   g_cycle - release_edge,
-                   expected - release_edge,
-                   vif.prdata,
-                   op.rdata_expected,
-                   vif.pslverr
-                   ));
+          tb_check(
+              vif.pready === 1'b1 && g_cycle == expected && !vif.pslverr &&
+                   (!op.check_data || vif.prdata == op.rdata_expected),
+              $sformatf(
+              "die %0d: %s of %h after reset: ready %b at edge R+%0d, expected R+%0d, data %h (expected %h), error %b",
+              die,
+              op.write ? "write" : "read",
+              op.addr,
+              vif.pready,
+              g_cycle - release_edge,
+              expected - release_edge,
+              vif.prdata,
+              op.rdata_expected,
+              vif.pslverr
+              ));
           if (!first_done) first_complete = g_cycle;
           first_done = 1'b1;
           if (first_ops.size() > 0) begin

@@ -45,52 +45,52 @@ class hsd_tb_axi_txn;
   rand bit     [  3:0] region;
   rand bit     [  1:0] err_kind;
   rand bit     [  1:0] strobe_kind;
-  bit           lock;
-  bit [63:0]    addr;
-  logic [511:0] wdata[$];
-  logic [63:0]  wstrb[$];
+  bit                  lock;
+  bit          [ 63:0] addr;
+  logic        [511:0] wdata            [$];
+  logic        [ 63:0] wstrb            [$];
 
   // Knobs used by the constraints
-  int unsigned id_pool = 16;
-  int unsigned max_len = 255;
-  int unsigned write_percent = 50;
-  int unsigned error_percent = 4;
-  bit          full_only = 0;
+  int unsigned         id_pool               = 16;
+  int unsigned         max_len               = 255;
+  int unsigned         write_percent         = 50;
+  int unsigned         error_percent         = 4;
+  bit                  full_only             = 0;
 
   // Master bookkeeping
-  int          die;
-  int unsigned serial;
-  bit          w_first;
-  int unsigned aw_delay;
-  int unsigned w_delay;
-  bit          aw_presented;
-  longint      aw_present_cycle;
-  bit          w_started;
-  int unsigned w_sent;
-  bit          accepted;
-  longint      accept_cycle;
-  bit          first_access;
-  bit          slverr_expected;
-  bit          maybe;
-  bit          cut;
-  int unsigned r_beats;
-  longint      done_cycle;
+  int                  die;
+  int unsigned         serial;
+  bit                  w_first;
+  int unsigned         aw_delay;
+  int unsigned         w_delay;
+  bit                  aw_presented;
+  longint              aw_present_cycle;
+  bit                  w_started;
+  int unsigned         w_sent;
+  bit                  accepted;
+  longint              accept_cycle;
+  bit                  first_access;
+  bit                  slverr_expected;
+  bit                  maybe;
+  bit                  cut;
+  int unsigned         r_beats;
+  longint              done_cycle;
 
   // Model bookkeeping at the far manager
-  bit optional;
-  bit dead;
+  bit                  optional;
+  bit                  dead;
 
   // Shape picked ahead of the solver; a want_ field of -1 leaves it random
-  int          want_write = -1;
-  int          want_burst = -1;
-  int          want_size = -1;
-  int          want_len = -1;
-  int          want_err = -1;
-  bit          pick_write;
-  bit [1:0]    pick_burst;
-  bit [2:0]    pick_size;
-  bit [1:0]    pick_err;
-  int unsigned len_cap;
+  int                  want_write            = -1;
+  int                  want_burst            = -1;
+  int                  want_size             = -1;
+  int                  want_len              = -1;
+  int                  want_err              = -1;
+  bit                  pick_write;
+  bit          [  1:0] pick_burst;
+  bit          [  2:0] pick_size;
+  bit          [  1:0] pick_err;
+  int unsigned         len_cap;
 
   constraint c_shape {
     is_write == pick_write;
@@ -235,8 +235,8 @@ endclass
 // ----------------------------------------------------------------------------
 class hsd_tb_axi_model;
   int            dir;
-  hsd_tb_axi_txn exp_aw[256][$];
-  hsd_tb_axi_txn exp_ar[256][$];
+  hsd_tb_axi_txn exp_aw       [256][$];
+  hsd_tb_axi_txn exp_ar       [256][$];
   int unsigned   delivered_aw;
   int unsigned   delivered_ar;
   int unsigned   lost;
@@ -392,7 +392,7 @@ class hsd_tb_die_state;
   int unsigned link_falls;
   int unsigned resets;
   // A link-down is possible from a reset of either die until this die is up again
-  bit down_window;
+  bit          down_window;
 
   // Edges since the first one that sampled i_rst_n high (edge R), and the
   // edge after which the fabric first presents a transfer
@@ -429,42 +429,42 @@ localparam int unsigned LINK_TOLERANCE = 2;
 // Master on the subordinate port
 // ----------------------------------------------------------------------------
 class hsd_tb_axi_master;
-  virtual hsd_tb_axi_if #(8, 64) vif;
-  hsd_tb_cfg       cfg;
-  hsd_tb_die_state st;
-  hsd_tb_axi_model model;
-  int              die;
+  virtual hsd_tb_axi_if #(8, 64)         vif;
+  hsd_tb_cfg                             cfg;
+  hsd_tb_die_state                       st;
+  hsd_tb_axi_model                       model;
+  int                                    die;
 
-  hsd_tb_axi_txn aw_q[$];
-  hsd_tb_axi_txn w_q[$];
-  hsd_tb_axi_txn ar_q[$];
-  hsd_tb_axi_txn aw_cur;
-  hsd_tb_axi_txn w_cur;
-  hsd_tb_axi_txn ar_cur;
-  bit            w_valid;
-  int unsigned   aw_wait;
-  int unsigned   ar_wait;
-  hsd_tb_axi_txn out_wr[256][$];
-  hsd_tb_axi_txn out_rd[256][$];
-  int unsigned   outstanding;
-  int unsigned   serial;
-  hsd_tb_axi_txn first_cycle[$];
-  hsd_tb_axi_txn recent[$];
+  hsd_tb_axi_txn                         aw_q           [  $];
+  hsd_tb_axi_txn                         w_q            [  $];
+  hsd_tb_axi_txn                         ar_q           [  $];
+  hsd_tb_axi_txn                         aw_cur;
+  hsd_tb_axi_txn                         w_cur;
+  hsd_tb_axi_txn                         ar_cur;
+  bit                                    w_valid;
+  int unsigned                           aw_wait;
+  int unsigned                           ar_wait;
+  hsd_tb_axi_txn                         out_wr         [256] [$];
+  hsd_tb_axi_txn                         out_rd         [256] [$];
+  int unsigned                           outstanding;
+  int unsigned                           serial;
+  hsd_tb_axi_txn                         first_cycle    [  $];
+  hsd_tb_axi_txn                         recent         [  $];
 
   // Counters
-  int unsigned     accepted_count;
-  bit              b_held;
-  logic [9:0]      b_held_value;
-  bit              r_held;
-  logic [522:0]    r_held_value;
-  int unsigned     writes_done;
-  int unsigned     reads_done;
-  int unsigned     slverr_seen;
-  longint unsigned r_beats_total;
-  longint unsigned read_bytes;
-  longint unsigned write_bytes;
-  longint          max_latency;
-  longint          last_progress;
+  int unsigned                           accepted_count;
+  bit                                    b_held;
+  logic                          [  9:0] b_held_value;
+  bit                                    r_held;
+  logic                          [522:0] r_held_value;
+  int unsigned                           writes_done;
+  int unsigned                           reads_done;
+  int unsigned                           slverr_seen;
+  longint unsigned                       r_beats_total;
+  longint unsigned                       read_bytes;
+  longint unsigned                       write_bytes;
+  longint                                max_latency;
+  longint                                last_progress;
 
   function new(int die, virtual hsd_tb_axi_if #(8, 64) vif, hsd_tb_cfg cfg, hsd_tb_die_state st,
                hsd_tb_axi_model model);
@@ -924,22 +924,22 @@ endclass
 
 class hsd_tb_axi_w_rec;
   logic [511:0] data[$];
-  logic [63:0]  strb[$];
-  int unsigned  first_falls;
-  int unsigned  last_falls;
+  logic [63:0] strb[$];
+  int unsigned first_falls;
+  int unsigned last_falls;
 endclass
 
 class hsd_tb_axi_rsp;
-  logic [7:0] id;
-  logic [1:0] resp;
-  longint     ready_cycle;
+  logic        [ 7:0] id;
+  logic        [ 1:0] resp;
+  longint             ready_cycle;
   // Reads only
-  bit          is_read;
-  logic [63:0] addr;
-  logic [7:0]  len;
-  logic [2:0]  size;
-  logic [1:0]  burst;
-  int unsigned beat;
+  bit                 is_read;
+  logic        [63:0] addr;
+  logic        [ 7:0] len;
+  logic        [ 2:0] size;
+  logic        [ 1:0] burst;
+  int unsigned        beat;
 endclass
 
 class hsd_tb_axi_slave;
@@ -950,32 +950,32 @@ class hsd_tb_axi_slave;
     OW_RESP
   } one_write_e;
 
-  virtual hsd_tb_axi_if #(8, 64) vif;
-  hsd_tb_cfg       cfg;
-  hsd_tb_die_state st;
-  hsd_tb_axi_model model;
-  int              die;
+  virtual hsd_tb_axi_if #(8, 64)         vif;
+  hsd_tb_cfg                             cfg;
+  hsd_tb_die_state                       st;
+  hsd_tb_axi_model                       model;
+  int                                    die;
 
-  hsd_tb_axi_aw_rec aw_pend[$];
-  hsd_tb_axi_w_rec  w_pend[$];
-  hsd_tb_axi_w_rec  w_build;
-  hsd_tb_axi_rsp    b_list[$];
-  hsd_tb_axi_rsp    r_list[$];
-  hsd_tb_axi_rsp    b_cur;
-  hsd_tb_axi_rsp    r_cur;
-  bit               r_valid;
-  one_write_e       ow_state;
-  bit               aw_waiting;
-  bit               ar_waiting;
-  bit               w_waiting;
-  int unsigned      aw_presented;
-  bit               aw_claimed;
-  bit               ar_claimed;
-  hsd_tb_axi_txn    aw_claim;
-  int unsigned      w_bursts_presented;
-  logic [100:0]     aw_held_value;
-  logic [100:0]     ar_held_value;
-  logic [576:0]     w_held_value;
+  hsd_tb_axi_aw_rec                      aw_pend            [$];
+  hsd_tb_axi_w_rec                       w_pend             [$];
+  hsd_tb_axi_w_rec                       w_build;
+  hsd_tb_axi_rsp                         b_list             [$];
+  hsd_tb_axi_rsp                         r_list             [$];
+  hsd_tb_axi_rsp                         b_cur;
+  hsd_tb_axi_rsp                         r_cur;
+  bit                                    r_valid;
+  one_write_e                            ow_state;
+  bit                                    aw_waiting;
+  bit                                    ar_waiting;
+  bit                                    w_waiting;
+  int unsigned                           aw_presented;
+  bit                                    aw_claimed;
+  bit                                    ar_claimed;
+  hsd_tb_axi_txn                         aw_claim;
+  int unsigned                           w_bursts_presented;
+  logic                          [100:0] aw_held_value;
+  logic                          [100:0] ar_held_value;
+  logic                          [576:0] w_held_value;
 
   function logic [100:0] aw_value();
     return {
@@ -1117,13 +1117,35 @@ class hsd_tb_axi_slave;
   // matched before the entries that can no longer arrive are dropped.
   function void claim_waiting();
     if (aw_waiting && !aw_claimed) begin
-      aw_claim = model.match(1'b1, vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst,
-                             vif.awlock, vif.awcache, vif.awprot, vif.awqos, vif.awregion);
+      aw_claim = model.match(
+          1'b1,
+          vif.awid,
+          vif.awaddr,
+          vif.awlen,
+          vif.awsize,
+          vif.awburst,
+          vif.awlock,
+          vif.awcache,
+          vif.awprot,
+          vif.awqos,
+          vif.awregion
+      );
       aw_claimed = 1'b1;
     end
     if (ar_waiting && !ar_claimed) begin
-      void'(model.match(1'b0, vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arlock,
-                        vif.arcache, vif.arprot, vif.arqos, vif.arregion));
+      void'(model.match(
+          1'b0,
+          vif.arid,
+          vif.araddr,
+          vif.arlen,
+          vif.arsize,
+          vif.arburst,
+          vif.arlock,
+          vif.arcache,
+          vif.arprot,
+          vif.arqos,
+          vif.arregion
+      ));
       ar_claimed = 1'b1;
     end
   endfunction
@@ -1186,18 +1208,18 @@ class hsd_tb_axi_slave;
       if (aw_claimed) a.t = aw_claim;
       else
         a.t = model.match(
-          1'b1,
-          vif.awid,
-          vif.awaddr,
-          vif.awlen,
-          vif.awsize,
-          vif.awburst,
-          vif.awlock,
-          vif.awcache,
-          vif.awprot,
-          vif.awqos,
-          vif.awregion
-      );
+            1'b1,
+            vif.awid,
+            vif.awaddr,
+            vif.awlen,
+            vif.awsize,
+            vif.awburst,
+            vif.awlock,
+            vif.awcache,
+            vif.awprot,
+            vif.awqos,
+            vif.awregion
+        );
       aw_pend.push_back(a);
       aw_claimed = 1'b0;
       if (cfg.one_write_slave) ow_state = OW_DATA;

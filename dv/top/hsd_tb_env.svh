@@ -6,17 +6,17 @@
 // Slot use from the flits on the wire
 // ----------------------------------------------------------------------------
 class hsd_tb_slot_counter;
-  int              dir;
-  bit              counting;
-  bit              seq_known;
-  logic [7:0]      next_seq;
-  int unsigned     remaining[3];
-  longint unsigned used_slots;
-  longint unsigned pad_slots;
-  longint unsigned empty_slots;
-  longint unsigned data_flits;
-  longint unsigned null_flits;
-  longint unsigned resent_flits;
+  int                    dir;
+  bit                    counting;
+  bit                    seq_known;
+  logic            [7:0] next_seq;
+  int unsigned           remaining    [3];
+  longint unsigned       used_slots;
+  longint unsigned       pad_slots;
+  longint unsigned       empty_slots;
+  longint unsigned       data_flits;
+  longint unsigned       null_flits;
+  longint unsigned       resent_flits;
 
   function new(int dir);
     this.dir = dir;
@@ -81,25 +81,25 @@ endclass
 // ----------------------------------------------------------------------------
 class hsd_tb_env;
   hsd_tb_cfg            cfg;
-  virtual hsd_tb_die_if die_vif[2];
-  hsd_tb_die_state      st[2];
-  hsd_tb_axi_model      axi_model[2];
-  hsd_tb_msg_model      msg_model[2];
-  hsd_tb_st_model       st_model[2];
-  hsd_tb_axi_master     master[2];
-  hsd_tb_axi_slave      slave[2];
-  hsd_tb_msg_agent      msg[2];
-  hsd_tb_st_agent       stream[2];
-  hsd_tb_apb_agent      apb[2];
-  hsd_tb_slot_counter   slots[2];
+  virtual hsd_tb_die_if die_vif               [2];
+  hsd_tb_die_state      st                    [2];
+  hsd_tb_axi_model      axi_model             [2];
+  hsd_tb_msg_model      msg_model             [2];
+  hsd_tb_st_model       st_model              [2];
+  hsd_tb_axi_master     master                [2];
+  hsd_tb_axi_slave      slave                 [2];
+  hsd_tb_msg_agent      msg                   [2];
+  hsd_tb_st_agent       stream                [2];
+  hsd_tb_apb_agent      apb                   [2];
+  hsd_tb_slot_counter   slots                 [2];
 
-  int unsigned reset_left[2];
-  longint      reset_end[2];
-  longint      first_up[2];
-  int unsigned partner_falls_at_reset[2];
-  longint      last_deliveries;
-  longint      last_progress;
-  bit          watch_stall;
+  int unsigned          reset_left            [2];
+  longint               reset_end             [2];
+  longint               first_up              [2];
+  int unsigned          partner_falls_at_reset[2];
+  longint               last_deliveries;
+  longint               last_progress;
+  bit                   watch_stall;
 
   function new(hsd_tb_cfg cfg, virtual hsd_tb_die_if die_a, virtual hsd_tb_die_if die_b,
                virtual hsd_tb_axi_if #(8, 64) sub_a, virtual hsd_tb_axi_if #(8, 64) sub_b,

@@ -6,12 +6,12 @@
 localparam int unsigned MSG_INGRESS_CREDITS = 8;
 
 class hsd_tb_msg_item;
-  logic [1:0]   cls;
-  logic [511:0] data;
-  int unsigned  serial;
-  longint       sent_cycle;
-  bit           optional;
-  bit           dead;
+  logic        [  1:0] cls;
+  logic        [511:0] data;
+  int unsigned         serial;
+  longint              sent_cycle;
+  bit                  optional;
+  bit                  dead;
 endclass
 
 // ----------------------------------------------------------------------------
@@ -19,7 +19,7 @@ endclass
 // ----------------------------------------------------------------------------
 class hsd_tb_msg_model;
   int              dir;
-  hsd_tb_msg_item  exp_q[4][$];
+  hsd_tb_msg_item  exp_q    [4] [$];
   int unsigned     delivered[4];
   int unsigned     lost;
   longint unsigned bytes;
@@ -118,26 +118,26 @@ class hsd_tb_msg_agent;
   int                   die;
 
   // Sender
-  hsd_tb_msg_item tx_q[4][$];
-  hsd_tb_msg_item tx_cur;
-  int unsigned    tx_credits[4];
-  int unsigned    tx_credit_peak[4];
-  int unsigned    serial;
-  int unsigned    sent;
+  hsd_tb_msg_item       tx_q           [4] [$];
+  hsd_tb_msg_item       tx_cur;
+  int unsigned          tx_credits     [4];
+  int unsigned          tx_credit_peak [4];
+  int unsigned          serial;
+  int unsigned          sent;
 
   // Receiver: credits the adapter holds and returns still to give
-  int unsigned rx_granted[4];
-  longint      rx_return[4][$];
-  int unsigned rx_initial_left[4];
-  bit          blocked[4];
-  int unsigned received_count[4];
-  longint      last_rx_cycle[4];
+  int unsigned          rx_granted     [4];
+  longint               rx_return      [4] [$];
+  int unsigned          rx_initial_left[4];
+  bit                   blocked        [4];
+  int unsigned          received_count [4];
+  longint               last_rx_cycle  [4];
 
   // Transfers presented in the first cycle the fabric may use after reset.
   // The message is sent with no credit, and the credit pulse is counted by
   // the adapter only from edge R+2.
-  bit first_armed;
-  bit first_done;
+  bit                   first_armed;
+  bit                   first_done;
 
   function new(int die, virtual hsd_tb_msg_if vif, hsd_tb_cfg cfg, hsd_tb_die_state st,
                hsd_tb_msg_model tx_model, hsd_tb_msg_model rx_model);
@@ -250,16 +250,17 @@ class hsd_tb_msg_agent;
     if (first_armed && st.offset() == st.first_offset) begin
       credit = 4'hF;
       if (st.offset() >= 1) for (int c = 0; c < 4; c++) rx_granted[c]++;
-    end else for (int c = 0; c < 4; c++) begin
-      if (rx_initial_left[c] > 0 && st.offset() >= 1 && st.offset() > st.first_offset) begin
-        rx_initial_left[c]--;
-        credit[c] = 1'b1;
-      end else if (!blocked[c] && rx_return[c].size() > 0 && rx_return[c][0] <= g_cycle) begin
-        void'(rx_return[c].pop_front());
-        credit[c] = 1'b1;
+    end else
+      for (int c = 0; c < 4; c++) begin
+        if (rx_initial_left[c] > 0 && st.offset() >= 1 && st.offset() > st.first_offset) begin
+          rx_initial_left[c]--;
+          credit[c] = 1'b1;
+        end else if (!blocked[c] && rx_return[c].size() > 0 && rx_return[c][0] <= g_cycle) begin
+          void'(rx_return[c].pop_front());
+          credit[c] = 1'b1;
+        end
+        if (credit[c]) rx_granted[c]++;
       end
-      if (credit[c]) rx_granted[c]++;
-    end
     vif.rx_credit <= credit;
     if (first_armed && st.offset() == st.first_offset) begin
       first_armed = 1'b0;

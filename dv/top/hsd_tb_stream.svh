@@ -5,17 +5,17 @@
 class hsd_tb_st_frame;
   rand int unsigned         nbeats;
   rand bit          [  1:0] keep_kind;
-  int unsigned  max_beats = 40;
-  bit           full_keep = 0;
-  logic [511:0] data[$];
-  logic [63:0]  keep[$];
-  int unsigned  serial;
-  int unsigned  sent_beats;
-  bit           optional;
-  bit           dead;
-  bit           cut;
+  int unsigned              max_beats       = 40;
+  bit                       full_keep       = 0;
+  logic             [511:0] data       [$];
+  logic             [ 63:0] keep       [$];
+  int unsigned              serial;
+  int unsigned              sent_beats;
+  bit                       optional;
+  bit                       dead;
+  bit                       cut;
 
-  int unsigned beats_cap;
+  int unsigned              beats_cap;
 
   constraint c_beats {nbeats inside {[1 : beats_cap]};}
   constraint c_keep {full_keep -> keep_kind == 2'd0;}
@@ -58,7 +58,7 @@ endclass
 // ----------------------------------------------------------------------------
 class hsd_tb_st_model;
   int              dir;
-  hsd_tb_st_frame  exp_q[$];
+  hsd_tb_st_frame  exp_q       [$];
   int unsigned     rx_pos;
   int unsigned     frames_done;
   int unsigned     aborts;
@@ -203,27 +203,27 @@ endclass
 // Stream agent: transmitter and receiver of one die
 // ----------------------------------------------------------------------------
 class hsd_tb_st_agent;
-  virtual hsd_tb_st_if vif;
-  hsd_tb_cfg           cfg;
-  hsd_tb_die_state     st;
-  hsd_tb_st_model      tx_model;
-  hsd_tb_st_model      rx_model;
-  int                  die;
+  virtual hsd_tb_st_if         vif;
+  hsd_tb_cfg                   cfg;
+  hsd_tb_die_state             st;
+  hsd_tb_st_model              tx_model;
+  hsd_tb_st_model              rx_model;
+  int                          die;
 
-  hsd_tb_st_frame  tx_q[$];
-  hsd_tb_st_frame  tx_cur;
-  bit              tx_valid;
-  int unsigned     serial;
-  int unsigned     frames_sent;
-  longint unsigned beats_sent;
-  longint unsigned beats_received;
-  bit              rx_held;
-  logic [576:0]    rx_held_beat;
+  hsd_tb_st_frame              tx_q           [$];
+  hsd_tb_st_frame              tx_cur;
+  bit                          tx_valid;
+  int unsigned                 serial;
+  int unsigned                 frames_sent;
+  longint unsigned             beats_sent;
+  longint unsigned             beats_received;
+  bit                          rx_held;
+  logic                [576:0] rx_held_beat;
 
   // Frame whose first beat is presented in the first cycle the fabric may
   // use after reset
-  hsd_tb_st_frame  first_frame;
-  longint          first_taken;
+  hsd_tb_st_frame              first_frame;
+  longint                      first_taken;
 
   function new(int die, virtual hsd_tb_st_if vif, hsd_tb_cfg cfg, hsd_tb_die_state st,
                hsd_tb_st_model tx_model, hsd_tb_st_model rx_model);

@@ -78,24 +78,24 @@ task automatic check_egress_credits(input int d);
              d,
              c,
              env.msg[d].rx_granted[c],
-             msg_waiting(d, c)
+             msg_waiting(
+                 d, c
+             )
              ));
     tb_check(msg_waiting(d, c) > 0, $sformatf(
-             "die %0d: class %0d had no message waiting, so its credit count was not checked",
-             d,
-             c
+             "die %0d: class %0d had no message waiting, so its credit count was not checked", d, c
              ));
   end
   for (int c = 0; c < 4; c++) env.msg[d].blocked[c] = 1'b0;
 endtask
 
 task automatic check_first_access(input int d);
-  longint      edge_r;
-  int          offset;
-  int          apb_edge;
-  logic [31:0] data;
-  edge_r = env.reset_end[d] + 1;
-  offset = env.st[d].first_offset;
+  longint        edge_r;
+  int            offset;
+  int            apb_edge;
+  logic   [31:0] data;
+  edge_r   = env.reset_end[d] + 1;
+  offset   = env.st[d].first_offset;
 
   // APB held through reset, or set up after it
   apb_edge = (offset + 4 > 5) ? offset + 4 : 5;
@@ -118,15 +118,20 @@ task automatic check_first_access(input int d);
              env.master[d].first_cycle[i].accept_cycle - edge_r
              ));
   end
-  $display("RESULT first_access die %0d offset %0d: APB done at R+%0d, AXI taken at R+%0d",
-           d, offset, env.apb[d].first_complete - edge_r,
-           env.master[d].first_cycle.size() > 0 ? env.master[d].first_cycle[0].accept_cycle - edge_r : -1);
+  $display(
+      "RESULT first_access die %0d offset %0d: APB done at R+%0d, AXI taken at R+%0d", d, offset,
+      env.apb[d].first_complete - edge_r,
+      env.master[d].first_cycle.size() > 0 ? env.master[d].first_cycle[0].accept_cycle - edge_r : -1);
   env.master[d].first_cycle.delete();
 
   // Stream beat held until link-up
   tb_check(env.stream[d].first_frame == null && env.stream[d].first_taken >= edge_r + 3, $sformatf(
-           "die %0d: first stream beat %s", d, env.stream[d].first_taken < 0 ? "never taken" :
-           $sformatf("taken at edge R+%0d", env.stream[d].first_taken - edge_r)));
+           "die %0d: first stream beat %s",
+           d,
+           env.stream[d].first_taken < 0 ? "never taken" : $sformatf(
+               "taken at edge R+%0d", env.stream[d].first_taken - edge_r
+           )
+           ));
 
   // The message without credit must not reach the partner (its model would
   // flag it), and the fabric ends up with exactly its 8 credits per class.
@@ -292,13 +297,13 @@ task automatic read_counters(input int d, output logic [31:0] crc_err, output lo
 endtask
 
 task automatic test_sb_remote();
-  logic [31:0] crc_err  [2];
-  logic [31:0] retry    [2];
-  logic [31:0] give_up  [2];
-  logic [31:0] data;
-  bit          error;
-  int unsigned corrupted[2];
-  int unsigned count;
+  logic        [31:0] crc_err  [2];
+  logic        [31:0] retry    [2];
+  logic        [31:0] give_up  [2];
+  logic        [31:0] data;
+  bit                 error;
+  int unsigned        corrupted[2];
+  int unsigned        count;
   count = 40;
   remote_wrr = '{default: 32'h0000_0111};
   wait_link_up();
@@ -333,8 +338,9 @@ task automatic test_sb_remote();
     read_counters(d, crc_err[d], retry[d], give_up[d]);
   end
   for (int d = 0; d < 2; d++) begin
-    $display("RESULT sb_remote die %0d: %0d accesses, SB_CRC_ERR %0d, SB_RETRY %0d, frames corrupted towards it %0d",
-             d, remote_done[d], crc_err[d], retry[d], corrupted[1-d]);
+    $display(
+        "RESULT sb_remote die %0d: %0d accesses, SB_CRC_ERR %0d, SB_RETRY %0d, frames corrupted towards it %0d",
+        d, remote_done[d], crc_err[d], retry[d], corrupted[1-d]);
     tb_check(crc_err[d] == corrupted[1-d], $sformatf(
              "die %0d: SB_CRC_ERR reads %0d, the channel corrupted %0d frames towards it",
              d,
@@ -378,9 +384,9 @@ endtask
 // ----------------------------------------------------------------------------
 // Interrupts
 // ----------------------------------------------------------------------------
-bit          irq_watch;
-logic [31:0] irq_enable_shadow[2];
-longint      irq_enable_changed[2];
+bit            irq_watch;
+logic   [31:0] irq_enable_shadow [2];
+longint        irq_enable_changed[2];
 
 // o_irq low with nothing enabled
 always @(posedge clk) begin
@@ -414,26 +420,22 @@ task automatic irq_write(input int d, input logic [15:0] addr, input logic [31:0
            irq_before
            ));
   @(posedge clk);
-  tb_check(env.die_vif[d].irq === irq_after, $sformatf(
-           "die %0d: o_irq %b one cycle after %s, expected %b",
-           d,
-           env.die_vif[d].irq,
-           what,
-           irq_after
-           ));
+  tb_check(
+      env.die_vif[d].irq === irq_after, $sformatf(
+      "die %0d: o_irq %b one cycle after %s, expected %b", d, env.die_vif[d].irq, what, irq_after));
 endtask
 
 // Enable, disable and clear of one set source
 task automatic check_irq_source(input int d, input int b);
-  logic [31:0] data;
-  string       name;
+  logic  [31:0] data;
+  string        name;
   name = $sformatf("bit %0d", b);
   read_reg(d, REG_IRQ_STATUS, data);
-  tb_check(data[b], $sformatf("die %0d: IRQ_STATUS reads %h, %s not set by its cause", d, data,
-                              name));
+  tb_check(data[b], $sformatf("die %0d: IRQ_STATUS reads %h, %s not set by its cause", d, data, name
+           ));
   if (!data[b]) return;
-  irq_write(d, REG_IRQ_ENABLE, IRQ_ALL & ~(32'h1 << b) & ~data, 1'b0, 1'b0,
-            $sformatf("enabling the clear sources other than %s", name));
+  irq_write(d, REG_IRQ_ENABLE, IRQ_ALL & ~(32'h1 << b) & ~data, 1'b0, 1'b0, $sformatf(
+            "enabling the clear sources other than %s", name));
   irq_write(d, REG_IRQ_ENABLE, 32'h1 << b, 1'b0, 1'b1, $sformatf("enabling %s", name));
   irq_write(d, REG_IRQ_STATUS, 32'h0, 1'b1, 1'b1, "a status write of zero");
   irq_write(d, REG_IRQ_ENABLE, 32'h0, 1'b1, 1'b0, $sformatf("disabling %s", name));
@@ -444,19 +446,25 @@ task automatic check_irq_source(input int d, input int b);
   irq_write(d, REG_IRQ_ENABLE, 32'h0, 1'b0, 1'b0, $sformatf("disabling %s", name));
 endtask
 
-task automatic check_retrain_cause(input int d, input retrain_cause_t expected,
-                                   input string when);
-  logic   [31:0] data;
+task automatic check_retrain_cause(input int d, input retrain_cause_t expected, input string when);
+  logic [31:0] data;
   retrain_cause_t seen;
   read_reg(d, REG_LINK_STATUS, data);
   seen = retrain_cause(data);
-  tb_check(seen == expected, $sformatf("die %0d: RETRAIN_CAUSE reads %0d (%s) %s, expected %0d (%s)",
-                                       d, seen, seen.name(), when, expected, expected.name()));
+  tb_check(seen == expected, $sformatf(
+           "die %0d: RETRAIN_CAUSE reads %0d (%s) %s, expected %0d (%s)",
+           d,
+           seen,
+           seen.name(),
+           when,
+           expected,
+           expected.name()
+           ));
 endtask
 
 task automatic poll_irq_status(input int d, input int b, input longint limit, output bit seen);
-  logic [31:0] data;
-  longint      start;
+  logic   [31:0] data;
+  longint        start;
   start = g_cycle;
   seen  = 1'b0;
   while (!seen && g_cycle - start < limit) begin
@@ -475,12 +483,12 @@ endtask
 localparam int IRQ_SPARE_LANE = 5;
 
 task automatic test_irq();
-  logic [31:0]     data;
-  bit              error;
-  bit              seen;
-  longint unsigned crc_seen;
-  longint unsigned replays;
-  int              dead[4];
+  logic            [31:0] data;
+  bit                     error;
+  bit                     seen;
+  longint unsigned        crc_seen;
+  longint unsigned        replays;
+  int                     dead     [4];
   dead = '{0, 1, 9, 10};
   irq_enable_shadow = '{default: 0};
   wait_link_up();
@@ -559,9 +567,10 @@ task automatic test_irq();
       for (int d = 0; d < 2; d++) begin
         read_reg(d, REG_IRQ_STATUS, data);
         $display("RESULT irq die %0d status %h after the lane repair", d, data);
-        tb_check(data[IRQ_LANE_FAIL] && data[IRQ_RETRAIN] && !data[IRQ_LINK_DOWN] &&
-                 !data[IRQ_TRAIN_FAIL], $sformatf(
-                 "die %0d: IRQ_STATUS reads %h after a lane repair", d, data));
+        tb_check(
+            data[IRQ_LANE_FAIL] && data[IRQ_RETRAIN] && !data[IRQ_LINK_DOWN] &&
+                 !data[IRQ_TRAIN_FAIL],
+            $sformatf("die %0d: IRQ_STATUS reads %h after a lane repair", d, data));
         check_irq_source(d, IRQ_LANE_FAIL);
         clear_irq_status(d);
       end
@@ -601,7 +610,7 @@ endtask
 // Resets during replay and retrain
 // ----------------------------------------------------------------------------
 task automatic check_recovery(input int reset_die);
-  logic   [31:0] data;
+  logic [31:0] data;
   longint unsigned bytes[2];
   wait_link_up();
   read_reg(1 - reset_die, REG_LINK_DOWN, data);
@@ -628,7 +637,7 @@ task automatic test_reset_replay();
     begin
       wait_cycles(3_000);
       replays = u_channel.mon_replays[0];
-      start = g_cycle;
+      start   = g_cycle;
       u_channel.set_flit_error_rate(0, 0.02);
       while (u_channel.mon_replays[0] == replays && g_cycle - start < 20_000) @(posedge clk);
       u_channel.set_flit_error_rate(0, 0.0);
@@ -668,7 +677,8 @@ task automatic test_reset_retrain(input int die);
       $display("RESULT reset_retrain: die %0d reset %0d cycles into the retrain, partner state %0d",
                die, g_cycle - start, data[3:0]);
       tb_check(data[3:0] != 4'(LT_ACTIVE) && data[4], $sformatf(
-               "die %0d: LINK_STATUS reads %h, the retrain is over before the reset", 1 - die, data));
+               "die %0d: LINK_STATUS reads %h, the retrain is over before the reset", 1 - die, data
+               ));
       check_retrain_cause(0, CAUSE_SOFTWARE, "in its software retrain");
       check_retrain_cause(1, CAUSE_PARTNER, "in the partner's software retrain");
       env.start_reset(die, 32);

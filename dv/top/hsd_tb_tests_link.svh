@@ -5,16 +5,16 @@
 // --------------------------------------------------------------------------
 // Registers and limits
 // --------------------------------------------------------------------------
-localparam logic [15:0] LINK_REG_CRC_BURST    = 16'h000C;
-localparam logic [15:0] LINK_REG_TIMERS       = 16'h0010;
-localparam logic [15:0] LINK_REG_IRQ_STATUS   = 16'h0024;
-localparam logic [15:0] LINK_REG_IRQ_ENABLE   = 16'h0028;
-localparam logic [15:0] LINK_REG_MARKER_MISS  = 16'h0088;
-localparam logic [15:0] LINK_REG_TRAIN_FAIL   = 16'h00A0;
+localparam logic [15:0] LINK_REG_CRC_BURST = 16'h000C;
+localparam logic [15:0] LINK_REG_TIMERS = 16'h0010;
+localparam logic [15:0] LINK_REG_IRQ_STATUS = 16'h0024;
+localparam logic [15:0] LINK_REG_IRQ_ENABLE = 16'h0028;
+localparam logic [15:0] LINK_REG_MARKER_MISS = 16'h0088;
+localparam logic [15:0] LINK_REG_TRAIN_FAIL = 16'h00A0;
 localparam logic [15:0] LINK_REG_LANE_STATUS0 = 16'h0100;
-localparam logic [31:0] LINK_IRQ_LINK_DOWN    = 32'h0000_0002;
-localparam logic [31:0] LINK_CTRL_TRAIN       = 32'h0000_0001;
-localparam logic [31:0] LINK_BURST_OFF        = 32'h0000_4000;
+localparam logic [31:0] LINK_IRQ_LINK_DOWN = 32'h0000_0002;
+localparam logic [31:0] LINK_CTRL_TRAIN = 32'h0000_0001;
+localparam logic [31:0] LINK_BURST_OFF = 32'h0000_4000;
 localparam logic [31:0] LINK_REPLAY_TIMER_OFF = 32'h0100_0000;
 
 // A lost lock needs four missed markers in a row, and a replay timeout burst
@@ -27,11 +27,11 @@ localparam int LINK_LOST_LOCK_MISSES = 4;
 // falls three to four marker periods after the slip.
 localparam int LINK_MARKER_PERIOD = MARKER_INTERVAL * BEATS_PER_FLIT + 1;
 localparam int LINK_LOCK_EARLIEST = 3 * MARKER_INTERVAL * BEATS_PER_FLIT;
-localparam int LINK_LOCK_LATEST   = 5 * LINK_MARKER_PERIOD;
+localparam int LINK_LOCK_LATEST = 5 * LINK_MARKER_PERIOD;
 
-localparam int LINK_DRIFT_PERIOD   = 8_192;
+localparam int LINK_DRIFT_PERIOD = 8_192;
 localparam int LINK_CODE_TOLERANCE = 2;
-localparam int LINK_POLL_CYCLES    = 32;
+localparam int LINK_POLL_CYCLES = 32;
 
 // A range-end retrain fires on an edge at code 2 or 125. The monitor's own
 // offset of up to 4 codes and one drift step since the last update put the
@@ -68,7 +68,7 @@ function automatic void link_down_seen(input int d);
   tb_note($sformatf("die %0d link-down interrupt", d));
   env.st[d].down_window = 1'b1;
 
-  link_outstanding[d] = 0;
+  link_outstanding[d]   = 0;
   for (int id = 0; id < 256; id++) begin
     for (int i = 0; i < env.master[d].out_wr[id].size(); i++) begin
       env.master[d].out_wr[id][i].slverr_expected = 1'b1;
@@ -109,21 +109,21 @@ endfunction
 always @(posedge clk) begin
   if (env != null && link_watch) begin
     for (int d = 0; d < 2; d++) begin
-      logic       irq;
-      logic       b_slverr;
-      logic       r_slverr;
-      logic       msg_out;
-      logic       beat_out;
-      logic       beat_abort;
-      logic       taken;
+      logic irq;
+      logic b_slverr;
+      logic r_slverr;
+      logic msg_out;
+      logic beat_out;
+      logic beat_abort;
+      logic taken;
 
-      irq        = (d == 0) ? die_a.irq : die_b.irq;
+      irq = (d == 0) ? die_a.irq : die_b.irq;
       b_slverr   = (d == 0) ? (sub_a.bvalid && sub_a.bready && sub_a.bresp == AXI_SLVERR) :
                               (sub_b.bvalid && sub_b.bready && sub_b.bresp == AXI_SLVERR);
       r_slverr   = (d == 0) ? (sub_a.rvalid && sub_a.rready && sub_a.rresp == AXI_SLVERR) :
                               (sub_b.rvalid && sub_b.rready && sub_b.rresp == AXI_SLVERR);
-      msg_out    = (d == 0) ? msg_a.rx_valid : msg_b.rx_valid;
-      beat_out   = (d == 0) ? (st_a.rx_tvalid && st_a.rx_tready) : (st_b.rx_tvalid && st_b.rx_tready);
+      msg_out = (d == 0) ? msg_a.rx_valid : msg_b.rx_valid;
+      beat_out = (d == 0) ? (st_a.rx_tvalid && st_a.rx_tready) : (st_b.rx_tvalid && st_b.rx_tready);
       beat_abort = (d == 0) ? (st_a.rx_tlast && st_a.rx_tkeep == '0) :
                               (st_b.rx_tlast && st_b.rx_tkeep == '0);
       taken      = (d == 0) ? ((sub_a.awvalid && sub_a.awready) || (sub_a.wvalid && sub_a.wready) ||
@@ -135,8 +135,9 @@ always @(posedge clk) begin
       if ((b_slverr === 1'b1 || r_slverr === 1'b1) && link_first_slverr[d] < 0) begin
         link_first_slverr[d] = g_cycle;
       end
-      if (taken === 1'b1 && !env.st[d].link_up && !env.st[d].near_change(LINK_TOLERANCE) &&
-          link_first_accept[d] < 0) begin
+      if (taken === 1'b1 && !env.st[d].link_up && !env.st[d].near_change(
+              LINK_TOLERANCE
+          ) && link_first_accept[d] < 0) begin
         link_first_accept[d] = g_cycle;
       end
 
@@ -215,25 +216,25 @@ endtask
 // With +SLIP_TRIGGER=lock the CRC burst detector and the replay timer are
 // turned off, so the slip must be caught as a lost lock.
 task automatic test_slip(input int slip_ui);
-  bit                 lock;
-  string              trigger;
-  int                 dir;
-  int                 lane;
-  int                 rx;
-  int                 tx;
-  int                 burst_count;
-  int unsigned        falls;
-  int unsigned        tx_falls;
-  longint             slipped;
-  longint             detect;
-  bit                 fell;
-  string              label;
-  logic        [31:0] data;
-  logic        [31:0] crc_errors [2];
-  logic        [31:0] misses     [2];
-  logic        [31:0] retrains   [2];
-  longint unsigned    bytes      [2];
-  phy_mask_t          good       [2];
+  bit                     lock;
+  string                  trigger;
+  int                     dir;
+  int                     lane;
+  int                     rx;
+  int                     tx;
+  int                     burst_count;
+  int unsigned            falls;
+  int unsigned            tx_falls;
+  longint                 slipped;
+  longint                 detect;
+  bit                     fell;
+  string                  label;
+  logic            [31:0] data;
+  logic            [31:0] crc_errors  [2];
+  logic            [31:0] misses      [2];
+  logic            [31:0] retrains    [2];
+  longint unsigned        bytes       [2];
+  phy_mask_t              good        [2];
 
   dir   = link_plusarg("SLIP_DIR", 0);
   lane  = link_plusarg("SLIP_LANE", 7);
@@ -266,8 +267,8 @@ task automatic test_slip(input int slip_ui);
       tx_falls = env.st[tx].link_falls;
       u_channel.set_skew(dir, lane, u_channel.skew_ui[dir][lane] + slip_ui);
       slipped = g_cycle;
-      tb_note($sformatf("%s: lane %0d of %s slips by %0d UI", label, lane,
-                        u_channel.dir_name(dir), slip_ui));
+      tb_note($sformatf(
+              "%s: lane %0d of %s slips by %0d UI", label, lane, u_channel.dir_name(dir), slip_ui));
 
       // Retrain trigger
       link_wait_fall(rx, falls, 20_000, fell);
@@ -275,19 +276,29 @@ task automatic test_slip(input int slip_ui);
       detect = g_cycle - slipped;
       if (fell && lock) begin
         tb_check(detect >= LINK_LOCK_EARLIEST && detect <= LINK_LOCK_LATEST, $sformatf(
-                 "die %0d left the active state %0d cycles after the slip, %s %0d to %0d", rx,
-                 detect, "lost lock expected from", LINK_LOCK_EARLIEST, LINK_LOCK_LATEST));
+                 "die %0d left the active state %0d cycles after the slip, %s %0d to %0d",
+                 rx,
+                 detect,
+                 "lost lock expected from",
+                 LINK_LOCK_EARLIEST,
+                 LINK_LOCK_LATEST
+                 ));
       end
       if (fell && !lock) begin
         tb_check(detect < LINK_BURST_BOUND, $sformatf(
                  "die %0d left the active state %0d cycles after the slip, CRC burst bound %0d",
-                 rx, detect, LINK_BURST_BOUND));
+                 rx,
+                 detect,
+                 LINK_BURST_BOUND
+                 ));
       end
       if (fell) begin
         read_reg(rx, REG_LINK_STATUS, data);
         tb_check(data[4] && data[3:0] != 4'(LT_ACTIVE), $sformatf(
                  "die %0d: LINK_STATUS reads %h after the slip, expected a retrain with LINK_UP",
-                 rx, data));
+                 rx,
+                 data
+                 ));
         check_retrain_cause(rx, lock ? CAUSE_LOST_LOCK : CAUSE_CRC_BURST, "after the slip");
         link_wait_fall(tx, tx_falls, 20_000, fell);
         tb_check(fell, $sformatf("die %0d stayed active after the partner's retrain", tx));
@@ -316,13 +327,16 @@ task automatic test_slip(input int slip_ui);
       end else begin
         tb_check(crc_errors[rx] >= burst_count, $sformatf(
                  "die %0d: CRC_ERR reads %0d, below the burst count %0d that starts the retrain",
-                 rx, crc_errors[rx], burst_count));
+                 rx,
+                 crc_errors[rx],
+                 burst_count
+                 ));
         tb_check(misses[rx] < LINK_LOST_LOCK_MISSES, $sformatf(
                  "die %0d: MARKER_MISS reads %0d, enough for a lost lock", rx, misses[rx]));
       end
-      tb_check(crc_errors[tx] == 0, $sformatf(
-               "die %0d: CRC_ERR reads %0d although its receive lanes were clean", tx,
-               crc_errors[tx]));
+      tb_check(
+          crc_errors[tx] == 0, $sformatf(
+          "die %0d: CRC_ERR reads %0d although its receive lanes were clean", tx, crc_errors[tx]));
       check_lane_maps(good);
 
       // Traffic after the retrain
@@ -377,11 +391,11 @@ bit          drift_running;
 int unsigned drift_causes_read;
 
 task automatic link_drift_causes();
-  bit             up;
-  bit             was_up;
-  longint         start;
-  logic    [31:0] data;
-  retrain_cause_t cause[2];
+  bit                    up;
+  bit                    was_up;
+  longint                start;
+  logic           [31:0] data;
+  retrain_cause_t        cause  [2];
   was_up = 1'b1;
   while (drift_running) begin
     @(posedge clk);
@@ -395,38 +409,42 @@ task automatic link_drift_causes();
         cause[d] = retrain_cause(data);
       end
       drift_causes_read++;
-      tb_note($sformatf("drift: RETRAIN_CAUSE %s on die 0, %s on die 1", cause[0].name(),
-                        cause[1].name()));
-      tb_check((cause[0] == CAUSE_EYE_EDGE || cause[1] == CAUSE_EYE_EDGE) &&
+      tb_note($sformatf(
+              "drift: RETRAIN_CAUSE %s on die 0, %s on die 1", cause[0].name(), cause[1].name()));
+      tb_check(
+          (cause[0] == CAUSE_EYE_EDGE || cause[1] == CAUSE_EYE_EDGE) &&
                (cause[0] == CAUSE_EYE_EDGE || cause[0] == CAUSE_PARTNER) &&
-               (cause[1] == CAUSE_EYE_EDGE || cause[1] == CAUSE_PARTNER), $sformatf(
-               "retrain under drift with RETRAIN_CAUSE %s on die 0 and %s on die 1",
-               cause[0].name(), cause[1].name()));
+               (cause[1] == CAUSE_EYE_EDGE || cause[1] == CAUSE_PARTNER),
+          $sformatf(
+          "retrain under drift with RETRAIN_CAUSE %s on die 0 and %s on die 1",
+          cause[0].name(),
+          cause[1].name()
+          ));
     end
     was_up = up;
   end
 endtask
 
 task automatic test_drift();
-  int                 cycles;
-  int                 active;
-  int                 elapsed;
-  int                 worst;
-  int                 off_centre;
-  int                 distance;
-  int                 near_dir;
-  int                 near_lane;
-  bit                 was_up;
-  int                 inactive   [2];
-  bit                 passed     [2][NUM_PHY_LANES];
-  logic        [31:0] data;
-  logic        [31:0] crc_errors;
-  logic        [31:0] retrains;
-  int unsigned        falls      [2];
-  int unsigned        start_aw   [2];
-  int unsigned        start_msgs [2];
-  int unsigned        start_frames[2];
-  longint unsigned    moves;
+  int                     cycles;
+  int                     active;
+  int                     elapsed;
+  int                     worst;
+  int                     off_centre;
+  int                     distance;
+  int                     near_dir;
+  int                     near_lane;
+  bit                     was_up;
+  int                     inactive    [2];
+  bit                     passed      [2] [NUM_PHY_LANES];
+  logic            [31:0] data;
+  logic            [31:0] crc_errors;
+  logic            [31:0] retrains;
+  int unsigned            falls       [2];
+  int unsigned            start_aw    [2];
+  int unsigned            start_msgs  [2];
+  int unsigned            start_frames[2];
+  longint unsigned        moves;
 
   cycles = link_plusarg("DRIFT_CYCLES", 200_000);
   wait_link_up();
@@ -448,13 +466,13 @@ task automatic test_drift();
   end
   for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, LINK_DRIFT_PERIOD);
 
-  worst      = 0;
-  off_centre = 0;
-  active     = 0;
-  elapsed    = 0;
-  was_up     = 1'b1;
-  inactive   = '{0, 0};
-  drift_running = 1'b1;
+  worst             = 0;
+  off_centre        = 0;
+  active            = 0;
+  elapsed           = 0;
+  was_up            = 1'b1;
+  inactive          = '{0, 0};
+  drift_running     = 1'b1;
   drift_causes_read = 0;
   fork
     traffic(100_000_000, 100_000_000, 100_000_000);
@@ -470,11 +488,19 @@ task automatic test_drift();
         // A retrain must come from an eye edge at a range end
         if (was_up && !(env.st[0].link_up && env.st[1].link_up)) begin
           distance = link_end_distance(passed, near_dir, near_lane);
-          tb_note($sformatf("drift: retrain with %s lane %0d eye edge %0d codes from a range end",
-                            u_channel.dir_name(near_dir), near_lane, distance));
+          tb_note($sformatf(
+                  "drift: retrain with %s lane %0d eye edge %0d codes from a range end",
+                  u_channel.dir_name(
+                      near_dir
+                  ),
+                  near_lane,
+                  distance
+                  ));
           tb_check(distance <= LINK_END_MARGIN, $sformatf(
                    "retrain under drift with every eye edge more than %0d codes from a range end, nearest %0d",
-                   LINK_END_MARGIN, distance));
+                   LINK_END_MARGIN,
+                   distance
+                   ));
         end
         was_up = env.st[0].link_up && env.st[1].link_up;
         for (int dir = 0; dir < 2; dir++) begin
@@ -495,8 +521,20 @@ task automatic test_drift();
               if (off_centre <= 10) begin
                 tb_check(1'b0, $sformatf(
                          "%s lane %0d: data code %0d is %0d codes from the eye centre %0d",
-                         u_channel.dir_name(dir), l, u_channel.data_code_of(dir, l),
-                         u_channel.eye_residual(dir, l), u_channel.eye_centre(dir, l)));
+                         u_channel.dir_name(
+                             dir
+                         ),
+                         l,
+                         u_channel.data_code_of(
+                             dir, l
+                         ),
+                         u_channel.eye_residual(
+                             dir, l
+                         ),
+                         u_channel.eye_centre(
+                             dir, l
+                         )
+                         ));
               end
             end
           end
@@ -510,13 +548,14 @@ task automatic test_drift();
 
   // Figures and counters
   moves = u_channel.drift_moves[0] + u_channel.drift_moves[1];
-  $display("RESULT drift over %0d cycles, %0d of them active: worst code error %0d (limit %0d), %0d drift steps",
-           elapsed, active, worst, LINK_CODE_TOLERANCE, moves);
+  $display(
+      "RESULT drift over %0d cycles, %0d of them active: worst code error %0d (limit %0d), %0d drift steps",
+      elapsed, active, worst, LINK_CODE_TOLERANCE, moves);
   tb_check(active >= cycles, $sformatf("link active for %0d of %0d cycles", active, elapsed));
   tb_check(worst <= LINK_CODE_TOLERANCE && off_centre == 0, $sformatf(
            "data codes off the eye centre in %0d lane cycles, worst %0d codes", off_centre, worst));
-  tb_check(moves >= longint'(2 * NUM_PHY_LANES * (elapsed / LINK_DRIFT_PERIOD - 1)),
-           $sformatf("only %0d drift steps in %0d cycles", moves, elapsed));
+  tb_check(moves >= longint'(2 * NUM_PHY_LANES * (elapsed / LINK_DRIFT_PERIOD - 1)), $sformatf(
+           "only %0d drift steps in %0d cycles", moves, elapsed));
   for (int d = 0; d < 2; d++) begin
     int unsigned messages;
     read_reg(d, REG_CRC_ERR, crc_errors);
@@ -528,22 +567,33 @@ task automatic test_drift();
              u_channel.mon_flits[d], u_channel.mon_crc_errors[d]);
     tb_check(crc_errors == 0, $sformatf("die %0d: CRC_ERR reads %0d under drift", d, crc_errors));
     tb_check(u_channel.mon_crc_errors[d] == 0, $sformatf(
-             "%s: flit monitor saw %0d flits with a bad CRC", u_channel.dir_name(d),
-             u_channel.mon_crc_errors[d]));
+             "%s: flit monitor saw %0d flits with a bad CRC",
+             u_channel.dir_name(
+                 d
+             ),
+             u_channel.mon_crc_errors[d]
+             ));
     tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d under drift", d, data));
     tb_check(retrains == env.st[d].link_falls - falls[d], $sformatf(
-             "die %0d: RETRAIN reads %0d, o_link_up fell %0d times", d, retrains,
-             env.st[d].link_falls - falls[d]));
+             "die %0d: RETRAIN reads %0d, o_link_up fell %0d times",
+             d,
+             retrains,
+             env.st[d].link_falls - falls[d]
+             ));
     tb_check(drift_causes_read == env.st[d].link_falls - falls[d], $sformatf(
              "RETRAIN_CAUSE read after %0d retrains, o_link_up of die %0d fell %0d times",
-             drift_causes_read, d, env.st[d].link_falls - falls[d]));
+             drift_causes_read,
+             d,
+             env.st[d].link_falls - falls[d]
+             ));
 
     // Every protocol carried traffic in both directions
     messages = env.msg_model[d].delivered[0] + env.msg_model[d].delivered[1] +
                env.msg_model[d].delivered[2] + env.msg_model[d].delivered[3];
-    tb_check(env.axi_model[d].delivered_aw + env.axi_model[d].delivered_ar > start_aw[d] &&
+    tb_check(
+        env.axi_model[d].delivered_aw + env.axi_model[d].delivered_ar > start_aw[d] &&
              messages > start_msgs[d] && env.st_model[d].frames_done > start_frames[d],
-             $sformatf("dir %0d: a protocol carried nothing during the drift", d));
+        $sformatf("dir %0d: a protocol carried nothing during the drift", d));
   end
 endtask
 
@@ -555,10 +605,10 @@ endtask
 // Counts the returns of die d to the reset state with the link state held,
 // until its link-down is seen
 task automatic link_count_failures(input int d, input longint limit, output int returns);
-  longint      start;
-  longint      cleared;
-  bit          in_reset;
-  logic [31:0] data;
+  longint        start;
+  longint        cleared;
+  bit            in_reset;
+  logic   [31:0] data;
   start    = g_cycle;
   cleared  = -1;
   in_reset = 1'b0;
@@ -583,21 +633,21 @@ task automatic link_count_failures(input int d, input longint limit, output int 
 endtask
 
 task automatic test_retrain_fail();
-  int                 limit;
-  int                 dead      [4];
-  int                 returns   [2];
-  logic        [31:0] discarded [2];
-  int unsigned        falls     [2];
-  longint             died;
-  longint             restored;
-  bit                 fell;
-  logic        [31:0] data;
-  longint unsigned    bytes     [2];
-  phy_mask_t          good      [2];
+  int                     limit;
+  int                     dead     [4];
+  int                     returns  [2];
+  logic            [31:0] discarded[2];
+  int unsigned            falls    [2];
+  longint                 died;
+  longint                 restored;
+  bit                     fell;
+  logic            [31:0] data;
+  longint unsigned        bytes    [2];
+  phy_mask_t              good     [2];
 
   limit = link_plusarg("RETRAIN_LIMIT", 2);
-  dead  = '{0, 1, 9, 10};
-  good  = '{default: '1};
+  dead = '{0, 1, 9, 10};
+  good = '{default: '1};
   cfg.error_percent = 0;
 
   wait_link_up();
@@ -645,15 +695,18 @@ task automatic test_retrain_fail();
       for (int d = 0; d < 2; d++) begin
         read_reg(d, LINK_REG_TRAIN_FAIL, data);
         tb_check(data == limit, $sformatf(
-                 "die %0d: TRAIN_FAIL reads %0d at the link-down, RETRAIN_LIMIT %0d", d, data,
-                 limit));
-        $display("RESULT retrain_fail die %0d: link-down %0d cycles after the lanes died, %0d %s, TRAIN_FAIL %0d",
-                 d, link_down_cycle[d] - died, returns[d] + 1,
-                 "failed retrains", data);
+                 "die %0d: TRAIN_FAIL reads %0d at the link-down, RETRAIN_LIMIT %0d", d, data, limit
+                 ));
+        $display(
+            "RESULT retrain_fail die %0d: link-down %0d cycles after the lanes died, %0d %s, TRAIN_FAIL %0d",
+            d, link_down_cycle[d] - died, returns[d] + 1, "failed retrains", data);
         tb_check(link_down_cycle[d] >= 0, $sformatf("die %0d: no link-down", d));
         tb_check(returns[d] + 1 == limit, $sformatf(
-                 "die %0d: link went down after %0d failed retrains, RETRAIN_LIMIT %0d", d,
-                 returns[d] + 1, limit));
+                 "die %0d: link went down after %0d failed retrains, RETRAIN_LIMIT %0d",
+                 d,
+                 returns[d] + 1,
+                 limit
+                 ));
         read_reg(d, REG_LINK_DOWN, data);
         tb_check(data == 1, $sformatf("die %0d: LINK_DOWN reads %0d", d, data));
         read_reg(d, REG_RETRAIN, data);
@@ -666,21 +719,36 @@ task automatic test_retrain_fail();
                  "die %0d: o_irq still high after LINK_DOWN was cleared", d));
         read_reg(d, REG_LINK_STATUS, data);
         tb_check(!data[4], $sformatf("die %0d: LINK_STATUS reads %h after the link-down", d, data));
-        tb_check(link_first_slverr[d] < 0 ||
-                 link_first_slverr[d] >= link_down_cycle[d] - LINK_IRQ_LATENCY - 1, $sformatf(
-                 "die %0d: SLVERR at cycle %0d, before the link-down at %0d", d,
-                 link_first_slverr[d], link_down_cycle[d] - LINK_IRQ_LATENCY));
-        tb_check(link_first_accept[d] < 0 ||
-                 link_first_accept[d] >= link_down_cycle[d] - LINK_IRQ_LATENCY - 1, $sformatf(
-                 "die %0d: subordinate took a transfer at cycle %0d in the retrain, %s %0d",
-                 d, link_first_accept[d], "before the link-down at",
-                 link_down_cycle[d] - LINK_IRQ_LATENCY));
+        tb_check(
+            link_first_slverr[d] < 0 ||
+                 link_first_slverr[d] >= link_down_cycle[d] - LINK_IRQ_LATENCY - 1,
+            $sformatf(
+            "die %0d: SLVERR at cycle %0d, before the link-down at %0d",
+            d,
+            link_first_slverr[d],
+            link_down_cycle[d] - LINK_IRQ_LATENCY
+            ));
+        tb_check(
+            link_first_accept[d] < 0 ||
+                 link_first_accept[d] >= link_down_cycle[d] - LINK_IRQ_LATENCY - 1,
+            $sformatf(
+            "die %0d: subordinate took a transfer at cycle %0d in the retrain, %s %0d",
+            d,
+            link_first_accept[d],
+            "before the link-down at",
+            link_down_cycle[d] - LINK_IRQ_LATENCY
+            ));
         $display("RESULT retrain_fail die %0d: %0d AXI transactions outstanding at the link-down",
                  d, link_outstanding[d]);
-        tb_check(link_early_abort[d] < 0 ||
-                 link_down_cycle[d] - link_early_abort[d] <= LINK_IRQ_LATENCY + 1, $sformatf(
-                 "die %0d: stream abort beat at cycle %0d, link-down interrupt at %0d", d,
-                 link_early_abort[d], link_down_cycle[d]));
+        tb_check(
+            link_early_abort[d] < 0 ||
+                 link_down_cycle[d] - link_early_abort[d] <= LINK_IRQ_LATENCY + 1,
+            $sformatf(
+            "die %0d: stream abort beat at cycle %0d, link-down interrupt at %0d",
+            d,
+            link_early_abort[d],
+            link_down_cycle[d]
+            ));
       end
 
       // Down state with the lanes still dead
@@ -689,19 +757,25 @@ task automatic test_retrain_fail();
         tb_check(link_down_messages[d] == 0, $sformatf(
                  "die %0d delivered %0d messages in the down state", d, link_down_messages[d]));
         tb_check(link_down_beats[d] <= 1 && link_down_aborts[d] <= 1, $sformatf(
-                 "die %0d delivered %0d stream beats and %0d abort beats in the down state", d,
-                 link_down_beats[d], link_down_aborts[d]));
+                 "die %0d delivered %0d stream beats and %0d abort beats in the down state",
+                 d,
+                 link_down_beats[d],
+                 link_down_aborts[d]
+                 ));
         tb_check(env.st_model[1-d].rx_pos == 0, $sformatf(
-                 "die %0d left a stream frame open after %0d beats in the down state", d,
-                 env.st_model[1-d].rx_pos));
+                 "die %0d left a stream frame open after %0d beats in the down state",
+                 d,
+                 env.st_model[1-d].rx_pos
+                 ));
         read_reg(d, REG_AXI_DISCARD, data);
         if (link_outstanding[d] > 0) begin
-          tb_check(data > 0, $sformatf(
-                   "die %0d: AXI_DISCARD reads 0 with %0d transactions cut off", d,
-                   link_outstanding[d]));
+          tb_check(
+              data > 0, $sformatf(
+              "die %0d: AXI_DISCARD reads 0 with %0d transactions cut off", d, link_outstanding[d]
+              ));
         end
-        $display("RESULT retrain_fail die %0d: AXI_DISCARD %0d, %0d messages and %0d %s", d,
-                 data, link_down_messages[d], link_down_beats[d] + link_down_aborts[d],
+        $display("RESULT retrain_fail die %0d: AXI_DISCARD %0d, %0d messages and %0d %s", d, data,
+                 link_down_messages[d], link_down_beats[d] + link_down_aborts[d],
                  "stream beats delivered while down");
         read_reg(d, REG_MSG_DISCARD, discarded[d]);
         $display("RESULT retrain_fail die %0d: MSG_DISCARD %0d", d, discarded[d]);
@@ -730,11 +804,14 @@ task automatic test_retrain_fail();
 
         // Messages counted as discarded on a die were never delivered there
         tb_check(discarded[d] <= env.msg_model[1-d].lost, $sformatf(
-                 "die %0d: MSG_DISCARD reads %0d, but only %0d messages to it were lost", d,
-                 discarded[d], env.msg_model[1-d].lost));
+                 "die %0d: MSG_DISCARD reads %0d, but only %0d messages to it were lost",
+                 d,
+                 discarded[d],
+                 env.msg_model[1-d].lost
+                 ));
       end
       link_watch = 1'b0;
-      gen_stop = 1'b1;
+      gen_stop   = 1'b1;
     end
   join
 endtask

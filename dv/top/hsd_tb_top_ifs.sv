@@ -6,7 +6,7 @@
 // Die clock, reset and status
 // ----------------------------------------------------------------------------
 interface hsd_tb_die_if (
-  input logic i_clk
+    input logic i_clk
 );
   logic   rst_n;
   logic   link_up;
@@ -18,10 +18,10 @@ endinterface
 // AXI4, seen from neither side
 // ----------------------------------------------------------------------------
 interface hsd_tb_axi_if #(
-  parameter int unsigned ID_W   = 8,
-  parameter int unsigned ADDR_W = 64
+    parameter int unsigned ID_W   = 8,
+    parameter int unsigned ADDR_W = 64
 ) (
-  input logic i_clk
+    input logic i_clk
 );
   logic [  ID_W-1:0] awid;
   logic [ADDR_W-1:0] awaddr;
@@ -72,7 +72,7 @@ endinterface
 // Message interface
 // ----------------------------------------------------------------------------
 interface hsd_tb_msg_if (
-  input logic i_clk
+    input logic i_clk
 );
   logic         tx_valid;
   logic [  1:0] tx_class;
@@ -88,7 +88,7 @@ endinterface
 // AXI4-Stream, both directions
 // ----------------------------------------------------------------------------
 interface hsd_tb_st_if (
-  input logic i_clk
+    input logic i_clk
 );
   logic         tx_tvalid;
   logic         tx_tready;
@@ -106,7 +106,7 @@ endinterface
 // APB4
 // ----------------------------------------------------------------------------
 interface hsd_tb_apb_if (
-  input logic i_clk
+    input logic i_clk
 );
   logic        psel;
   logic        penable;

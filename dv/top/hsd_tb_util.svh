@@ -72,49 +72,49 @@ endfunction
 // Test knobs
 // ----------------------------------------------------------------------------
 class hsd_tb_cfg;
-  string       test_name = "basic";
-  longint      max_cycles = 400_000;
-  int unsigned train_limit = 60_000;
-  int unsigned stall_limit = 80_000;
-  int unsigned latency_bound = 2_000;
+  string       test_name        = "basic";
+  longint      max_cycles       = 400_000;
+  int unsigned train_limit      = 60_000;
+  int unsigned stall_limit      = 80_000;
+  int unsigned latency_bound    = 2_000;
 
   // Traffic amounts per die
-  int unsigned axi_count = 40;
-  int unsigned msg_count = 200;
-  int unsigned frame_count = 40;
+  int unsigned axi_count        = 40;
+  int unsigned msg_count        = 200;
+  int unsigned frame_count      = 40;
 
   // AXI shape
-  int unsigned id_pool = 16;
-  int unsigned max_len = 255;
-  int unsigned write_percent = 50;
-  int unsigned error_percent = 4;
-  int unsigned w_first_percent = 20;
-  bit          full_only = 0;
-  int unsigned aw_lead_max = 16;
+  int unsigned id_pool          = 16;
+  int unsigned max_len          = 255;
+  int unsigned write_percent    = 50;
+  int unsigned error_percent    = 4;
+  int unsigned w_first_percent  = 20;
+  bit          full_only        = 0;
+  int unsigned aw_lead_max      = 16;
 
   // Back-pressure, percent of cycles ready
-  int unsigned bready_percent = 70;
-  int unsigned rready_percent = 70;
-  int unsigned slave_ready_pct = 70;
-  int unsigned slave_latency = 20;
-  bit          one_write_slave = 0;
-  int unsigned msg_gap_percent = 30;
-  int unsigned msg_rx_buffer = 8;
+  int unsigned bready_percent   = 70;
+  int unsigned rready_percent   = 70;
+  int unsigned slave_ready_pct  = 70;
+  int unsigned slave_latency    = 20;
+  bit          one_write_slave  = 0;
+  int unsigned msg_gap_percent  = 30;
+  int unsigned msg_rx_buffer    = 8;
   int unsigned msg_return_delay = 8;
-  int          msg_block_class = -1;
+  int          msg_block_class  = -1;
   int unsigned st_pause_percent = 10;
-  int unsigned st_ready_pct = 80;
-  int unsigned st_max_beats = 40;
-  bit          st_full_keep = 0;
+  int unsigned st_ready_pct     = 80;
+  int unsigned st_max_beats     = 40;
+  bit          st_full_keep     = 0;
 
   // Error injection
-  real flit_error_rate = 0.0;
-  int  dead_lane = 5;
-  int  second_dead_lane = -1;
+  real         flit_error_rate  = 0.0;
+  int          dead_lane        = 5;
+  int          second_dead_lane = -1;
 
   // Saturation and measurement
-  bit          saturate = 0;
-  int unsigned measure_cycles = 100_000;
+  bit          saturate         = 0;
+  int unsigned measure_cycles   = 100_000;
 
   function void read_plusargs();
     int value;

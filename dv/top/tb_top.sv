@@ -18,28 +18,28 @@ module tb_top;
   hsd_tb_die_if die_a (.i_clk(clk));
   hsd_tb_die_if die_b (.i_clk(clk));
   hsd_tb_axi_if #(
-    .ID_W  (8),
-    .ADDR_W(64)
+      .ID_W  (8),
+      .ADDR_W(64)
   ) sub_a (
-    .i_clk(clk)
+      .i_clk(clk)
   );
   hsd_tb_axi_if #(
-    .ID_W  (8),
-    .ADDR_W(64)
+      .ID_W  (8),
+      .ADDR_W(64)
   ) sub_b (
-    .i_clk(clk)
+      .i_clk(clk)
   );
   hsd_tb_axi_if #(
-    .ID_W  (8),
-    .ADDR_W(64)
+      .ID_W  (8),
+      .ADDR_W(64)
   ) mgr_a (
-    .i_clk(clk)
+      .i_clk(clk)
   );
   hsd_tb_axi_if #(
-    .ID_W  (8),
-    .ADDR_W(64)
+      .ID_W  (8),
+      .ADDR_W(64)
   ) mgr_b (
-    .i_clk(clk)
+      .i_clk(clk)
   );
   hsd_tb_msg_if msg_a (.i_clk(clk));
   hsd_tb_msg_if msg_b (.i_clk(clk));
@@ -76,293 +76,293 @@ module tb_top;
   // Dies
   // --------------------------------------------------------------------------
   hsd_top #(
-    .AXI_ID_W  (8),
-    .AXI_ADDR_W(64),
-    .AXI_USER_W(0)
+      .AXI_ID_W  (8),
+      .AXI_ADDR_W(64),
+      .AXI_USER_W(0)
   ) u_die_a (
-    .i_clk           (clk),
-    .i_rst_n         (die_a.rst_n),
-    .o_phy_tx_word   (a_phy_tx_word),
-    .i_phy_rx_word   (a_phy_rx_word),
-    .i_phy_rx_valid  (a_phy_rx_valid),
-    .o_phy_data_code (a_phy_data_code),
-    .o_phy_mon_code  (a_phy_mon_code),
-    .i_phy_mon_word  (a_phy_mon_word),
-    .i_phy_clk_good  (a_phy_clk_good),
-    .o_sb_clk        (a_out_sb_clk),
-    .o_sb_data       (a_out_sb_data),
-    .i_sb_clk        (a_in_sb_clk),
-    .i_sb_data       (a_in_sb_data),
-    .i_s_axi_awid    (sub_a.awid),
-    .i_s_axi_awaddr  (sub_a.awaddr),
-    .i_s_axi_awlen   (sub_a.awlen),
-    .i_s_axi_awsize  (sub_a.awsize),
-    .i_s_axi_awburst (sub_a.awburst),
-    .i_s_axi_awlock  (sub_a.awlock),
-    .i_s_axi_awcache (sub_a.awcache),
-    .i_s_axi_awprot  (sub_a.awprot),
-    .i_s_axi_awqos   (sub_a.awqos),
-    .i_s_axi_awregion(sub_a.awregion),
-    .i_s_axi_awuser  (1'b0),
-    .i_s_axi_awvalid (sub_a.awvalid),
-    .o_s_axi_awready (sub_a.awready),
-    .i_s_axi_wdata   (sub_a.wdata),
-    .i_s_axi_wstrb   (sub_a.wstrb),
-    .i_s_axi_wlast   (sub_a.wlast),
-    .i_s_axi_wvalid  (sub_a.wvalid),
-    .o_s_axi_wready  (sub_a.wready),
-    .o_s_axi_bid     (sub_a.bid),
-    .o_s_axi_bresp   (sub_a.bresp),
-    .o_s_axi_bvalid  (sub_a.bvalid),
-    .i_s_axi_bready  (sub_a.bready),
-    .i_s_axi_arid    (sub_a.arid),
-    .i_s_axi_araddr  (sub_a.araddr),
-    .i_s_axi_arlen   (sub_a.arlen),
-    .i_s_axi_arsize  (sub_a.arsize),
-    .i_s_axi_arburst (sub_a.arburst),
-    .i_s_axi_arlock  (sub_a.arlock),
-    .i_s_axi_arcache (sub_a.arcache),
-    .i_s_axi_arprot  (sub_a.arprot),
-    .i_s_axi_arqos   (sub_a.arqos),
-    .i_s_axi_arregion(sub_a.arregion),
-    .i_s_axi_aruser  (1'b0),
-    .i_s_axi_arvalid (sub_a.arvalid),
-    .o_s_axi_arready (sub_a.arready),
-    .o_s_axi_rid     (sub_a.rid),
-    .o_s_axi_rdata   (sub_a.rdata),
-    .o_s_axi_rresp   (sub_a.rresp),
-    .o_s_axi_rlast   (sub_a.rlast),
-    .o_s_axi_rvalid  (sub_a.rvalid),
-    .i_s_axi_rready  (sub_a.rready),
-    .o_m_axi_awid    (mgr_a.awid),
-    .o_m_axi_awaddr  (mgr_a.awaddr),
-    .o_m_axi_awlen   (mgr_a.awlen),
-    .o_m_axi_awsize  (mgr_a.awsize),
-    .o_m_axi_awburst (mgr_a.awburst),
-    .o_m_axi_awlock  (mgr_a.awlock),
-    .o_m_axi_awcache (mgr_a.awcache),
-    .o_m_axi_awprot  (mgr_a.awprot),
-    .o_m_axi_awqos   (mgr_a.awqos),
-    .o_m_axi_awregion(mgr_a.awregion),
-    .o_m_axi_awuser  (),
-    .o_m_axi_awvalid (mgr_a.awvalid),
-    .i_m_axi_awready (mgr_a.awready),
-    .o_m_axi_wdata   (mgr_a.wdata),
-    .o_m_axi_wstrb   (mgr_a.wstrb),
-    .o_m_axi_wlast   (mgr_a.wlast),
-    .o_m_axi_wvalid  (mgr_a.wvalid),
-    .i_m_axi_wready  (mgr_a.wready),
-    .i_m_axi_bid     (mgr_a.bid),
-    .i_m_axi_bresp   (mgr_a.bresp),
-    .i_m_axi_bvalid  (mgr_a.bvalid),
-    .o_m_axi_bready  (mgr_a.bready),
-    .o_m_axi_arid    (mgr_a.arid),
-    .o_m_axi_araddr  (mgr_a.araddr),
-    .o_m_axi_arlen   (mgr_a.arlen),
-    .o_m_axi_arsize  (mgr_a.arsize),
-    .o_m_axi_arburst (mgr_a.arburst),
-    .o_m_axi_arlock  (mgr_a.arlock),
-    .o_m_axi_arcache (mgr_a.arcache),
-    .o_m_axi_arprot  (mgr_a.arprot),
-    .o_m_axi_arqos   (mgr_a.arqos),
-    .o_m_axi_arregion(mgr_a.arregion),
-    .o_m_axi_aruser  (),
-    .o_m_axi_arvalid (mgr_a.arvalid),
-    .i_m_axi_arready (mgr_a.arready),
-    .i_m_axi_rid     (mgr_a.rid),
-    .i_m_axi_rdata   (mgr_a.rdata),
-    .i_m_axi_rresp   (mgr_a.rresp),
-    .i_m_axi_rlast   (mgr_a.rlast),
-    .i_m_axi_rvalid  (mgr_a.rvalid),
-    .o_m_axi_rready  (mgr_a.rready),
-    .i_msg_tx_valid  (msg_a.tx_valid),
-    .i_msg_tx_class  (msg_a.tx_class),
-    .i_msg_tx_data   (msg_a.tx_data),
-    .o_msg_tx_credit (msg_a.tx_credit),
-    .o_msg_rx_valid  (msg_a.rx_valid),
-    .o_msg_rx_class  (msg_a.rx_class),
-    .o_msg_rx_data   (msg_a.rx_data),
-    .i_msg_rx_credit (msg_a.rx_credit),
-    .i_st_tx_tvalid  (st_a.tx_tvalid),
-    .o_st_tx_tready  (st_a.tx_tready),
-    .i_st_tx_tdata   (st_a.tx_tdata),
-    .i_st_tx_tkeep   (st_a.tx_tkeep),
-    .i_st_tx_tlast   (st_a.tx_tlast),
-    .o_st_rx_tvalid  (st_a.rx_tvalid),
-    .i_st_rx_tready  (st_a.rx_tready),
-    .o_st_rx_tdata   (st_a.rx_tdata),
-    .o_st_rx_tkeep   (st_a.rx_tkeep),
-    .o_st_rx_tlast   (st_a.rx_tlast),
-    .i_apb_psel      (apb_a.psel),
-    .i_apb_penable   (apb_a.penable),
-    .i_apb_pwrite    (apb_a.pwrite),
-    .i_apb_paddr     (apb_a.paddr),
-    .i_apb_pwdata    (apb_a.pwdata),
-    .i_apb_pstrb     (apb_a.pstrb),
-    .i_apb_pprot     (apb_a.pprot),
-    .o_apb_prdata    (apb_a.prdata),
-    .o_apb_pready    (apb_a.pready),
-    .o_apb_pslverr   (apb_a.pslverr),
-    .o_link_up       (die_a.link_up),
-    .o_irq           (die_a.irq)
+      .i_clk           (clk),
+      .i_rst_n         (die_a.rst_n),
+      .o_phy_tx_word   (a_phy_tx_word),
+      .i_phy_rx_word   (a_phy_rx_word),
+      .i_phy_rx_valid  (a_phy_rx_valid),
+      .o_phy_data_code (a_phy_data_code),
+      .o_phy_mon_code  (a_phy_mon_code),
+      .i_phy_mon_word  (a_phy_mon_word),
+      .i_phy_clk_good  (a_phy_clk_good),
+      .o_sb_clk        (a_out_sb_clk),
+      .o_sb_data       (a_out_sb_data),
+      .i_sb_clk        (a_in_sb_clk),
+      .i_sb_data       (a_in_sb_data),
+      .i_s_axi_awid    (sub_a.awid),
+      .i_s_axi_awaddr  (sub_a.awaddr),
+      .i_s_axi_awlen   (sub_a.awlen),
+      .i_s_axi_awsize  (sub_a.awsize),
+      .i_s_axi_awburst (sub_a.awburst),
+      .i_s_axi_awlock  (sub_a.awlock),
+      .i_s_axi_awcache (sub_a.awcache),
+      .i_s_axi_awprot  (sub_a.awprot),
+      .i_s_axi_awqos   (sub_a.awqos),
+      .i_s_axi_awregion(sub_a.awregion),
+      .i_s_axi_awuser  (1'b0),
+      .i_s_axi_awvalid (sub_a.awvalid),
+      .o_s_axi_awready (sub_a.awready),
+      .i_s_axi_wdata   (sub_a.wdata),
+      .i_s_axi_wstrb   (sub_a.wstrb),
+      .i_s_axi_wlast   (sub_a.wlast),
+      .i_s_axi_wvalid  (sub_a.wvalid),
+      .o_s_axi_wready  (sub_a.wready),
+      .o_s_axi_bid     (sub_a.bid),
+      .o_s_axi_bresp   (sub_a.bresp),
+      .o_s_axi_bvalid  (sub_a.bvalid),
+      .i_s_axi_bready  (sub_a.bready),
+      .i_s_axi_arid    (sub_a.arid),
+      .i_s_axi_araddr  (sub_a.araddr),
+      .i_s_axi_arlen   (sub_a.arlen),
+      .i_s_axi_arsize  (sub_a.arsize),
+      .i_s_axi_arburst (sub_a.arburst),
+      .i_s_axi_arlock  (sub_a.arlock),
+      .i_s_axi_arcache (sub_a.arcache),
+      .i_s_axi_arprot  (sub_a.arprot),
+      .i_s_axi_arqos   (sub_a.arqos),
+      .i_s_axi_arregion(sub_a.arregion),
+      .i_s_axi_aruser  (1'b0),
+      .i_s_axi_arvalid (sub_a.arvalid),
+      .o_s_axi_arready (sub_a.arready),
+      .o_s_axi_rid     (sub_a.rid),
+      .o_s_axi_rdata   (sub_a.rdata),
+      .o_s_axi_rresp   (sub_a.rresp),
+      .o_s_axi_rlast   (sub_a.rlast),
+      .o_s_axi_rvalid  (sub_a.rvalid),
+      .i_s_axi_rready  (sub_a.rready),
+      .o_m_axi_awid    (mgr_a.awid),
+      .o_m_axi_awaddr  (mgr_a.awaddr),
+      .o_m_axi_awlen   (mgr_a.awlen),
+      .o_m_axi_awsize  (mgr_a.awsize),
+      .o_m_axi_awburst (mgr_a.awburst),
+      .o_m_axi_awlock  (mgr_a.awlock),
+      .o_m_axi_awcache (mgr_a.awcache),
+      .o_m_axi_awprot  (mgr_a.awprot),
+      .o_m_axi_awqos   (mgr_a.awqos),
+      .o_m_axi_awregion(mgr_a.awregion),
+      .o_m_axi_awuser  (),
+      .o_m_axi_awvalid (mgr_a.awvalid),
+      .i_m_axi_awready (mgr_a.awready),
+      .o_m_axi_wdata   (mgr_a.wdata),
+      .o_m_axi_wstrb   (mgr_a.wstrb),
+      .o_m_axi_wlast   (mgr_a.wlast),
+      .o_m_axi_wvalid  (mgr_a.wvalid),
+      .i_m_axi_wready  (mgr_a.wready),
+      .i_m_axi_bid     (mgr_a.bid),
+      .i_m_axi_bresp   (mgr_a.bresp),
+      .i_m_axi_bvalid  (mgr_a.bvalid),
+      .o_m_axi_bready  (mgr_a.bready),
+      .o_m_axi_arid    (mgr_a.arid),
+      .o_m_axi_araddr  (mgr_a.araddr),
+      .o_m_axi_arlen   (mgr_a.arlen),
+      .o_m_axi_arsize  (mgr_a.arsize),
+      .o_m_axi_arburst (mgr_a.arburst),
+      .o_m_axi_arlock  (mgr_a.arlock),
+      .o_m_axi_arcache (mgr_a.arcache),
+      .o_m_axi_arprot  (mgr_a.arprot),
+      .o_m_axi_arqos   (mgr_a.arqos),
+      .o_m_axi_arregion(mgr_a.arregion),
+      .o_m_axi_aruser  (),
+      .o_m_axi_arvalid (mgr_a.arvalid),
+      .i_m_axi_arready (mgr_a.arready),
+      .i_m_axi_rid     (mgr_a.rid),
+      .i_m_axi_rdata   (mgr_a.rdata),
+      .i_m_axi_rresp   (mgr_a.rresp),
+      .i_m_axi_rlast   (mgr_a.rlast),
+      .i_m_axi_rvalid  (mgr_a.rvalid),
+      .o_m_axi_rready  (mgr_a.rready),
+      .i_msg_tx_valid  (msg_a.tx_valid),
+      .i_msg_tx_class  (msg_a.tx_class),
+      .i_msg_tx_data   (msg_a.tx_data),
+      .o_msg_tx_credit (msg_a.tx_credit),
+      .o_msg_rx_valid  (msg_a.rx_valid),
+      .o_msg_rx_class  (msg_a.rx_class),
+      .o_msg_rx_data   (msg_a.rx_data),
+      .i_msg_rx_credit (msg_a.rx_credit),
+      .i_st_tx_tvalid  (st_a.tx_tvalid),
+      .o_st_tx_tready  (st_a.tx_tready),
+      .i_st_tx_tdata   (st_a.tx_tdata),
+      .i_st_tx_tkeep   (st_a.tx_tkeep),
+      .i_st_tx_tlast   (st_a.tx_tlast),
+      .o_st_rx_tvalid  (st_a.rx_tvalid),
+      .i_st_rx_tready  (st_a.rx_tready),
+      .o_st_rx_tdata   (st_a.rx_tdata),
+      .o_st_rx_tkeep   (st_a.rx_tkeep),
+      .o_st_rx_tlast   (st_a.rx_tlast),
+      .i_apb_psel      (apb_a.psel),
+      .i_apb_penable   (apb_a.penable),
+      .i_apb_pwrite    (apb_a.pwrite),
+      .i_apb_paddr     (apb_a.paddr),
+      .i_apb_pwdata    (apb_a.pwdata),
+      .i_apb_pstrb     (apb_a.pstrb),
+      .i_apb_pprot     (apb_a.pprot),
+      .o_apb_prdata    (apb_a.prdata),
+      .o_apb_pready    (apb_a.pready),
+      .o_apb_pslverr   (apb_a.pslverr),
+      .o_link_up       (die_a.link_up),
+      .o_irq           (die_a.irq)
   );
 
   hsd_top #(
-    .AXI_ID_W  (8),
-    .AXI_ADDR_W(64),
-    .AXI_USER_W(0)
+      .AXI_ID_W  (8),
+      .AXI_ADDR_W(64),
+      .AXI_USER_W(0)
   ) u_die_b (
-    .i_clk           (clk),
-    .i_rst_n         (die_b.rst_n),
-    .o_phy_tx_word   (b_phy_tx_word),
-    .i_phy_rx_word   (b_phy_rx_word),
-    .i_phy_rx_valid  (b_phy_rx_valid),
-    .o_phy_data_code (b_phy_data_code),
-    .o_phy_mon_code  (b_phy_mon_code),
-    .i_phy_mon_word  (b_phy_mon_word),
-    .i_phy_clk_good  (b_phy_clk_good),
-    .o_sb_clk        (b_out_sb_clk),
-    .o_sb_data       (b_out_sb_data),
-    .i_sb_clk        (b_in_sb_clk),
-    .i_sb_data       (b_in_sb_data),
-    .i_s_axi_awid    (sub_b.awid),
-    .i_s_axi_awaddr  (sub_b.awaddr),
-    .i_s_axi_awlen   (sub_b.awlen),
-    .i_s_axi_awsize  (sub_b.awsize),
-    .i_s_axi_awburst (sub_b.awburst),
-    .i_s_axi_awlock  (sub_b.awlock),
-    .i_s_axi_awcache (sub_b.awcache),
-    .i_s_axi_awprot  (sub_b.awprot),
-    .i_s_axi_awqos   (sub_b.awqos),
-    .i_s_axi_awregion(sub_b.awregion),
-    .i_s_axi_awuser  (1'b0),
-    .i_s_axi_awvalid (sub_b.awvalid),
-    .o_s_axi_awready (sub_b.awready),
-    .i_s_axi_wdata   (sub_b.wdata),
-    .i_s_axi_wstrb   (sub_b.wstrb),
-    .i_s_axi_wlast   (sub_b.wlast),
-    .i_s_axi_wvalid  (sub_b.wvalid),
-    .o_s_axi_wready  (sub_b.wready),
-    .o_s_axi_bid     (sub_b.bid),
-    .o_s_axi_bresp   (sub_b.bresp),
-    .o_s_axi_bvalid  (sub_b.bvalid),
-    .i_s_axi_bready  (sub_b.bready),
-    .i_s_axi_arid    (sub_b.arid),
-    .i_s_axi_araddr  (sub_b.araddr),
-    .i_s_axi_arlen   (sub_b.arlen),
-    .i_s_axi_arsize  (sub_b.arsize),
-    .i_s_axi_arburst (sub_b.arburst),
-    .i_s_axi_arlock  (sub_b.arlock),
-    .i_s_axi_arcache (sub_b.arcache),
-    .i_s_axi_arprot  (sub_b.arprot),
-    .i_s_axi_arqos   (sub_b.arqos),
-    .i_s_axi_arregion(sub_b.arregion),
-    .i_s_axi_aruser  (1'b0),
-    .i_s_axi_arvalid (sub_b.arvalid),
-    .o_s_axi_arready (sub_b.arready),
-    .o_s_axi_rid     (sub_b.rid),
-    .o_s_axi_rdata   (sub_b.rdata),
-    .o_s_axi_rresp   (sub_b.rresp),
-    .o_s_axi_rlast   (sub_b.rlast),
-    .o_s_axi_rvalid  (sub_b.rvalid),
-    .i_s_axi_rready  (sub_b.rready),
-    .o_m_axi_awid    (mgr_b.awid),
-    .o_m_axi_awaddr  (mgr_b.awaddr),
-    .o_m_axi_awlen   (mgr_b.awlen),
-    .o_m_axi_awsize  (mgr_b.awsize),
-    .o_m_axi_awburst (mgr_b.awburst),
-    .o_m_axi_awlock  (mgr_b.awlock),
-    .o_m_axi_awcache (mgr_b.awcache),
-    .o_m_axi_awprot  (mgr_b.awprot),
-    .o_m_axi_awqos   (mgr_b.awqos),
-    .o_m_axi_awregion(mgr_b.awregion),
-    .o_m_axi_awuser  (),
-    .o_m_axi_awvalid (mgr_b.awvalid),
-    .i_m_axi_awready (mgr_b.awready),
-    .o_m_axi_wdata   (mgr_b.wdata),
-    .o_m_axi_wstrb   (mgr_b.wstrb),
-    .o_m_axi_wlast   (mgr_b.wlast),
-    .o_m_axi_wvalid  (mgr_b.wvalid),
-    .i_m_axi_wready  (mgr_b.wready),
-    .i_m_axi_bid     (mgr_b.bid),
-    .i_m_axi_bresp   (mgr_b.bresp),
-    .i_m_axi_bvalid  (mgr_b.bvalid),
-    .o_m_axi_bready  (mgr_b.bready),
-    .o_m_axi_arid    (mgr_b.arid),
-    .o_m_axi_araddr  (mgr_b.araddr),
-    .o_m_axi_arlen   (mgr_b.arlen),
-    .o_m_axi_arsize  (mgr_b.arsize),
-    .o_m_axi_arburst (mgr_b.arburst),
-    .o_m_axi_arlock  (mgr_b.arlock),
-    .o_m_axi_arcache (mgr_b.arcache),
-    .o_m_axi_arprot  (mgr_b.arprot),
-    .o_m_axi_arqos   (mgr_b.arqos),
-    .o_m_axi_arregion(mgr_b.arregion),
-    .o_m_axi_aruser  (),
-    .o_m_axi_arvalid (mgr_b.arvalid),
-    .i_m_axi_arready (mgr_b.arready),
-    .i_m_axi_rid     (mgr_b.rid),
-    .i_m_axi_rdata   (mgr_b.rdata),
-    .i_m_axi_rresp   (mgr_b.rresp),
-    .i_m_axi_rlast   (mgr_b.rlast),
-    .i_m_axi_rvalid  (mgr_b.rvalid),
-    .o_m_axi_rready  (mgr_b.rready),
-    .i_msg_tx_valid  (msg_b.tx_valid),
-    .i_msg_tx_class  (msg_b.tx_class),
-    .i_msg_tx_data   (msg_b.tx_data),
-    .o_msg_tx_credit (msg_b.tx_credit),
-    .o_msg_rx_valid  (msg_b.rx_valid),
-    .o_msg_rx_class  (msg_b.rx_class),
-    .o_msg_rx_data   (msg_b.rx_data),
-    .i_msg_rx_credit (msg_b.rx_credit),
-    .i_st_tx_tvalid  (st_b.tx_tvalid),
-    .o_st_tx_tready  (st_b.tx_tready),
-    .i_st_tx_tdata   (st_b.tx_tdata),
-    .i_st_tx_tkeep   (st_b.tx_tkeep),
-    .i_st_tx_tlast   (st_b.tx_tlast),
-    .o_st_rx_tvalid  (st_b.rx_tvalid),
-    .i_st_rx_tready  (st_b.rx_tready),
-    .o_st_rx_tdata   (st_b.rx_tdata),
-    .o_st_rx_tkeep   (st_b.rx_tkeep),
-    .o_st_rx_tlast   (st_b.rx_tlast),
-    .i_apb_psel      (apb_b.psel),
-    .i_apb_penable   (apb_b.penable),
-    .i_apb_pwrite    (apb_b.pwrite),
-    .i_apb_paddr     (apb_b.paddr),
-    .i_apb_pwdata    (apb_b.pwdata),
-    .i_apb_pstrb     (apb_b.pstrb),
-    .i_apb_pprot     (apb_b.pprot),
-    .o_apb_prdata    (apb_b.prdata),
-    .o_apb_pready    (apb_b.pready),
-    .o_apb_pslverr   (apb_b.pslverr),
-    .o_link_up       (die_b.link_up),
-    .o_irq           (die_b.irq)
+      .i_clk           (clk),
+      .i_rst_n         (die_b.rst_n),
+      .o_phy_tx_word   (b_phy_tx_word),
+      .i_phy_rx_word   (b_phy_rx_word),
+      .i_phy_rx_valid  (b_phy_rx_valid),
+      .o_phy_data_code (b_phy_data_code),
+      .o_phy_mon_code  (b_phy_mon_code),
+      .i_phy_mon_word  (b_phy_mon_word),
+      .i_phy_clk_good  (b_phy_clk_good),
+      .o_sb_clk        (b_out_sb_clk),
+      .o_sb_data       (b_out_sb_data),
+      .i_sb_clk        (b_in_sb_clk),
+      .i_sb_data       (b_in_sb_data),
+      .i_s_axi_awid    (sub_b.awid),
+      .i_s_axi_awaddr  (sub_b.awaddr),
+      .i_s_axi_awlen   (sub_b.awlen),
+      .i_s_axi_awsize  (sub_b.awsize),
+      .i_s_axi_awburst (sub_b.awburst),
+      .i_s_axi_awlock  (sub_b.awlock),
+      .i_s_axi_awcache (sub_b.awcache),
+      .i_s_axi_awprot  (sub_b.awprot),
+      .i_s_axi_awqos   (sub_b.awqos),
+      .i_s_axi_awregion(sub_b.awregion),
+      .i_s_axi_awuser  (1'b0),
+      .i_s_axi_awvalid (sub_b.awvalid),
+      .o_s_axi_awready (sub_b.awready),
+      .i_s_axi_wdata   (sub_b.wdata),
+      .i_s_axi_wstrb   (sub_b.wstrb),
+      .i_s_axi_wlast   (sub_b.wlast),
+      .i_s_axi_wvalid  (sub_b.wvalid),
+      .o_s_axi_wready  (sub_b.wready),
+      .o_s_axi_bid     (sub_b.bid),
+      .o_s_axi_bresp   (sub_b.bresp),
+      .o_s_axi_bvalid  (sub_b.bvalid),
+      .i_s_axi_bready  (sub_b.bready),
+      .i_s_axi_arid    (sub_b.arid),
+      .i_s_axi_araddr  (sub_b.araddr),
+      .i_s_axi_arlen   (sub_b.arlen),
+      .i_s_axi_arsize  (sub_b.arsize),
+      .i_s_axi_arburst (sub_b.arburst),
+      .i_s_axi_arlock  (sub_b.arlock),
+      .i_s_axi_arcache (sub_b.arcache),
+      .i_s_axi_arprot  (sub_b.arprot),
+      .i_s_axi_arqos   (sub_b.arqos),
+      .i_s_axi_arregion(sub_b.arregion),
+      .i_s_axi_aruser  (1'b0),
+      .i_s_axi_arvalid (sub_b.arvalid),
+      .o_s_axi_arready (sub_b.arready),
+      .o_s_axi_rid     (sub_b.rid),
+      .o_s_axi_rdata   (sub_b.rdata),
+      .o_s_axi_rresp   (sub_b.rresp),
+      .o_s_axi_rlast   (sub_b.rlast),
+      .o_s_axi_rvalid  (sub_b.rvalid),
+      .i_s_axi_rready  (sub_b.rready),
+      .o_m_axi_awid    (mgr_b.awid),
+      .o_m_axi_awaddr  (mgr_b.awaddr),
+      .o_m_axi_awlen   (mgr_b.awlen),
+      .o_m_axi_awsize  (mgr_b.awsize),
+      .o_m_axi_awburst (mgr_b.awburst),
+      .o_m_axi_awlock  (mgr_b.awlock),
+      .o_m_axi_awcache (mgr_b.awcache),
+      .o_m_axi_awprot  (mgr_b.awprot),
+      .o_m_axi_awqos   (mgr_b.awqos),
+      .o_m_axi_awregion(mgr_b.awregion),
+      .o_m_axi_awuser  (),
+      .o_m_axi_awvalid (mgr_b.awvalid),
+      .i_m_axi_awready (mgr_b.awready),
+      .o_m_axi_wdata   (mgr_b.wdata),
+      .o_m_axi_wstrb   (mgr_b.wstrb),
+      .o_m_axi_wlast   (mgr_b.wlast),
+      .o_m_axi_wvalid  (mgr_b.wvalid),
+      .i_m_axi_wready  (mgr_b.wready),
+      .i_m_axi_bid     (mgr_b.bid),
+      .i_m_axi_bresp   (mgr_b.bresp),
+      .i_m_axi_bvalid  (mgr_b.bvalid),
+      .o_m_axi_bready  (mgr_b.bready),
+      .o_m_axi_arid    (mgr_b.arid),
+      .o_m_axi_araddr  (mgr_b.araddr),
+      .o_m_axi_arlen   (mgr_b.arlen),
+      .o_m_axi_arsize  (mgr_b.arsize),
+      .o_m_axi_arburst (mgr_b.arburst),
+      .o_m_axi_arlock  (mgr_b.arlock),
+      .o_m_axi_arcache (mgr_b.arcache),
+      .o_m_axi_arprot  (mgr_b.arprot),
+      .o_m_axi_arqos   (mgr_b.arqos),
+      .o_m_axi_arregion(mgr_b.arregion),
+      .o_m_axi_aruser  (),
+      .o_m_axi_arvalid (mgr_b.arvalid),
+      .i_m_axi_arready (mgr_b.arready),
+      .i_m_axi_rid     (mgr_b.rid),
+      .i_m_axi_rdata   (mgr_b.rdata),
+      .i_m_axi_rresp   (mgr_b.rresp),
+      .i_m_axi_rlast   (mgr_b.rlast),
+      .i_m_axi_rvalid  (mgr_b.rvalid),
+      .o_m_axi_rready  (mgr_b.rready),
+      .i_msg_tx_valid  (msg_b.tx_valid),
+      .i_msg_tx_class  (msg_b.tx_class),
+      .i_msg_tx_data   (msg_b.tx_data),
+      .o_msg_tx_credit (msg_b.tx_credit),
+      .o_msg_rx_valid  (msg_b.rx_valid),
+      .o_msg_rx_class  (msg_b.rx_class),
+      .o_msg_rx_data   (msg_b.rx_data),
+      .i_msg_rx_credit (msg_b.rx_credit),
+      .i_st_tx_tvalid  (st_b.tx_tvalid),
+      .o_st_tx_tready  (st_b.tx_tready),
+      .i_st_tx_tdata   (st_b.tx_tdata),
+      .i_st_tx_tkeep   (st_b.tx_tkeep),
+      .i_st_tx_tlast   (st_b.tx_tlast),
+      .o_st_rx_tvalid  (st_b.rx_tvalid),
+      .i_st_rx_tready  (st_b.rx_tready),
+      .o_st_rx_tdata   (st_b.rx_tdata),
+      .o_st_rx_tkeep   (st_b.rx_tkeep),
+      .o_st_rx_tlast   (st_b.rx_tlast),
+      .i_apb_psel      (apb_b.psel),
+      .i_apb_penable   (apb_b.penable),
+      .i_apb_pwrite    (apb_b.pwrite),
+      .i_apb_paddr     (apb_b.paddr),
+      .i_apb_pwdata    (apb_b.pwdata),
+      .i_apb_pstrb     (apb_b.pstrb),
+      .i_apb_pprot     (apb_b.pprot),
+      .o_apb_prdata    (apb_b.prdata),
+      .o_apb_pready    (apb_b.pready),
+      .o_apb_pslverr   (apb_b.pslverr),
+      .o_link_up       (die_b.link_up),
+      .o_irq           (die_b.irq)
   );
 
   hsd_tb_channel u_channel (
-    .i_clk        (clk),
-    .i_a_tx_word  (a_phy_tx_word),
-    .o_a_rx_word  (a_phy_rx_word),
-    .o_a_rx_valid (a_phy_rx_valid),
-    .i_a_data_code(a_phy_data_code),
-    .i_a_mon_code (a_phy_mon_code),
-    .o_a_mon_word (a_phy_mon_word),
-    .o_a_clk_good (a_phy_clk_good),
-    .i_a_sb_clk   (a_out_sb_clk),
-    .i_a_sb_data  (a_out_sb_data),
-    .o_a_sb_clk   (a_in_sb_clk),
-    .o_a_sb_data  (a_in_sb_data),
-    .i_b_tx_word  (b_phy_tx_word),
-    .o_b_rx_word  (b_phy_rx_word),
-    .o_b_rx_valid (b_phy_rx_valid),
-    .i_b_data_code(b_phy_data_code),
-    .i_b_mon_code (b_phy_mon_code),
-    .o_b_mon_word (b_phy_mon_word),
-    .o_b_clk_good (b_phy_clk_good),
-    .i_b_sb_clk   (b_out_sb_clk),
-    .i_b_sb_data  (b_out_sb_data),
-    .o_b_sb_clk   (b_in_sb_clk),
-    .o_b_sb_data  (b_in_sb_data)
+      .i_clk        (clk),
+      .i_a_tx_word  (a_phy_tx_word),
+      .o_a_rx_word  (a_phy_rx_word),
+      .o_a_rx_valid (a_phy_rx_valid),
+      .i_a_data_code(a_phy_data_code),
+      .i_a_mon_code (a_phy_mon_code),
+      .o_a_mon_word (a_phy_mon_word),
+      .o_a_clk_good (a_phy_clk_good),
+      .i_a_sb_clk   (a_out_sb_clk),
+      .i_a_sb_data  (a_out_sb_data),
+      .o_a_sb_clk   (a_in_sb_clk),
+      .o_a_sb_data  (a_in_sb_data),
+      .i_b_tx_word  (b_phy_tx_word),
+      .o_b_rx_word  (b_phy_rx_word),
+      .o_b_rx_valid (b_phy_rx_valid),
+      .i_b_data_code(b_phy_data_code),
+      .i_b_mon_code (b_phy_mon_code),
+      .o_b_mon_word (b_phy_mon_word),
+      .o_b_clk_good (b_phy_clk_good),
+      .i_b_sb_clk   (b_out_sb_clk),
+      .i_b_sb_data  (b_out_sb_data),
+      .o_b_sb_clk   (b_in_sb_clk),
+      .o_b_sb_data  (b_in_sb_data)
   );
 
   // --------------------------------------------------------------------------
@@ -371,10 +371,10 @@ module tb_top;
   hsd_tb_cfg       cfg;
   hsd_tb_env       env;
   bit              gen_stop;
-  longint unsigned flits_seen  [2];
-  int unsigned     resets_seen [2];
-  bit              relink_clear[2];
-  bit              relink_down [2];
+  longint unsigned flits_seen    [2];
+  int unsigned     resets_seen   [2];
+  bit              relink_clear  [2];
+  bit              relink_down   [2];
   bit              round_trip_on;
 
   // Flits for the slot count, and monitor state cleared across link-downs
@@ -415,7 +415,7 @@ module tb_top;
     longint start;
   } sent_flit_t;
 
-  sent_flit_t      unacked         [2][$];
+  sent_flit_t      unacked         [2] [$];
   bit              newest_known    [2];
   int              newest_seq      [2];
   longint unsigned round_trip_count[2];
@@ -440,8 +440,9 @@ module tb_top;
     flit_cycles = (u_channel.mon[d].width == NUM_HALF_LANES) ? 2 * BEATS_PER_FLIT : BEATS_PER_FLIT;
 
     if (!u_channel.mon_last_hit[d] && hdr.ack_valid) begin
-      while (unacked[other].size() > 0 &&
-             u_channel.seq_diff(int'(hdr.ack), unacked[other][0].seq) >= 0) begin
+      while (unacked[other].size() > 0 && u_channel.seq_diff(
+          int'(hdr.ack), unacked[other][0].seq
+      ) >= 0) begin
         sent    = unacked[other].pop_front();
         elapsed = g_cycle - sent.start;
         round_trip_count[other]++;
@@ -464,9 +465,10 @@ module tb_top;
   function automatic void round_trip_report(input string label);
     for (int d = 0; d < 2; d++) begin
       tb_check(round_trip_count[d] > 0, $sformatf("dir %0d: no acked data flit was timed", d));
-      $display("RESULT round_trip %s dir %0d mean %0.1f worst %0d cycles over %0d flits", label, d,
-               real'(round_trip_sum[d]) / real'((round_trip_count[d] > 0) ? round_trip_count[d] : 1),
-               round_trip_worst[d], round_trip_count[d]);
+      $display(
+          "RESULT round_trip %s dir %0d mean %0.1f worst %0d cycles over %0d flits", label, d,
+          real'(round_trip_sum[d]) / real'((round_trip_count[d] > 0) ? round_trip_count[d] : 1),
+          round_trip_worst[d], round_trip_count[d]);
     end
   endfunction
 
@@ -516,7 +518,7 @@ module tb_top;
         for (int c = 0; c < 4; c++) if (env.msg[d].tx_q[c].size() < 8) choices.push_back(c);
         if (choices.size() == 0) @(posedge clk);
       end
-      if (choices.size() > 0) env.msg[d].push(2'(choices[$urandom_range(choices.size() - 1)]));
+      if (choices.size() > 0) env.msg[d].push(2'(choices[$urandom_range(choices.size()-1)]));
     end
   endtask
 
@@ -815,9 +817,12 @@ module tb_top;
         wait_cycles(4_000);
         for (int c = 0; c < 4; c++) begin
           if (c == blocked) continue;
-          tb_check(env.msg[1].received_count[c] - start_count[c] >= 20,
-                   $sformatf("class %0d delivered %0d messages while class %0d was blocked", c,
-                             env.msg[1].received_count[c] - start_count[c], blocked));
+          tb_check(env.msg[1].received_count[c] - start_count[c] >= 20, $sformatf(
+                   "class %0d delivered %0d messages while class %0d was blocked",
+                   c,
+                   env.msg[1].received_count[c] - start_count[c],
+                   blocked
+                   ));
         end
         for (int d = 0; d < 2; d++) env.msg[d].blocked[blocked] = 1'b0;
         wait_cycles(2_000);
@@ -868,9 +873,8 @@ module tb_top;
           read_reg(d, REG_ST_DISCARD, data);
           $display("die %0d: STREAM_DISCARD %0d", d, data);
         end
-        tb_check(env.st[partner].link_falls >= env.partner_falls_at_reset[die],
-                 $sformatf("die %0d never saw the link go down after die %0d was reset", partner,
-                           die));
+        tb_check(env.st[partner].link_falls >= env.partner_falls_at_reset[die], $sformatf(
+                 "die %0d never saw the link go down after die %0d was reset", partner, die));
         check_first_cycle_access(die);
         wait_cycles(6_000);
         gen_stop = 1'b1;
@@ -1020,7 +1024,7 @@ module tb_top;
 
   // Map and width of each direction as read from both of its ends
   task automatic check_lane_maps(input phy_mask_t good[2]);
-    int          map   [NUM_DATA_LANES];
+    int          map     [NUM_DATA_LANES];
     bit          half;
     bit          ok;
     logic [31:0] data;
@@ -1045,11 +1049,11 @@ module tb_top;
         end
       end
       read_reg(dir, REG_LINK_STATUS, data);
-      tb_check(data[5] == half, $sformatf("dir %0d: TX_HALF reads %0b, expected %0b", dir, data[5],
-                                          half));
+      tb_check(data[5] == half, $sformatf(
+               "dir %0d: TX_HALF reads %0b, expected %0b", dir, data[5], half));
       read_reg(1 - dir, REG_LINK_STATUS, data);
-      tb_check(data[6] == half, $sformatf("dir %0d: RX_HALF reads %0b, expected %0b", dir, data[6],
-                                          half));
+      tb_check(data[6] == half, $sformatf(
+               "dir %0d: RX_HALF reads %0b, expected %0b", dir, data[6], half));
       $display("RESULT width dir %0d %0d lanes (good lanes %b)", dir,
                half ? NUM_HALF_LANES : NUM_DATA_LANES, good[dir]);
     end
@@ -1092,7 +1096,7 @@ module tb_top;
   // 8 good lanes among 0 to 8, while B to A keeps only 6 there and falls back
   // to lanes 9 to 17.
   task automatic test_half_width();
-    int        dead[2][3];
+    int        dead[2] [3];
     phy_mask_t good[2];
     dead = '{'{2, 9, 15}, '{0, 3, 5}};
     good = '{default: '1};
@@ -1128,8 +1132,7 @@ module tb_top;
     tb_check(reached, "die 1 did not leave the active state after losing a lane");
     if (reached) begin
       $display("RESULT lane_loss_detect %0d cycles", g_cycle - died);
-      tb_check(data[4], $sformatf("die 1: LINK_STATUS reads %h in the retrain, LINK_UP low",
-                                  data));
+      tb_check(data[4], $sformatf("die 1: LINK_STATUS reads %h in the retrain, LINK_UP low", data));
       wait_state(1, 1'b1, 150_000, reached, data);
       tb_check(reached, "die 1 did not return to the active state after the retrain");
       $display("RESULT lane_repair %0d cycles from lane death to active", g_cycle - died);
@@ -1139,9 +1142,9 @@ module tb_top;
   endtask
 
   task automatic test_lane_death();
-    phy_mask_t          good [2];
-    logic        [31:0] data;
-    longint unsigned    bytes[2];
+    phy_mask_t              good [2];
+    logic            [31:0] data;
+    longint unsigned        bytes[2];
     good = '{default: '1};
     saturate();
     cfg.max_len = 63;
@@ -1166,8 +1169,8 @@ module tb_top;
           $display("RESULT retrains die %0d %0d", d, data);
           tb_check(data >= 1, $sformatf("die %0d: RETRAIN reads %0d after a lane died", d, data));
           read_reg(d, REG_LINK_DOWN, data);
-          tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after a lane repair", d,
-                                        data));
+          tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after a lane repair", d, data
+                   ));
           bytes[d] = user_bytes(d);
         end
 
@@ -1314,7 +1317,545 @@ module tb_top;
     join
   endtask
 
-  `include "hsd_tb_cover.svh"
+  // ==========================================================================
+  // Test plan cover points
+  // ==========================================================================
+
+  // Every point is judged from the die ports, the channel model or the
+  // testbench models, never from signals inside the dies.
+
+  // ----------------------------------------------------------------------------
+  // Event numbers
+  // ----------------------------------------------------------------------------
+  localparam int CP_SEQ_WRAP_IN_REPLAY = 0;
+  localparam int CP_NAK_DURING_REPLAY = 1;
+  localparam int CP_LANE_REPAIR_NO_LOSS = 2;
+  localparam int CP_COMMA_OFFSET_31 = 3;
+  localparam int CP_EYE_NEAR_CODE_0 = 4;
+  localparam int CP_EYE_NEAR_CODE_127 = 5;
+  localparam int CP_CORRUPT_CREDIT_FLIT = 6;
+  localparam int CP_STATE_FIRST = 7;  // nine training states
+  localparam int CP_RETRAIN_SOFTWARE = 16;
+  localparam int CP_RETRAIN_PARTNER = 17;
+  localparam int CP_RETRAIN_CRC_BURST = 18;
+  localparam int CP_RETRAIN_LANE_LOSS = 19;
+  localparam int CP_RETRAIN_DRIFT = 20;
+  localparam int CP_MAP_FULL = 21;
+  localparam int CP_MAP_ONE_REPAIRED = 22;
+  localparam int CP_MAP_TWO_REPAIRED = 23;
+  localparam int CP_MAP_LOWER_HALF = 24;
+  localparam int CP_MAP_UPPER_HALF = 25;
+  localparam int CP_AXI_FIRST = 26;  // burst type x AxSIZE, 21 points
+  localparam int CP_AXI_INCR_4KB = 47;
+  localparam int CP_MSG_BLOCKED_FIRST = 48;  // four message classes
+  localparam int CP_STREAM_ABORT = 52;
+  localparam int CP_SB_RETRY = 53;
+  localparam int CP_SB_CACHE_RESPONSE = 54;
+  localparam int CP_COUNT = 55;
+
+  localparam int CP_BURST_WINDOW = 64;
+  localparam int CP_BURST_COUNT = 4;
+  localparam int CP_BLOCKED_CYCLES = 1_000;
+  localparam int CP_SW_RETRAIN_CYCLES = 2_000;
+  localparam int CP_SB_QUIET_CYCLES = 32;
+
+  logic [CP_COUNT-1:0] cover_event;
+
+  // ----------------------------------------------------------------------------
+  // Cover properties, one per plan item
+  // ----------------------------------------------------------------------------
+  cp_seq_wrap_in_replay :
+  cover property (@(posedge clk) cover_event[CP_SEQ_WRAP_IN_REPLAY]);
+  cp_nak_during_replay :
+  cover property (@(posedge clk) cover_event[CP_NAK_DURING_REPLAY]);
+  cp_lane_repair_no_loss :
+  cover property (@(posedge clk) cover_event[CP_LANE_REPAIR_NO_LOSS]);
+  cp_comma_offset_31 :
+  cover property (@(posedge clk) cover_event[CP_COMMA_OFFSET_31]);
+  cp_eye_near_code_0 :
+  cover property (@(posedge clk) cover_event[CP_EYE_NEAR_CODE_0]);
+  cp_eye_near_code_127 :
+  cover property (@(posedge clk) cover_event[CP_EYE_NEAR_CODE_127]);
+  cp_corrupt_credit_flit :
+  cover property (@(posedge clk) cover_event[CP_CORRUPT_CREDIT_FLIT]);
+
+  cp_state_reset :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+0]);
+  cp_state_sb_handshake :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+1]);
+  cp_state_clock_check :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+2]);
+  cp_state_dll_training :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+3]);
+  cp_state_alignment :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+4]);
+  cp_state_lane_repair :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+5]);
+  cp_state_param_exchange :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+6]);
+  cp_state_active :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+7]);
+  cp_state_retrain :
+  cover property (@(posedge clk) cover_event[CP_STATE_FIRST+8]);
+
+  cp_retrain_software :
+  cover property (@(posedge clk) cover_event[CP_RETRAIN_SOFTWARE]);
+  cp_retrain_partner :
+  cover property (@(posedge clk) cover_event[CP_RETRAIN_PARTNER]);
+  cp_retrain_crc_burst :
+  cover property (@(posedge clk) cover_event[CP_RETRAIN_CRC_BURST]);
+  cp_retrain_lane_loss :
+  cover property (@(posedge clk) cover_event[CP_RETRAIN_LANE_LOSS]);
+  cp_retrain_drift :
+  cover property (@(posedge clk) cover_event[CP_RETRAIN_DRIFT]);
+
+  cp_map_full :
+  cover property (@(posedge clk) cover_event[CP_MAP_FULL]);
+  cp_map_one_repaired :
+  cover property (@(posedge clk) cover_event[CP_MAP_ONE_REPAIRED]);
+  cp_map_two_repaired :
+  cover property (@(posedge clk) cover_event[CP_MAP_TWO_REPAIRED]);
+  cp_map_lower_half :
+  cover property (@(posedge clk) cover_event[CP_MAP_LOWER_HALF]);
+  cp_map_upper_half :
+  cover property (@(posedge clk) cover_event[CP_MAP_UPPER_HALF]);
+
+  cp_axi_fixed_size0 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+0]);
+  cp_axi_fixed_size1 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+1]);
+  cp_axi_fixed_size2 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+2]);
+  cp_axi_fixed_size3 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+3]);
+  cp_axi_fixed_size4 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+4]);
+  cp_axi_fixed_size5 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+5]);
+  cp_axi_fixed_size6 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+6]);
+  cp_axi_incr_size0 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+7]);
+  cp_axi_incr_size1 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+8]);
+  cp_axi_incr_size2 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+9]);
+  cp_axi_incr_size3 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+10]);
+  cp_axi_incr_size4 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+11]);
+  cp_axi_incr_size5 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+12]);
+  cp_axi_incr_size6 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+13]);
+  cp_axi_wrap_size0 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+14]);
+  cp_axi_wrap_size1 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+15]);
+  cp_axi_wrap_size2 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+16]);
+  cp_axi_wrap_size3 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+17]);
+  cp_axi_wrap_size4 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+18]);
+  cp_axi_wrap_size5 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+19]);
+  cp_axi_wrap_size6 :
+  cover property (@(posedge clk) cover_event[CP_AXI_FIRST+20]);
+  cp_axi_incr_4kb :
+  cover property (@(posedge clk) cover_event[CP_AXI_INCR_4KB]);
+
+  cp_msg_blocked_class0 :
+  cover property (@(posedge clk) cover_event[CP_MSG_BLOCKED_FIRST+0]);
+  cp_msg_blocked_class1 :
+  cover property (@(posedge clk) cover_event[CP_MSG_BLOCKED_FIRST+1]);
+  cp_msg_blocked_class2 :
+  cover property (@(posedge clk) cover_event[CP_MSG_BLOCKED_FIRST+2]);
+  cp_msg_blocked_class3 :
+  cover property (@(posedge clk) cover_event[CP_MSG_BLOCKED_FIRST+3]);
+  cp_stream_abort_link_down :
+  cover property (@(posedge clk) cover_event[CP_STREAM_ABORT]);
+  cp_sb_retry :
+  cover property (@(posedge clk) cover_event[CP_SB_RETRY]);
+  cp_sb_cache_response :
+  cover property (@(posedge clk) cover_event[CP_SB_CACHE_RESPONSE]);
+
+  // ----------------------------------------------------------------------------
+  // Observer state
+  // ----------------------------------------------------------------------------
+  // Flits per direction, as decoded by the channel's flit monitor
+  longint unsigned        cov_flits        [2];
+  longint unsigned        cov_streams      [2];
+  bit                     cov_prev_resend  [2];
+  int                     cov_prev_seq     [2];
+  bit                     cov_hit_ring     [2] [CP_BURST_WINDOW];
+  int                     cov_hit_index    [2];
+
+  // Lane loss and repair per direction
+  bit                     cov_death_seen   [2];
+  int unsigned            cov_death_loss   [2];
+  int unsigned            cov_death_resets [2];
+  longint unsigned        cov_drift_at_up  [2];
+
+  // Training, retrain and sideband per die
+  bit                     cov_link_prev    [2];
+  bit                     cov_rst_prev     [2];
+  bit                     cov_retraining   [2];
+  int                     cov_cause        [2];
+  longint                 cov_sw_retrain_at[2];
+  int unsigned            cov_aborts       [2];
+  int unsigned            cov_blocked_run  [2] [              4];
+
+  logic                   cov_sb_clk_prev  [2];
+  logic            [95:0] cov_sb_frame     [2];
+  int                     cov_sb_bits      [2];
+  int                     cov_sb_quiet     [2];
+  logic            [63:0] cov_sb_last_req  [2] [              2];
+  bit                     cov_sb_req_valid [2] [              2];
+  bit                     cov_sb_answered  [2] [              2];
+  bit                     cov_sb_cache_wait[2] [              2];
+
+  initial begin
+    cover_event = '0;
+    for (int d = 0; d < 2; d++) begin
+      cov_flits[d]         = 0;
+      cov_streams[d]       = 0;
+      cov_prev_resend[d]   = 1'b0;
+      cov_prev_seq[d]      = 0;
+      cov_hit_index[d]     = 0;
+      cov_death_seen[d]    = 1'b0;
+      cov_death_loss[d]    = 0;
+      cov_death_resets[d]  = 0;
+      cov_drift_at_up[d]   = 0;
+      cov_link_prev[d]     = 1'b0;
+      cov_rst_prev[d]      = 1'b0;
+      cov_retraining[d]    = 1'b0;
+      cov_cause[d]         = -1;
+      cov_sw_retrain_at[d] = -1_000_000;
+      cov_aborts[d]        = 0;
+      cov_sb_clk_prev[d]   = 1'b0;
+      cov_sb_frame[d]      = '0;
+      cov_sb_bits[d]       = 0;
+      cov_sb_quiet[d]      = 0;
+      for (int i = 0; i < CP_BURST_WINDOW; i++) cov_hit_ring[d][i] = 1'b0;
+      for (int c = 0; c < 4; c++) cov_blocked_run[d][c] = 0;
+      for (int k = 0; k < 2; k++) begin
+        cov_sb_last_req[d][k]   = '0;
+        cov_sb_req_valid[d][k]  = 1'b0;
+        cov_sb_answered[d][k]   = 1'b0;
+        cov_sb_cache_wait[d][k] = 1'b0;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Helpers
+  // ----------------------------------------------------------------------------
+  // Direction whose receiver is die d
+  function automatic int cov_rx_dir(input int d);
+    return (d == 0) ? 1 : 0;
+  endfunction
+
+  function automatic bit cov_scoreboard_on();
+    return env != null && env.watch_stall;
+  endfunction
+
+  function automatic int unsigned cov_loss_total();
+    int unsigned total = 0;
+    for (int d = 0; d < 2; d++)
+    total += env.axi_model[d].lost + env.msg_model[d].lost + env.st_model[d].lost;
+    return total;
+  endfunction
+
+  // A lane the monitor last found in use is now faulty on the wire
+  function automatic bit cov_lane_lost(input int dir);
+    for (int i = 0; i < u_channel.mon[dir].width; i++) begin
+      if (u_channel.lane_mode[dir][u_channel.mon[dir].phys[i]] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int cov_recent_hits(input int dir);
+    int count = 0;
+    for (int i = 0; i < CP_BURST_WINDOW; i++) count += cov_hit_ring[dir][i];
+    return count;
+  endfunction
+
+  function automatic void cov_state(input int state);
+    if (state >= 0 && state <= 8) cover_event[CP_STATE_FIRST+state] = 1'b1;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Flits on the wire
+  // ----------------------------------------------------------------------------
+  function automatic void cov_flit(input int dir);
+    flit_hdr_t   hdr;
+    cred_field_t cred;
+    bit          hit;
+    bit          resend;
+    int          seq;
+    hdr = flit_hdr_t'(u_channel.mon_last_flit[dir][8*240+:32]);
+    cred = cred_field_t'(u_channel.mon_last_flit[dir][8*244+:32]);
+    hit = u_channel.mon_last_hit[dir];
+    seq = int'(hdr.seq);
+
+    cov_hit_ring[dir][cov_hit_index[dir]] = hit;
+    cov_hit_index[dir] = (cov_hit_index[dir] + 1) % CP_BURST_WINDOW;
+
+    if (!cov_scoreboard_on()) begin
+      cov_prev_resend[dir] = 1'b0;
+      return;
+    end
+
+    // A resent flit leaves the monitor's next new number where it was
+    resend = hdr.is_data && u_channel.mon[dir].next_new != ((seq + 1) & 255);
+    if (resend && cov_prev_resend[dir] && cov_prev_seq[dir] == 255 && seq == 0) begin
+      cover_event[CP_SEQ_WRAP_IN_REPLAY] = 1'b1;
+    end
+    cov_prev_resend[dir] = resend;
+    cov_prev_seq[dir]    = seq;
+
+    // A NAK for the other direction's flits, delivered while that direction replays
+    if (hdr.nak && !hit && cov_prev_resend[1-dir]) cover_event[CP_NAK_DURING_REPLAY] = 1'b1;
+
+    if (hit && (cred.pending.cls != CLS_EMPTY || cred.rotate.cls != CLS_EMPTY)) begin
+      cover_event[CP_CORRUPT_CREDIT_FLIT] = 1'b1;
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Lane map, comma offset and eye position at each new flit stream
+  // ----------------------------------------------------------------------------
+  function automatic void cov_stream(input int dir);
+    int width;
+    int spares;
+    int low;
+    int high;
+    width  = u_channel.mon[dir].width;
+    spares = 0;
+    low    = 0;
+    high   = 0;
+    for (int i = 0; i < width; i++) begin
+      int lane;
+      int centre;
+      lane   = u_channel.mon[dir].phys[i];
+      centre = u_channel.eye_centre(dir, lane) % CODES_PER_UI;
+      if (centre < 0) centre += CODES_PER_UI;
+      if (lane >= NUM_DATA_LANES) spares++;
+      if (lane <= 8) low++;
+      else high++;
+      if (u_channel.lane_delay_ui(dir, lane) % WORD_W == WORD_W - 1) begin
+        cover_event[CP_COMMA_OFFSET_31] = 1'b1;
+      end
+      if (centre <= 4) cover_event[CP_EYE_NEAR_CODE_0] = 1'b1;
+      if (centre >= CODES_PER_UI - 5) cover_event[CP_EYE_NEAR_CODE_127] = 1'b1;
+    end
+
+    if (width == NUM_DATA_LANES) begin
+      case (spares)
+        0:       cover_event[CP_MAP_FULL] = 1'b1;
+        1:       cover_event[CP_MAP_ONE_REPAIRED] = 1'b1;
+        default: cover_event[CP_MAP_TWO_REPAIRED] = 1'b1;
+      endcase
+    end else if (width == NUM_HALF_LANES) begin
+      if (high == 0) cover_event[CP_MAP_LOWER_HALF] = 1'b1;
+      if (low == 0) cover_event[CP_MAP_UPPER_HALF] = 1'b1;
+    end
+
+    // Repaired at full width after a lane died under traffic, with nothing lost
+    if (cov_death_seen[dir] && width == NUM_DATA_LANES && spares > 0 && !cov_lane_lost(dir)) begin
+      if (cov_loss_total() == cov_death_loss[dir] &&
+          env.st[0].resets + env.st[1].resets == cov_death_resets[dir]) begin
+        cover_event[CP_LANE_REPAIR_NO_LOSS] = 1'b1;
+      end
+      cov_death_seen[dir] = 1'b0;
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Retrain causes
+  // ----------------------------------------------------------------------------
+  // Judged when o_link_up falls, from what the channel and the APB port saw
+  // before it, and counted once the die's RETRAIN report shows that the fall
+  // was a retrain and not a link-down.
+  function automatic int cov_retrain_cause(input int d);
+    int rx;
+    rx = cov_rx_dir(d);
+    if (cov_retraining[1-d]) return CP_RETRAIN_PARTNER;
+    if (g_cycle - cov_sw_retrain_at[d] < CP_SW_RETRAIN_CYCLES) return CP_RETRAIN_SOFTWARE;
+    if (cov_lane_lost(rx)) return CP_RETRAIN_LANE_LOSS;
+    if (cov_recent_hits(rx) >= CP_BURST_COUNT) return CP_RETRAIN_CRC_BURST;
+    if (u_channel.drift_moves[rx] != cov_drift_at_up[rx]) return CP_RETRAIN_DRIFT;
+    return -1;
+  endfunction
+
+  function automatic void cov_retrain_report(input int d);
+    if (cov_cause[d] >= 0) cover_event[cov_cause[d]] = 1'b1;
+    cov_cause[d]      = -1;
+    cov_retraining[d] = 1'b1;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Sideband frames at the die outputs
+  // ----------------------------------------------------------------------------
+  // Training request codes and the state each is sent from
+  function automatic int cov_code_state(input int code);
+    case (code)
+      0:       return 1;
+      1:       return 2;
+      2, 3:    return 3;
+      4:       return 4;
+      5:       return 5;
+      6:       return 6;
+      7:       return 8;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic void cov_sb_message(input int d, input logic [63:0] msg);
+    int kind;
+    int opcode;
+    bit request;
+    int other;
+    other  = 1 - d;
+    opcode = int'(msg[3:0]);
+    if (opcode < 1 || opcode > 4) return;
+    kind    = (opcode <= 2) ? 0 : 1;
+    request = (opcode == 1 || opcode == 3);
+
+    if (request) begin
+      if (cov_sb_req_valid[d][kind] && cov_sb_last_req[d][kind] == msg) begin
+        cover_event[CP_SB_RETRY] = 1'b1;
+        // A second answer to a request already answered comes from the cache,
+        // except for the hello, which is never cached
+        if (cov_sb_answered[d][kind] && !(kind == 0 && msg[11:8] == SB_TCODE_HELLO)) begin
+          cov_sb_cache_wait[d][kind] = 1'b1;
+        end
+      end else begin
+        cov_sb_last_req[d][kind]   = msg;
+        cov_sb_req_valid[d][kind]  = 1'b1;
+        cov_sb_answered[d][kind]   = 1'b0;
+        cov_sb_cache_wait[d][kind] = 1'b0;
+        if (kind == 0 && msg[11:8] == 4'd7) cov_retrain_report(d);
+      end
+      if (kind == 0) cov_state(cov_code_state(int'(msg[11:8])));
+    end else begin
+      if (kind == 0) cov_state(int'(msg[15:12]));
+      if (cov_sb_req_valid[other][kind] && msg[7:4] == cov_sb_last_req[other][kind][7:4]) begin
+        if (cov_sb_cache_wait[other][kind]) cover_event[CP_SB_CACHE_RESPONSE] = 1'b1;
+        cov_sb_answered[other][kind]   = 1'b1;
+        cov_sb_cache_wait[other][kind] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void cov_sideband(input int d, input logic sb_clk, input logic sb_data);
+    if (sb_clk === 1'b1 && cov_sb_clk_prev[d] !== 1'b1) begin
+      if (cov_sb_bits[d] < SB_FRAME_W) cov_sb_frame[d][cov_sb_bits[d]] = sb_data;
+      cov_sb_bits[d]++;
+      cov_sb_quiet[d] = 0;
+    end else if (cov_sb_bits[d] > 0) begin
+      cov_sb_quiet[d]++;
+      if (cov_sb_quiet[d] >= CP_SB_QUIET_CYCLES) begin
+        if (cov_sb_bits[d] == SB_FRAME_W) cov_sb_message(d, cov_sb_frame[d][63:0]);
+        cov_sb_bits[d] = 0;
+      end
+    end
+    cov_sb_clk_prev[d] = sb_clk;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Ports of one die: reset, link, APB, AXI, messages and stream
+  // ----------------------------------------------------------------------------
+  function automatic void cov_axi(input logic [1:0] burst, input logic [2:0] size,
+                                  input logic [7:0] len);
+    if (burst <= AXI_WRAP) cover_event[CP_AXI_FIRST+7*int'(burst)+int'(size)] = 1'b1;
+    if (burst == AXI_INCR && (int'(len) + 1) << size == 4096) cover_event[CP_AXI_INCR_4KB] = 1'b1;
+  endfunction
+
+  function automatic void cov_apb(input int d, input logic psel, input logic penable,
+                                  input logic pwrite, input logic [15:0] paddr,
+                                  input logic [31:0] pwdata, input logic [31:0] prdata,
+                                  input logic pready);
+    if (!(psel && penable && pready)) return;
+    if (pwrite && paddr == REG_CTRL && (pwdata & CTRL_SW_RETRAIN) != 0)
+      cov_sw_retrain_at[d] = g_cycle;
+    if (!pwrite && paddr == REG_LINK_STATUS) cov_state(int'(prdata[3:0]));
+  endfunction
+
+  function automatic void cov_die(input int d);
+    bit rst;
+    bit link;
+    int rx;
+    rx   = cov_rx_dir(d);
+    rst  = env.st[d].rst_pre;
+    link = env.st[d].link_up;
+
+    // Reset release enters the reset state, and o_link_up marks the active state
+    if (rst && !cov_rst_prev[d]) begin
+      cov_state(0);
+      cov_retraining[d] = 1'b0;
+    end
+    if (!link && cov_link_prev[d]) cov_cause[d] = cov_retrain_cause(d);
+    if (link && !cov_link_prev[d]) begin
+      cov_state(7);
+      cov_retraining[d]   = 1'b0;
+      cov_drift_at_up[rx] = u_channel.drift_moves[rx];
+    end
+    cov_rst_prev[d]  = rst;
+    cov_link_prev[d] = link;
+
+    // A lane of the receive direction dies under traffic
+    if (!cov_death_seen[rx] && cov_scoreboard_on() && link && cov_lane_lost(rx)) begin
+      cov_death_seen[rx]   = 1'b1;
+      cov_death_loss[rx]   = cov_loss_total();
+      cov_death_resets[rx] = env.st[0].resets + env.st[1].resets;
+    end
+
+    if (env.st_model[rx].aborts != cov_aborts[d]) begin
+      cov_aborts[d] = env.st_model[rx].aborts;
+      cover_event[CP_STREAM_ABORT] = 1'b1;
+    end
+
+    // A class held at zero ingress credits with messages waiting
+    for (int c = 0; c < 4; c++) begin
+      if (link && env.msg[d].tx_q[c].size() > 0 && env.msg[d].tx_credits[c] == 0) begin
+        cov_blocked_run[d][c]++;
+        if (cov_blocked_run[d][c] == CP_BLOCKED_CYCLES) cover_event[CP_MSG_BLOCKED_FIRST+c] = 1'b1;
+      end else begin
+        cov_blocked_run[d][c] = 0;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    cover_event = '0;
+    if (env != null) begin
+      cov_die(0);
+      cov_die(1);
+      cov_sideband(0, a_out_sb_clk, a_out_sb_data);
+      cov_sideband(1, b_out_sb_clk, b_out_sb_data);
+      cov_apb(0, apb_a.psel, apb_a.penable, apb_a.pwrite, apb_a.paddr, apb_a.pwdata, apb_a.prdata,
+              apb_a.pready);
+      cov_apb(1, apb_b.psel, apb_b.penable, apb_b.pwrite, apb_b.paddr, apb_b.pwdata, apb_b.prdata,
+              apb_b.pready);
+      if (sub_a.awvalid && sub_a.awready) cov_axi(sub_a.awburst, sub_a.awsize, sub_a.awlen);
+      if (sub_a.arvalid && sub_a.arready) cov_axi(sub_a.arburst, sub_a.arsize, sub_a.arlen);
+      if (sub_b.awvalid && sub_b.awready) cov_axi(sub_b.awburst, sub_b.awsize, sub_b.awlen);
+      if (sub_b.arvalid && sub_b.arready) cov_axi(sub_b.arburst, sub_b.arsize, sub_b.arlen);
+
+      for (int dir = 0; dir < 2; dir++) begin
+        if (u_channel.mon_flits[dir] != cov_flits[dir]) begin
+          cov_flits[dir] = u_channel.mon_flits[dir];
+          cov_flit(dir);
+        end
+        if (u_channel.mon_streams[dir] != cov_streams[dir] && u_channel.mon[dir].state == 1) begin
+          cov_streams[dir] = u_channel.mon_streams[dir];
+          cov_stream(dir);
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Main
@@ -1358,35 +1899,35 @@ module tb_top;
     join_none
 
     case (cfg.test_name)
-      "basic":        test_basic();
-      "axi_bursts":   test_axi_bursts();
-      "axi_order":    test_axi_order();
-      "axi_latency":  test_axi_latency();
-      "msg_block":    test_msg_block();
-      "stream_keep":  test_stream_keep();
-      "first_access": test_first_access_ctl();
+      "basic":              test_basic();
+      "axi_bursts":         test_axi_bursts();
+      "axi_order":          test_axi_order();
+      "axi_latency":        test_axi_latency();
+      "msg_block":          test_msg_block();
+      "stream_keep":        test_stream_keep();
+      "first_access":       test_first_access_ctl();
       "first_access_mid_a": test_first_access_mid(0);
       "first_access_mid_b": test_first_access_mid(1);
-      "sb_remote":    test_sb_remote();
-      "irq":          test_irq();
-      "reset_replay": test_reset_replay();
-      "reset_retrain_a": test_reset_retrain(0);
-      "reset_retrain_b": test_reset_retrain(1);
-      "reset_a":      test_reset(0);
-      "reset_b":      test_reset(1);
-      "retrain":      test_retrain();
-      "throughput":   test_throughput();
-      "goodput":      test_goodput();
-      "round_trip":   test_round_trip();
-      "half_width":   test_half_width();
-      "lane_death":   test_lane_death();
-      "bit_slip":     test_slip(1);
-      "word_slip":    test_slip(WORD_W);
-      "drift":        test_drift();
-      "retrain_fail": test_retrain_fail();
-      "replay_errors": test_replay_errors();
-      "drift_retrain": test_drift_retrain();
-      default:        $fatal(1, "unknown test %s", cfg.test_name);
+      "sb_remote":          test_sb_remote();
+      "irq":                test_irq();
+      "reset_replay":       test_reset_replay();
+      "reset_retrain_a":    test_reset_retrain(0);
+      "reset_retrain_b":    test_reset_retrain(1);
+      "reset_a":            test_reset(0);
+      "reset_b":            test_reset(1);
+      "retrain":            test_retrain();
+      "throughput":         test_throughput();
+      "goodput":            test_goodput();
+      "round_trip":         test_round_trip();
+      "half_width":         test_half_width();
+      "lane_death":         test_lane_death();
+      "bit_slip":           test_slip(1);
+      "word_slip":          test_slip(WORD_W);
+      "drift":              test_drift();
+      "retrain_fail":       test_retrain_fail();
+      "replay_errors":      test_replay_errors();
+      "drift_retrain":      test_drift_retrain();
+      default:              $fatal(1, "unknown test %s", cfg.test_name);
     endcase
     finish_test();
   end

@@ -30,17 +30,17 @@ module tb_hsd_align;
   always #5 clk = !clk;
 
   hsd_align u_dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_rx_word      (rx_word),
-    .i_rx_valid     (rx_valid),
-    .i_search       (search),
-    .i_lane_enable  (lane_enable),
-    .o_lane_locked  (lane_locked),
-    .o_lane_deskewed(lane_deskewed),
-    .o_done         (done),
-    .o_word         (out_word),
-    .o_marker       (out_marker)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_rx_word      (rx_word),
+      .i_rx_valid     (rx_valid),
+      .i_search       (search),
+      .i_lane_enable  (lane_enable),
+      .o_lane_locked  (lane_locked),
+      .o_lane_deskewed(lane_deskewed),
+      .o_done         (done),
+      .o_word         (out_word),
+      .o_marker       (out_marker)
   );
 
   // ==========================================================================
@@ -182,16 +182,19 @@ module tb_hsd_align;
   int unsigned search_cycle;
 
   always @(posedge clk) begin
-    if (rst_n && search_armed && tx_cycle >= search_cycle + 2 &&
-        tx_cycle <= search_cycle + 3) begin
+    if (rst_n && search_armed && tx_cycle >= search_cycle + 2 && tx_cycle <= search_cycle + 3) begin
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
         if (live[p]) begin
           int unsigned sent;
           sent = (tx_cycle - 1 - LATENCY - skew[p] / WORD_W) % TX_HIST;
           checks++;
           if (out_word[p] !== tx_hist[p][sent]) begin
-            fail($sformatf("lane %0d word %h after a search, expected %h without delay", p,
-                           out_word[p], tx_hist[p][sent]));
+            fail($sformatf(
+                 "lane %0d word %h after a search, expected %h without delay",
+                 p,
+                 out_word[p],
+                 tx_hist[p][sent]
+                 ));
           end
         end
       end
@@ -373,20 +376,20 @@ module tb_hsd_align;
     void'($value$plusargs("error_per_mille=%d", error_per_mille));
     void'($value$plusargs("done_bound=%d", done_bound));
     void'($value$plusargs("enable_drops=%d", enable_drops));
-    edge_drive    = $test$plusargs("edge_drive");
+    edge_drive        = $test$plusargs("edge_drive");
     search_in_traffic = $test$plusargs("search_in_traffic");
 
-    errors        = 0;
-    checks        = 0;
-    word_checks   = 0;
-    marker_checks = 0;
-    check_words   = 1'b0;
-    tx_cycle      = 0;
-    block_word    = $urandom_range(TBLOCK_WORDS - 1);
-    block_count   = TBLOCK_COUNT_W'($urandom_range(255));
-    send_marker   = 1'b0;
-    marker_now    = 1'b0;
-    tx_mode       = TX_BLOCKS;
+    errors            = 0;
+    checks            = 0;
+    word_checks       = 0;
+    marker_checks     = 0;
+    check_words       = 1'b0;
+    tx_cycle          = 0;
+    block_word        = $urandom_range(TBLOCK_WORDS - 1);
+    block_count       = TBLOCK_COUNT_W'($urandom_range(255));
+    send_marker       = 1'b0;
+    marker_now        = 1'b0;
+    tx_mode           = TX_BLOCKS;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       lfsr[p] = lfsr_seed(lane_idx_t'(p));
       for (int w = 0; w < HIST_WORDS; w++) line[p][w*WORD_W+:WORD_W] = $urandom();

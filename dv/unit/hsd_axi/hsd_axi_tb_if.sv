@@ -3,7 +3,7 @@
 // ============================================================================
 
 interface hsd_axi_tb_if (
-  input logic clk
+    input logic clk
 );
 
   logic [  7:0] awid;

@@ -107,15 +107,15 @@ package hsd_axi_tb_pkg;
 
     function string show();
       return $sformatf(
-        "%s#%0d die%0d id=%0h addr=%h len=%0d size=%0d burst=%0d",
-        write ? "W" : "R",
-        serial,
-        die,
-        id,
-        addr,
-        len,
-        size,
-        burst
+          "%s#%0d die%0d id=%0h addr=%h len=%0d size=%0d burst=%0d",
+          write ? "W" : "R",
+          serial,
+          die,
+          id,
+          addr,
+          len,
+          size,
+          burst
       );
     endfunction
   endclass
@@ -682,9 +682,9 @@ package hsd_axi_tb_pkg;
                 "die%0d subordinate: RLAST %0d at beat %0d of %s", die, vif.rlast, b, t.show()));
           if (t.refused || (t.cut && !real_r_pending)) begin
             check(
-              vif.rresp == SLVERR && vif.rdata == '0, $sformatf(
-              "die%0d subordinate: %s beat %0d needs SLVERR, got %0d", die, t.show(), b, vif.rresp
-              ));
+                vif.rresp == SLVERR && vif.rdata == '0, $sformatf(
+                "die%0d subordinate: %s beat %0d needs SLVERR, got %0d", die, t.show(), b, vif.rresp
+                ));
           end else begin
             bit [  1:0] want_resp;
             bit [511:0] want_data;
@@ -759,8 +759,8 @@ package hsd_axi_tb_pkg;
       if (!vif.wvalid || w_hs) begin
         vif.wvalid = 1'b0;
         if (w_q.size() != 0 && (w_before_aw || w_q[0].aw_done) && pause_left == 0 && chance(
-            w_pct
-          )) begin
+                w_pct
+            )) begin
           axi_txn t;
           t          = w_q[0];
           vif.wvalid = 1'b1;

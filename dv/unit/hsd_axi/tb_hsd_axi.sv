@@ -3,8 +3,8 @@
 // ============================================================================
 
 module tb_hsd_axi #(
-  parameter int ID_W   = 8,
-  parameter int USER_W = 0
+    parameter int ID_W   = 8,
+    parameter int USER_W = 0
 );
   import hsd_pkg::*;
   import hsd_axi_tb_pkg::*;
@@ -53,7 +53,7 @@ module tb_hsd_axi #(
   int unsigned                    lead_left;
   int unsigned                    lead_die;
   logic            [NUM_DIES-1:0] fabric_rst;
-  int unsigned                    early_shown[NUM_DIES];
+  int unsigned                    early_shown         [NUM_DIES];
 
   // ==========================================================================
   // Devices
@@ -195,9 +195,9 @@ module tb_hsd_axi #(
   // Packer: the testbench keeps its own count of the slots at hand. Four are
   // written whenever four are at hand, and fewer only in a cycle in which no
   // slot was generated.
-  int unsigned pack_hand   [NUM_DIES];
-  int unsigned pack_expect [NUM_DIES];
-  bit          pack_armed  [NUM_DIES];
+  int unsigned pack_hand  [NUM_DIES];
+  int unsigned pack_expect[NUM_DIES];
+  bit          pack_armed [NUM_DIES];
 
   function automatic void pack_step(input int d, input bit clear, input bit advance,
                                     input int unsigned generated, input bit out_valid,
@@ -205,8 +205,12 @@ module tb_hsd_axi #(
     int unsigned at_hand;
     if (pack_armed[d]) begin
       check(out_valid == (pack_expect[d] != 0) && (!out_valid || out_count == pack_expect[d]),
-            $sformatf("die%0d: packer wrote %0d slots, expected %0d", d,
-                      out_valid ? out_count : 0, pack_expect[d]));
+            $sformatf(
+            "die%0d: packer wrote %0d slots, expected %0d",
+            d,
+            out_valid ? out_count : 0,
+            pack_expect[d]
+            ));
     end
     pack_armed[d] = 1'b0;
     if (clear) begin
@@ -223,11 +227,9 @@ module tb_hsd_axi #(
 
   always @(posedge clk) begin
     pack_step(0, rst_n[0] !== 1'b1 || link_clear[0] !== 1'b0, u_dut0.u_egress.advance === 1'b1,
-              u_dut0.u_egress.gen_count, u_dut0.u_egress.out_valid_r,
-              u_dut0.u_egress.out_count_r);
+              u_dut0.u_egress.gen_count, u_dut0.u_egress.out_valid_r, u_dut0.u_egress.out_count_r);
     pack_step(1, rst_n[1] !== 1'b1 || link_clear[1] !== 1'b0, u_dut1.u_egress.advance === 1'b1,
-              u_dut1.u_egress.gen_count, u_dut1.u_egress.out_valid_r,
-              u_dut1.u_egress.out_count_r);
+              u_dut1.u_egress.gen_count, u_dut1.u_egress.out_valid_r, u_dut1.u_egress.out_count_r);
   end
 
   // Bits above the design's widths read as zero
@@ -345,8 +347,8 @@ module tb_hsd_axi #(
         cred_gnt[d][c] = 1'b0;
         if (link_active && cred_req_valid[d][c]
             && avail[d][c] >= int'(cred_req_slots[d][c]) && chance(
-            gnt_pct
-          )) begin
+                gnt_pct
+            )) begin
           cred_gnt[d][c] = 1'b1;
           avail[d][c] -= int'(cred_req_slots[d][c]);
         end
@@ -655,19 +657,19 @@ module tb_hsd_axi #(
       // No transfer in reset, nor at the first edge after it
       if (cycle > 1 && !rst_prev[0]) begin
         check(
-          !sub_if0.awready && !sub_if0.wready && !sub_if0.arready && !sub_if0.bvalid
+            !sub_if0.awready && !sub_if0.wready && !sub_if0.arready && !sub_if0.bvalid
               && !sub_if0.rvalid && !mgr_if0.awvalid && !mgr_if0.wvalid && !mgr_if0.arvalid
               && !mgr_if0.bready && !mgr_if0.rready && cred_req_valid[0] == '0
               && cred_ret[0] == '0 && !egr_valid[0],
-          "die0: a port is live during reset");
+            "die0: a port is live during reset");
       end
       if (cycle > 1 && !rst_prev[1]) begin
         check(
-          !sub_if1.awready && !sub_if1.wready && !sub_if1.arready && !sub_if1.bvalid
+            !sub_if1.awready && !sub_if1.wready && !sub_if1.arready && !sub_if1.bvalid
               && !sub_if1.rvalid && !mgr_if1.awvalid && !mgr_if1.wvalid && !mgr_if1.arvalid
               && !mgr_if1.bready && !mgr_if1.rready && cred_req_valid[1] == '0
               && cred_ret[1] == '0 && !egr_valid[1],
-          "die1: a port is live during reset");
+            "die1: a port is live during reset");
       end
 
       if (cycle >= 16) begin
@@ -753,9 +755,9 @@ module tb_hsd_axi #(
             master[d].lost
             ));
       $display(
-        "die%0d: %0d writes, %0d reads, %0d SLVERR, %0d beats, %0d slots in %0d chunks, %0d discard events, %0d fill beats",
-        d, master[d].done_wr, master[d].done_rd, master[d].slverr_seen, master[d].data_beats,
-        slots_sent[d], chunks_taken[d], discards[d], slave[d].fill_beats);
+          "die%0d: %0d writes, %0d reads, %0d SLVERR, %0d beats, %0d slots in %0d chunks, %0d discard events, %0d fill beats",
+          d, master[d].done_wr, master[d].done_rd, master[d].slverr_seen, master[d].data_beats,
+          slots_sent[d], chunks_taken[d], discards[d], slave[d].fill_beats);
     end
     // Requests presented before the reset was released
     if (first_lead != 0) begin

@@ -5,8 +5,8 @@
 module tb_hsd_axi_narrow;
 
   tb_hsd_axi #(
-    .ID_W  (4),
-    .USER_W(4)
+      .ID_W  (4),
+      .USER_W(4)
   ) u_tb ();
 
 endmodule

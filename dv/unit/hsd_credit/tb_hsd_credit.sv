@@ -14,62 +14,62 @@ module tb_hsd_credit;
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  localparam int SIDES        = 2;
-  localparam int WATCHDOG     = 400_000;
-  localparam int FLIT_CYCLES  = 4;
-  localparam int MAX_RET      = (1 << CRED_RET_W) - 1;
-  localparam int FIELD_DELAY  = 1;
+  localparam int SIDES = 2;
+  localparam int WATCHDOG = 400_000;
+  localparam int FLIT_CYCLES = 4;
+  localparam int MAX_RET = (1 << CRED_RET_W) - 1;
+  localparam int FIELD_DELAY = 1;
 
-  int unsigned error_count;
-  int unsigned check_count;
-  longint      cyc;
+  int unsigned                                   error_count;
+  int unsigned                                   check_count;
+  longint                                        cyc;
 
   // Plusargs
-  int          cycles;
-  int          loss;
-  int          latency;
-  int          req_pct;
-  int          drain_pct;
-  int          max_slots;
-  string       scenario;
+  int                                            cycles;
+  int                                            loss;
+  int                                            latency;
+  int                                            req_pct;
+  int                                            drain_pct;
+  int                                            max_slots;
+  string                                         scenario;
 
   // --------------------------------------------------------------------------
   // DUTs
   // --------------------------------------------------------------------------
-  logic                                   clk;
-  logic                                   rst_n;
-  logic                                   link_clear;
-  logic        [SIDES-1:0]                pool_load;
-  pool_vec_t                              partner_pool [SIDES];
-  logic        [NUM_CLASSES-1:0]          req_valid    [SIDES];
-  logic [NUM_CLASSES-1:0][CRED_REQ_W-1:0] req_slots    [SIDES];
-  logic        [NUM_CLASSES-1:0]          gnt          [SIDES];
-  logic [NUM_CLASSES-1:0][CRED_RET_W-1:0] ret          [SIDES];
-  cred_field_t                            tx_field     [SIDES];
-  logic        [SIDES-1:0]                tx_field_taken;
-  logic        [SIDES-1:0]                rx_field_valid;
-  cred_field_t                            rx_field     [SIDES];
-  pool_vec_t                              avail        [SIDES];
+  logic                                          clk;
+  logic                                          rst_n;
+  logic                                          link_clear;
+  logic        [      SIDES-1:0]                 pool_load;
+  pool_vec_t                                     partner_pool   [SIDES];
+  logic        [NUM_CLASSES-1:0]                 req_valid      [SIDES];
+  logic        [NUM_CLASSES-1:0][CRED_REQ_W-1:0] req_slots      [SIDES];
+  logic        [NUM_CLASSES-1:0]                 gnt            [SIDES];
+  logic        [NUM_CLASSES-1:0][CRED_RET_W-1:0] ret            [SIDES];
+  cred_field_t                                   tx_field       [SIDES];
+  logic        [      SIDES-1:0]                 tx_field_taken;
+  logic        [      SIDES-1:0]                 rx_field_valid;
+  cred_field_t                                   rx_field       [SIDES];
+  pool_vec_t                                     avail          [SIDES];
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     hsd_credit u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_link_clear     (link_clear),
-      .i_pool_load      (pool_load[s]),
-      .i_partner_pool   (partner_pool[s]),
-      .i_req_valid      (req_valid[s]),
-      .i_req_slots      (req_slots[s]),
-      .o_gnt            (gnt[s]),
-      .i_ret            (ret[s]),
-      .o_tx_field       (tx_field[s]),
-      .i_tx_field_taken (tx_field_taken[s]),
-      .i_rx_field_valid (rx_field_valid[s]),
-      .i_rx_field       (rx_field[s]),
-      .o_avail          (avail[s])
+        .i_clk           (clk),
+        .i_rst_n         (rst_n),
+        .i_link_clear    (link_clear),
+        .i_pool_load     (pool_load[s]),
+        .i_partner_pool  (partner_pool[s]),
+        .i_req_valid     (req_valid[s]),
+        .i_req_slots     (req_slots[s]),
+        .o_gnt           (gnt[s]),
+        .i_ret           (ret[s]),
+        .o_tx_field      (tx_field[s]),
+        .i_tx_field_taken(tx_field_taken[s]),
+        .i_rx_field_valid(rx_field_valid[s]),
+        .i_rx_field      (rx_field[s]),
+        .o_avail         (avail[s])
     );
   end
 
@@ -94,23 +94,23 @@ module tb_hsd_credit;
     cred_field_t field;
   } field_msg_t;
 
-  pool_vec_t   pool;
-  bit          req_on;
-  bit          drain_on;
-  int          loss_now;
-  int          queue_fill [SIDES][NUM_CLASSES];
-  int          granted    [SIDES][NUM_CLASSES];
-  int          freed      [SIDES][NUM_CLASSES];
-  int          ret_total  [SIDES][NUM_CLASSES];
-  int          ret_hist   [SIDES][NUM_CLASSES][4];
-  int          reported   [SIDES][NUM_CLASSES];
-  int          rot_expect [SIDES];
-  longint      last_gnt   [SIDES][NUM_CLASSES];
-  longint      wait_limit;
-  int          max_wait;
-  pkt_t        pkt_q      [SIDES][$];
-  field_msg_t  field_q    [SIDES][$];
-  int          fields_lost;
+  pool_vec_t  pool;
+  bit         req_on;
+  bit         drain_on;
+  int         loss_now;
+  int         queue_fill  [SIDES] [NUM_CLASSES];
+  int         granted     [SIDES] [NUM_CLASSES];
+  int         freed       [SIDES] [NUM_CLASSES];
+  int         ret_total   [SIDES] [NUM_CLASSES];
+  int         ret_hist    [SIDES] [NUM_CLASSES] [4];
+  int         reported    [SIDES] [NUM_CLASSES];
+  int         rot_expect  [SIDES];
+  longint     last_gnt    [SIDES] [NUM_CLASSES];
+  longint     wait_limit;
+  int         max_wait;
+  pkt_t       pkt_q       [SIDES] [          $];
+  field_msg_t field_q     [SIDES] [          $];
+  int         fields_lost;
 
   task automatic clear_models();
     for (int s = 0; s < SIDES; s++) begin
@@ -152,9 +152,9 @@ module tb_hsd_credit;
           cred_field_t f;
           field_msg_t  m;
           f = tx_field[s];
-          `CHECK(f.rotate.cls == 3'(rot_expect[s]),
-                 ("side %0d rotate entry names class %0d, expected %0d", s, f.rotate.cls,
-                  rot_expect[s]))
+          `CHECK(
+              f.rotate.cls == 3'(rot_expect[s]),
+              ("side %0d rotate entry names class %0d, expected %0d", s, f.rotate.cls, rot_expect[s]))
           if (f.pending.cls == CLS_EMPTY) begin
             for (int c = 0; c < NUM_CLASSES; c++) begin
               if (c != rot_expect[s])
@@ -170,13 +170,13 @@ module tb_hsd_credit;
             reported[s][f.pending.cls] = int'(f.pending.count);
           end
           if (f.rotate.cls < NUM_CLASSES) begin
-            `CHECK(int'(f.rotate.count) == (ret_hist[s][f.rotate.cls][FIELD_DELAY] & 13'h1FFF),
-                   ("side %0d rotate count %0d for class %0d, expected %0d", s, f.rotate.count,
-                    f.rotate.cls, ret_hist[s][f.rotate.cls][FIELD_DELAY]))
+            `CHECK(
+                int'(f.rotate.count) == (ret_hist[s][f.rotate.cls][FIELD_DELAY] & 13'h1FFF),
+                ("side %0d rotate count %0d for class %0d, expected %0d", s, f.rotate.count, f.rotate.cls, ret_hist[s][f.rotate.cls][FIELD_DELAY]))
             reported[s][f.rotate.cls] = int'(f.rotate.count);
           end
           rot_expect[s] = (rot_expect[s] + 1) % NUM_CLASSES;
-          m.due   = cyc + latency;
+          m.due = cyc + latency;
           m.field = f;
           if ($urandom_range(999) < loss_now) fields_lost++;
           else field_q[peer].push_back(m);
@@ -186,9 +186,9 @@ module tb_hsd_credit;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           if (req_valid[s][c] && gnt[s][c]) begin
             pkt_t p;
-            `CHECK(int'(avail[s][c]) >= int'(req_slots[s][c]),
-                   ("side %0d class %0d granted %0d slots with %0d available", s, c,
-                    req_slots[s][c], avail[s][c]))
+            `CHECK(
+                int'(avail[s][c]) >= int'(req_slots[s][c]),
+                ("side %0d class %0d granted %0d slots with %0d available", s, c, req_slots[s][c], avail[s][c]))
             granted[s][c] += int'(req_slots[s][c]);
             p.due   = cyc + latency;
             p.cls   = c;
@@ -199,7 +199,8 @@ module tb_hsd_credit;
           end
           if (!req_valid[s][c]) last_gnt[s][c] = cyc;
           if (req_valid[s][c] && int'(avail[s][c]) >= int'(req_slots[s][c]))
-            `CHECK(gnt[s][c], ("side %0d class %0d not granted %0d slots with %0d available", s, c,
+            `CHECK(gnt[s][c],
+                   ("side %0d class %0d not granted %0d slots with %0d available", s, c,
                                req_slots[s][c], avail[s][c]))
           `CHECK(int'(avail[s][c]) <= int'(pool[c]) || pool_load[s] || cyc < 4,
                  ("side %0d class %0d holds %0d credits, pool %0d", s, c, avail[s][c], pool[c]))
@@ -228,9 +229,9 @@ module tb_hsd_credit;
           if (drain_on && queue_fill[s][c] > 0 && $urandom_range(99) < drain_pct)
             n = $urandom_range(queue_fill[s][c] < MAX_RET ? queue_fill[s][c] : MAX_RET, 1);
           queue_fill[s][c] -= n;
-          freed[s][c]      += n;
-          ret_total[s][c]  += n;
-          ret[s][c]        <= CRED_RET_W'(n);
+          freed[s][c] += n;
+          ret_total[s][c] += n;
+          ret[s][c] <= CRED_RET_W'(n);
         end
 
         // Requests: a waiting request is held, a new one may follow a grant
@@ -277,15 +278,16 @@ module tb_hsd_credit;
   // Stops requests, lets the queues drain and checks that every credit came
   // back through the fields alone
   task automatic quiesce_check(input string where);
-    req_on = 0;
+    req_on   = 0;
     drain_on = 1;
     loss_now = loss;
     wait_cycles(4000);
     for (int s = 0; s < SIDES; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        `CHECK(queue_fill[1-s][c] == 0, ("%s: side %0d class %0d queue not drained", where, 1-s, c))
-        `CHECK(avail[s][c] == pool[c], ("%s: side %0d class %0d has %0d of %0d credits", where, s, c,
-                                        avail[s][c], pool[c]))
+        `CHECK(queue_fill[1-s][c] == 0,
+               ("%s: side %0d class %0d queue not drained", where, 1 - s, c))
+        `CHECK(avail[s][c] == pool[c],
+               ("%s: side %0d class %0d has %0d of %0d credits", where, s, c, avail[s][c], pool[c]))
         `CHECK(granted[s][c] == freed[1-s][c],
                ("%s: side %0d class %0d granted %0d, freed %0d", where, s, c, granted[s][c],
                 freed[1-s][c]))
@@ -327,7 +329,7 @@ module tb_hsd_credit;
 
     wait_cycles(5);
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n  = 1'b1;
 
     // Nothing is granted before the pool is loaded
     req_on = 1;
@@ -348,7 +350,7 @@ module tb_hsd_credit;
           loss_now = loss;
           max_wait = 0;
           for (int s = 0; s < SIDES; s++)
-            for (int c = 0; c < NUM_CLASSES; c++) last_gnt[s][c] = cyc;
+          for (int c = 0; c < NUM_CLASSES; c++) last_gnt[s][c] = cyc;
           wait_cycles(cycles / 4);
           `CHECK(max_wait < int'(wait_limit), ("a class waited %0d cycles for credits", max_wait))
         end

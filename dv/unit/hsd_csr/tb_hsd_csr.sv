@@ -9,99 +9,99 @@ module tb_hsd_csr;
 
   // Wait states of a local access, and cycles from its setup phase to the
   // cycle in which it reaches the register file
-  localparam int unsigned LOCAL_WAITS   = 2;
+  localparam int unsigned LOCAL_WAITS = 2;
   localparam int unsigned LOCAL_ARRIVAL = 1;
 
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic        clk = 1'b0;
-  logic        rst_n;
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [15:0] paddr;
-  logic [31:0] pwdata;
-  logic [3:0]  pstrb;
-  logic [2:0]  pprot;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
-  logic        irq;
-  csr_cfg_t    cfg;
-  csr_evt_t    evt;
-  ltsm_state_e state;
-  retrain_cause_e retrain_cause;
-  logic        link_up;
-  logic        tx_half;
-  logic        rx_half;
-  lane_map_t   tx_map;
-  lane_map_t   rx_map;
-  phy_mask_t   clk_good;
-  phy_mask_t   lane_pass;
-  phy_mask_t   lane_locked;
-  phy_mask_t   lane_deskewed;
-  phy_codes_t  data_code;
-  phy_codes_t  mon_code;
-  phy_codes_t  eye_lo;
-  phy_codes_t  eye_hi;
-  pool_vec_t   cred_avail;
-  logic        rreq_valid;
-  sb_payload_t rreq_payload;
-  logic        rreq_ready;
-  logic        rrsp_valid;
-  sb_payload_t rrsp_payload;
-  logic        rreq_fail;
-  logic        rind_valid;
-  sb_payload_t rind_payload;
-  logic        rind_rsp_valid;
-  sb_payload_t rind_rsp_payload;
+  logic                  clk = 1'b0;
+  logic                  rst_n;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic           [15:0] paddr;
+  logic           [31:0] pwdata;
+  logic           [ 3:0] pstrb;
+  logic           [ 2:0] pprot;
+  logic           [31:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic                  irq;
+  csr_cfg_t              cfg;
+  csr_evt_t              evt;
+  ltsm_state_e           state;
+  retrain_cause_e        retrain_cause;
+  logic                  link_up;
+  logic                  tx_half;
+  logic                  rx_half;
+  lane_map_t             tx_map;
+  lane_map_t             rx_map;
+  phy_mask_t             clk_good;
+  phy_mask_t             lane_pass;
+  phy_mask_t             lane_locked;
+  phy_mask_t             lane_deskewed;
+  phy_codes_t            data_code;
+  phy_codes_t            mon_code;
+  phy_codes_t            eye_lo;
+  phy_codes_t            eye_hi;
+  pool_vec_t             cred_avail;
+  logic                  rreq_valid;
+  sb_payload_t           rreq_payload;
+  logic                  rreq_ready;
+  logic                  rrsp_valid;
+  sb_payload_t           rrsp_payload;
+  logic                  rreq_fail;
+  logic                  rind_valid;
+  sb_payload_t           rind_payload;
+  logic                  rind_rsp_valid;
+  sb_payload_t           rind_rsp_payload;
 
   always #5 clk = !clk;
 
   hsd_csr u_dut (
-    .i_clk              (clk),
-    .i_rst_n            (rst_n),
-    .i_apb_psel         (psel),
-    .i_apb_penable      (penable),
-    .i_apb_pwrite       (pwrite),
-    .i_apb_paddr        (paddr),
-    .i_apb_pwdata       (pwdata),
-    .i_apb_pstrb        (pstrb),
-    .i_apb_pprot        (pprot),
-    .o_apb_prdata       (prdata),
-    .o_apb_pready       (pready),
-    .o_apb_pslverr      (pslverr),
-    .o_irq              (irq),
-    .o_cfg              (cfg),
-    .i_evt              (evt),
-    .i_state            (state),
-    .i_retrain_cause    (retrain_cause),
-    .i_link_up          (link_up),
-    .i_tx_half          (tx_half),
-    .i_rx_half          (rx_half),
-    .i_tx_map           (tx_map),
-    .i_rx_map           (rx_map),
-    .i_clk_good         (clk_good),
-    .i_lane_pass        (lane_pass),
-    .i_lane_locked      (lane_locked),
-    .i_lane_deskewed    (lane_deskewed),
-    .i_data_code        (data_code),
-    .i_mon_code         (mon_code),
-    .i_eye_lo           (eye_lo),
-    .i_eye_hi           (eye_hi),
-    .i_cred_avail       (cred_avail),
-    .o_rreq_valid       (rreq_valid),
-    .o_rreq_payload     (rreq_payload),
-    .i_rreq_ready       (rreq_ready),
-    .i_rrsp_valid       (rrsp_valid),
-    .i_rrsp_payload     (rrsp_payload),
-    .i_rreq_fail        (rreq_fail),
-    .i_rind_valid       (rind_valid),
-    .i_rind_payload     (rind_payload),
-    .o_rind_rsp_valid   (rind_rsp_valid),
-    .o_rind_rsp_payload (rind_rsp_payload)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_apb_psel        (psel),
+      .i_apb_penable     (penable),
+      .i_apb_pwrite      (pwrite),
+      .i_apb_paddr       (paddr),
+      .i_apb_pwdata      (pwdata),
+      .i_apb_pstrb       (pstrb),
+      .i_apb_pprot       (pprot),
+      .o_apb_prdata      (prdata),
+      .o_apb_pready      (pready),
+      .o_apb_pslverr     (pslverr),
+      .o_irq             (irq),
+      .o_cfg             (cfg),
+      .i_evt             (evt),
+      .i_state           (state),
+      .i_retrain_cause   (retrain_cause),
+      .i_link_up         (link_up),
+      .i_tx_half         (tx_half),
+      .i_rx_half         (rx_half),
+      .i_tx_map          (tx_map),
+      .i_rx_map          (rx_map),
+      .i_clk_good        (clk_good),
+      .i_lane_pass       (lane_pass),
+      .i_lane_locked     (lane_locked),
+      .i_lane_deskewed   (lane_deskewed),
+      .i_data_code       (data_code),
+      .i_mon_code        (mon_code),
+      .i_eye_lo          (eye_lo),
+      .i_eye_hi          (eye_hi),
+      .i_cred_avail      (cred_avail),
+      .o_rreq_valid      (rreq_valid),
+      .o_rreq_payload    (rreq_payload),
+      .i_rreq_ready      (rreq_ready),
+      .i_rrsp_valid      (rrsp_valid),
+      .i_rrsp_payload    (rrsp_payload),
+      .i_rreq_fail       (rreq_fail),
+      .i_rind_valid      (rind_valid),
+      .i_rind_payload    (rind_payload),
+      .o_rind_rsp_valid  (rind_rsp_valid),
+      .o_rind_rsp_payload(rind_rsp_payload)
   );
 
   // ==========================================================================
@@ -116,29 +116,42 @@ module tb_hsd_csr;
   } access_e;
 
   typedef struct {
-    string       name;
-    logic [15:0] addr;
-    access_e     access;
-    logic [31:0] reset;
-    logic [31:0] mask;
+    string           name;
+    logic [15:0]     addr;
+    access_e access;
+    logic [31:0]     reset;
+    logic [31:0]     mask;
   } reg_t;
 
   reg_t regs[$];
 
   localparam logic [15:0] A_IRQ_STATUS = 16'h0024;
   localparam logic [15:0] A_IRQ_ENABLE = 16'h0028;
-  localparam logic [15:0] A_CTRL       = 16'h0008;
-  localparam logic [15:0] A_EYE_CFG    = 16'h0018;
-  localparam logic [15:0] A_COUNTER    = 16'h0080;
-  localparam logic [15:0] A_LANE       = 16'h0100;
+  localparam logic [15:0] A_CTRL = 16'h0008;
+  localparam logic [15:0] A_EYE_CFG = 16'h0018;
+  localparam logic [15:0] A_COUNTER = 16'h0080;
+  localparam logic [15:0] A_LANE = 16'h0100;
   localparam int unsigned NUM_COUNTERS = 16;
-  localparam int unsigned NUM_IRQ      = 8;
-  localparam logic [31:0] IRQ_ALL      = 32'h0000_00FF;
+  localparam int unsigned NUM_IRQ = 8;
+  localparam logic [31:0] IRQ_ALL = 32'h0000_00FF;
 
   string counter_names[NUM_COUNTERS] = '{
-    "CRC_ERR", "PROTO_ERR", "MARKER_MISS", "NAK_SENT", "NAK_RCVD", "REPLAY",
-    "REPLAY_TIMEOUT", "RETRAIN", "TRAIN_FAIL", "LINK_DOWN", "SB_CRC_ERR",
-    "SB_RETRY", "SB_GIVE_UP", "AXI_DISCARD", "MSG_DISCARD", "STREAM_DISCARD"
+      "CRC_ERR",
+      "PROTO_ERR",
+      "MARKER_MISS",
+      "NAK_SENT",
+      "NAK_RCVD",
+      "REPLAY",
+      "REPLAY_TIMEOUT",
+      "RETRAIN",
+      "TRAIN_FAIL",
+      "LINK_DOWN",
+      "SB_CRC_ERR",
+      "SB_RETRY",
+      "SB_GIVE_UP",
+      "AXI_DISCARD",
+      "MSG_DISCARD",
+      "STREAM_DISCARD"
   };
 
   function automatic void add_reg(string name, logic [15:0] addr, access_e access,
@@ -153,21 +166,25 @@ module tb_hsd_csr;
   endfunction
 
   function automatic void build_map();
-    add_reg("ID",          16'h0000, K_RO,  32'h4853_4432, 32'h0);
-    add_reg("VERSION",     16'h0004, K_RO,  32'h0001_0000, 32'h0);
-    add_reg("CTRL",        16'h0008, K_RW,  32'h0000_0031, 32'h0000_00F1);
-    add_reg("CRC_BURST",   16'h000C, K_RW,  32'h0000_4004, 32'h0000_FF0F);
-    add_reg("TIMERS",      16'h0010, K_RW,  32'h0100_0200, 32'h03FF_0FFF);
-    add_reg("SB_CFG",      16'h0014, K_RW,  32'h0008_1000, 32'h000F_FFFF);
-    add_reg("EYE_CFG",     16'h0018, K_RW,  32'h0000_0008, 32'h0000_007F);
-    add_reg("WRR_WEIGHT",  16'h001C, K_RW,  32'h0000_0111, 32'h0000_0FFF);
-    add_reg("LINK_STATUS", 16'h0020, K_RO,  32'h0,         32'h0);
-    add_reg("IRQ_STATUS",  16'h0024, K_W1C, 32'h0,         IRQ_ALL);
-    add_reg("IRQ_ENABLE",  16'h0028, K_RW,  32'h0,         IRQ_ALL);
-    for (int i = 0; i < 4; i++) add_reg($sformatf("TX_MAP%0d", i), 16'h0030 + 16'(4 * i), K_RO, 32'h0, 32'h0);
-    for (int i = 0; i < 4; i++) add_reg($sformatf("RX_MAP%0d", i), 16'h0040 + 16'(4 * i), K_RO, 32'h0, 32'h0);
-    for (int i = 0; i < 7; i++) add_reg($sformatf("CRED_AVAIL%0d", i), 16'h0060 + 16'(4 * i), K_RO, 32'h0, 32'h0);
-    for (int i = 0; i < NUM_COUNTERS; i++) add_reg(counter_names[i], A_COUNTER + 16'(4 * i), K_RC, 32'h0, 32'h0);
+    add_reg("ID", 16'h0000, K_RO, 32'h4853_4432, 32'h0);
+    add_reg("VERSION", 16'h0004, K_RO, 32'h0001_0000, 32'h0);
+    add_reg("CTRL", 16'h0008, K_RW, 32'h0000_0031, 32'h0000_00F1);
+    add_reg("CRC_BURST", 16'h000C, K_RW, 32'h0000_4004, 32'h0000_FF0F);
+    add_reg("TIMERS", 16'h0010, K_RW, 32'h0100_0200, 32'h03FF_0FFF);
+    add_reg("SB_CFG", 16'h0014, K_RW, 32'h0008_1000, 32'h000F_FFFF);
+    add_reg("EYE_CFG", 16'h0018, K_RW, 32'h0000_0008, 32'h0000_007F);
+    add_reg("WRR_WEIGHT", 16'h001C, K_RW, 32'h0000_0111, 32'h0000_0FFF);
+    add_reg("LINK_STATUS", 16'h0020, K_RO, 32'h0, 32'h0);
+    add_reg("IRQ_STATUS", 16'h0024, K_W1C, 32'h0, IRQ_ALL);
+    add_reg("IRQ_ENABLE", 16'h0028, K_RW, 32'h0, IRQ_ALL);
+    for (int i = 0; i < 4; i++)
+    add_reg($sformatf("TX_MAP%0d", i), 16'h0030 + 16'(4 * i), K_RO, 32'h0, 32'h0);
+    for (int i = 0; i < 4; i++)
+    add_reg($sformatf("RX_MAP%0d", i), 16'h0040 + 16'(4 * i), K_RO, 32'h0, 32'h0);
+    for (int i = 0; i < 7; i++)
+    add_reg($sformatf("CRED_AVAIL%0d", i), 16'h0060 + 16'(4 * i), K_RO, 32'h0, 32'h0);
+    for (int i = 0; i < NUM_COUNTERS; i++)
+    add_reg(counter_names[i], A_COUNTER + 16'(4 * i), K_RC, 32'h0, 32'h0);
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
       add_reg($sformatf("LANE_STATUS%0d", l), A_LANE + 16'(8 * l), K_RO, 32'h0, 32'h0);
       add_reg($sformatf("LANE_EYE%0d", l), A_LANE + 16'(8 * l + 4), K_RO, 32'h0, 32'h0);
@@ -183,13 +200,13 @@ module tb_hsd_csr;
   // Model state
   // ==========================================================================
 
-  logic [31:0] rw_value[logic [15:0]];
-  longint unsigned cnt_model[NUM_COUNTERS];
-  logic [NUM_IRQ-1:0] irq_model;
-  int unsigned errors = 0;
-  int unsigned checks = 0;
-  longint unsigned cycle = 0;
-  string       test_name = "all";
+  logic            [       31:0] rw_value          [logic          [15:0]];
+  longint unsigned               cnt_model         [NUM_COUNTERS];
+  logic            [NUM_IRQ-1:0] irq_model;
+  int unsigned                   errors = 0;
+  int unsigned                   checks = 0;
+  longint unsigned               cycle = 0;
+  string                         test_name = "all";
 
   function automatic void fail(string text);
     errors++;
@@ -213,7 +230,8 @@ module tb_hsd_csr;
     logic [31:0] v;
     int unsigned i;
     v = '0;
-    if (addr == 16'h0020) v = {21'd0, 3'(retrain_cause), 1'b0, rx_half, tx_half, link_up, 4'(state)};
+    if (addr == 16'h0020)
+      v = {21'd0, 3'(retrain_cause), 1'b0, rx_half, tx_half, link_up, 4'(state)};
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
       for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(tx_map[4*i+k]);
@@ -222,7 +240,7 @@ module tb_hsd_csr;
       i = (addr - 16'h0040) / 4;
       for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(rx_map[4*i+k]);
     end
-    if (addr >= 16'h0060 && addr < 16'h007C) v = 32'(cred_avail[(addr - 16'h0060) / 4]);
+    if (addr >= 16'h0060 && addr < 16'h007C) v = 32'(cred_avail[(addr-16'h0060)/4]);
     if (addr >= A_LANE && addr < A_LANE + 16'(8 * NUM_PHY_LANES)) begin
       i = (addr - A_LANE) / 8;
       if (addr[2] == 1'b0) begin
@@ -242,13 +260,13 @@ module tb_hsd_csr;
   endfunction
 
   function automatic void randomize_status();
-    state     = ltsm_state_e'($urandom % 9);
+    state         = ltsm_state_e'($urandom % 9);
     retrain_cause = retrain_cause_e'($urandom);
-    link_up   = $urandom;
-    tx_half   = $urandom;
-    rx_half   = $urandom;
-    clk_good  = 18'($urandom);
-    lane_pass = 18'($urandom);
+    link_up       = $urandom;
+    tx_half       = $urandom;
+    rx_half       = $urandom;
+    clk_good      = 18'($urandom);
+    lane_pass     = 18'($urandom);
     lane_locked   = 18'($urandom);
     lane_deskewed = 18'($urandom);
     for (int l = 0; l < NUM_DATA_LANES; l++) begin
@@ -307,7 +325,8 @@ module tb_hsd_csr;
     end
   endtask
 
-  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb, output bit err);
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                    output bit err);
     logic [31:0] unused;
     int waits;
     apb(1'b1, addr, data, strb, unused, err, waits);
@@ -321,7 +340,7 @@ module tb_hsd_csr;
     reg_t r;
     r = regs[idx];
     unique case (r.access)
-      K_RW:  return rw_value[r.addr];
+      K_RW: return rw_value[r.addr];
       K_W1C: return 32'(irq_model);
       K_RC: begin
         int unsigned i;
@@ -349,7 +368,8 @@ module tb_hsd_csr;
   task automatic check_cfg();
     checks++;
     if (cfg.train_enable !== rw_value[16'h0008][0]) fail("o_cfg.train_enable differs from CTRL");
-    if (cfg.retrain_limit !== rw_value[16'h0008][7:4]) fail("o_cfg.retrain_limit differs from CTRL");
+    if (cfg.retrain_limit !== rw_value[16'h0008][7:4])
+      fail("o_cfg.retrain_limit differs from CTRL");
     if (cfg.crc_burst_count !== rw_value[16'h000C][3:0]) fail("o_cfg.crc_burst_count differs");
     if (cfg.crc_burst_window !== rw_value[16'h000C][15:8]) fail("o_cfg.crc_burst_window differs");
     if (cfg.replay_timeout !== rw_value[16'h0010][11:0]) fail("o_cfg.replay_timeout differs");
@@ -358,7 +378,8 @@ module tb_hsd_csr;
     if (cfg.sb_retry_limit !== rw_value[16'h0014][19:16]) fail("o_cfg.sb_retry_limit differs");
     if (cfg.eye_min_width !== rw_value[16'h0018][6:0]) fail("o_cfg.eye_min_width differs");
     for (int p = 0; p < 3; p++) begin
-      if (cfg.wrr_weight[p] !== rw_value[16'h001C][4*p+:4]) fail($sformatf("o_cfg.wrr_weight[%0d] differs", p));
+      if (cfg.wrr_weight[p] !== rw_value[16'h001C][4*p+:4])
+        fail($sformatf("o_cfg.wrr_weight[%0d] differs", p));
     end
     if (cfg.sw_retrain !== 1'b0) fail("o_cfg.sw_retrain high outside a write");
   endtask
@@ -368,31 +389,54 @@ module tb_hsd_csr;
   // ==========================================================================
 
   bit          evt_random = 1'b0;
-  int unsigned evt_pct    = 20;
-  int unsigned evt_pulses[NUM_COUNTERS];
-  int unsigned evt_reads [NUM_COUNTERS];
+  int unsigned evt_pct = 20;
+  int unsigned evt_pulses        [NUM_COUNTERS];
+  int unsigned evt_reads         [NUM_COUNTERS];
 
   function automatic logic [NUM_COUNTERS-1:0] evt_counter_bits(csr_evt_t e);
-    return {e.stream_discard, e.msg_discard, e.axi_discard, e.sb_give_up, e.sb_retry,
-            e.sb_crc_err, e.link_down, e.train_fail, e.retrain, e.replay_timeout,
-            e.replay, e.nak_rcvd, e.nak_sent, e.marker_miss, e.proto_err, e.crc_err};
+    return {
+      e.stream_discard,
+      e.msg_discard,
+      e.axi_discard,
+      e.sb_give_up,
+      e.sb_retry,
+      e.sb_crc_err,
+      e.link_down,
+      e.train_fail,
+      e.retrain,
+      e.replay_timeout,
+      e.replay,
+      e.nak_rcvd,
+      e.nak_sent,
+      e.marker_miss,
+      e.proto_err,
+      e.crc_err
+    };
   endfunction
 
   function automatic logic [NUM_IRQ-1:0] evt_irq_bits(csr_evt_t e);
-    return {e.lane_fail, e.replay, e.sb_give_up, e.crc_err, e.train_fail, e.retrain, e.link_down,
-            e.link_up};
+    return {
+      e.lane_fail,
+      e.replay,
+      e.sb_give_up,
+      e.crc_err,
+      e.train_fail,
+      e.retrain,
+      e.link_down,
+      e.link_up
+    };
   endfunction
 
   // ==========================================================================
   // Sideband stand-in
   // ==========================================================================
 
-  logic [31:0] partner_mem[logic [14:0]];
-  bit          sb_fail_mode  = 1'b0;
-  bit          sb_error_mode = 1'b0;
-  bit          sb_deaf_mode  = 1'b0;
-  int unsigned sb_requests   = 0;
-  sb_rreq_t    last_rreq;
+  logic        [31:0] partner_mem          [logic [14:0]];
+  bit                 sb_fail_mode = 1'b0;
+  bit                 sb_error_mode = 1'b0;
+  bit                 sb_deaf_mode = 1'b0;
+  int unsigned        sb_requests = 0;
+  sb_rreq_t           last_rreq;
 
   initial begin
     rreq_ready   = 1'b0;
@@ -413,7 +457,8 @@ module tb_hsd_csr;
           @(posedge clk);
           #1;
           if (!rst_n) break;
-          if (!rreq_valid || rreq_payload !== sb_payload_t'(req)) fail("remote request changed before ready");
+          if (!rreq_valid || rreq_payload !== sb_payload_t'(req))
+            fail("remote request changed before ready");
         end
         if (!rst_n) continue;
         rreq_ready = 1'b1;
@@ -441,10 +486,11 @@ module tb_hsd_csr;
           end else if (req.write) begin
             logic [31:0] old;
             old = partner_mem.exists(req.addr[14:0]) ? partner_mem[req.addr[14:0]] : 32'h0;
-            partner_mem[req.addr[14:0]] = (old & ~strb_mask(req.strb)) | (req.wdata & strb_mask(req.strb));
+            partner_mem[req.addr[14:0]] = (old & ~strb_mask(req.strb)) |
+                (req.wdata & strb_mask(req.strb));
           end else begin
-            rsp.rdata = partner_mem.exists(req.addr[14:0]) ? partner_mem[req.addr[14:0]]
-                                                           : {17'h0, req.addr[14:0]} ^ 32'hA5A5_0000;
+            rsp.rdata = partner_mem.exists(req.addr[14:0]) ?
+                partner_mem[req.addr[14:0]] : {17'h0, req.addr[14:0]} ^ 32'hA5A5_0000;
           end
           rrsp_payload = sb_payload_t'(rsp);
           rrsp_valid   = 1'b1;
@@ -460,11 +506,11 @@ module tb_hsd_csr;
   task automatic partner(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                          input logic [3:0] strb, output sb_rrsp_t rsp, output int latency);
     sb_rreq_t req;
-    req        = '0;
-    req.write  = write;
-    req.addr   = addr;
-    req.wdata  = wdata;
-    req.strb   = strb;
+    req          = '0;
+    req.write    = write;
+    req.addr     = addr;
+    req.wdata    = wdata;
+    req.strb     = strb;
     rind_payload = sb_payload_t'(req);
     rind_valid   = 1'b1;
     latency      = 0;
@@ -514,7 +560,7 @@ module tb_hsd_csr;
     repeat (4) begin
       foreach (regs[i]) begin
         logic [31:0] data;
-        logic [3:0]  strb;
+        logic [ 3:0] strb;
         data = $urandom;
         strb = 4'($urandom);
         if (regs[i].addr == A_CTRL) data[1] = 1'b0;
@@ -523,7 +569,7 @@ module tb_hsd_csr;
         if (regs[i].access == K_RW) begin
           if (err) fail($sformatf("write of %s gave PSLVERR", regs[i].name));
           rw_value[regs[i].addr] = (rw_value[regs[i].addr] & ~(strb_mask(strb) & regs[i].mask)) |
-                                   (data & strb_mask(strb) & regs[i].mask);
+              (data & strb_mask(strb) & regs[i].mask);
         end else if (regs[i].access == K_W1C) begin
           if (err) fail("write of IRQ_STATUS gave PSLVERR");
         end else begin
@@ -538,8 +584,20 @@ module tb_hsd_csr;
     // Unmapped, misaligned and gap addresses
     begin
       logic [15:0] bad[$];
-      bad = '{16'h002C, 16'h0050, 16'h007C, 16'h00C0, 16'h00FC, 16'h0190, 16'h0200, 16'h7FFC,
-              16'h0001, 16'h0002, 16'h0103, 16'h0082};
+      bad = '{
+          16'h002C,
+          16'h0050,
+          16'h007C,
+          16'h00C0,
+          16'h00FC,
+          16'h0190,
+          16'h0200,
+          16'h7FFC,
+          16'h0001,
+          16'h0002,
+          16'h0103,
+          16'h0082
+      };
       repeat (20) begin
         logic [15:0] a;
         a = 16'($urandom) & 16'h7FFF;
@@ -598,7 +656,9 @@ module tb_hsd_csr;
       rd(A_COUNTER + 16'(4 * i), got, err);
       evt_reads[i] += got;
       checks++;
-      if (evt_reads[i] != evt_pulses[i]) fail($sformatf("%s read %0d in all, %0d events", counter_names[i], evt_reads[i], evt_pulses[i]));
+      if (evt_reads[i] != evt_pulses[i])
+        fail($sformatf(
+             "%s read %0d in all, %0d events", counter_names[i], evt_reads[i], evt_pulses[i]));
       rd(A_COUNTER + 16'(4 * i), got, err);
       if (got != 0) fail($sformatf("%s not cleared by its read", counter_names[i]));
     end
@@ -640,13 +700,13 @@ module tb_hsd_csr;
       @(posedge clk);
       #1;
       unique case (b)
-        0: evt.link_up    = 1'b1;
-        1: evt.link_down  = 1'b1;
-        2: evt.retrain    = 1'b1;
-        3: evt.train_fail = 1'b1;
-        4: evt.crc_err    = 1'b1;
-        5: evt.sb_give_up = 1'b1;
-        6: evt.replay     = 1'b1;
+        0:       evt.link_up = 1'b1;
+        1:       evt.link_down = 1'b1;
+        2:       evt.retrain = 1'b1;
+        3:       evt.train_fail = 1'b1;
+        4:       evt.crc_err = 1'b1;
+        5:       evt.sb_give_up = 1'b1;
+        6:       evt.replay = 1'b1;
         default: evt.lane_fail = 1'b1;
       endcase
       @(posedge clk);
@@ -712,7 +772,7 @@ module tb_hsd_csr;
     repeat (20) begin
       logic [15:0] a;
       logic [31:0] d;
-      logic [3:0]  s;
+      logic [ 3:0] s;
       a = 16'h8000 | (16'($urandom) & 16'h7FFC);
       d = $urandom;
       s = 4'($urandom);
@@ -720,12 +780,20 @@ module tb_hsd_csr;
       checks++;
       if (err) fail($sformatf("remote write %h gave PSLVERR", a));
       if (last_rreq.write !== 1'b1 || last_rreq.addr !== {1'b0, a[14:0]} || last_rreq.wdata !== d || last_rreq.strb !== s) begin
-        fail($sformatf("remote write %h carried addr %h data %h strobes %h", a, last_rreq.addr, last_rreq.wdata, last_rreq.strb));
+        fail($sformatf(
+             "remote write %h carried addr %h data %h strobes %h",
+             a,
+             last_rreq.addr,
+             last_rreq.wdata,
+             last_rreq.strb
+             ));
       end
       apb(1'b0, a, 32'h0, 4'h0, got, err, waits);
       if (err) fail($sformatf("remote read %h gave PSLVERR", a));
-      if (last_rreq.write !== 1'b0 || last_rreq.addr !== {1'b0, a[14:0]}) fail("remote read carried wrong fields");
-      if (got !== partner_mem[a[14:0]]) fail($sformatf("remote read %h: %h, expected %h", a, got, partner_mem[a[14:0]]));
+      if (last_rreq.write !== 1'b0 || last_rreq.addr !== {1'b0, a[14:0]})
+        fail("remote read carried wrong fields");
+      if (got !== partner_mem[a[14:0]])
+        fail($sformatf("remote read %h: %h, expected %h", a, got, partner_mem[a[14:0]]));
       if (waits < 4) fail($sformatf("remote read finished in %0d wait states", waits));
     end
 
@@ -749,7 +817,8 @@ module tb_hsd_csr;
     apb(1'b0, 16'h8000, 32'h0, 4'h0, got, err, waits);
     checks++;
     if (!err) fail("remote access never taken by the sideband gave no PSLVERR");
-    if (waits < 64 || waits > 70) fail($sformatf("untaken remote access ended after %0d wait states, timeout 64", waits));
+    if (waits < 64 || waits > 70)
+      fail($sformatf("untaken remote access ended after %0d wait states, timeout 64", waits));
     sb_deaf_mode = 1'b0;
     wr(16'h0014, 32'h0008_1000, 4'hF, err);
     rw_value[16'h0014] = 32'h0008_1000;
@@ -766,7 +835,11 @@ module tb_hsd_csr;
       exp = expect_read(i);
       checks++;
       if (latency > 3) fail($sformatf("partner read answered after %0d cycles", latency));
-      if (rsp.error || rsp.rdata !== exp) fail($sformatf("partner read of %s: %h error %0d, expected %h", regs[i].name, rsp.rdata, rsp.error, exp));
+      if (rsp.error || rsp.rdata !== exp)
+        fail(
+            $sformatf(
+            "partner read of %s: %h error %0d, expected %h", regs[i].name, rsp.rdata, rsp.error, exp
+            ));
     end
     partner(1'b1, A_EYE_CFG, 32'h0000_0013, 4'hF, rsp, latency);
     rw_value[A_EYE_CFG] = 32'h13;
@@ -817,8 +890,10 @@ module tb_hsd_csr;
       join
       rw_value[A_EYE_CFG] = (offset == 1) ? a : b;
       checks++;
-      if (waits != LOCAL_WAITS) fail($sformatf("local write took %0d wait states beside a partner request", waits));
-      if (latency > 3) fail($sformatf("partner write answered after %0d cycles in a collision", latency));
+      if (waits != LOCAL_WAITS)
+        fail($sformatf("local write took %0d wait states beside a partner request", waits));
+      if (latency > 3)
+        fail($sformatf("partner write answered after %0d cycles in a collision", latency));
       check_read(find_reg(A_EYE_CFG));
     end
 
@@ -833,7 +908,8 @@ module tb_hsd_csr;
     join
     rw_value[A_EYE_CFG] = 32'h55;
     checks++;
-    if (rsp.rdata !== 32'h55) fail($sformatf("partner read in the same cycle as a local write saw %h", rsp.rdata));
+    if (rsp.rdata !== 32'h55)
+      fail($sformatf("partner read in the same cycle as a local write saw %h", rsp.rdata));
 
     // A partner request while a local access waits on the sideband
     fork
@@ -845,7 +921,8 @@ module tb_hsd_csr;
       end
     join
     checks++;
-    if (latency > 3 || rsp.rdata !== 32'h55) fail("partner request blocked by a pending remote access");
+    if (latency > 3 || rsp.rdata !== 32'h55)
+      fail("partner request blocked by a pending remote access");
   endtask
 
   // Reset while a remote access is pending, then an access at once
@@ -890,7 +967,8 @@ module tb_hsd_csr;
       waits++;
     end
     checks++;
-    if (prdata !== 32'h8 || pslverr) fail($sformatf("first read after reset: %h, expected the reset value 8", prdata));
+    if (prdata !== 32'h8 || pslverr)
+      fail($sformatf("first read after reset: %h, expected the reset value 8", prdata));
     @(posedge clk);
     #1;
     psel    = 1'b0;
@@ -953,8 +1031,11 @@ module tb_hsd_csr;
     penable = 1'b0;
     checks++;
     if (done_edge != LOCAL_WAITS + 2) begin
-      fail($sformatf("first access after reset completed at edge %0d after reset, expected %0d",
-                     done_edge, LOCAL_WAITS + 2));
+      fail($sformatf(
+           "first access after reset completed at edge %0d after reset, expected %0d",
+           done_edge,
+           LOCAL_WAITS + 2
+           ));
     end
   endtask
 
@@ -966,7 +1047,8 @@ module tb_hsd_csr;
     wr(A_EYE_CFG, 32'h33, 4'hF, err);
     first_access(1'b0, 32'h0, 1'b1, got, err);
     checks++;
-    if (got !== 32'h8 || err) fail($sformatf("read held through reset: %h error %0d, expected 8", got, err));
+    if (got !== 32'h8 || err)
+      fail($sformatf("read held through reset: %h error %0d, expected 8", got, err));
 
     // Write held through reset takes effect
     first_access(1'b1, 32'h44, 1'b1, got, err);
@@ -978,7 +1060,8 @@ module tb_hsd_csr;
     // Setup phase sampled at the first edge out of reset
     first_access(1'b0, 32'h0, 1'b0, got, err);
     checks++;
-    if (got !== 32'h8 || err) fail($sformatf("read set up at reset release: %h error %0d, expected 8", got, err));
+    if (got !== 32'h8 || err)
+      fail($sformatf("read set up at reset release: %h error %0d, expected 8", got, err));
     test_reset_values();
   endtask
 
@@ -1023,7 +1106,8 @@ module tb_hsd_csr;
     end
     rd(A_EYE_CFG, got, err);
     checks++;
-    if (got !== 32'h8 || err) fail($sformatf("read after abandoned accesses: %h error %0d", got, err));
+    if (got !== 32'h8 || err)
+      fail($sformatf("read after abandoned accesses: %h error %0d", got, err));
   endtask
 
   // ==========================================================================
@@ -1053,16 +1137,16 @@ module tb_hsd_csr;
   initial begin
     void'($value$plusargs("test=%s", test_name));
     build_map();
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    pprot         = '0;
-    evt           = '0;
-    rind_valid    = 1'b0;
-    rind_payload  = '0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    pprot        = '0;
+    evt          = '0;
+    rind_valid   = 1'b0;
+    rind_payload = '0;
     randomize_status();
     rst_n = 1'b0;
     model_reset();

@@ -40,22 +40,22 @@ module tb_hsd_dll_ctl;
   always #5 clk = !clk;
 
   hsd_dll_ctl u_dut (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_rx_word    (rx_word),
-    .i_rx_valid   (rx_valid),
-    .i_mon_word   (mon_word),
-    .o_data_code  (data_code),
-    .o_mon_code   (mon_code),
-    .i_min_width  (min_width),
-    .i_lane_enable(lane_enable),
-    .i_sweep_start(sweep_start),
-    .o_sweep_done (sweep_done),
-    .o_lane_pass  (lane_pass),
-    .i_track_en   (track_en),
-    .o_retrain_req(retrain_req),
-    .o_eye_lo     (eye_lo),
-    .o_eye_hi     (eye_hi)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_rx_word    (rx_word),
+      .i_rx_valid   (rx_valid),
+      .i_mon_word   (mon_word),
+      .o_data_code  (data_code),
+      .o_mon_code   (mon_code),
+      .i_min_width  (min_width),
+      .i_lane_enable(lane_enable),
+      .i_sweep_start(sweep_start),
+      .o_sweep_done (sweep_done),
+      .o_lane_pass  (lane_pass),
+      .i_track_en   (track_en),
+      .o_retrain_req(retrain_req),
+      .o_eye_lo     (eye_lo),
+      .o_eye_hi     (eye_hi)
   );
 
   // ==========================================================================
@@ -396,12 +396,12 @@ module tb_hsd_dll_ctl;
           code   = int'(step_code[p]);
           checks++;
           if (int'(data_code[p]) == code + 1 && target < 2 * code + 2) begin
-            fail($sformatf("lane %0d data code stepped up from %0d with target %0d", p, code,
-                           target));
+            fail($sformatf("lane %0d data code stepped up from %0d with target %0d", p, code, target
+                 ));
           end
           if (int'(data_code[p]) == code - 1 && target > 2 * code - 2) begin
-            fail($sformatf("lane %0d data code stepped down from %0d with target %0d", p, code,
-                           target));
+            fail($sformatf(
+                 "lane %0d data code stepped down from %0d with target %0d", p, code, target));
           end
         end
         step_code[p]  <= data_code[p];

@@ -35,25 +35,25 @@ module tb_hsd_lane_map;
   always #5 clk = !clk;
 
   hsd_lane_map u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_load           (load),
-    .i_tx_good        (tx_good),
-    .i_rx_good        (rx_good),
-    .o_tx_ok          (tx_ok),
-    .o_tx_half        (tx_half),
-    .o_rx_ok          (rx_ok),
-    .o_rx_half        (rx_half),
-    .o_tx_map         (tx_map),
-    .o_rx_map         (rx_map),
-    .i_tx_pattern     (tx_pattern),
-    .i_tx_logical     (tx_logical),
-    .i_tx_pattern_word(tx_pattern_word),
-    .o_phy_tx_word    (phy_tx_word),
-    .i_rx_word        (rx_word),
-    .i_rx_marker      (rx_marker),
-    .o_rx_logical     (rx_logical),
-    .o_rx_marker      (rx_logical_marker)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_load           (load),
+      .i_tx_good        (tx_good),
+      .i_rx_good        (rx_good),
+      .o_tx_ok          (tx_ok),
+      .o_tx_half        (tx_half),
+      .o_rx_ok          (rx_ok),
+      .o_rx_half        (rx_half),
+      .o_tx_map         (tx_map),
+      .o_rx_map         (rx_map),
+      .i_tx_pattern     (tx_pattern),
+      .i_tx_logical     (tx_logical),
+      .i_tx_pattern_word(tx_pattern_word),
+      .o_phy_tx_word    (phy_tx_word),
+      .i_rx_word        (rx_word),
+      .i_rx_marker      (rx_marker),
+      .o_rx_logical     (rx_logical),
+      .o_rx_marker      (rx_logical_marker)
   );
 
   // ==========================================================================

@@ -20,11 +20,11 @@
 module tb_hsd_ltsm;
   import hsd_pkg::*;
 
-  localparam int SIDES         = 2;
-  localparam int SWEEP_CYCLES  = NUM_CODES * (8 + 128);
-  localparam int ALIGN_CYCLES  = 4 * TBLOCK_WORDS + 40;
-  localparam int FRAME_CYCLES  = 60;
-  localparam int WATCHDOG      = 3_000_000;
+  localparam int SIDES = 2;
+  localparam int SWEEP_CYCLES = NUM_CODES * (8 + 128);
+  localparam int ALIGN_CYCLES = 4 * TBLOCK_WORDS + 40;
+  localparam int FRAME_CYCLES = 60;
+  localparam int WATCHDOG = 3_000_000;
 
   int unsigned error_count;
   int unsigned check_count;
@@ -38,165 +38,165 @@ module tb_hsd_ltsm;
   // --------------------------------------------------------------------------
   // Clock, reset and connections
   // --------------------------------------------------------------------------
-  logic        clk;
-  logic        rst_n            [SIDES];
-  logic        sb_tx_clk        [SIDES];
-  logic        sb_tx_data       [SIDES];
-  logic        sb_rx_clk        [SIDES];
-  logic        sb_rx_data       [SIDES];
+  logic                 clk;
+  logic                 rst_n            [SIDES];
+  logic                 sb_tx_clk        [SIDES];
+  logic                 sb_tx_data       [SIDES];
+  logic                 sb_rx_clk        [SIDES];
+  logic                 sb_rx_data       [SIDES];
 
-  logic        train_enable;
-  logic        sw_retrain       [SIDES];
-  logic [ 3:0] retrain_limit;
-  phy_mask_t   clk_good         [SIDES];
-  phy_mask_t   rx_valid         [SIDES];
+  logic                 train_enable;
+  logic                 sw_retrain       [SIDES];
+  logic           [3:0] retrain_limit;
+  phy_mask_t            clk_good         [SIDES];
+  phy_mask_t            rx_valid         [SIDES];
 
-  logic        treq_valid       [SIDES];
-  sb_payload_t treq_payload     [SIDES];
-  logic        treq_ready       [SIDES];
-  logic        trsp_valid       [SIDES];
-  sb_payload_t trsp_payload     [SIDES];
-  logic        treq_fail        [SIDES];
-  logic        tind_valid       [SIDES];
-  sb_payload_t tind_payload     [SIDES];
-  logic        tind_hello       [SIDES];
-  logic        tind_rsp_valid   [SIDES];
-  sb_payload_t tind_rsp_payload [SIDES];
-  logic        rreq_fail        [SIDES];
+  logic                 treq_valid       [SIDES];
+  sb_payload_t          treq_payload     [SIDES];
+  logic                 treq_ready       [SIDES];
+  logic                 trsp_valid       [SIDES];
+  sb_payload_t          trsp_payload     [SIDES];
+  logic                 treq_fail        [SIDES];
+  logic                 tind_valid       [SIDES];
+  sb_payload_t          tind_payload     [SIDES];
+  logic                 tind_hello       [SIDES];
+  logic                 tind_rsp_valid   [SIDES];
+  sb_payload_t          tind_rsp_payload [SIDES];
+  logic                 rreq_fail        [SIDES];
 
-  phy_mask_t   dll_lane_enable  [SIDES];
-  logic        dll_sweep_start  [SIDES];
-  logic        dll_sweep_done   [SIDES];
-  phy_mask_t   dll_lane_pass    [SIDES];
-  logic        dll_track_en     [SIDES];
-  logic        dll_retrain_req  [SIDES];
-  logic        align_search     [SIDES];
-  phy_mask_t   align_lane_enable[SIDES];
-  logic        align_done       [SIDES];
-  phy_mask_t   align_lane_ok    [SIDES];
-  logic        map_load         [SIDES];
-  phy_mask_t   map_tx_good      [SIDES];
-  phy_mask_t   map_rx_good      [SIDES];
-  logic        map_tx_ok        [SIDES];
-  logic        map_rx_ok        [SIDES];
-  logic        map_tx_half      [SIDES];
-  logic        map_rx_half      [SIDES];
-  tx_pattern_e tx_pattern       [SIDES];
-  logic        rx_framed        [SIDES];
-  logic        rx_lost_lock     [SIDES];
-  logic        rx_crc_burst     [SIDES];
-  logic        rp_timeout_burst [SIDES];
-  logic        rp_replay_all    [SIDES];
-  logic        pool_load        [SIDES];
-  pool_vec_t   partner_pool     [SIDES];
-  ltsm_state_e state            [SIDES];
-  logic        link_active      [SIDES];
-  logic        link_up          [SIDES];
-  logic        link_clear       [SIDES];
-  logic        evt_link_up      [SIDES];
-  logic        evt_link_down    [SIDES];
-  logic        evt_retrain      [SIDES];
-  logic        evt_train_fail   [SIDES];
-  logic        evt_lane_fail    [SIDES];
-  retrain_cause_e retrain_cause [SIDES];
-  logic        evt_sb_crc_err   [SIDES];
-  logic        evt_sb_retry     [SIDES];
-  logic        evt_sb_give_up   [SIDES];
+  phy_mask_t            dll_lane_enable  [SIDES];
+  logic                 dll_sweep_start  [SIDES];
+  logic                 dll_sweep_done   [SIDES];
+  phy_mask_t            dll_lane_pass    [SIDES];
+  logic                 dll_track_en     [SIDES];
+  logic                 dll_retrain_req  [SIDES];
+  logic                 align_search     [SIDES];
+  phy_mask_t            align_lane_enable[SIDES];
+  logic                 align_done       [SIDES];
+  phy_mask_t            align_lane_ok    [SIDES];
+  logic                 map_load         [SIDES];
+  phy_mask_t            map_tx_good      [SIDES];
+  phy_mask_t            map_rx_good      [SIDES];
+  logic                 map_tx_ok        [SIDES];
+  logic                 map_rx_ok        [SIDES];
+  logic                 map_tx_half      [SIDES];
+  logic                 map_rx_half      [SIDES];
+  tx_pattern_e          tx_pattern       [SIDES];
+  logic                 rx_framed        [SIDES];
+  logic                 rx_lost_lock     [SIDES];
+  logic                 rx_crc_burst     [SIDES];
+  logic                 rp_timeout_burst [SIDES];
+  logic                 rp_replay_all    [SIDES];
+  logic                 pool_load        [SIDES];
+  pool_vec_t            partner_pool     [SIDES];
+  ltsm_state_e          state            [SIDES];
+  logic                 link_active      [SIDES];
+  logic                 link_up          [SIDES];
+  logic                 link_clear       [SIDES];
+  logic                 evt_link_up      [SIDES];
+  logic                 evt_link_down    [SIDES];
+  logic                 evt_retrain      [SIDES];
+  logic                 evt_train_fail   [SIDES];
+  logic                 evt_lane_fail    [SIDES];
+  retrain_cause_e       retrain_cause    [SIDES];
+  logic                 evt_sb_crc_err   [SIDES];
+  logic                 evt_sb_retry     [SIDES];
+  logic                 evt_sb_give_up   [SIDES];
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     hsd_sb u_sb (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n[s]),
-      .o_sb_clk          (sb_tx_clk[s]),
-      .o_sb_data         (sb_tx_data[s]),
-      .i_sb_clk          (sb_rx_clk[s]),
-      .i_sb_data         (sb_rx_data[s]),
-      .i_timeout         (16'd4096),
-      .i_retry_limit     (4'd8),
-      .i_treq_valid      (treq_valid[s]),
-      .i_treq_payload    (treq_payload[s]),
-      .o_treq_ready      (treq_ready[s]),
-      .o_trsp_valid      (trsp_valid[s]),
-      .o_trsp_payload    (trsp_payload[s]),
-      .o_treq_fail       (treq_fail[s]),
-      .o_tind_valid      (tind_valid[s]),
-      .o_tind_payload    (tind_payload[s]),
-      .o_tind_hello      (tind_hello[s]),
-      .i_tind_rsp_valid  (tind_rsp_valid[s]),
-      .i_tind_rsp_payload(tind_rsp_payload[s]),
-      .i_rreq_valid      (1'b0),
-      .i_rreq_payload    ('0),
-      .o_rreq_ready      (),
-      .o_rrsp_valid      (),
-      .o_rrsp_payload    (),
-      .o_rreq_fail       (rreq_fail[s]),
-      .o_rind_valid      (),
-      .o_rind_payload    (),
-      .i_rind_rsp_valid  (1'b0),
-      .i_rind_rsp_payload('0),
-      .o_evt_crc_err     (evt_sb_crc_err[s]),
-      .o_evt_retry       (evt_sb_retry[s]),
-      .o_evt_give_up     (evt_sb_give_up[s])
+        .i_clk             (clk),
+        .i_rst_n           (rst_n[s]),
+        .o_sb_clk          (sb_tx_clk[s]),
+        .o_sb_data         (sb_tx_data[s]),
+        .i_sb_clk          (sb_rx_clk[s]),
+        .i_sb_data         (sb_rx_data[s]),
+        .i_timeout         (16'd4096),
+        .i_retry_limit     (4'd8),
+        .i_treq_valid      (treq_valid[s]),
+        .i_treq_payload    (treq_payload[s]),
+        .o_treq_ready      (treq_ready[s]),
+        .o_trsp_valid      (trsp_valid[s]),
+        .o_trsp_payload    (trsp_payload[s]),
+        .o_treq_fail       (treq_fail[s]),
+        .o_tind_valid      (tind_valid[s]),
+        .o_tind_payload    (tind_payload[s]),
+        .o_tind_hello      (tind_hello[s]),
+        .i_tind_rsp_valid  (tind_rsp_valid[s]),
+        .i_tind_rsp_payload(tind_rsp_payload[s]),
+        .i_rreq_valid      (1'b0),
+        .i_rreq_payload    ('0),
+        .o_rreq_ready      (),
+        .o_rrsp_valid      (),
+        .o_rrsp_payload    (),
+        .o_rreq_fail       (rreq_fail[s]),
+        .o_rind_valid      (),
+        .o_rind_payload    (),
+        .i_rind_rsp_valid  (1'b0),
+        .i_rind_rsp_payload('0),
+        .o_evt_crc_err     (evt_sb_crc_err[s]),
+        .o_evt_retry       (evt_sb_retry[s]),
+        .o_evt_give_up     (evt_sb_give_up[s])
     );
 
     hsd_ltsm u_ltsm (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n[s]),
-      .i_train_enable     (train_enable),
-      .i_sw_retrain       (sw_retrain[s]),
-      .i_retrain_limit    (retrain_limit),
-      .i_phy_clk_good     (clk_good[s]),
-      .i_phy_rx_valid     (rx_valid[s]),
-      .o_treq_valid       (treq_valid[s]),
-      .o_treq_payload     (treq_payload[s]),
-      .i_treq_ready       (treq_ready[s]),
-      .i_trsp_valid       (trsp_valid[s]),
-      .i_trsp_payload     (trsp_payload[s]),
-      .i_treq_fail        (treq_fail[s]),
-      .i_tind_valid       (tind_valid[s]),
-      .i_tind_payload     (tind_payload[s]),
-      .i_tind_hello       (tind_hello[s]),
-      .o_tind_rsp_valid   (tind_rsp_valid[s]),
-      .o_tind_rsp_payload (tind_rsp_payload[s]),
-      .i_rreq_fail        (rreq_fail[s]),
-      .o_dll_lane_enable  (dll_lane_enable[s]),
-      .o_dll_sweep_start  (dll_sweep_start[s]),
-      .i_dll_sweep_done   (dll_sweep_done[s]),
-      .i_dll_lane_pass    (dll_lane_pass[s]),
-      .o_dll_track_en     (dll_track_en[s]),
-      .i_dll_retrain_req  (dll_retrain_req[s]),
-      .o_align_search     (align_search[s]),
-      .o_align_lane_enable(align_lane_enable[s]),
-      .i_align_done       (align_done[s]),
-      .i_align_lane_ok    (align_lane_ok[s]),
-      .o_map_load         (map_load[s]),
-      .o_map_tx_good      (map_tx_good[s]),
-      .o_map_rx_good      (map_rx_good[s]),
-      .i_map_tx_ok        (map_tx_ok[s]),
-      .i_map_rx_ok        (map_rx_ok[s]),
-      .i_map_tx_half      (map_tx_half[s]),
-      .i_map_rx_half      (map_rx_half[s]),
-      .o_tx_pattern       (tx_pattern[s]),
-      .i_rx_framed        (rx_framed[s]),
-      .i_rx_lost_lock     (rx_lost_lock[s]),
-      .i_rx_crc_burst     (rx_crc_burst[s]),
-      .i_rp_timeout_burst (rp_timeout_burst[s]),
-      .o_rp_replay_all    (rp_replay_all[s]),
-      .o_pool_load        (pool_load[s]),
-      .o_partner_pool     (partner_pool[s]),
-      .o_state            (state[s]),
-      .o_link_active      (link_active[s]),
-      .o_link_up          (link_up[s]),
-      .o_link_clear       (link_clear[s]),
-      .o_evt_link_up      (evt_link_up[s]),
-      .o_evt_link_down    (evt_link_down[s]),
-      .o_evt_retrain      (evt_retrain[s]),
-      .o_evt_train_fail   (evt_train_fail[s]),
-      .o_evt_lane_fail    (evt_lane_fail[s]),
-      .o_retrain_cause    (retrain_cause[s])
+        .i_clk              (clk),
+        .i_rst_n            (rst_n[s]),
+        .i_train_enable     (train_enable),
+        .i_sw_retrain       (sw_retrain[s]),
+        .i_retrain_limit    (retrain_limit),
+        .i_phy_clk_good     (clk_good[s]),
+        .i_phy_rx_valid     (rx_valid[s]),
+        .o_treq_valid       (treq_valid[s]),
+        .o_treq_payload     (treq_payload[s]),
+        .i_treq_ready       (treq_ready[s]),
+        .i_trsp_valid       (trsp_valid[s]),
+        .i_trsp_payload     (trsp_payload[s]),
+        .i_treq_fail        (treq_fail[s]),
+        .i_tind_valid       (tind_valid[s]),
+        .i_tind_payload     (tind_payload[s]),
+        .i_tind_hello       (tind_hello[s]),
+        .o_tind_rsp_valid   (tind_rsp_valid[s]),
+        .o_tind_rsp_payload (tind_rsp_payload[s]),
+        .i_rreq_fail        (rreq_fail[s]),
+        .o_dll_lane_enable  (dll_lane_enable[s]),
+        .o_dll_sweep_start  (dll_sweep_start[s]),
+        .i_dll_sweep_done   (dll_sweep_done[s]),
+        .i_dll_lane_pass    (dll_lane_pass[s]),
+        .o_dll_track_en     (dll_track_en[s]),
+        .i_dll_retrain_req  (dll_retrain_req[s]),
+        .o_align_search     (align_search[s]),
+        .o_align_lane_enable(align_lane_enable[s]),
+        .i_align_done       (align_done[s]),
+        .i_align_lane_ok    (align_lane_ok[s]),
+        .o_map_load         (map_load[s]),
+        .o_map_tx_good      (map_tx_good[s]),
+        .o_map_rx_good      (map_rx_good[s]),
+        .i_map_tx_ok        (map_tx_ok[s]),
+        .i_map_rx_ok        (map_rx_ok[s]),
+        .i_map_tx_half      (map_tx_half[s]),
+        .i_map_rx_half      (map_rx_half[s]),
+        .o_tx_pattern       (tx_pattern[s]),
+        .i_rx_framed        (rx_framed[s]),
+        .i_rx_lost_lock     (rx_lost_lock[s]),
+        .i_rx_crc_burst     (rx_crc_burst[s]),
+        .i_rp_timeout_burst (rp_timeout_burst[s]),
+        .o_rp_replay_all    (rp_replay_all[s]),
+        .o_pool_load        (pool_load[s]),
+        .o_partner_pool     (partner_pool[s]),
+        .o_state            (state[s]),
+        .o_link_active      (link_active[s]),
+        .o_link_up          (link_up[s]),
+        .o_link_clear       (link_clear[s]),
+        .o_evt_link_up      (evt_link_up[s]),
+        .o_evt_link_down    (evt_link_down[s]),
+        .o_evt_retrain      (evt_retrain[s]),
+        .o_evt_train_fail   (evt_train_fail[s]),
+        .o_evt_lane_fail    (evt_lane_fail[s]),
+        .o_retrain_cause    (retrain_cause[s])
     );
   end
 
@@ -204,11 +204,11 @@ module tb_hsd_ltsm;
   // Sideband wire, optionally flipping one bit in some frames
   // --------------------------------------------------------------------------
   int corrupt_per_mille;
-  int wire_idle  [SIDES];
-  int wire_rises [SIDES];
-  bit wire_prev  [SIDES];
-  bit frame_bad  [SIDES];
-  int frame_bit  [SIDES];
+  int wire_idle[SIDES];
+  int wire_rises[SIDES];
+  bit wire_prev[SIDES];
+  bit frame_bad[SIDES];
+  int frame_bit[SIDES];
 
   always @(posedge clk) begin
     for (int d = 0; d < SIDES; d++) begin
@@ -237,10 +237,10 @@ module tb_hsd_ltsm;
   // --------------------------------------------------------------------------
   // Stand-ins for eye training, alignment and the lane map
   // --------------------------------------------------------------------------
-  phy_mask_t dead_lanes [SIDES];
-  bit        wrong_half [SIDES];
-  bit        sweep_hang [SIDES];
-  int        sweeps     [SIDES];
+  phy_mask_t dead_lanes[SIDES];
+  bit        wrong_half[SIDES];
+  bit        sweep_hang[SIDES];
+  int        sweeps    [SIDES];
 
   // The sweep needs the partner's PRBS for its whole length
   task automatic dll_model(input int s);
@@ -252,10 +252,11 @@ module tb_hsd_ltsm;
           @(posedge clk);
           if (!rst_n[s] || dll_sweep_start[s] || state[s] != LT_DLL_TRAIN) break;
           // A partner that has given up and restarted no longer owes PRBS
-          `CHECK(tx_pattern[1-s] == PAT_PRBS || state[1-s] == LT_RESET
-                 || state[1-s] == LT_SB_HELLO, $sformatf(
-                 "side %0d: sweep runs while the partner sends pattern %s", s,
-                 tx_pattern[1-s].name()));
+          `CHECK(
+              tx_pattern[1-s] == PAT_PRBS || state[1-s] == LT_RESET || state[1-s] == LT_SB_HELLO,
+              $sformatf(
+              "side %0d: sweep runs while the partner sends pattern %s", s, tx_pattern[1-s].name()
+              ));
         end
         if (rst_n[s] && state[s] == LT_DLL_TRAIN) begin
           dll_lane_pass[s]  <= dll_lane_enable[s] & ~dead_lanes[1-s];
@@ -281,8 +282,8 @@ module tb_hsd_ltsm;
           if (!rst_n[s] || state[s] != LT_ALIGN) break;
           if (tx_pattern[1-s] == PAT_TBLOCK) run++;
           else begin
-            `CHECK(run == 0, $sformatf("side %0d: partner left training blocks during alignment",
-                                       s));
+            `CHECK(run == 0, $sformatf("side %0d: partner left training blocks during alignment", s
+                   ));
             run = 0;
           end
         end
@@ -329,7 +330,7 @@ module tb_hsd_ltsm;
   end
 
   // The receiver frames once the partner has sent flits for a while
-  int flit_run [SIDES];
+  int flit_run[SIDES];
 
   always @(posedge clk) begin
     for (int s = 0; s < SIDES; s++) begin
@@ -342,15 +343,15 @@ module tb_hsd_ltsm;
   // --------------------------------------------------------------------------
   // Checks every cycle and event counts
   // --------------------------------------------------------------------------
-  int n_link_up    [SIDES];
-  int n_link_down  [SIDES];
-  int n_clear      [SIDES];
-  int n_retrain    [SIDES];
-  int n_train_fail [SIDES];
-  int n_lane_fail  [SIDES];
-  int n_replay     [SIDES];
-  int n_pool_load  [SIDES];
-  bit up_prev      [SIDES];
+  int n_link_up   [SIDES];
+  int n_link_down [SIDES];
+  int n_clear     [SIDES];
+  int n_retrain   [SIDES];
+  int n_train_fail[SIDES];
+  int n_lane_fail [SIDES];
+  int n_replay    [SIDES];
+  int n_pool_load [SIDES];
+  bit up_prev     [SIDES];
 
   function automatic tx_pattern_e pattern_of(input ltsm_state_e st);
     case (st)
@@ -362,7 +363,7 @@ module tb_hsd_ltsm;
   endfunction
 
   bit          debug;
-  ltsm_state_e state_prev [SIDES];
+  ltsm_state_e state_prev[SIDES];
 
   always @(posedge clk) begin
     cycle++;
@@ -378,15 +379,19 @@ module tb_hsd_ltsm;
                "side %0d: pattern %s in state %s", s, tx_pattern[s].name(), state[s].name()));
         `CHECK(link_active[s] == (state[s] == LT_ACTIVE), $sformatf(
                "side %0d: link active %0b in state %s", s, link_active[s], state[s].name()));
-        `CHECK(dll_track_en[s] == link_active[s], $sformatf("side %0d: tracking %0b", s,
-                                                            dll_track_en[s]));
+        `CHECK(dll_track_en[s] == link_active[s], $sformatf(
+               "side %0d: tracking %0b", s, dll_track_en[s]));
         `CHECK(!link_active[s] || link_up[s], $sformatf("side %0d: active without link", s));
         `CHECK((up_prev[s] && !link_up[s]) == link_clear[s], $sformatf(
-               "side %0d: link clear %0b as link up goes %0b to %0b", s, link_clear[s],
-               up_prev[s], link_up[s]));
+               "side %0d: link clear %0b as link up goes %0b to %0b",
+               s,
+               link_clear[s],
+               up_prev[s],
+               link_up[s]
+               ));
         if (pool_load[s]) begin
-          `CHECK(partner_pool[s] == default_pools(), $sformatf("side %0d: partner pools %p", s,
-                                                               partner_pool[s]));
+          `CHECK(partner_pool[s] == default_pools(), $sformatf(
+                 "side %0d: partner pools %p", s, partner_pool[s]));
         end
         if (evt_link_up[s]) n_link_up[s]++;
         if (evt_link_down[s]) n_link_down[s]++;
@@ -406,14 +411,14 @@ module tb_hsd_ltsm;
   // --------------------------------------------------------------------------
   // Sequences
   // --------------------------------------------------------------------------
-  int base_link_up    [SIDES];
-  int base_link_down  [SIDES];
-  int base_clear      [SIDES];
-  int base_retrain    [SIDES];
-  int base_train_fail [SIDES];
-  int base_lane_fail  [SIDES];
-  int base_replay     [SIDES];
-  int base_pool_load  [SIDES];
+  int base_link_up   [SIDES];
+  int base_link_down [SIDES];
+  int base_clear     [SIDES];
+  int base_retrain   [SIDES];
+  int base_train_fail[SIDES];
+  int base_lane_fail [SIDES];
+  int base_replay    [SIDES];
+  int base_pool_load [SIDES];
 
   function automatic void snapshot();
     for (int s = 0; s < SIDES; s++) begin
@@ -434,8 +439,8 @@ module tb_hsd_ltsm;
     start = cycle;
     while (!(link_active[0] && link_active[1]) && (cycle - start < limit)) @(posedge clk);
     taken = cycle - start;
-    `CHECK(link_active[0] && link_active[1], $sformatf("%s: not active after %0d cycles", phase,
-                                                       taken));
+    `CHECK(link_active[0] && link_active[1], $sformatf(
+           "%s: not active after %0d cycles", phase, taken));
     $display("RESULT %s active after %0d cycles", phase, taken);
     // Let the event counters see the last cycle
     repeat (2) @(posedge clk);
@@ -463,26 +468,44 @@ module tb_hsd_ltsm;
   endtask
 
   function automatic void expect_counts(input string phase, input int s, input int link_up_n,
-                                        input int clear_n, input int retrain_n,
-                                        input int replay_n, input int pool_n);
+                                        input int clear_n, input int retrain_n, input int replay_n,
+                                        input int pool_n);
     `CHECK(n_link_up[s] - base_link_up[s] == link_up_n, $sformatf(
-           "%s: side %0d link-up events %0d, expected %0d", phase, s,
-           n_link_up[s] - base_link_up[s], link_up_n));
-    `CHECK(n_clear[s] - base_clear[s] == clear_n, $sformatf(
-           "%s: side %0d link clears %0d, expected %0d", phase, s, n_clear[s] - base_clear[s],
-           clear_n));
+           "%s: side %0d link-up events %0d, expected %0d",
+           phase,
+           s,
+           n_link_up[s] - base_link_up[s],
+           link_up_n
+           ));
+    `CHECK(
+        n_clear[s] - base_clear[s] == clear_n, $sformatf(
+        "%s: side %0d link clears %0d, expected %0d", phase, s, n_clear[s] - base_clear[s], clear_n
+        ));
     `CHECK(n_link_down[s] - base_link_down[s] == clear_n, $sformatf(
-           "%s: side %0d link-down events %0d, expected %0d", phase, s,
-           n_link_down[s] - base_link_down[s], clear_n));
+           "%s: side %0d link-down events %0d, expected %0d",
+           phase,
+           s,
+           n_link_down[s] - base_link_down[s],
+           clear_n
+           ));
     `CHECK(n_retrain[s] - base_retrain[s] == retrain_n, $sformatf(
-           "%s: side %0d retrains %0d, expected %0d", phase, s, n_retrain[s] - base_retrain[s],
-           retrain_n));
-    `CHECK(n_replay[s] - base_replay[s] == replay_n, $sformatf(
-           "%s: side %0d replays %0d, expected %0d", phase, s, n_replay[s] - base_replay[s],
-           replay_n));
+           "%s: side %0d retrains %0d, expected %0d",
+           phase,
+           s,
+           n_retrain[s] - base_retrain[s],
+           retrain_n
+           ));
+    `CHECK(
+        n_replay[s] - base_replay[s] == replay_n, $sformatf(
+        "%s: side %0d replays %0d, expected %0d", phase, s, n_replay[s] - base_replay[s], replay_n
+        ));
     `CHECK(n_pool_load[s] - base_pool_load[s] == pool_n, $sformatf(
-           "%s: side %0d pool loads %0d, expected %0d", phase, s,
-           n_pool_load[s] - base_pool_load[s], pool_n));
+           "%s: side %0d pool loads %0d, expected %0d",
+           phase,
+           s,
+           n_pool_load[s] - base_pool_load[s],
+           pool_n
+           ));
   endfunction
 
   int per_mille;
@@ -537,9 +560,10 @@ module tb_hsd_ltsm;
     wait_active(train_limit, "initial", taken);
     for (int s = 0; s < SIDES; s++) expect_counts("initial", s, 1, 0, 0, 0, 1);
     for (int s = 0; s < SIDES; s++) begin
-      `CHECK(retrain_cause[s] == RC_NONE, $sformatf("side %0d: retrain cause %s before any retrain",
-                                                   s, retrain_cause[s].name()));
-      `CHECK(n_lane_fail[s] == base_lane_fail[s], $sformatf("side %0d: lane failure with every lane good", s));
+      `CHECK(retrain_cause[s] == RC_NONE, $sformatf(
+             "side %0d: retrain cause %s before any retrain", s, retrain_cause[s].name()));
+      `CHECK(n_lane_fail[s] == base_lane_fail[s], $sformatf(
+             "side %0d: lane failure with every lane good", s));
     end
     hold_active(3000);
 
@@ -561,7 +585,8 @@ module tb_hsd_ltsm;
     `CHECK(retrain_cause[0] == RC_PARTNER && retrain_cause[1] == RC_CRC_BURST, $sformatf(
            "crc burst: causes %s and %s", retrain_cause[0].name(), retrain_cause[1].name()));
     for (int s = 0; s < SIDES; s++) begin
-      `CHECK(n_lane_fail[s] == base_lane_fail[s], $sformatf("side %0d: lane failure in a retrain with every lane good", s));
+      `CHECK(n_lane_fail[s] == base_lane_fail[s], $sformatf(
+             "side %0d: lane failure in a retrain with every lane good", s));
     end
     hold_active(2000);
 
@@ -577,8 +602,10 @@ module tb_hsd_ltsm;
     `CHECK(retrain_cause[0] == RC_EYE_EDGE && retrain_cause[1] == RC_PARTNER, $sformatf(
            "lane repair: causes %s and %s", retrain_cause[0].name(), retrain_cause[1].name()));
     for (int s = 0; s < SIDES; s++) begin
-      `CHECK(n_lane_fail[s] - base_lane_fail[s] == 1, $sformatf("side %0d: %0d lane failure events at the repair",
-                                                                s, n_lane_fail[s] - base_lane_fail[s]));
+      `CHECK(
+          n_lane_fail[s] - base_lane_fail[s] == 1, $sformatf(
+          "side %0d: %0d lane failure events at the repair", s, n_lane_fail[s] - base_lane_fail[s]
+          ));
     end
     hold_active(2000);
 
@@ -598,18 +625,21 @@ module tb_hsd_ltsm;
            && (cycle < WATCHDOG - 100_000)) begin
       @(posedge clk);
     end
-    `CHECK(n_train_fail[0] - base_train_fail[0] + n_train_fail[1] - base_train_fail[1]
-           >= int'(retrain_limit), "failing retrain: too few training failures");
+    `CHECK(
+        n_train_fail[0] - base_train_fail[0] + n_train_fail[1] - base_train_fail[1]
+           >= int'(retrain_limit),
+        "failing retrain: too few training failures");
     $display("RESULT failing retrain: failures A=%0d B=%0d, link down at cycle %0d",
              n_train_fail[0] - base_train_fail[0], n_train_fail[1] - base_train_fail[1], cycle);
     sweep_hang[0] = 1'b0;
     wait_active(2 * train_limit, "after link-down", taken);
     for (int s = 0; s < SIDES; s++) begin
-      `CHECK(n_clear[s] - base_clear[s] == 1, $sformatf("failing retrain: side %0d cleared %0d times",
-                                                       s, n_clear[s] - base_clear[s]));
-      `CHECK(n_pool_load[s] - base_pool_load[s] == 1, $sformatf(
-             "failing retrain: side %0d pools loaded %0d times", s,
-             n_pool_load[s] - base_pool_load[s]));
+      `CHECK(n_clear[s] - base_clear[s] == 1, $sformatf(
+             "failing retrain: side %0d cleared %0d times", s, n_clear[s] - base_clear[s]));
+      `CHECK(
+          n_pool_load[s] - base_pool_load[s] == 1, $sformatf(
+          "failing retrain: side %0d pools loaded %0d times", s, n_pool_load[s] - base_pool_load[s]
+          ));
     end
     hold_active(2000);
 
@@ -628,15 +658,20 @@ module tb_hsd_ltsm;
       while (!(n_clear[0] > base_clear[0] && n_clear[1] > base_clear[1])
              && (cycle < WATCHDOG - 100_000)) begin
         @(posedge clk);
-        `CHECK(!link_active[0] && !link_active[1], $sformatf("%s: link active with a fault",
-                                                             phase));
+        `CHECK(!link_active[0] && !link_active[1], $sformatf("%s: link active with a fault", phase
+               ));
       end
       // A side restarted by the partner's new hello does not count a failure,
       // so only the side that gives first is sure to reach the limit.
-      `CHECK(n_train_fail[0] - base_train_fail[0] >= int'(retrain_limit)
-             || n_train_fail[1] - base_train_fail[1] >= int'(retrain_limit), $sformatf(
-             "%s: failures A=%0d B=%0d", phase, n_train_fail[0] - base_train_fail[0],
-             n_train_fail[1] - base_train_fail[1]));
+      `CHECK(
+          n_train_fail[0] - base_train_fail[0] >= int'(retrain_limit)
+             || n_train_fail[1] - base_train_fail[1] >= int'(retrain_limit),
+          $sformatf(
+          "%s: failures A=%0d B=%0d",
+          phase,
+          n_train_fail[0] - base_train_fail[0],
+          n_train_fail[1] - base_train_fail[1]
+          ));
       dead_lanes[1] = '0;
       wrong_half[1] = 1'b0;
       wait_active(2 * train_limit, phase, taken);

@@ -5,11 +5,11 @@
 module tb_hsd_msg;
   import hsd_pkg::*;
 
-  localparam int unsigned NCLS        = 4;
-  localparam int unsigned NCRED       = 5;
-  localparam int unsigned IQ_DEPTH    = 8;
-  localparam int unsigned CHAN_DELAY  = 12;
-  localparam int unsigned RET_DELAY   = 10;
+  localparam int unsigned NCLS = 4;
+  localparam int unsigned NCRED = 5;
+  localparam int unsigned IQ_DEPTH = 8;
+  localparam int unsigned CHAN_DELAY = 12;
+  localparam int unsigned RET_DELAY = 10;
   localparam longint unsigned WATCHDOG = 400_000;
 
   // ==========================================================================
@@ -18,7 +18,7 @@ module tb_hsd_msg;
 
   logic clk = 1'b0;
   logic rst_n;
-  logic rst_side_n [2];
+  logic rst_side_n  [2];
   logic link_up;
   logic link_active;
   logic link_clear;
@@ -29,82 +29,82 @@ module tb_hsd_msg;
   // Two units
   // ==========================================================================
 
-  logic                             msg_tx_valid [2];
-  logic [1:0]                       msg_tx_class [2];
-  logic [511:0]                     msg_tx_data  [2];
-  logic [3:0]                       msg_tx_credit[2];
-  logic                             msg_rx_valid [2];
-  logic [1:0]                       msg_rx_class [2];
-  logic [511:0]                     msg_rx_data  [2];
-  logic [3:0]                       msg_rx_credit[2];
-  logic                             st_tx_tvalid [2];
-  logic                             st_tx_tready [2];
-  logic [511:0]                     st_tx_tdata  [2];
-  logic [63:0]                      st_tx_tkeep  [2];
-  logic                             st_tx_tlast  [2];
-  logic                             st_rx_tvalid [2];
-  logic                             st_rx_tready [2];
-  logic [511:0]                     st_rx_tdata  [2];
-  logic [63:0]                      st_rx_tkeep  [2];
-  logic                             st_rx_tlast  [2];
-  logic [1:0]                       egr_valid    [2];
-  logic [1:0]                       egr_more     [2];
-  logic [1:0][2:0]                  egr_count    [2];
-  chunk_t [1:0]                     egr_slots    [2];
-  logic [1:0]                       egr_take     [2];
-  logic                             egr_short    [2];
-  logic                             ing_valid    [2];
-  chunk_tag_e                       ing_tag      [2];
-  logic                             ing_short    [2];
-  chunk_t                           ing_chunk    [2];
-  logic [4:0]                       cred_req_valid[2];
-  logic [4:0][CRED_REQ_W-1:0]       cred_req_slots[2];
-  logic [4:0]                       cred_gnt     [2];
-  logic [4:0][CRED_RET_W-1:0]       cred_ret     [2];
-  logic                             evt_msg_disc [2];
-  logic                             evt_st_disc  [2];
+  logic                               msg_tx_valid  [2];
+  logic       [  1:0]                 msg_tx_class  [2];
+  logic       [511:0]                 msg_tx_data   [2];
+  logic       [  3:0]                 msg_tx_credit [2];
+  logic                               msg_rx_valid  [2];
+  logic       [  1:0]                 msg_rx_class  [2];
+  logic       [511:0]                 msg_rx_data   [2];
+  logic       [  3:0]                 msg_rx_credit [2];
+  logic                               st_tx_tvalid  [2];
+  logic                               st_tx_tready  [2];
+  logic       [511:0]                 st_tx_tdata   [2];
+  logic       [ 63:0]                 st_tx_tkeep   [2];
+  logic                               st_tx_tlast   [2];
+  logic                               st_rx_tvalid  [2];
+  logic                               st_rx_tready  [2];
+  logic       [511:0]                 st_rx_tdata   [2];
+  logic       [ 63:0]                 st_rx_tkeep   [2];
+  logic                               st_rx_tlast   [2];
+  logic       [  1:0]                 egr_valid     [2];
+  logic       [  1:0]                 egr_more      [2];
+  logic       [  1:0][           2:0] egr_count     [2];
+  chunk_t     [  1:0]                 egr_slots     [2];
+  logic       [  1:0]                 egr_take      [2];
+  logic                               egr_short     [2];
+  logic                               ing_valid     [2];
+  chunk_tag_e                         ing_tag       [2];
+  logic                               ing_short     [2];
+  chunk_t                             ing_chunk     [2];
+  logic       [  4:0]                 cred_req_valid[2];
+  logic       [  4:0][CRED_REQ_W-1:0] cred_req_slots[2];
+  logic       [  4:0]                 cred_gnt      [2];
+  logic       [  4:0][CRED_RET_W-1:0] cred_ret      [2];
+  logic                               evt_msg_disc  [2];
+  logic                               evt_st_disc   [2];
 
   for (genvar s = 0; s < 2; s++) begin : g_side
     hsd_msg u_dut (
-      .i_clk               (clk),
-      .i_rst_n             (rst_side_n[s]),
-      .i_msg_tx_valid      (msg_tx_valid[s]),
-      .i_msg_tx_class      (msg_tx_class[s]),
-      .i_msg_tx_data       (msg_tx_data[s]),
-      .o_msg_tx_credit     (msg_tx_credit[s]),
-      .o_msg_rx_valid      (msg_rx_valid[s]),
-      .o_msg_rx_class      (msg_rx_class[s]),
-      .o_msg_rx_data       (msg_rx_data[s]),
-      .i_msg_rx_credit     (msg_rx_credit[s]),
-      .i_st_tx_tvalid      (st_tx_tvalid[s]),
-      .o_st_tx_tready      (st_tx_tready[s]),
-      .i_st_tx_tdata       (st_tx_tdata[s]),
-      .i_st_tx_tkeep       (st_tx_tkeep[s]),
-      .i_st_tx_tlast       (st_tx_tlast[s]),
-      .o_st_rx_tvalid      (st_rx_tvalid[s]),
-      .i_st_rx_tready      (st_rx_tready[s]),
-      .o_st_rx_tdata       (st_rx_tdata[s]),
-      .o_st_rx_tkeep       (st_rx_tkeep[s]),
-      .o_st_rx_tlast       (st_rx_tlast[s]),
-      .i_link_up           (link_up),
-      .i_link_active       (link_active),
-      .i_link_clear        (link_clear),
-      .o_egr_valid         (egr_valid[s]),
-      .o_egr_more          (egr_more[s]),
-      .o_egr_count         (egr_count[s]),
-      .o_egr_slots         (egr_slots[s]),
-      .i_egr_take          (egr_take[s]),
-      .i_egr_short         (egr_short[s]),
-      .i_ing_valid         (ing_valid[s]),
-      .i_ing_tag           (ing_tag[s]),
-      .i_ing_short         (ing_short[s]),
-      .i_ing_chunk         (ing_chunk[s]),
-      .o_cred_req_valid    (cred_req_valid[s]),
-      .o_cred_req_slots    (cred_req_slots[s]),
-      .i_cred_gnt          (cred_gnt[s]),
-      .o_cred_ret          (cred_ret[s]),
-      .o_evt_msg_discard   (evt_msg_disc[s]),
-      .o_evt_stream_discard(evt_st_disc[s])
+        .i_clk               (clk),
+        .i_rst_n             (rst_side_n[s]),
+        .i_msg_tx_valid      (msg_tx_valid[s]),
+        .i_msg_tx_class      (msg_tx_class[s]),
+        .i_msg_tx_data       (msg_tx_data[s]),
+        .o_msg_tx_credit     (msg_tx_credit[s]),
+        .o_msg_rx_valid      (msg_rx_valid[s]),
+        .o_msg_rx_class      (msg_rx_class[s]),
+        .o_msg_rx_data       (msg_rx_data[s]),
+        .i_msg_rx_credit     (msg_rx_credit[s]),
+        .i_st_tx_tvalid      (st_tx_tvalid[s]),
+        .o_st_tx_tready      (st_tx_tready[s]),
+        .i_st_tx_tdata       (st_tx_tdata[s]),
+        .i_st_tx_tkeep       (st_tx_tkeep[s]),
+        .i_st_tx_tlast       (st_tx_tlast[s]),
+        .o_st_rx_tvalid      (st_rx_tvalid[s]),
+        .i_st_rx_tready      (st_rx_tready[s]),
+        .o_st_rx_tdata       (st_rx_tdata[s]),
+        .o_st_rx_tkeep       (st_rx_tkeep[s]),
+        .o_st_rx_tlast       (st_rx_tlast[s]),
+        .i_link_up           (link_up),
+        .i_link_active       (link_active),
+        .i_link_clear        (link_clear),
+        .o_egr_valid         (egr_valid[s]),
+        .o_egr_more          (egr_more[s]),
+        .o_egr_count         (egr_count[s]),
+        .o_egr_slots         (egr_slots[s]),
+        .i_egr_take          (egr_take[s]),
+        .i_egr_short         (egr_short[s]),
+        .i_ing_valid         (ing_valid[s]),
+        .i_ing_tag           (ing_tag[s]),
+        .i_ing_short         (ing_short[s]),
+        .i_ing_chunk         (ing_chunk[s]),
+        .o_cred_req_valid    (cred_req_valid[s]),
+        .o_cred_req_slots    (cred_req_slots[s]),
+        .i_cred_gnt          (cred_gnt[s]),
+        .o_cred_ret          (cred_ret[s]),
+        .o_evt_msg_discard   (evt_msg_disc[s]),
+        .o_evt_stream_discard(evt_st_disc[s])
     );
   end
 
@@ -112,32 +112,32 @@ module tb_hsd_msg;
   // Test settings
   // ==========================================================================
 
-  int unsigned cycles       = 20_000;
-  int unsigned msg_pct      = 40;
-  int unsigned st_pct       = 70;
-  int unsigned keep_pct     = 20;
-  int unsigned max_frame    = 40;
-  int unsigned take_pct     = 80;
-  int unsigned rready_pct   = 80;
-  int unsigned fab_credits  = 6;
-  int unsigned block_class  = 4;
-  int unsigned retrain_pct10 = 0;
-  int unsigned down_pct10   = 0;
-  int unsigned reset_pct10  = 0;
-  bit          reset_one    = 1'b0;
-  bit          rate_msg     = 1'b0;
-  bit          rate_st      = 1'b0;
-  bit          expect_loss  = 1'b0;
-  bit          msg_on;
-  bit          st_on;
+  int unsigned     cycles = 20_000;
+  int unsigned     msg_pct = 40;
+  int unsigned     st_pct = 70;
+  int unsigned     keep_pct = 20;
+  int unsigned     max_frame = 40;
+  int unsigned     take_pct = 80;
+  int unsigned     rready_pct = 80;
+  int unsigned     fab_credits = 6;
+  int unsigned     block_class = 4;
+  int unsigned     retrain_pct10 = 0;
+  int unsigned     down_pct10 = 0;
+  int unsigned     reset_pct10 = 0;
+  bit              reset_one = 1'b0;
+  bit              rate_msg = 1'b0;
+  bit              rate_st = 1'b0;
+  bit              expect_loss = 1'b0;
+  bit              msg_on;
+  bit              st_on;
 
-  bit          stop         = 1'b0;
-  int unsigned max_latency  = 0;
-  int unsigned sparse_class = 4;
+  bit              stop = 1'b0;
+  int unsigned     max_latency = 0;
+  int unsigned     sparse_class = 4;
   longint unsigned max_latency_seen = 0;
-  int unsigned errors       = 0;
-  int unsigned checks       = 0;
-  longint unsigned cycle    = 0;
+  int unsigned     errors = 0;
+  int unsigned     checks = 0;
+  longint unsigned cycle = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -162,33 +162,34 @@ module tb_hsd_msg;
   } beat_t_;
 
   typedef struct {
-    int unsigned  id;
-    int unsigned  epoch;
-    beat_t_       beats[$];
+    int unsigned id;
+    int unsigned epoch;
+    beat_t_      beats[$];
   } frame_t;
 
-  exp_msg_t    exp_msg  [2][NCLS][$];
-  frame_t      exp_frame[2][$];
-  int unsigned msg_id   [2][NCLS];
-  int unsigned frame_id [2];
-  int unsigned epoch    = 0;
-  bit          loss_ok  = 1'b0;
+  exp_msg_t    exp_msg        [2] [NCLS] [$];
+  frame_t      exp_frame      [2] [   $];
+  int unsigned msg_id         [2] [NCLS];
+  int unsigned frame_id       [2];
+  int unsigned epoch = 0;
+  bit          loss_ok = 1'b0;
 
-  int unsigned msg_sent[2];
-  int unsigned msg_rcvd[2];
-  int unsigned msg_lost[2];
-  int unsigned beat_sent[2];
-  int unsigned beat_rcvd[2];
-  int unsigned beat_lost[2];
-  int unsigned frames_rcvd[2];
-  int unsigned aborts[2];
-  int unsigned disc_msg[2];
-  int unsigned disc_st[2];
-  int unsigned rcvd_by_class[2][NCLS];
+  int unsigned msg_sent       [2];
+  int unsigned msg_rcvd       [2];
+  int unsigned msg_lost       [2];
+  int unsigned beat_sent      [2];
+  int unsigned beat_rcvd      [2];
+  int unsigned beat_lost      [2];
+  int unsigned frames_rcvd    [2];
+  int unsigned aborts         [2];
+  int unsigned disc_msg       [2];
+  int unsigned disc_st        [2];
+  int unsigned rcvd_by_class  [2] [NCLS];
 
   function automatic logic [511:0] make_msg(int unsigned side, int unsigned cls, int unsigned id);
     logic [511:0] d;
-    for (int w = 0; w < 16; w++) d[32*w+:32] = (id * 32'h9E37_79B9) ^ (w * 32'h85EB_CA6B) ^ (cls << 28) ^ side;
+    for (int w = 0; w < 16; w++)
+    d[32*w+:32] = (id * 32'h9E37_79B9) ^ (w * 32'h85EB_CA6B) ^ (cls << 28) ^ side;
     d[31:0]  = id;
     d[39:32] = 8'(cls);
     d[47:40] = 8'(side);
@@ -197,7 +198,8 @@ module tb_hsd_msg;
 
   function automatic logic [511:0] make_beat(int unsigned side, int unsigned fid, int unsigned idx);
     logic [511:0] d;
-    for (int w = 0; w < 16; w++) d[32*w+:32] = (fid * 32'h7FEB_352D) ^ (idx * 32'h846C_A68B) ^ (w << 24) ^ side;
+    for (int w = 0; w < 16; w++)
+    d[32*w+:32] = (fid * 32'h7FEB_352D) ^ (idx * 32'h846C_A68B) ^ (w << 24) ^ side;
     d[31:0]  = fid;
     d[47:32] = 16'(idx);
     d[55:48] = 8'(side);
@@ -208,33 +210,35 @@ module tb_hsd_msg;
   // Message fabric, transmit side
   // ==========================================================================
 
-  int unsigned fab_tx_cred[2][NCLS];
-  int unsigned fab_tx_got [2][NCLS];
-  longint unsigned up_cycle[2];
-  bit          up_check [2];
+  int unsigned     fab_tx_cred[2] [NCLS];
+  int unsigned     fab_tx_got [2] [NCLS];
+  longint unsigned up_cycle   [2];
+  bit              up_check   [2];
 
   task automatic drive_msg_tx(int unsigned s);
     msg_tx_valid[s] = 1'b0;
     for (int c = 0; c < NCLS; c++) begin
       if (msg_tx_credit[s][c]) begin
-        if (!link_active) fail($sformatf("side %0d class %0d ingress credit while link not active", s, c));
+        if (!link_active)
+          fail($sformatf("side %0d class %0d ingress credit while link not active", s, c));
         fab_tx_cred[s][c]++;
         fab_tx_got[s][c]++;
-        if (fab_tx_cred[s][c] > IQ_DEPTH) fail($sformatf("side %0d class %0d holds more than %0d credits", s, c, IQ_DEPTH));
+        if (fab_tx_cred[s][c] > IQ_DEPTH)
+          fail($sformatf("side %0d class %0d holds more than %0d credits", s, c, IQ_DEPTH));
       end
     end
     if (!stop && (($urandom % 100) < msg_pct)) begin
       int unsigned c;
       int unsigned first;
       // Random class among those holding a credit
-      bit   have;
+      bit have;
       first = $urandom % NCLS;
       c     = first;
       have  = 1'b0;
       for (int i = 0; i < NCLS; i++) begin
         // A sparse class sends one message in fifty of its turns
         if ((first + i) % NCLS == sparse_class && ($urandom % 50) != 0) continue;
-        if (fab_tx_cred[s][(first + i) % NCLS] != 0) begin
+        if (fab_tx_cred[s][(first+i)%NCLS] != 0) begin
           c    = (first + i) % NCLS;
           have = 1'b1;
           break;
@@ -243,9 +247,9 @@ module tb_hsd_msg;
       if (have) begin
         exp_msg_t e;
         fab_tx_cred[s][c]--;
-        e.data          = make_msg(s, c, msg_id[s][c]++);
-        e.epoch         = epoch;
-        e.sent          = cycle;
+        e.data  = make_msg(s, c, msg_id[s][c]++);
+        e.epoch = epoch;
+        e.sent  = cycle;
         exp_msg[1-s][c].push_back(e);
         msg_tx_valid[s] = 1'b1;
         msg_tx_class[s] = 2'(c);
@@ -259,9 +263,9 @@ module tb_hsd_msg;
   // Message fabric, receive side
   // ==========================================================================
 
-  int unsigned fab_rx_held[2][NCLS];
-  longint unsigned fab_ret_time[2][NCLS][$];
-  bit          block_on = 1'b0;
+  int unsigned     fab_rx_held     [2][NCLS];
+  longint unsigned fab_ret_time    [2][NCLS] [$];
+  bit              block_on = 1'b0;
 
   task automatic check_msg_rx(int unsigned s);
     msg_rx_credit[s] = '0;
@@ -269,13 +273,16 @@ module tb_hsd_msg;
       int unsigned c;
       bit found;
       c = msg_rx_class[s];
-      if (fab_rx_held[s][c] == 0) fail($sformatf("side %0d class %0d delivered without a fabric credit", s, c));
+      if (fab_rx_held[s][c] == 0)
+        fail($sformatf("side %0d class %0d delivered without a fabric credit", s, c));
       else fab_rx_held[s][c]--;
       fab_ret_time[s][c].push_back(cycle + 1 + ($urandom % 20));
       checks++;
       msg_rcvd[s]++;
       rcvd_by_class[s][c]++;
-      if (msg_rx_data[s][39:32] != 8'(c)) fail($sformatf("side %0d message of class %0d delivered as class %0d", s, msg_rx_data[s][39:32], c));
+      if (msg_rx_data[s][39:32] != 8'(c))
+        fail($sformatf(
+             "side %0d message of class %0d delivered as class %0d", s, msg_rx_data[s][39:32], c));
       found = 1'b0;
       while (exp_msg[s][c].size() != 0) begin
         exp_msg_t e;
@@ -284,18 +291,31 @@ module tb_hsd_msg;
           found = 1'b1;
           if (cycle - e.sent > max_latency_seen) max_latency_seen = cycle - e.sent;
           if (max_latency != 0 && cycle - e.sent > max_latency) begin
-            fail($sformatf("side %0d class %0d message id %0d took %0d cycles", s, c, e.data[31:0], cycle - e.sent));
+            fail($sformatf(
+                 "side %0d class %0d message id %0d took %0d cycles",
+                 s,
+                 c,
+                 e.data[31:0],
+                 cycle - e.sent
+                 ));
           end
           break;
         end
         if (!loss_ok || e.epoch >= epoch) begin
-          fail($sformatf("side %0d class %0d expected message id %0d, got id %0d", s, c, e.data[31:0], msg_rx_data[s][31:0]));
+          fail($sformatf(
+               "side %0d class %0d expected message id %0d, got id %0d",
+               s,
+               c,
+               e.data[31:0],
+               msg_rx_data[s][31:0]
+               ));
           found = 1'b1;
           break;
         end
         msg_lost[s]++;
       end
-      if (!found) fail($sformatf("side %0d class %0d unexpected message id %0d", s, c, msg_rx_data[s][31:0]));
+      if (!found)
+        fail($sformatf("side %0d class %0d unexpected message id %0d", s, c, msg_rx_data[s][31:0]));
     end
     for (int c = 0; c < NCLS; c++) begin
       if (block_on && c == block_class) continue;
@@ -345,12 +365,12 @@ module tb_hsd_msg;
     if (stop && !in_frame[s]) return;
     if (($urandom % 100) >= st_pct) return;
     if (!in_frame[s]) begin
-      in_frame[s]           = 1'b1;
-      cur_frame[s].id       = frame_id[s]++;
-      cur_frame[s].epoch    = epoch;
-      cur_frame[s].beats    = {};
-      cur_len[s]            = 1 + ($urandom % max_frame);
-      cur_idx[s]            = 0;
+      in_frame[s]        = 1'b1;
+      cur_frame[s].id    = frame_id[s]++;
+      cur_frame[s].epoch = epoch;
+      cur_frame[s].beats = {};
+      cur_len[s]         = 1 + ($urandom % max_frame);
+      cur_idx[s]         = 0;
       exp_frame[1-s].push_back(cur_frame[s]);
     end
     st_tx_tvalid[s] = 1'b1;
@@ -367,7 +387,7 @@ module tb_hsd_msg;
   // Stream sink
   // ==========================================================================
 
-  beat_t_      rx_beats[2][$];
+  beat_t_      rx_beats     [2] [$];
   int unsigned st_epoch_seen[2];
 
   function automatic void end_rx_frame(int unsigned s);
@@ -395,14 +415,22 @@ module tb_hsd_msg;
       f = exp_frame[s].pop_front();
       n = abort ? rx_beats[s].size() - 1 : rx_beats[s].size();
       if (!abort && n != f.beats.size()) begin
-        fail($sformatf("side %0d frame %0d has %0d beats, expected %0d", s, fid, n, f.beats.size()));
+        fail($sformatf("side %0d frame %0d has %0d beats, expected %0d", s, fid, n, f.beats.size()
+             ));
       end
-      if (abort && n > f.beats.size()) fail($sformatf("side %0d aborted frame %0d too long", s, fid));
+      if (abort && n > f.beats.size())
+        fail($sformatf("side %0d aborted frame %0d too long", s, fid));
       for (int i = 0; i < n && i < f.beats.size(); i++) begin
         if (rx_beats[s][i].data != f.beats[i].data || rx_beats[s][i].keep != f.beats[i].keep ||
             rx_beats[s][i].last != f.beats[i].last) begin
-          fail($sformatf("side %0d frame %0d beat %0d differs (keep %h, expected %h)", s, fid, i,
-                         rx_beats[s][i].keep, f.beats[i].keep));
+          fail($sformatf(
+               "side %0d frame %0d beat %0d differs (keep %h, expected %h)",
+               s,
+               fid,
+               i,
+               rx_beats[s][i].keep,
+               f.beats[i].keep
+               ));
           break;
         end
       end
@@ -463,7 +491,7 @@ module tb_hsd_msg;
     r = 1 - s;
 
     // Take a chunk from one of the two ports in turn
-    egr_take[s]  = '0;
+    egr_take[s] = '0;
     egr_short[s] = ((cycle % 4) == 3);
     if (link_active && (($urandom % 100) < take_pct)) begin
       int unsigned first;
@@ -495,7 +523,7 @@ module tb_hsd_msg;
       wire_chunk_t w;
       w = chan[s].pop_front();
       ing_valid[r] = 1'b1;
-      ing_tag[r]   = w.tag;
+      ing_tag[r] = w.tag;
       ing_short[r] = w.short_;
       ing_chunk[r] = w.slots;
     end
@@ -509,8 +537,10 @@ module tb_hsd_msg;
       if (cred_req_valid[s][c]) begin
         int unsigned n;
         n = cred_req_slots[s][c];
-        if (c < NCLS && (n < 5 || n > 17 || (n - 1) % 4 != 0)) fail($sformatf("side %0d class %0d requests %0d slots", s, c, n));
-        if (c == NCLS && (n < 5 || n > 65 || (n - 1) % 4 != 0)) fail($sformatf("side %0d stream requests %0d slots", s, n));
+        if (c < NCLS && (n < 5 || n > 17 || (n - 1) % 4 != 0))
+          fail($sformatf("side %0d class %0d requests %0d slots", s, c, n));
+        if (c == NCLS && (n < 5 || n > 65 || (n - 1) % 4 != 0))
+          fail($sformatf("side %0d stream requests %0d slots", s, n));
         if (n <= cred_avail[s][c] && ($urandom % 4) != 0) begin
           cred_gnt[s][c] = 1'b1;
           cred_avail[s][c] -= n;
@@ -528,7 +558,8 @@ module tb_hsd_msg;
     end
     while (ret_t[s].size() != 0 && ret_t[s][0] <= cycle) begin
       cred_avail[s][ret_c[s][0]] += ret_q[s][0];
-      if (cred_avail[s][ret_c[s][0]] > cred_pool[ret_c[s][0]]) fail($sformatf("side %0d class %0d credits above the pool", s, ret_c[s][0]));
+      if (cred_avail[s][ret_c[s][0]] > cred_pool[ret_c[s][0]])
+        fail($sformatf("side %0d class %0d credits above the pool", s, ret_c[s][0]));
       void'(ret_q[s].pop_front());
       void'(ret_t[s].pop_front());
       void'(ret_c[s].pop_front());
@@ -567,9 +598,9 @@ module tb_hsd_msg;
   function automatic void model_reset();
     for (int s = 0; s < 2; s++) begin
       for (int c = 0; c < NCLS; c++) begin
-        exp_msg[s][c]     = {};
-        fab_tx_cred[s][c] = 0;
-        fab_rx_held[s][c] = 0;
+        exp_msg[s][c]      = {};
+        fab_tx_cred[s][c]  = 0;
+        fab_rx_held[s][c]  = 0;
         fab_ret_time[s][c] = {};
         for (int i = 0; i < fab_credits; i++) fab_ret_time[s][c].push_back(0);
       end
@@ -595,14 +626,14 @@ module tb_hsd_msg;
     PH_RESET
   } phase_e;
 
-  phase_e      phase = PH_RESET;
-  int unsigned phase_left = 20;
-  bit          initial_credits = 1'b1;
-  int unsigned blocked_during[2];
-  int unsigned others_during[2];
+  phase_e          phase = PH_RESET;
+  int unsigned     phase_left = 20;
+  bit              initial_credits = 1'b1;
+  int unsigned     blocked_during         [2];
+  int unsigned     others_during          [2];
   longint unsigned rate_start = 0;
-  int unsigned rate_msgs = 0;
-  int unsigned rate_beats = 0;
+  int unsigned     rate_msgs = 0;
+  int unsigned     rate_beats = 0;
 
   initial begin
     void'($value$plusargs("cycles=%d", cycles));
@@ -619,15 +650,15 @@ module tb_hsd_msg;
     void'($value$plusargs("retrain_pct10=%d", retrain_pct10));
     void'($value$plusargs("down_pct10=%d", down_pct10));
     void'($value$plusargs("reset_pct10=%d", reset_pct10));
-    rate_msg = $test$plusargs("rate_msg");
-    rate_st  = $test$plusargs("rate_st");
-    reset_one = $test$plusargs("reset_one");
+    rate_msg    = $test$plusargs("rate_msg");
+    rate_st     = $test$plusargs("rate_st");
+    reset_one   = $test$plusargs("reset_one");
     expect_loss = $test$plusargs("expect_loss");
     msg_on      = (msg_pct != 0);
     st_on       = (st_pct != 0);
-    loss_ok  = (down_pct10 != 0) || (reset_pct10 != 0);
+    loss_ok     = (down_pct10 != 0) || (reset_pct10 != 0);
 
-    cred_pool = '{POOL_MSG, POOL_MSG, POOL_MSG, POOL_MSG, POOL_STREAM};
+    cred_pool   = '{POOL_MSG, POOL_MSG, POOL_MSG, POOL_MSG, POOL_STREAM};
     for (int s = 0; s < 2; s++) begin
       msg_rx_credit[s] = '0;
       st_rx_tready[s]  = 1'b0;
@@ -707,8 +738,8 @@ module tb_hsd_msg;
           link_active = 1'b0;
           link_clear  = 1'b1;
           epoch++;
-          phase       = PH_DOWN;
-          phase_left  = 30 + ($urandom % 200);
+          phase      = PH_DOWN;
+          phase_left = 30 + ($urandom % 200);
         end else if (!stop && (($urandom % 10000) < reset_pct10)) begin
           link_up     = 1'b0;
           link_active = 1'b0;
@@ -725,8 +756,8 @@ module tb_hsd_msg;
             rst_side_n = '{1'b0, 1'b0};
             model_reset();
           end
-          phase       = PH_RESET;
-          phase_left  = 20;
+          phase      = PH_RESET;
+          phase_left = 20;
         end
       end
       default: ;
@@ -743,7 +774,8 @@ module tb_hsd_msg;
         check_st_rx(s);
         if (evt_msg_disc[s]) disc_msg[s]++;
         if (evt_st_disc[s]) disc_st[s]++;
-        if (st_tx_tready[s] && !link_active) fail($sformatf("side %0d TREADY high while the link is not active", s));
+        if (st_tx_tready[s] && !link_active)
+          fail($sformatf("side %0d TREADY high while the link is not active", s));
       end else begin
         msg_tx_valid[s]  = 1'b0;
         st_tx_tvalid[s]  = 1'b0;
@@ -766,9 +798,17 @@ module tb_hsd_msg;
       if (up_check[s] && cycle == up_cycle[s] + IQ_DEPTH) begin
         up_check[s] = 1'b0;
         if (phase == PH_RUN) checks++;
-        if (phase == PH_RUN) for (int c = 0; c < NCLS; c++) begin
-          if (fab_tx_got[s][c] < IQ_DEPTH) fail($sformatf("side %0d class %0d got %0d credits in the first %0d active cycles", s, c, fab_tx_got[s][c], IQ_DEPTH));
-        end
+        if (phase == PH_RUN)
+          for (int c = 0; c < NCLS; c++) begin
+            if (fab_tx_got[s][c] < IQ_DEPTH)
+              fail($sformatf(
+                   "side %0d class %0d got %0d credits in the first %0d active cycles",
+                   s,
+                   c,
+                   fab_tx_got[s][c],
+                   IQ_DEPTH
+                   ));
+          end
       end
     end
 
@@ -836,11 +876,23 @@ module tb_hsd_msg;
             msg_lost[s]++;
             void'(exp_msg[s][c].pop_front());
           end else begin
-            fail($sformatf("side %0d class %0d message id %0d never delivered", s, c, exp_msg[s][c][0].data[31:0]));
+            fail($sformatf(
+                 "side %0d class %0d message id %0d never delivered",
+                 s,
+                 c,
+                 exp_msg[s][c][0].data[31:0]
+                 ));
             break;
           end
         end
-        if (fab_tx_cred[s][c] != IQ_DEPTH) fail($sformatf("side %0d class %0d fabric holds %0d of %0d ingress credits", s, c, fab_tx_cred[s][c], IQ_DEPTH));
+        if (fab_tx_cred[s][c] != IQ_DEPTH)
+          fail($sformatf(
+               "side %0d class %0d fabric holds %0d of %0d ingress credits",
+               s,
+               c,
+               fab_tx_cred[s][c],
+               IQ_DEPTH
+               ));
       end
       while (exp_frame[s].size() != 0) begin
         if (loss_ok && exp_frame[s][0].epoch < epoch) begin
@@ -853,20 +905,45 @@ module tb_hsd_msg;
       end
       if (rx_beats[s].size() != 0) fail($sformatf("side %0d frame left open at the end", s));
       for (int c = 0; c < NCRED; c++) begin
-        if (cred_avail[s][c] != cred_pool[c]) fail($sformatf("side %0d class %0d credits %0d, pool %0d: not conserved", s, c, cred_avail[s][c], cred_pool[c]));
+        if (cred_avail[s][c] != cred_pool[c])
+          fail($sformatf(
+               "side %0d class %0d credits %0d, pool %0d: not conserved",
+               s,
+               c,
+               cred_avail[s][c],
+               cred_pool[c]
+               ));
       end
       checks++;
       // Discarded items were really lost
-      if (disc_msg[s] > msg_lost[1-s] + msg_lost[s]) fail($sformatf("side %0d counted %0d message discards, only %0d lost", s, disc_msg[s], msg_lost[0] + msg_lost[1]));
-      if (disc_st[s] > beat_lost[1-s] + beat_lost[s]) fail($sformatf("side %0d counted %0d beat discards, only %0d lost", s, disc_st[s], beat_lost[0] + beat_lost[1]));
-      $display("side %0d: messages sent %0d received %0d lost %0d; beats sent %0d received %0d lost %0d; frames %0d aborts %0d; discards %0d %0d",
-               s, msg_sent[1-s], msg_rcvd[s], msg_lost[s], beat_sent[1-s], beat_rcvd[s], beat_lost[s], frames_rcvd[s], aborts[s], disc_msg[s], disc_st[s]);
+      if (disc_msg[s] > msg_lost[1-s] + msg_lost[s])
+        fail($sformatf(
+             "side %0d counted %0d message discards, only %0d lost",
+             s,
+             disc_msg[s],
+             msg_lost[0] + msg_lost[1]
+             ));
+      if (disc_st[s] > beat_lost[1-s] + beat_lost[s])
+        fail($sformatf(
+             "side %0d counted %0d beat discards, only %0d lost",
+             s,
+             disc_st[s],
+             beat_lost[0] + beat_lost[1]
+             ));
+      $display(
+          "side %0d: messages sent %0d received %0d lost %0d; beats sent %0d received %0d lost %0d; frames %0d aborts %0d; discards %0d %0d",
+          s, msg_sent[1-s], msg_rcvd[s], msg_lost[s], beat_sent[1-s], beat_rcvd[s], beat_lost[s],
+          frames_rcvd[s], aborts[s], disc_msg[s], disc_st[s]);
     end
     if (block_class < NCLS) begin
       for (int s = 0; s < 2; s++) begin
-        $display("side %0d while class %0d was blocked: %0d of its messages, %0d of other classes", s, block_class, blocked_during[s], others_during[s]);
-        if (others_during[s] < 200) fail($sformatf("side %0d other classes stalled behind blocked class %0d", s, block_class));
-        if (blocked_during[s] > fab_credits + 1) fail($sformatf("side %0d blocked class delivered %0d messages", s, blocked_during[s]));
+        $display("side %0d while class %0d was blocked: %0d of its messages, %0d of other classes",
+                 s, block_class, blocked_during[s], others_during[s]);
+        if (others_during[s] < 200)
+          fail($sformatf("side %0d other classes stalled behind blocked class %0d", s, block_class
+               ));
+        if (blocked_during[s] > fab_credits + 1)
+          fail($sformatf("side %0d blocked class delivered %0d messages", s, blocked_during[s]));
       end
     end
     if (msg_on && msg_rcvd[0] + msg_rcvd[1] == 0) fail("no message delivered");
@@ -876,7 +953,8 @@ module tb_hsd_msg;
     if (expect_loss) begin
       checks++;
       if (aborts[0] + aborts[1] == 0) fail("no frame was aborted");
-      if (disc_msg[0] + disc_msg[1] == 0 || disc_st[0] + disc_st[1] == 0) fail("nothing was counted as discarded");
+      if (disc_msg[0] + disc_msg[1] == 0 || disc_st[0] + disc_st[1] == 0)
+        fail("nothing was counted as discarded");
     end
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -6,11 +6,11 @@ module tb_hsd_msg_first;
   import hsd_pkg::*;
   import hsd_msg_pkg::*;
 
-  localparam int unsigned NCLS        = 4;
-  localparam int unsigned IQ_DEPTH    = 8;
+  localparam int unsigned NCLS = 4;
+  localparam int unsigned IQ_DEPTH = 8;
   localparam int unsigned RESET_EDGES = 16;
-  localparam int unsigned RUN_EDGE    = RESET_EDGES + 1;
-  localparam int unsigned LAST_EDGE   = 600;
+  localparam int unsigned RUN_EDGE = RESET_EDGES + 1;
+  localparam int unsigned LAST_EDGE = 600;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -22,78 +22,78 @@ module tb_hsd_msg_first;
 
   always #5 clk = !clk;
 
-  logic                       msg_tx_valid;
-  logic [1:0]                 msg_tx_class;
-  logic [511:0]               msg_tx_data;
-  logic [3:0]                 msg_tx_credit;
-  logic                       msg_rx_valid;
-  logic [1:0]                 msg_rx_class;
-  logic [511:0]               msg_rx_data;
-  logic [3:0]                 msg_rx_credit;
-  logic                       st_tx_tvalid;
-  logic                       st_tx_tready;
-  logic [511:0]               st_tx_tdata;
-  logic [63:0]                st_tx_tkeep;
-  logic                       st_tx_tlast;
-  logic                       st_rx_tvalid;
-  logic                       st_rx_tready;
-  logic [511:0]               st_rx_tdata;
-  logic [63:0]                st_rx_tkeep;
-  logic                       st_rx_tlast;
-  logic [1:0]                 egr_valid;
-  logic [1:0]                 egr_more;
-  logic [1:0][2:0]            egr_count;
-  chunk_t [1:0]               egr_slots;
-  logic [1:0]                 egr_take;
-  logic                       ing_valid;
-  chunk_tag_e                 ing_tag;
-  chunk_t                     ing_chunk;
-  logic [4:0]                 cred_req_valid;
-  logic [4:0][CRED_REQ_W-1:0] cred_req_slots;
-  logic [4:0][CRED_RET_W-1:0] cred_ret;
-  logic                       evt_msg_disc;
-  logic                       evt_st_disc;
+  logic                               msg_tx_valid;
+  logic       [  1:0]                 msg_tx_class;
+  logic       [511:0]                 msg_tx_data;
+  logic       [  3:0]                 msg_tx_credit;
+  logic                               msg_rx_valid;
+  logic       [  1:0]                 msg_rx_class;
+  logic       [511:0]                 msg_rx_data;
+  logic       [  3:0]                 msg_rx_credit;
+  logic                               st_tx_tvalid;
+  logic                               st_tx_tready;
+  logic       [511:0]                 st_tx_tdata;
+  logic       [ 63:0]                 st_tx_tkeep;
+  logic                               st_tx_tlast;
+  logic                               st_rx_tvalid;
+  logic                               st_rx_tready;
+  logic       [511:0]                 st_rx_tdata;
+  logic       [ 63:0]                 st_rx_tkeep;
+  logic                               st_rx_tlast;
+  logic       [  1:0]                 egr_valid;
+  logic       [  1:0]                 egr_more;
+  logic       [  1:0][           2:0] egr_count;
+  chunk_t     [  1:0]                 egr_slots;
+  logic       [  1:0]                 egr_take;
+  logic                               ing_valid;
+  chunk_tag_e                         ing_tag;
+  chunk_t                             ing_chunk;
+  logic       [  4:0]                 cred_req_valid;
+  logic       [  4:0][CRED_REQ_W-1:0] cred_req_slots;
+  logic       [  4:0][CRED_RET_W-1:0] cred_ret;
+  logic                               evt_msg_disc;
+  logic                               evt_st_disc;
 
   hsd_msg u_dut (
-    .i_clk               (clk),
-    .i_rst_n             (rst_n),
-    .i_msg_tx_valid      (msg_tx_valid),
-    .i_msg_tx_class      (msg_tx_class),
-    .i_msg_tx_data       (msg_tx_data),
-    .o_msg_tx_credit     (msg_tx_credit),
-    .o_msg_rx_valid      (msg_rx_valid),
-    .o_msg_rx_class      (msg_rx_class),
-    .o_msg_rx_data       (msg_rx_data),
-    .i_msg_rx_credit     (msg_rx_credit),
-    .i_st_tx_tvalid      (st_tx_tvalid),
-    .o_st_tx_tready      (st_tx_tready),
-    .i_st_tx_tdata       (st_tx_tdata),
-    .i_st_tx_tkeep       (st_tx_tkeep),
-    .i_st_tx_tlast       (st_tx_tlast),
-    .o_st_rx_tvalid      (st_rx_tvalid),
-    .i_st_rx_tready      (st_rx_tready),
-    .o_st_rx_tdata       (st_rx_tdata),
-    .o_st_rx_tkeep       (st_rx_tkeep),
-    .o_st_rx_tlast       (st_rx_tlast),
-    .i_link_up           (1'b1),
-    .i_link_active       (link_active),
-    .i_link_clear        (1'b0),
-    .o_egr_valid         (egr_valid),
-    .o_egr_more          (egr_more),
-    .o_egr_count         (egr_count),
-    .o_egr_slots         (egr_slots),
-    .i_egr_take          (egr_take),
-    .i_egr_short         (1'b0),
-    .i_ing_valid         (ing_valid),
-    .i_ing_tag           (ing_tag),
-    .i_ing_short         (1'b0),
-    .i_ing_chunk         (ing_chunk),
-    .o_cred_req_valid    (cred_req_valid),
-    .o_cred_req_slots    (cred_req_slots),
-    .i_cred_gnt          (cred_req_valid),
-    .o_cred_ret          (cred_ret),
-    .o_evt_msg_discard   (evt_msg_disc),
-    .o_evt_stream_discard(evt_st_disc)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_msg_tx_valid      (msg_tx_valid),
+      .i_msg_tx_class      (msg_tx_class),
+      .i_msg_tx_data       (msg_tx_data),
+      .o_msg_tx_credit     (msg_tx_credit),
+      .o_msg_rx_valid      (msg_rx_valid),
+      .o_msg_rx_class      (msg_rx_class),
+      .o_msg_rx_data       (msg_rx_data),
+      .i_msg_rx_credit     (msg_rx_credit),
+      .i_st_tx_tvalid      (st_tx_tvalid),
+      .o_st_tx_tready      (st_tx_tready),
+      .i_st_tx_tdata       (st_tx_tdata),
+      .i_st_tx_tkeep       (st_tx_tkeep),
+      .i_st_tx_tlast       (st_tx_tlast),
+      .o_st_rx_tvalid      (st_rx_tvalid),
+      .i_st_rx_tready      (st_rx_tready),
+      .o_st_rx_tdata       (st_rx_tdata),
+      .o_st_rx_tkeep       (st_rx_tkeep),
+      .o_st_rx_tlast       (st_rx_tlast),
+      .i_link_up           (1'b1),
+      .i_link_active       (link_active),
+      .i_link_clear        (1'b0),
+      .o_egr_valid         (egr_valid),
+      .o_egr_more          (egr_more),
+      .o_egr_count         (egr_count),
+      .o_egr_slots         (egr_slots),
+      .i_egr_take          (egr_take),
+      .i_egr_short         (1'b0),
+      .i_ing_valid         (ing_valid),
+      .i_ing_tag           (ing_tag),
+      .i_ing_short         (1'b0),
+      .i_ing_chunk         (ing_chunk),
+      .o_cred_req_valid    (cred_req_valid),
+      .o_cred_req_slots    (cred_req_slots),
+      .i_cred_gnt          (cred_req_valid),
+      .o_cred_ret          (cred_ret),
+      .o_evt_msg_discard   (evt_msg_disc),
+      .o_evt_stream_discard(evt_st_disc)
   );
 
   // ==========================================================================
@@ -140,16 +140,16 @@ module tb_hsd_msg_first;
     logic [511:0] data;
   } msg_rec_t;
 
-  msg_rec_t    expected[NCLS][$];
-  msg_rec_t    delivered[$];
-  int unsigned delivered_edge[$];
-  logic [511:0] beat_data;
-  bit           beat_seen = 1'b0;
+  msg_rec_t            expected           [NCLS] [$];
+  msg_rec_t            delivered          [   $];
+  int unsigned         delivered_edge     [   $];
+  logic        [511:0] beat_data;
+  bit                  beat_seen = 1'b0;
 
   // Loop the egress chunks back into the ingress, one cycle later
-  logic       taken_valid = 1'b0;
-  chunk_tag_e taken_tag;
-  chunk_t     taken_chunk;
+  logic                taken_valid = 1'b0;
+  chunk_tag_e          taken_tag;
+  chunk_t              taken_chunk;
 
   always @(negedge clk) begin
     ing_valid = taken_valid;
@@ -278,15 +278,16 @@ module tb_hsd_msg_first;
     end
 
     // Reset timing of the ports
-    expect_true(stream_edge == RUN_EDGE + 1,
-                $sformatf("stream beat accepted at edge %0d, expected %0d", stream_edge, RUN_EDGE + 1));
+    expect_true(stream_edge == RUN_EDGE + 1, $sformatf(
+                "stream beat accepted at edge %0d, expected %0d", stream_edge, RUN_EDGE + 1));
     for (int c = 0; c < NCLS; c++) begin
-      expect_true(credit_first[c] == RUN_EDGE + 1,
-                  $sformatf("class %0d first credit at edge %0d, expected %0d", c, credit_first[c], RUN_EDGE + 1));
-      expect_true(credit_count[c] == IQ_DEPTH + ((c < 2) ? 1 : 0) + ((c == 0) ? 1 : 0),
-                  $sformatf("class %0d returned %0d credits", c, credit_count[c]));
-      expect_true(fabric_credits[c] == IQ_DEPTH,
-                  $sformatf("class %0d fabric ends with %0d credits", c, fabric_credits[c]));
+      expect_true(
+          credit_first[c] == RUN_EDGE + 1, $sformatf(
+          "class %0d first credit at edge %0d, expected %0d", c, credit_first[c], RUN_EDGE + 1));
+      expect_true(credit_count[c] == IQ_DEPTH + ((c < 2) ? 1 : 0) + ((c == 0) ? 1 : 0), $sformatf(
+                  "class %0d returned %0d credits", c, credit_count[c]));
+      expect_true(fabric_credits[c] == IQ_DEPTH, $sformatf(
+                  "class %0d fabric ends with %0d credits", c, fabric_credits[c]));
     end
     expect_true(beat_seen, "stream beat never delivered");
 
@@ -296,11 +297,16 @@ module tb_hsd_msg_first;
 
     // One egress credit of class 0 counted from reset: the first message
     // goes at once, the others wait for the credits at edge 400
-    expect_true(delivered.size() == 3, $sformatf("%0d messages delivered, expected 3", delivered.size()));
+    expect_true(delivered.size() == 3, $sformatf(
+                "%0d messages delivered, expected 3", delivered.size()));
     if (delivered.size() == 3) begin
       expect_true(delivered_edge[0] < 400 && delivered_edge[1] > 400 && delivered_edge[2] > 400,
-                  $sformatf("messages delivered at edges %0d, %0d and %0d", delivered_edge[0],
-                            delivered_edge[1], delivered_edge[2]));
+                  $sformatf(
+                  "messages delivered at edges %0d, %0d and %0d",
+                  delivered_edge[0],
+                  delivered_edge[1],
+                  delivered_edge[2]
+                  ));
       foreach (delivered[i]) begin
         int unsigned c;
         c = delivered[i].cls;

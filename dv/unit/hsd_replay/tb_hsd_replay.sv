@@ -14,86 +14,86 @@ module tb_hsd_replay;
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  localparam int WATCHDOG      = 400_000;
-  localparam int WINDOW        = REPLAY_FLITS;
-  localparam int NAK_TIMEOUT   = 256;
+  localparam int WATCHDOG = 400_000;
+  localparam int WINDOW = REPLAY_FLITS;
+  localparam int NAK_TIMEOUT = 256;
   localparam int TIMEOUT_BURST = 4;
-  localparam int NAK_LATENCY   = 3;
+  localparam int NAK_LATENCY = 3;
 
-  int unsigned error_count;
-  int unsigned check_count;
-  longint      cyc;
+  int unsigned         error_count;
+  int unsigned         check_count;
+  longint              cyc;
 
   // Plusargs
-  bit          half;
-  int          flits;
-  int          fwd_err;
-  int          rev_err;
-  int          latency;
-  int          timeout_cycles;
-  int          data_pct;
-  string       scenario;
+  bit                  half;
+  int                  flits;
+  int                  fwd_err;
+  int                  rev_err;
+  int                  latency;
+  int                  timeout_cycles;
+  int                  data_pct;
+  string               scenario;
 
   // --------------------------------------------------------------------------
   // DUT
   // --------------------------------------------------------------------------
-  logic         clk;
-  logic         rst_n;
-  logic         link_clear;
-  logic         link_active;
-  logic         replay_all;
-  logic [11:0]  timeout;
-  replay_mode_e mode;
-  seq_t         seq;
-  beat_t        rd_beat;
-  flit_tags_t   rd_tags;
-  logic         beat_pre;
-  beat_idx_t    beat_pre_idx;
-  logic         new_beat_valid;
-  beat_idx_t    new_beat_idx;
-  beat_t        new_beat;
-  logic         new_flit_end;
-  logic         new_flit_data;
-  flit_tags_t   new_flit_tags;
-  logic         hdr_valid;
-  logic         hdr_ack_valid;
-  seq_t         hdr_ack;
-  logic         hdr_nak;
-  logic         timeout_burst;
-  logic         evt_nak_rcvd;
-  logic         evt_replay;
-  logic         evt_timeout;
+  logic                clk;
+  logic                rst_n;
+  logic                link_clear;
+  logic                link_active;
+  logic                replay_all;
+  logic         [11:0] timeout;
+  replay_mode_e        mode;
+  seq_t                seq;
+  beat_t               rd_beat;
+  flit_tags_t          rd_tags;
+  logic                beat_pre;
+  beat_idx_t           beat_pre_idx;
+  logic                new_beat_valid;
+  beat_idx_t           new_beat_idx;
+  beat_t               new_beat;
+  logic                new_flit_end;
+  logic                new_flit_data;
+  flit_tags_t          new_flit_tags;
+  logic                hdr_valid;
+  logic                hdr_ack_valid;
+  seq_t                hdr_ack;
+  logic                hdr_nak;
+  logic                timeout_burst;
+  logic                evt_nak_rcvd;
+  logic                evt_replay;
+  logic                evt_timeout;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
   hsd_replay u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_link_clear     (link_clear),
-    .i_link_active    (link_active),
-    .i_replay_all     (replay_all),
-    .i_timeout        (timeout),
-    .o_mode           (mode),
-    .o_seq            (seq),
-    .o_beat           (rd_beat),
-    .o_tags           (rd_tags),
-    .i_beat_pre       (beat_pre),
-    .i_beat_pre_idx   (beat_pre_idx),
-    .i_new_beat_valid (new_beat_valid),
-    .i_new_beat_idx   (new_beat_idx),
-    .i_new_beat       (new_beat),
-    .i_new_flit_end   (new_flit_end),
-    .i_new_flit_data  (new_flit_data),
-    .i_new_flit_tags  (new_flit_tags),
-    .i_hdr_valid      (hdr_valid),
-    .i_hdr_ack_valid  (hdr_ack_valid),
-    .i_hdr_ack        (hdr_ack),
-    .i_hdr_nak        (hdr_nak),
-    .o_timeout_burst  (timeout_burst),
-    .o_evt_nak_rcvd   (evt_nak_rcvd),
-    .o_evt_replay     (evt_replay),
-    .o_evt_timeout    (evt_timeout)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_link_clear    (link_clear),
+      .i_link_active   (link_active),
+      .i_replay_all    (replay_all),
+      .i_timeout       (timeout),
+      .o_mode          (mode),
+      .o_seq           (seq),
+      .o_beat          (rd_beat),
+      .o_tags          (rd_tags),
+      .i_beat_pre      (beat_pre),
+      .i_beat_pre_idx  (beat_pre_idx),
+      .i_new_beat_valid(new_beat_valid),
+      .i_new_beat_idx  (new_beat_idx),
+      .i_new_beat      (new_beat),
+      .i_new_flit_end  (new_flit_end),
+      .i_new_flit_data (new_flit_data),
+      .i_new_flit_tags (new_flit_tags),
+      .i_hdr_valid     (hdr_valid),
+      .i_hdr_ack_valid (hdr_ack_valid),
+      .i_hdr_ack       (hdr_ack),
+      .i_hdr_nak       (hdr_nak),
+      .o_timeout_burst (timeout_burst),
+      .o_evt_nak_rcvd  (evt_nak_rcvd),
+      .o_evt_replay    (evt_replay),
+      .o_evt_timeout   (evt_timeout)
   );
 
   function automatic void fail(input string text);
@@ -123,14 +123,14 @@ module tb_hsd_replay;
   } rev_hdr_t;
 
   // Reference payload of every data flit, by position since the last clear
-  flit_beats_t ref_beat [int];
-  flit_tags_t ref_tags [int];
+  flit_beats_t  ref_beat                                [int];
+  flit_tags_t   ref_tags                                [int];
 
   // --------------------------------------------------------------------------
   // Environment state
   // --------------------------------------------------------------------------
-  int           sent_abs;          // data flits numbered so far
-  int           data_limit;        // data flits to offer
+  int           sent_abs;  // data flits numbered so far
+  int           data_limit;  // data flits to offer
   int           step_cycles;
   int           pre_wait;
   int           pre_next_idx;
@@ -158,9 +158,9 @@ module tb_hsd_replay;
   seq_t         mb;
   int           max_count;
   int           full_nulls;
-  longint       ack_due [$];
-  seq_t         ack_val [$];
-  longint       trig_due [$];
+  longint       ack_due                                 [$];
+  seq_t         ack_val                                 [$];
+  longint       trig_due                                [$];
 
   // Timer model
   longint       quiet_since;
@@ -176,8 +176,8 @@ module tb_hsd_replay;
   bit           replaying;
 
   // Channels
-  fwd_flit_t    fwd_q [$];
-  rev_hdr_t     rev_q [$];
+  fwd_flit_t    fwd_q                                   [$];
+  rev_hdr_t     rev_q                                   [$];
   longint       blackout_start;
   longint       blackout_end;
   int           corrupt_abs;
@@ -231,10 +231,10 @@ module tb_hsd_replay;
     replaying       = 0;
     fwd_q.delete();
     rev_q.delete();
-    rx_abs          = 0;
-    rx_episode      = 0;
-    rx_nak_owed     = 0;
-    rx_nak_timer    = 0;
+    rx_abs       = 0;
+    rx_episode   = 0;
+    rx_nak_owed  = 0;
+    rx_nak_timer = 0;
     ref_beat.delete();
     ref_tags.delete();
   endtask
@@ -252,7 +252,8 @@ module tb_hsd_replay;
       void'(trig_due.pop_front());
       trig = 1;
     end
-    if (trig) `CHECK(m == RP_NULL, ("flit after a replay trigger is %s, not the gap null", m.name()))
+    if (trig)
+      `CHECK(m == RP_NULL, ("flit after a replay trigger is %s, not the gap null", m.name()))
 
     // Reset and link clear drop any replay request
     if (first_flit) `CHECK(m == RP_NEW, ("first flit after a clear is %s, not new", m.name()))
@@ -275,16 +276,16 @@ module tb_hsd_replay;
           `CHECK(s == cand, ("replay continues at %0d, expected %0d", s, cand))
           if (prev_mode == RP_REPLAY && prev_seq == 8'hFF && s == 8'h00) wrap_replays++;
         end
-        `CHECK(seq_dist(mb, s) < window_count(), ("replay of %0d outside the window %0d+%0d", s, mb,
-                                              window_count()))
+        `CHECK(seq_dist(mb, s) < window_count(),
+               ("replay of %0d outside the window %0d+%0d", s, mb, window_count()))
         replaying = 1;
       end
       RP_NEW: begin
         `CHECK(s == seq_t'(sent_abs), ("new flit numbered %0d, expected %0d", s, seq_t'(sent_abs)))
         `CHECK(window_count() < WINDOW, ("new flit with %0d flits outstanding", window_count()))
         if (prev_mode == RP_REPLAY) begin
-          `CHECK(cand == seq_t'(sent_abs), ("new flit before the replay caught up (at %0d of %0d)",
-                                            cand, seq_t'(sent_abs)))
+          `CHECK(cand == seq_t'(sent_abs),
+                 ("new flit before the replay caught up (at %0d of %0d)", cand, seq_t'(sent_abs)))
         end
         replaying = 0;
       end
@@ -308,7 +309,8 @@ module tb_hsd_replay;
       if (f.seq == seq_t'(rx_abs)) begin
         `CHECK(ref_beat.exists(rx_abs), ("flit %0d delivered before it was sent", rx_abs))
         for (int k = 0; k < BEATS_PER_FLIT; k++) begin
-          `CHECK(f.beats[k] == ref_beat[rx_abs][k], ("flit %0d beat %0d payload differs", rx_abs, k))
+          `CHECK(f.beats[k] == ref_beat[rx_abs][k],
+                 ("flit %0d beat %0d payload differs", rx_abs, k))
         end
         `CHECK(f.tags == ref_tags[rx_abs], ("flit %0d tags differ", rx_abs))
         rx_abs++;
@@ -333,7 +335,7 @@ module tb_hsd_replay;
     if (!rst_n || link_clear) begin
       // The DUT clears at this edge, and so does the partner
       clear_models();
-      tx_align       = 1;
+      tx_align = 1;
       beat_pre       <= 1'b0;
       new_beat_valid <= 1'b0;
       new_flit_end   <= 1'b0;
@@ -352,12 +354,13 @@ module tb_hsd_replay;
           int a;
           a = abs_of(cur_seq);
           for (int k = 0; k < BEATS_PER_FLIT; k++) begin
-            `CHECK(cur_beats[k] == ref_beat[a][k], ("replayed flit %0d beat %0d differs", cur_seq, k))
+            `CHECK(cur_beats[k] == ref_beat[a][k],
+                   ("replayed flit %0d beat %0d differs", cur_seq, k))
           end
           `CHECK(cur_tags == ref_tags[a], ("replayed flit %0d tags differ", cur_seq))
           replay_run++;
-          f.due     = cyc + latency;
-          f.good    = !($urandom_range(999) < fwd_err) && !(replay_run == corrupt_replay_k);
+          f.due  = cyc + latency;
+          f.good = !($urandom_range(999) < fwd_err) && !(replay_run == corrupt_replay_k);
           if (replay_run == corrupt_replay_k) corrupt_replay_k = -1;
           f.is_data = 1;
           f.seq     = cur_seq;
@@ -464,8 +467,9 @@ module tb_hsd_replay;
       if (evt_timeout) begin
         timeouts_seen++;
         consec_timeouts++;
-        `CHECK(cyc - quiet_since == quiet_wait,
-               ("replay timeout after %0d quiet cycles, expected %0d", cyc - quiet_since, quiet_wait))
+        `CHECK(
+            cyc - quiet_since == quiet_wait,
+            ("replay timeout after %0d quiet cycles, expected %0d", cyc - quiet_since, quiet_wait))
         `CHECK(timeout_burst == (consec_timeouts == TIMEOUT_BURST),
                ("timeout burst is %0d after %0d timeouts", timeout_burst, consec_timeouts))
         if (consec_timeouts == TIMEOUT_BURST) consec_timeouts = 0;
@@ -609,7 +613,7 @@ module tb_hsd_replay;
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 512;
     if (!$value$plusargs("data_pct=%d", data_pct)) data_pct = 90;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
-    half = $test$plusargs("half");
+    half             = $test$plusargs("half");
 
     step_cycles      = half ? 2 : 1;
     rst_n            = 1'b0;
@@ -779,9 +783,10 @@ module tb_hsd_replay;
       `CHECK(timeouts_seen == timeouts_before, ("timeout with nothing outstanding"))
     end
 
-    $display("RESULT flits=%0d delivered=%0d replays=%0d naks=%0d naks_in_replay=%0d timeouts=%0d bursts=%0d max_window=%0d wraps=%0d overtakes=%0d checks=%0d",
-             sent_abs, delivered, replays_seen, naks_seen, naks_in_replay, timeouts_seen,
-             bursts_seen, max_count, wrap_replays, overtakes, check_count);
+    $display(
+        "RESULT flits=%0d delivered=%0d replays=%0d naks=%0d naks_in_replay=%0d timeouts=%0d bursts=%0d max_window=%0d wraps=%0d overtakes=%0d checks=%0d",
+        sent_abs, delivered, replays_seen, naks_seen, naks_in_replay, timeouts_seen, bursts_seen,
+        max_count, wrap_replays, overtakes, check_count);
     `CHECK(delivered > 0, ("nothing delivered"))
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);

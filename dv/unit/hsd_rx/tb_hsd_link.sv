@@ -6,21 +6,24 @@ module tb_hsd_link;
   import hsd_pkg::*;
   import hsd_tb_lfsr_pkg::*;
 
-  import "DPI-C" function int unsigned hsd_zlib_crc32(input bit [2047:0] data, input int nbytes);
+  import "DPI-C" function int unsigned hsd_zlib_crc32(
+    input bit [2047:0] data,
+    input int nbytes
+  );
 
-  localparam int unsigned QDEPTH       = 32;
-  localparam int unsigned CH_DELAY     = 3;
-  localparam int unsigned RP_WINDOW    = 64;
-  localparam int unsigned RP_TIMEOUT   = 700;
-  localparam int unsigned FLIT_BYTES   = 256;
+  localparam int unsigned QDEPTH = 32;
+  localparam int unsigned CH_DELAY = 3;
+  localparam int unsigned RP_WINDOW = 64;
+  localparam int unsigned RP_TIMEOUT = 700;
+  localparam int unsigned FLIT_BYTES = 256;
   localparam int unsigned PAYLOAD_BITS = 8 * HDR_BYTE;
-  localparam int unsigned LAST_BASE    = BEAT_BYTES * (BEATS_PER_FLIT - 1);
-  localparam int unsigned F_HDR        = LAST_BASE + HDR_BYTE;
-  localparam int unsigned F_CRED       = LAST_BASE + CRED_BYTE;
-  localparam int unsigned F_CRC0       = LAST_BASE + CRC0_BYTE;
-  localparam int unsigned F_CRC1       = LAST_BASE + CRC1_BYTE;
+  localparam int unsigned LAST_BASE = BEAT_BYTES * (BEATS_PER_FLIT - 1);
+  localparam int unsigned F_HDR = LAST_BASE + HDR_BYTE;
+  localparam int unsigned F_CRED = LAST_BASE + CRED_BYTE;
+  localparam int unsigned F_CRC0 = LAST_BASE + CRC0_BYTE;
+  localparam int unsigned F_CRC1 = LAST_BASE + CRC1_BYTE;
   localparam longint unsigned WATCHDOG = 400_000;
-  localparam int unsigned RX_VERDICT   = 4;
+  localparam int unsigned RX_VERDICT = 4;
 
   typedef enum int {
     FATE_CLEAN,
@@ -41,94 +44,94 @@ module tb_hsd_link;
   // Settings
   // ==========================================================================
 
-  int unsigned cycles       = 20_000;
-  int unsigned wr_pct [3]   = '{80, 80, 80};
-  int unsigned max_pkt      = 12;
-  int unsigned err_pm       = 0;
-  int unsigned drop_pm      = 0;
-  int unsigned forge_pm     = 0;
-  int unsigned spurious_pm  = 0;
-  int unsigned frame_lost   = 0;
-  int unsigned mkerr_pm     = 0;
-  int unsigned lock_lane    = 99;
-  bit          half         = 1'b0;
-  int unsigned weight [3]   = '{1, 1, 1};
-  int unsigned nak_timeout  = 256;
-  int unsigned burst_count  = 4;
+  int unsigned cycles = 20_000;
+  int unsigned wr_pct            [3] = '{80, 80, 80};
+  int unsigned max_pkt = 12;
+  int unsigned err_pm = 0;
+  int unsigned drop_pm = 0;
+  int unsigned forge_pm = 0;
+  int unsigned spurious_pm = 0;
+  int unsigned frame_lost = 0;
+  int unsigned mkerr_pm = 0;
+  int unsigned lock_lane = 99;
+  bit          half = 1'b0;
+  int unsigned weight            [3] = '{1, 1, 1};
+  int unsigned nak_timeout = 256;
+  int unsigned burst_count = 4;
   int unsigned burst_window = 64;
-  int unsigned min_eff      = 0;
-  int unsigned share_tol    = 0;
-  int unsigned max_latency  = 0;
-  bit          sparse_axi   = 1'b0;
-  bit          verbose      = 1'b0;
-  int unsigned retrain_at   = '1;
-  int unsigned clear_at     = '1;
-  int unsigned reset_at     = '1;
-  int unsigned disruptions  = 0;
+  int unsigned min_eff = 0;
+  int unsigned share_tol = 0;
+  int unsigned max_latency = 0;
+  bit          sparse_axi = 1'b0;
+  bit          verbose = 1'b0;
+  int unsigned retrain_at = '1;
+  int unsigned clear_at = '1;
+  int unsigned reset_at = '1;
+  int unsigned disruptions = 0;
 
   // ==========================================================================
   // Clock, reset and DUT signals
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n;
+  logic        clk = 1'b0;
+  logic        rst_n;
 
   always #5 clk = !clk;
 
-  logic [2:0][3:0]                 wrr_weight;
-  tx_pattern_e                     pattern;
-  logic                            link_clear;
-  ltsm_state_e                     state;
-  logic [NUM_PROTOCOLS-1:0]        egr_valid;
-  logic [NUM_PROTOCOLS-1:0]        egr_more;
-  logic [NUM_PROTOCOLS-1:0][2:0]   egr_count;
-  chunk_t [NUM_PROTOCOLS-1:0]      egr_slots;
-  logic [NUM_PROTOCOLS-1:0]        egr_take;
-  logic                            egr_short;
-  replay_mode_e                    rp_mode;
-  seq_t                            rp_seq;
-  beat_t                           rp_beat;
-  flit_tags_t                      rp_tags;
-  logic                            beat_pre;
-  beat_idx_t                       beat_pre_idx;
-  logic                            new_beat_valid;
-  beat_idx_t                       new_beat_idx;
-  beat_t                           new_beat;
-  logic                            new_flit_end;
-  logic                            new_flit_data;
-  flit_tags_t                      new_flit_tags;
-  logic                            ack_valid;
-  seq_t                            ack_seq;
-  logic                            nak_req;
-  logic                            nak_sent;
-  cred_field_t                     cred_field;
-  logic                            cred_taken;
-  data_words_t                     tx_logical;
-  phy_words_t                      tx_pattern_word;
-  data_words_t                     rx_word;
-  logic [NUM_DATA_LANES-1:0]       rx_marker;
-  logic                            chunk_valid;
-  chunk_tag_e                      chunk_tag;
-  logic                            chunk_short;
-  chunk_t                          chunk;
-  logic                            hdr_valid;
-  logic                            hdr_ack_valid;
-  seq_t                            hdr_ack;
-  logic                            hdr_nak;
-  logic                            cred_valid;
-  cred_field_t                     rx_cred_field;
-  logic                            framed;
-  logic                            lost_lock;
-  logic                            crc_burst;
-  logic                            evt_crc_err;
-  logic                            evt_proto_err;
-  logic                            evt_marker_miss;
+  logic         [               2:0][3:0] wrr_weight;
+  tx_pattern_e                            pattern;
+  logic                                   link_clear;
+  ltsm_state_e                            state;
+  logic         [ NUM_PROTOCOLS-1:0]      egr_valid;
+  logic         [ NUM_PROTOCOLS-1:0]      egr_more;
+  logic         [ NUM_PROTOCOLS-1:0][2:0] egr_count;
+  chunk_t       [ NUM_PROTOCOLS-1:0]      egr_slots;
+  logic         [ NUM_PROTOCOLS-1:0]      egr_take;
+  logic                                   egr_short;
+  replay_mode_e                           rp_mode;
+  seq_t                                   rp_seq;
+  beat_t                                  rp_beat;
+  flit_tags_t                             rp_tags;
+  logic                                   beat_pre;
+  beat_idx_t                              beat_pre_idx;
+  logic                                   new_beat_valid;
+  beat_idx_t                              new_beat_idx;
+  beat_t                                  new_beat;
+  logic                                   new_flit_end;
+  logic                                   new_flit_data;
+  flit_tags_t                             new_flit_tags;
+  logic                                   ack_valid;
+  seq_t                                   ack_seq;
+  logic                                   nak_req;
+  logic                                   nak_sent;
+  cred_field_t                            cred_field;
+  logic                                   cred_taken;
+  data_words_t                            tx_logical;
+  phy_words_t                             tx_pattern_word;
+  data_words_t                            rx_word;
+  logic         [NUM_DATA_LANES-1:0]      rx_marker;
+  logic                                   chunk_valid;
+  chunk_tag_e                             chunk_tag;
+  logic                                   chunk_short;
+  chunk_t                                 chunk;
+  logic                                   hdr_valid;
+  logic                                   hdr_ack_valid;
+  seq_t                                   hdr_ack;
+  logic                                   hdr_nak;
+  logic                                   cred_valid;
+  cred_field_t                            rx_cred_field;
+  logic                                   framed;
+  logic                                   lost_lock;
+  logic                                   crc_burst;
+  logic                                   evt_crc_err;
+  logic                                   evt_proto_err;
+  logic                                   evt_marker_miss;
 
-  logic [NUM_PROTOCOLS-1:0]        wr_valid;
-  logic [NUM_PROTOCOLS-1:0][2:0]   wr_count;
-  chunk_t [NUM_PROTOCOLS-1:0]      wr_slots;
-  logic [NUM_PROTOCOLS-1:0][3:0]   wr_end;
-  logic [NUM_PROTOCOLS-1:0]        wr_ready;
+  logic         [ NUM_PROTOCOLS-1:0]      wr_valid;
+  logic         [ NUM_PROTOCOLS-1:0][2:0] wr_count;
+  chunk_t       [ NUM_PROTOCOLS-1:0]      wr_slots;
+  logic         [ NUM_PROTOCOLS-1:0][3:0] wr_end;
+  logic         [ NUM_PROTOCOLS-1:0]      wr_ready;
 
   // ==========================================================================
   // Egress queues and DUTs
@@ -136,98 +139,98 @@ module tb_hsd_link;
 
   for (genvar p = 0; p < NUM_PROTOCOLS; p++) begin : g_queue
     hsd_slot_queue #(
-      .DEPTH (QDEPTH)
+        .DEPTH(QDEPTH)
     ) u_queue (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_clear       (link_clear),
-      .i_wr_valid    (wr_valid[p]),
-      .i_wr_count    (wr_count[p]),
-      .i_wr_slots    (wr_slots[p]),
-      .i_wr_end      (wr_end[p]),
-      .o_wr_ready    (wr_ready[p]),
-      .o_chunk_valid (egr_valid[p]),
-      .o_chunk_more  (egr_more[p]),
-      .o_chunk_count (egr_count[p]),
-      .o_chunk_slots (egr_slots[p]),
-      .i_chunk_take  (egr_take[p]),
-      .i_chunk_short (egr_short)
+        .i_clk        (clk),
+        .i_rst_n      (rst_n),
+        .i_clear      (link_clear),
+        .i_wr_valid   (wr_valid[p]),
+        .i_wr_count   (wr_count[p]),
+        .i_wr_slots   (wr_slots[p]),
+        .i_wr_end     (wr_end[p]),
+        .o_wr_ready   (wr_ready[p]),
+        .o_chunk_valid(egr_valid[p]),
+        .o_chunk_more (egr_more[p]),
+        .o_chunk_count(egr_count[p]),
+        .o_chunk_slots(egr_slots[p]),
+        .i_chunk_take (egr_take[p]),
+        .i_chunk_short(egr_short)
     );
   end
 
   hsd_tx u_tx (
-    .i_clk              (clk),
-    .i_rst_n            (rst_n),
-    .i_wrr_weight       (wrr_weight),
-    .i_pattern          (pattern),
-    .i_half             (half),
-    .i_link_clear       (link_clear),
-    .i_egr_valid        (egr_valid),
-    .i_egr_more         (egr_more),
-    .i_egr_count        (egr_count),
-    .i_egr_slots        (egr_slots),
-    .o_egr_take         (egr_take),
-    .o_egr_short        (egr_short),
-    .i_rp_mode          (rp_mode),
-    .i_rp_seq           (rp_seq),
-    .i_rp_beat          (rp_beat),
-    .i_rp_tags          (rp_tags),
-    .o_beat_pre         (beat_pre),
-    .o_beat_pre_idx     (beat_pre_idx),
-    .o_new_beat_valid   (new_beat_valid),
-    .o_new_beat_idx     (new_beat_idx),
-    .o_new_beat         (new_beat),
-    .o_new_flit_end     (new_flit_end),
-    .o_new_flit_data    (new_flit_data),
-    .o_new_flit_tags    (new_flit_tags),
-    .i_ack_valid        (ack_valid),
-    .i_ack_seq          (ack_seq),
-    .i_nak_req          (nak_req),
-    .o_nak_sent         (nak_sent),
-    .i_cred_field       (cred_field),
-    .o_cred_field_taken (cred_taken),
-    .o_tx_logical       (tx_logical),
-    .o_tx_pattern_word  (tx_pattern_word)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_wrr_weight      (wrr_weight),
+      .i_pattern         (pattern),
+      .i_half            (half),
+      .i_link_clear      (link_clear),
+      .i_egr_valid       (egr_valid),
+      .i_egr_more        (egr_more),
+      .i_egr_count       (egr_count),
+      .i_egr_slots       (egr_slots),
+      .o_egr_take        (egr_take),
+      .o_egr_short       (egr_short),
+      .i_rp_mode         (rp_mode),
+      .i_rp_seq          (rp_seq),
+      .i_rp_beat         (rp_beat),
+      .i_rp_tags         (rp_tags),
+      .o_beat_pre        (beat_pre),
+      .o_beat_pre_idx    (beat_pre_idx),
+      .o_new_beat_valid  (new_beat_valid),
+      .o_new_beat_idx    (new_beat_idx),
+      .o_new_beat        (new_beat),
+      .o_new_flit_end    (new_flit_end),
+      .o_new_flit_data   (new_flit_data),
+      .o_new_flit_tags   (new_flit_tags),
+      .i_ack_valid       (ack_valid),
+      .i_ack_seq         (ack_seq),
+      .i_nak_req         (nak_req),
+      .o_nak_sent        (nak_sent),
+      .i_cred_field      (cred_field),
+      .o_cred_field_taken(cred_taken),
+      .o_tx_logical      (tx_logical),
+      .o_tx_pattern_word (tx_pattern_word)
   );
 
   hsd_rx u_rx (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_word            (rx_word),
-    .i_marker          (rx_marker),
-    .i_half            (half),
-    .i_state           (state),
-    .i_link_clear      (link_clear),
-    .i_nak_timeout     (10'(nak_timeout)),
-    .i_burst_count     (4'(burst_count)),
-    .i_burst_window    (8'(burst_window)),
-    .o_chunk_valid     (chunk_valid),
-    .o_chunk_tag       (chunk_tag),
-    .o_chunk_short     (chunk_short),
-    .o_chunk           (chunk),
-    .o_hdr_valid       (hdr_valid),
-    .o_hdr_ack_valid   (hdr_ack_valid),
-    .o_hdr_ack         (hdr_ack),
-    .o_hdr_nak         (hdr_nak),
-    .o_cred_valid      (cred_valid),
-    .o_cred_field      (rx_cred_field),
-    .o_ack_valid       (ack_valid),
-    .o_ack_seq         (ack_seq),
-    .o_nak_req         (nak_req),
-    .i_nak_sent        (nak_sent),
-    .o_framed          (framed),
-    .o_lost_lock       (lost_lock),
-    .o_crc_burst       (crc_burst),
-    .o_evt_crc_err     (evt_crc_err),
-    .o_evt_proto_err   (evt_proto_err),
-    .o_evt_marker_miss (evt_marker_miss)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_word           (rx_word),
+      .i_marker         (rx_marker),
+      .i_half           (half),
+      .i_state          (state),
+      .i_link_clear     (link_clear),
+      .i_nak_timeout    (10'(nak_timeout)),
+      .i_burst_count    (4'(burst_count)),
+      .i_burst_window   (8'(burst_window)),
+      .o_chunk_valid    (chunk_valid),
+      .o_chunk_tag      (chunk_tag),
+      .o_chunk_short    (chunk_short),
+      .o_chunk          (chunk),
+      .o_hdr_valid      (hdr_valid),
+      .o_hdr_ack_valid  (hdr_ack_valid),
+      .o_hdr_ack        (hdr_ack),
+      .o_hdr_nak        (hdr_nak),
+      .o_cred_valid     (cred_valid),
+      .o_cred_field     (rx_cred_field),
+      .o_ack_valid      (ack_valid),
+      .o_ack_seq        (ack_seq),
+      .o_nak_req        (nak_req),
+      .i_nak_sent       (nak_sent),
+      .o_framed         (framed),
+      .o_lost_lock      (lost_lock),
+      .o_crc_burst      (crc_burst),
+      .o_evt_crc_err    (evt_crc_err),
+      .o_evt_proto_err  (evt_proto_err),
+      .o_evt_marker_miss(evt_marker_miss)
   );
 
   // ==========================================================================
   // Bookkeeping
   // ==========================================================================
 
-  longint unsigned cycle  = 0;
+  longint unsigned cycle = 0;
   int unsigned     errors = 0;
   longint unsigned checks = 0;
 
@@ -240,16 +243,16 @@ module tb_hsd_link;
   // Slot streams
   // ==========================================================================
 
-  slot_t       src_slot [NUM_PROTOCOLS][$];
-  bit          src_end  [NUM_PROTOCOLS][$];
-  slot_t       written  [NUM_PROTOCOLS][$];
-  longint unsigned write_time [NUM_PROTOCOLS][$];
-  int unsigned next_id  [NUM_PROTOCOLS];
-  int unsigned rx_ptr   [NUM_PROTOCOLS];
-  bit          rx_open  [NUM_PROTOCOLS];
-  bit          writing  = 1'b0;
-  longint unsigned delivered [NUM_PROTOCOLS];
-  longint unsigned taken_chunks [NUM_PROTOCOLS];
+  slot_t           src_slot          [NUM_PROTOCOLS] [$];
+  bit              src_end           [NUM_PROTOCOLS] [$];
+  slot_t           written           [NUM_PROTOCOLS] [$];
+  longint unsigned write_time        [NUM_PROTOCOLS] [$];
+  int unsigned     next_id           [NUM_PROTOCOLS];
+  int unsigned     rx_ptr            [NUM_PROTOCOLS];
+  bit              rx_open           [NUM_PROTOCOLS];
+  bit              writing = 1'b0;
+  longint unsigned delivered         [NUM_PROTOCOLS];
+  longint unsigned taken_chunks      [NUM_PROTOCOLS];
   longint unsigned worst_latency = 0;
 
   function automatic slot_t make_slot(int unsigned p, int unsigned id, int unsigned idx,
@@ -330,8 +333,13 @@ module tb_hsd_link;
       end else begin
         checks++;
         if (c[k] != written[p][rx_ptr[p]]) begin
-          fail($sformatf("protocol %0d slot %0d: got %h, expected %h", p, rx_ptr[p], c[k],
-                         written[p][rx_ptr[p]]));
+          fail($sformatf(
+               "protocol %0d slot %0d: got %h, expected %h",
+               p,
+               rx_ptr[p],
+               c[k],
+               written[p][rx_ptr[p]]
+               ));
         end
         if (cycle - write_time[p][rx_ptr[p]] > worst_latency && p == PROTO_AXI) begin
           worst_latency = cycle - write_time[p][rx_ptr[p]];
@@ -347,19 +355,19 @@ module tb_hsd_link;
   // Replay stand-in
   // ==========================================================================
 
-  beat_t        store_beat [256][BEATS_PER_FLIT];
-  flit_tags_t   store_tags [256];
-  seq_t         next_seq   = '0;
-  seq_t         unacked_q  [$];
-  bit           replay_on  = 1'b0;
-  int unsigned  replay_idx = 0;
-  replay_mode_e cur_mode   = RP_NULL;
-  seq_t         cur_seq    = '0;
-  beat_t        new_beats  [BEATS_PER_FLIT];
+  beat_t           store_beat         [           256] [BEATS_PER_FLIT];
+  flit_tags_t      store_tags         [           256];
+  seq_t            next_seq = '0;
+  seq_t            unacked_q          [             $];
+  bit              replay_on = 1'b0;
+  int unsigned     replay_idx = 0;
+  replay_mode_e    cur_mode = RP_NULL;
+  seq_t            cur_seq = '0;
+  beat_t           new_beats          [BEATS_PER_FLIT];
   longint unsigned last_progress = 0;
   longint unsigned replays = 0;
   bit              bc_valid = 1'b0;
-  beat_idx_t       bc_idx   = '0;
+  beat_idx_t       bc_idx = '0;
 
   // At full width the next flit is chosen in the cycle that ends a new flit,
   // so a data flit ending now already holds its sequence number.
@@ -389,15 +397,22 @@ module tb_hsd_link;
 
   task automatic rp_header(bit ack_ok, seq_t ack, bit nak);
     if (ack_ok) begin
-      while (unacked_q.size() != 0 && seq_covered(unacked_q[0], ack)) begin
+      while (unacked_q.size() != 0 && seq_covered(
+          unacked_q[0], ack
+      )) begin
         void'(unacked_q.pop_front());
         if (replay_idx != 0) replay_idx--;
         last_progress = cycle;
       end
     end
     if (nak) begin
-      if (verbose) $display("%0d: NAK received, replay of %0d flits from %0d", cycle, unacked_q.size(),
-                            unacked_q.size() != 0 ? unacked_q[0] : 0);
+      if (verbose)
+        $display(
+            "%0d: NAK received, replay of %0d flits from %0d",
+            cycle,
+            unacked_q.size(),
+            unacked_q.size() != 0 ? unacked_q[0] : 0
+        );
       replay_on  = 1'b1;
       replay_idx = 0;
       replays++;
@@ -408,11 +423,11 @@ module tb_hsd_link;
   // Transmit expectation
   // ==========================================================================
 
-  logic [8*F_CRC0-1:0] exp_flit_q [$];
-  logic [8*F_CRC0-1:0] exp_flit;
-  flit_tags_t             bc_tags;
-  longint unsigned        flits_sent = 0;
-  longint unsigned        data_flits = 0;
+  logic            [8*F_CRC0-1:0] exp_flit_q     [$];
+  logic            [8*F_CRC0-1:0] exp_flit;
+  flit_tags_t                     bc_tags;
+  longint unsigned                flits_sent = 0;
+  longint unsigned                data_flits = 0;
 
   task automatic tx_expect();
     beat_t      b;
@@ -454,8 +469,8 @@ module tb_hsd_link;
       if (new_beat != b) fail($sformatf("new beat %0d differs from the taken chunk", bc_idx));
       new_beats[bc_idx] = new_beat;
     end
-    if (bc_idx == 2'd3) exp_flit[8*LAST_BASE +: PAYLOAD_BITS] = b[PAYLOAD_BITS-1:0];
-    else exp_flit[512*bc_idx +: 512] = b;
+    if (bc_idx == 2'd3) exp_flit[8*LAST_BASE+:PAYLOAD_BITS] = b[PAYLOAD_BITS-1:0];
+    else exp_flit[512*bc_idx+:512] = b;
     bc_tags[bc_idx] = tag;
 
     if (bc_idx != 2'd3) begin
@@ -475,8 +490,8 @@ module tb_hsd_link;
     if (cur_mode == RP_NULL) h.is_data = 1'b0;
     if (!h.is_data) h.tags = '0;
     h.seq = h.is_data ? cur_seq : '0;
-    exp_flit[8*F_HDR +: 32]  = h;
-    exp_flit[8*F_CRED +: 32] = cred_field;
+    exp_flit[8*F_HDR+:32] = h;
+    exp_flit[8*F_CRED+:32] = cred_field;
     exp_flit_q.push_back(exp_flit);
 
     if (cur_mode == RP_NEW) begin
@@ -501,13 +516,13 @@ module tb_hsd_link;
   // Transmit lane monitor
   // ==========================================================================
 
-  lfsr_t           mon_lfsr [NUM_DATA_LANES];
-  bit              mon_framed  = 1'b0;
-  int unsigned     mon_pos     = 0;
-  int unsigned     mon_flits   = 0;
+  lfsr_t           mon_lfsr          [NUM_DATA_LANES];
+  bit              mon_framed = 1'b0;
+  int unsigned     mon_pos = 0;
+  int unsigned     mon_flits = 0;
   int unsigned     mon_flit_no = 0;
   flit_bits_t      mon_flit;
-  flit_bits_t      flit_log [int];
+  flit_bits_t      flit_log          [int];
   longint unsigned markers_seen = 0;
 
   // Labels handed to the channel with each cycle's words
@@ -538,10 +553,10 @@ module tb_hsd_link;
     bytes = f >> (8 * 128);
     crc1  = hsd_zlib_crc32(bytes, 120);
     checks++;
-    if (f[8*F_CRC0 +: 32] != crc0) fail($sformatf("flit %0d CRC0 %h, zlib %h", mon_flit_no,
-                                                     f[8*F_CRC0 +: 32], crc0));
-    if (f[8*F_CRC1 +: 32] != crc1) fail($sformatf("flit %0d CRC1 %h, zlib %h", mon_flit_no,
-                                                     f[8*F_CRC1 +: 32], crc1));
+    if (f[8*F_CRC0+:32] != crc0)
+      fail($sformatf("flit %0d CRC0 %h, zlib %h", mon_flit_no, f[8*F_CRC0+:32], crc0));
+    if (f[8*F_CRC1+:32] != crc1)
+      fail($sformatf("flit %0d CRC1 %h, zlib %h", mon_flit_no, f[8*F_CRC1+:32], crc1));
     if (exp_flit_q.size() == 0) begin
       fail("flit on the lanes that was never built");
     end else begin
@@ -549,9 +564,15 @@ module tb_hsd_link;
       e = exp_flit_q.pop_front();
       if (f[8*F_CRC0-1:0] != e) begin
         for (int b = 0; b < F_CRC0; b += 8) begin
-          if (f[8*b +: 64] != e[8*b +: 64]) begin
-            fail($sformatf("flit %0d bytes %0d..%0d: %h, expected %h", mon_flit_no, b, b + 7,
-                           f[8*b +: 64], e[8*b +: 64]));
+          if (f[8*b+:64] != e[8*b+:64]) begin
+            fail($sformatf(
+                 "flit %0d bytes %0d..%0d: %h, expected %h",
+                 mon_flit_no,
+                 b,
+                 b + 7,
+                 f[8*b+:64],
+                 e[8*b+:64]
+                 ));
           end
         end
       end
@@ -561,9 +582,10 @@ module tb_hsd_link;
   task automatic monitor_tx();
     bit all_marker;
     if (pattern != PAT_FLIT) mon_framed = 1'b0;
-    mon_kind = KIND_NONE;
+    mon_kind   = KIND_NONE;
     all_marker = 1'b1;
-    for (int l = 0; l < int'(active_lanes()); l++) if (tx_logical[l] != MARKER_WORD) all_marker = 1'b0;
+    for (int l = 0; l < int'(active_lanes()); l++)
+      if (tx_logical[l] != MARKER_WORD) all_marker = 1'b0;
     if (half) begin
       for (int l = NUM_HALF_LANES; l < NUM_DATA_LANES; l++) begin
         if (tx_logical[l] != '0) fail($sformatf("idle lane %0d not zero at half width", l));
@@ -584,14 +606,15 @@ module tb_hsd_link;
       mon_flits = 0;
     end else begin
       // Flit word
-      if (mon_pos == 0 && all_marker) fail($sformatf("marker inside the flit stream after %0d flits", mon_flits));
+      if (mon_pos == 0 && all_marker)
+        fail($sformatf("marker inside the flit stream after %0d flits", mon_flits));
       mon_kind      = KIND_DATA;
       mon_kind_flit = mon_flit_no;
       mon_kind_pos  = mon_pos;
       for (int l = 0; l < int'(active_lanes()); l++) begin
         mon_plain[l] = tx_logical[l] ^ ref_word(mon_lfsr[l]);
-        mon_lfsr[l]  = ref_advance(mon_lfsr[l]);
-        mon_flit[8*word_byte(mon_pos, l) +: 32] = mon_plain[l];
+        mon_lfsr[l] = ref_advance(mon_lfsr[l]);
+        mon_flit[8*word_byte(mon_pos, l)+:32] = mon_plain[l];
       end
       mon_pos++;
       if (mon_pos == cycles_per_flit()) begin
@@ -615,48 +638,48 @@ module tb_hsd_link;
   // Channel
   // ==========================================================================
 
-  data_words_t ch_words [CH_DELAY];
-  data_words_t ch_plain [CH_DELAY];
-  kind_e       ch_kind  [CH_DELAY];
-  int unsigned ch_flit  [CH_DELAY];
-  int unsigned ch_pos   [CH_DELAY];
-  fate_e       fate [int];
-  int unsigned err_pos;
-  int unsigned err_lane;
-  int unsigned err_bit;
-  flit_bits_t  null_flit;
-  flit_bits_t  forge_flit [int];
-  int unsigned lock_markers = 0;
-  bit          model_framed = 1'b0;
-  longint unsigned pend_due [$];
-  int unsigned pend_flit [$];
-  longint unsigned mark_due [$];
-  logic [NUM_DATA_LANES-1:0] mark_hit [$];
+  data_words_t                          ch_words             [      CH_DELAY];
+  data_words_t                          ch_plain             [      CH_DELAY];
+  kind_e                                ch_kind              [      CH_DELAY];
+  int unsigned                          ch_flit              [      CH_DELAY];
+  int unsigned                          ch_pos               [      CH_DELAY];
+  fate_e                                fate                 [int];
+  int unsigned                          err_pos;
+  int unsigned                          err_lane;
+  int unsigned                          err_bit;
+  flit_bits_t                           null_flit;
+  flit_bits_t                           forge_flit           [int];
+  int unsigned                          lock_markers = 0;
+  bit                                   model_framed = 1'b0;
+  longint unsigned                      pend_due             [             $];
+  int unsigned                          pend_flit            [             $];
+  longint unsigned                      mark_due             [             $];
+  logic            [NUM_DATA_LANES-1:0] mark_hit             [             $];
 
   // Marker checks of the receiver model
-  int unsigned miss_run [NUM_DATA_LANES];
-  longint unsigned exp_marker_miss = 0;
-  longint unsigned obs_marker_miss = 0;
-  bit          exp_lost_lock = 1'b0;
-  longint unsigned exp_lost_lock_at = 0;
+  int unsigned                          miss_run             [NUM_DATA_LANES];
+  longint unsigned                      exp_marker_miss = 0;
+  longint unsigned                      obs_marker_miss = 0;
+  bit                                   exp_lost_lock = 1'b0;
+  longint unsigned                      exp_lost_lock_at = 0;
 
   task automatic build_null_flit();
     bit [2047:0] bytes;
     null_flit = '0;
     bytes = '0;
-    null_flit[8*F_CRC0 +: 32] = hsd_zlib_crc32(bytes, 128);
-    null_flit[8*F_CRC1 +: 32] = hsd_zlib_crc32(bytes, 120);
+    null_flit[8*F_CRC0+:32] = hsd_zlib_crc32(bytes, 128);
+    null_flit[8*F_CRC1+:32] = hsd_zlib_crc32(bytes, 120);
   endtask
 
   // A CRC-good flit whose header breaks the format
   function automatic flit_bits_t make_forged();
-    flit_bits_t  fl;
-    flit_hdr_t   h;
+    flit_bits_t fl;
+    flit_hdr_t h;
     bit [2047:0] bytes;
     int unsigned variant;
     fl = '0;
-    for (int i = 0; i < 60; i++) fl[32*i +: 32] = $urandom;
-    h      = flit_hdr_t'($urandom);
+    for (int i = 0; i < 60; i++) fl[32*i+:32] = $urandom;
+    h       = flit_hdr_t'($urandom);
     h.tags  = {TAG_NONE, TAG_NONE, TAG_NONE, TAG_AXI};
     variant = $urandom % 4;
     unique case (variant)
@@ -681,22 +704,22 @@ module tb_hsd_link;
         h.tags     = '0;
       end
     endcase
-    fl[8*F_HDR +: 32]  = h;
-    fl[8*F_CRED +: 32] = $urandom;
+    fl[8*F_HDR+:32] = h;
+    fl[8*F_CRED+:32] = $urandom;
     bytes = fl;
-    fl[8*F_CRC0 +: 32] = hsd_zlib_crc32(bytes, 128);
+    fl[8*F_CRC0+:32] = hsd_zlib_crc32(bytes, 128);
     bytes = fl >> 1024;
-    fl[8*F_CRC1 +: 32] = hsd_zlib_crc32(bytes, 120);
+    fl[8*F_CRC1+:32] = hsd_zlib_crc32(bytes, 120);
     return fl;
   endfunction
 
   task automatic channel();
-    data_words_t w;
-    data_words_t p;
-    kind_e       k;
-    int unsigned f;
-    int unsigned pos;
-    logic [NUM_DATA_LANES-1:0] hit;
+    data_words_t                      w;
+    data_words_t                      p;
+    kind_e                            k;
+    int unsigned                      f;
+    int unsigned                      pos;
+    logic        [NUM_DATA_LANES-1:0] hit;
 
     w   = ch_words[CH_DELAY-1];
     p   = ch_plain[CH_DELAY-1];
@@ -736,19 +759,19 @@ module tb_hsd_link;
     end
     if (k == KIND_DATA && fate[f] == FATE_DROP) begin
       for (int l = 0; l < int'(active_lanes()); l++) begin
-        w[l] = w[l] ^ p[l] ^ null_flit[8*word_byte(pos, l) +: 32];
+        w[l] = w[l] ^ p[l] ^ null_flit[8*word_byte(pos, l)+:32];
       end
     end
     if (k == KIND_DATA && fate[f] == FATE_FORGE) begin
       for (int l = 0; l < int'(active_lanes()); l++) begin
-        w[l] = w[l] ^ p[l] ^ forge_flit[f][8*word_byte(pos, l) +: 32];
+        w[l] = w[l] ^ p[l] ^ forge_flit[f][8*word_byte(pos, l)+:32];
       end
     end
 
     // The marker that frames the receiver loses up to half of its lanes
     if (k == KIND_MARKER && !model_framed) begin
       for (int unsigned l = 0; l < frame_lost && l < active_lanes() / 2; l++) begin
-        w[active_lanes()-1-l][$urandom % 32] ^= 1'b1;
+        w[active_lanes()-1-l][$urandom%32] ^= 1'b1;
       end
     end
 
@@ -757,7 +780,7 @@ module tb_hsd_link;
       if (($urandom % 1000) < mkerr_pm) begin
         int unsigned lane;
         lane = $urandom % active_lanes();
-        w[lane][$urandom % 32] ^= 1'b1;
+        w[lane][$urandom%32] ^= 1'b1;
       end
       if (lock_lane < active_lanes() && lock_markers < 4 && cycle > cycles / 4) begin
         w[lock_lane][0] ^= 1'b1;
@@ -798,24 +821,24 @@ module tb_hsd_link;
     bit         short_chunk;
   } chunk_exp_t;
 
-  hdr_exp_t        exp_hdr_q   [$];
-  chunk_exp_t      exp_chunk_q [$];
+  hdr_exp_t        exp_hdr_q            [$];
+  chunk_exp_t      exp_chunk_q          [$];
   seq_t            model_expected = '0;
   longint unsigned exp_crc_err = 0;
   longint unsigned obs_crc_err = 0;
   longint unsigned exp_proto_err = 0;
   longint unsigned obs_proto_err = 0;
-  longint unsigned accepted    = 0;
-  longint unsigned duplicates  = 0;
+  longint unsigned accepted = 0;
+  longint unsigned duplicates = 0;
   bit              model_episode = 1'b0;
   longint unsigned episode_start = 0;
-  longint unsigned episode_end   = 0;
-  bit              burst_hist [$];
+  longint unsigned episode_end = 0;
+  bit              burst_hist           [$];
   bit              nak_req_prev = 1'b0;
-  bit              nak_raised   = 1'b0;
+  bit              nak_raised = 1'b0;
   longint unsigned last_nak_sent = 0;
   bit              burst_prev = 1'b0;
-  bit              lock_prev  = 1'b0;
+  bit              lock_prev = 1'b0;
   longint unsigned naks = 0;
   longint unsigned nak_hold_until = 0;
   longint unsigned nak_resends = 0;
@@ -834,17 +857,18 @@ module tb_hsd_link;
     crc_bad = (fate[f] == FATE_BITERR);
     if (verbose) begin
       flit_hdr_t v;
-      v = flit_log[f][8*F_HDR +: 32];
-      $display("%0d: flit %0d out of channel, fate %0d, data %0b seq %0d ack %0b/%0d nak %0b, expected %0d",
-               cycle, f, fate[f], v.is_data, v.seq, v.ack_valid, v.ack, v.nak, model_expected);
+      v = flit_log[f][8*F_HDR+:32];
+      $display(
+          "%0d: flit %0d out of channel, fate %0d, data %0b seq %0d ack %0b/%0d nak %0b, expected %0d",
+          cycle, f, fate[f], v.is_data, v.seq, v.ack_valid, v.ack, v.nak, model_expected);
     end
-    flit    = (fate[f] == FATE_DROP) ? null_flit : flit_log[f];
-    forged  = (fate[f] == FATE_FORGE);
+    flit   = (fate[f] == FATE_DROP) ? null_flit : flit_log[f];
+    forged = (fate[f] == FATE_FORGE);
     fate.delete(f);
     flit_log.delete(f);
     forge_flit.delete(f);
-    h       = flit[8*F_HDR +: 32];
-    gap     = 1'b0;
+    h   = flit[8*F_HDR+:32];
+    gap = 1'b0;
 
     // Burst window over received flits
     burst_hist.push_back(crc_bad);
@@ -852,7 +876,7 @@ module tb_hsd_link;
     if (crc_bad && burst_count != 0 && !exp_burst) begin
       errs = 0;
       for (int i = 0; i < int'(burst_window) && i < burst_hist.size(); i++) begin
-        errs += burst_hist[burst_hist.size() - 1 - i];
+        errs += burst_hist[burst_hist.size()-1-i];
       end
       if (errs >= int'(burst_count)) begin
         exp_burst    = 1'b1;
@@ -869,7 +893,7 @@ module tb_hsd_link;
       e.ack_valid = h.ack_valid;
       e.ack       = h.ack;
       e.nak       = h.nak;
-      e.cred      = flit[8*F_CRED +: 32];
+      e.cred      = flit[8*F_CRED+:32];
       exp_hdr_q.push_back(e);
       d = h.seq - model_expected;
       if (h.is_data && d == '0) begin
@@ -877,7 +901,7 @@ module tb_hsd_link;
           if (h.tags[k] != TAG_NONE) begin
             chunk_exp_t c;
             c.tag         = h.tags[k];
-            c.data        = flit[512*k +: 512];
+            c.data        = flit[512*k+:512];
             c.short_chunk = (k == 3);
             if (k == 3) c.data[3] = '0;
             exp_chunk_q.push_back(c);
@@ -924,11 +948,18 @@ module tb_hsd_link;
         e = exp_hdr_q.pop_front();
         checks++;
         if (hdr_ack_valid != e.ack_valid || hdr_ack != e.ack || hdr_nak != e.nak) begin
-          fail($sformatf("header ack %0b/%0d nak %0b, expected %0b/%0d nak %0b", hdr_ack_valid,
-                         hdr_ack, hdr_nak, e.ack_valid, e.ack, e.nak));
+          fail($sformatf(
+               "header ack %0b/%0d nak %0b, expected %0b/%0d nak %0b",
+               hdr_ack_valid,
+               hdr_ack,
+               hdr_nak,
+               e.ack_valid,
+               e.ack,
+               e.nak
+               ));
         end
-        if (rx_cred_field != e.cred) fail($sformatf("credit field %h, expected %h", rx_cred_field,
-                                                    e.cred));
+        if (rx_cred_field != e.cred)
+          fail($sformatf("credit field %h, expected %h", rx_cred_field, e.cred));
       end
       rp_header(hdr_ack_valid, hdr_ack, hdr_nak);
     end else if (cred_valid) begin
@@ -943,8 +974,14 @@ module tb_hsd_link;
         e = exp_chunk_q.pop_front();
         checks++;
         if (chunk_tag != e.tag || chunk != e.data || chunk_short != e.short_chunk) begin
-          fail($sformatf("chunk tag %0d short %0b, expected tag %0d short %0b%s", chunk_tag,
-                         chunk_short, e.tag, e.short_chunk, chunk != e.data ? ", data differs" : ""));
+          fail($sformatf(
+               "chunk tag %0d short %0b, expected tag %0d short %0b%s",
+               chunk_tag,
+               chunk_short,
+               e.tag,
+               e.short_chunk,
+               chunk != e.data ? ", data differs" : ""
+               ));
         end
         if (chunk_tag != TAG_NONE) receive_chunk(int'(chunk_tag) - 1, chunk, chunk_short);
       end
@@ -956,8 +993,11 @@ module tb_hsd_link;
       if (nak_raised) nak_resends++;
       if (nak_raised && cycle > nak_hold_until) begin
         if (cycle - last_nak_sent != nak_timeout + 2) begin
-          fail($sformatf("NAK resent %0d cycles after the last one, expected %0d",
-                         cycle - last_nak_sent, nak_timeout + 2));
+          fail($sformatf(
+               "NAK resent %0d cycles after the last one, expected %0d",
+               cycle - last_nak_sent,
+               nak_timeout + 2
+               ));
         end
       end
       nak_raised = 1'b1;
@@ -1005,8 +1045,8 @@ module tb_hsd_link;
   // Markers and flits reach the receiver rules in channel order
   task automatic process_pending();
     while (mark_due.size() != 0 && mark_due[0] <= cycle) begin
-      logic [NUM_DATA_LANES-1:0] hit;
-      int unsigned               votes;
+      logic        [NUM_DATA_LANES-1:0] hit;
+      int unsigned                      votes;
       void'(mark_due.pop_front());
       hit   = mark_hit.pop_front();
       votes = 0;
@@ -1172,7 +1212,7 @@ module tb_hsd_link;
 
   longint unsigned window_start;
   longint unsigned window_slots;
-  longint unsigned window_chunks [NUM_PROTOCOLS];
+  longint unsigned window_chunks[NUM_PROTOCOLS];
 
   initial begin
     int unsigned w;
@@ -1206,11 +1246,11 @@ module tb_hsd_link;
     void'($value$plusargs("reset_at=%d", reset_at));
 
     for (int p = 0; p < NUM_PROTOCOLS; p++) begin
-      wrr_weight[p] = 4'(weight[p]);
-      next_id[p]    = 1;
-      rx_ptr[p]     = 0;
-      rx_open[p]    = 1'b0;
-      delivered[p]  = 0;
+      wrr_weight[p]   = 4'(weight[p]);
+      next_id[p]      = 1;
+      rx_ptr[p]       = 0;
+      rx_open[p]      = 1'b0;
+      delivered[p]    = 0;
       taken_chunks[p] = 0;
     end
     for (int l = 0; l < NUM_DATA_LANES; l++) begin
@@ -1247,7 +1287,7 @@ module tb_hsd_link;
     rx_word    = '0;
     rx_marker  = '0;
     repeat (8) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
 
     // Training blocks, then flits
     pattern = PAT_TBLOCK;
@@ -1299,7 +1339,8 @@ module tb_hsd_link;
       slots = delivered[0] + delivered[1] + delivered[2] - window_slots;
       eff   = 100.0 * real'(slots) / (real'(span) / real'(cycles_per_flit()) * 15.0);
       $display("RESULT slot efficiency %0.2f %% over %0d cycles", eff, span);
-      if (min_eff != 0 && eff < real'(min_eff)) fail($sformatf("slot efficiency %0.2f %% below %0d %%", eff, min_eff));
+      if (min_eff != 0 && eff < real'(min_eff))
+        fail($sformatf("slot efficiency %0.2f %% below %0d %%", eff, min_eff));
       total = 0;
       for (int p = 0; p < NUM_PROTOCOLS; p++) total += taken_chunks[p] - window_chunks[p];
       for (int p = 0; p < NUM_PROTOCOLS; p++) begin
@@ -1309,7 +1350,8 @@ module tb_hsd_link;
         want  = 100.0 * real'(weight[p] == 0 ? 1 : weight[p])
               / real'((weight[0] == 0 ? 1 : weight[0]) + (weight[1] == 0 ? 1 : weight[1])
                       + (weight[2] == 0 ? 1 : weight[2]));
-        $display("RESULT protocol %0d chunk share %0.1f %% (weights give %0.1f %%)", p, share, want);
+        $display("RESULT protocol %0d chunk share %0.1f %% (weights give %0.1f %%)", p, share,
+                 want);
         if (share_tol != 0 && (share > want + share_tol || share < want - share_tol)) begin
           fail($sformatf("protocol %0d share %0.1f %%, weights give %0.1f %%", p, share, want));
         end
@@ -1336,8 +1378,8 @@ module tb_hsd_link;
       end
     end
     if (exp_chunk_q.size() != 0) fail($sformatf("%0d chunks never dispatched", exp_chunk_q.size()));
-    if (obs_crc_err != exp_crc_err) fail($sformatf("%0d CRC errors reported, %0d injected", obs_crc_err,
-                                                   exp_crc_err));
+    if (obs_crc_err != exp_crc_err)
+      fail($sformatf("%0d CRC errors reported, %0d injected", obs_crc_err, exp_crc_err));
     if (obs_proto_err != exp_proto_err) begin
       fail($sformatf("%0d protocol errors reported, %0d forged", obs_proto_err, exp_proto_err));
     end
@@ -1354,16 +1396,18 @@ module tb_hsd_link;
     if ((retrain_at != '1 || clear_at != '1 || reset_at != '1) && disruptions == 0) begin
       fail("disruption never happened");
     end
-    $display("RESULT crc burst %0b, lost lock %0b, marker misses %0d, protocol errors %0d", burst_prev,
-             lock_prev, obs_marker_miss, obs_proto_err);
+    $display("RESULT crc burst %0b, lost lock %0b, marker misses %0d, protocol errors %0d",
+             burst_prev, lock_prev, obs_marker_miss, obs_proto_err);
     if (max_latency != 0 && worst_latency > max_latency) begin
       fail($sformatf("AXI slot latency %0d cycles, limit %0d", worst_latency, max_latency));
     end
 
-    $display("RESULT flits %0d data %0d accepted %0d crc errors %0d naks %0d (%0d by timer) replays %0d markers %0d",
-             flits_sent, data_flits, accepted, obs_crc_err, naks, nak_resends, replays, markers_seen);
-    $display("RESULT slots delivered %0d %0d %0d, duplicates %0d, worst AXI latency %0d, checks %0d",
-             delivered[0], delivered[1], delivered[2], duplicates, worst_latency, checks);
+    $display(
+        "RESULT flits %0d data %0d accepted %0d crc errors %0d naks %0d (%0d by timer) replays %0d markers %0d",
+        flits_sent, data_flits, accepted, obs_crc_err, naks, nak_resends, replays, markers_seen);
+    $display(
+        "RESULT slots delivered %0d %0d %0d, duplicates %0d, worst AXI latency %0d, checks %0d",
+        delivered[0], delivered[1], delivered[2], duplicates, worst_latency, checks);
     if (errors == 0 && checks > 0 && accepted > 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
     $finish;

@@ -20,82 +20,82 @@ module tb_hsd_sb;
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  localparam int SIDES          = 2;
-  localparam int KINDS          = 2;
-  localparam int TRAIN          = 0;
-  localparam int REG            = 1;
-  localparam int BIT_CYCLES     = SB_BIT_CYCLES;
-  localparam int MIN_RISE_GAP   = (SB_GAP_BITS + 1) * SB_BIT_CYCLES;
-  localparam int QUIET_CYCLES   = 2048;
-  localparam int WATCHDOG       = 2_000_000;
+  localparam int SIDES = 2;
+  localparam int KINDS = 2;
+  localparam int TRAIN = 0;
+  localparam int REG = 1;
+  localparam int BIT_CYCLES = SB_BIT_CYCLES;
+  localparam int MIN_RISE_GAP = (SB_GAP_BITS + 1) * SB_BIT_CYCLES;
+  localparam int QUIET_CYCLES = 2048;
+  localparam int WATCHDOG = 2_000_000;
 
-  int unsigned   error_count;
-  int unsigned   check_count;
+  int unsigned        error_count;
+  int unsigned        check_count;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT ports
   // --------------------------------------------------------------------------
-  logic          clk;
-  logic          rst_n          [SIDES];
-  logic          tx_clk         [SIDES];
-  logic          tx_data        [SIDES];
-  logic          rx_clk         [SIDES];
-  logic          rx_data        [SIDES];
-  logic   [15:0] timeout;
-  logic   [ 3:0] retry_limit;
+  logic               clk;
+  logic               rst_n       [SIDES];
+  logic               tx_clk      [SIDES];
+  logic               tx_data     [SIDES];
+  logic               rx_clk      [SIDES];
+  logic               rx_data     [SIDES];
+  logic        [15:0] timeout;
+  logic        [ 3:0] retry_limit;
 
-  logic          req_valid      [SIDES][KINDS];
-  sb_payload_t   req_payload    [SIDES][KINDS];
-  logic          req_ready      [SIDES][KINDS];
-  logic          rsp_valid      [SIDES][KINDS];
-  sb_payload_t   rsp_payload    [SIDES][KINDS];
-  logic          req_fail       [SIDES][KINDS];
-  logic          ind_valid      [SIDES][KINDS];
-  sb_payload_t   ind_payload    [SIDES][KINDS];
-  logic          ind_hello      [SIDES];
-  logic          ans_valid      [SIDES][KINDS];
-  sb_payload_t   ans_payload    [SIDES][KINDS];
-  logic          evt_crc_err    [SIDES];
-  logic          evt_retry      [SIDES];
-  logic          evt_give_up    [SIDES];
+  logic               req_valid   [SIDES] [KINDS];
+  sb_payload_t        req_payload [SIDES] [KINDS];
+  logic               req_ready   [SIDES] [KINDS];
+  logic               rsp_valid   [SIDES] [KINDS];
+  sb_payload_t        rsp_payload [SIDES] [KINDS];
+  logic               req_fail    [SIDES] [KINDS];
+  logic               ind_valid   [SIDES] [KINDS];
+  sb_payload_t        ind_payload [SIDES] [KINDS];
+  logic               ind_hello   [SIDES];
+  logic               ans_valid   [SIDES] [KINDS];
+  sb_payload_t        ans_payload [SIDES] [KINDS];
+  logic               evt_crc_err [SIDES];
+  logic               evt_retry   [SIDES];
+  logic               evt_give_up [SIDES];
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     hsd_sb u_sb (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n[s]),
-      .o_sb_clk          (tx_clk[s]),
-      .o_sb_data         (tx_data[s]),
-      .i_sb_clk          (rx_clk[s]),
-      .i_sb_data         (rx_data[s]),
-      .i_timeout         (timeout),
-      .i_retry_limit     (retry_limit),
-      .i_treq_valid      (req_valid[s][TRAIN]),
-      .i_treq_payload    (req_payload[s][TRAIN]),
-      .o_treq_ready      (req_ready[s][TRAIN]),
-      .o_trsp_valid      (rsp_valid[s][TRAIN]),
-      .o_trsp_payload    (rsp_payload[s][TRAIN]),
-      .o_treq_fail       (req_fail[s][TRAIN]),
-      .o_tind_valid      (ind_valid[s][TRAIN]),
-      .o_tind_payload    (ind_payload[s][TRAIN]),
-      .o_tind_hello      (ind_hello[s]),
-      .i_tind_rsp_valid  (ans_valid[s][TRAIN]),
-      .i_tind_rsp_payload(ans_payload[s][TRAIN]),
-      .i_rreq_valid      (req_valid[s][REG]),
-      .i_rreq_payload    (req_payload[s][REG]),
-      .o_rreq_ready      (req_ready[s][REG]),
-      .o_rrsp_valid      (rsp_valid[s][REG]),
-      .o_rrsp_payload    (rsp_payload[s][REG]),
-      .o_rreq_fail       (req_fail[s][REG]),
-      .o_rind_valid      (ind_valid[s][REG]),
-      .o_rind_payload    (ind_payload[s][REG]),
-      .i_rind_rsp_valid  (ans_valid[s][REG]),
-      .i_rind_rsp_payload(ans_payload[s][REG]),
-      .o_evt_crc_err     (evt_crc_err[s]),
-      .o_evt_retry       (evt_retry[s]),
-      .o_evt_give_up     (evt_give_up[s])
+        .i_clk             (clk),
+        .i_rst_n           (rst_n[s]),
+        .o_sb_clk          (tx_clk[s]),
+        .o_sb_data         (tx_data[s]),
+        .i_sb_clk          (rx_clk[s]),
+        .i_sb_data         (rx_data[s]),
+        .i_timeout         (timeout),
+        .i_retry_limit     (retry_limit),
+        .i_treq_valid      (req_valid[s][TRAIN]),
+        .i_treq_payload    (req_payload[s][TRAIN]),
+        .o_treq_ready      (req_ready[s][TRAIN]),
+        .o_trsp_valid      (rsp_valid[s][TRAIN]),
+        .o_trsp_payload    (rsp_payload[s][TRAIN]),
+        .o_treq_fail       (req_fail[s][TRAIN]),
+        .o_tind_valid      (ind_valid[s][TRAIN]),
+        .o_tind_payload    (ind_payload[s][TRAIN]),
+        .o_tind_hello      (ind_hello[s]),
+        .i_tind_rsp_valid  (ans_valid[s][TRAIN]),
+        .i_tind_rsp_payload(ans_payload[s][TRAIN]),
+        .i_rreq_valid      (req_valid[s][REG]),
+        .i_rreq_payload    (req_payload[s][REG]),
+        .o_rreq_ready      (req_ready[s][REG]),
+        .o_rrsp_valid      (rsp_valid[s][REG]),
+        .o_rrsp_payload    (rsp_payload[s][REG]),
+        .o_rreq_fail       (req_fail[s][REG]),
+        .o_rind_valid      (ind_valid[s][REG]),
+        .o_rind_payload    (ind_payload[s][REG]),
+        .i_rind_rsp_valid  (ans_valid[s][REG]),
+        .i_rind_rsp_payload(ans_payload[s][REG]),
+        .o_evt_crc_err     (evt_crc_err[s]),
+        .o_evt_retry       (evt_retry[s]),
+        .o_evt_give_up     (evt_give_up[s])
     );
   end
 
@@ -109,18 +109,18 @@ module tb_hsd_sb;
   // Wire model: direction d runs from side d to side 1-d. A corrupted frame
   // has one data bit flipped or one clock pulse removed.
   // --------------------------------------------------------------------------
-  int          corrupt_per_mille [SIDES];
-  int          corrupt_next      [SIDES];
-  bit          cut               [SIDES];
-  int          corrupted         [SIDES];
-  int          wire_idle         [SIDES];
-  int          wire_rises        [SIDES];
-  bit          wire_prev         [SIDES];
-  bit          frame_bad         [SIDES];
-  bit          frame_drop        [SIDES];
-  int          frame_bit         [SIDES];
-  bit          bad_log           [SIDES][$];
-  bit          debug;
+  int corrupt_per_mille[SIDES];
+  int corrupt_next     [SIDES];
+  bit cut              [SIDES];
+  int corrupted        [SIDES];
+  int wire_idle        [SIDES];
+  int wire_rises       [SIDES];
+  bit wire_prev        [SIDES];
+  bit frame_bad        [SIDES];
+  bit frame_drop       [SIDES];
+  int frame_bit        [SIDES];
+  bit bad_log          [SIDES] [$];
+  bit debug;
 
   always @(posedge clk) begin
     for (int d = 0; d < SIDES; d++) begin
@@ -131,8 +131,8 @@ module tb_hsd_sb;
       if (c && !wire_prev[d]) begin
         if (wire_idle[d] >= 2 * BIT_CYCLES) begin
           wire_rises[d] = 0;
-          frame_bad[d]  = cut[d] || (corrupt_next[d] > 0)
-                       || ($urandom_range(999) < corrupt_per_mille[d]);
+          frame_bad[d] = cut[d] || (corrupt_next[d] > 0) ||
+              ($urandom_range(999) < corrupt_per_mille[d]);
           if (corrupt_next[d] > 0) corrupt_next[d]--;
           frame_drop[d] = $urandom_range(1);
           frame_bit[d]  = $urandom_range(SB_FRAME_W - 1);
@@ -157,16 +157,16 @@ module tb_hsd_sb;
   // --------------------------------------------------------------------------
   // Frame monitor on each transmitter: waveform, length and CRC
   // --------------------------------------------------------------------------
-  int          mon_bits   [SIDES];
-  int          mon_last   [SIDES];
-  int          mon_high   [SIDES];
-  bit          mon_prev   [SIDES];
-  bit   [ 3:0] mon_data   [SIDES];
-  bit   [95:0] mon_frame  [SIDES];
-  int          mon_cycle;
-  int          lost       [SIDES][KINDS];
-  int          frames     [SIDES];
-  sb_op_e      op_log     [SIDES][$];
+  int            mon_bits  [SIDES];
+  int            mon_last  [SIDES];
+  int            mon_high  [SIDES];
+  bit            mon_prev  [SIDES];
+  bit     [ 3:0] mon_data  [SIDES];
+  bit     [95:0] mon_frame [SIDES];
+  int            mon_cycle;
+  int            lost      [SIDES] [KINDS];
+  int            frames    [SIDES];
+  sb_op_e        op_log    [SIDES] [    $];
 
   always @(posedge clk) begin
     mon_cycle++;
@@ -187,11 +187,13 @@ module tb_hsd_sb;
           if (mon_bits[s] == 0) begin
             `CHECK(mon_data[s][3] == 1'b0, $sformatf("side %0d: data not low before a frame", s));
             `CHECK(mon_cycle - mon_last[s] >= MIN_RISE_GAP, $sformatf(
-                  "side %0d: frame starts %0d cycles after the last clock edge", s,
-                  mon_cycle - mon_last[s]));
+                   "side %0d: frame starts %0d cycles after the last clock edge",
+                   s,
+                   mon_cycle - mon_last[s]
+                   ));
           end else begin
             `CHECK(mon_cycle - mon_last[s] == BIT_CYCLES, $sformatf(
-                  "side %0d: bit period of %0d cycles", s, mon_cycle - mon_last[s]));
+                   "side %0d: bit period of %0d cycles", s, mon_cycle - mon_last[s]));
           end
           if (mon_bits[s] < SB_FRAME_W) mon_frame[s][mon_bits[s]] = x;
           mon_bits[s]++;
@@ -199,29 +201,30 @@ module tb_hsd_sb;
           mon_high[s] = 1;
         end
         if (!c && mon_prev[s]) begin
-          `CHECK(mon_high[s] == BIT_CYCLES / 2, $sformatf("side %0d: clock high for %0d cycles", s,
-                                                         mon_high[s]));
+          `CHECK(mon_high[s] == BIT_CYCLES / 2, $sformatf(
+                 "side %0d: clock high for %0d cycles", s, mon_high[s]));
         end
         // Data must hold for two cycles before and after each rising edge
         if (mon_bits[s] > 0 && (mon_cycle - mon_last[s] == 1)) begin
-          `CHECK((mon_data[s] == 4'b0000) || (mon_data[s] == 4'b1111),
-                $sformatf("side %0d: data moved near a rising clock edge", s));
+          `CHECK((mon_data[s] == 4'b0000) || (mon_data[s] == 4'b1111), $sformatf(
+                 "side %0d: data moved near a rising clock edge", s));
         end
         if (mon_bits[s] > 0 && (mon_cycle - mon_last[s] == 2 * BIT_CYCLES)) begin
-          bit [2047:0] bytes;
-          sb_msg_t     msg;
+          bit      [2047:0] bytes;
+          sb_msg_t          msg;
           `CHECK(x == 1'b0, $sformatf("side %0d: data not low after a frame", s));
-          `CHECK(mon_bits[s] == SB_FRAME_W, $sformatf("side %0d: frame of %0d bits", s,
-                                                     mon_bits[s]));
+          `CHECK(mon_bits[s] == SB_FRAME_W, $sformatf("side %0d: frame of %0d bits", s, mon_bits[s]
+                 ));
           msg = mon_frame[s][SB_MSG_W-1:0];
           bytes = '0;
           bytes[SB_MSG_W-1:0] = msg;
           `CHECK(hsd_zlib_crc32(bytes, SB_MSG_W / 8) == mon_frame[s][SB_FRAME_W-1:SB_MSG_W],
-                $sformatf("side %0d: frame CRC differs from zlib", s));
+                 $sformatf("side %0d: frame CRC differs from zlib", s));
           op_log[s].push_back(msg.opcode);
           if (debug) begin
-            $display("%0t: side %0d sends %s tag %0d id %0h%s", $time, s, msg.opcode.name(), msg.tag,
-                     id_of(msg.payload), (bad_log[s].size() > 0 && bad_log[s][0]) ? " (corrupted)" : "");
+            $display("%0t: side %0d sends %s tag %0d id %0h%s", $time, s, msg.opcode.name(),
+                     msg.tag, id_of(msg.payload),
+                     (bad_log[s].size() > 0 && bad_log[s][0]) ? " (corrupted)" : "");
           end
           // A lost frame counts against the request it belongs to
           if (bad_log[s].size() > 0 && bad_log[s][0]) begin
@@ -246,11 +249,11 @@ module tb_hsd_sb;
   // Responder agents: the answer carries an execution count, so a request
   // executed twice would be visible.
   // --------------------------------------------------------------------------
-  int          epoch        [SIDES];
-  int          executed     [SIDES][KINDS];
-  int          presented    [SIDES][KINDS][int unsigned];
-  sb_payload_t produced     [SIDES][KINDS][int unsigned];
-  sb_payload_t produced_old [SIDES][KINDS][int unsigned];
+  int          epoch            [SIDES];
+  int          executed         [SIDES] [KINDS];
+  int          presented        [SIDES] [KINDS] [int unsigned];
+  sb_payload_t produced         [SIDES] [KINDS] [int unsigned];
+  sb_payload_t produced_old     [SIDES] [KINDS] [int unsigned];
   bit          allow_repeat;
   int          answer_delay_max;
 
@@ -269,13 +272,13 @@ module tb_hsd_sb;
         id    = id_of(ind_payload[s][k]);
         hello = (k == TRAIN) && (ind_payload[s][k][3:0] == SB_TCODE_HELLO);
         if (k == TRAIN) begin
-          `CHECK(ind_hello[s] == hello, $sformatf("side %0d: hello flag %0b for code %0d", s,
-                                                 ind_hello[s], ind_payload[s][k][3:0]));
+          `CHECK(ind_hello[s] == hello, $sformatf(
+                 "side %0d: hello flag %0b for code %0d", s, ind_hello[s], ind_payload[s][k][3:0]));
         end
         if (presented[s][k].exists(id)) begin
           presented[s][k][id]++;
           `CHECK(hello || allow_repeat, $sformatf(
-                "side %0d kind %0d: request %0h presented again", s, k, id));
+                 "side %0d kind %0d: request %0h presented again", s, k, id));
         end else begin
           presented[s][k][id] = 1;
         end
@@ -298,14 +301,14 @@ module tb_hsd_sb;
   // --------------------------------------------------------------------------
   // Requesters and the completion scoreboard
   // --------------------------------------------------------------------------
-  bit          busy         [SIDES][KINDS];
-  int unsigned busy_id      [SIDES][KINDS];
-  bit          expect_fail  [SIDES][KINDS];
-  int          completed    [SIDES][KINDS];
-  int          failures     [SIDES][KINDS];
-  int          retries      [SIDES];
-  int          give_ups     [SIDES];
-  int          crc_errors   [SIDES];
+  bit          busy       [SIDES] [KINDS];
+  int unsigned busy_id    [SIDES] [KINDS];
+  bit          expect_fail[SIDES] [KINDS];
+  int          completed  [SIDES] [KINDS];
+  int          failures   [SIDES] [KINDS];
+  int          retries    [SIDES];
+  int          give_ups   [SIDES];
+  int          crc_errors [SIDES];
   int unsigned next_id;
 
   always @(posedge clk) begin
@@ -315,14 +318,20 @@ module tb_hsd_sb;
           if (rsp_valid[s][k]) begin
             int unsigned id;
             id = busy_id[s][k];
-            `CHECK(busy[s][k], $sformatf("side %0d kind %0d: response with nothing outstanding", s,
-                                        k));
-            `CHECK(!expect_fail[s][k], $sformatf("side %0d kind %0d: response on a cut wire", s, k));
-            `CHECK(produced[1-s][k].exists(id) && ((rsp_payload[s][k] == produced[1-s][k][id])
-                  || (produced_old[1-s][k].exists(id)
-                      && rsp_payload[s][k] == produced_old[1-s][k][id])),
-                  $sformatf("side %0d kind %0d: response %0h does not match request %0h", s, k,
-                            rsp_payload[s][k], id));
+            `CHECK(busy[s][k], $sformatf(
+                   "side %0d kind %0d: response with nothing outstanding", s, k));
+            `CHECK(!expect_fail[s][k], $sformatf("side %0d kind %0d: response on a cut wire", s, k
+                   ));
+            `CHECK(produced[1-s][k].exists(id
+                   ) &&
+                       ((rsp_payload[s][k] == produced[1-s][k][id]) || (produced_old[1-s][k].exists(
+                   id) && rsp_payload[s][k] == produced_old[1-s][k][id])), $sformatf(
+                   "side %0d kind %0d: response %0h does not match request %0h",
+                   s,
+                   k,
+                   rsp_payload[s][k],
+                   id
+                   ));
             `CHECK(lost[s][k] <= int'(retry_limit), $sformatf(
                    "side %0d kind %0d: response after %0d lost frames", s, k, lost[s][k]));
             busy[s][k] = 1'b0;
@@ -331,9 +340,8 @@ module tb_hsd_sb;
           // A give-up is expected on a cut wire or after every sending of
           // the request lost either the request or its answer
           if (req_fail[s][k]) begin
-            `CHECK(busy[s][k] && (expect_fail[s][k] || lost[s][k] > int'(retry_limit)),
-                   $sformatf("side %0d kind %0d: give-up after %0d lost frames", s, k,
-                             lost[s][k]));
+            `CHECK(busy[s][k] && (expect_fail[s][k] || lost[s][k] > int'(retry_limit)), $sformatf(
+                   "side %0d kind %0d: give-up after %0d lost frames", s, k, lost[s][k]));
             busy[s][k] = 1'b0;
             failures[s][k]++;
           end
@@ -389,8 +397,8 @@ module tb_hsd_sb;
     repeat (2000) @(posedge clk);
   endtask
 
-  bit traffic_on [SIDES][KINDS];
-  int traffic_left [SIDES][KINDS];
+  bit traffic_on  [SIDES][KINDS];
+  int traffic_left[SIDES][KINDS];
 
   task automatic traffic(input int s, input int k);
     forever begin
@@ -446,16 +454,16 @@ module tb_hsd_sb;
     for (int c = 0; c < QUIET_CYCLES - 8; c++) begin
       @(posedge clk);
       `CHECK(!req_ready[s][TRAIN] && !req_ready[s][REG], $sformatf(
-            "side %0d: request accepted %0d cycles after reset", s, c));
+             "side %0d: request accepted %0d cycles after reset", s, c));
     end
     while (!req_ready[s][TRAIN]) @(posedge clk);
   endtask
 
   // Snapshot of event counters for per-phase checks
-  int base_corrupted [SIDES];
-  int base_crc       [SIDES];
-  int base_retries   [SIDES];
-  int base_give_ups  [SIDES];
+  int base_corrupted[SIDES];
+  int base_crc      [SIDES];
+  int base_retries  [SIDES];
+  int base_give_ups [SIDES];
 
   function automatic void snapshot();
     for (int s = 0; s < SIDES; s++) begin
@@ -475,8 +483,12 @@ module tb_hsd_sb;
     all_give_ups  = 0;
     for (int d = 0; d < SIDES; d++) begin
       `CHECK(crc_errors[1-d] - base_crc[1-d] == corrupted[d] - base_corrupted[d], $sformatf(
-            "%s: side %0d dropped %0d frames, %0d were corrupted", phase, 1 - d,
-            crc_errors[1-d] - base_crc[1-d], corrupted[d] - base_corrupted[d]));
+             "%s: side %0d dropped %0d frames, %0d were corrupted",
+             phase,
+             1 - d,
+             crc_errors[1-d] - base_crc[1-d],
+             corrupted[d] - base_corrupted[d]
+             ));
       all_corrupted += corrupted[d] - base_corrupted[d];
       all_retries += retries[d] - base_retries[d];
       all_give_ups += give_ups[d] - base_give_ups[d];
@@ -485,11 +497,15 @@ module tb_hsd_sb;
     // that is given up
     if (exact_retries) begin
       `CHECK(all_retries == all_corrupted - all_give_ups, $sformatf(
-             "%s: %0d resends for %0d corrupted frames and %0d give-ups", phase, all_retries,
-             all_corrupted, all_give_ups));
+             "%s: %0d resends for %0d corrupted frames and %0d give-ups",
+             phase,
+             all_retries,
+             all_corrupted,
+             all_give_ups
+             ));
     end
-    $display("RESULT %s corrupted=%0d resends=%0d give-ups=%0d", phase, all_corrupted,
-             all_retries, all_give_ups);
+    $display("RESULT %s corrupted=%0d resends=%0d give-ups=%0d", phase, all_corrupted, all_retries,
+             all_give_ups);
   endfunction
 
   // Waits until side s has started n more frames and returns their opcodes
@@ -498,8 +514,9 @@ module tb_hsd_sb;
     start = op_log[s].size();
     while (op_log[s].size() < start + ops.size()) @(posedge clk);
     for (int i = 0; i < ops.size(); i++) begin
-      `CHECK(op_log[s][start+i] == ops[i], $sformatf("%s: frame %0d is %s, expected %s", phase, i,
-                                                    op_log[s][start+i].name(), ops[i].name()));
+      `CHECK(op_log[s][start+i] == ops[i], $sformatf(
+             "%s: frame %0d is %s, expected %s", phase, i, op_log[s][start+i].name(), ops[i].name()
+             ));
     end
   endtask
 
@@ -548,13 +565,13 @@ module tb_hsd_sb;
   task automatic phase_give_up();
     sb_payload_t p;
     int          executed_before;
-    int          failed_before      [KINDS];
+    int          failed_before   [KINDS];
     snapshot();
     failed_before[TRAIN] = failures[0][TRAIN];
-    failed_before[REG]   = failures[0][REG];
+    failed_before[REG] = failures[0][REG];
     cut[1] = 1'b1;
     expect_fail[0][TRAIN] = 1'b1;
-    expect_fail[0][REG]   = 1'b1;
+    expect_fail[0][REG] = 1'b1;
     p = make_payload(TRAIN, any_code());
     issue(0, TRAIN, p);
     executed_before = executed[1][TRAIN];
@@ -563,19 +580,21 @@ module tb_hsd_sb;
     wait_idle(0, TRAIN);
     wait_idle(0, REG);
     repeat (2000) @(posedge clk);
-    `CHECK(failures[0][TRAIN] - failed_before[TRAIN] == 1
-           && failures[0][REG] - failed_before[REG] == 1, "give-up: no failure reported");
-    `CHECK(give_ups[0] - base_give_ups[0] == 2, $sformatf("give-up: %0d give-up events",
-                                                         give_ups[0] - base_give_ups[0]));
-    `CHECK(retries[0] - base_retries[0] == 2 * int'(retry_limit), $sformatf(
-          "give-up: %0d resends, limit %0d per request", retries[0] - base_retries[0],
-          retry_limit));
+    `CHECK(
+        failures[0][TRAIN] - failed_before[TRAIN] == 1
+           && failures[0][REG] - failed_before[REG] == 1,
+        "give-up: no failure reported");
+    `CHECK(give_ups[0] - base_give_ups[0] == 2, $sformatf(
+           "give-up: %0d give-up events", give_ups[0] - base_give_ups[0]));
+    `CHECK(
+        retries[0] - base_retries[0] == 2 * int'(retry_limit), $sformatf(
+        "give-up: %0d resends, limit %0d per request", retries[0] - base_retries[0], retry_limit));
     `CHECK(executed[1][TRAIN] == executed_before + 1, "give-up: resent request executed again");
     `CHECK(crc_errors[0] - base_crc[0] == corrupted[1] - base_corrupted[1],
-          "give-up: dropped frames differ from corrupted frames");
+           "give-up: dropped frames differ from corrupted frames");
     cut[1] = 1'b0;
     expect_fail[0][TRAIN] = 1'b0;
-    expect_fail[0][REG]   = 1'b0;
+    expect_fail[0][REG] = 1'b0;
     $display("RESULT give_up resends=%0d", retries[0] - base_retries[0]);
   endtask
 
@@ -744,8 +763,8 @@ module tb_hsd_sb;
     answer_delay_max = 30;
     next_id          = 32'h100;
     for (int s = 0; s < SIDES; s++) begin
-      rst_n[s]   = 1'b0;
-      rx_clk[s]  = 1'b0;
+      rst_n[s] = 1'b0;
+      rx_clk[s] = 1'b0;
       rx_data[s] = 1'b0;
       wire_idle[s] = 100;
       mon_last[s] = -1000;

@@ -5,65 +5,65 @@
 module tb_hsd_slot_queue;
   import hsd_pkg::*;
 
-  localparam int unsigned DEPTH    = 32;
+  localparam int unsigned DEPTH = 32;
   localparam int unsigned WATCHDOG = 200_000;
 
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic       clk = 1'b0;
-  logic       rst_n;
-  logic       clear;
-  logic       wr_valid;
-  logic [2:0] wr_count;
-  chunk_t     wr_slots;
-  logic [3:0] wr_end;
-  logic       wr_ready;
-  logic       chunk_valid;
-  logic       chunk_more;
-  logic [2:0] chunk_count;
-  chunk_t     chunk_slots;
-  logic       chunk_take;
-  logic       chunk_short;
+  logic         clk = 1'b0;
+  logic         rst_n;
+  logic         clear;
+  logic         wr_valid;
+  logic   [2:0] wr_count;
+  chunk_t       wr_slots;
+  logic   [3:0] wr_end;
+  logic         wr_ready;
+  logic         chunk_valid;
+  logic         chunk_more;
+  logic   [2:0] chunk_count;
+  chunk_t       chunk_slots;
+  logic         chunk_take;
+  logic         chunk_short;
 
   always #5 clk = !clk;
 
   hsd_slot_queue #(
-    .DEPTH (DEPTH)
+      .DEPTH(DEPTH)
   ) u_dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_clear       (clear),
-    .i_wr_valid    (wr_valid),
-    .i_wr_count    (wr_count),
-    .i_wr_slots    (wr_slots),
-    .i_wr_end      (wr_end),
-    .o_wr_ready    (wr_ready),
-    .o_chunk_valid (chunk_valid),
-    .o_chunk_more  (chunk_more),
-    .o_chunk_count (chunk_count),
-    .o_chunk_slots (chunk_slots),
-    .i_chunk_take  (chunk_take),
-    .i_chunk_short (chunk_short)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_clear      (clear),
+      .i_wr_valid   (wr_valid),
+      .i_wr_count   (wr_count),
+      .i_wr_slots   (wr_slots),
+      .i_wr_end     (wr_end),
+      .o_wr_ready   (wr_ready),
+      .o_chunk_valid(chunk_valid),
+      .o_chunk_more (chunk_more),
+      .o_chunk_count(chunk_count),
+      .o_chunk_slots(chunk_slots),
+      .i_chunk_take (chunk_take),
+      .i_chunk_short(chunk_short)
   );
 
   // ==========================================================================
   // Test settings
   // ==========================================================================
 
-  int unsigned cycles      = 20_000;
-  int unsigned wr_pct      = 70;
-  int unsigned take_pct    = 70;
-  int unsigned short_pct   = 25;
-  int unsigned max_pkt     = 12;
-  int unsigned clear_pct10 = 0;
-  int unsigned reset_pct10 = 0;
-  bit          full_rate   = 1'b0;
+  int unsigned     cycles = 20_000;
+  int unsigned     wr_pct = 70;
+  int unsigned     take_pct = 70;
+  int unsigned     short_pct = 25;
+  int unsigned     max_pkt = 12;
+  int unsigned     clear_pct10 = 0;
+  int unsigned     reset_pct10 = 0;
+  bit              full_rate = 1'b0;
 
-  int unsigned errors      = 0;
-  int unsigned checks      = 0;
-  longint unsigned cycle   = 0;
+  int unsigned     errors = 0;
+  int unsigned     checks = 0;
+  longint unsigned cycle = 0;
 
   // ==========================================================================
   // Slot encoding and packet source
@@ -84,8 +84,8 @@ module tb_hsd_slot_queue;
     return s[95:80] == s[79:64] - 16'd1;
   endfunction
 
-  slot_t       src_slot[$];
-  bit          src_end[$];
+  slot_t       src_slot    [$];
+  bit          src_end     [$];
   int unsigned next_id = 1;
 
   task automatic new_packet();
@@ -109,9 +109,9 @@ module tb_hsd_slot_queue;
   // Queue model
   // ==========================================================================
 
-  slot_t       model_slot[$];
-  bit          model_end[$];
-  bit          model_ready;
+  slot_t model_slot  [$];
+  bit    model_end   [$];
+  bit    model_ready;
 
   function automatic int unsigned model_offer();
     int unsigned n;
@@ -138,13 +138,13 @@ module tb_hsd_slot_queue;
   // Consumer check, independent of the model
   // ==========================================================================
 
-  int unsigned rx_id      = 0;
-  int unsigned rx_idx     = 0;
-  int unsigned rx_len     = 0;
-  bit          rx_in_pkt  = 1'b0;
-  bit          rx_fresh   = 1'b1;
+  int unsigned     rx_id = 0;
+  int unsigned     rx_idx = 0;
+  int unsigned     rx_len = 0;
+  bit              rx_in_pkt = 1'b0;
+  bit              rx_fresh = 1'b1;
   longint unsigned rx_slots = 0;
-  longint unsigned rx_pkts  = 0;
+  longint unsigned rx_pkts = 0;
 
   task automatic consume(slot_t s);
     int unsigned id;
@@ -165,8 +165,8 @@ module tb_hsd_slot_queue;
       end
     end else begin
       if (idx != 0 || (!rx_fresh && id != rx_id + 1)) begin
-        $error("cycle %0d: expected head of packet %0d, got packet %0d slot %0d", cycle,
-               rx_id + 1, id, idx);
+        $error("cycle %0d: expected head of packet %0d, got packet %0d slot %0d", cycle, rx_id + 1,
+               id, idx);
         errors++;
       end
     end
@@ -183,11 +183,11 @@ module tb_hsd_slot_queue;
   // Output check and stimulus, at the falling edge
   // ==========================================================================
 
-  bit          in_reset  = 1'b1;
+  bit          in_reset = 1'b1;
   bit          last_more = 1'b0;
   bit          last_take = 1'b0;
-  int unsigned full_run  = 0;
-  int unsigned best_run  = 0;
+  int unsigned full_run = 0;
+  int unsigned best_run = 0;
 
   task automatic check_outputs();
     int unsigned offer;
@@ -347,7 +347,7 @@ module tb_hsd_slot_queue;
     void'($value$plusargs("max_pkt=%d", max_pkt));
     void'($value$plusargs("clear_per_mille=%d", clear_pct10));
     void'($value$plusargs("reset_per_mille=%d", reset_pct10));
-    full_rate = $test$plusargs("full_rate");
+    full_rate   = $test$plusargs("full_rate");
 
     rst_n       = 1'b0;
     clear       = 1'b0;

@@ -6,10 +6,13 @@ module tb_hsd_tx;
   import hsd_pkg::*;
   import hsd_tb_lfsr_pkg::*;
 
-  import "DPI-C" function int unsigned hsd_zlib_crc32(input bit [2047:0] data, input int nbytes);
+  import "DPI-C" function int unsigned hsd_zlib_crc32(
+    input bit [2047:0] data,
+    input int nbytes
+  );
 
   localparam longint unsigned WATCHDOG = 100_000;
-  localparam int unsigned     LAST_BASE = BEAT_BYTES * (BEATS_PER_FLIT - 1);
+  localparam int unsigned LAST_BASE = BEAT_BYTES * (BEATS_PER_FLIT - 1);
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -20,68 +23,68 @@ module tb_hsd_tx;
 
   always #5 clk = !clk;
 
-  tx_pattern_e                   pattern;
-  logic                          half;
-  logic                          link_clear;
-  logic [NUM_PROTOCOLS-1:0]      egr_take;
-  logic                          egr_short;
-  logic                          beat_pre;
-  beat_idx_t                     beat_pre_idx;
-  logic                          new_beat_valid;
-  beat_idx_t                     new_beat_idx;
-  beat_t                         new_beat;
-  logic                          new_flit_end;
-  logic                          new_flit_data;
-  flit_tags_t                    new_flit_tags;
-  logic                          ack_valid;
-  seq_t                          ack_seq;
-  logic                          nak_req;
-  logic                          nak_sent;
-  cred_field_t                   cred_field;
-  logic                          cred_taken;
-  data_words_t                   tx_logical;
-  phy_words_t                    tx_pattern_word;
+  tx_pattern_e                     pattern;
+  logic                            half;
+  logic                            link_clear;
+  logic        [NUM_PROTOCOLS-1:0] egr_take;
+  logic                            egr_short;
+  logic                            beat_pre;
+  beat_idx_t                       beat_pre_idx;
+  logic                            new_beat_valid;
+  beat_idx_t                       new_beat_idx;
+  beat_t                           new_beat;
+  logic                            new_flit_end;
+  logic                            new_flit_data;
+  flit_tags_t                      new_flit_tags;
+  logic                            ack_valid;
+  seq_t                            ack_seq;
+  logic                            nak_req;
+  logic                            nak_sent;
+  cred_field_t                     cred_field;
+  logic                            cred_taken;
+  data_words_t                     tx_logical;
+  phy_words_t                      tx_pattern_word;
 
   hsd_tx u_dut (
-    .i_clk              (clk),
-    .i_rst_n            (rst_n),
-    .i_wrr_weight       ('0),
-    .i_pattern          (pattern),
-    .i_half             (half),
-    .i_link_clear       (link_clear),
-    .i_egr_valid        ('0),
-    .i_egr_more         ('0),
-    .i_egr_count        ('0),
-    .i_egr_slots        ('0),
-    .o_egr_take         (egr_take),
-    .o_egr_short        (egr_short),
-    .i_rp_mode          (RP_NULL),
-    .i_rp_seq           (8'h5A),
-    .i_rp_beat          ('1),
-    .i_rp_tags          ('1),
-    .o_beat_pre         (beat_pre),
-    .o_beat_pre_idx     (beat_pre_idx),
-    .o_new_beat_valid   (new_beat_valid),
-    .o_new_beat_idx     (new_beat_idx),
-    .o_new_beat         (new_beat),
-    .o_new_flit_end     (new_flit_end),
-    .o_new_flit_data    (new_flit_data),
-    .o_new_flit_tags    (new_flit_tags),
-    .i_ack_valid        (ack_valid),
-    .i_ack_seq          (ack_seq),
-    .i_nak_req          (nak_req),
-    .o_nak_sent         (nak_sent),
-    .i_cred_field       (cred_field),
-    .o_cred_field_taken (cred_taken),
-    .o_tx_logical       (tx_logical),
-    .o_tx_pattern_word  (tx_pattern_word)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_wrr_weight      ('0),
+      .i_pattern         (pattern),
+      .i_half            (half),
+      .i_link_clear      (link_clear),
+      .i_egr_valid       ('0),
+      .i_egr_more        ('0),
+      .i_egr_count       ('0),
+      .i_egr_slots       ('0),
+      .o_egr_take        (egr_take),
+      .o_egr_short       (egr_short),
+      .i_rp_mode         (RP_NULL),
+      .i_rp_seq          (8'h5A),
+      .i_rp_beat         ('1),
+      .i_rp_tags         ('1),
+      .o_beat_pre        (beat_pre),
+      .o_beat_pre_idx    (beat_pre_idx),
+      .o_new_beat_valid  (new_beat_valid),
+      .o_new_beat_idx    (new_beat_idx),
+      .o_new_beat        (new_beat),
+      .o_new_flit_end    (new_flit_end),
+      .o_new_flit_data   (new_flit_data),
+      .o_new_flit_tags   (new_flit_tags),
+      .i_ack_valid       (ack_valid),
+      .i_ack_seq         (ack_seq),
+      .i_nak_req         (nak_req),
+      .o_nak_sent        (nak_sent),
+      .i_cred_field      (cred_field),
+      .o_cred_field_taken(cred_taken),
+      .o_tx_logical      (tx_logical),
+      .o_tx_pattern_word (tx_pattern_word)
   );
 
   // ==========================================================================
   // Bookkeeping
   // ==========================================================================
 
-  longint unsigned cycle  = 0;
+  longint unsigned cycle = 0;
   int unsigned     errors = 0;
   longint unsigned checks = 0;
   int unsigned     cycles = 3000;
@@ -99,9 +102,9 @@ module tb_hsd_tx;
   // The PRBS generators start from their seeds at reset and advance one word
   // per cycle. A training block starts at word 0 with count 0 whenever the
   // pattern turns to training blocks.
-  lfsr_t       prbs [NUM_PHY_LANES];
+  lfsr_t       prbs                   [NUM_PHY_LANES];
   phy_words_t  exp_pattern;
-  int unsigned tb_word  = 0;
+  int unsigned tb_word = 0;
   int unsigned tb_count = 0;
   tx_pattern_e last_pattern = PAT_OFF;
 
@@ -124,7 +127,7 @@ module tb_hsd_tx;
     if (pattern == PAT_TBLOCK) begin
       tb_word++;
       if (tb_word == TBLOCK_WORDS) begin
-        tb_word = 0;
+        tb_word  = 0;
         tb_count = (tb_count + 1) % 256;
       end
     end else begin
@@ -137,20 +140,20 @@ module tb_hsd_tx;
   // Flit lane monitor
   // ==========================================================================
 
-  lfsr_t           scr [NUM_DATA_LANES];
-  bit              framed = 1'b0;
-  int unsigned     pos    = 0;
-  int unsigned     flits_since = 0;
-  logic [2047:0]   flit;
-  longint unsigned flits = 0;
-  longint unsigned markers = 0;
-  longint unsigned first_marker_delay = 0;
-  longint unsigned flit_start = 0;
-  logic [31:0]     exp_hdr_q [$];
-  logic [31:0]     exp_cred_q [$];
-  bit              running   = 1'b0;
-  tx_pattern_e     pattern_d = PAT_OFF;
-  longint unsigned quiet_until = 0;
+  lfsr_t                    scr                    [NUM_DATA_LANES];
+  bit                       framed = 1'b0;
+  int unsigned              pos = 0;
+  int unsigned              flits_since = 0;
+  logic            [2047:0] flit;
+  longint unsigned          flits = 0;
+  longint unsigned          markers = 0;
+  longint unsigned          first_marker_delay = 0;
+  longint unsigned          flit_start = 0;
+  logic            [  31:0] exp_hdr_q              [             $];
+  logic            [  31:0] exp_cred_q             [             $];
+  bit                       running = 1'b0;
+  tx_pattern_e              pattern_d = PAT_OFF;
+  longint unsigned          quiet_until = 0;
 
   function automatic int unsigned lanes_on();
     return half ? NUM_HALF_LANES : NUM_DATA_LANES;
@@ -201,7 +204,7 @@ module tb_hsd_tx;
     for (int l = 0; l < int'(lanes_on()); l++) begin
       int unsigned b;
       b = half ? 64 * (pos / 2) + 32 * (pos % 2) + 4 * l : 64 * pos + 4 * l;
-      flit[8*b +: 32] = tx_logical[l] ^ ref_word(scr[l]);
+      flit[8*b+:32] = tx_logical[l] ^ ref_word(scr[l]);
       scr[l] = ref_advance(scr[l]);
     end
     pos++;
@@ -211,13 +214,13 @@ module tb_hsd_tx;
       flits++;
       flits_since++;
       checks++;
-      if (flit[8*LAST_BASE-1:0] != '0 || flit[8*LAST_BASE +: 8*HDR_BYTE] != '0) begin
+      if (flit[8*LAST_BASE-1:0] != '0 || flit[8*LAST_BASE+:8*HDR_BYTE] != '0) begin
         fail("null flit with payload");
       end
       bytes = flit;
-      if (flit[8*(LAST_BASE+CRC0_BYTE) +: 32] != hsd_zlib_crc32(bytes, 128)) fail("CRC0 wrong");
+      if (flit[8*(LAST_BASE+CRC0_BYTE)+:32] != hsd_zlib_crc32(bytes, 128)) fail("CRC0 wrong");
       bytes = flit >> 1024;
-      if (flit[8*(LAST_BASE+CRC1_BYTE) +: 32] != hsd_zlib_crc32(bytes, 120)) fail("CRC1 wrong");
+      if (flit[8*(LAST_BASE+CRC1_BYTE)+:32] != hsd_zlib_crc32(bytes, 120)) fail("CRC1 wrong");
       if (exp_hdr_q.size() == 0) begin
         fail("flit without a beat 3 slot");
       end else begin
@@ -225,10 +228,10 @@ module tb_hsd_tx;
         logic [31:0] c;
         h = exp_hdr_q.pop_front();
         c = exp_cred_q.pop_front();
-        if (flit[8*(LAST_BASE+HDR_BYTE) +: 32] != h) begin
-          fail($sformatf("header %h, expected %h", flit[8*(LAST_BASE+HDR_BYTE) +: 32], h));
+        if (flit[8*(LAST_BASE+HDR_BYTE)+:32] != h) begin
+          fail($sformatf("header %h, expected %h", flit[8*(LAST_BASE+HDR_BYTE)+:32], h));
         end
-        if (flit[8*(LAST_BASE+CRED_BYTE) +: 32] != c) fail("credit field wrong");
+        if (flit[8*(LAST_BASE+CRED_BYTE)+:32] != c) fail("credit field wrong");
       end
     end
   endtask
@@ -248,7 +251,8 @@ module tb_hsd_tx;
     // Beat pre pulses in index order, one cycle or two apart inside a flit
     if (beat_pre) begin
       checks++;
-      if (beat_pre_idx != next_idx) fail($sformatf("beat pre %0d, expected %0d", beat_pre_idx, next_idx));
+      if (beat_pre_idx != next_idx)
+        fail($sformatf("beat pre %0d, expected %0d", beat_pre_idx, next_idx));
       if (in_flit && beat_pre_idx != 2'd0 && cycle - last_pre != (half ? 2 : 1)) begin
         fail("beat pre spacing wrong inside a flit");
       end
@@ -307,8 +311,8 @@ module tb_hsd_tx;
       if (running && tx_pattern_word != exp_pattern) begin
         for (int p = 0; p < NUM_PHY_LANES; p++) begin
           if (tx_pattern_word[p] != exp_pattern[p]) begin
-            fail($sformatf("lane %0d pattern word %h, expected %h", p, tx_pattern_word[p],
-                           exp_pattern[p]));
+            fail($sformatf(
+                 "lane %0d pattern word %h, expected %h", p, tx_pattern_word[p], exp_pattern[p]));
           end
         end
       end
