@@ -63,11 +63,6 @@ Test                                   Reason
                                        10, although 400 of 1,000 markers get
                                        a bit error. It passes with seeds 1
                                        to 3. Not analysed.
-``sb_random_init``                     A response arrives after 4 lost frames
-                                       with a retry limit of 3. Verilator
-                                       also starts the testbench from random
-                                       values. It passes with seeds 1 to 4.
-                                       Not analysed.
 =====================================  ======================================
 
 Open Items

@@ -128,7 +128,15 @@ module tb_hsd_sb;
       bit x;
       c = tx_clk[d];
       x = tx_data[d];
-      if (c && !wire_prev[d]) begin
+      // A transmitter in reset starts no frame. Its clock output can hold a
+      // random level up to the first reset edge, and a frame cut by a reset
+      // never reaches the monitor, so either would shift the fate of every
+      // later frame in bad_log by one.
+      if (!rst_n[d]) begin
+        bad_log[d].delete();
+        frame_bad[d] = 1'b0;
+        wire_idle[d] = 2 * BIT_CYCLES;
+      end else if (c && !wire_prev[d]) begin
         if (wire_idle[d] >= 2 * BIT_CYCLES) begin
           wire_rises[d] = 0;
           frame_bad[d] = cut[d] || (corrupt_next[d] > 0) ||
