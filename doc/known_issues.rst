@@ -59,10 +59,6 @@ Test                                   Reason
                                        before the cut may be taken for a
                                        fill beat by the testbench, which was
                                        not confirmed.
-``link_marker_errors``                 No marker miss is counted with seed
-                                       10, although 400 of 1,000 markers get
-                                       a bit error. It passes with seeds 1
-                                       to 3. Not analysed.
 =====================================  ======================================
 
 Open Items
