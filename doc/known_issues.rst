@@ -52,13 +52,6 @@ Test                                   Reason
                                        edge. Every control output was known
                                        in each of the 2,000 cycles after
                                        reset (``make gate-reset``).
-``axi_link_down_random``               The manager side reports a fill beat
-                                       with data after a link-down. It fails
-                                       with seeds 4 and 11 and passes with
-                                       1 to 3. A beat with no strobes sent
-                                       before the cut may be taken for a
-                                       fill beat by the testbench, which was
-                                       not confirmed.
 =====================================  ======================================
 
 Open Items

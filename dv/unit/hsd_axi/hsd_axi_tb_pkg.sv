@@ -14,6 +14,7 @@ package hsd_axi_tb_pkg;
 
   int unsigned errors = 0;
   bit [7:0] user_mask = '0;
+  int unsigned empty_strb_pct = 0;
   int unsigned checks = 0;
 
   function automatic void fail(input string msg);
@@ -91,6 +92,7 @@ package hsd_axi_tb_pkg;
     // Progress and fate
     bit                  refused;
     bit                  cut;
+    bit                  s_cut;
     bit                  dropped;
     bit                  aw_done;
     int                  m_wbeats;
@@ -210,6 +212,7 @@ package hsd_axi_tb_pkg;
       for (int w = 0; w < 16; w++) d[w*32+:32] = $urandom;
       s = beat_lanes(t, b);
       if (chance(10)) s = s & {$urandom, $urandom};
+      if (empty_strb_pct != 0 && chance(empty_strb_pct)) s = '0;
       t.data.push_back(d);
       t.strb.push_back(s);
     end
@@ -250,6 +253,7 @@ package hsd_axi_tb_pkg;
     int unsigned          writes_done;
     int unsigned          reads_done;
     int unsigned          fill_beats;
+    int unsigned          held_empty;
     int unsigned          pause_r;
     int unsigned          pause_left;
     axi_txn               paused;
@@ -329,17 +333,19 @@ package hsd_axi_tb_pkg;
           b = t.s_wbeats;
           check(vif.wlast == (b == int'(t.len)), $sformatf(
                 "die%0d manager: WLAST wrong at beat %0d of %s", die, b, t.show()));
-          if (t.cut && vif.wstrb == '0) begin
+          // The beat held on W at the link-down is a real one and may have
+          // no strobes. Every later beat of a cut write is a fill beat.
+          if (t.cut && !real_w_pending) begin
+            check(vif.wstrb == '0, $sformatf(
+                  "die%0d manager: real write data after link-down, %s", die, t.show()));
             check(vif.wdata == '0, $sformatf("die%0d manager: fill beat with data", die));
             fill_beats++;
-            real_w_pending = 1'b0;
           end else begin
-            if (t.cut && !real_w_pending)
-              fail($sformatf("die%0d manager: real write data after link-down, %s", die, t.show()));
-            real_w_pending = 1'b0;
             check(vif.wdata == t.data[b] && vif.wstrb == t.strb[b], $sformatf(
                   "die%0d manager: W beat %0d differs in %s", die, b, t.show()));
+            if (t.cut && vif.wstrb == '0) held_empty++;
           end
+          real_w_pending = 1'b0;
           t.s_wbeats++;
           if (vif.wlast) begin
             void'(wq.pop_front());
@@ -384,7 +390,13 @@ package hsd_axi_tb_pkg;
 
     // Link-down: requests not yet presented are gone for good
     function void link_down();
-      real_w_pending = vif.wvalid && !vif.wready;
+      axi_txn held;
+      // A beat held on W by a write that an earlier link-down already cut
+      // is a fill beat, unless it is still the real beat held at that cut.
+      // The shared cut flag may already be set by the subordinate side of
+      // this link-down, so the manager side keeps its own.
+      held = (wq.size() != 0) ? wq[0] : ((exp_aw.size() != 0) ? exp_aw[0] : null);
+      if (held == null || !held.s_cut) real_w_pending = vif.wvalid && !vif.wready;
       while (exp_aw.size() > (vif.awvalid && !vif.awready ? 1 : 0)) begin
         axi_txn t;
         t         = exp_aw.pop_back();
@@ -395,8 +407,14 @@ package hsd_axi_tb_pkg;
         t         = exp_ar.pop_back();
         t.dropped = 1'b1;
       end
-      foreach (exp_aw[i]) exp_aw[i].cut = 1'b1;
-      foreach (wq[i]) wq[i].cut = 1'b1;
+      foreach (exp_aw[i]) begin
+        exp_aw[i].cut   = 1'b1;
+        exp_aw[i].s_cut = 1'b1;
+      end
+      foreach (wq[i]) begin
+        wq[i].cut   = 1'b1;
+        wq[i].s_cut = 1'b1;
+      end
     endfunction
 
     // Reset of this die: everything in flight here is gone

@@ -376,6 +376,7 @@ module tb_hsd_axi #(
   task automatic configure();
     int unsigned v;
     user_mask = 8'((1 << USER_W) - 1);
+    void'($value$plusargs("empty_strb_pct=%d", empty_strb_pct));
     master[0] = new(sub_if0, 0);
     master[1] = new(sub_if1, 1);
     slave[0]  = new(mgr_if0, 0);
@@ -755,10 +756,13 @@ module tb_hsd_axi #(
             master[d].lost
             ));
       $display(
-          "die%0d: %0d writes, %0d reads, %0d SLVERR, %0d beats, %0d slots in %0d chunks, %0d discard events, %0d fill beats",
+          "die%0d: %0d writes, %0d reads, %0d SLVERR, %0d beats, %0d slots in %0d chunks, %0d discard events, %0d fill beats, %0d held beats without strobes",
           d, master[d].done_wr, master[d].done_rd, master[d].slverr_seen, master[d].data_beats,
-          slots_sent[d], chunks_taken[d], discards[d], slave[d].fill_beats);
+          slots_sent[d], chunks_taken[d], discards[d], slave[d].fill_beats, slave[d].held_empty);
     end
+    if ($test$plusargs("expect_held_empty"))
+      check(slave[0].held_empty + slave[1].held_empty != 0,
+            "no beat without strobes was held on W at a link-down");
     // Requests presented before the reset was released
     if (first_lead != 0) begin
       check(early_shown[0] + early_shown[1] != 0, "no request was presented in reset");
