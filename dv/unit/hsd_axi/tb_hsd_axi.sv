@@ -397,6 +397,7 @@ module tb_hsd_axi #(
       end
       if ($value$plusargs("pause_w=%d", v)) master[d].pause_w = v;
       if ($value$plusargs("pause_r=%d", v)) slave[d].pause_r = v;
+      if ($value$plusargs("s_w_pct=%d", v)) slave[d].w_pct = v;
       if ($value$plusargs("s_b_pct=%d", v)) slave[d].b_pct = v;
       if ($value$plusargs("s_r_pct=%d", v)) slave[d].r_pct = v;
       if ($value$plusargs("m_aw_pct=%d", v)) master[d].aw_pct = v;
