@@ -18,13 +18,8 @@ Every test run by continuous integration passes at present. The two
 gate-level tests, which run outside it, fail. A test that fails is listed in
 the table below with its reason. It stays in its list and is reported by its
 make target, but it does not fail that target or continuous integration.
-Every test of the suite passes in the simulator (``make test``). The tests
-below fail only in Verilator (``make coverage``), on the seeds of the test
-lists, whose random streams differ from the simulator's. A test that fails is
-listed in the table below with its reason. It stays in the suite and is
-reported, but it does not fail continuous integration. Note that a row also
-keeps a failure of the same test in ``make test`` from failing continuous
-integration.
+Note that a row keeps a failure of its test in both ``make test`` and
+``make coverage`` from failing continuous integration.
 
 =====================================  ======================================
 Test                                   Reason

@@ -104,8 +104,12 @@ module tb_hsd_align;
       else if (dead[p]) rx_word[p] = $urandom();
       else rx_word[p] = line[p][(HIST_WORDS-1)*WORD_W-skew[p]+:WORD_W];
       // Bit errors while training only, as traffic is checked word by word
+      // The bit index is drawn first, because Verilator evaluates the index
+      // of a compound assignment twice and then often flips nothing.
       if (inject_errors && $urandom_range(999) < error_per_mille) begin
-        rx_word[p][$urandom_range(WORD_W-1)] ^= 1'b1;
+        int unsigned bit_index;
+        bit_index = $urandom_range(WORD_W - 1);
+        rx_word[p][bit_index] = !rx_word[p][bit_index];
       end
       rx_valid[p] = !silent[p];
     end

@@ -53,8 +53,6 @@ module tb_hsd_link;
   int unsigned spurious_pm = 0;
   int unsigned frame_lost = 0;
   int unsigned mkerr_pm = 0;
-  int unsigned mkerr_phase = 0;
-  int unsigned mkerr_count = 0;
   int unsigned lock_lane = 99;
   bit          half = 1'b0;
   int unsigned weight            [3] = '{1, 1, 1};
@@ -770,25 +768,26 @@ module tb_hsd_link;
       end
     end
 
-    // The marker that frames the receiver loses up to half of its lanes
+    // The marker that frames the receiver loses up to half of its lanes.
+    // Bit indices are drawn into a variable first, because Verilator
+    // evaluates the index of a compound assignment twice and then often
+    // flips nothing.
     if (k == KIND_MARKER && !model_framed) begin
       for (int unsigned l = 0; l < frame_lost && l < active_lanes() / 2; l++) begin
-        w[active_lanes()-1-l][$urandom%32] ^= 1'b1;
+        int unsigned bit_index;
+        bit_index = $urandom % 32;
+        w[active_lanes()-1-l][bit_index] = !w[active_lanes()-1-l][bit_index];
       end
     end
 
-    // Marker errors on counted markers are spaced by a phase accumulator,
-    // not drawn per marker. A run sees about a dozen markers, and a draw per
-    // marker at 400 per mille leaves all of them clean for a few seeds in a
-    // thousand.
+    // Marker errors on counted markers
     if (k == KIND_MARKER && model_framed) begin
-      mkerr_phase += mkerr_pm;
-      if (mkerr_phase >= 1000) begin
+      if (($urandom % 1000) < mkerr_pm) begin
         int unsigned lane;
-        mkerr_phase -= 1000;
-        mkerr_count++;
-        lane = $urandom % active_lanes();
-        w[lane][$urandom%32] ^= 1'b1;
+        int unsigned bit_index;
+        lane               = $urandom % active_lanes();
+        bit_index          = $urandom % 32;
+        w[lane][bit_index] = !w[lane][bit_index];
       end
       if (lock_lane < active_lanes() && lock_markers < 4 && cycle > cycles / 4) begin
         w[lock_lane][0] ^= 1'b1;
@@ -1236,7 +1235,6 @@ module tb_hsd_link;
     void'($value$plusargs("spurious_replay_per_mille=%d", spurious_pm));
     void'($value$plusargs("frame_marker_lost=%d", frame_lost));
     void'($value$plusargs("marker_err_per_mille=%d", mkerr_pm));
-    mkerr_phase = $urandom % 1000;
     void'($value$plusargs("lock_lane=%d", lock_lane));
     void'($value$plusargs("weight_axi=%d", weight[0]));
     void'($value$plusargs("weight_msg=%d", weight[1]));
@@ -1405,9 +1403,8 @@ module tb_hsd_link;
     if ((retrain_at != '1 || clear_at != '1 || reset_at != '1) && disruptions == 0) begin
       fail("disruption never happened");
     end
-    $display(
-        "RESULT crc burst %0b, lost lock %0b, marker misses %0d (%0d marker errors), protocol errors %0d",
-        burst_prev, lock_prev, obs_marker_miss, mkerr_count, obs_proto_err);
+    $display("RESULT crc burst %0b, lost lock %0b, marker misses %0d, protocol errors %0d",
+             burst_prev, lock_prev, obs_marker_miss, obs_proto_err);
     if (max_latency != 0 && worst_latency > max_latency) begin
       fail($sformatf("AXI slot latency %0d cycles, limit %0d", worst_latency, max_latency));
     end
