@@ -123,13 +123,14 @@ PNR_MAX_CELLS := 40000
 PNR_CORES     ?= 3
 PNR_OUT       := $(CURDIR)/$(BUILD)/pnr
 
-# hsd_axi is laid out as its parts. Its manager takes 4-bit IDs and 16-bit
-# addresses, and its two request queues (hsd_axi_mwq) are laid out whole on
-# their own. The egress takes queues of 16 slots in place of 32, and one
+# hsd_axi is laid out as its parts. Its manager takes 4-bit IDs and 12-bit
+# addresses, the smallest that hsd_axi accepts, because at 16-bit addresses
+# it comes to 40,203 cells. Its two request queues (hsd_axi_mwq) are laid
+# out whole on their own. The egress takes queues of 16 slots in place of 32, and one
 # full-size slot queue stands for the three of the egress and the two of
 # hsd_msg.
 PNR_PARTS_hsd_axi := hsd_axi_parse hsd_axi_sub_wr hsd_axi_sub_rd \
-                     hsd_axi_mgr:AXI_ID_W=4,AXI_ADDR_W=16 hsd_axi_mwq \
+                     hsd_axi_mgr:AXI_ID_W=4,AXI_ADDR_W=12 hsd_axi_mwq \
                      hsd_axi_egress:QUEUE_DEPTH=16 hsd_slot_queue
 PNR_PARTS_hsd_msg := hsd_msg_tx hsd_msg_stx hsd_msg_rx hsd_msg_srx hsd_msg_unpack \
                      hsd_slot_queue
