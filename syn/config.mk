@@ -28,6 +28,13 @@ HALO_hsd_msg_srx        = 6 6
 HALO_hsd_axi_sub_rd     = 6 6
 HALO_hsd_axi_mgr        = 6 6
 export MACRO_PLACE_HALO = $(or $(HALO_$(DESIGN_NAME)),2 2)
+
+# The AXI read parts place their fakeregfile_128x64 macros by script, with
+# each pin edge between two M5 tracks. Left to the macro placer, most pins
+# of some columns ended as spacing faults against the macro power pins.
+PLACEMENT_hsd_axi_sub_rd = $(HSD_ROOT)/syn/macro_columns.tcl
+PLACEMENT_hsd_axi_mgr    = $(HSD_ROOT)/syn/macro_columns.tcl
+export MACRO_PLACEMENT_TCL = $(PLACEMENT_$(DESIGN_NAME))
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan and placement. Units with some 3,000 pins, and parts with many
