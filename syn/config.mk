@@ -29,11 +29,13 @@ HALO_hsd_axi_sub_rd     = 6 6
 HALO_hsd_axi_mgr        = 6 6
 export MACRO_PLACE_HALO = $(or $(HALO_$(DESIGN_NAME)),2 2)
 
-# The AXI read parts place their fakeregfile_128x64 macros by script, with
-# each pin edge between two M5 tracks. Left to the macro placer, most pins
-# of some columns ended as spacing faults against the macro power pins.
+# Parts with fakeregfile_128x64 macros place them by script, with each pin
+# edge between two M5 tracks. Left to the macro placer, most pins of some
+# columns ended as spacing faults against the macro power pins.
 PLACEMENT_hsd_axi_sub_rd = $(HSD_ROOT)/syn/macro_columns.tcl
 PLACEMENT_hsd_axi_mgr    = $(HSD_ROOT)/syn/macro_columns.tcl
+PLACEMENT_hsd_msg_rx     = $(HSD_ROOT)/syn/macro_columns.tcl
+PLACEMENT_hsd_msg_srx    = $(HSD_ROOT)/syn/macro_columns.tcl
 export MACRO_PLACEMENT_TCL = $(PLACEMENT_$(DESIGN_NAME))
 export GDS_ALLOW_EMPTY  = fake.*
 
@@ -53,10 +55,9 @@ export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY     ?= 0.55
 
 # Parts with RAM macros beside many pins keep 10 um between the core and
-# the die edge. The macro placer puts the macros against the core edge, and
+# the die edge. The macro placer put the macros against the core edge, and
 # with less room the router left shorts and spacing faults between the pin
-# wires and the power pins of the macros. The two AXI parts still fail with
-# fewer faults, as listed in the known issues.
+# wires and the power pins of the macros.
 MARGIN_hsd_msg_rx         = 10
 MARGIN_hsd_msg_srx        = 10
 MARGIN_hsd_axi_sub_rd     = 10
