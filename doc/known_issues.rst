@@ -111,24 +111,35 @@ yet built. Each has a line and its reason.
      - Each is over the 40,000 cells of one layout run (190,926 and 70,708
        cells in ``make synth``). The parts and their parameters are listed
        in the README. The manager of ``hsd_axi`` is laid out with 4-bit IDs
-       and 16-bit addresses and the egress with queues of 16 slots, and the
+       and 12-bit addresses and the egress with queues of 16 slots, and the
        logic of the two units outside their parts (about 300 cells) is not
        laid out.
-   * - Routing of ``hsd_axi_sub_rd`` and ``hsd_axi_mgr`` ends with 1,570 and
-       261 DRC violations (``make pnr``).
-     - The faults are shorts and spacing faults on M4 between signal wires
-       and the power pins of their RAM macros (18 ``fakeregfile_128x64`` in
-       the first, 9 of them and 12 ``fakeregfile_32x46`` in the second). A core margin of 10 um, 25 % utilization and
-       6 um macro halos reduced them from 1,719 and 1,054 but did not clear
-       them. Both parts have no timing or equivalence result.
-   * - The equivalence proofs of ``hsd_credit`` and ``hsd_axi_egress`` let
-       unknown RTL values take any value.
-     - ``hsd_credit`` reads ``seen_r``, ``unreported`` and ``ret_cnt_r`` with
-       the empty class, one past the end of these arrays, and the packer of
-       ``hsd_axi_egress`` can pass an unset ``carry_end_r`` into its slot
-       queue. Simulation and the netlist may then differ. Without the option
-       both proofs end undecided. Arrays of eight entries and a defined
-       value for the unset carry bits would allow full proofs.
+   * - Routing of ``hsd_axi_sub_rd`` and ``hsd_msg_srx`` ends with 3 and 87
+       DRC violations (``make pnr``).
+     - Both parts hold ``fakeregfile_128x64`` macros, whose signal pins end
+       0.024 um short of their M4 power pins. Where an M5 track crosses such
+       a pin, the router reaches it by a via that lands too near the power
+       pin. The macros of these parts, of ``hsd_msg_rx`` and of
+       ``hsd_axi_mgr`` are therefore placed in columns with every pin edge
+       between two M5 tracks, which took the two parts down from 1,570 and
+       2,119 violations and lets the other two route clean. The remaining
+       faults sit at a few pin edges. Neither part has a timing result.
+   * - Layout of ``hsd_axi_mgr`` fails hold by 8.3 ps at the fast corner
+       (``make pnr``).
+     - The failing path runs from ``i_rvalid`` to ``o_evt_add[0]`` through
+       logic only. The layout holds 63,480 cells against 38,200 after
+       synthesis, and hold repair stopped at its buffer limit.
+   * - Equivalence of ``hsd_axi_mgr`` ends undecided (``make equiv``).
+     - Synthesis leaves out column 1 of the side RAM of the write data
+       queue, so the routed netlist holds 21 RAM macros against 22 in the
+       reference. The checker finds no partner for that macro and gives no
+       answer (exit 2), which counts as a failure.
+   * - The equivalence proof of ``hsd_axi_egress`` lets unknown RTL values
+       take any value.
+     - The packer of ``hsd_axi_egress`` can pass an unset ``carry_end_r``
+       into its slot queue. Simulation and the netlist may then differ.
+       Without the option the proof ends undecided. A defined value for the
+       unset carry bits would allow a full proof.
    * - Unit layouts take the top-level clock tree to reach neighbouring
        units within the hold uncertainty of 20 ps.
      - Port delays are timed against a virtual clock that follows the

@@ -120,8 +120,10 @@ smaller size than in the adapter.
 The table below gives the figures of `make pnr` (cells, area, slack and router
 DRC violations) and `make equiv` (equivalence). Cells include the buffers
 added in layout, and area includes the RAM macros. The targets are no DRC
-violation and no negative slack. `hsd_axi_sub_rd` and `hsd_axi_mgr` fail
-routing, so their runs stop before the final timing.
+violation and no negative slack. `hsd_axi_sub_rd` and `hsd_msg_srx` fail
+routing, so their runs stop before the final timing. The RAM macros of the
+parts that hold `fakeregfile_128x64` are placed by `syn/macro_columns.tcl`
+in columns, with each pin edge between two M5 tracks.
 
 | Layout top | Part of | Parameters | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalent |
 |---|---|---|---:|---:|---:|---:|---:|---|
@@ -133,24 +135,24 @@ routing, so their runs stop before the final timing.
 | `hsd_tx` |  |  | 27,500 | 3,526 | 158.3 / 227.3 | 37.4 / 11.3 | 0 | yes |
 | `hsd_rx` |  |  | 27,982 | 3,942 | 652.4 / 959.1 | 30.4 / 11.5 | 0 | yes |
 | `hsd_replay` |  |  | 4,618 + 2 RAM | 6,108 | 176.3 / 271.1 | 19.2 / 13.2 | 0 | yes |
-| `hsd_credit` |  |  | 4,410 | 590 | 43.6 / 211.3 | 30.5 / 13.6 | 0 | yes |
-| `hsd_csr` |  |  | 7,081 | 833 | 629.2 / 980.5 | 22.1 / 17.0 | 0 | yes |
+| `hsd_credit` |  |  | 4,352 | 585 | 70.3 / 222.7 | 18.3 / 13.4 | 0 | yes |
+| `hsd_csr` |  |  | 7,431 | 880 | 552.9 / 949.0 | 23.2 / 17.6 | 0 | yes |
 | `hsd_axi_parse` | hsd_axi |  | 27,586 | 3,570 | 371.4 / 831.4 | 38.4 / 17.2 | 0 | yes |
-| `hsd_axi_sub_wr` | hsd_axi |  | 42,464 + 12 RAM | 6,660 | 31.8 / 149.9 | 27.2 / 12.1 | 0 | yes |
-| `hsd_axi_sub_rd` | hsd_axi |  | | | not reached | not reached | 1,570 | not run |
-| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=16 | | | not reached | not reached | 261 | not run |
-| `hsd_axi_mwq` | hsd_axi |  | 31,888 | 4,637 | 672.7 / 962.4 | 40.3 / 19.3 | 0 | yes |
+| `hsd_axi_sub_wr` | hsd_axi |  | 43,472 + 12 RAM | 6,700 | 40.8 / 165.6 | 26.5 / 13.8 | 0 | yes |
+| `hsd_axi_sub_rd` | hsd_axi |  | | | not reached | not reached | 3 | yes |
+| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 63,480 + 21 RAM | 11,640 | 1.4 / 115.8 | 14.9 / -8.3 | 0 | no, undecided |
+| `hsd_axi_mwq` | hsd_axi |  | 31,816 | 4,644 | 680.5 / 965.6 | 35.6 / 15.8 | 0 | yes |
 | `hsd_axi_egress` | hsd_axi | QUEUE_DEPTH=16 | 33,094 | 4,389 | 110.9 / 217.1 | 29.1 / 13.6 | 0 | yes |
 | `hsd_slot_queue` | hsd_axi, hsd_msg |  | 32,042 | 4,170 | 464.8 / 861.7 | 61.4 / 16.2 | 0 | yes |
-| `hsd_msg_tx` | hsd_msg |  | 4,888 + 12 RAM | 1,660 | 190.8 / 254.0 | 22.7 / 18.4 | 0 | yes |
-| `hsd_msg_stx` | hsd_msg |  | 7,405 + 12 RAM | 2,021 | 175.6 / 232.3 | 17.7 / 13.8 | 0 | yes |
-| `hsd_msg_rx` | hsd_msg |  | 3,877 + 8 RAM | 2,579 | 798.3 / 1036.9 | 26.5 / 20.8 | 0 | yes |
-| `hsd_msg_srx` | hsd_msg |  | 6,045 + 10 RAM | 3,278 | 621.8 / 936.8 | 27.0 / 14.2 | 0 | yes |
+| `hsd_msg_tx` | hsd_msg |  | 4,721 + 12 RAM | 1,649 | 165.2 / 241.0 | 19.2 / 15.1 | 0 | yes |
+| `hsd_msg_stx` | hsd_msg |  | 7,504 + 12 RAM | 1,986 | 65.5 / 181.8 | 29.3 / 14.4 | 0 | yes |
+| `hsd_msg_rx` | hsd_msg |  | 3,317 + 8 RAM | 2,538 | 754.8 / 1042.4 | 20.8 / 16.7 | 0 | yes |
+| `hsd_msg_srx` | hsd_msg |  | | | not reached | not reached | 87 | yes |
 | `hsd_msg_unpack` | hsd_msg |  | 10,008 | 1,351 | 458.2 / 881.9 | 26.1 / 9.1 | 0 | yes |
 
-The proofs of `hsd_credit` and `hsd_axi_egress` let unknown RTL values take
-any value, for the reason given in `doc/known_issues.rst`. A unit is laid
-out again and proved after a change to its RTL by one make call, for example
+The proof of `hsd_axi_egress` lets unknown RTL values take any value, for
+the reason given in `doc/known_issues.rst`. A unit is laid out again and
+proved after a change to its RTL by one make call, for example
 `make -k pnr equiv PNR_UNITS='hsd_axi hsd_msg hsd_csr hsd_credit'`.
 
 ### Gate level
