@@ -64,6 +64,15 @@ if {[env_or SYNTH_REFERENCE 0]} {
   lappend synth_options -stages $out_dir/stages
 }
 
+# Macros named in SYNTH_KEEP_MACROS stay even where nothing reads them, so
+# that the netlist holds every macro of the reference.
+foreach pattern [env_or SYNTH_KEEP_MACROS ""] {
+  set kept [get_cells -hierarchical -quiet -filter "ref_name =~ $pattern"]
+  if {[llength $kept] > 0} {
+    set_dont_touch $kept
+  }
+}
+
 # Build
 synthesize {*}$synth_options
 write_netlist $out_dir/$top.v
