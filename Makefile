@@ -116,7 +116,10 @@ synth: check-platform
 # ----------------------------------------------------------------------------
 # A unit over PNR_MAX_CELLS is laid out as the parts listed for it. A part is
 # a module, with the parameters that its parent passes written after a colon
-# (module:NAME=VALUE,NAME=VALUE) where they differ from its defaults.
+# (module:NAME=VALUE,NAME=VALUE) where they differ from its defaults. Every
+# RAM macro is kept through synthesis, even one whose data nothing reads,
+# because the equivalence check pairs each macro of the RTL with one of the
+# netlist.
 PNR_UNITS     ?= hsd_lane_map hsd_replay hsd_ltsm hsd_sb hsd_tx hsd_rx hsd_align \
                  hsd_dll_ctl hsd_credit hsd_csr hsd_axi hsd_msg
 PNR_MAX_CELLS := 40000
@@ -144,6 +147,7 @@ pnr: check-platform
 	  out=$(PNR_OUT)/$$top; rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
 	  if ! $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 SYNTH_THREADS=$(PNR_CORES) \
 	      SYNTH_PARAMS="$$params" SYNTH_MAX_CELLS=$(PNR_MAX_CELLS) SYNTH_REFERENCE=1 \
+	      SYNTH_KEEP_MACROS="$(RAM_MACROS)" \
 	      $(SYNTH_CMD) $$top $(RTL_LIST) syn/$(TOP).sdc $$out/syn > $$out/synth.log 2>&1; then \
 	    echo "$$top: synthesis failed ($$out/synth.log)"; status=1; continue; \
 	  fi; \
