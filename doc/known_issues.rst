@@ -124,16 +124,12 @@ yet built. Each has a line and its reason.
        between two M5 tracks, which took the two parts down from 1,570 and
        2,119 violations and lets the other two route clean. The remaining
        faults sit at a few pin edges. Neither part has a timing result.
-   * - Layout of ``hsd_axi_mgr`` fails hold by 8.3 ps at the fast corner
-       (``make pnr``).
-     - The failing path runs from ``i_rvalid`` to ``o_evt_add[0]`` through
-       logic only. The layout holds 63,480 cells against 38,200 after
-       synthesis, and hold repair stopped at its buffer limit.
-   * - Equivalence of ``hsd_axi_mgr`` ends undecided (``make equiv``).
-     - Synthesis leaves out column 1 of the side RAM of the write data
-       queue, so the routed netlist holds 21 RAM macros against 22 in the
-       reference. The checker finds no partner for that macro and gives no
-       answer (exit 2), which counts as a failure.
+   * - Hold of ``hsd_axi_mgr`` at the fast corner is met by 8.5 ps, under
+       the 10 ps that hold repair aims at (``make pnr``).
+     - The first hold repair stops at its buffer limit after some 10,000
+       buffers, and the second pass closes the rest. A layout of the same
+       part with one RAM macro fewer failed hold by 8.3 ps on the path from
+       ``i_rvalid`` to ``o_evt_add[0]``, so the margin depends on placement.
    * - The equivalence proof of ``hsd_axi_egress`` lets unknown RTL values
        take any value.
      - The packer of ``hsd_axi_egress`` can pass an unset ``carry_end_r``

@@ -140,7 +140,7 @@ in columns, with each pin edge between two M5 tracks.
 | `hsd_axi_parse` | hsd_axi |  | 27,586 | 3,570 | 371.4 / 831.4 | 38.4 / 17.2 | 0 | yes |
 | `hsd_axi_sub_wr` | hsd_axi |  | 43,472 + 12 RAM | 6,700 | 40.8 / 165.6 | 26.5 / 13.8 | 0 | yes |
 | `hsd_axi_sub_rd` | hsd_axi |  | | | not reached | not reached | 3 | yes |
-| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 63,480 + 21 RAM | 11,640 | 1.4 / 115.8 | 14.9 / -8.3 | 0 | no, undecided |
+| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 55,494 + 22 RAM | 11,263 | 23.7 / 147.3 | 26.7 / 8.5 | 0 | yes |
 | `hsd_axi_mwq` | hsd_axi |  | 31,816 | 4,644 | 680.5 / 965.6 | 35.6 / 15.8 | 0 | yes |
 | `hsd_axi_egress` | hsd_axi | QUEUE_DEPTH=16 | 33,094 | 4,389 | 110.9 / 217.1 | 29.1 / 13.6 | 0 | yes |
 | `hsd_slot_queue` | hsd_axi, hsd_msg |  | 32,042 | 4,170 | 464.8 / 861.7 | 61.4 / 16.2 | 0 | yes |
