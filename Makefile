@@ -134,20 +134,24 @@ synth: check-platform
 # ----------------------------------------------------------------------------
 # A unit over PNR_MAX_CELLS is laid out as the parts listed for it. A part is
 # a module, with the parameters that its parent passes written after a colon
-# (module:NAME=VALUE,NAME=VALUE) where they differ from its defaults.
+# (module:NAME=VALUE,NAME=VALUE) where they differ from its defaults. Every
+# RAM macro is kept through synthesis, even one whose data nothing reads,
+# because the equivalence check pairs each macro of the RTL with one of the
+# netlist.
 PNR_UNITS     ?= hsd_lane_map hsd_replay hsd_ltsm hsd_sb hsd_tx hsd_rx hsd_align \
                  hsd_dll_ctl hsd_credit hsd_csr hsd_axi hsd_msg
 PNR_MAX_CELLS := 40000
 PNR_CORES     ?= 3
 PNR_OUT       := $(CURDIR)/$(BUILD)/pnr
 
-# hsd_axi is laid out as its parts. Its manager takes 4-bit IDs and 16-bit
-# addresses, and its two request queues (hsd_axi_mwq) are laid out whole on
-# their own. The egress takes queues of 16 slots in place of 32, and one
+# hsd_axi is laid out as its parts. Its manager takes 4-bit IDs and 12-bit
+# addresses, the smallest that hsd_axi accepts, because at 16-bit addresses
+# it comes to 40,203 cells. Its two request queues (hsd_axi_mwq) are laid
+# out whole on their own. The egress takes queues of 16 slots in place of 32, and one
 # full-size slot queue stands for the three of the egress and the two of
 # hsd_msg.
 PNR_PARTS_hsd_axi := hsd_axi_parse hsd_axi_sub_wr hsd_axi_sub_rd \
-                     hsd_axi_mgr:AXI_ID_W=4,AXI_ADDR_W=16 hsd_axi_mwq \
+                     hsd_axi_mgr:AXI_ID_W=4,AXI_ADDR_W=12 hsd_axi_mwq \
                      hsd_axi_egress:QUEUE_DEPTH=16 hsd_slot_queue
 PNR_PARTS_hsd_msg := hsd_msg_tx hsd_msg_stx hsd_msg_rx hsd_msg_srx hsd_msg_unpack \
                      hsd_slot_queue
@@ -161,6 +165,7 @@ pnr: check-platform
 	  out=$(PNR_OUT)/$$top; rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
 	  if ! $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 SYNTH_THREADS=$(PNR_CORES) \
 	      SYNTH_PARAMS="$$params" SYNTH_MAX_CELLS=$(PNR_MAX_CELLS) SYNTH_REFERENCE=1 \
+	      SYNTH_KEEP_MACROS="$(RAM_MACROS)" \
 	      $(SYNTH_CMD) $$top $(RTL_LIST) syn/$(TOP).sdc $$out/syn > $$out/synth.log 2>&1; then \
 	    echo "$$top: synthesis failed ($$out/synth.log)"; status=1; continue; \
 	  fi; \
