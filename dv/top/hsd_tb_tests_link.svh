@@ -1,5 +1,5 @@
 // ============================================================================
-// hsd_tb_tests_link.svh : lane slip, drift and failed retrain tests
+// hsd_tb_tests_link.svh : lane slip, drift, replay timeout and retrain tests
 // ============================================================================
 
 // --------------------------------------------------------------------------
@@ -812,6 +812,199 @@ task automatic test_retrain_fail();
       end
       link_watch = 1'b0;
       gen_stop   = 1'b1;
+    end
+  join
+endtask
+
+// ============================================================================
+// Replay timeouts after lost acks
+// ============================================================================
+// Every flit from die B to die A is broken on the wire, so no ack reaches die
+// A. Die A runs with its CRC burst detector off and a replay timeout of 128
+// cycles, which gives four expiries in a row in well under LINK_LOCK_EARLIEST
+// cycles, before four missed markers could report a lost lock. Die B keeps the
+// default of 512 cycles and follows as the partner.
+localparam logic [15:0] LINK_REG_REPLAY_TIMEOUT = 16'h0098;
+localparam logic [31:0] LINK_TIMERS_SHORT = 32'h0100_0080;
+localparam int LINK_TIMEOUT_BURST = 4;
+localparam real LINK_ACK_BER = 0.01;
+
+task automatic test_replay_timeout();
+  int                 dir;
+  bit                 fell;
+  int unsigned        falls   [2];
+  longint             broken;
+  longint             detect;
+  logic        [31:0] data;
+  logic        [31:0] timeouts[2];
+
+  dir = 1;
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  link_write(0, LINK_REG_CRC_BURST, LINK_BURST_OFF);
+  link_write(0, LINK_REG_TIMERS, LINK_TIMERS_SHORT);
+  for (int d = 0; d < 2; d++) begin
+    link_clear_counters(d);
+    read_reg(d, LINK_REG_REPLAY_TIMEOUT, data);
+  end
+
+  fork
+    traffic(1_000_000, 1_000_000, 1_000_000);
+    begin
+      wait_cycles(4_000);
+
+      // Break every flit that carries acks to die A
+      for (int d = 0; d < 2; d++) falls[d] = env.st[d].link_falls;
+      u_channel.set_ber(dir, LINK_ACK_BER);
+      broken = g_cycle;
+      link_wait_fall(0, falls[0], 20_000, fell);
+      u_channel.set_ber(dir, 0.0);
+      detect = g_cycle - broken;
+      tb_check(fell, "die 0 stayed active with every ack to it broken");
+
+      // Causes on both dies
+      if (fell) begin
+        tb_check(detect < LINK_LOCK_EARLIEST, $sformatf(
+                 "die 0 left the active state %0d cycles after its acks were lost, %s %0d",
+                 detect,
+                 "lost lock possible from",
+                 LINK_LOCK_EARLIEST
+                 ));
+        check_retrain_cause(0, CAUSE_REPLAY_TIMEOUT, "after its acks were lost");
+        link_wait_fall(1, falls[1], 20_000, fell);
+        tb_check(fell, "die 1 stayed active after the partner's replay timeouts");
+        check_retrain_cause(1, CAUSE_PARTNER, "after the partner's replay timeouts");
+      end
+
+      // Return to the active state
+      wait_link_up();
+      $display("RESULT replay_timeout detect %0d cycles, active again after %0d cycles", detect,
+               g_cycle - broken);
+      for (int d = 0; d < 2; d++) begin
+        read_reg(d, LINK_REG_REPLAY_TIMEOUT, timeouts[d]);
+        $display("RESULT replay_timeout die %0d: %0d replay timeouts", d, timeouts[d]);
+        read_reg(d, REG_RETRAIN, data);
+        tb_check(data == 1, $sformatf(
+                 "die %0d: RETRAIN reads %0d after the lost acks, expected 1", d, data));
+        read_reg(d, REG_LINK_DOWN, data);
+        tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after the lost acks", d, data));
+      end
+      tb_check(timeouts[0] >= LINK_TIMEOUT_BURST, $sformatf(
+               "die 0: REPLAY_TIMEOUT reads %0d, below the %0d expiries of a burst",
+               timeouts[0],
+               LINK_TIMEOUT_BURST
+               ));
+
+      wait_cycles(4_000);
+      gen_stop = 1'b1;
+    end
+  join
+endtask
+
+// ============================================================================
+// No framing after a retrain
+// ============================================================================
+// After a software retrain of die A, every lane from die A to die B carries
+// random bit errors from die B's parameter exchange on. Training on those
+// lanes is complete by then, but no marker of die A's flits reaches die B,
+// which never frames and must retrain when its frame timeout runs out in the
+// active state. Missed markers count only once framed, and the replay timers
+// are off on both dies, so no other trigger comes first. Traffic stops for
+// longer than the stall limit, so the stall watchdog is off until deliveries
+// resume.
+localparam int LINK_FRAME_TIMEOUT = 65_536;
+localparam real LINK_NOISE_BER = 0.5;
+localparam logic [31:0] LINK_TIMERS_DEFAULT = 32'h0100_0200;
+
+task automatic test_no_framing();
+  int                 dir;
+  bit                 error;
+  bit                 fell;
+  int unsigned        falls     [2];
+  longint             start;
+  longint             active_at;
+  longint             detect;
+  logic        [31:0] data;
+  logic        [31:0] status;
+
+  dir = 0;
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  for (int d = 0; d < 2; d++) begin
+    link_write(d, LINK_REG_TIMERS, LINK_REPLAY_TIMER_OFF);
+    link_clear_counters(d);
+  end
+
+  fork
+    traffic(1_000_000, 1_000_000, 1_000_000);
+    begin
+      wait_cycles(4_000);
+      env.watch_stall = 1'b0;
+      for (int d = 0; d < 2; d++) falls[d] = env.st[d].link_falls;
+      env.apb[0].write(REG_CTRL, CTRL_RESET | CTRL_SW_RETRAIN, error);
+      tb_check(!error, "CTRL write refused");
+      for (int d = 0; d < 2; d++) begin
+        link_wait_fall(d, falls[d], 20_000, fell);
+        tb_check(fell, $sformatf("die %0d stayed active after a software retrain", d));
+      end
+
+      // Break the wire at die B's parameter exchange
+      start  = g_cycle;
+      status = '0;
+      while (int'(status[3:0]) != int'(LT_PARAM) && int'(status[3:0]) != int'(LT_ACTIVE) &&
+             g_cycle - start < 200_000) begin
+        read_reg(1, REG_LINK_STATUS, status);
+      end
+      tb_check(int'(status[3:0]) == int'(LT_PARAM), $sformatf(
+               "die 1: LINK_STATUS reads %h while waiting for its parameter exchange", status));
+      u_channel.set_ber(dir, LINK_NOISE_BER);
+
+      // Active without framing until the frame timeout
+      while (!env.st[1].link_up && g_cycle - start < 200_000) @(posedge clk);
+      tb_check(env.st[1].link_up, "die 1 did not return to the active state");
+      active_at = g_cycle;
+      falls[0]  = env.st[0].link_falls;
+      falls[1]  = env.st[1].link_falls;
+      link_wait_fall(1, falls[1], LINK_FRAME_TIMEOUT + 20_000, fell);
+      u_channel.set_ber(dir, 0.0);
+      detect = g_cycle - active_at;
+      tb_check(fell, "die 1 stayed active without framing");
+
+      // Causes on both dies
+      if (fell) begin
+        tb_check(detect >= LINK_FRAME_TIMEOUT - 16 && detect <= LINK_FRAME_TIMEOUT + 64, $sformatf(
+                 "die 1 left the active state %0d cycles after entering it, %s %0d",
+                 detect,
+                 "frame timeout",
+                 LINK_FRAME_TIMEOUT
+                 ));
+        check_retrain_cause(1, CAUSE_NO_FRAMING, "without framing");
+        link_wait_fall(0, falls[0], 20_000, fell);
+        tb_check(fell, "die 0 stayed active after the partner's frame timeout");
+        check_retrain_cause(0, CAUSE_PARTNER, "after the partner's frame timeout");
+      end
+
+      // Watchdog again once deliveries resume
+      wait_link_up();
+      start = g_cycle;
+      while (env.last_progress < start && g_cycle - start < 20_000) @(posedge clk);
+      tb_check(env.last_progress >= start, "no delivery in 20,000 cycles after the link came back");
+      env.watch_stall = 1'b1;
+      $display("RESULT no_framing detect %0d cycles after the entry to the active state", detect);
+      for (int d = 0; d < 2; d++) begin
+        read_reg(d, REG_RETRAIN, data);
+        $display("RESULT no_framing die %0d: %0d retrains", d, data);
+        tb_check(
+            data == 2, $sformatf(
+            "die %0d: RETRAIN reads %0d after the software retrain and the frame timeout", d, data
+            ));
+        read_reg(d, REG_LINK_DOWN, data);
+        tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d without framing", d, data));
+        link_write(d, LINK_REG_TIMERS, LINK_TIMERS_DEFAULT);
+      end
+
+      wait_cycles(4_000);
+      gen_stop = 1'b1;
     end
   join
 endtask

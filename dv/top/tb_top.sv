@@ -1927,6 +1927,8 @@ module tb_top;
       "retrain_fail":       test_retrain_fail();
       "replay_errors":      test_replay_errors();
       "drift_retrain":      test_drift_retrain();
+      "replay_timeout":     test_replay_timeout();
+      "no_framing":         test_no_framing();
       default:              $fatal(1, "unknown test %s", cfg.test_name);
     endcase
     finish_test();
