@@ -93,13 +93,6 @@ yet built. Each has a line and its reason.
        task, and its cover of a count wrap at 4 bits, because wider counts
        did not finish within the five-minute limit. The other units have no
        formal properties.
-   * - Two retrain causes have no cover point of their own.
-     - A burst of replay timeouts and a receiver that is not framed 65,536
-       cycles after the entry to the active state need lost or broken flits,
-       which also make the receiver count CRC errors, so at the ports such
-       a retrain is counted as a CRC burst. The unit test of the training
-       state machine pulses only the software, CRC burst and DLL retrain
-       inputs, so no test drives either cause alone.
    * - A lane that dies is counted as one retrain cause, lane loss.
      - Its receiver loses lock and counts CRC errors at about the same time,
        and the ports do not show which of the two started the retrain.

@@ -1321,8 +1321,9 @@ module tb_top;
   // Test plan cover points
   // ==========================================================================
 
-  // Every point is judged from the die ports, the channel model or the
-  // testbench models, never from signals inside the dies.
+  // Every point is judged from the die ports, the channel model, the
+  // testbench models or register reads over APB, never from signals inside
+  // the dies.
 
   // ----------------------------------------------------------------------------
   // Event numbers
@@ -1335,28 +1336,22 @@ module tb_top;
   localparam int CP_EYE_NEAR_CODE_127 = 5;
   localparam int CP_CORRUPT_CREDIT_FLIT = 6;
   localparam int CP_STATE_FIRST = 7;  // nine training states
-  localparam int CP_RETRAIN_SOFTWARE = 16;
-  localparam int CP_RETRAIN_PARTNER = 17;
-  localparam int CP_RETRAIN_CRC_BURST = 18;
-  localparam int CP_RETRAIN_LANE_LOSS = 19;
-  localparam int CP_RETRAIN_DRIFT = 20;
-  localparam int CP_MAP_FULL = 21;
-  localparam int CP_MAP_ONE_REPAIRED = 22;
-  localparam int CP_MAP_TWO_REPAIRED = 23;
-  localparam int CP_MAP_LOWER_HALF = 24;
-  localparam int CP_MAP_UPPER_HALF = 25;
-  localparam int CP_AXI_FIRST = 26;  // burst type x AxSIZE, 21 points
-  localparam int CP_AXI_INCR_4KB = 47;
-  localparam int CP_MSG_BLOCKED_FIRST = 48;  // four message classes
-  localparam int CP_STREAM_ABORT = 52;
-  localparam int CP_SB_RETRY = 53;
-  localparam int CP_SB_CACHE_RESPONSE = 54;
-  localparam int CP_COUNT = 55;
+  localparam int CP_RETRAIN_LANE_LOSS = 16;
+  localparam int CP_CAUSE_FIRST = 17;  // eight RETRAIN_CAUSE values
+  localparam int CP_MAP_FULL = 25;
+  localparam int CP_MAP_ONE_REPAIRED = 26;
+  localparam int CP_MAP_TWO_REPAIRED = 27;
+  localparam int CP_MAP_LOWER_HALF = 28;
+  localparam int CP_MAP_UPPER_HALF = 29;
+  localparam int CP_AXI_FIRST = 30;  // burst type x AxSIZE, 21 points
+  localparam int CP_AXI_INCR_4KB = 51;
+  localparam int CP_MSG_BLOCKED_FIRST = 52;  // four message classes
+  localparam int CP_STREAM_ABORT = 56;
+  localparam int CP_SB_RETRY = 57;
+  localparam int CP_SB_CACHE_RESPONSE = 58;
+  localparam int CP_COUNT = 59;
 
-  localparam int CP_BURST_WINDOW = 64;
-  localparam int CP_BURST_COUNT = 4;
   localparam int CP_BLOCKED_CYCLES = 1_000;
-  localparam int CP_SW_RETRAIN_CYCLES = 2_000;
   localparam int CP_SB_QUIET_CYCLES = 32;
 
   logic [CP_COUNT-1:0] cover_event;
@@ -1398,16 +1393,25 @@ module tb_top;
   cp_state_retrain :
   cover property (@(posedge clk) cover_event[CP_STATE_FIRST+8]);
 
-  cp_retrain_software :
-  cover property (@(posedge clk) cover_event[CP_RETRAIN_SOFTWARE]);
-  cp_retrain_partner :
-  cover property (@(posedge clk) cover_event[CP_RETRAIN_PARTNER]);
-  cp_retrain_crc_burst :
-  cover property (@(posedge clk) cover_event[CP_RETRAIN_CRC_BURST]);
   cp_retrain_lane_loss :
   cover property (@(posedge clk) cover_event[CP_RETRAIN_LANE_LOSS]);
-  cp_retrain_drift :
-  cover property (@(posedge clk) cover_event[CP_RETRAIN_DRIFT]);
+
+  cp_cause_none :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_FIRST+CAUSE_NONE]);
+  cp_cause_crc_burst :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_FIRST+CAUSE_CRC_BURST]);
+  cp_cause_lost_lock :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_FIRST+CAUSE_LOST_LOCK]);
+  cp_cause_eye_edge :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_FIRST+CAUSE_EYE_EDGE]);
+  cp_cause_replay_timeout :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_FIRST+CAUSE_REPLAY_TIMEOUT]);
+  cp_cause_no_framing :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_FIRST+CAUSE_NO_FRAMING]);
+  cp_cause_software :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_FIRST+CAUSE_SOFTWARE]);
+  cp_cause_partner :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_FIRST+CAUSE_PARTNER]);
 
   cp_map_full :
   cover property (@(posedge clk) cover_event[CP_MAP_FULL]);
@@ -1488,56 +1492,48 @@ module tb_top;
   longint unsigned        cov_streams      [2];
   bit                     cov_prev_resend  [2];
   int                     cov_prev_seq     [2];
-  bit                     cov_hit_ring     [2] [CP_BURST_WINDOW];
-  int                     cov_hit_index    [2];
 
   // Lane loss and repair per direction
   bit                     cov_death_seen   [2];
   int unsigned            cov_death_loss   [2];
   int unsigned            cov_death_resets [2];
-  longint unsigned        cov_drift_at_up  [2];
 
   // Training, retrain and sideband per die
   bit                     cov_link_prev    [2];
   bit                     cov_rst_prev     [2];
   bit                     cov_retraining   [2];
-  int                     cov_cause        [2];
-  longint                 cov_sw_retrain_at[2];
+  bit                     cov_lane_loss    [2];
   int unsigned            cov_aborts       [2];
-  int unsigned            cov_blocked_run  [2] [              4];
+  int unsigned            cov_blocked_run  [2] [4];
 
   logic                   cov_sb_clk_prev  [2];
   logic            [95:0] cov_sb_frame     [2];
   int                     cov_sb_bits      [2];
   int                     cov_sb_quiet     [2];
-  logic            [63:0] cov_sb_last_req  [2] [              2];
-  bit                     cov_sb_req_valid [2] [              2];
-  bit                     cov_sb_answered  [2] [              2];
-  bit                     cov_sb_cache_wait[2] [              2];
+  logic            [63:0] cov_sb_last_req  [2] [2];
+  bit                     cov_sb_req_valid [2] [2];
+  bit                     cov_sb_answered  [2] [2];
+  bit                     cov_sb_cache_wait[2] [2];
 
   initial begin
     cover_event = '0;
     for (int d = 0; d < 2; d++) begin
-      cov_flits[d]         = 0;
-      cov_streams[d]       = 0;
-      cov_prev_resend[d]   = 1'b0;
-      cov_prev_seq[d]      = 0;
-      cov_hit_index[d]     = 0;
-      cov_death_seen[d]    = 1'b0;
-      cov_death_loss[d]    = 0;
-      cov_death_resets[d]  = 0;
-      cov_drift_at_up[d]   = 0;
-      cov_link_prev[d]     = 1'b0;
-      cov_rst_prev[d]      = 1'b0;
-      cov_retraining[d]    = 1'b0;
-      cov_cause[d]         = -1;
-      cov_sw_retrain_at[d] = -1_000_000;
-      cov_aborts[d]        = 0;
-      cov_sb_clk_prev[d]   = 1'b0;
-      cov_sb_frame[d]      = '0;
-      cov_sb_bits[d]       = 0;
-      cov_sb_quiet[d]      = 0;
-      for (int i = 0; i < CP_BURST_WINDOW; i++) cov_hit_ring[d][i] = 1'b0;
+      cov_flits[d]        = 0;
+      cov_streams[d]      = 0;
+      cov_prev_resend[d]  = 1'b0;
+      cov_prev_seq[d]     = 0;
+      cov_death_seen[d]   = 1'b0;
+      cov_death_loss[d]   = 0;
+      cov_death_resets[d] = 0;
+      cov_link_prev[d]    = 1'b0;
+      cov_rst_prev[d]     = 1'b0;
+      cov_retraining[d]   = 1'b0;
+      cov_lane_loss[d]    = 1'b0;
+      cov_aborts[d]       = 0;
+      cov_sb_clk_prev[d]  = 1'b0;
+      cov_sb_frame[d]     = '0;
+      cov_sb_bits[d]      = 0;
+      cov_sb_quiet[d]     = 0;
       for (int c = 0; c < 4; c++) cov_blocked_run[d][c] = 0;
       for (int k = 0; k < 2; k++) begin
         cov_sb_last_req[d][k]   = '0;
@@ -1575,12 +1571,6 @@ module tb_top;
     return 1'b0;
   endfunction
 
-  function automatic int cov_recent_hits(input int dir);
-    int count = 0;
-    for (int i = 0; i < CP_BURST_WINDOW; i++) count += cov_hit_ring[dir][i];
-    return count;
-  endfunction
-
   function automatic void cov_state(input int state);
     if (state >= 0 && state <= 8) cover_event[CP_STATE_FIRST+state] = 1'b1;
   endfunction
@@ -1594,13 +1584,10 @@ module tb_top;
     bit          hit;
     bit          resend;
     int          seq;
-    hdr = flit_hdr_t'(u_channel.mon_last_flit[dir][8*240+:32]);
+    hdr  = flit_hdr_t'(u_channel.mon_last_flit[dir][8*240+:32]);
     cred = cred_field_t'(u_channel.mon_last_flit[dir][8*244+:32]);
-    hit = u_channel.mon_last_hit[dir];
-    seq = int'(hdr.seq);
-
-    cov_hit_ring[dir][cov_hit_index[dir]] = hit;
-    cov_hit_index[dir] = (cov_hit_index[dir] + 1) % CP_BURST_WINDOW;
+    hit  = u_channel.mon_last_hit[dir];
+    seq  = int'(hdr.seq);
 
     if (!cov_scoreboard_on()) begin
       cov_prev_resend[dir] = 1'b0;
@@ -1673,25 +1660,15 @@ module tb_top;
   endfunction
 
   // ----------------------------------------------------------------------------
-  // Retrain causes
+  // Retrain after a lane loss
   // ----------------------------------------------------------------------------
-  // Judged when o_link_up falls, from what the channel and the APB port saw
-  // before it, and counted once the die's RETRAIN report shows that the fall
-  // was a retrain and not a link-down.
-  function automatic int cov_retrain_cause(input int d);
-    int rx;
-    rx = cov_rx_dir(d);
-    if (cov_retraining[1-d]) return CP_RETRAIN_PARTNER;
-    if (g_cycle - cov_sw_retrain_at[d] < CP_SW_RETRAIN_CYCLES) return CP_RETRAIN_SOFTWARE;
-    if (cov_lane_lost(rx)) return CP_RETRAIN_LANE_LOSS;
-    if (cov_recent_hits(rx) >= CP_BURST_COUNT) return CP_RETRAIN_CRC_BURST;
-    if (u_channel.drift_moves[rx] != cov_drift_at_up[rx]) return CP_RETRAIN_DRIFT;
-    return -1;
-  endfunction
-
+  // A fall of o_link_up with a lane in use faulty on the wire, unless the
+  // partner retrained first, counts once the die's RETRAIN report shows that
+  // the fall was a retrain and not a link-down. Which trigger the die saw is
+  // left to the RETRAIN_CAUSE points.
   function automatic void cov_retrain_report(input int d);
-    if (cov_cause[d] >= 0) cover_event[cov_cause[d]] = 1'b1;
-    cov_cause[d]      = -1;
+    if (cov_lane_loss[d]) cover_event[CP_RETRAIN_LANE_LOSS] = 1'b1;
+    cov_lane_loss[d]  = 1'b0;
     cov_retraining[d] = 1'b1;
   endfunction
 
@@ -1773,14 +1750,15 @@ module tb_top;
     if (burst == AXI_INCR && (int'(len) + 1) << size == 4096) cover_event[CP_AXI_INCR_4KB] = 1'b1;
   endfunction
 
-  function automatic void cov_apb(input int d, input logic psel, input logic penable,
-                                  input logic pwrite, input logic [15:0] paddr,
-                                  input logic [31:0] pwdata, input logic [31:0] prdata,
-                                  input logic pready);
-    if (!(psel && penable && pready)) return;
-    if (pwrite && paddr == REG_CTRL && (pwdata & CTRL_SW_RETRAIN) != 0)
-      cov_sw_retrain_at[d] = g_cycle;
-    if (!pwrite && paddr == REG_LINK_STATUS) cov_state(int'(prdata[3:0]));
+  // A remote read returns the partner's LINK_STATUS, which counts for the
+  // cause points but not for the training states of this die.
+  function automatic void cov_apb(input logic psel, input logic penable, input logic pwrite,
+                                  input logic [15:0] paddr, input logic [31:0] prdata,
+                                  input logic pready, input logic pslverr);
+    if (!(psel && penable && pready) || pwrite || pslverr) return;
+    if ((paddr & ~REMOTE_WINDOW) != REG_LINK_STATUS) return;
+    if (paddr == REG_LINK_STATUS) cov_state(int'(prdata[3:0]));
+    if (!$isunknown(prdata[10:8])) cover_event[CP_CAUSE_FIRST+int'(retrain_cause(prdata))] = 1'b1;
   endfunction
 
   function automatic void cov_die(input int d);
@@ -1796,11 +1774,10 @@ module tb_top;
       cov_state(0);
       cov_retraining[d] = 1'b0;
     end
-    if (!link && cov_link_prev[d]) cov_cause[d] = cov_retrain_cause(d);
+    if (!link && cov_link_prev[d]) cov_lane_loss[d] = !cov_retraining[1-d] && cov_lane_lost(rx);
     if (link && !cov_link_prev[d]) begin
       cov_state(7);
-      cov_retraining[d]   = 1'b0;
-      cov_drift_at_up[rx] = u_channel.drift_moves[rx];
+      cov_retraining[d] = 1'b0;
     end
     cov_rst_prev[d]  = rst;
     cov_link_prev[d] = link;
@@ -1835,10 +1812,10 @@ module tb_top;
       cov_die(1);
       cov_sideband(0, a_out_sb_clk, a_out_sb_data);
       cov_sideband(1, b_out_sb_clk, b_out_sb_data);
-      cov_apb(0, apb_a.psel, apb_a.penable, apb_a.pwrite, apb_a.paddr, apb_a.pwdata, apb_a.prdata,
-              apb_a.pready);
-      cov_apb(1, apb_b.psel, apb_b.penable, apb_b.pwrite, apb_b.paddr, apb_b.pwdata, apb_b.prdata,
-              apb_b.pready);
+      cov_apb(apb_a.psel, apb_a.penable, apb_a.pwrite, apb_a.paddr, apb_a.prdata, apb_a.pready,
+              apb_a.pslverr);
+      cov_apb(apb_b.psel, apb_b.penable, apb_b.pwrite, apb_b.paddr, apb_b.prdata, apb_b.pready,
+              apb_b.pslverr);
       if (sub_a.awvalid && sub_a.awready) cov_axi(sub_a.awburst, sub_a.awsize, sub_a.awlen);
       if (sub_a.arvalid && sub_a.arready) cov_axi(sub_a.arburst, sub_a.arsize, sub_a.arlen);
       if (sub_b.awvalid && sub_b.awready) cov_axi(sub_b.awburst, sub_b.awsize, sub_b.awlen);
