@@ -93,7 +93,7 @@ target that measured it. The specification's target is given beside it.
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols running, 200,000 active cycles | worst data code error 2, no CRC error, 3 range-end retrains with nothing lost | within 2 codes, no CRC error | `make drift` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 | Line and branch coverage of `rtl/`, all tests in Verilator | 99.7% of lines, 98.7% of branches | at least 90% each | `make coverage` |
-| Cover points of the test plan, top-level suite | 55 of 55 hit | every point | `make coverage` |
+| Cover points of the test plan, top-level suite | 59 of 59 hit | every point | `make coverage ONLY='^top_'` |
 
 Synthesis of the whole design at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros, gave 395,842
