@@ -71,12 +71,24 @@ make ci
 
 which runs `make lint` (Verilator and slang), `make test` (every unit and
 top-level test in the simulator), `make elab` (elaboration check of the whole
-design), `make mutants` and `make formal` (the proofs of `formal/README.rst`,
-with the same properties run in simulation). `make model` runs the Murphi
-models of the replay protocol.
-design), `make mutants` and `make coverage` (line, branch and cover point
-coverage of every test in Verilator, described in `dv/coverage/README.rst`).
-`make model` runs the Murphi models of the replay protocol.
+design), `make mutants` (the deliberate faults of `dv/mutants/mutants.tsv`),
+`make coverage` (line, branch and cover point coverage of every test in
+Verilator, described in `dv/coverage/README.rst`) and `make formal` (the
+proofs of `formal/README.rst`, with the same properties run in simulation).
+Outside continuous integration, `make model` runs the Murphi models of the
+replay protocol, `make synth` synthesizes the whole design, `make pnr` and
+`make equiv` lay out each unit and prove the routed netlists, `make
+gate-basic` and `make gate-reset` run the synthesized netlist, and `make
+format` reports every SystemVerilog file that the formatter would change.
+
+## Release
+
+This is release 1.0, and the VERSION register reads 0x00010000. Every
+feature of the requirements is built and tested at the top level except the
+later hardware features (selective replay, bonding of two modules, a
+low-power idle state, a lightweight FEC and in-band lane-rate change). The
+open items, none of them a data corruption or a hang, are listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -86,30 +98,41 @@ target that measured it. The specification's target is given beside it.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Training, reset to active | 29,368 cycles (both dies) | at most 60,000 | `make training-time` |
-| Slot use, all protocols saturated, 100,000 cycles | 99.87% and 99.88% of slot capacity | at least 97% | `make throughput` |
-| User data in the same run | 161.4 and 163.1 Gb/s | reported only | `make throughput` |
-| Goodput at a flit error rate of 1e-3 | 98.8% and 97.7% of the error-free run, nothing lost or duplicated | at least 95% | `make goodput` |
-| Drift of up to one code per 8,192 cycles on every lane, all three protocols running, 200,000 active cycles | worst data code error 2, no CRC error, 3 range-end retrains with nothing lost | within 2 codes, no CRC error | `make drift` |
+| Training, reset to active, random skew up to 200 UI and random eyes | 29,370 cycles (both dies) | at most 60,000 cycles | `make training-time` |
+| Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.86% and 99.90% of slot capacity | at least 97% | `make throughput` |
+| User data in the same run | 161.4 and 162.0 Gb/s | reported only | `make throughput` |
+| Goodput at a flit error rate of 1e-3 | 96.3% and 100.3% of the error-free run, nothing lost or duplicated (the two runs carry different random traffic, so a ratio can exceed 100%) | at least 95% | `make goodput` |
+| Drift of up to one code per 8,192 cycles on every lane, all three protocols running, 200,000 active cycles | worst data code error 1, no CRC error, 2 range-end retrains with nothing lost | within 2 codes, no CRC error | `make drift` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
-| Line and branch coverage of `rtl/`, all tests in Verilator | 99.7% of lines, 98.7% of branches | at least 90% each | `make coverage` |
-| Cover points of the test plan, top-level suite | 59 of 59 hit | every point | `make coverage ONLY='^top_'` |
+| Line and branch coverage of `rtl/`, all tests in Verilator | 99.6% of line points (1,501 of 1,507) and 99.0% of branches (1,242 of 1,255) | at least 90% each | `make coverage` |
+| Cover points of the test plan, top-level suite | 59 of 59 hit, every retrain cause among them | every point | `make coverage` |
+| Deliberate one-line faults (mutants) | 28 of 30 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
+| Formal proofs | 11 of 11 jobs proved (k-induction, credit counts at 6 bits), 36 s | every job proved | `make formal` |
 
-Synthesis of the whole design at the ASAP7 slow corner and 400 MHz
-(`make synth`), with every array over 4,096 bits in PDK macros, gave 395,842
-cells, 87,225 registers and 78,713 um2. The worst setup slack is -252.9 ps on
-paths from the AXI input ports and -173.8 ps between registers, both in
-`hsd_axi`. Every other unit meets the clock, and no input port reaches an
-output port through logic. Layout of single units
-(`make pnr`) routed ltsm, sb, credit, csr, tx, rx, align and dll_ctl with no
-router DRC violation and positive setup and hold slack at both corners.
-What failed or was not run is listed in
-(`make synth`), with every array over 4,096 bits in PDK macros, gave 394,796
-cells, 87,040 registers and 78,758 um2. The worst setup slack is -45.5 ps at
-268 endpoints, all in `hsd_axi`, on paths between registers from the ring
-head of `hsd_axi_sub_rd` to its per-ID counts. Every other unit meets the
-clock. What failed or was not run is
-listed in `doc/known_issues.rst`.
+### Synthesis
+
+The whole design was synthesized at the ASAP7 slow corner and 400 MHz
+(`make synth`), with every array over 4,096 bits in PDK macros. It has
+403,134 cells, 88,152 registers and 79,412 um2, and no path has negative
+setup slack. No input port reaches an output port through logic. The
+figures per unit are listed below, with the worst setup slack of paths
+ending in the unit and of those starting at a register.
+
+| Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
+|---|---:|---:|---:|---:|---:|---:|
+| `hsd_sb` | 3,046 | 824 | 0 | 451 | 1258.0 | 1258.0 |
+| `hsd_ltsm` | 1,476 | 344 | 0 | 201 | 1001.3 | 1001.3 |
+| `hsd_dll_ctl` | 36,385 | 7,995 | 0 | 5,267 | 164.9 | 164.9 |
+| `hsd_align` | 34,566 | 9,499 | 0 | 4,996 | 504.0 | 504.0 |
+| `hsd_lane_map` | 5,710 | 1,352 | 0 | 847 | 400.3 | 400.3 |
+| `hsd_tx` | 19,086 | 3,051 | 0 | 2,746 | 953.3 | 953.3 |
+| `hsd_rx` | 21,643 | 4,610 | 0 | 3,229 | 783.9 | 783.9 |
+| `hsd_replay` | 2,623 | 616 | 2 | 5,868 | 487.0 | 487.0 |
+| `hsd_credit` | 3,526 | 664 | 0 | 486 | 750.7 | 750.7 |
+| `hsd_axi` | 197,245 | 44,952 | 51 | 37,467 | 190.8 | 283.7 |
+| `hsd_msg` | 70,779 | 13,178 | 42 | 16,955 | 190.6 | 190.6 |
+| `hsd_csr` | 6,999 | 1,054 | 0 | 892 | 626.8 | 626.8 |
+| `hsd_top` (reset copies and glue) | 50 | 13 | 0 | 9 | | |
 
 ### Layout
 
@@ -133,7 +156,7 @@ in columns, with each pin edge between two M5 tracks.
 | Layout top | Part of | Parameters | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalent |
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
-| `hsd_ltsm` |  |  | 1,913 | 229 | 730.7 / 1038.0 | 14.0 / 17.0 | 0 | yes |
+| `hsd_ltsm` |  |  | 1,941 | 233 | 728.4 / 1033.1 | 13.0 / 17.5 | 0 | yes |
 | `hsd_dll_ctl` |  |  | 44,511 | 5,949 | 962.8 / 1083.0 | 23.2 / 9.0 | 0 | yes |
 | `hsd_align` |  |  | 42,244 | 5,646 | 861.0 / 1059.4 | 20.1 / 8.7 | 0 | yes |
 | `hsd_lane_map` |  |  | 10,915 | 1,260 | 204.5 / 749.2 | 26.2 / 16.4 | 0 | yes |
@@ -166,7 +189,8 @@ proved after a change to its RTL by one make call, for example
 full-size netlist, and `make gate-reset` holds one die in reset from unknown
 register state and checks every output that is not data in each of the
 2,000 cycles that follow. Every register of the netlist starts unknown in
-both. All 557,804 checks of `top_basic` and all 44,000 of the reset test
-passed, but both runs fail because the RAM macro models report unknown
-enables at the first clock edge of reset, as listed in
-`doc/known_issues.rst`.
+both. Both pass: all 558,711 checks of `top_basic` and all 44,000 of the
+reset test. The macro models check their controls from the fourth clock
+edge, once the reset has reached the registers that drive them.
+
+What was not run or failed is listed in `doc/known_issues.rst`.
