@@ -134,5 +134,3 @@ yet built. Each has a line and its reason.
        leaves out is listed in ``model/README.rst``. On a heavily loaded
        machine the pipeline model has taken longer than the five-minute limit
        of ``make model``.
-   * - Continuous integration runs over its half-hour aim on 8 cores.
-     - @CIREASON@

@@ -104,7 +104,7 @@ target that measured it. The specification's target is given beside it.
 | Goodput at a flit error rate of 1e-3 | 96.3% and 100.3% of the error-free run, nothing lost or duplicated (the two runs carry different random traffic, so a ratio can exceed 100%) | at least 95% | `make goodput` |
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols running, 200,000 active cycles | worst data code error 1, no CRC error, 2 range-end retrains with nothing lost | within 2 codes, no CRC error | `make drift` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
-| Line and branch coverage of `rtl/`, all tests in Verilator | 99.6% of line points (1,501 of 1,507) and 99.0% of branches (1,242 of 1,255) | at least 90% each | `make coverage` |
+| Line and branch coverage of `rtl/`, all tests in Verilator | 99.7% of line points (1,502 of 1,507) and 99.0% of branches (1,242 of 1,255), 220 tests | at least 90% each | `make coverage` |
 | Cover points of the test plan, top-level suite | 59 of 59 hit, every retrain cause among them | every point | `make coverage` |
 | Deliberate one-line faults (mutants) | 28 of 30 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
 | Formal proofs | 11 of 11 jobs proved (k-induction, credit counts at 6 bits), 36 s | every job proved | `make formal` |
