@@ -244,6 +244,7 @@ module hsd_ltsm
   logic                           step_done;
   logic                           handshake;
   logic                           timed_out;
+  logic                           no_framing;
   logic                           retrain_trigger;
   logic                           param_ok;
   timer_t                         state_limit;
@@ -283,9 +284,11 @@ module hsd_ltsm
   assign timed_out = (state_r != LT_RESET) && (state_r != LT_ACTIVE) && (timer_r == state_limit);
 
   // The receiver must frame on a marker soon after the link becomes active
+  assign no_framing = !i_rx_framed && (timer_r == state_limit);
+
   assign retrain_trigger = i_rx_crc_burst || i_rx_lost_lock || i_dll_retrain_req
                         || i_rp_timeout_burst || i_sw_retrain || rcvd_r[TC_RETRAIN[2:0]]
-                        || (!i_rx_framed && (timer_r == state_limit));
+                        || no_framing;
 
   // Cause of a retrain that starts in this cycle
   always_comb begin
@@ -293,7 +296,7 @@ module hsd_ltsm
     else if (i_rx_lost_lock) retrain_cause = RC_LOST_LOCK;
     else if (i_dll_retrain_req) retrain_cause = RC_EYE_EDGE;
     else if (i_rp_timeout_burst) retrain_cause = RC_REPLAY_TIMEOUT;
-    else if (!i_rx_framed && (timer_r == state_limit)) retrain_cause = RC_NO_FRAMING;
+    else if (no_framing) retrain_cause = RC_NO_FRAMING;
     else if (i_sw_retrain) retrain_cause = RC_SOFTWARE;
     else retrain_cause = RC_PARTNER;
   end
