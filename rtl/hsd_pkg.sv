@@ -130,6 +130,8 @@ package hsd_pkg;
   localparam int unsigned SLOTS_PER_CHUNK = 4;
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned REPLAY_FLITS = 64;
+  localparam int unsigned REORDER_FLITS = 32;
+  localparam int unsigned UNACK_W = $clog2(REPLAY_FLITS + 1);
 
   // Beat 3 byte offsets
   localparam int unsigned HDR_BYTE = 48;
@@ -167,7 +169,8 @@ package hsd_pkg;
   // Header, flit bytes 240 to 243
   typedef struct packed {
     flit_tags_t tags;
-    logic [4:0] reserved;
+    logic [3:0] reserved;
+    logic       sel;
     logic       is_data;
     logic       nak;
     logic       ack_valid;
@@ -294,16 +297,17 @@ package hsd_pkg;
     LT_RETRAIN   = 4'd8
   } ltsm_state_e;
 
-  // Cause of the last retrain, by priority when several meet
-  typedef enum logic [2:0] {
-    RC_NONE           = 3'd0,
-    RC_CRC_BURST      = 3'd1,
-    RC_LOST_LOCK      = 3'd2,
-    RC_EYE_EDGE       = 3'd3,
-    RC_REPLAY_TIMEOUT = 3'd4,
-    RC_NO_FRAMING     = 3'd5,
-    RC_SOFTWARE       = 3'd6,
-    RC_PARTNER        = 3'd7
+  // Cause of the last retrain
+  typedef enum logic [3:0] {
+    RC_NONE           = 4'd0,
+    RC_CRC_BURST      = 4'd1,
+    RC_LOST_LOCK      = 4'd2,
+    RC_EYE_EDGE       = 4'd3,
+    RC_REPLAY_TIMEOUT = 4'd4,
+    RC_NO_FRAMING     = 4'd5,
+    RC_SOFTWARE       = 4'd6,
+    RC_PARTNER        = 4'd7,
+    RC_MOVE_FAIL      = 4'd8
   } retrain_cause_e;
 
   // --------------------------------------------------------------------------
@@ -313,6 +317,7 @@ package hsd_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   typedef struct packed {
+    logic              sel_enable;
     logic              train_enable;
     logic              sw_retrain;
     logic [3:0]        retrain_limit;
@@ -342,9 +347,15 @@ package hsd_pkg;
     logic sb_retry;
     logic sb_give_up;
     logic axi_discard;
-    logic msg_discard;
-    logic stream_discard;
+    logic [3:0] msg_tx_discard;
+    logic [3:0] msg_rx_discard;
+    logic stream_tx_discard;
+    logic stream_rx_discard;
     logic lane_fail;
+    logic sel_nak_sent;
+    logic sel_nak_rcvd;
+    logic retransmit;
+    logic fallback;
   } csr_evt_t;
 
 endpackage

@@ -203,6 +203,19 @@ module hsd_top
   logic                                                dll_retrain_req;
   phy_codes_t                                          dll_eye_lo;
   phy_codes_t                                          dll_eye_hi;
+  logic                                                dll_retrain_move;
+  phy_mask_t                                           dll_move_done;
+  phy_mask_t                                           dll_move_fail;
+
+  // Eye-copy move
+  logic                                                move_active;
+  lane_idx_t                                           move_lane;
+  logic                                                move_down;
+  logic                                                move_to_mon;
+  logic                                                move_to_data;
+  logic                                                move_commit;
+  phy_mask_t                                           move_room_down;
+  phy_mask_t                                           move_room_up;
 
   // Alignment
   logic                                                align_search;
@@ -270,6 +283,12 @@ module hsd_top
   logic                                                rx_lost_lock;
   logic                                                rx_crc_burst;
   logic                                                rx_framed;
+  logic                                                sel_mode;
+  logic                                                rx_nak_sel;
+  logic                                                rx_hdr_sel;
+  logic                                                rx_release_busy;
+  logic                                                rp_unacked_valid;
+  logic           [       UNACK_W-1:0]                 rp_unacked_count;
 
   // Credits
   logic           [   NUM_CLASSES-1:0]                 cred_req_valid;
@@ -419,40 +438,64 @@ module hsd_top
       .o_evt_retrain      (evt.retrain),
       .o_evt_train_fail   (evt.train_fail),
       .o_evt_lane_fail    (evt.lane_fail),
-      .o_retrain_cause    (lt_retrain_cause)
+      .o_retrain_cause    (lt_retrain_cause),
+      .i_sel_enable       (cfg.sel_enable),
+      .o_sel_mode         (sel_mode),
+      .i_dll_retrain_move (dll_retrain_move),
+      .i_rx_release_busy  (rx_release_busy)
   );
 
   hsd_dll_ctl u_dll_ctl (
-      .i_clk        (i_clk),
-      .i_rst_n      (unit_rst_n[RST_DLL_CTL]),
-      .i_rx_word    (i_phy_rx_word),
-      .i_rx_valid   (i_phy_rx_valid),
-      .i_mon_word   (i_phy_mon_word),
-      .o_data_code  (o_phy_data_code),
-      .o_mon_code   (o_phy_mon_code),
-      .i_min_width  (cfg.eye_min_width),
-      .i_lane_enable(dll_lane_enable),
-      .i_sweep_start(dll_sweep_start),
-      .o_sweep_done (dll_sweep_done),
-      .o_lane_pass  (dll_lane_pass),
-      .i_track_en   (dll_track_en),
-      .o_retrain_req(dll_retrain_req),
-      .o_eye_lo     (dll_eye_lo),
-      .o_eye_hi     (dll_eye_hi)
+      .i_clk           (i_clk),
+      .i_rst_n         (unit_rst_n[RST_DLL_CTL]),
+      .i_rx_word       (i_phy_rx_word),
+      .i_rx_valid      (i_phy_rx_valid),
+      .i_mon_word      (i_phy_mon_word),
+      .o_data_code     (o_phy_data_code),
+      .o_mon_code      (o_phy_mon_code),
+      .i_min_width     (cfg.eye_min_width),
+      .i_lane_enable   (dll_lane_enable),
+      .i_sweep_start   (dll_sweep_start),
+      .o_sweep_done    (dll_sweep_done),
+      .o_lane_pass     (dll_lane_pass),
+      .i_track_en      (dll_track_en),
+      .o_retrain_req   (dll_retrain_req),
+      .o_eye_lo        (dll_eye_lo),
+      .o_eye_hi        (dll_eye_hi),
+      .o_retrain_move  (dll_retrain_move),
+      .o_move_done     (dll_move_done),
+      .o_move_fail     (dll_move_fail),
+      .o_move_active   (move_active),
+      .o_move_lane     (move_lane),
+      .o_move_down     (move_down),
+      .o_move_to_mon   (move_to_mon),
+      .o_move_to_data  (move_to_data),
+      .o_move_commit   (move_commit),
+      .i_move_room_down(move_room_down),
+      .i_move_room_up  (move_room_up)
   );
 
   hsd_align u_align (
-      .i_clk          (i_clk),
-      .i_rst_n        (unit_rst_n[RST_ALIGN]),
-      .i_rx_word      (i_phy_rx_word),
-      .i_rx_valid     (i_phy_rx_valid),
-      .i_search       (align_search),
-      .i_lane_enable  (align_lane_enable),
-      .o_lane_locked  (align_lane_locked),
-      .o_lane_deskewed(align_lane_deskewed),
-      .o_done         (align_done),
-      .o_word         (align_word),
-      .o_marker       (align_marker)
+      .i_clk           (i_clk),
+      .i_rst_n         (unit_rst_n[RST_ALIGN]),
+      .i_rx_word       (i_phy_rx_word),
+      .i_rx_valid      (i_phy_rx_valid),
+      .i_search        (align_search),
+      .i_lane_enable   (align_lane_enable),
+      .o_lane_locked   (align_lane_locked),
+      .o_lane_deskewed (align_lane_deskewed),
+      .o_done          (align_done),
+      .o_word          (align_word),
+      .o_marker        (align_marker),
+      .i_mon_word      (i_phy_mon_word),
+      .i_move_active   (move_active),
+      .i_move_lane     (move_lane),
+      .i_move_down     (move_down),
+      .i_move_to_mon   (move_to_mon),
+      .i_move_to_data  (move_to_data),
+      .i_move_commit   (move_commit),
+      .o_move_room_down(move_room_down),
+      .o_move_room_up  (move_room_up)
   );
 
   hsd_lane_map u_lane_map (
@@ -513,69 +556,83 @@ module hsd_top
       .i_cred_field      (cred_tx_field),
       .o_cred_field_taken(cred_tx_field_taken),
       .o_tx_logical      (tx_logical_word),
-      .o_tx_pattern_word (tx_pattern_word)
+      .o_tx_pattern_word (tx_pattern_word),
+      .i_sel_mode        (sel_mode),
+      .i_nak_sel         (rx_nak_sel)
   );
 
   hsd_rx u_rx (
-      .i_clk            (i_clk),
-      .i_rst_n          (unit_rst_n[RST_RX]),
-      .i_word           (rx_logical_word),
-      .i_marker         (rx_logical_marker),
-      .i_half           (map_rx_half),
-      .i_state          (lt_state),
-      .i_link_clear     (link_clear),
-      .i_nak_timeout    (cfg.nak_timeout),
-      .i_burst_count    (cfg.crc_burst_count),
-      .i_burst_window   (cfg.crc_burst_window),
-      .o_chunk_valid    (ing_valid),
-      .o_chunk_tag      (ing_tag),
-      .o_chunk_short    (ing_short),
-      .o_chunk          (ing_chunk),
-      .o_hdr_valid      (rx_hdr_valid),
-      .o_hdr_ack_valid  (rx_hdr_ack_valid),
-      .o_hdr_ack        (rx_hdr_ack),
-      .o_hdr_nak        (rx_hdr_nak),
-      .o_cred_valid     (rx_cred_valid),
-      .o_cred_field     (rx_cred_field),
-      .o_ack_valid      (rx_ack_valid),
-      .o_ack_seq        (rx_ack_seq),
-      .o_nak_req        (rx_nak_req),
-      .i_nak_sent       (tx_nak_sent),
-      .o_framed         (rx_framed),
-      .o_lost_lock      (rx_lost_lock),
-      .o_crc_burst      (rx_crc_burst),
-      .o_evt_crc_err    (evt.crc_err),
-      .o_evt_proto_err  (evt.proto_err),
-      .o_evt_marker_miss(evt.marker_miss)
+      .i_clk             (i_clk),
+      .i_rst_n           (unit_rst_n[RST_RX]),
+      .i_word            (rx_logical_word),
+      .i_marker          (rx_logical_marker),
+      .i_half            (map_rx_half),
+      .i_state           (lt_state),
+      .i_link_clear      (link_clear),
+      .i_nak_timeout     (cfg.nak_timeout),
+      .i_burst_count     (cfg.crc_burst_count),
+      .i_burst_window    (cfg.crc_burst_window),
+      .o_chunk_valid     (ing_valid),
+      .o_chunk_tag       (ing_tag),
+      .o_chunk_short     (ing_short),
+      .o_chunk           (ing_chunk),
+      .o_hdr_valid       (rx_hdr_valid),
+      .o_hdr_ack_valid   (rx_hdr_ack_valid),
+      .o_hdr_ack         (rx_hdr_ack),
+      .o_hdr_nak         (rx_hdr_nak),
+      .o_cred_valid      (rx_cred_valid),
+      .o_cred_field      (rx_cred_field),
+      .o_ack_valid       (rx_ack_valid),
+      .o_ack_seq         (rx_ack_seq),
+      .o_nak_req         (rx_nak_req),
+      .i_nak_sent        (tx_nak_sent),
+      .o_framed          (rx_framed),
+      .o_lost_lock       (rx_lost_lock),
+      .o_crc_burst       (rx_crc_burst),
+      .o_evt_crc_err     (evt.crc_err),
+      .o_evt_proto_err   (evt.proto_err),
+      .o_evt_marker_miss (evt.marker_miss),
+      .i_sel_mode        (sel_mode),
+      .o_nak_sel         (rx_nak_sel),
+      .o_hdr_sel         (rx_hdr_sel),
+      .o_release_busy    (rx_release_busy),
+      .o_evt_sel_nak_sent(evt.sel_nak_sent),
+      .o_evt_fallback    (evt.fallback)
   );
 
   hsd_replay u_replay (
-      .i_clk           (i_clk),
-      .i_rst_n         (unit_rst_n[RST_REPLAY]),
-      .i_link_clear    (link_clear),
-      .i_link_active   (link_active),
-      .i_replay_all    (rp_replay_all),
-      .i_timeout       (cfg.replay_timeout),
-      .o_mode          (rp_mode),
-      .o_seq           (rp_seq),
-      .o_beat          (rp_beat),
-      .o_tags          (rp_tags),
-      .i_beat_pre      (tx_beat_pre),
-      .i_beat_pre_idx  (tx_beat_pre_idx),
-      .i_new_beat_valid(tx_new_beat_valid),
-      .i_new_beat_idx  (tx_new_beat_idx),
-      .i_new_beat      (tx_new_beat),
-      .i_new_flit_end  (tx_new_flit_end),
-      .i_new_flit_data (tx_new_flit_data),
-      .i_new_flit_tags (tx_new_flit_tags),
-      .i_hdr_valid     (rx_hdr_valid),
-      .i_hdr_ack_valid (rx_hdr_ack_valid),
-      .i_hdr_ack       (rx_hdr_ack),
-      .i_hdr_nak       (rx_hdr_nak),
-      .o_timeout_burst (rp_timeout_burst),
-      .o_evt_nak_rcvd  (evt.nak_rcvd),
-      .o_evt_replay    (evt.replay),
-      .o_evt_timeout   (evt.replay_timeout)
+      .i_clk             (i_clk),
+      .i_rst_n           (unit_rst_n[RST_REPLAY]),
+      .i_link_clear      (link_clear),
+      .i_link_active     (link_active),
+      .i_replay_all      (rp_replay_all),
+      .i_timeout         (cfg.replay_timeout),
+      .o_mode            (rp_mode),
+      .o_seq             (rp_seq),
+      .o_beat            (rp_beat),
+      .o_tags            (rp_tags),
+      .i_beat_pre        (tx_beat_pre),
+      .i_beat_pre_idx    (tx_beat_pre_idx),
+      .i_new_beat_valid  (tx_new_beat_valid),
+      .i_new_beat_idx    (tx_new_beat_idx),
+      .i_new_beat        (tx_new_beat),
+      .i_new_flit_end    (tx_new_flit_end),
+      .i_new_flit_data   (tx_new_flit_data),
+      .i_new_flit_tags   (tx_new_flit_tags),
+      .i_hdr_valid       (rx_hdr_valid),
+      .i_hdr_ack_valid   (rx_hdr_ack_valid),
+      .i_hdr_ack         (rx_hdr_ack),
+      .i_hdr_nak         (rx_hdr_nak),
+      .o_timeout_burst   (rp_timeout_burst),
+      .o_evt_nak_rcvd    (evt.nak_rcvd),
+      .o_evt_replay      (evt.replay),
+      .o_evt_timeout     (evt.replay_timeout),
+      .i_sel_mode        (sel_mode),
+      .i_hdr_sel         (rx_hdr_sel),
+      .o_unacked_valid   (rp_unacked_valid),
+      .o_unacked_count   (rp_unacked_count),
+      .o_evt_sel_nak_rcvd(evt.sel_nak_rcvd),
+      .o_evt_retransmit  (evt.retransmit)
   );
 
   assign evt.nak_sent = tx_nak_sent;
@@ -711,45 +768,47 @@ module hsd_top
   );
 
   hsd_msg u_msg (
-      .i_clk               (i_clk),
-      .i_rst_n             (unit_rst_n[RST_MSG]),
-      .i_msg_tx_valid      (i_msg_tx_valid),
-      .i_msg_tx_class      (i_msg_tx_class),
-      .i_msg_tx_data       (i_msg_tx_data),
-      .o_msg_tx_credit     (o_msg_tx_credit),
-      .o_msg_rx_valid      (o_msg_rx_valid),
-      .o_msg_rx_class      (o_msg_rx_class),
-      .o_msg_rx_data       (o_msg_rx_data),
-      .i_msg_rx_credit     (i_msg_rx_credit),
-      .i_st_tx_tvalid      (i_st_tx_tvalid),
-      .o_st_tx_tready      (o_st_tx_tready),
-      .i_st_tx_tdata       (i_st_tx_tdata),
-      .i_st_tx_tkeep       (i_st_tx_tkeep),
-      .i_st_tx_tlast       (i_st_tx_tlast),
-      .o_st_rx_tvalid      (o_st_rx_tvalid),
-      .i_st_rx_tready      (i_st_rx_tready),
-      .o_st_rx_tdata       (o_st_rx_tdata),
-      .o_st_rx_tkeep       (o_st_rx_tkeep),
-      .o_st_rx_tlast       (o_st_rx_tlast),
-      .i_link_up           (link_up),
-      .i_link_active       (link_active),
-      .i_link_clear        (link_clear),
-      .o_egr_valid         (egr_valid[PROTO_STREAM:PROTO_MSG]),
-      .o_egr_more          (egr_more[PROTO_STREAM:PROTO_MSG]),
-      .o_egr_count         (egr_count[PROTO_STREAM:PROTO_MSG]),
-      .o_egr_slots         (egr_slots[PROTO_STREAM:PROTO_MSG]),
-      .i_egr_take          (egr_take[PROTO_STREAM:PROTO_MSG]),
-      .i_egr_short         (egr_short),
-      .i_ing_valid         (ing_valid),
-      .i_ing_tag           (ing_tag),
-      .i_ing_short         (ing_short),
-      .i_ing_chunk         (ing_chunk),
-      .o_cred_req_valid    (cred_req_valid[CLS_STREAM:CLS_MSG0]),
-      .o_cred_req_slots    (cred_req_slots[CLS_STREAM:CLS_MSG0]),
-      .i_cred_gnt          (cred_gnt[CLS_STREAM:CLS_MSG0]),
-      .o_cred_ret          (cred_ret[CLS_STREAM:CLS_MSG0]),
-      .o_evt_msg_discard   (evt.msg_discard),
-      .o_evt_stream_discard(evt.stream_discard)
+      .i_clk                  (i_clk),
+      .i_rst_n                (unit_rst_n[RST_MSG]),
+      .i_msg_tx_valid         (i_msg_tx_valid),
+      .i_msg_tx_class         (i_msg_tx_class),
+      .i_msg_tx_data          (i_msg_tx_data),
+      .o_msg_tx_credit        (o_msg_tx_credit),
+      .o_msg_rx_valid         (o_msg_rx_valid),
+      .o_msg_rx_class         (o_msg_rx_class),
+      .o_msg_rx_data          (o_msg_rx_data),
+      .i_msg_rx_credit        (i_msg_rx_credit),
+      .i_st_tx_tvalid         (i_st_tx_tvalid),
+      .o_st_tx_tready         (o_st_tx_tready),
+      .i_st_tx_tdata          (i_st_tx_tdata),
+      .i_st_tx_tkeep          (i_st_tx_tkeep),
+      .i_st_tx_tlast          (i_st_tx_tlast),
+      .o_st_rx_tvalid         (o_st_rx_tvalid),
+      .i_st_rx_tready         (i_st_rx_tready),
+      .o_st_rx_tdata          (o_st_rx_tdata),
+      .o_st_rx_tkeep          (o_st_rx_tkeep),
+      .o_st_rx_tlast          (o_st_rx_tlast),
+      .i_link_up              (link_up),
+      .i_link_active          (link_active),
+      .i_link_clear           (link_clear),
+      .o_egr_valid            (egr_valid[PROTO_STREAM:PROTO_MSG]),
+      .o_egr_more             (egr_more[PROTO_STREAM:PROTO_MSG]),
+      .o_egr_count            (egr_count[PROTO_STREAM:PROTO_MSG]),
+      .o_egr_slots            (egr_slots[PROTO_STREAM:PROTO_MSG]),
+      .i_egr_take             (egr_take[PROTO_STREAM:PROTO_MSG]),
+      .i_egr_short            (egr_short),
+      .i_ing_valid            (ing_valid),
+      .i_ing_tag              (ing_tag),
+      .i_ing_short            (ing_short),
+      .i_ing_chunk            (ing_chunk),
+      .o_cred_req_valid       (cred_req_valid[CLS_STREAM:CLS_MSG0]),
+      .o_cred_req_slots       (cred_req_slots[CLS_STREAM:CLS_MSG0]),
+      .i_cred_gnt             (cred_gnt[CLS_STREAM:CLS_MSG0]),
+      .o_cred_ret             (cred_ret[CLS_STREAM:CLS_MSG0]),
+      .o_evt_msg_tx_discard   (evt.msg_tx_discard),
+      .o_evt_msg_rx_discard   (evt.msg_rx_discard),
+      .o_evt_stream_tx_discard(evt.stream_tx_discard),
+      .o_evt_stream_rx_discard(evt.stream_rx_discard)
   );
 
   // ==========================================================================
@@ -797,7 +856,12 @@ module hsd_top
       .i_rind_valid      (sb_rind_valid),
       .i_rind_payload    (sb_rind_payload),
       .o_rind_rsp_valid  (sb_rind_rsp_valid),
-      .o_rind_rsp_payload(sb_rind_rsp_payload)
+      .o_rind_rsp_payload(sb_rind_rsp_payload),
+      .i_sel_mode        (sel_mode),
+      .i_unacked_valid   (rp_unacked_valid),
+      .i_unacked_count   (rp_unacked_count),
+      .i_move_done       (dll_move_done),
+      .i_move_fail       (dll_move_fail)
   );
 
 endmodule
