@@ -21,7 +21,18 @@ module hsd_dll_ctl
     input  logic       i_track_en,
     output logic       o_retrain_req,
     output phy_codes_t o_eye_lo,
-    output phy_codes_t o_eye_hi
+    output phy_codes_t o_eye_hi,
+    output logic       o_retrain_move,
+    output phy_mask_t  o_move_done,
+    output phy_mask_t  o_move_fail,
+    output logic       o_move_active,
+    output lane_idx_t  o_move_lane,
+    output logic       o_move_down,
+    output logic       o_move_to_mon,
+    output logic       o_move_to_data,
+    output logic       o_move_commit,
+    input  phy_mask_t  i_move_room_down,
+    input  phy_mask_t  i_move_room_up
 );
 
   // --------------------------------------------------------------------------
@@ -34,6 +45,7 @@ module hsd_dll_ctl
   localparam int unsigned SWEEP_WORDS = 128;
   localparam int unsigned CAL_WORDS = 32;
   localparam int unsigned TRACK_WORDS = 16;
+  localparam int unsigned MOVE_WORDS = 64;
   localparam int unsigned TRACK_PERIOD = 4096;
   localparam int unsigned TRACK_SPAN = 3;
   localparam int unsigned CAL_MARGIN = 8;
@@ -211,12 +223,20 @@ module hsd_dll_ctl
   assign ctl.finish     = (state_r == SQ_FINISH) && (aux_r == AUX_W'(0));
   assign ctl.settle     = (state_r == SQ_FINISH) && (aux_r == AUX_W'(1));
   assign ctl.apply      = (state_r == SQ_FINISH) && (aux_r == AUX_W'(2));
+  assign ctl.track_en   = i_track_en;
 
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
   phy_mask_t lane_retrain;
+  phy_mask_t lane_due;
+  phy_mask_t lane_due_down;
+  phy_cal_t  lane_cal;
+  phy_mask_t move_sel;
+  move_cmd_t move_cmd;
+  logic      move_retrain;
   logic      retrain_r;
+  logic      retrain_move_r;
 
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
     hsd_dll_ctl_lane #(
@@ -238,33 +258,91 @@ module hsd_dll_ctl
         .o_pass     (o_lane_pass[p]),
         .o_retrain  (lane_retrain[p]),
         .o_eye_lo   (o_eye_lo[p]),
-        .o_eye_hi   (o_eye_hi[p])
+        .o_eye_hi   (o_eye_hi[p]),
+        .i_move_sel (move_sel[p]),
+        .i_move     (move_cmd),
+        .o_due      (lane_due[p]),
+        .o_due_down (lane_due_down[p]),
+        .o_cal      (lane_cal[p])
     );
   end
 
+  // --------------------------------------------------------------------------
+  // Eye-copy move
+  // --------------------------------------------------------------------------
+  logic move_idle;
+
+  assign move_idle = (state_r == SQ_READY) && (timer_r != '1);
+
+  hsd_dll_ctl_move #(
+      .EDGE_GUARD  (EDGE_GUARD),
+      .TRACK_SPAN  (TRACK_SPAN),
+      .SETTLE_WORDS(SETTLE_WORDS),
+      .WALK_WORDS  (TRACK_WORDS),
+      .CHECK_WORDS (MOVE_WORDS)
+  ) u_move (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rx_word    (i_rx_word),
+      .i_rx_valid   (i_rx_valid),
+      .i_mon_word   (i_mon_word),
+      .i_min_width  (i_min_width),
+      .i_track_en   (i_track_en),
+      .i_sweep_start(i_sweep_start),
+      .i_idle       (move_idle),
+      .i_due        (lane_due),
+      .i_due_down   (lane_due_down),
+      .i_cal        (lane_cal),
+      .i_room_down  (i_move_room_down),
+      .i_room_up    (i_move_room_up),
+      .o_sel        (move_sel),
+      .o_cmd        (move_cmd),
+      .o_retrain    (move_retrain),
+      .o_done       (o_move_done),
+      .o_fail       (o_move_fail),
+      .o_active     (o_move_active),
+      .o_lane       (o_move_lane),
+      .o_down       (o_move_down),
+      .o_to_mon     (o_move_to_mon),
+      .o_to_data    (o_move_to_data),
+      .o_commit     (o_move_commit)
+  );
+
+  // --------------------------------------------------------------------------
+  // Retrain request
+  // --------------------------------------------------------------------------
+  // A request in the cycle after another is dropped, because the first one
+  // already starts the retrain. A failed move wins the cause over an eye edge
+  // in the same cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retrain_r <= 1'b0;
+      retrain_r      <= 1'b0;
+      retrain_move_r <= 1'b0;
     end else begin
-      retrain_r <= |lane_retrain;
+      retrain_r      <= (|lane_retrain || move_retrain) && !retrain_r;
+      retrain_move_r <= move_retrain && !retrain_r;
     end
   end
 
-  assign o_retrain_req = retrain_r;
-  assign o_sweep_done  = done_r;
+  assign o_retrain_req  = retrain_r;
+  assign o_retrain_move = retrain_move_r;
+  assign o_sweep_done   = done_r;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // verilog_format: off
-  a_retrain_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_retrain_pulse: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_retrain_req |=> !o_retrain_req)
     else $error("hsd_dll_ctl: retrain request longer than one cycle");
-  a_pass_after_done: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_move_cause: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_retrain_move |-> o_retrain_req)
+    else $error("hsd_dll_ctl: move cause without a retrain request");
+  a_pass_after_done: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (o_lane_pass != '0) |-> o_sweep_done || state_r == SQ_FINISH || state_r == SQ_LOAD)
     else $error("hsd_dll_ctl: lane pass before the sweep finished");
-  a_update_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_update_fits: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     timer_r == '1 && i_track_en && !i_sweep_start && done_r |-> state_r == SQ_READY)
     else $error("hsd_dll_ctl: tracking update overran its period");
   // verilog_format: on

@@ -10,21 +10,26 @@ module hsd_dll_ctl_lane
     parameter  int unsigned EDGE_GUARD = 2,
     localparam int unsigned SUM_W      = CODE_W + 1
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  word_t                 i_rx_word,
-    input  logic                  i_rx_valid,
-    input  word_t                 i_mon_word,
-    output code_t                 o_data_code,
-    output code_t                 o_mon_code,
-    input  logic                  i_enable,
-    input  code_t                 i_min_width,
-    input  hsd_dll_ctl_pkg::ctl_t i_ctl,
-    output logic                  o_walk_last,
-    output logic                  o_pass,
-    output logic                  o_retrain,
-    output code_t                 o_eye_lo,
-    output code_t                 o_eye_hi
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  word_t                      i_rx_word,
+    input  logic                       i_rx_valid,
+    input  word_t                      i_mon_word,
+    output code_t                      o_data_code,
+    output code_t                      o_mon_code,
+    input  logic                       i_enable,
+    input  code_t                      i_min_width,
+    input  hsd_dll_ctl_pkg::ctl_t      i_ctl,
+    output logic                       o_walk_last,
+    output logic                       o_pass,
+    output logic                       o_retrain,
+    output code_t                      o_eye_lo,
+    output code_t                      o_eye_hi,
+    input  logic                       i_move_sel,
+    input  hsd_dll_ctl_pkg::move_cmd_t i_move,
+    output logic                       o_due,
+    output logic                       o_due_down,
+    output hsd_dll_ctl_pkg::lane_cal_t o_cal
 );
 
   import hsd_dll_ctl_pkg::*;
@@ -34,6 +39,7 @@ module hsd_dll_ctl_lane
   localparam code_t GUARD_LO = code_t'(EDGE_GUARD);
   localparam code_t GUARD_HI = code_t'(NUM_CODES - 1 - EDGE_GUARD);
   localparam int unsigned WIDE_W = SUM_W + 2;
+  localparam code_t CODE_UI = code_t'(CODES_PER_UI);
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
@@ -251,6 +257,24 @@ module hsd_dll_ctl_lane
   end
 
   // --------------------------------------------------------------------------
+  // Sitting out updates
+  // --------------------------------------------------------------------------
+  // A lane that is moving when an update starts ignores the whole update,
+  // even if its move ends before the update does.
+  logic sit_out_r;
+  logic tracking;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sit_out_r <= 1'b0;
+    end else if (i_ctl.start && i_ctl.phase == PH_SWEEP) begin
+      sit_out_r <= 1'b0;
+    end else if (i_ctl.start && i_ctl.phase == PH_TRACK_LO) begin
+      sit_out_r <= i_move_sel;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Trained and tracked eye
   // --------------------------------------------------------------------------
   // Calibration keeps the data eye and the monitor eye measured in the same
@@ -265,8 +289,17 @@ module hsd_dll_ctl_lane
   code_t eye_lo_r;
   code_t eye_hi_r;
   wide_t target2_r;
-  logic  near_end_r;
+  logic  lost_r;
+  logic  at_end_r;
+  logic  low_near_r;
+  logic  high_near_r;
   logic  retrain_r;
+  logic  due_r;
+  logic  due_down_r;
+  logic  low_near;
+  logic  high_near;
+  logic  at_end;
+  code_t mon_centre;
   code_t new_lo;
   code_t new_hi;
   wide_t drift_lo;
@@ -291,6 +324,13 @@ module hsd_dll_ctl_lane
   assign est_lo = code_add(cal_data_lo_r, drift_lo);
   assign est_hi = code_add(cal_data_hi_r, drift_hi);
   assign twice_code = wide_t'({data_code_r, 1'b0});
+  assign tracking = pass_r && !sit_out_r && !i_move_sel;
+  assign mon_centre = code_t'((SUM_W'(mon_lo_r) + SUM_W'(mon_hi_r)) >> 1);
+
+  // Range ends and guards after an update
+  assign low_near = low_near_r || (eye_lo_r <= GUARD_LO);
+  assign high_near = high_near_r || (eye_hi_r >= GUARD_HI);
+  assign at_end = at_end_r || (eye_lo_r == '0) || (eye_hi_r == CODE_MAX);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -306,10 +346,37 @@ module hsd_dll_ctl_lane
       eye_lo_r      <= '0;
       eye_hi_r      <= '0;
       target2_r     <= '0;
-      near_end_r    <= 1'b0;
+      lost_r        <= 1'b0;
+      at_end_r      <= 1'b0;
+      low_near_r    <= 1'b0;
+      high_near_r   <= 1'b0;
       retrain_r     <= 1'b0;
+      due_r         <= 1'b0;
+      due_down_r    <= 1'b0;
     end else begin
       retrain_r <= 1'b0;
+
+      if (i_move_sel || !i_ctl.track_en) due_r <= 1'b0;
+
+      // Eye-copy move of this lane
+      if (i_move_sel) begin
+        if (i_move.mon_load) mon_code_r <= i_move.mon_code;
+        if (i_move.restore) mon_code_r <= mon_centre;
+        // Toggling bit 6 is the jump of one UI either way: a move down only
+        // starts from a code of 64 or above, and a move up from one below.
+        if (i_move.flip) data_code_r <= data_code_r ^ CODE_UI;
+        if (i_move.commit) begin
+          cal_data_lo_r <= i_move.cal_lo;
+          cal_data_hi_r <= i_move.cal_hi;
+          cal_mon_lo_r  <= i_move.copy_lo;
+          cal_mon_hi_r  <= i_move.copy_hi;
+          mon_lo_r      <= i_move.copy_lo;
+          mon_hi_r      <= i_move.copy_hi;
+          eye_lo_r      <= i_move.cal_lo;
+          eye_hi_r      <= i_move.cal_hi;
+          target2_r     <= wide_t'(i_move.cal_lo) + wide_t'(i_move.cal_hi);
+        end
+      end
 
       // Codes for the next step
       if (i_ctl.load) begin
@@ -325,12 +392,12 @@ module hsd_dll_ctl_lane
             end
           end
           PH_TRACK_LO: begin
-            if (pass_r) begin
+            if (tracking) begin
               mon_code_r <= code_add(mon_lo_r, wide_t'(i_ctl.index) - wide_t'(TRACK_SPAN));
             end
           end
           PH_TRACK_HI: begin
-            if (pass_r) begin
+            if (tracking) begin
               mon_code_r <= code_add(mon_hi_r, wide_t'(i_ctl.index) - wide_t'(TRACK_SPAN));
             end
           end
@@ -342,6 +409,7 @@ module hsd_dll_ctl_lane
         pass_r   <= 1'b0;
         eye_lo_r <= '0;
         eye_hi_r <= '0;
+        due_r    <= 1'b0;
       end
 
       // End of calibration
@@ -366,21 +434,28 @@ module hsd_dll_ctl_lane
         end
       end
 
-      // End of a tracking update: new edges, then estimates, then the move
-      if (pass_r) begin
+      // End of a tracking update: new edges, then estimates, then the step
+      if (tracking) begin
         if (i_ctl.finish && i_ctl.phase == PH_TRACK_HI) begin
           mon_lo_r <= new_lo;
           mon_hi_r <= new_hi;
         end
         if (i_ctl.settle && i_ctl.phase == PH_TRACK_HI) begin
-          eye_lo_r   <= est_lo;
-          eye_hi_r   <= est_hi;
-          target2_r  <= wide_t'(cal_data_lo_r) + wide_t'(cal_data_hi_r) + drift_lo + drift_hi;
-          near_end_r <= (mon_lo_r <= GUARD_LO) || (mon_hi_r >= GUARD_HI) || (mon_lo_r > mon_hi_r);
-          mon_code_r <= code_t'((SUM_W'(mon_lo_r) + SUM_W'(mon_hi_r)) >> 1);
+          eye_lo_r    <= est_lo;
+          eye_hi_r    <= est_hi;
+          target2_r   <= wide_t'(cal_data_lo_r) + wide_t'(cal_data_hi_r) + drift_lo + drift_hi;
+          lost_r      <= mon_lo_r > mon_hi_r;
+          at_end_r    <= (mon_lo_r == '0) || (mon_hi_r == CODE_MAX);
+          low_near_r  <= mon_lo_r <= GUARD_LO;
+          high_near_r <= mon_hi_r >= GUARD_HI;
+          mon_code_r  <= mon_centre;
         end
         if (i_ctl.apply && i_ctl.phase == PH_TRACK_HI) begin
-          retrain_r <= near_end_r || (eye_lo_r <= GUARD_LO) || (eye_hi_r >= GUARD_HI);
+          // An edge inside a guard asks for a move; an edge at the range end,
+          // a lost eye, or both guards at once can only be retrained.
+          retrain_r  <= lost_r || at_end || (low_near && high_near);
+          due_r      <= !(lost_r || at_end) && (low_near != high_near);
+          due_down_r <= high_near;
           if (target2_r > twice_code + 1 && data_code_r != CODE_MAX) begin
             data_code_r <= data_code_r + 1'b1;
           end else if (target2_r < twice_code - 1 && data_code_r != '0) begin
@@ -391,23 +466,33 @@ module hsd_dll_ctl_lane
     end
   end
 
-  assign o_data_code = data_code_r;
-  assign o_mon_code  = mon_code_r;
-  assign o_pass      = pass_r;
-  assign o_retrain   = retrain_r;
-  assign o_eye_lo    = eye_lo_r;
-  assign o_eye_hi    = eye_hi_r;
+  assign o_data_code       = data_code_r;
+  assign o_mon_code        = mon_code_r;
+  assign o_pass            = pass_r;
+  assign o_retrain         = retrain_r;
+  assign o_eye_lo          = eye_lo_r;
+  assign o_eye_hi          = eye_hi_r;
+  assign o_due             = due_r;
+  assign o_due_down        = due_down_r;
+
+  assign o_cal.data_code   = data_code_r;
+  assign o_cal.mon_lo      = mon_lo_r;
+  assign o_cal.mon_hi      = mon_hi_r;
+  assign o_cal.cal_data_lo = cal_data_lo_r;
+  assign o_cal.cal_data_hi = cal_data_hi_r;
+  assign o_cal.cal_mon_lo  = cal_mon_lo_r;
+  assign o_cal.cal_mon_hi  = cal_mon_hi_r;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // verilog_format: off
-  a_step_one_code: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pass_r && $past(pass_r) && track_phase |->
+  a_step_one_code: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    pass_r && $past(pass_r) && track_phase && !i_move_sel && !$past(i_move_sel) |->
       code_t'(data_code_r - $past(data_code_r)) inside {code_t'(0), code_t'(1), '1})
     else $error("hsd_dll_ctl_lane: data code moved by more than one while tracking");
-  a_pass_has_eye: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pass_has_eye: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     pass_r |-> cal_data_lo_r <= cal_data_hi_r)
     else $error("hsd_dll_ctl_lane: passed lane without an eye");
   // verilog_format: on

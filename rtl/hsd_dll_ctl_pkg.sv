@@ -26,6 +26,33 @@ package hsd_dll_ctl_pkg;
     logic   finish;
     logic   settle;
     logic   apply;
+    logic   track_en;
   } ctl_t;
+
+  // Commands to the moving lane
+  typedef struct packed {
+    logic  mon_load;
+    code_t mon_code;
+    logic  flip;
+    logic  restore;
+    logic  commit;
+    code_t copy_lo;
+    code_t copy_hi;
+    code_t cal_lo;
+    code_t cal_hi;
+  } move_cmd_t;
+
+  // Lane values read at the start of a move
+  typedef struct packed {
+    code_t data_code;
+    code_t mon_lo;
+    code_t mon_hi;
+    code_t cal_data_lo;
+    code_t cal_data_hi;
+    code_t cal_mon_lo;
+    code_t cal_mon_hi;
+  } lane_cal_t;
+
+  typedef lane_cal_t [NUM_PHY_LANES-1:0] phy_cal_t;
 
 endpackage

@@ -181,15 +181,15 @@ module hsd_dll_ctl_window
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // verilog_format: off
-  a_run_order: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  a_run_order: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_clear)
     cand_valid_r |-> cand_lo_r <= cand_hi_r)
     else $error("hsd_dll_ctl_window: window %0d..%0d reversed", cand_lo_r, cand_hi_r);
-  a_inner_inside: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  a_inner_inside: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_clear)
     cand_valid_r && cand_inner_r |->
       cand_lo_r <= cand_inner_lo_r && cand_inner_lo_r <= cand_inner_hi_r &&
       cand_inner_hi_r <= cand_hi_r)
     else $error("hsd_dll_ctl_window: inner window outside its run");
-  a_best_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_best_order: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_found |-> o_lo <= o_hi)
     else $error("hsd_dll_ctl_window: best window reversed");
   // verilog_format: on

@@ -15,6 +15,17 @@ module tb_hsd_dll_ctl;
   localparam int unsigned EDGE_GUARD = 2;
   localparam int unsigned EYE_TOLERANCE = 2;
   localparam int unsigned HIST = CODE_LATENCY + 1;
+  localparam int unsigned MOVE_CYCLES = 520;
+  localparam int unsigned MOVE_BOUND = 2 * TRACK_PERIOD + NUM_PHY_LANES * MOVE_CYCLES;
+  localparam int unsigned FAST_DRIFT = 1024;
+  localparam int OFFSETS[4] = '{0, 1, 30, 31};
+
+  // Words judged by the park compare, in cycles after o_move_active rises,
+  // and by the compare after the jump, in cycles after o_move_to_mon
+  localparam int unsigned PARK_FIRST = 359;
+  localparam int unsigned PARK_LAST = 422;
+  localparam int unsigned VERIFY_FIRST = 13;
+  localparam int unsigned VERIFY_LAST = 76;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -36,26 +47,48 @@ module tb_hsd_dll_ctl;
   logic       retrain_req;
   phy_codes_t eye_lo;
   phy_codes_t eye_hi;
+  logic       retrain_move;
+  phy_mask_t  move_done;
+  phy_mask_t  move_fail;
+  logic       move_active;
+  lane_idx_t  move_lane;
+  logic       move_down;
+  logic       move_to_mon;
+  logic       move_to_data;
+  logic       move_commit;
+  phy_mask_t  room_down;
+  phy_mask_t  room_up;
 
   always #5 clk = !clk;
 
   hsd_dll_ctl u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_rx_word    (rx_word),
-      .i_rx_valid   (rx_valid),
-      .i_mon_word   (mon_word),
-      .o_data_code  (data_code),
-      .o_mon_code   (mon_code),
-      .i_min_width  (min_width),
-      .i_lane_enable(lane_enable),
-      .i_sweep_start(sweep_start),
-      .o_sweep_done (sweep_done),
-      .o_lane_pass  (lane_pass),
-      .i_track_en   (track_en),
-      .o_retrain_req(retrain_req),
-      .o_eye_lo     (eye_lo),
-      .o_eye_hi     (eye_hi)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_rx_word       (rx_word),
+      .i_rx_valid      (rx_valid),
+      .i_mon_word      (mon_word),
+      .o_data_code     (data_code),
+      .o_mon_code      (mon_code),
+      .i_min_width     (min_width),
+      .i_lane_enable   (lane_enable),
+      .i_sweep_start   (sweep_start),
+      .o_sweep_done    (sweep_done),
+      .o_lane_pass     (lane_pass),
+      .i_track_en      (track_en),
+      .o_retrain_req   (retrain_req),
+      .o_eye_lo        (eye_lo),
+      .o_eye_hi        (eye_hi),
+      .o_retrain_move  (retrain_move),
+      .o_move_done     (move_done),
+      .o_move_fail     (move_fail),
+      .o_move_active   (move_active),
+      .o_move_lane     (move_lane),
+      .o_move_down     (move_down),
+      .o_move_to_mon   (move_to_mon),
+      .o_move_to_data  (move_to_data),
+      .o_move_commit   (move_commit),
+      .i_move_room_down(room_down),
+      .i_move_room_up  (room_up)
   );
 
   // ==========================================================================
@@ -80,21 +113,31 @@ module tb_hsd_dll_ctl;
     int    drift_dir;
     int    drift_timer;
 
-    // Applied codes by age, and the previous, current and next sent words
+    int    drift_period;
+
+    // A dead copy models an eye that is only open at the copy trained on
+    bit    copy_dead;
+    int    live_copy;
+
+    // Applied codes by age, and the sent words from three cycles back to
+    // the next one (stream[3] is the current word)
     code_t data_hist[HIST];
     code_t mon_hist[HIST];
     lfsr_t lfsr;
-    word_t stream[3];
+    word_t stream[5];
 
     function new(input int p);
-      lane        = p;
-      lfsr        = lfsr_seed(lane_idx_t'(p));
-      drift_timer = 0;
+      lane         = p;
+      lfsr         = lfsr_seed(lane_idx_t'(p));
+      drift_timer  = 0;
+      drift_period = DRIFT_CYCLES;
+      copy_dead    = 1'b0;
+      live_copy    = 0;
       for (int h = 0; h < HIST; h++) begin
         data_hist[h] = '0;
         mon_hist[h]  = '0;
       end
-      for (int s = 0; s < 3; s++) stream[s] = $urandom();
+      for (int s = 0; s < 5; s++) stream[s] = $urandom();
     endfunction
 
     // Copy of the eye whose centre is nearest code k (in SUB units)
@@ -111,7 +154,8 @@ module tb_hsd_dll_ctl;
       if (width == 0) return 1'b0;
       k_sub = code * SUB;
       copy  = nearest_copy(k_sub);
-      d     = k_sub - (centre + copy * UI_SUB);
+      if (copy_dead && copy != live_copy) return 1'b0;
+      d = k_sub - (centre + copy * UI_SUB);
       if (d < 0) d = -d;
       return (2 * d <= SUB * width - 2 * SUB);
     endfunction
@@ -120,25 +164,31 @@ module tb_hsd_dll_ctl;
       int          copy;
       logic [95:0] bits;
       if (!in_eye(code, copy)) return $urandom();
-      bits = {stream[2], stream[1], stream[0]};
+      bits = {stream[4], stream[3], stream[2]};
       return bits[32+copy+:32];
+    endfunction
+
+    // Sent bits from position pos of the word before the current one
+    function automatic word_t sent_word(input int pos);
+      logic [159:0] bits;
+      bits = {stream[4], stream[3], stream[2], stream[1], stream[0]};
+      return bits[64+pos+:32];
     endfunction
 
     // One cycle: new transmit word, drift, then both samplers
     function automatic void step(input code_t data_out, input code_t mon_out, input bit prbs,
                                  output word_t data_word, output word_t mon_word_out);
       int mon_eff;
-      stream[0] = stream[1];
-      stream[1] = stream[2];
+      for (int s = 0; s < 4; s++) stream[s] = stream[s+1];
       if (prbs) begin
-        stream[2] = lfsr_word(lfsr);
+        stream[4] = lfsr_word(lfsr);
         lfsr      = lfsr_next(lfsr);
       end else begin
-        stream[2] = $urandom();
+        stream[4] = $urandom();
       end
       if (drift_dir != 0) begin
         drift_timer++;
-        if (drift_timer == DRIFT_CYCLES / SUB) begin
+        if (drift_timer >= drift_period / SUB) begin
           drift_timer = 0;
           centre += drift_dir;
         end
@@ -176,17 +226,6 @@ module tb_hsd_dll_ctl;
   lane_model lanes     [NUM_PHY_LANES];
   bit        prbs_mode;
   phy_mask_t silent;
-
-  task automatic phy_step();
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      word_t d;
-      word_t m;
-      lanes[p].step(data_code[p], mon_code[p], prbs_mode, d, m);
-      rx_word[p]  = d;
-      mon_word[p] = m;
-      rx_valid[p] = !silent[p];
-    end
-  endtask
 
   // ==========================================================================
   // Training model
@@ -305,11 +344,13 @@ module tb_hsd_dll_ctl;
   int unsigned retrains_seen;
   int unsigned worst_offset_sub;
   int unsigned track_start_cycle;
+  bit          on_monitor        [NUM_PHY_LANES];
+  bit          unchecked         [NUM_PHY_LANES];
 
-  task automatic fail(input string msg);
+  function automatic void fail(input string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
-  endtask
+  endfunction
 
   // Offset of the applied data code from the centre of its copy, SUB units
   function automatic int centre_offset(input int p);
@@ -330,7 +371,9 @@ module tb_hsd_dll_ctl;
     end
     if (rst_n && tracking_check) begin
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
-        if (chosen[p].pass) begin
+        // The data sampler's words are unused while the lane is on the
+        // monitor window
+        if (chosen[p].pass && !on_monitor[p] && !unchecked[p]) begin
           int off;
           int copy;
           off = centre_offset(p);
@@ -429,6 +472,364 @@ module tb_hsd_dll_ctl;
     return (lo < NUM_CODES - 1 - hi) ? lo : NUM_CODES - 1 - hi;
   endfunction
 
+  // Margin of the low or high edge alone, both samplers
+  function automatic int side_margin(input int p, input bit high);
+    int lo;
+    int hi;
+    lanes[p].window(chosen[p].copy, lo, hi);
+    if (high)
+      return NUM_CODES - 1 - ((hi - lanes[p].mon_offset > hi) ? hi - lanes[p].mon_offset : hi);
+    return (lo - lanes[p].mon_offset < lo) ? lo - lanes[p].mon_offset : lo;
+  endfunction
+
+  // ==========================================================================
+  // Eye-copy moves
+  // ==========================================================================
+  // A reference aligner frames every lane at a fixed offset and takes the
+  // monitor window at the offset one bit over while a move has switched it.
+  // A pulse acts on the word formed from the words of its own cycle and the
+  // one before, as in the aligner. Every aligned word is compared with the
+  // sent stream.
+
+  typedef enum int {
+    EXPECT_DONE,
+    EXPECT_FAIL_EARLY,
+    EXPECT_FAIL_LATE,
+    EXPECT_ANY
+  } expect_e;
+
+  string             fault = "none";
+  string             cut = "none";
+  bit                fault_armed;
+  bit                cut_armed;
+  bit                cut_flag;
+  phy_mask_t         corrupt_data;
+  phy_mask_t         corrupt_mon;
+  int                ref_offset      [NUM_PHY_LANES];
+  int                ref_pos         [NUM_PHY_LANES];
+  int                win_fill        [NUM_PHY_LANES];
+  word_t             data_win        [NUM_PHY_LANES] [3];
+  word_t             mon_win         [NUM_PHY_LANES] [3];
+  code_t             seen_code       [NUM_PHY_LANES];
+  int                need_cycles     [NUM_PHY_LANES];
+  bit                align_check;
+  int unsigned       align_errors;
+  logic        [1:0] active_hist;
+  bit                mv_open;
+  int                mv_lane;
+  bit                mv_down;
+  int unsigned       mv_start;
+  int unsigned       mv_switch;
+  bit                mv_switched;
+  bit                mv_returned;
+  bit                mv_commit;
+  expect_e           mv_expect;
+  code_t             mv_code;
+  int unsigned       moves_done;
+  int unsigned       moves_failed;
+  int unsigned       moves_cut;
+  int unsigned       move_retrains;
+  int unsigned       edge_retrains;
+  int unsigned       edge_in_queue;
+  int unsigned       last_fail_cycle;
+  int                move_order      [            $];
+
+  function automatic word_t window_word(input word_t win[3], input int offset);
+    logic [95:0] bits;
+    bits = {win[0], win[1], win[2]};
+    return bits[32+offset+:32];
+  endfunction
+
+  // Outcome that the eyes allow: every margin two codes clear of its limit
+  // for a move, two codes past it for a failure, anything in between
+  function automatic expect_e copy_outcome(input int p, input bit down);
+    int lo;
+    int hi;
+    int margin;
+    lanes[p].window(chosen[p].copy + (down ? -1 : 1), lo, hi);
+    if (lo > hi || lo == 0 || hi == NUM_CODES - 1) return EXPECT_FAIL_EARLY;
+    margin = hi - lo + 1 - int'(min_width);
+    begin
+      int list[4];
+      list[0] = lo - int'(EDGE_GUARD) - 1;
+      list[1] = lo - lanes[p].mon_offset - int'(EDGE_GUARD) - 1;
+      list[2] = NUM_CODES - 2 - int'(EDGE_GUARD) - hi;
+      list[3] = NUM_CODES - 2 - int'(EDGE_GUARD) - (hi - lanes[p].mon_offset);
+      foreach (list[i]) if (list[i] < margin) margin = list[i];
+    end
+    if (margin >= 2) return EXPECT_DONE;
+    if (margin <= -2) return EXPECT_FAIL_EARLY;
+    return EXPECT_ANY;
+  endfunction
+
+  function automatic void start_tracking_reference();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      ref_offset[p]  = OFFSETS[(p/2)%4];
+      ref_pos[p]     = ref_offset[p] + chosen[p].copy;
+      win_fill[p]    = 0;
+      on_monitor[p]  = 1'b0;
+      seen_code[p]   = data_code[p];
+      need_cycles[p] = 0;
+    end
+    cut_flag = 1'b0;
+  endfunction
+
+  function automatic void move_begin();
+    int p;
+    p           = int'(move_lane);
+    mv_open     = 1'b1;
+    mv_lane     = p;
+    mv_down     = move_down;
+    mv_start    = cycle;
+    mv_switched = 1'b0;
+    mv_returned = 1'b0;
+    mv_commit   = 1'b0;
+    mv_code     = data_code[p];
+    move_order.push_back(p);
+    need_cycles[p] = 0;
+    $display("cycle %0d: move %s of lane %0d from code %0d", cycle, mv_down ? "down" : "up", p,
+             mv_code);
+    checks++;
+    if (!chosen[p].pass) fail($sformatf("move of lane %0d, which did not pass", p));
+    if (side_margin(p, mv_down) > int'(EDGE_GUARD) + 2) begin
+      fail($sformatf(
+           "move %s of lane %0d with its edge %0d codes from the end",
+           mv_down ? "down" : "up",
+           p,
+           side_margin(
+               p, mv_down
+           )
+           ));
+    end
+    if (fault_armed && fault != "none") begin
+      mv_expect = (fault == "verify") ? EXPECT_FAIL_LATE : EXPECT_FAIL_EARLY;
+    end else begin
+      mv_expect = copy_outcome(p, mv_down);
+    end
+  endfunction
+
+  function automatic void move_end();
+    bit        committed;
+    phy_mask_t lane_bit;
+    lane_bit  = phy_mask_t'(1) << mv_lane;
+    committed = mv_returned && mv_commit;
+    checks++;
+    if (cut_flag || !rst_n) begin
+      moves_cut++;
+      if (move_done != '0 || move_fail != '0) fail("move cut short still reported an outcome");
+      $display("cycle %0d: move of lane %0d cut short", cycle, mv_lane);
+    end else begin
+      if (move_done != (committed ? lane_bit : '0) ||
+          move_fail != (committed ? '0 : lane_bit)) begin
+        fail($sformatf(
+             "lane %0d move %s, done %h fail %h",
+             mv_lane,
+             committed ? "committed" : "ended",
+             move_done,
+             move_fail
+             ));
+      end
+      case (mv_expect)
+        EXPECT_DONE:
+        if (!committed) fail($sformatf("lane %0d move failed on a usable copy", mv_lane));
+        EXPECT_FAIL_EARLY:
+        if (committed || mv_switched) begin
+          fail($sformatf("lane %0d move switched although it had to fail first", mv_lane));
+        end
+        EXPECT_FAIL_LATE:
+        if (committed || !mv_returned) begin
+          fail($sformatf("lane %0d move did not return after the failed compare", mv_lane));
+        end
+        default: ;
+      endcase
+      if (committed) begin
+        moves_done++;
+        if (data_code[mv_lane] != (mv_code ^ code_t'(CODES_PER_UI))) begin
+          fail($sformatf("lane %0d data code %0d after its move", mv_lane, data_code[mv_lane]));
+        end
+      end else begin
+        moves_failed++;
+        last_fail_cycle = cycle;
+        if (data_code[mv_lane] != mv_code) begin
+          fail($sformatf(
+               "lane %0d data code %0d after a failed move, was %0d",
+               mv_lane,
+               data_code[mv_lane],
+               mv_code
+               ));
+        end
+      end
+      $display("cycle %0d: move of lane %0d %s", cycle, mv_lane, committed ? "done" : "failed");
+      if (fault_armed) begin
+        fault_armed = 1'b0;
+        for (int p = 0; p < NUM_PHY_LANES; p++) lanes[p].copy_dead = 1'b0;
+      end
+    end
+    mv_open = 1'b0;
+  endfunction
+
+  // Once a cycle, after the words of the cycle are made
+  function automatic void move_monitor();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      for (int w = 2; w > 0; w--) begin
+        data_win[p][w] = data_win[p][w-1];
+        mon_win[p][w]  = mon_win[p][w-1];
+      end
+      data_win[p][0] = rx_word[p];
+      mon_win[p][0]  = mon_word[p];
+      if (win_fill[p] < 3) win_fill[p]++;
+    end
+
+    if (!rst_n) begin
+      if (mv_open) move_end();
+      for (int p = 0; p < NUM_PHY_LANES; p++) on_monitor[p] = 1'b0;
+      active_hist = '0;
+      return;
+    end
+
+    // Data code changes: one step while the data window is used, the jump
+    // of one UI only while it is not
+    if (tracking_check) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (data_code[p] != seen_code[p] && chosen[p].pass) begin
+          int change;
+          change = int'(data_code[p]) - int'(seen_code[p]);
+          checks++;
+          if (on_monitor[p]) begin
+            if (data_code[p] != (seen_code[p] ^ code_t'(CODES_PER_UI))) begin
+              fail($sformatf("lane %0d data code changed by %0d on the monitor window", p, change));
+            end
+          end else if (mv_open && mv_lane == p) begin
+            fail($sformatf("lane %0d data code changed by %0d during its move", p, change));
+          end else if (change > 1 || change < -1) begin
+            fail($sformatf("lane %0d data code jumped by %0d while in use", p, change));
+          end
+        end
+        seen_code[p] = data_code[p];
+      end
+    end
+
+    // Outcome pulses only at the end of a move
+    checks++;
+    if ((move_done != '0 || move_fail != '0) && !(active_hist[0] && !move_active)) begin
+      fail($sformatf(
+           "move outcome pulse done %h fail %h outside the end of a move", move_done, move_fail));
+    end
+    if (cut_flag && (retrain_req || move_done != '0 || move_fail != '0)) begin
+      fail("move cut short made a request");
+    end
+
+    if (move_active && !active_hist[0]) move_begin();
+    if (move_active && mv_open) begin
+      checks++;
+      if (int'(move_lane) != mv_lane || move_down != mv_down) fail("moving lane changed");
+    end
+
+    // Pulses of this cycle act on the words formed in it
+    if (move_to_mon) begin
+      int p;
+      p = int'(move_lane);
+      checks++;
+      if (!(move_active && active_hist == 2'b11)) fail("switch without two monitor words");
+      if (!mv_open || on_monitor[p]) fail("switch outside a move");
+      if (!(mv_down ? room_down[p] : room_up[p])) fail("switch without room in the aligner");
+      if (mv_expect == EXPECT_FAIL_EARLY) fail($sformatf("lane %0d switched to a bad copy", p));
+      on_monitor[p] = 1'b1;
+      mv_switched   = 1'b1;
+      mv_switch     = cycle;
+    end
+    if (move_to_data) begin
+      int p;
+      p = int'(move_lane);
+      checks++;
+      if (!mv_open || !on_monitor[p]) fail("return without a switch");
+      on_monitor[p] = 1'b0;
+      mv_returned   = 1'b1;
+      mv_commit     = move_commit;
+      if (move_commit) begin
+        ref_offset[p] += mv_down ? 1 : -1;
+        chosen[p].copy += mv_down ? -1 : 1;
+        if (ref_offset[p] > 31) begin
+          ref_offset[p] -= 32;
+          ref_pos[p] -= 32;
+        end else if (ref_offset[p] < 0) begin
+          ref_offset[p] += 32;
+          ref_pos[p] += 32;
+        end
+      end
+    end
+    if (!move_active && mv_open && on_monitor[mv_lane] && !move_to_data) begin
+      on_monitor[mv_lane] = 1'b0;
+    end
+
+    // Aligned words
+    if (align_check) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (chosen[p].pass && !unchecked[p] && win_fill[p] == 3) begin
+          word_t aligned;
+          word_t expected;
+          if (on_monitor[p]) aligned = window_word(mon_win[p], ref_offset[p] + (mv_down ? 1 : -1));
+          else aligned = window_word(data_win[p], ref_offset[p]);
+          expected = lanes[p].sent_word(ref_pos[p]);
+          checks++;
+          if (aligned !== expected) begin
+            align_errors++;
+            if (align_errors <= 10) begin
+              fail($sformatf(
+                   "lane %0d aligned word %h, sent %h (offset %0d, %s window)",
+                   p,
+                   aligned,
+                   expected,
+                   ref_offset[p],
+                   on_monitor[p] ? "monitor" : "data"
+                   ));
+            end else begin
+              errors++;
+            end
+          end
+        end
+      end
+    end
+
+    if (!move_active && active_hist[0] && mv_open) move_end();
+    active_hist = {active_hist[0], move_active};
+  endfunction
+
+  // Injected faults act on the moving lane only
+  function automatic void set_faults();
+    corrupt_data = '0;
+    corrupt_mon  = '0;
+    if (fault_armed && mv_open) begin
+      if (fault == "park" && cycle >= mv_start + PARK_FIRST + 10 &&
+          cycle <= mv_start + PARK_LAST - 10) begin
+        corrupt_mon[mv_lane] = 1'b1;
+      end
+      if (fault == "verify" && mv_switched && cycle >= mv_switch + VERIFY_FIRST + 10 &&
+          cycle <= mv_switch + VERIFY_LAST - 10) begin
+        corrupt_data[mv_lane] = 1'b1;
+      end
+    end
+    room_down = '1;
+    room_up   = '1;
+    if (fault_armed && fault == "room_down") room_down = '0;
+    if (fault_armed && fault == "room_up") room_up = '0;
+  endfunction
+
+  task automatic phy_step();
+    set_faults();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      word_t d;
+      word_t m;
+      lanes[p].step(data_code[p], mon_code[p], prbs_mode, d, m);
+      if (corrupt_data[p]) d[p] = !d[p];
+      if (corrupt_mon[p]) m[p+7] = !m[p+7];
+      rx_word[p]  = d;
+      mon_word[p] = m;
+      rx_valid[p] = !silent[p];
+    end
+    move_monitor();
+  endtask
+
   // ==========================================================================
   // Scenario
   // ==========================================================================
@@ -440,17 +841,37 @@ module tb_hsd_dll_ctl;
   int unsigned resets = 0;
   int unsigned min_width_arg = 8;
   int unsigned idle_cycles = 0;
+  int unsigned min_moves = 0;
+  int unsigned min_fails = 0;
+  bit          no_retrain = 1'b0;
+  bit          expect_order = 1'b0;
+  bit          expect_edge = 1'b0;
+  int          fast_lane = NUM_PHY_LANES - 1;
+  bit          fast_started;
+  int          order_lanes                   [$];
 
   // Outputs stay idle after a reset until a sweep is started
   task automatic check_idle(input int unsigned n);
     for (int c = 0; c < n; c++) begin
       run_cycles(1);
       checks++;
-      if (sweep_done !== 1'b0 || lane_pass !== '0 || retrain_req !== 1'b0) begin
+      if (sweep_done !== 1'b0 || lane_pass !== '0 || retrain_req !== 1'b0 ||
+          move_active !== 1'b0) begin
         fail($sformatf("output active %0d cycles after reset without a sweep", c + 1));
       end
     end
   endtask
+
+  function automatic bit move_mode();
+    return mode inside {"move_down", "move_up", "move_both", "move_wide", "move_many", "edge_wait"};
+  endfunction
+
+  // Lanes that drift up towards a move down
+  function automatic bit drifts_up(input int p);
+    if (mode == "move_up") return 1'b0;
+    if (mode == "move_both") return (p % 2) == 0;
+    return 1'b1;
+  endfunction
 
   task automatic place_eye(input int p);
     lane_model l;
@@ -467,6 +888,23 @@ module tb_hsd_dll_ctl;
           // Wide eye whose chosen copy sits near one end, drifting toward it
           l.width  = $urandom_range(60, 40);
           l.centre = $urandom_range(63) * SUB + $urandom_range(SUB - 1);
+        end
+        "move_down", "move_up", "move_both": begin
+          // Trained copy centred near code 91 or 37, its far edge about ten
+          // codes from the guard
+          l.width = $urandom_range(50, 44);
+          l.centre = (drifts_up(p) ? $urandom_range(28, 26) : $urandom_range(38, 36)) * SUB +
+              $urandom_range(SUB - 1);
+        end
+        "move_wide": begin
+          // Copy one UI lower reaches the low guard
+          l.width  = $urandom_range(61, 60);
+          l.centre = $urandom_range(25, 23) * SUB + $urandom_range(SUB - 1);
+        end
+        "move_many", "edge_wait": begin
+          l.width      = 46;
+          l.centre     = 27 * SUB + 5;
+          l.mon_offset = 0;
         end
         default: begin
           l.width  = $urandom_range(48, 10);
@@ -510,6 +948,8 @@ module tb_hsd_dll_ctl;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       if (mode == "static") begin
         lanes[p].drift_dir = 0;
+      end else if (move_mode()) begin
+        lanes[p].drift_dir = drifts_up(p) ? 1 : -1;
       end else if (mode == "wide" && chosen[p].pass) begin
         lanes[p].drift_dir = (chosen[p].lo < NUM_CODES - 1 - chosen[p].hi) ? -1 : 1;
       end else begin
@@ -525,12 +965,15 @@ module tb_hsd_dll_ctl;
     end
   endtask
 
-  // Sweep, then compare the result with the training model
-  task automatic train(input bit exact);
+  // Sweep, then compare the result with the training model. With
+  // keep_track the sweep starts while tracking is still enabled.
+  task automatic train(input bit exact, input bit keep_track = 1'b0);
     int unsigned waited;
     tracking_check = 1'b0;
-    track_en       = 1'b0;
-    prbs_mode      = 1'b1;
+    align_check    = 1'b0;
+    cut_flag       = 1'b1;
+    if (!keep_track) track_en = 1'b0;
+    prbs_mode = 1'b1;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       chosen[p]      = model_choice(p);
       open_choice[p] = !exact && lane_enable[p] && !silent[p] && lanes[p].width > 0 && marginal(p);
@@ -540,6 +983,7 @@ module tb_hsd_dll_ctl;
     phy_step();
     @(negedge clk);
     sweep_start = 1'b0;
+    track_en    = 1'b0;
     phy_step();
     waited = 2;
     while (!sweep_done && waited < TRAIN_BOUND) begin
@@ -614,53 +1058,121 @@ module tb_hsd_dll_ctl;
     end
   endtask
 
-  // Traffic with drift. A retrain request must come only when an edge is
-  // near an end, and must come before an edge reaches one.
-  task automatic track(input int unsigned n);
-    int unsigned since_retrain_need;
+  task automatic start_tracking();
     prbs_mode = 1'b0;
     @(negedge clk);
     track_en = 1'b1;
+    start_tracking_reference();
+    tracking_check = 1'b1;
+    align_check    = 1'b1;
     phy_step();
-    // The code settles within an update of the drift starting
-    tracking_check     = 1'b1;
-    since_retrain_need = 0;
+  endtask
+
+  // Planned cut of a move: during the copy walk or after the switch
+  function automatic bit cut_now();
+    if (!cut_armed || !mv_open) return 1'b0;
+    if (cut inside {"track_walk", "reset_walk"}) return cycle == mv_start + 200;
+    return mv_switched && cycle == mv_switch + 20;
+  endfunction
+
+  task automatic do_cut();
+    cut_armed = 1'b0;
+    cut_flag  = 1'b1;
+    $display("cycle %0d: %s in the move of lane %0d", cycle, cut, mv_lane);
+    case (cut)
+      "track_walk", "track_switch": begin
+        track_en       = 1'b0;
+        tracking_check = 1'b0;
+        align_check    = 1'b0;
+        run_cycles(20);
+        checks++;
+        if (move_active) fail("move still active after tracking stopped");
+        train(1'b0);
+      end
+      "sweep_switch": begin
+        train(1'b0, 1'b1);
+      end
+      default: begin
+        rst_n          = 1'b0;
+        tracking_check = 1'b0;
+        align_check    = 1'b0;
+        phy_step();
+        @(negedge clk);
+        rst_n = 1'b1;
+        phy_step();
+        checks++;
+        if (move_active !== 1'b0 || sweep_done !== 1'b0 || retrain_req !== 1'b0) begin
+          fail("move or training state survived the reset");
+        end
+        train(1'b0);
+      end
+    endcase
+  endtask
+
+  // Traffic with drift. Every retrain request must be explained: a failed
+  // move in the cycle before, or an edge at a range end. An edge inside the
+  // guard must lead to a move or a retrain.
+  task automatic track(input int unsigned n);
+    start_tracking();
     for (int c = 0; c < n; c++) begin
       @(negedge clk);
       phy_step();
+      if (cut_now()) begin
+        do_cut();
+        start_tracking();
+        continue;
+      end
+      if (mode == "edge_wait" && mv_open && !fast_started) begin
+        fast_started                  = 1'b1;
+        lanes[fast_lane].drift_period = FAST_DRIFT;
+        unchecked[fast_lane]          = 1'b1;
+        $display("cycle %0d: lane %0d drifts one code per %0d cycles", cycle, fast_lane,
+                 FAST_DRIFT);
+      end
       if (retrain_req) begin
-        bit near;
-        near = 1'b0;
-        for (int p = 0; p < NUM_PHY_LANES; p++) begin
-          if (chosen[p].pass && end_margin(p) <= int'(EDGE_GUARD) + 2) near = 1'b1;
-        end
         checks++;
-        if (!near) fail("retrain requested with every edge clear of the range ends");
+        if (retrain_move) begin
+          move_retrains++;
+          if (last_fail_cycle + 1 != cycle) fail("move-fail retrain without a failed move");
+        end else begin
+          bit near;
+          near = 1'b0;
+          edge_retrains++;
+          // The fast lane is still queued behind the lanes that fell due with it
+          if (fast_started && !(fast_lane inside {move_order})) edge_in_queue++;
+          for (int p = 0; p < NUM_PHY_LANES; p++) begin
+            if (chosen[p].pass && end_margin(p) <= 1) near = 1'b1;
+          end
+          if (!near) fail("eye-edge retrain with every edge clear of the range ends");
+        end
+        if (no_retrain) fail("retrain requested");
         retrains_seen++;
-        $display("cycle %0d: retrain requested, sweeping again", cycle);
+        $display("cycle %0d: retrain requested (%s), sweeping again", cycle,
+                 retrain_move ? "move failed" : "eye edge");
+        lanes[fast_lane].drift_period = DRIFT_CYCLES;
         run_cycles(20);
         train(1'b0);
-        prbs_mode = 1'b0;
-        @(negedge clk);
-        track_en = 1'b1;
-        phy_step();
-        tracking_check     = 1'b1;
-        since_retrain_need = 0;
+        unchecked[fast_lane] = 1'b0;
+        start_tracking();
       end else begin
-        bit need;
-        need = 1'b0;
         for (int p = 0; p < NUM_PHY_LANES; p++) begin
-          if (chosen[p].pass && end_margin(p) < int'(EDGE_GUARD)) need = 1'b1;
-        end
-        if (need) since_retrain_need++;
-        checks++;
-        if (since_retrain_need > 2 * TRACK_PERIOD) begin
-          fail("an eye edge passed the guard band without a retrain request");
-          since_retrain_need = 0;
+          if (chosen[p].pass && !unchecked[p] && end_margin(
+                  p
+              ) < int'(EDGE_GUARD) && !(mv_open && mv_lane == p)) begin
+            need_cycles[p]++;
+          end else begin
+            need_cycles[p] = 0;
+          end
+          checks++;
+          if (need_cycles[p] > MOVE_BOUND) begin
+            fail($sformatf("lane %0d edge inside the guard without a move or retrain", p));
+            need_cycles[p] = 0;
+          end
         end
       end
     end
     tracking_check = 1'b0;
+    align_check    = 1'b0;
   endtask
 
   initial begin
@@ -671,6 +1183,13 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("min_width=%d", min_width_arg));
     void'($value$plusargs("idle_cycles=%d", idle_cycles));
+    void'($value$plusargs("fault=%s", fault));
+    void'($value$plusargs("cut=%s", cut));
+    void'($value$plusargs("min_moves=%d", min_moves));
+    void'($value$plusargs("min_fails=%d", min_fails));
+    no_retrain       = $test$plusargs("no_retrain");
+    expect_order     = $test$plusargs("expect_order");
+    expect_edge      = $test$plusargs("expect_edge");
 
     errors           = 0;
     checks           = 0;
@@ -678,9 +1197,19 @@ module tb_hsd_dll_ctl;
     retrains_seen    = 0;
     worst_offset_sub = 0;
     tracking_check   = 1'b0;
+    align_check      = 1'b0;
     prbs_mode        = 1'b1;
+    fault_armed      = (fault != "none");
+    cut_armed        = (cut != "none");
+    fast_started     = 1'b0;
+    mv_open          = 1'b0;
+    active_hist      = '0;
     min_width        = code_t'(min_width_arg);
-    for (int p = 0; p < NUM_PHY_LANES; p++) lanes[p] = new(p);
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      lanes[p]      = new(p);
+      on_monitor[p] = 1'b0;
+      unchecked[p]  = 1'b0;
+    end
     setup_lanes();
 
     rst_n       = 1'b0;
@@ -695,6 +1224,13 @@ module tb_hsd_dll_ctl;
     // Static eyes give exact results
     train(1'b1);
     set_drift();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (chosen[p].pass) order_lanes.push_back(p);
+      if (fault == "no_eye") begin
+        lanes[p].copy_dead = 1'b1;
+        lanes[p].live_copy = chosen[p].copy;
+      end
+    end
     if (errors == 0) track(track_cycles);
 
     // Reset under traffic, then a sweep in the first cycle after it
@@ -716,6 +1252,32 @@ module tb_hsd_dll_ctl;
       track(track_cycles / 2);
     end
 
+    // Scenario outcomes
+    checks += 5;
+    if (moves_done < min_moves)
+      fail($sformatf("%0d moves done, %0d expected", moves_done, min_moves));
+    if (moves_failed < min_fails) begin
+      fail($sformatf("%0d moves failed, %0d expected", moves_failed, min_fails));
+    end
+    if (fault_armed) fail($sformatf("fault %s never met a move", fault));
+    if (cut != "none" && moves_cut == 0) fail($sformatf("%s never cut a move", cut));
+    if (expect_edge && edge_in_queue == 0) fail("no eye-edge retrain while lanes waited to move");
+    if (expect_order) begin
+      checks++;
+      if (move_order.size() < order_lanes.size()) begin
+        fail($sformatf("%0d moves, %0d lanes due", move_order.size(), order_lanes.size()));
+      end else begin
+        foreach (order_lanes[i]) begin
+          if (move_order[i] != order_lanes[i]) begin
+            fail($sformatf(
+                 "move %0d was lane %0d, expected lane %0d", i, move_order[i], order_lanes[i]));
+          end
+        end
+      end
+    end
+
+    $display("RESULT moves %0d done, %0d failed, %0d cut; %0d move-fail and %0d eye-edge retrains",
+             moves_done, moves_failed, moves_cut, move_retrains, edge_retrains);
     $display("worst data code offset %0d/%0d codes, %0d retrains", worst_offset_sub, SUB,
              retrains_seen);
     if (checks == 0) fail("no checks made");

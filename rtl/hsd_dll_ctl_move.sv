@@ -1,0 +1,497 @@
+// ============================================================================
+// hsd_dll_ctl_move.sv : eye-copy move of one lane at a time
+// ============================================================================
+
+module hsd_dll_ctl_move
+  import hsd_pkg::*;
+  import hsd_dll_ctl_pkg::*;
+#(
+    parameter int unsigned EDGE_GUARD   = 2,
+    parameter int unsigned TRACK_SPAN   = 3,
+    parameter int unsigned SETTLE_WORDS = 8,
+    parameter int unsigned WALK_WORDS   = 16,
+    parameter int unsigned CHECK_WORDS  = 64
+) (
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  phy_words_t i_rx_word,
+    input  phy_mask_t  i_rx_valid,
+    input  phy_words_t i_mon_word,
+    input  code_t      i_min_width,
+    input  logic       i_track_en,
+    input  logic       i_sweep_start,
+    input  logic       i_idle,
+    input  phy_mask_t  i_due,
+    input  phy_mask_t  i_due_down,
+    input  phy_cal_t   i_cal,
+    input  phy_mask_t  i_room_down,
+    input  phy_mask_t  i_room_up,
+    output phy_mask_t  o_sel,
+    output move_cmd_t  o_cmd,
+    output logic       o_retrain,
+    output phy_mask_t  o_done,
+    output phy_mask_t  o_fail,
+    output logic       o_active,
+    output lane_idx_t  o_lane,
+    output logic       o_down,
+    output logic       o_to_mon,
+    output logic       o_to_data,
+    output logic       o_commit
+);
+
+  localparam int unsigned WALK_STEPS = 2 * TRACK_SPAN + 1;
+  localparam int unsigned STEPS = 2 * WALK_STEPS;
+  localparam int unsigned STEP_W = $clog2(STEPS);
+  // Cycles from a word at the PHY to its compare result in err_r
+  localparam int unsigned ERR_DELAY = 3;
+  localparam int unsigned RESTORE_CYCLES = CODE_LATENCY + SETTLE_WORDS;
+  localparam int unsigned VERIFY_SETTLE = RESTORE_CYCLES + ERR_DELAY;
+  localparam int unsigned COUNT_W = $clog2(VERIFY_SETTLE + CHECK_WORDS);
+  localparam int unsigned WIDE_W = CODE_W + 3;
+  localparam code_t CODE_MAX = code_t'(NUM_CODES - 1);
+  localparam code_t GUARD_LO = code_t'(EDGE_GUARD);
+  localparam code_t GUARD_HI = code_t'(NUM_CODES - 1 - EDGE_GUARD);
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  typedef enum logic [3:0] {
+    MV_IDLE    = 4'd0,
+    MV_CAPTURE = 4'd1,
+    MV_PREP    = 4'd2,
+    MV_LOAD    = 4'd3,
+    MV_WALK    = 4'd4,
+    MV_EDGES   = 4'd5,
+    MV_JUDGE   = 4'd6,
+    MV_PARK    = 4'd7,
+    MV_SWITCH  = 4'd8,
+    MV_VERIFY  = 4'd9,
+    MV_RESTORE = 4'd10,
+    MV_RETURN  = 4'd11,
+    MV_FAIL    = 4'd12
+  } move_state_e;
+
+  function automatic code_t code_clip(input wide_t value);
+    if (value < 0) return '0;
+    if (value > wide_t'(CODE_MAX)) return CODE_MAX;
+    return code_t'(value);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Moving lane words
+  // --------------------------------------------------------------------------
+  lane_idx_t lane_r;
+  logic      down_r;
+  logic      same_r;
+  word_t     rx_r;
+  word_t     rx_prev_r;
+  logic      rx_prev_msb_r;
+  word_t     mon_r;
+  word_t     mon_prev_r;
+  logic      valid_r;
+  logic      valid_prev_r;
+  logic      valid_prev2_r;
+  word_t     expect_word;
+  logic      expect_valid;
+  logic      err_r;
+
+  phy_mask_t sel_r;
+  word_t     rx_sel;
+  word_t     mon_sel;
+
+  always_comb begin
+    rx_sel  = '0;
+    mon_sel = '0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      rx_sel |= i_rx_word[p] & {WORD_W{sel_r[p]}};
+      mon_sel |= i_mon_word[p] & {WORD_W{sel_r[p]}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rx_r          <= rx_sel;
+    rx_prev_r     <= rx_r;
+    rx_prev_msb_r <= rx_prev_r[WORD_W-1];
+    mon_r         <= mon_sel;
+    mon_prev_r    <= mon_r;
+  end
+
+  // At the copy below, monitor bit i carries data bit i - 1, and at the copy
+  // above it carries data bit i + 1. The compare after the jump is direct.
+  always_comb begin
+    if (same_r) begin
+      expect_word  = rx_prev_r;
+      expect_valid = valid_prev_r;
+    end else if (down_r) begin
+      expect_word  = {rx_prev_r[WORD_W-2:0], rx_prev_msb_r};
+      expect_valid = valid_prev_r && valid_prev2_r;
+    end else begin
+      expect_word  = {rx_r[0], rx_prev_r[WORD_W-1:1]};
+      expect_valid = valid_r && valid_prev_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r       <= 1'b0;
+      valid_prev_r  <= 1'b0;
+      valid_prev2_r <= 1'b0;
+      err_r         <= 1'b1;
+    end else begin
+      valid_r       <= |(i_rx_valid & sel_r);
+      valid_prev_r  <= valid_r;
+      valid_prev2_r <= valid_prev_r;
+      err_r         <= (mon_prev_r != expect_word) || !expect_valid;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Next lane
+  // --------------------------------------------------------------------------
+  // Round-robin from the lane after the last one that moved
+  lane_idx_t last_r;
+  lane_idx_t pick;
+  phy_mask_t pick_mask;
+  phy_mask_t above;
+  phy_mask_t candidates;
+
+  always_comb begin
+    above = '0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) above[p] = i_due[p] && (lane_idx_t'(p) > last_r);
+    candidates = (above != '0) ? above : i_due;
+    pick       = '0;
+    pick_mask  = '0;
+    for (int p = NUM_PHY_LANES - 1; p >= 0; p--) begin
+      if (candidates[p]) begin
+        pick      = lane_idx_t'(p);
+        pick_mask = phy_mask_t'(1) << p;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  move_state_e               state_r;
+  move_state_e               state_nxt;
+  logic        [COUNT_W-1:0] count_r;
+  logic        [COUNT_W-1:0] count_nxt;
+  logic        [ STEP_W-1:0] step_r;
+  logic                      failed_r;
+  logic                      step_fail;
+  logic                      jumped_r;
+  logic                      room_r;
+  logic                      cut;
+  logic                      check_end;
+  lane_cal_t                 start_cal_r;
+  wide_t                     base_lo_r;
+  wide_t                     base_hi_r;
+  code_t                     code_r;
+  logic                      lo_fail_seen_r;
+  code_t                     lo_fail_code_r;
+  logic                      lo_last_pass_r;
+  logic                      hi_fail_seen_r;
+  code_t                     hi_fail_code_r;
+  logic                      hi_first_pass_r;
+  wide_t                     copy_lo_r;
+  wide_t                     copy_hi_r;
+  wide_t                     cal_lo_r;
+  wide_t                     cal_hi_r;
+  logic                      usable;
+  logic                      to_mon_r;
+  logic                      to_data_r;
+  logic                      commit_r;
+  logic                      retrain_r;
+  phy_mask_t                 done_r;
+  phy_mask_t                 fail_r;
+
+  assign cut = !i_track_en || i_sweep_start;
+  assign step_fail = failed_r || err_r;
+
+  always_comb begin
+    case (state_r)
+      MV_WALK: check_end = (count_r == COUNT_W'(SETTLE_WORDS + WALK_WORDS - 1));
+      MV_PARK: check_end = (count_r == COUNT_W'(SETTLE_WORDS + CHECK_WORDS - 1));
+      default: check_end = (count_r == COUNT_W'(VERIFY_SETTLE + CHECK_WORDS - 1));
+    endcase
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    count_nxt = count_r + 1'b1;
+
+    case (state_r)
+      MV_IDLE: begin
+        if (i_track_en && !i_sweep_start && i_idle && i_due != '0) state_nxt = MV_CAPTURE;
+      end
+      MV_CAPTURE: state_nxt = room_r ? MV_PREP : MV_FAIL;
+      MV_PREP:    state_nxt = MV_LOAD;
+      MV_LOAD: begin
+        state_nxt = MV_WALK;
+        count_nxt = '0;
+      end
+      MV_WALK: begin
+        if (check_end) state_nxt = (step_r == STEP_W'(STEPS - 1)) ? MV_EDGES : MV_LOAD;
+      end
+      MV_EDGES:   state_nxt = MV_JUDGE;
+      MV_JUDGE: begin
+        state_nxt = usable ? MV_PARK : MV_FAIL;
+        count_nxt = '0;
+      end
+      MV_PARK: begin
+        if (check_end) state_nxt = step_fail ? MV_FAIL : MV_SWITCH;
+      end
+      MV_SWITCH: begin
+        state_nxt = MV_VERIFY;
+        count_nxt = '0;
+      end
+      MV_VERIFY: begin
+        if (check_end) begin
+          state_nxt = step_fail ? MV_RESTORE : MV_RETURN;
+          count_nxt = '0;
+        end
+      end
+      MV_RESTORE: begin
+        if (count_r == COUNT_W'(RESTORE_CYCLES - 1)) state_nxt = MV_RETURN;
+      end
+      MV_RETURN:  state_nxt = MV_IDLE;
+      MV_FAIL:    state_nxt = MV_IDLE;
+      default:    state_nxt = MV_IDLE;
+    endcase
+
+    if (state_r != MV_IDLE && cut) state_nxt = MV_IDLE;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r  <= MV_IDLE;
+      count_r  <= '0;
+      step_r   <= '0;
+      lane_r   <= '0;
+      last_r   <= lane_idx_t'(NUM_PHY_LANES - 1);
+      down_r   <= 1'b0;
+      room_r   <= 1'b0;
+      same_r   <= 1'b0;
+      jumped_r <= 1'b0;
+      sel_r    <= '0;
+    end else begin
+      state_r <= state_nxt;
+      count_r <= count_nxt;
+      if (state_r == MV_IDLE && state_nxt == MV_CAPTURE) begin
+        lane_r <= pick;
+        last_r <= pick;
+        down_r <= |(i_due_down & pick_mask);
+        // The aligner drops a lane's room while it moves, so room is taken
+        // before the move starts.
+        room_r <= (|(i_due_down & pick_mask)) ? |(i_room_down & pick_mask) :
+            |(i_room_up & pick_mask);
+        sel_r <= pick_mask;
+        step_r <= '0;
+      end
+      if (state_nxt == MV_IDLE) sel_r <= '0;
+      if (state_r == MV_WALK && check_end) step_r <= step_r + 1'b1;
+      same_r <= (state_nxt == MV_VERIFY);
+      if (state_r == MV_SWITCH) jumped_r <= 1'b1;
+      if (state_nxt == MV_IDLE || state_r == MV_RESTORE) jumped_r <= 1'b0;
+    end
+  end
+
+  // Step results
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || count_r == '0) begin
+      failed_r <= 1'b0;
+    end else if ((state_r == MV_WALK || state_r == MV_PARK) &&
+                 count_r >= COUNT_W'(SETTLE_WORDS)) begin
+      failed_r <= failed_r || err_r;
+    end else if (state_r == MV_VERIFY && count_r >= COUNT_W'(VERIFY_SETTLE)) begin
+      failed_r <= failed_r || err_r;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Copy walk
+  // --------------------------------------------------------------------------
+  // The copy's edges are expected one UI from the monitor's last measured
+  // edges, and each is walked over the same span as a tracking update.
+  lane_cal_t cal_sel;
+  wide_t     ui;
+  wide_t     walk_code;
+  code_t     park_code;
+  code_t     load_code;
+
+  always_comb begin
+    cal_sel = '0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) cal_sel |= i_cal[p] & {$bits(lane_cal_t) {sel_r[p]}};
+  end
+
+  assign ui = down_r ? -wide_t'(CODES_PER_UI) : wide_t'(CODES_PER_UI);
+  assign walk_code = ((step_r < STEP_W'(WALK_STEPS)) ? base_lo_r + wide_t'(step_r) :
+                      base_hi_r + wide_t'(step_r) - wide_t'(WALK_STEPS)) - wide_t'(TRACK_SPAN);
+  assign park_code = code_t'((copy_lo_r + copy_hi_r) >>> 1);
+  assign load_code = (state_r == MV_JUDGE) ? park_code : code_clip(walk_code);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == MV_CAPTURE) start_cal_r <= cal_sel;
+    if (state_r == MV_PREP) begin
+      base_lo_r <= wide_t'(start_cal_r.mon_lo) + ui;
+      base_hi_r <= wide_t'(start_cal_r.mon_hi) + ui;
+    end
+    if (state_r == MV_LOAD) code_r <= load_code;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == MV_PREP) begin
+      lo_fail_seen_r  <= 1'b0;
+      lo_fail_code_r  <= '0;
+      lo_last_pass_r  <= 1'b0;
+      hi_fail_seen_r  <= 1'b0;
+      hi_fail_code_r  <= '0;
+      hi_first_pass_r <= 1'b0;
+    end else if (state_r == MV_WALK && check_end) begin
+      if (step_r < STEP_W'(WALK_STEPS)) begin
+        if (step_fail) begin
+          lo_fail_seen_r <= 1'b1;
+          lo_fail_code_r <= code_r;
+        end
+        if (step_r == STEP_W'(WALK_STEPS - 1)) lo_last_pass_r <= !step_fail;
+      end else begin
+        if (step_fail && !hi_fail_seen_r) begin
+          hi_fail_seen_r <= 1'b1;
+          hi_fail_code_r <= code_r;
+        end
+        if (step_r == STEP_W'(WALK_STEPS)) hi_first_pass_r <= !step_fail;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Copy check
+  // --------------------------------------------------------------------------
+  // The data calibration is rebased on the copy: it moves by one UI plus the
+  // monitor's drift since calibration, which gives the same later targets as
+  // moving both calibrations by one UI.
+  logic  edges_seen_r;
+  wide_t width;
+
+  assign width = copy_hi_r - copy_lo_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == MV_EDGES) begin
+      edges_seen_r <= lo_fail_seen_r && lo_last_pass_r && hi_fail_seen_r && hi_first_pass_r;
+      copy_lo_r <= wide_t'(lo_fail_code_r) + 1'b1;
+      copy_hi_r <= wide_t'(hi_fail_code_r) - 1'b1;
+      cal_lo_r     <= wide_t'(start_cal_r.cal_data_lo) + wide_t'(lo_fail_code_r) + 1'b1 -
+          wide_t'(start_cal_r.cal_mon_lo);
+      cal_hi_r     <= wide_t'(start_cal_r.cal_data_hi) + wide_t'(hi_fail_code_r) - 1'b1 -
+          wide_t'(start_cal_r.cal_mon_hi);
+    end
+  end
+
+  always_comb begin
+    usable = edges_seen_r && (copy_lo_r <= copy_hi_r) && (width >= wide_t'(i_min_width)) &&
+        (copy_lo_r > wide_t'(GUARD_LO)) && (copy_hi_r < wide_t'(GUARD_HI)) &&
+        (cal_lo_r > wide_t'(GUARD_LO)) && (cal_hi_r < wide_t'(GUARD_HI)) &&
+        (start_cal_r.data_code[CODE_W-1] == down_r);
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      to_mon_r  <= 1'b0;
+      to_data_r <= 1'b0;
+      commit_r  <= 1'b0;
+      retrain_r <= 1'b0;
+      done_r    <= '0;
+      fail_r    <= '0;
+    end else begin
+      to_mon_r  <= (state_nxt == MV_SWITCH);
+      to_data_r <= (state_nxt == MV_RETURN);
+      if (state_nxt == MV_RETURN) commit_r <= (state_r == MV_VERIFY);
+      retrain_r <= 1'b0;
+      done_r    <= '0;
+      fail_r    <= '0;
+      if (!cut) begin
+        if (state_r == MV_RETURN && commit_r) done_r <= sel_r;
+        if ((state_r == MV_RETURN && !commit_r) || state_r == MV_FAIL) begin
+          fail_r    <= sel_r;
+          retrain_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_cmd = '0;
+    o_cmd.mon_load = state_r == MV_LOAD || (state_r == MV_JUDGE && usable);
+    o_cmd.mon_code = load_code;
+    o_cmd.flip = (state_r == MV_SWITCH && !cut) || (jumped_r && (cut || state_r == MV_RESTORE));
+    o_cmd.restore  = state_r == MV_FAIL || (state_r != MV_IDLE && cut) ||
+        (state_r == MV_RETURN && !commit_r);
+    o_cmd.commit = state_r == MV_RETURN && commit_r && !cut;
+    o_cmd.copy_lo = code_t'(copy_lo_r);
+    o_cmd.copy_hi = code_t'(copy_hi_r);
+    o_cmd.cal_lo = code_t'(cal_lo_r);
+    o_cmd.cal_hi = code_t'(cal_hi_r);
+  end
+
+  assign o_sel     = sel_r;
+  assign o_retrain = retrain_r;
+  assign o_done    = done_r;
+  assign o_fail    = fail_r;
+  assign o_active  = (state_r != MV_IDLE);
+  assign o_lane    = lane_r;
+  assign o_down    = down_r;
+  assign o_to_mon  = to_mon_r;
+  assign o_to_data = to_data_r;
+  assign o_commit  = commit_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_to_mon_window: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_to_mon |-> o_active && $past(o_active) && $past(o_active, 2))
+    else $error("hsd_dll_ctl_move: switch before the monitor window was filled");
+  a_one_return: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    !(o_to_mon && o_to_data))
+    else $error("hsd_dll_ctl_move: switch and return in one cycle");
+  a_lane_stable: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_active && $past(o_active) |-> $stable(o_lane) && $stable(o_down))
+    else $error("hsd_dll_ctl_move: moving lane changed during a move");
+  a_sel_onehot: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    $onehot0(sel_r) && (o_active || sel_r == '0))
+    else $error("hsd_dll_ctl_move: lane select not one-hot");
+  a_one_outcome: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    $onehot0({o_done != '0, o_fail != '0}))
+    else $error("hsd_dll_ctl_move: move both done and failed");
+  a_jump_in_range: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_SWITCH |-> start_cal_r.data_code[CODE_W-1] == down_r)
+    else $error("hsd_dll_ctl_move: data code jump leaves the range");
+
+  // Move steps and their failures
+  cp_move_walk: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_WALK && check_end && !cut);
+  cp_move_park: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_PARK && check_end && !step_fail && !cut);
+  cp_move_switch: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_SWITCH && !cut);
+  cp_move_done_down: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_RETURN && commit_r && down_r && !cut);
+  cp_move_done_up: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_RETURN && commit_r && !down_r && !cut);
+  cp_move_fail_room: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_CAPTURE && !room_r && !cut);
+  cp_move_fail_copy: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_JUDGE && !usable && !cut);
+  cp_move_fail_park: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_PARK && check_end && step_fail && !cut);
+  cp_move_fail_verify: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_VERIFY && state_nxt == MV_RESTORE && !cut);
+  cp_move_cut: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r != MV_IDLE && cut);
+  // verilog_format: on
+`endif
+
+endmodule
