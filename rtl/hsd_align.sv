@@ -15,7 +15,16 @@ module hsd_align
     output phy_mask_t  o_lane_deskewed,
     output logic       o_done,
     output phy_words_t o_word,
-    output phy_mask_t  o_marker
+    output phy_mask_t  o_marker,
+    input  phy_words_t i_mon_word,
+    input  logic       i_move_active,
+    input  lane_idx_t  i_move_lane,
+    input  logic       i_move_down,
+    input  logic       i_move_to_mon,
+    input  logic       i_move_to_data,
+    input  logic       i_move_commit,
+    output phy_mask_t  o_move_room_down,
+    output phy_mask_t  o_move_room_up
 );
 
   localparam int unsigned TIME_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
@@ -24,19 +33,30 @@ module hsd_align
   localparam int unsigned SKEW_W = DELAY_W + 1;
   localparam int unsigned GROUPS = 3;
   localparam int unsigned GROUP_W = NUM_PHY_LANES / GROUPS;
+  localparam int unsigned OFFSET_W = $clog2(WORD_W);
+  localparam int unsigned MON_INDEX_W = OFFSET_W + 1;
 
   typedef logic [TIME_W-1:0] stamp_t;
   typedef logic signed [SKEW_W-1:0] skew_t;
   typedef logic [DELAY_W-1:0] delay_t;
+  typedef logic [MON_INDEX_W-1:0] mon_index_t;
 
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  stamp_t    time_r;
-  phy_mask_t lane_locked;
-  phy_mask_t arrival_valid;
-  stamp_t    arrival       [NUM_PHY_LANES];
-  delay_t    lane_delay_r  [NUM_PHY_LANES];
+  stamp_t                   time_r;
+  phy_mask_t                lane_locked;
+  phy_mask_t                arrival_valid;
+  stamp_t                   arrival            [NUM_PHY_LANES];
+  delay_t                   lane_delay_r       [NUM_PHY_LANES];
+  logic      [OFFSET_W-1:0] lane_offset        [NUM_PHY_LANES];
+  phy_mask_t                lane_room_down;
+  phy_mask_t                lane_room_up;
+  phy_mask_t                move_sel;
+  phy_mask_t                extra_load;
+  word_t                    mon_shift_r;
+  word_t                    mon_extra_r;
+  logic                     mon_extra_marker_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -44,28 +64,6 @@ module hsd_align
     end else begin
       time_r <= time_r + 1'b1;
     end
-  end
-
-  for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
-    hsd_align_lane #(
-        .TIME_W   (TIME_W),
-        .DELAY_W  (DELAY_W),
-        .MAX_DELAY(MAX_DELAY)
-    ) u_lane (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_clear        (i_search),
-        .i_enable       (i_lane_enable[p]),
-        .i_rx_word      (i_rx_word[p]),
-        .i_rx_valid     (i_rx_valid[p]),
-        .i_time         (time_r),
-        .o_locked       (lane_locked[p]),
-        .o_arrival_valid(arrival_valid[p]),
-        .o_arrival      (arrival[p]),
-        .i_delay        (lane_delay_r[p]),
-        .o_word         (o_word[p]),
-        .o_marker       (o_marker[p])
-    );
   end
 
   // --------------------------------------------------------------------------
@@ -221,20 +219,139 @@ module hsd_align
   assign o_lane_deskewed = deskewed_r & lane_locked;
   assign o_done          = done_r;
 
+  for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
+    hsd_align_lane #(
+        .TIME_W   (TIME_W),
+        .DELAY_W  (DELAY_W),
+        .MAX_DELAY(MAX_DELAY)
+    ) u_lane (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_clear           (i_search),
+        .i_enable          (i_lane_enable[p]),
+        .i_rx_word         (i_rx_word[p]),
+        .i_rx_valid        (i_rx_valid[p]),
+        .i_time            (time_r),
+        .o_locked          (lane_locked[p]),
+        .o_arrival_valid   (arrival_valid[p]),
+        .o_arrival         (arrival[p]),
+        .i_delay           (lane_delay_r[p]),
+        .o_word            (o_word[p]),
+        .o_marker          (o_marker[p]),
+        .i_move_sel        (move_sel[p]),
+        .i_move_active     (i_move_active),
+        .i_move_down       (i_move_down),
+        .i_move_to_mon     (i_move_to_mon),
+        .i_move_to_data    (i_move_to_data),
+        .i_move_commit     (i_move_commit),
+        .i_mon_shift       (mon_shift_r),
+        .i_mon_extra       (mon_extra_r),
+        .i_mon_extra_marker(mon_extra_marker_r),
+        .o_offset          (lane_offset[p]),
+        .o_extra_load      (extra_load[p]),
+        .o_room_down       (lane_room_down[p]),
+        .o_room_up         (lane_room_up[p])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Monitor window of the moving lane
+  // --------------------------------------------------------------------------
+  // The window holds the last two monitor words and bit 31 of the one before,
+  // in step with the data windows of the lanes. Index j selects the word at
+  // data offset j - 1, so 0 and 33 reach offsets -1 and 32.
+  word_t                     mon_selected;
+  logic       [OFFSET_W-1:0] offset_selected;
+  word_t                     mon_cur_r;
+  word_t                     mon_prev_r;
+  logic                      mon_old_bit_r;
+  mon_index_t                mon_index_r;
+  logic       [  2*WORD_W:0] mon_window;
+  word_t                     mon_shift_nxt;
+
+  always_comb begin
+    mon_selected    = '0;
+    offset_selected = '0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      move_sel[p] = (i_move_lane == lane_idx_t'(p));
+      if (move_sel[p]) begin
+        mon_selected    = i_mon_word[p];
+        offset_selected = lane_offset[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_move_active) begin
+      mon_cur_r     <= mon_selected;
+      mon_prev_r    <= mon_cur_r;
+      mon_old_bit_r <= mon_prev_r[WORD_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mon_index_r <= '0;
+    end else if (i_move_active) begin
+      mon_index_r <= {1'b0, offset_selected} + (i_move_down ? MON_INDEX_W'(2) : '0);
+    end
+  end
+
+  assign mon_window = {mon_cur_r, mon_prev_r, mon_old_bit_r};
+
+  always_comb begin
+    mon_shift_nxt = mon_window[WORD_W-1:0];
+    for (int j = 1; j <= WORD_W + 1; j++) begin
+      if (int'(mon_index_r) == j) mon_shift_nxt = mon_window[j+:WORD_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mon_shift_r <= mon_shift_nxt;
+  end
+
+  // The word skipped by an up wrap waits here until it leaves the lane's
+  // deskew buffer, at most MAX_DELAY cycles later
+  always_ff @(posedge i_clk) begin
+    if (extra_load != '0) begin
+      mon_extra_r        <= mon_shift_r;
+      mon_extra_marker_r <= (mon_shift_r == MARKER_WORD);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Room for a move
+  // --------------------------------------------------------------------------
+  assign o_move_room_down = lane_room_down & deskewed_r & lane_locked;
+  assign o_move_room_up   = lane_room_up & deskewed_r & lane_locked;
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // verilog_format: off
-  a_deskew_needs_lock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_deskew_needs_lock: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (o_lane_deskewed & ~o_lane_locked) == '0)
     else $error("hsd_align: deskewed lane without lock");
-  a_done_covers_enabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_done_covers_enabled: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_done |-> ((i_lane_enable & ~o_lane_locked) == '0) || $changed(i_lane_enable))
     else $error("hsd_align: done with an enabled lane unlocked");
-  a_search_clears: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_search_clears: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_search |=> !o_done && o_lane_deskewed == '0)
     else $error("hsd_align: search did not clear the deskew");
+  a_move_stable: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_move_active && $past(i_move_active) |-> $stable(i_move_lane) && $stable(i_move_down))
+    else $error("hsd_align: move lane or direction changed during a move");
+  a_move_pulses: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_move_to_mon |-> i_move_active)
+    else $error("hsd_align: switch to the monitor outside a move");
+  // The skipped word of an up wrap is held in one register for all lanes
+  a_commit_spacing: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_move_to_data && i_move_commit |=> !(i_move_to_data && i_move_commit) [*MAX_DELAY + 3])
+    else $error("hsd_align: committed returns less than %0d cycles apart", MAX_DELAY + 4);
+  a_move_lane_range: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_move_active |-> int'(i_move_lane) < NUM_PHY_LANES)
+    else $error("hsd_align: move on lane %0d", i_move_lane);
   // verilog_format: on
 `endif
 

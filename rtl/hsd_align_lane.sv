@@ -10,25 +10,42 @@ module hsd_align_lane
     parameter  int unsigned MAX_DELAY = 8,
     localparam int unsigned OFFSET_W  = $clog2(WORD_W)
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_clear,
-    input  logic                i_enable,
-    input  word_t               i_rx_word,
-    input  logic                i_rx_valid,
-    input  logic  [ TIME_W-1:0] i_time,
-    output logic                o_locked,
-    output logic                o_arrival_valid,
-    output logic  [ TIME_W-1:0] o_arrival,
-    input  logic  [DELAY_W-1:0] i_delay,
-    output word_t               o_word,
-    output logic                o_marker
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_clear,
+    input  logic                 i_enable,
+    input  word_t                i_rx_word,
+    input  logic                 i_rx_valid,
+    input  logic  [  TIME_W-1:0] i_time,
+    output logic                 o_locked,
+    output logic                 o_arrival_valid,
+    output logic  [  TIME_W-1:0] o_arrival,
+    input  logic  [ DELAY_W-1:0] i_delay,
+    output word_t                o_word,
+    output logic                 o_marker,
+    input  logic                 i_move_sel,
+    input  logic                 i_move_active,
+    input  logic                 i_move_down,
+    input  logic                 i_move_to_mon,
+    input  logic                 i_move_to_data,
+    input  logic                 i_move_commit,
+    input  word_t                i_mon_shift,
+    input  word_t                i_mon_extra,
+    input  logic                 i_mon_extra_marker,
+    output logic  [OFFSET_W-1:0] o_offset,
+    output logic                 o_extra_load,
+    output logic                 o_room_down,
+    output logic                 o_room_up
 );
 
   localparam int unsigned COMMAS_TO_LOCK = 4;
   localparam int unsigned COMMA_CNT_W = $clog2(COMMAS_TO_LOCK);
   localparam int unsigned GAP_W = $clog2(TBLOCK_WORDS);
   localparam int unsigned TAG_LSB = LANE_IDX_W + TBLOCK_COUNT_W;
+  localparam int unsigned WRAP_STAGES = 3;
+  localparam int unsigned ADJUST_W = DELAY_W + 1;
+  localparam int unsigned SETTLE_CYCLES = MAX_DELAY + 2;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   typedef enum logic [1:0] {
     LK_SEARCH  = 2'd0,
@@ -95,6 +112,53 @@ module hsd_align_lane
   end
 
   // --------------------------------------------------------------------------
+  // Eye-copy move
+  // --------------------------------------------------------------------------
+  logic                   use_mon_r;
+  logic                   move_down_r;
+  logic                   from_mon_r;
+  logic                   move_start;
+  logic                   move_return;
+  logic                   move_commit;
+  logic                   wrap_down;
+  logic                   wrap_up;
+  logic [WRAP_STAGES-1:0] wrap_down_r;
+  logic [WRAP_STAGES-1:0] wrap_up_r;
+  logic                   line_hold;
+  logic                   line_double;
+
+  assign move_start  = i_move_sel && i_move_active && i_move_to_mon && o_locked && !use_mon_r;
+  assign move_return = use_mon_r && ((i_move_sel && i_move_to_data) || !i_move_active);
+  assign move_commit = move_return && i_move_sel && i_move_to_data && i_move_commit;
+  assign wrap_down   = move_commit && move_down_r && (offset_r == '1);
+  assign wrap_up     = move_commit && !move_down_r && (offset_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_enable) begin
+      use_mon_r   <= 1'b0;
+      move_down_r <= 1'b0;
+      from_mon_r  <= 1'b0;
+      wrap_down_r <= '0;
+      wrap_up_r   <= '0;
+    end else begin
+      if (move_start) begin
+        use_mon_r   <= 1'b1;
+        move_down_r <= i_move_down;
+      end else if (move_return) begin
+        use_mon_r <= 1'b0;
+      end
+      from_mon_r  <= use_mon_r;
+      wrap_down_r <= {wrap_down_r[WRAP_STAGES-2:0], wrap_down};
+      wrap_up_r   <= {wrap_up_r[WRAP_STAGES-2:0], wrap_up};
+    end
+  end
+
+  // A wrap reaches the deskew buffer with the first word of the new framing
+  assign line_hold    = wrap_down_r[WRAP_STAGES-1];
+  assign line_double  = wrap_up_r[WRAP_STAGES-1];
+  assign o_extra_load = wrap_up_r[WRAP_STAGES-2];
+
+  // --------------------------------------------------------------------------
   // Lock
   // --------------------------------------------------------------------------
   lock_state_e                   lock_state_r;
@@ -146,12 +210,14 @@ module hsd_align_lane
         end
         default: begin
           gap_r <= '0;
+          if (move_commit) offset_r <= move_down_r ? offset_r + 1'b1 : offset_r - 1'b1;
         end
       endcase
     end
   end
 
   assign o_locked = (lock_state_r == LK_LOCKED);
+  assign o_offset = offset_r;
 
   // --------------------------------------------------------------------------
   // Word flags
@@ -162,6 +228,9 @@ module hsd_align_lane
   logic  last_comma_r;
   logic  shift_valid_r;
   logic  block_start;
+  word_t picked;
+
+  assign picked = from_mon_r ? i_mon_shift : shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -171,14 +240,14 @@ module hsd_align_lane
       last_comma_r     <= 1'b0;
     end else begin
       shift_valid_r    <= cur_valid_r && prev_valid_r && o_locked;
-      aligned_comma_r  <= shift_valid_r && (shift_r == COMMA_WORD);
-      aligned_marker_r <= shift_valid_r && (shift_r == MARKER_WORD);
+      aligned_comma_r  <= shift_valid_r && (picked == COMMA_WORD);
+      aligned_marker_r <= shift_valid_r && (picked == MARKER_WORD);
       last_comma_r     <= aligned_comma_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    aligned_r <= shift_r;
+    aligned_r <= picked;
   end
 
   // --------------------------------------------------------------------------
@@ -222,11 +291,22 @@ module hsd_align_lane
   // --------------------------------------------------------------------------
   // Elastic delay
   // --------------------------------------------------------------------------
-  tagged_word_t delay_r      [MAX_DELAY];
-  tagged_word_t delay_in;
-  tagged_word_t out_nxt;
-  word_t        out_word_r;
-  logic         out_marker_r;
+  tagged_word_t                delay_r          [MAX_DELAY];
+  tagged_word_t                delay_in;
+  tagged_word_t                tap_word;
+  tagged_word_t                out_nxt;
+  word_t                       out_word_r;
+  logic                        out_marker_r;
+  logic signed  [ADJUST_W-1:0] adjust_r;
+  logic signed  [ADJUST_W-1:0] tap_sum;
+  logic         [ DELAY_W-1:0] tap;
+  logic         [ DELAY_W-1:0] wrap_age_r;
+  logic                        insert_pending_r;
+  logic                        drop_pending_r;
+  logic                        insert_now;
+  logic                        drop_now;
+  logic                        aligned_valid_r;
+  logic                        extra_valid_r;
 
   assign delay_in = '{word: aligned_r, marker: aligned_marker_r};
 
@@ -235,10 +315,51 @@ module hsd_align_lane
     for (int d = 1; d < MAX_DELAY; d++) delay_r[d] <= delay_r[d-1];
   end
 
+  assign tap_sum = $signed({1'b0, i_delay}) + adjust_r;
+  assign tap     = DELAY_W'(tap_sum);
+
   always_comb begin
-    out_nxt = delay_in;
+    tap_word = delay_in;
     for (int d = 1; d <= MAX_DELAY; d++) begin
-      if (int'(i_delay) == d) out_nxt = delay_r[d-1];
+      if (int'(tap) == d) tap_word = delay_r[d-1];
+    end
+  end
+
+  // Wrap at the buffer output
+  // The first word of the new framing enters the buffer in the wrap cycle and
+  // reaches the tap as many cycles later as the delay. A down wrap moves the
+  // tap one word nearer the input one cycle before that, so the repeated word
+  // is never selected. An up wrap sends the skipped monitor word in its place
+  // and moves the tap one word further, so it is selected again next cycle.
+  assign insert_now = (line_double && tap == '0) || (insert_pending_r && wrap_age_r == tap);
+  assign drop_now   = (line_hold && int'(tap) == 1) ||
+      (drop_pending_r && int'(wrap_age_r) + 1 == int'(tap));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !o_locked) begin
+      adjust_r         <= '0;
+      wrap_age_r       <= '0;
+      insert_pending_r <= 1'b0;
+      drop_pending_r   <= 1'b0;
+      aligned_valid_r  <= 1'b0;
+      extra_valid_r    <= 1'b0;
+    end else begin
+      if (line_double || line_hold) wrap_age_r <= DELAY_W'(1);
+      else if (insert_pending_r || drop_pending_r) wrap_age_r <= wrap_age_r + 1'b1;
+      insert_pending_r <= (line_double || insert_pending_r) && !insert_now;
+      drop_pending_r   <= (line_hold || drop_pending_r) && !drop_now;
+      aligned_valid_r  <= shift_valid_r;
+      if (line_double) extra_valid_r <= aligned_valid_r;
+      if (insert_now) adjust_r <= adjust_r + 1'b1;
+      else if (drop_now) adjust_r <= adjust_r - 1'b1;
+    end
+  end
+
+  always_comb begin
+    out_nxt = tap_word;
+    if (insert_now) begin
+      out_nxt.word   = i_mon_extra;
+      out_nxt.marker = i_mon_extra_marker && (line_double ? aligned_valid_r : extra_valid_r);
     end
   end
 
@@ -260,22 +381,70 @@ module hsd_align_lane
   assign o_marker = out_marker_r;
 
   // --------------------------------------------------------------------------
+  // Room for a move
+  // --------------------------------------------------------------------------
+  logic                room_down_r;
+  logic                room_up_r;
+  logic                move_idle;
+  logic [SETTLE_W-1:0] settle_r;
+
+  // Room returns only once a wrap has left the deskew buffer, at a fixed time
+  // after every return
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      settle_r <= '0;
+    end else if (move_return) begin
+      settle_r <= SETTLE_W'(SETTLE_CYCLES);
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  assign move_idle = !use_mon_r && (settle_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      room_down_r <= 1'b0;
+      room_up_r   <= 1'b0;
+    end else begin
+      room_down_r <= o_locked && move_idle && ((offset_r != '1) || (tap != '0));
+      room_up_r   <= o_locked && move_idle && ((offset_r != '0) || (int'(tap) < MAX_DELAY));
+    end
+  end
+
+  assign o_room_down = room_down_r;
+  assign o_room_up   = room_up_r;
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // verilog_format: off
-  a_delay_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_delay_range: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     int'(i_delay) <= MAX_DELAY)
     else $error("hsd_align_lane: delay %0d out of range", i_delay);
-  a_single_offset: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_tap_range: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    tap_sum >= 0 && tap_sum <= ADJUST_W'(MAX_DELAY))
+    else $error("hsd_align_lane: delay %0d with adjustment %0d out of range", i_delay, adjust_r);
+  a_settled: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    move_idle |-> !insert_pending_r && !drop_pending_r && wrap_up_r == '0 && wrap_down_r == '0)
+    else $error("hsd_align_lane: room shown before a wrap left the buffer");
+  a_one_wrap: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    !((line_hold || line_double) && (insert_pending_r || drop_pending_r)))
+    else $error("hsd_align_lane: wrap while the last one is still in the buffer");
+  a_commit_on_monitor: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_move_sel && i_move_to_data && i_move_commit && i_move_active && !i_clear && o_locked |->
+    use_mon_r)
+    else $error("hsd_align_lane: committed return without a switch to the monitor");
+  a_single_offset: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     $onehot0(hit_r))
     else $error("hsd_align_lane: comma matched at several offsets");
   // The restart goes in the antecedent, not in disable iff, because disable iff
   // sees current values and misses a pulse that ends on the edge it acts on.
-  a_lock_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_locked && i_rst_n && !i_clear && i_enable |=> o_locked && $stable(offset_r))
+  a_lock_stable: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_locked && i_rst_n && !i_clear && i_enable && !move_commit |=> o_locked && $stable(offset_r))
     else $error("hsd_align_lane: lock or offset changed without a restart");
-  a_arrival_after_lock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_arrival_after_lock: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_arrival_valid |-> o_locked)
     else $error("hsd_align_lane: block arrival without lock");
   // verilog_format: on

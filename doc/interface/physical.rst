@@ -99,7 +99,8 @@ Port                   Dir    Width  Description
 ``o_eye_lo``           out    18x7   Low edge of each passing lane's data eye
 ``o_eye_hi``           out    18x7   High edge of each passing lane's data eye
 ``i_track_en``         in     1      Level: traffic is running, track drift
-``o_retrain_req``      out    1      Pulse: an eye edge is near a range end
+``o_retrain_req``      out    1      Pulse: an eye edge reached a range end,
+                                     or an eye-copy move failed
 =====================  =====  =====  =========================================
 
 Training runs in steps. In each step the codes are set in one cycle, the next
@@ -182,14 +183,184 @@ otherwise stays. It never moves by more than one code per update. The monitor
 then parks at its measured centre. ``o_eye_lo`` and ``o_eye_hi`` follow the
 calibrated data edges moved by the drift of the matching monitor edge.
 
-``o_retrain_req`` pulses for one cycle at the end of an update when, on any
-passing lane, a measured monitor edge or a tracked data edge is at code 2 or
-below or at code 125 or above, or the measured low edge is above the high
-edge. The monitor can no longer see past such an edge, and a new sweep will
-choose the copy of the eye 64 codes away.
+A measured monitor edge or a tracked data edge at code 2 or below, or at code
+125 or above, makes an eye-copy move of the lane due (below). A retrain is
+requested only for a move that cannot be made, an edge at the range end
+itself, or a lost eye.
 
 With the eye drifting by up to one code per 8,192 cycles, the applied data code
 stays within two codes of the eye centre and inside the eye.
+
+Eye-copy move
+~~~~~~~~~~~~~
+
+When an edge of a lane's eye comes within 2 codes of a range end, the monitor
+can no longer see past it. The lane then moves its data sampler to the copy of
+the eye 64 codes away while traffic runs, instead of requesting a retrain. The
+aligner carries the lane's words on the monitor sampler while the data code
+jumps (Aligner during an eye-copy move), so no word is lost or changed. One
+lane moves at a time. The move ports of ``hsd_dll_ctl`` are listed below.
+
+======================  =====  =====  ========================================
+Port                    Dir    Width  Description
+======================  =====  =====  ========================================
+``o_move_active``       out    1      Level: a move is in progress on
+                                      ``o_move_lane``
+``o_move_lane``         out    5      Physical lane of the move
+``o_move_down``         out    1      1: the copy 64 codes lower, 0: the copy
+                                      64 codes higher
+``o_move_to_mon``       out    1      Pulse: switch the lane to the monitor
+                                      window
+``o_move_to_data``      out    1      Pulse: return the lane to the data
+                                      window
+``o_move_commit``       out    1      With ``o_move_to_data``: 1 returns at the
+                                      new offset, 0 at the old offset
+``i_move_room_down``    in     18     The aligner has room for a move down
+``i_move_room_up``      in     18     The aligner has room for a move up
+``o_move_done``         out    18     Pulse per lane: a move completed
+``o_move_fail``         out    18     Pulse per lane: a move ended without
+                                      changing copy
+``o_retrain_move``      out    1      With ``o_retrain_req``: the request is
+                                      for a move that could not be made
+======================  =====  =====  ========================================
+
+``o_move_lane`` and ``o_move_down`` are stable while ``o_move_active`` is high.
+
+**When a move is due.** At the end of every tracking update, each lane that
+took part in it compares its measured monitor edges and its tracked data edges
+(``o_eye_lo``, ``o_eye_hi``) with the range. The outcomes are given below, in
+order of precedence.
+
+==========================================  ==================================
+Edges after the update                      Outcome
+==========================================  ==================================
+A measured low edge above the high edge,    Retrain request, cause EYE_EDGE
+or any edge at code 0 or 127
+A low edge at code 2 or below and a high    Retrain request, cause EYE_EDGE
+edge at code 125 or above
+A high edge at code 125 or above            Move down due
+A low edge at code 2 or below               Move up due
+Otherwise                                   Not due
+==========================================  ==================================
+
+The due flag is decided again at the end of every update in which the lane
+takes part. It is cleared when the lane's move starts, by ``i_sweep_start``
+and while ``i_track_en`` is low. A due lane that waits behind other moves
+keeps tracking, so an edge that reaches code 0 or 127 before its move starts
+ends in a retrain with cause EYE_EDGE. A queue of all 18 lanes takes about
+9,200 cycles, and at a drift of one code per 8,192 cycles an edge needs
+more than 8,192 cycles to go from code 125 to code 127 (or from 2 to 0), so
+this happens only when most lanes fall due in the same update or drift is
+faster.
+
+**Order.** A move starts when ``i_track_en`` is high, no tracking update is
+running, no other move is in progress and at least one lane is due.
+``o_move_active`` then rises in the next cycle. The lane taken is the
+lowest-numbered due lane above the lane of the last move, wrapping to lane 0,
+and after reset lane 0 comes first. A lane that is moving when an update
+starts takes no part in that update, and every other lane tracks as usual.
+The moving lane's data code changes only by the jump and its return.
+
+**Sequence.** Cycles below are counted from the first cycle with
+``o_move_active`` high (cycle 0). The steps of a completed move are given
+below.
+
+=======================  =========  ==========================================
+Step                     Cycles     Action
+=======================  =========  ==========================================
+Room                     −1         ``i_move_room_down`` or
+                                    ``i_move_room_up`` of the lane, for the
+                                    direction of the move, is sampled
+Copy walk                2 to 351   14 steps of 25 cycles on the monitor, as
+                                    in a tracking update, around the copy's
+                                    expected edges
+Copy check               352, 353   Copy edges and new data edges judged
+Park compare             353 to     Monitor set to the copy's centre in cycle
+                         425        353, then monitor words of cycles 359 to
+                                    422 compared with the data words moved by
+                                    one bit
+Switch                   426        ``o_move_to_mon`` high, and the data code
+                                    set to the copy (output changes in 427)
+Compare after the jump   427 to     Data words of cycles 439 to 502 compared
+                         505        with the monitor words of the same cycles
+Return                   506        ``o_move_to_data`` and ``o_move_commit``
+                                    high
+Calibration moved        507        ``o_move_active`` low, ``o_move_done``
+                                    pulse, new calibration in effect
+=======================  =========  ==========================================
+
+The expected copy edges are the monitor's last measured edges moved by 64
+codes in the direction of the move. In walk step *s* (0 to 13), which starts
+in cycle 2 + 25\ *s*, the monitor code is set to the expected low edge plus
+*s* − 3 for *s* up to 6, and to the expected high edge plus *s* − 10 after
+that, clipped to the code range. The words of the next 5 cycles are discarded
+and the 16 after them are compared. The copy's low edge is one above the last
+failing code of the low walk, and its high edge is one below the first failing
+code of the high walk.
+
+At the copy the monitor samples the neighbouring bit (PHY Contract). In the
+walk and the park compare, a monitor word of a move down is compared with
+bits 30 to 0 of the data word of the same cycle in bits 31 to 1 and bit 31 of
+the data word before it in bit 0. For a move up it is compared with bits 31 to
+1 of the data word of the same cycle in bits 30 to 0 and bit 0 of the next
+data word in bit 31. In every compare of the move, a word fails when any bit
+differs or when ``i_phy_rx_valid`` was low for any word used.
+
+The copy check computes the new calibrated data edges as the calibrated data
+edge plus the copy's edge minus the calibrated monitor edge, for each side.
+The copy is usable when all of the following hold:
+
+- the low walk has a failing code and passes at its last code, and the high
+  walk has a failing code and passes at its first code;
+- the copy's low edge is not above its high edge, and its width (high − low
+  + 1) is at least ``i_min_width``;
+- both copy edges and both new data edges are between codes 3 and 124;
+- the data code is 64 or above for a move down, or below 64 for a move up.
+
+In the last active cycle of a completed move, the monitor calibration and the
+measured monitor edges become the copy's edges, and the calibrated data edges
+become the new data edges. This gives every later target the value it would
+have if both calibrations had moved by 64 codes. ``o_eye_lo`` and
+``o_eye_hi`` show the new data edges, the monitor stays at the copy's centre,
+and tracking goes on at the next update. A completed move keeps
+``o_move_active`` high for 507 cycles. The one-step rule of tracking holds
+while the data sampler's words are used, and between ``o_move_to_mon`` and
+``o_move_to_data`` they are not, so the jump and its return do not break it.
+
+**Failures.** A move that fails ends with the lane's data code, monitor
+calibration and data edges unchanged, and its monitor back at the centre of
+its last measured edges. The failures are given below.
+
+=========================  ============  =====================================
+Failure                    Last active   Actions
+                           cycle
+=========================  ============  =====================================
+No room in the aligner     1             None
+Copy not usable            354           None
+Park compare fails         426           None
+Compare after the jump     518           Data code back to the old code in
+fails                                    cycle 506 (output changes in 507),
+                                         then ``o_move_to_data`` with
+                                         ``o_move_commit`` low in cycle 518
+=========================  ============  =====================================
+
+After a failure ``o_move_fail`` pulses for the lane in the first cycle with
+``o_move_active`` low, and ``o_retrain_req`` pulses with ``o_retrain_move`` in
+the cycle after. A completed move pulses ``o_move_done`` in the same cycle
+instead, and requests nothing. Each pulse counts once in the lane's MOVES or
+MOVE_FAIL field of LANE_MOVE0 to LANE_MOVE17 (Registers). The LTSM records a retrain requested with
+``o_retrain_move`` as MOVE_FAIL, and the training that follows picks a copy as
+usual. When a failed move and an eye edge request a retrain in the same
+cycle, ``o_retrain_move`` is high. A request in the cycle right after another
+one is not made, because the first one already starts the retrain.
+
+**Moves cut short.** When ``i_track_en`` is low or ``i_sweep_start`` is high
+in a cycle of a move, ``o_move_active`` is low from the next cycle, no pulse is
+given and no retrain is requested. A data code at the copy returns to the old
+code in that next cycle, and the aligner abandons the move (Aligner during an
+eye-copy move). A reset ends a move in the same way, with every register at
+its reset value. Either way the next sweep sets every code and calibration of
+the lane afresh.
 
 Alignment and Deskew
 --------------------
@@ -241,7 +412,124 @@ delay, and every other lane is delayed by its distance from the latest, up to
 in the same cycle together. With training blocks on all enabled lanes and
 skew up to 8 words, every enabled lane is deskewed within 200 cycles of
 ``i_search`` or of reset. ``o_word`` keeps its framing and delays in every
-later state until the next search.
+later state until the next search, except where an eye-copy move changes
+them without changing the word stream (below).
+
+Aligner during an eye-copy move
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+During an eye-copy move the aligner of the moving lane takes its words from
+the monitor sampler while the data sampler jumps to the copy of the eye 64
+codes away. One lane moves at a time. The move ports are listed below.
+
+=====================  =====  =====  =========================================
+Port                   Dir    Width  Description
+=====================  =====  =====  =========================================
+``i_mon_word``         in     18x32  Monitor word of every lane
+                                     (``i_phy_mon_word``)
+``i_move_active``      in     1      Level: a move is in progress on
+                                     ``i_move_lane``
+``i_move_lane``        in     5      Physical lane of the move
+``i_move_down``        in     1      1: the copy 64 codes lower, 0: the copy
+                                     64 codes higher
+``i_move_to_mon``      in     1      Pulse: switch the lane to the monitor
+                                     window
+``i_move_to_data``     in     1      Pulse: return the lane to the data
+                                     window
+``i_move_commit``      in     1      With ``i_move_to_data``: 1 returns at
+                                     the new offset, 0 at the old offset
+``o_move_room_down``   out    18     A move to the lower copy is possible
+``o_move_room_up``     out    18     A move to the higher copy is possible
+=====================  =====  =====  =========================================
+
+``i_move_lane`` and ``i_move_down`` must be stable while ``i_move_active`` is
+high. In every cycle with ``i_move_active`` high the aligner registers the
+monitor word of ``i_move_lane``, and it keeps the last two monitor words and
+bit 31 of the word before them. This monitor window is kept in step with the
+lane's data window, so words received in the same cycle sit side by side.
+
+A sampler at the copy 64 codes lower delivers each bit one place later in the
+word than the data sampler (PHY Contract), so the word at data offset *k* is
+found in the monitor window at offset *k* + 1. At the copy 64 codes higher it
+is found at offset *k* − 1. Offset 32 is the whole later monitor word, and
+offset −1 is bit 31 of the oldest word followed by bits 0 to 30 of the next.
+The aligned word is therefore the same wire word in both windows, with the
+same latency.
+
+**Switch timing.** A pulse is sampled on the rising edge that ends the cycle
+in which it is high, called cycle *c* below. The aligner switches after a
+fixed number of cycles and never waits for a handshake. The received words
+that form the aligned words around each pulse are given below, by the cycle
+in which they were presented on ``i_mon_word`` or ``i_rx_word``.
+
+==================  =========================  ==============================
+Pulse in cycle *c*  Last aligned word of the   First aligned word of the new
+                    old window                 window
+==================  =========================  ==============================
+``i_move_to_mon``   Data words of *c* − 2 and  Monitor words of *c* − 1 and
+                    *c* − 1                    *c*, and bit 31 of *c* − 2
+                                               when moving up
+``i_move_to_data``  Monitor words of *c* − 2   Data words of *c* − 1 and *c*
+                    and *c* − 1, and bit 31
+                    of *c* − 3 when moving up
+==================  =========================  ==============================
+
+The move controller must therefore meet these rules:
+
+- ``i_move_active`` is high in cycles *c* − 2 and *c* − 1 before the
+  ``i_move_to_mon`` pulse, and stays high up to the ``i_move_to_data`` pulse.
+- The monitor samples the copy in every cycle from *c* − 2 of the
+  ``i_move_to_mon`` pulse up to and including the cycle of the
+  ``i_move_to_data`` pulse.
+- Data words from cycle *c* of the ``i_move_to_mon`` pulse onwards are not
+  used until the return.
+- Data words from cycle *c* − 1 of the ``i_move_to_data`` pulse onwards come
+  from the new copy on a commit, or from the old copy on an abort.
+- Two committed returns are at least 12 cycles apart, even on different
+  lanes.
+
+Because both windows give the same words, ``o_word`` carries the lane's word
+stream before, during and after the move with no gap, repeat or bit shift, at
+the latency given under **Timing** above. ``o_marker`` follows the aligned
+words, so markers and the receiver's lost-lock detection are unaffected.
+
+**Commit.** With ``i_move_commit`` high the lane returns at offset *k* + 1
+after a move down, or *k* − 1 after a move up, modulo 32. Where the offset
+wraps, the data window frames each wire word one cycle later or earlier than
+before, so in the cycle of the wrap the data window repeats the last word or
+skips one. The deskew buffer makes up the difference as the words leave it,
+and its delay changes by one word. The two wraps are handled as follows.
+
+=============  ===========  ===========  ======================================
+Move           Offset       Delay        Deskew buffer
+=============  ===========  ===========  ======================================
+Down, *k* 31   31 to 0      *d* − 1      Drops the repeated word
+Up, *k* 0      0 to 31      *d* + 1      Inserts the skipped word, which the
+                                         monitor window gives in cycle *c* + 1
+=============  ===========  ===========  ======================================
+
+The delay *d* is the lane's deskew delay plus the changes made by earlier
+wraps, and a search sets it back to the deskew delay. The up wrap is the
+reason the monitor must still sample the copy in the cycle of the
+``i_move_to_data`` pulse.
+
+**Room.** ``o_move_room_down[p]`` is high when lane *p* is locked and
+deskewed, is not in a move, and either its offset is below 31 or its delay is
+at least 1. ``o_move_room_up[p]`` is high under the same conditions with an
+offset above 0 or a delay below 8. Both are registered. For the moving lane
+they are low from cycle *c* + 2 of the ``i_move_to_mon`` pulse up to cycle
+*c* + 11 of the return, by which time a wrap has left the deskew buffer, and
+from cycle *c* + 12 they reflect the new offset and delay.
+
+**Abort.** With ``i_move_commit`` low the lane returns at its old offset and
+keeps its delay. A move is abandoned in the same way, in that cycle, when
+``i_move_active`` is low while the lane uses the monitor window and no
+``i_move_to_data`` pulse is present. The aligner cannot tell which copy the
+data sampler is on, so when a move is cut after the data code jumped, the
+lane's words are wrong until the data words come from the old copy again.
+``i_search`` drops the lock and ends the move. An ``i_move_to_mon`` pulse for
+a lane that is not locked, or that already uses the monitor window, is
+ignored, and so is an ``i_move_to_data`` pulse for a lane on its data window.
 
 Lane Map
 --------

@@ -10,6 +10,8 @@ module tb_hsd_align;
   localparam int unsigned MAX_SKEW_BITS = 256;
   localparam int unsigned HIST_WORDS = 16;
   localparam int unsigned TX_HIST = 64;
+  localparam int unsigned MAX_DELAY = 8;
+  localparam int unsigned WRAP_CAP = 80;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -26,21 +28,39 @@ module tb_hsd_align;
   logic       done;
   phy_words_t out_word;
   phy_mask_t  out_marker;
+  phy_words_t mon_word;
+  logic       move_active;
+  lane_idx_t  move_lane;
+  logic       move_down;
+  logic       move_to_mon;
+  logic       move_to_data;
+  logic       move_commit;
+  phy_mask_t  room_down;
+  phy_mask_t  room_up;
 
   always #5 clk = !clk;
 
   hsd_align u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_rx_word      (rx_word),
-      .i_rx_valid     (rx_valid),
-      .i_search       (search),
-      .i_lane_enable  (lane_enable),
-      .o_lane_locked  (lane_locked),
-      .o_lane_deskewed(lane_deskewed),
-      .o_done         (done),
-      .o_word         (out_word),
-      .o_marker       (out_marker)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_rx_word       (rx_word),
+      .i_rx_valid      (rx_valid),
+      .i_search        (search),
+      .i_lane_enable   (lane_enable),
+      .o_lane_locked   (lane_locked),
+      .o_lane_deskewed (lane_deskewed),
+      .o_done          (done),
+      .o_word          (out_word),
+      .o_marker        (out_marker),
+      .i_mon_word      (mon_word),
+      .i_move_active   (move_active),
+      .i_move_lane     (move_lane),
+      .i_move_down     (move_down),
+      .i_move_to_mon   (move_to_mon),
+      .i_move_to_data  (move_to_data),
+      .i_move_commit   (move_commit),
+      .o_move_room_down(room_down),
+      .o_move_room_up  (room_up)
   );
 
   // ==========================================================================
@@ -69,6 +89,14 @@ module tb_hsd_align;
   bit                                  send_marker;
   int unsigned                         error_per_mille = 0;
   bit                                  inject_errors;
+
+  // Each sampler reads the lane's bit stream at the lane's skew plus its own
+  // shift in bits, or returns noise while it is away from the eye. A sampler
+  // at the copy 64 codes lower sees every bit one place later (shift +1).
+  int                                  data_shift          [NUM_PHY_LANES];
+  int                                  mon_shift           [NUM_PHY_LANES];
+  phy_mask_t                           data_noise;
+  phy_mask_t                           mon_noise;
 
   // Sent words and marker flags by cycle, for the checker
   word_t                               tx_hist             [NUM_PHY_LANES] [TX_HIST];
@@ -101,8 +129,10 @@ module tb_hsd_align;
       tx_hist[p][tx_cycle%TX_HIST] = tx_now[p];
       line[p]                      = {tx_now[p], line[p][HIST_WORDS*WORD_W-1:WORD_W]};
       if (silent[p]) rx_word[p] = '0;
-      else if (dead[p]) rx_word[p] = $urandom();
-      else rx_word[p] = line[p][(HIST_WORDS-1)*WORD_W-skew[p]+:WORD_W];
+      else if (dead[p] || data_noise[p]) rx_word[p] = $urandom();
+      else rx_word[p] = line[p][(HIST_WORDS-1)*WORD_W-skew[p]-data_shift[p]+:WORD_W];
+      if (mon_noise[p] || dead[p] || silent[p]) mon_word[p] = $urandom();
+      else mon_word[p] = line[p][(HIST_WORDS-1)*WORD_W-skew[p]-mon_shift[p]+:WORD_W];
       // Bit errors while training only, as traffic is checked word by word
       // The bit index is drawn first, because Verilator evaluates the index
       // of a compound assignment twice and then often flips nothing.
@@ -210,6 +240,10 @@ module tb_hsd_align;
   // ==========================================================================
 
   string       skew_mode = "random";
+  string       move_test = "";
+  int unsigned move_count = 100;
+  int unsigned marker_per_cent = 1;
+  int unsigned move_offsets          [4] = '{0, 1, WORD_W - 2, WORD_W - 1};
   int unsigned offset_base = 0;
   int unsigned dead_lanes = 0;
   int unsigned silent_lanes = 0;
@@ -235,6 +269,13 @@ module tb_hsd_align;
         "eight": begin
           // One lane exactly 8 words behind all others
           skew[p] = base + ((p == late) ? MAX_SKEW_BITS : 0);
+        end
+        "moves": begin
+          // Offsets 0, 1, 30 and 31 at delays 1 to 7, plus lane 16 at offset
+          // 31 with no delay and lane 17 at offset 0 with the full delay
+          if (p == NUM_PHY_LANES - 2) skew[p] = MAX_SKEW_BITS + WORD_W - 1;
+          else if (p == NUM_PHY_LANES - 1) skew[p] = 0;
+          else skew[p] = move_offsets[p%4] + WORD_W * $urandom_range(7, 1);
         end
         "eight_early": begin
           // One lane exactly 8 words ahead of all others
@@ -365,7 +406,244 @@ module tb_hsd_align;
       if ($urandom_range(99) == 0) send_marker = 1'b1;
       run_cycles(1);
     end
+    if (move_test != "") run_moves();
     check_words = 1'b0;
+  endtask
+
+
+  // ==========================================================================
+  // Eye-copy moves
+  // ==========================================================================
+  // The testbench plays the move controller. Each sampler gives the lane's
+  // stream only in the cycles where the aligner may use it, and noise in every
+  // other cycle, so a word taken from the wrong window or in the wrong cycle
+  // shows up in the word checker.
+
+  typedef enum int {
+    MV_COMMIT,
+    MV_IDLE,
+    MV_EARLY,
+    MV_ABORT,
+    MV_ABORT_JUMP,
+    MV_ABANDON,
+    MV_SEARCH
+  } move_kind_e;
+
+  int unsigned moves_made;
+  int unsigned moves_committed;
+  int unsigned wraps_down;
+  int unsigned wraps_up;
+  int unsigned refusals;
+  int unsigned room_checks;
+
+  function automatic int lane_offset_model(input int lane);
+    return skew[lane] % WORD_W;
+  endfunction
+
+  function automatic int lane_delay_model(input int lane);
+    return int'(latency - LATENCY) - int'(skew[lane] / WORD_W);
+  endfunction
+
+  function automatic bit room_model(input int lane, input bit down);
+    if (!live[lane]) return 1'b0;
+    if (down) return lane_offset_model(lane) != WORD_W - 1 || lane_delay_model(lane) >= 1;
+    return lane_offset_model(lane) != 0 || lane_delay_model(lane) < MAX_DELAY;
+  endfunction
+
+  task automatic check_room();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      room_checks++;
+      if (room_down[p] !== room_model(p, 1'b1) || room_up[p] !== room_model(p, 1'b0)) begin
+        fail($sformatf(
+             "lane %0d room down %b up %b, expected %b %b (offset %0d delay %0d)",
+             p,
+             room_down[p],
+             room_up[p],
+             room_model(
+                 p, 1'b1
+             ),
+             room_model(
+                 p, 1'b0
+             ),
+             lane_offset_model(
+                 p
+             ),
+             lane_delay_model(
+                 p
+             )
+             ));
+      end
+    end
+  endtask
+
+  task automatic traffic_step();
+    if ($urandom_range(99) < marker_per_cent) send_marker = 1'b1;
+    channel_step();
+  endtask
+
+  // Quiet cycles between moves, with the lane and direction wandering
+  task automatic idle_between_moves();
+    repeat ($urandom_range(
+        30, 6
+    )) begin
+      @(negedge clk);
+      move_lane   = lane_idx_t'($urandom_range(31));
+      move_down   = 1'(($urandom_range(1)));
+      move_commit = 1'(($urandom_range(1)));
+      traffic_step();
+    end
+  endtask
+
+  // One move of one lane. Cycle c0 carries i_move_to_mon and c1 the return
+  // (or, for an abandoned move, the first cycle with i_move_active low).
+  task automatic do_move(input int lane, input bit down, input move_kind_e kind);
+    int shift;
+    int c0;
+    int c1;
+    int last;
+    int search_at;
+    bit to_monitor;
+    bit wrap;
+    bit moved;
+    shift = down ? 1 : -1;
+    c0 = $urandom_range(6, 2);
+    c1 = c0 + $urandom_range(24, 1);
+    last = c1 + 1 + $urandom_range(3);
+    search_at = $urandom_range(c1, c0 - 1);
+    to_monitor = !(kind inside {MV_IDLE, MV_EARLY});
+    wrap = (kind == MV_COMMIT) &&
+        (down ? lane_offset_model(lane) == WORD_W - 1 : lane_offset_model(lane) == 0);
+    moved = 1'b0;
+    move_lane = lane_idx_t'(lane);
+    move_down = down;
+    mon_shift[lane] = shift;
+
+    for (int t = 0; t <= c1 + 12; t++) begin
+      @(negedge clk);
+
+      // The lane shows room again, from its new offset and delay, in the
+      // twelfth cycle after the return
+      if (t == c1 + 12 && kind != MV_SEARCH) begin
+        if (kind == MV_COMMIT) begin
+          skew[lane] += shift;
+          moved = 1'b1;
+        end
+        check_room();
+      end
+
+      // No room while the lane is in a move
+      if (to_monitor && (t == c0 + 2 || t == c1 + 11) && kind != MV_SEARCH) begin
+        room_checks++;
+        if (room_down[lane] !== 1'b0 || room_up[lane] !== 1'b0) begin
+          fail($sformatf("lane %0d shows room during its move", lane));
+        end
+      end
+
+      // Controls
+      move_active  = (t < last) && !(kind == MV_ABANDON && t >= c1);
+      move_to_mon  = to_monitor && (t == c0);
+      move_to_data = !(kind inside {MV_IDLE, MV_ABANDON, MV_SEARCH}) && (t == c1);
+      move_commit  = (t == c1) ? (kind == MV_COMMIT) : 1'(($urandom_range(1)));
+      search       = (kind == MV_SEARCH) && (t == search_at);
+      if (search) check_words = 1'b0;
+
+      // Monitor at the copy from c0 - 2 up to the return
+      mon_noise[lane]  = !(to_monitor && t >= c0 - 2 && t <= ((kind == MV_ABANDON) ? c1 - 1 : c1));
+
+      // Data words unused from c0, and from the copy of the return from c1 - 1
+      data_noise[lane] = to_monitor && t >= c0 && t <= c1 - 2;
+      data_shift[lane] = (kind == MV_COMMIT && t >= c1 - 1 && !moved) ? shift : 0;
+      if (kind == MV_ABORT_JUMP && t > c0 && t < c1 - 2) begin
+        data_noise[lane] = 1'b0;
+        data_shift[lane] = shift;
+      end
+      traffic_step();
+    end
+
+    search          = 1'b0;
+    mon_noise[lane] = 1'b1;
+    if (moved) begin
+      moves_committed++;
+      if (wrap && down) wraps_down++;
+      if (wrap && !down) wraps_up++;
+    end
+    moves_made++;
+  endtask
+
+  // A move is made only where the lane has room, as the controller would.
+  // The room outputs are checked against the model first.
+  task automatic try_move(input int lane, input bit down, input move_kind_e kind);
+    idle_between_moves();
+    check_room();
+    if (!room_model(lane, down)) refusals++;
+    else do_move(lane, down, kind);
+  endtask
+
+  function automatic move_kind_e random_kind();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 60) return MV_COMMIT;
+    if (pick < 68) return MV_IDLE;
+    if (pick < 76) return MV_EARLY;
+    if (pick < 84) return MV_ABORT;
+    if (pick < 92) return MV_ABORT_JUMP;
+    return MV_ABANDON;
+  endfunction
+
+  task automatic run_moves();
+    case (move_test)
+      "offsets": begin
+        // Down and up from offsets 0, 1, 30 and 31, each lane back where it began
+        for (int p = 0; p < NUM_PHY_LANES; p++) begin
+          try_move(p, 1'b1, MV_COMMIT);
+          try_move(p, 1'b0, MV_COMMIT);
+          try_move(p, 1'b0, MV_COMMIT);
+          try_move(p, 1'b1, MV_COMMIT);
+        end
+      end
+      "wraps": begin
+        // The lane at offset 0 with the full delay goes down through a wrap
+        // and back up to the upper limit. The lane at offset 31 with no delay
+        // goes up through a wrap and back down to the lower limit.
+        for (int n = 0; n < WORD_W + 1; n++) try_move(NUM_PHY_LANES - 1, 1'b1, MV_COMMIT);
+        for (int n = 0; n < WRAP_CAP && room_model(NUM_PHY_LANES - 1, 1'b0); n++) begin
+          try_move(NUM_PHY_LANES - 1, 1'b0, MV_COMMIT);
+        end
+        try_move(NUM_PHY_LANES - 1, 1'b0, MV_COMMIT);
+        for (int n = 0; n < WORD_W + 1; n++) try_move(NUM_PHY_LANES - 2, 1'b0, MV_COMMIT);
+        for (int n = 0; n < WRAP_CAP && room_model(NUM_PHY_LANES - 2, 1'b1); n++) begin
+          try_move(NUM_PHY_LANES - 2, 1'b1, MV_COMMIT);
+        end
+        try_move(NUM_PHY_LANES - 2, 1'b1, MV_COMMIT);
+      end
+      "aborts": begin
+        // Every way of ending a move without a commit, at each offset and
+        // direction, each followed by a committed move of the same lane
+        for (int kind = MV_IDLE; kind <= MV_ABANDON; kind++) begin
+          for (int p = 0; p < 4; p++) begin
+            for (int down = 0; down < 2; down++) begin
+              try_move(p, 1'(down), move_kind_e'(kind));
+              try_move(p, 1'(down), MV_COMMIT);
+            end
+          end
+        end
+      end
+      "search": begin
+        repeat ($urandom_range(
+            4, 1
+        ))
+        try_move($urandom_range(NUM_PHY_LANES - 1), 1'(($urandom_range(1))), MV_COMMIT);
+        idle_between_moves();
+        do_move($urandom_range(NUM_PHY_LANES - 1), 1'(($urandom_range(1))), MV_SEARCH);
+      end
+      default: begin
+        repeat (move_count) begin
+          try_move($urandom_range(NUM_PHY_LANES - 1), 1'(($urandom_range(1))), random_kind());
+        end
+      end
+    endcase
+    idle_between_moves();
+    if (move_test != "search") check_room();
   endtask
 
   initial begin
@@ -380,6 +658,9 @@ module tb_hsd_align;
     void'($value$plusargs("error_per_mille=%d", error_per_mille));
     void'($value$plusargs("done_bound=%d", done_bound));
     void'($value$plusargs("enable_drops=%d", enable_drops));
+    void'($value$plusargs("move_test=%s", move_test));
+    void'($value$plusargs("move_count=%d", move_count));
+    void'($value$plusargs("marker_per_cent=%d", marker_per_cent));
     edge_drive        = $test$plusargs("edge_drive");
     search_in_traffic = $test$plusargs("search_in_traffic");
 
@@ -394,7 +675,23 @@ module tb_hsd_align;
     send_marker       = 1'b0;
     marker_now        = 1'b0;
     tx_mode           = TX_BLOCKS;
+    moves_made        = 0;
+    moves_committed   = 0;
+    wraps_down        = 0;
+    wraps_up          = 0;
+    refusals          = 0;
+    room_checks       = 0;
+    move_active       = 1'b0;
+    move_lane         = '0;
+    move_down         = 1'b0;
+    move_to_mon       = 1'b0;
+    move_to_data      = 1'b0;
+    move_commit       = 1'b0;
+    data_noise        = '0;
+    mon_noise         = '1;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      data_shift[p] = 0;
+      mon_shift[p] = 0;
       lfsr[p] = lfsr_seed(lane_idx_t'(p));
       for (int w = 0; w < HIST_WORDS; w++) line[p][w*WORD_W+:WORD_W] = $urandom();
     end
@@ -443,8 +740,16 @@ module tb_hsd_align;
       train_and_check(1'b1);
     end
 
-    checks += word_checks + marker_checks;
+    checks += word_checks + marker_checks + room_checks;
     if (word_checks == 0) fail("no words checked");
+    if (move_test != "") begin
+      $display("moves %0d committed %0d wraps down %0d up %0d refused %0d", moves_made,
+               moves_committed, wraps_down, wraps_up, refusals);
+      if (moves_committed == 0) fail("no move committed");
+      if (move_test == "wraps" && (wraps_down == 0 || wraps_up == 0 || refusals < 2)) begin
+        fail("the wraps and both range limits were not all reached");
+      end
+    end
     if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
