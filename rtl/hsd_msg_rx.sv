@@ -10,8 +10,7 @@ module hsd_msg_rx
     localparam int unsigned NCLS       = NUM_MSG_CLASSES,
     localparam int unsigned DEPTH      = MSG_RXQ_DEPTH,
     localparam int unsigned PTR_W      = $clog2(DEPTH),
-    localparam int unsigned CNT_W      = $clog2(DEPTH + 1),
-    localparam int unsigned DISC_W     = $clog2(NCLS * DEPTH + 1)
+    localparam int unsigned CNT_W      = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,9 +29,9 @@ module hsd_msg_rx
     output msg_t                o_msg_data,
     input  logic     [NCLS-1:0] i_msg_credit,
 
-    // Credit returns and discards
-    output logic [  NCLS-1:0][CRED_RET_W-1:0] o_cred_ret,
-    output logic [DISC_W-1:0]                 o_discard
+    // Credit returns and queue reads
+    output logic [NCLS-1:0][CRED_RET_W-1:0] o_cred_ret,
+    output logic [NCLS-1:0]                 o_pop
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -145,19 +144,13 @@ module hsd_msg_rx
   assign o_msg_valid = out_valid_r;
   assign o_msg_class = out_cls_r;
   assign o_msg_data  = ram_rdata;
+  assign o_pop       = pop;
 
   // ==========================================================================
-  // Credit returns and discards
+  // Credit returns
   // ==========================================================================
 
   // Headers are never stored and return their slot when parsed
-  logic [DISC_W-1:0] discard_sum;
-
-  always_comb begin
-    discard_sum = '0;
-    for (int c = 0; c < NCLS; c++) discard_sum = discard_sum + DISC_W'(count_r[c]);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
       o_cred_ret <= '0;
@@ -170,11 +163,6 @@ module hsd_msg_rx
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_discard <= '0;
-    else o_discard <= i_link_clear ? discard_sum : '0;
-  end
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -182,27 +170,27 @@ module hsd_msg_rx
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NCLS; c++) begin : g_assert
     a_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       push[c] |-> (count_r[c] < cnt_t'(DEPTH)) || pop[c])
     else $error("hsd_msg_rx: class %0d queue overflow, credits broken", c);
     // Judged two edges late, so that a pulse of a fabric that is already in
     // reset is excused by the unit reset that follows
     a_fab_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) ##2 !$past(
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) ##2 !$past(
         i_msg_credit[c] && (fab_r[c] == '1), 2
     ))
     else $error("hsd_msg_rx: class %0d fabric credit counter overflow", c);
   end
   a_hdr_type :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     i_hdr_valid |-> (hdr_head.head.pkt_type == PKT_MSG) && (hdr_head.reserved == '0))
   else $error("hsd_msg_rx: unknown message packet header");
   a_hdr_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     i_hdr_valid |-> (hdr_head.head.data_slots <= PKT_COUNT_W'(MSGS_PER_PKT * SLOTS_PER_BEAT)))
   else $error("hsd_msg_rx: message packet longer than four messages");
   a_valid_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_re |-> (fab_r[pick_cls] != '0))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) ram_re |-> (fab_r[pick_cls] != '0))
   else $error("hsd_msg_rx: delivery without a fabric credit");
 `endif
 

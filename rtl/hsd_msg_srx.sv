@@ -28,9 +28,9 @@ module hsd_msg_srx
     output keep_t o_tkeep,
     output logic  o_tlast,
 
-    // Credit returns and discards
+    // Credit returns and queue reads
     output logic [CRED_RET_W-1:0] o_cred_ret,
-    output logic [     CNT_W-1:0] o_discard
+    output logic                  o_pop
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -150,8 +150,10 @@ module hsd_msg_srx
     end
   end
 
+  assign o_pop = ram_re;
+
   // ==========================================================================
-  // Credit returns and discards
+  // Credit returns
   // ==========================================================================
 
   always_ff @(posedge i_clk) begin
@@ -162,22 +164,17 @@ module hsd_msg_srx
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_discard <= '0;
-    else o_discard <= i_link_clear ? count_r : '0;
-  end
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     ram_we |-> (int'(count_r) < DEPTH) || ram_re)
   else $error("hsd_msg_srx: stream queue overflow, credits broken");
   a_tvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_tvalid && !i_tready |=> o_tvalid && $stable(
       o_tdata
   ) && $stable(
@@ -187,13 +184,13 @@ module hsd_msg_srx
   ))
   else $error("hsd_msg_srx: beat changed before TREADY");
   a_tvalid_sources :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid == (out_valid_r || abort_out_r))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_tvalid == (out_valid_r || abort_out_r))
   else $error("hsd_msg_srx: TVALID register out of step with its sources");
   a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_valid_r && abort_out_r))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(out_valid_r && abort_out_r))
   else $error("hsd_msg_srx: abort and data presented together");
   a_hdr_type :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     i_beat_valid |-> (beat_head.head.pkt_type == PKT_STREAM) && (beat_head.reserved == '0))
   else $error("hsd_msg_srx: unknown stream packet header");
 `endif

@@ -328,32 +328,32 @@ module hsd_msg_stx
 
 `ifndef SYNTHESIS
   a_buf_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buf_count_r) <= BUF_DEPTH)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(buf_count_r) <= BUF_DEPTH)
   else $error("hsd_msg_stx: beat buffer overflow");
   a_seg_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     int'(seg_count_r) <= SEG_DEPTH && seg_gnt_r <= seg_count_r)
   else $error("hsd_msg_stx: segment queue overflow");
   // The hold is judged two edges late, so that a source which drops TVALID
   // with the reset input is excused by the reset, which reaches this unit two
   // edges after the input.
   a_tvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     (i_tvalid && !o_tready) ##3 1'b1 |-> $past(
       i_tvalid, 2
   ))
   else $error("hsd_msg_stx: TVALID dropped before TREADY");
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_rst_n && !i_link_clear && req_valid_r && !i_cred_gnt |=> req_valid_r && $stable(
       o_cred_req_slots
   ))
   else $error("hsd_msg_stx: credit request changed before its grant");
   a_req_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> waiting)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) req_valid_r |-> waiting)
   else $error("hsd_msg_stx: credit request without a segment");
   a_gnt_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_beats_r <= buf_count_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) gnt_beats_r <= buf_count_r)
   else $error("hsd_msg_stx: granted beats exceed the buffer");
 `endif
 

@@ -14,7 +14,7 @@ module hsd_msg_tx
     localparam int unsigned GQ_DEPTH = 4,
     localparam int unsigned MAX_WAIT = 15,
     localparam int unsigned WAIT_W = 4,
-    localparam int unsigned DISC_W  = $clog2(NCLS * IQ_DEPTH + 1)
+    localparam int unsigned DISC_W  = $clog2(IQ_DEPTH + 2)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,7 +44,7 @@ module hsd_msg_tx
 
     // Messages of credited packets removed by a link clear, and messages
     // sent without a credit
-    output logic [DISC_W-1:0] o_discard
+    output logic [NCLS-1:0][DISC_W-1:0] o_discard
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -234,18 +234,14 @@ module hsd_msg_tx
   // Class counters
   // ==========================================================================
 
-  logic [DISC_W-1:0] discard_sum;
-
-  always_comb begin
-    discard_sum = '0;
-    for (int c = 0; c < NCLS; c++) discard_sum = discard_sum + DISC_W'(granted_r[c]);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_discard <= '0;
     end else begin
-      o_discard <= (i_link_clear ? discard_sum : '0) + DISC_W'(drop);
+      for (int c = 0; c < NCLS; c++) begin
+        o_discard[c] <= (i_link_clear ? DISC_W'(granted_r[c]) : '0)
+                        + DISC_W'(drop && (i_msg_class == msg_cls_t'(c)));
+      end
     end
   end
 
@@ -330,30 +326,30 @@ module hsd_msg_tx
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NCLS; c++) begin : g_assert
     a_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       push[c] |-> (count_r[c] < cnt_t'(IQ_DEPTH)))
     else $error("hsd_msg_tx: class %0d ingress queue overflow", c);
     a_credit_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       int'(owed_r[c]) + int'(count_r[c]) <= IQ_DEPTH)
     else $error("hsd_msg_tx: class %0d owes more credits than entries", c);
     a_req_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       req_valid_r[c] && !i_cred_gnt[c] |=> req_valid_r[c] && $stable(
         req_num_r[c]
     ))
     else $error("hsd_msg_tx: class %0d request changed before its grant", c);
     a_granted_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       int'(granted_r[c]) + (req_valid_r[c] ? int'(req_num_r[c]) : 0) <= int'(count_r[c]))
     else $error("hsd_msg_tx: class %0d packs more messages than queued", c);
     a_gq_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       grant[c] |-> (gq_count_r[c] < 3'(GQ_DEPTH)))
     else $error("hsd_msg_tx: class %0d grant queue overflow", c);
   end
   a_wr_stall_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_rst_n && !i_link_clear && (wr_state_r == WR_DATA) && !i_wr_ready |=> $stable(
       ram_rdata
   ))

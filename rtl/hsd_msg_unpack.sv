@@ -14,6 +14,10 @@ module hsd_msg_unpack
     input logic   i_short,
     input chunk_t i_slots,
 
+    // First data slot of a beat in this chunk, with its packet header
+    output logic  o_first_valid,
+    output slot_t o_first_hdr,
+
     // Headers, one cycle after their chunk
     output logic  o_hdr_valid,
     output slot_t o_hdr,
@@ -52,6 +56,8 @@ module hsd_msg_unpack
   slot_t              done_hdr;
   logic               done_last;
   logic               bad_count;
+  logic               first_found;
+  slot_t              first_hdr;
 
   always_comb begin
     rem_nxt     = rem_r;
@@ -66,6 +72,8 @@ module hsd_msg_unpack
     done_hdr    = cur_hdr_r;
     done_last   = 1'b0;
     bad_count   = 1'b0;
+    first_found = 1'b0;
+    first_hdr   = cur_hdr_r;
 
     for (int k = 0; k < CHUNK; k++) begin
       pkt_head_t head;
@@ -83,6 +91,10 @@ module hsd_msg_unpack
           data_mask[k] = 1'b1;
           data_pos[k]  = pos_nxt;
           rem_nxt      = rem_nxt - 1'b1;
+          if (pos_nxt == 2'd0) begin
+            first_found = 1'b1;
+            first_hdr   = cur_hdr_nxt;
+          end
           if (pos_nxt == 2'd3) begin
             done_found = 1'b1;
             done_idx   = 2'(k);
@@ -94,6 +106,11 @@ module hsd_msg_unpack
       end
     end
   end
+
+  // Seen in the chunk's own cycle, also in a clear cycle, so that a beat
+  // whose first slot arrives with the clear is still counted as lost
+  assign o_first_valid = first_found;
+  assign o_first_hdr   = first_hdr;
 
   logic               s1_hdr_valid_r;
   slot_t              s1_hdr_r;
@@ -193,14 +210,14 @@ module hsd_msg_unpack
 
 `ifndef SYNTHESIS
   a_head_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) hdr_found |-> !bad_count)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_clear) hdr_found |-> !bad_count)
   else $error("hsd_msg_unpack: header data-slot count is not a whole number of beats");
   a_nop_outside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_clear)
     s1_done_r |-> s1_data_mask_r[s1_done_idx_r])
   else $error("hsd_msg_unpack: beat end on a slot that is not data");
   a_beat_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_beat_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_clear) o_beat_valid |-> !$isunknown(
       o_beat_hdr
   ))
   else $error("hsd_msg_unpack: beat without a known header");

@@ -28,8 +28,8 @@ and a message sent while the link is not active is queued.
 
 A message sent without a credit of its class is a protocol error. The adapter
 counts the credits that the fabric holds per class, drops such a message
-without queueing it, and adds one to the MSG_DISCARD counter. The queues and
-credits of the other messages are not disturbed. A message sampled while the
+without queueing it, and counts it in MSG_TX_DISCARDc of its class. The
+queues and credits of the other messages are not disturbed. A message sampled while the
 unit is in reset (edges F+2 to R+1 of `Clock and Reset`_) is ignored and not
 counted.
 
@@ -150,8 +150,63 @@ protocols, as listed below.
   there until taken. If the frame on the port is open after it, an abort beat
   follows.
 
-Each discarded message and each discarded or dropped stream beat adds one to
-the MSG_DISCARD or STREAM_DISCARD counter, at one per cycle after the clear.
-A message dropped for want of a credit is counted in MSG_DISCARD too.
-Messages and beats that were already in the egress slot queue or on the link
-are lost without being counted.
+Loss Accounting
+---------------
+
+Every message and stream beat that is removed at a link clear is counted
+once, either by the sending die or by the receiving die. A message or beat
+is an item here, and its first slot is its data slot 0. The counters are
+listed below, each per message class c and once for the stream.
+
+==================  ==========================================================
+Counter             Items counted
+==================  ==========================================================
+MSG_TX_DISCARDc     Messages of class c removed by the sender, and messages
+                    of class c dropped for want of a credit
+STREAM_TX_DISCARD   Stream beats removed by the sender, and beats dropped
+                    from a frame cut by a clear
+MSG_RX_DISCARDc     Messages of class c removed by the receiver
+STREAM_RX_DISCARD   Stream beats removed by the receiver
+==================  ==========================================================
+
+The sender counts every item that it accepted from its fabric and removes at
+the clear, that is, every item of a granted packet or segment whose first
+slot the transmitter had not taken before the clear cycle. This covers items
+not yet written into the egress slot queue and items waiting in it. A take
+in the clear cycle itself does not make an item taken, because the
+transmitter drops the flit that it is building with the same clear. An item
+of which a slot was taken earlier is not counted by the sender. Items not
+yet in a granted packet or segment stay queued and are not counted.
+
+The receiver counts every item whose first slot reached the unit in a chunk
+up to and including the clear cycle, and that had not been read from its
+receive queue before the clear cycle. This covers items in the receive
+queues, complete items on their way into them, and items of a partly
+received packet of which some slots arrived. The stream beat that is on the
+port at the clear is not counted, because it is delivered later. A message
+read from its queue in the cycle before the clear is delivered in the clear
+cycle and is not counted.
+
+Each counter receives one event pulse per item and at most one pulse per
+cycle. The pulses of a clear begin within two cycles of it and then follow
+in every cycle until all its items are counted. Beats dropped after the next
+link-up from a cut frame are counted as they are dropped.
+
+An item lost on the link is counted by neither die. Its first slot was taken
+by the sender and never reached the receiver, so it travelled in a data flit
+that was sent and not acknowledged, which UNACK_FLITS of the sending die
+counts. One data flit holds 15 slots, so at most 5 items have a slot in it.
+For the traffic from die A to die B, the messages of class c that A accepted
+from its fabric and B never delivered therefore obey this bound::
+
+  lost = MSG_TX_DISCARDc(A) + MSG_RX_DISCARDc(B) + x
+  0 <= x <= 5 * UNACK_FLITS(A)
+
+The same bound holds for stream beats with STREAM_TX_DISCARD and
+STREAM_RX_DISCARD.
+
+MSG_DISCARD and STREAM_DISCARD hold the totals of their transmit and receive
+parts on each die. The bound applies to link-downs in which neither die is
+reset. A reset loses the items, the pending pulses and the counters of the
+die that is reset, and its partner counts what it removes under the rules
+above.

@@ -29,82 +29,86 @@ module tb_hsd_msg;
   // Two units
   // ==========================================================================
 
-  logic                               msg_tx_valid  [2];
-  logic       [  1:0]                 msg_tx_class  [2];
-  logic       [511:0]                 msg_tx_data   [2];
-  logic       [  3:0]                 msg_tx_credit [2];
-  logic                               msg_rx_valid  [2];
-  logic       [  1:0]                 msg_rx_class  [2];
-  logic       [511:0]                 msg_rx_data   [2];
-  logic       [  3:0]                 msg_rx_credit [2];
-  logic                               st_tx_tvalid  [2];
-  logic                               st_tx_tready  [2];
-  logic       [511:0]                 st_tx_tdata   [2];
-  logic       [ 63:0]                 st_tx_tkeep   [2];
-  logic                               st_tx_tlast   [2];
-  logic                               st_rx_tvalid  [2];
-  logic                               st_rx_tready  [2];
-  logic       [511:0]                 st_rx_tdata   [2];
-  logic       [ 63:0]                 st_rx_tkeep   [2];
-  logic                               st_rx_tlast   [2];
-  logic       [  1:0]                 egr_valid     [2];
-  logic       [  1:0]                 egr_more      [2];
-  logic       [  1:0][           2:0] egr_count     [2];
-  chunk_t     [  1:0]                 egr_slots     [2];
-  logic       [  1:0]                 egr_take      [2];
-  logic                               egr_short     [2];
-  logic                               ing_valid     [2];
-  chunk_tag_e                         ing_tag       [2];
-  logic                               ing_short     [2];
-  chunk_t                             ing_chunk     [2];
-  logic       [  4:0]                 cred_req_valid[2];
-  logic       [  4:0][CRED_REQ_W-1:0] cred_req_slots[2];
-  logic       [  4:0]                 cred_gnt      [2];
-  logic       [  4:0][CRED_RET_W-1:0] cred_ret      [2];
-  logic                               evt_msg_disc  [2];
-  logic                               evt_st_disc   [2];
+  logic                               msg_tx_valid   [2];
+  logic       [  1:0]                 msg_tx_class   [2];
+  logic       [511:0]                 msg_tx_data    [2];
+  logic       [  3:0]                 msg_tx_credit  [2];
+  logic                               msg_rx_valid   [2];
+  logic       [  1:0]                 msg_rx_class   [2];
+  logic       [511:0]                 msg_rx_data    [2];
+  logic       [  3:0]                 msg_rx_credit  [2];
+  logic                               st_tx_tvalid   [2];
+  logic                               st_tx_tready   [2];
+  logic       [511:0]                 st_tx_tdata    [2];
+  logic       [ 63:0]                 st_tx_tkeep    [2];
+  logic                               st_tx_tlast    [2];
+  logic                               st_rx_tvalid   [2];
+  logic                               st_rx_tready   [2];
+  logic       [511:0]                 st_rx_tdata    [2];
+  logic       [ 63:0]                 st_rx_tkeep    [2];
+  logic                               st_rx_tlast    [2];
+  logic       [  1:0]                 egr_valid      [2];
+  logic       [  1:0]                 egr_more       [2];
+  logic       [  1:0][           2:0] egr_count      [2];
+  chunk_t     [  1:0]                 egr_slots      [2];
+  logic       [  1:0]                 egr_take       [2];
+  logic                               egr_short      [2];
+  logic                               ing_valid      [2];
+  chunk_tag_e                         ing_tag        [2];
+  logic                               ing_short      [2];
+  chunk_t                             ing_chunk      [2];
+  logic       [  4:0]                 cred_req_valid [2];
+  logic       [  4:0][CRED_REQ_W-1:0] cred_req_slots [2];
+  logic       [  4:0]                 cred_gnt       [2];
+  logic       [  4:0][CRED_RET_W-1:0] cred_ret       [2];
+  logic       [  3:0]                 evt_msg_tx_disc[2];
+  logic       [  3:0]                 evt_msg_rx_disc[2];
+  logic                               evt_st_tx_disc [2];
+  logic                               evt_st_rx_disc [2];
 
   for (genvar s = 0; s < 2; s++) begin : g_side
     hsd_msg u_dut (
-        .i_clk               (clk),
-        .i_rst_n             (rst_side_n[s]),
-        .i_msg_tx_valid      (msg_tx_valid[s]),
-        .i_msg_tx_class      (msg_tx_class[s]),
-        .i_msg_tx_data       (msg_tx_data[s]),
-        .o_msg_tx_credit     (msg_tx_credit[s]),
-        .o_msg_rx_valid      (msg_rx_valid[s]),
-        .o_msg_rx_class      (msg_rx_class[s]),
-        .o_msg_rx_data       (msg_rx_data[s]),
-        .i_msg_rx_credit     (msg_rx_credit[s]),
-        .i_st_tx_tvalid      (st_tx_tvalid[s]),
-        .o_st_tx_tready      (st_tx_tready[s]),
-        .i_st_tx_tdata       (st_tx_tdata[s]),
-        .i_st_tx_tkeep       (st_tx_tkeep[s]),
-        .i_st_tx_tlast       (st_tx_tlast[s]),
-        .o_st_rx_tvalid      (st_rx_tvalid[s]),
-        .i_st_rx_tready      (st_rx_tready[s]),
-        .o_st_rx_tdata       (st_rx_tdata[s]),
-        .o_st_rx_tkeep       (st_rx_tkeep[s]),
-        .o_st_rx_tlast       (st_rx_tlast[s]),
-        .i_link_up           (link_up),
-        .i_link_active       (link_active),
-        .i_link_clear        (link_clear),
-        .o_egr_valid         (egr_valid[s]),
-        .o_egr_more          (egr_more[s]),
-        .o_egr_count         (egr_count[s]),
-        .o_egr_slots         (egr_slots[s]),
-        .i_egr_take          (egr_take[s]),
-        .i_egr_short         (egr_short[s]),
-        .i_ing_valid         (ing_valid[s]),
-        .i_ing_tag           (ing_tag[s]),
-        .i_ing_short         (ing_short[s]),
-        .i_ing_chunk         (ing_chunk[s]),
-        .o_cred_req_valid    (cred_req_valid[s]),
-        .o_cred_req_slots    (cred_req_slots[s]),
-        .i_cred_gnt          (cred_gnt[s]),
-        .o_cred_ret          (cred_ret[s]),
-        .o_evt_msg_discard   (evt_msg_disc[s]),
-        .o_evt_stream_discard(evt_st_disc[s])
+        .i_clk                  (clk),
+        .i_rst_n                (rst_side_n[s]),
+        .i_msg_tx_valid         (msg_tx_valid[s]),
+        .i_msg_tx_class         (msg_tx_class[s]),
+        .i_msg_tx_data          (msg_tx_data[s]),
+        .o_msg_tx_credit        (msg_tx_credit[s]),
+        .o_msg_rx_valid         (msg_rx_valid[s]),
+        .o_msg_rx_class         (msg_rx_class[s]),
+        .o_msg_rx_data          (msg_rx_data[s]),
+        .i_msg_rx_credit        (msg_rx_credit[s]),
+        .i_st_tx_tvalid         (st_tx_tvalid[s]),
+        .o_st_tx_tready         (st_tx_tready[s]),
+        .i_st_tx_tdata          (st_tx_tdata[s]),
+        .i_st_tx_tkeep          (st_tx_tkeep[s]),
+        .i_st_tx_tlast          (st_tx_tlast[s]),
+        .o_st_rx_tvalid         (st_rx_tvalid[s]),
+        .i_st_rx_tready         (st_rx_tready[s]),
+        .o_st_rx_tdata          (st_rx_tdata[s]),
+        .o_st_rx_tkeep          (st_rx_tkeep[s]),
+        .o_st_rx_tlast          (st_rx_tlast[s]),
+        .i_link_up              (link_up),
+        .i_link_active          (link_active),
+        .i_link_clear           (link_clear),
+        .o_egr_valid            (egr_valid[s]),
+        .o_egr_more             (egr_more[s]),
+        .o_egr_count            (egr_count[s]),
+        .o_egr_slots            (egr_slots[s]),
+        .i_egr_take             (egr_take[s]),
+        .i_egr_short            (egr_short[s]),
+        .i_ing_valid            (ing_valid[s]),
+        .i_ing_tag              (ing_tag[s]),
+        .i_ing_short            (ing_short[s]),
+        .i_ing_chunk            (ing_chunk[s]),
+        .o_cred_req_valid       (cred_req_valid[s]),
+        .o_cred_req_slots       (cred_req_slots[s]),
+        .i_cred_gnt             (cred_gnt[s]),
+        .o_cred_ret             (cred_ret[s]),
+        .o_evt_msg_tx_discard   (evt_msg_tx_disc[s]),
+        .o_evt_msg_rx_discard   (evt_msg_rx_disc[s]),
+        .o_evt_stream_tx_discard(evt_st_tx_disc[s]),
+        .o_evt_stream_rx_discard(evt_st_rx_disc[s])
     );
   end
 
@@ -128,6 +132,13 @@ module tb_hsd_msg;
   bit              rate_msg = 1'b0;
   bit              rate_st = 1'b0;
   bit              expect_loss = 1'b0;
+  int unsigned     nocredit_pct = 0;
+  int unsigned     ret_max = 20;
+  int unsigned     drain_cycles = 5000;
+  bit              take_at_clear = 1'b0;
+  bit              deliver_at_clear = 1'b0;
+  bit              cover_places = 1'b0;
+  bit              model_on;
   bit              msg_on;
   bit              st_on;
 
@@ -207,6 +218,298 @@ module tb_hsd_msg;
   endfunction
 
   // ==========================================================================
+  // Loss accounting model
+  // ==========================================================================
+
+  // Every message and stream beat is followed from its acceptance to its
+  // delivery. At a link clear each item that is not delivered gets the fate
+  // that the counting rules give it, and the discard pulses must match.
+  typedef enum int {
+    IT_QUEUED,
+    IT_GRANTED,
+    IT_TAKEN,
+    IT_REACHED,
+    IT_DELIVERED
+  } item_state_e;
+
+  typedef enum int {
+    FATE_NONE,
+    FATE_TX,
+    FATE_RX,
+    FATE_UNACK
+  } item_fate_e;
+
+  typedef struct {
+    item_state_e state;
+    item_fate_e  fate;
+    int unsigned side;
+    int unsigned cls;
+    bit          last_taken;
+    bit          last_reached;
+    bit          tlast;
+  } item_t;
+
+  // Places at a clear, for the coverage of the loss tests
+  typedef enum int {
+    PL_INGRESS,
+    PL_GRANTED,
+    PL_EGRESS_QUEUE,
+    PL_PART_TAKEN,
+    PL_IN_FLIGHT,
+    PL_PART_RECEIVED,
+    PL_RECEIVE_QUEUE,
+    PL_COUNT
+  } place_e;
+
+  localparam int unsigned ST_CLS = NCLS;
+
+  item_t           item           [longint unsigned];
+  longint unsigned queued         [2]                [   NCRED] [$];
+  int unsigned     exp_tx         [2]                [   NCRED];
+  int unsigned     exp_rx         [2]                [   NCRED];
+  int unsigned     got_tx         [2]                [   NCRED];
+  int unsigned     got_rx         [2]                [   NCRED];
+  int unsigned     unack          [2]                [   NCRED];
+  int unsigned     no_credit      [2]                [    NCLS];
+  int unsigned     place_seen     [2]                [PL_COUNT];
+  int unsigned     clears = 0;
+  bit              st_granted_any [2];
+  bit              st_granted_last[2];
+  bit              st_dropping    [2];
+  longint unsigned on_port_key    [2];
+  bit              on_port        [2];
+
+  // Take parser of each egress port
+  int unsigned     tk_rem         [2]                [       2];
+  int unsigned     tk_pos         [2]                [       2];
+  longint unsigned tk_key         [2]                [       2];
+
+  function automatic longint unsigned msg_key(int unsigned side, int unsigned cls, int unsigned id);
+    return (longint'(side) << 62) | (longint'(cls) << 32) | longint'(id);
+  endfunction
+
+  function automatic longint unsigned beat_key(int unsigned side, int unsigned fid,
+                                               int unsigned idx);
+    return (64'd1 << 63) | (longint'(side) << 62) | (longint'(fid) << 16) | longint'(idx & 16'hFFFF);
+  endfunction
+
+  function automatic longint unsigned slot_key(int unsigned p, logic [127:0] slot);
+    if (p == 0) return msg_key(slot[47:40], slot[39:32], slot[31:0]);
+    return beat_key(slot[55:48], slot[31:0], slot[47:32]);
+  endfunction
+
+  function automatic void model_accept(longint unsigned key, int unsigned side, int unsigned cls,
+                                       bit tlast);
+    item_t it;
+    if (!model_on) return;
+    it.state        = IT_QUEUED;
+    it.fate         = FATE_NONE;
+    it.side         = side;
+    it.cls          = cls;
+    it.last_taken   = 1'b0;
+    it.last_reached = 1'b0;
+    it.tlast        = tlast;
+    item[key]       = it;
+    queued[side][cls].push_back(key);
+    if (cls == ST_CLS) st_drop_queued(side);
+  endfunction
+
+  // Beats of a frame cut by a clear are dropped by the sender up to its TLAST
+  function automatic void st_drop_queued(int unsigned side);
+    while (st_dropping[side] && queued[side][ST_CLS].size() != 0) begin
+      longint unsigned key;
+      key            = queued[side][ST_CLS].pop_front();
+      item[key].fate = FATE_TX;
+      exp_tx[side][ST_CLS]++;
+      if (item[key].tlast) st_dropping[side] = 1'b0;
+    end
+  endfunction
+
+  function automatic void model_grant(int unsigned side, int unsigned cls, int unsigned slots);
+    int unsigned n;
+    if (!model_on) return;
+    n = (slots - 1) / 4;
+    if (queued[side][cls].size() < n) begin
+      fail(
+          $sformatf(
+          "side %0d class %0d granted %0d items, %0d queued", side, cls, n, queued[side][cls].size()
+          ));
+      return;
+    end
+    for (int i = 0; i < n; i++) begin
+      longint unsigned key;
+      key             = queued[side][cls].pop_front();
+      item[key].state = IT_GRANTED;
+      if (cls == ST_CLS) begin
+        st_granted_any[side]  = 1'b1;
+        st_granted_last[side] = item[key].tlast;
+      end
+    end
+  endfunction
+
+  // Slots of one taken chunk, in order, with the first and last slots of the
+  // items found in it. A chunk of four slots starts and ends at most one.
+  function automatic void model_take(
+      int unsigned side, int unsigned p, chunk_t slots, int unsigned count, output bit has_first,
+      output longint unsigned first_key, output bit has_last, output longint unsigned last_key);
+    has_first = 1'b0;
+    has_last  = 1'b0;
+    first_key = 0;
+    last_key  = 0;
+    if (!model_on) return;
+    for (int k = 0; k < count; k++) begin
+      pkt_head_t head;
+      head = pkt_head_t'(slots[k][PKT_FIELDS_LSB-1:0]);
+      if (tk_rem[side][p] == 0) begin
+        if (head.pkt_type == 4'd0)
+          fail($sformatf("side %0d port %0d NOP slot inside a chunk", side, p));
+        tk_rem[side][p] = head.data_slots;
+        tk_pos[side][p] = 0;
+      end else begin
+        if (tk_pos[side][p] == 0) begin
+          longint unsigned key;
+          key = slot_key(p, slots[k]);
+          tk_key[side][p] = key;
+          if (!item.exists(key) || item[key].side != side) begin
+            fail($sformatf("side %0d port %0d takes an unknown item", side, p));
+          end else if (item[key].state != IT_GRANTED || item[key].fate != FATE_NONE) begin
+            fail($sformatf(
+                 "side %0d port %0d takes an item in state %s fate %s",
+                 side,
+                 p,
+                 item[key].state.name(),
+                 item[key].fate.name()
+                 ));
+          end else begin
+            item[key].state = IT_TAKEN;
+          end
+          has_first = 1'b1;
+          first_key = key;
+        end
+        if (tk_pos[side][p] == 3) begin
+          if (item.exists(tk_key[side][p])) item[tk_key[side][p]].last_taken = 1'b1;
+          has_last = 1'b1;
+          last_key = tk_key[side][p];
+        end
+        tk_pos[side][p] = (tk_pos[side][p] + 1) % 4;
+        tk_rem[side][p]--;
+      end
+    end
+  endfunction
+
+  function automatic void model_reach(bit has_first, longint unsigned first_key, bit has_last,
+                                      longint unsigned last_key);
+    if (!model_on) return;
+    if (has_first && item.exists(first_key) && item[first_key].state == IT_TAKEN)
+      item[first_key].state = IT_REACHED;
+    if (has_last && item.exists(last_key)) item[last_key].last_reached = 1'b1;
+  endfunction
+
+  function automatic void model_deliver(longint unsigned key, string what);
+    if (!model_on) return;
+    if (!item.exists(key)) begin
+      fail($sformatf("%s delivered that the model never accepted", what));
+    end else begin
+      if (item[key].fate != FATE_NONE)
+        fail($sformatf("%s delivered after it was counted as %s", what, item[key].fate.name()));
+      else if (item[key].state != IT_REACHED || !item[key].last_reached)
+        fail($sformatf("%s delivered in state %s", what, item[key].state.name()));
+      item[key].state = IT_DELIVERED;
+    end
+  endfunction
+
+  // A clear removes what the sender holds from its grant on, and what the
+  // receiver holds except a beat on the stream port
+  function automatic void model_clear(int unsigned chunks_lost[2]);
+    int unsigned places[2][PL_COUNT];
+    int unsigned unack_now[2];
+    if (!model_on) return;
+    clears++;
+    for (int k = 0; k < 2; k++) begin
+      unack_now[k] = 0;
+      for (int pl = 0; pl < PL_COUNT; pl++) places[k][pl] = 0;
+    end
+    for (int s = 0; s < 2; s++) begin
+      for (int c = 0; c < NCRED; c++) places[c==ST_CLS][PL_INGRESS] += queued[s][c].size();
+    end
+    foreach (item[key]) begin
+      int unsigned s;
+      int unsigned c;
+      if (item[key].fate != FATE_NONE || item[key].state == IT_DELIVERED) continue;
+      s = item[key].side;
+      c = item[key].cls;
+      unique case (item[key].state)
+        IT_GRANTED: begin
+          item[key].fate = FATE_TX;
+          exp_tx[s][c]++;
+          places[c==ST_CLS][PL_GRANTED]++;
+        end
+        IT_TAKEN: begin
+          item[key].fate = FATE_UNACK;
+          unack[s][c]++;
+          unack_now[s]++;
+          if (item[key].last_taken) places[c==ST_CLS][PL_IN_FLIGHT]++;
+          else places[c==ST_CLS][PL_PART_TAKEN]++;
+        end
+        IT_REACHED: begin
+          if (!(on_port[1-s] && on_port_key[1-s] == key)) begin
+            item[key].fate = FATE_RX;
+            exp_rx[1-s][c]++;
+            if (item[key].last_reached) places[c==ST_CLS][PL_RECEIVE_QUEUE]++;
+            else places[c==ST_CLS][PL_PART_RECEIVED]++;
+          end
+        end
+        default: ;
+      endcase
+    end
+    for (int s = 0; s < 2; s++) begin
+      // A chunk of four slots holds the first slot of at most one item
+      if (unack_now[s] > chunks_lost[s])
+        fail($sformatf(
+             "side %0d: %0d items taken and not received, only %0d chunks lost",
+             s,
+             unack_now[s],
+             chunks_lost[s]
+             ));
+      if (st_granted_any[s] && !st_granted_last[s]) st_dropping[s] = 1'b1;
+      st_granted_any[s] = 1'b0;
+      st_drop_queued(s);
+      for (int p = 0; p < 2; p++) begin
+        tk_rem[s][p] = 0;
+        tk_pos[s][p] = 0;
+      end
+    end
+    for (int k = 0; k < PL_COUNT; k++) begin
+      place_seen[0][k] += (places[0][k] != 0);
+      place_seen[1][k] += (places[1][k] != 0);
+    end
+  endfunction
+
+  // Items of the egress queues seen in the offered chunks at a clear
+  function automatic void model_offered(int unsigned side);
+    if (!model_on) return;
+    for (int p = 0; p < 2; p++) begin
+      int unsigned rem;
+      int unsigned pos;
+      rem = tk_rem[side][p];
+      pos = tk_pos[side][p];
+      if (!egr_valid[side][p]) continue;
+      for (int k = 0; k < egr_count[side][p]; k++) begin
+        if (rem == 0) begin
+          pkt_head_t head;
+          head = pkt_head_t'(egr_slots[side][p][k][PKT_FIELDS_LSB-1:0]);
+          rem  = head.data_slots;
+          pos  = 0;
+        end else begin
+          if (pos == 0) place_seen[p][PL_EGRESS_QUEUE]++;
+          pos = (pos + 1) % 4;
+          rem--;
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // Message fabric, transmit side
   // ==========================================================================
 
@@ -247,6 +550,7 @@ module tb_hsd_msg;
       if (have) begin
         exp_msg_t e;
         fab_tx_cred[s][c]--;
+        model_accept(msg_key(s, c, msg_id[s][c]), s, c, 1'b0);
         e.data  = make_msg(s, c, msg_id[s][c]++);
         e.epoch = epoch;
         e.sent  = cycle;
@@ -255,6 +559,16 @@ module tb_hsd_msg;
         msg_tx_class[s] = 2'(c);
         msg_tx_data[s]  = e.data;
         msg_sent[s]++;
+      end else if (($urandom % 100) < nocredit_pct) begin
+        // A message without a credit is dropped and counted by the sender
+        c = $urandom % NCLS;
+        if (fab_tx_cred[s][c] == 0) begin
+          msg_tx_valid[s] = 1'b1;
+          msg_tx_class[s] = 2'(c);
+          msg_tx_data[s]  = make_msg(s, c, 32'hFFFF_0000 + no_credit[s][c]);
+          no_credit[s][c]++;
+          exp_tx[s][c]++;
+        end
       end
     end
   endtask
@@ -276,10 +590,12 @@ module tb_hsd_msg;
       if (fab_rx_held[s][c] == 0)
         fail($sformatf("side %0d class %0d delivered without a fabric credit", s, c));
       else fab_rx_held[s][c]--;
-      fab_ret_time[s][c].push_back(cycle + 1 + ($urandom % 20));
+      fab_ret_time[s][c].push_back(cycle + 1 + ($urandom % ret_max));
       checks++;
       msg_rcvd[s]++;
       rcvd_by_class[s][c]++;
+      model_deliver(msg_key(msg_rx_data[s][47:40], msg_rx_data[s][39:32], msg_rx_data[s][31:0]),
+                    $sformatf("side %0d class %0d message id %0d", s, c, msg_rx_data[s][31:0]));
       if (msg_rx_data[s][39:32] != 8'(c))
         fail($sformatf(
              "side %0d message of class %0d delivered as class %0d", s, msg_rx_data[s][39:32], c));
@@ -350,6 +666,7 @@ module tb_hsd_msg;
       if (exp_frame[1-s].size() != 0 && exp_frame[1-s][$].id == cur_frame[s].id) begin
         exp_frame[1-s][$].beats.push_back(b);
       end
+      model_accept(beat_key(s, b.data[31:0], b.data[47:32]), s, ST_CLS, b.last);
       beat_sent[s]++;
       cur_idx[s]++;
       if (b.last) in_frame[s] = 1'b0;
@@ -448,8 +765,15 @@ module tb_hsd_msg;
       b.last = st_rx_tlast[s];
       rx_beats[s].push_back(b);
       beat_rcvd[s]++;
+      if (b.keep != '0)
+        model_deliver(beat_key(b.data[55:48], b.data[31:0], b.data[47:32]), $sformatf(
+                      "side %0d frame %0d beat %0d", s, b.data[31:0], b.data[47:32]));
       if (b.last) end_rx_frame(s);
     end
+    // A beat on the port at a clear stays there until taken
+    on_port[s] = link_clear && st_rx_tvalid[s] && !st_rx_tready[s] && (st_rx_tkeep[s] != '0);
+    if (on_port[s])
+      on_port_key[s] = beat_key(st_rx_tdata[s][55:48], st_rx_tdata[s][31:0], st_rx_tdata[s][47:32]);
   endtask
 
   // ==========================================================================
@@ -461,6 +785,10 @@ module tb_hsd_msg;
     chunk_tag_e      tag;
     logic            short_;
     chunk_t          slots;
+    bit              has_first;
+    longint unsigned first_key;
+    bit              has_last;
+    longint unsigned last_key;
   } wire_chunk_t;
 
   wire_chunk_t chan[2][$];
@@ -493,7 +821,12 @@ module tb_hsd_msg;
     // Take a chunk from one of the two ports in turn
     egr_take[s] = '0;
     egr_short[s] = ((cycle % 4) == 3);
-    if (link_active && (($urandom % 100) < take_pct)) begin
+    if (link_clear && take_at_clear) begin
+      // A chunk taken in the clear cycle is lost with the transmitter state
+      for (int p = 0; p < 2; p++) begin
+        if (egr_valid[s][p] && egr_take[s] == '0) egr_take[s][p] = 1'b1;
+      end
+    end else if (link_active && (($urandom % 100) < take_pct)) begin
       int unsigned first;
       first = $urandom % 2;
       for (int i = 0; i < 2; i++) begin
@@ -506,6 +839,9 @@ module tb_hsd_msg;
           w.tag    = (p == 0) ? TAG_MSG : TAG_STREAM;
           w.short_ = egr_short[s];
           w.slots  = egr_slots[s][p];
+          model_take(s, p, w.slots,
+                     (w.short_ && egr_count[s][p] == 3'd4) ? 3 : int'(egr_count[s][p]), w.has_first,
+                     w.first_key, w.has_last, w.last_key);
           // Slot 3 of a short chunk belongs to the flit trailer
           if (w.short_) w.slots[3] = {$urandom, $urandom, $urandom, $urandom};
           chan[s].push_back(w);
@@ -526,6 +862,7 @@ module tb_hsd_msg;
       ing_tag[r] = w.tag;
       ing_short[r] = w.short_;
       ing_chunk[r] = w.slots;
+      model_reach(w.has_first, w.first_key, w.has_last, w.last_key);
     end
 
     // Grants and returns in a clear cycle are lost with the link state
@@ -544,6 +881,7 @@ module tb_hsd_msg;
         if (n <= cred_avail[s][c] && ($urandom % 4) != 0) begin
           cred_gnt[s][c] = 1'b1;
           cred_avail[s][c] -= n;
+          model_grant(s, c, n);
         end
       end
     end
@@ -634,6 +972,7 @@ module tb_hsd_msg;
   longint unsigned rate_start = 0;
   int unsigned     rate_msgs = 0;
   int unsigned     rate_beats = 0;
+  int unsigned     chunks_lost            [2];
 
   initial begin
     void'($value$plusargs("cycles=%d", cycles));
@@ -654,11 +993,20 @@ module tb_hsd_msg;
     rate_st     = $test$plusargs("rate_st");
     reset_one   = $test$plusargs("reset_one");
     expect_loss = $test$plusargs("expect_loss");
-    msg_on      = (msg_pct != 0);
-    st_on       = (st_pct != 0);
-    loss_ok     = (down_pct10 != 0) || (reset_pct10 != 0);
+    void'($value$plusargs("nocredit_pct=%d", nocredit_pct));
+    void'($value$plusargs("ret_max=%d", ret_max));
+    void'($value$plusargs("drain_cycles=%d", drain_cycles));
+    take_at_clear    = $test$plusargs("take_at_clear");
+    deliver_at_clear = $test$plusargs("deliver_at_clear");
+    cover_places     = $test$plusargs("cover_places");
+    // A reset loses the discard backlog of its side, so exact counts are
+    // checked only in runs without one
+    model_on         = (reset_pct10 == 0);
+    msg_on           = (msg_pct != 0);
+    st_on            = (st_pct != 0);
+    loss_ok          = (down_pct10 != 0) || (reset_pct10 != 0);
 
-    cred_pool   = '{POOL_MSG, POOL_MSG, POOL_MSG, POOL_MSG, POOL_STREAM};
+    cred_pool        = '{POOL_MSG, POOL_MSG, POOL_MSG, POOL_MSG, POOL_STREAM};
     for (int s = 0; s < 2; s++) begin
       msg_rx_credit[s] = '0;
       st_rx_tready[s]  = 1'b0;
@@ -676,6 +1024,18 @@ module tb_hsd_msg;
       st_tx_tlast[s]   = 1'b0;
       for (int c = 0; c < NCLS; c++) msg_id[s][c] = 0;
       frame_id[s] = 0;
+      for (int c = 0; c < NCRED; c++) begin
+        exp_tx[s][c] = 0;
+        exp_rx[s][c] = 0;
+        got_tx[s][c] = 0;
+        got_rx[s][c] = 0;
+        unack[s][c]  = 0;
+      end
+      for (int c = 0; c < NCLS; c++) no_credit[s][c] = 0;
+      for (int k = 0; k < PL_COUNT; k++) place_seen[s][k] = 0;
+      st_granted_any[s] = 1'b0;
+      st_dropping[s]    = 1'b0;
+      on_port[s]        = 1'b0;
     end
     model_reset();
     rst_n       = 1'b0;
@@ -762,7 +1122,10 @@ module tb_hsd_msg;
       end
       default: ;
     endcase
-    if (link_clear) credits_reset();
+    if (link_clear && !deliver_at_clear) begin
+      for (int s = 0; s < 2; s++) chunks_lost[s] = chan[s].size();
+      credits_reset();
+    end
     #1;
 
     // The first cycle after a reset already offers a beat
@@ -772,8 +1135,14 @@ module tb_hsd_msg;
         drive_st_tx(s, stop);
         check_msg_rx(s);
         check_st_rx(s);
-        if (evt_msg_disc[s]) disc_msg[s]++;
-        if (evt_st_disc[s]) disc_st[s]++;
+        for (int c = 0; c < NCLS; c++) begin
+          got_tx[s][c] += evt_msg_tx_disc[s][c];
+          got_rx[s][c] += evt_msg_rx_disc[s][c];
+          disc_msg[s] += evt_msg_tx_disc[s][c] + evt_msg_rx_disc[s][c];
+        end
+        got_tx[s][ST_CLS] += evt_st_tx_disc[s];
+        got_rx[s][ST_CLS] += evt_st_rx_disc[s];
+        disc_st[s] += evt_st_tx_disc[s] + evt_st_rx_disc[s];
         if (st_tx_tready[s] && !link_active)
           fail($sformatf("side %0d TREADY high while the link is not active", s));
       end else begin
@@ -791,6 +1160,16 @@ module tb_hsd_msg;
         ing_valid[s] = 1'b0;
         cred_gnt[s]  = '0;
       end
+    end
+
+    // Loss accounting of a clear, after the transfers of its cycle
+    if (link_clear) begin
+      if (deliver_at_clear) begin
+        for (int s = 0; s < 2; s++) chunks_lost[s] = chan[s].size();
+        credits_reset();
+      end
+      for (int s = 0; s < 2; s++) if (rst_side_n[0] && rst_side_n[1]) model_offered(s);
+      model_clear(chunks_lost);
     end
 
     for (int s = 0; s < 2; s++) begin
@@ -858,13 +1237,99 @@ module tb_hsd_msg;
       for (int c = 0; c < NCRED; c++) if (cred_avail[s][c] != cred_pool[c]) return 1'b0;
       for (int c = 0; c < NCLS; c++) if (fab_tx_cred[s][c] != IQ_DEPTH) return 1'b0;
       if (st_rx_tvalid[s] || msg_rx_valid[s]) return 1'b0;
+      if (evt_msg_tx_disc[s] != '0 || evt_msg_rx_disc[s] != '0) return 1'b0;
+      if (evt_st_tx_disc[s] || evt_st_rx_disc[s]) return 1'b0;
     end
     return 1'b1;
   endfunction
 
+  // Every undelivered item has exactly one fate, and the pulses of each
+  // counter match the fates the model gave
+  task automatic check_loss_counts();
+    int unsigned lost[2][NCRED];
+    int unsigned left = 0;
+    for (int s = 0; s < 2; s++) for (int c = 0; c < NCRED; c++) lost[s][c] = no_credit_of(s, c);
+    foreach (item[key]) begin
+      if (item[key].fate != FATE_NONE) begin
+        lost[item[key].side][item[key].cls]++;
+      end else if (item[key].state != IT_DELIVERED) begin
+        left++;
+        if (left <= 5)
+          fail($sformatf(
+               "side %0d class %0d item %h neither delivered nor counted (state %s)",
+               item[key].side,
+               item[key].cls,
+               key,
+               item[key].state.name()
+               ));
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      int unsigned msgs_lost;
+      msgs_lost = 0;
+      for (int c = 0; c < NCRED; c++) begin
+        string name;
+        name = (c == ST_CLS) ? "stream" : $sformatf("class %0d", c);
+        checks++;
+        if (got_tx[s][c] != exp_tx[s][c])
+          fail($sformatf(
+               "side %0d %s: %0d transmit discards counted, model %0d",
+               s,
+               name,
+               got_tx[s][c],
+               exp_tx[s][c]
+               ));
+        if (got_rx[s][c] != exp_rx[s][c])
+          fail($sformatf(
+               "side %0d %s: %0d receive discards counted, model %0d",
+               s,
+               name,
+               got_rx[s][c],
+               exp_rx[s][c]
+               ));
+        if (lost[s][c] != exp_tx[s][c] + exp_rx[1-s][c] + unack[s][c])
+          fail($sformatf(
+               "side %0d %s: %0d lost, counted %0d + %0d, in flight %0d",
+               s,
+               name,
+               lost[s][c],
+               exp_tx[s][c],
+               exp_rx[1-s][c],
+               unack[s][c]
+               ));
+        $display("loss side %0d to %0d %s: lost %0d = transmit %0d + receive %0d + in flight %0d",
+                 s, 1 - s, name, lost[s][c], got_tx[s][c], got_rx[1-s][c], unack[s][c]);
+        if (c < NCLS) msgs_lost += lost[s][c] - no_credit[s][c];
+      end
+      // The delivery scoreboard finds the same messages missing
+      if (msgs_lost != msg_lost[1-s])
+        fail($sformatf(
+             "side %0d: model lost %0d messages, scoreboard %0d", s, msgs_lost, msg_lost[1-s]));
+    end
+    if (cover_places) begin
+      string kind[2] = '{"message", "stream"};
+      for (int k = 0; k < 2; k++) begin
+        if ((k == 0 && !msg_on) || (k == 1 && !st_on)) continue;
+        for (int pl = 0; pl < PL_COUNT; pl++) begin
+          place_e place;
+          place = place_e'(pl);
+          checks++;
+          $display("%s items at a clear in place %s: seen %0d times", kind[k], place.name(),
+                   place_seen[k][pl]);
+          if (place_seen[k][pl] == 0)
+            fail($sformatf("no clear found a %s item in place %s", kind[k], place.name()));
+        end
+      end
+    end
+  endtask
+
+  function automatic int unsigned no_credit_of(int unsigned s, int unsigned c);
+    return (c < NCLS) ? no_credit[s][c] : 0;
+  endfunction
+
   initial begin
     wait (stop);
-    repeat (5000) begin
+    repeat (drain_cycles) begin
       @(posedge clk);
       if (phase == PH_RUN && quiet()) break;
     end
@@ -953,9 +1418,10 @@ module tb_hsd_msg;
     if (expect_loss) begin
       checks++;
       if (aborts[0] + aborts[1] == 0) fail("no frame was aborted");
-      if (disc_msg[0] + disc_msg[1] == 0 || disc_st[0] + disc_st[1] == 0)
+      if ((msg_on && disc_msg[0] + disc_msg[1] == 0) || (st_on && disc_st[0] + disc_st[1] == 0))
         fail("nothing was counted as discarded");
     end
+    if (model_on) check_loss_counts();
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -51,49 +51,53 @@ module tb_hsd_msg_first;
   logic       [  4:0]                 cred_req_valid;
   logic       [  4:0][CRED_REQ_W-1:0] cred_req_slots;
   logic       [  4:0][CRED_RET_W-1:0] cred_ret;
-  logic                               evt_msg_disc;
-  logic                               evt_st_disc;
+  logic       [  3:0]                 evt_msg_tx_disc;
+  logic       [  3:0]                 evt_msg_rx_disc;
+  logic                               evt_st_tx_disc;
+  logic                               evt_st_rx_disc;
 
   hsd_msg u_dut (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
-      .i_msg_tx_valid      (msg_tx_valid),
-      .i_msg_tx_class      (msg_tx_class),
-      .i_msg_tx_data       (msg_tx_data),
-      .o_msg_tx_credit     (msg_tx_credit),
-      .o_msg_rx_valid      (msg_rx_valid),
-      .o_msg_rx_class      (msg_rx_class),
-      .o_msg_rx_data       (msg_rx_data),
-      .i_msg_rx_credit     (msg_rx_credit),
-      .i_st_tx_tvalid      (st_tx_tvalid),
-      .o_st_tx_tready      (st_tx_tready),
-      .i_st_tx_tdata       (st_tx_tdata),
-      .i_st_tx_tkeep       (st_tx_tkeep),
-      .i_st_tx_tlast       (st_tx_tlast),
-      .o_st_rx_tvalid      (st_rx_tvalid),
-      .i_st_rx_tready      (st_rx_tready),
-      .o_st_rx_tdata       (st_rx_tdata),
-      .o_st_rx_tkeep       (st_rx_tkeep),
-      .o_st_rx_tlast       (st_rx_tlast),
-      .i_link_up           (1'b1),
-      .i_link_active       (link_active),
-      .i_link_clear        (1'b0),
-      .o_egr_valid         (egr_valid),
-      .o_egr_more          (egr_more),
-      .o_egr_count         (egr_count),
-      .o_egr_slots         (egr_slots),
-      .i_egr_take          (egr_take),
-      .i_egr_short         (1'b0),
-      .i_ing_valid         (ing_valid),
-      .i_ing_tag           (ing_tag),
-      .i_ing_short         (1'b0),
-      .i_ing_chunk         (ing_chunk),
-      .o_cred_req_valid    (cred_req_valid),
-      .o_cred_req_slots    (cred_req_slots),
-      .i_cred_gnt          (cred_req_valid),
-      .o_cred_ret          (cred_ret),
-      .o_evt_msg_discard   (evt_msg_disc),
-      .o_evt_stream_discard(evt_st_disc)
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_msg_tx_valid         (msg_tx_valid),
+      .i_msg_tx_class         (msg_tx_class),
+      .i_msg_tx_data          (msg_tx_data),
+      .o_msg_tx_credit        (msg_tx_credit),
+      .o_msg_rx_valid         (msg_rx_valid),
+      .o_msg_rx_class         (msg_rx_class),
+      .o_msg_rx_data          (msg_rx_data),
+      .i_msg_rx_credit        (msg_rx_credit),
+      .i_st_tx_tvalid         (st_tx_tvalid),
+      .o_st_tx_tready         (st_tx_tready),
+      .i_st_tx_tdata          (st_tx_tdata),
+      .i_st_tx_tkeep          (st_tx_tkeep),
+      .i_st_tx_tlast          (st_tx_tlast),
+      .o_st_rx_tvalid         (st_rx_tvalid),
+      .i_st_rx_tready         (st_rx_tready),
+      .o_st_rx_tdata          (st_rx_tdata),
+      .o_st_rx_tkeep          (st_rx_tkeep),
+      .o_st_rx_tlast          (st_rx_tlast),
+      .i_link_up              (1'b1),
+      .i_link_active          (link_active),
+      .i_link_clear           (1'b0),
+      .o_egr_valid            (egr_valid),
+      .o_egr_more             (egr_more),
+      .o_egr_count            (egr_count),
+      .o_egr_slots            (egr_slots),
+      .i_egr_take             (egr_take),
+      .i_egr_short            (1'b0),
+      .i_ing_valid            (ing_valid),
+      .i_ing_tag              (ing_tag),
+      .i_ing_short            (1'b0),
+      .i_ing_chunk            (ing_chunk),
+      .o_cred_req_valid       (cred_req_valid),
+      .o_cred_req_slots       (cred_req_slots),
+      .i_cred_gnt             (cred_req_valid),
+      .o_cred_ret             (cred_ret),
+      .o_evt_msg_tx_discard   (evt_msg_tx_disc),
+      .o_evt_msg_rx_discard   (evt_msg_rx_disc),
+      .o_evt_stream_tx_discard(evt_st_tx_disc),
+      .o_evt_stream_rx_discard(evt_st_rx_disc)
   );
 
   // ==========================================================================
@@ -132,7 +136,8 @@ module tb_hsd_msg_first;
   int unsigned credit_count[NCLS];
   int unsigned fabric_credits[NCLS];
   int unsigned stream_edge = 0;
-  int unsigned discards = 0;
+  int unsigned discards[NCLS];
+  int unsigned other_discards = 0;
   int unsigned sent = 0;
 
   typedef struct {
@@ -193,6 +198,7 @@ module tb_hsd_msg_first;
       credit_first[c]   = 0;
       credit_count[c]   = 0;
       fabric_credits[c] = 0;
+      discards[c]       = 0;
     end
     beat_data = pattern(1000);
 
@@ -219,7 +225,10 @@ module tb_hsd_msg_first;
           fabric_credits[c]++;
         end
       end
-      if (evt_msg_disc === 1'b1) discards++;
+      for (int c = 0; c < NCLS; c++) if (evt_msg_tx_disc[c] === 1'b1) discards[c]++;
+      if (next_edge >= 2 && (evt_msg_rx_disc !== '0 || evt_st_tx_disc !== 1'b0
+                             || evt_st_rx_disc !== 1'b0))
+        other_discards++;
 
       // Message egress
       if (msg_rx_valid === 1'b1) begin
@@ -293,7 +302,12 @@ module tb_hsd_msg_first;
 
     // The two messages sent without a credit are dropped, and the one sent
     // after reset is counted
-    expect_true(discards == 1, $sformatf("%0d message discards counted, expected 1", discards));
+    for (int c = 0; c < NCLS; c++) begin
+      expect_true(discards[c] == ((c == 2) ? 1 : 0), $sformatf(
+                  "class %0d: %0d message discards counted", c, discards[c]));
+    end
+    expect_true(other_discards == 0, $sformatf(
+                "%0d cycles with a receive or stream discard", other_discards));
 
     // One egress credit of class 0 counted from reset: the first message
     // goes at once, the others wait for the credits at edge 400
