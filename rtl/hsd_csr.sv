@@ -48,7 +48,12 @@ module hsd_csr
     input  logic                            i_rind_valid,
     input  sb_payload_t                     i_rind_payload,
     output logic                            o_rind_rsp_valid,
-    output sb_payload_t                     o_rind_rsp_payload
+    output sb_payload_t                     o_rind_rsp_payload,
+    input  logic                            i_sel_mode,
+    input  logic                            i_unacked_valid,
+    input  logic           [   UNACK_W-1:0] i_unacked_count,
+    input  phy_mask_t                       i_move_done,
+    input  phy_mask_t                       i_move_fail
 );
 
   typedef logic [APB_DATA_W-1:0] data_t;
@@ -59,7 +64,7 @@ module hsd_csr
   // ==========================================================================
 
   localparam data_t ID_VALUE = 32'h4853_4432;
-  localparam data_t VERSION_VALUE = 32'h0001_0000;
+  localparam data_t VERSION_VALUE = 32'h0001_0001;
 
   localparam addr_t A_ID = 16'h0000;
   localparam addr_t A_VERSION = 16'h0004;
@@ -77,17 +82,20 @@ module hsd_csr
   localparam addr_t A_CRED = 16'h0060;
   localparam addr_t A_COUNTER = 16'h0080;
   localparam addr_t A_LANE = 16'h0100;
+  localparam addr_t A_LANE_MOVE = 16'h0190;
 
   localparam int unsigned NUM_MAP_WORDS = NUM_DATA_LANES / 4;
-  localparam int unsigned NUM_COUNTERS = 16;
+  localparam int unsigned NUM_COUNTERS = 31;
   localparam int unsigned NUM_IRQ = 8;
   localparam int unsigned WINDOW_BIT = APB_ADDR_W - 1;
+  localparam int unsigned LINK_SEL_MODE_BIT = 12;
 
   localparam addr_t A_TX_MAP_END = A_TX_MAP + addr_t'(4 * NUM_MAP_WORDS);
   localparam addr_t A_RX_MAP_END = A_RX_MAP + addr_t'(4 * NUM_MAP_WORDS);
   localparam addr_t A_CRED_END = A_CRED + addr_t'(4 * NUM_CLASSES);
   localparam addr_t A_COUNTER_END = A_COUNTER + addr_t'(4 * NUM_COUNTERS);
   localparam addr_t A_LANE_END = A_LANE + addr_t'(8 * NUM_PHY_LANES);
+  localparam addr_t A_LANE_MOVE_END = A_LANE_MOVE + addr_t'(4 * NUM_PHY_LANES);
 
   typedef enum logic [4:0] {
     R_NONE,
@@ -107,7 +115,8 @@ module hsd_csr
     R_CRED,
     R_COUNTER,
     R_LANE_STATUS,
-    R_LANE_EYE
+    R_LANE_EYE,
+    R_LANE_MOVE
   } reg_e;
 
   typedef struct packed {
@@ -144,10 +153,13 @@ module hsd_csr
             d.index = 5'(addr[4:2]);
           end else if (addr >= A_COUNTER && addr < A_COUNTER_END) begin
             d.kind  = R_COUNTER;
-            d.index = 5'(addr[5:2]);
+            d.index = addr[6:2];
           end else if (addr >= A_LANE && addr < A_LANE_END) begin
             d.kind  = addr[2] ? R_LANE_EYE : R_LANE_STATUS;
             d.index = addr[7:3];
+          end else if (addr >= A_LANE_MOVE && addr < A_LANE_MOVE_END) begin
+            d.kind  = R_LANE_MOVE;
+            d.index = 5'(addr[7:2] - A_LANE_MOVE[7:2]);
           end
         end
       end
@@ -319,7 +331,7 @@ module hsd_csr
   data_t wrr_r;
   logic  sw_retrain_r;
 
-  localparam data_t CTRL_MASK = 32'h0000_00F1;
+  localparam data_t CTRL_MASK = 32'h0000_01F1;
   localparam data_t CRC_BURST_MASK = 32'h0000_FF0F;
   localparam data_t TIMERS_MASK = 32'h03FF_0FFF;
   localparam data_t SB_CFG_MASK = 32'h000F_FFFF;
@@ -328,7 +340,7 @@ module hsd_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctrl_r       <= 32'h0000_0031;
+      ctrl_r       <= 32'h0000_0131;
       crc_burst_r  <= 32'h0000_4004;
       timers_r     <= 32'h0100_0200;
       sb_cfg_r     <= 32'h0008_1000;
@@ -366,6 +378,7 @@ module hsd_csr
     o_cfg.sb_timeout       = sb_cfg_r[15:0];
     o_cfg.sb_retry_limit   = sb_cfg_r[19:16];
     o_cfg.eye_min_width    = eye_cfg_r[CODE_W-1:0];
+    o_cfg.sel_enable       = ctrl_r[8];
     for (int p = 0; p < NUM_PROTOCOLS; p++) o_cfg.wrr_weight[p] = wrr_r[4*p+:4];
   end
 
@@ -373,62 +386,56 @@ module hsd_csr
   // Events, counters and interrupts
   // ==========================================================================
 
-  csr_evt_t                                    evt_r;
-  logic     [NUM_COUNTERS-1:0]                 cnt_evt;
-  logic     [NUM_COUNTERS-1:0][APB_DATA_W-1:0] cnt_r;
-  logic     [     NUM_IRQ-1:0]                 irq_set;
-  logic     [     NUM_IRQ-1:0]                 irq_status_r;
-  logic     [     NUM_IRQ-1:0]                 irq_enable_r;
+  logic      [ NUM_COUNTERS-1:0]                 count_clear;
+  phy_mask_t                                     move_clear;
+  logic      [ NUM_COUNTERS-1:0][APB_DATA_W-1:0] count;
+  logic      [NUM_PHY_LANES-1:0][APB_DATA_W-1:0] move_count;
+  logic      [      NUM_IRQ-1:0]                 irq_set;
+  logic      [      NUM_IRQ-1:0]                 irq_status_r;
+  logic      [      NUM_IRQ-1:0]                 irq_enable_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) evt_r <= '0;
-    else evt_r <= i_evt;
-  end
+  // Events that only count are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  csr_evt_t                                      evt_sampled;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cnt_evt = {
-    evt_r.stream_discard,
-    evt_r.msg_discard,
-    evt_r.axi_discard,
-    evt_r.sb_give_up,
-    evt_r.sb_retry,
-    evt_r.sb_crc_err,
-    evt_r.link_down,
-    evt_r.train_fail,
-    evt_r.retrain,
-    evt_r.replay_timeout,
-    evt_r.replay,
-    evt_r.nak_rcvd,
-    evt_r.nak_sent,
-    evt_r.marker_miss,
-    evt_r.proto_err,
-    evt_r.crc_err
-  };
-
-  assign irq_set = {
-    evt_r.lane_fail,
-    evt_r.replay,
-    evt_r.sb_give_up,
-    evt_r.crc_err,
-    evt_r.train_fail,
-    evt_r.retrain,
-    evt_r.link_down,
-    evt_r.link_up
-  };
-
-  // A read clears its counter, and an event in the same cycle counts after
-  // the clear so it is never lost.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cnt_r <= '0;
-    end else begin
-      for (int i = 0; i < NUM_COUNTERS; i++) begin
-        logic read_clear;
-        read_clear = e_read && (d_kind_r == R_COUNTER) && (int'(d_index_r) == i);
-        if (read_clear) cnt_r[i] <= APB_DATA_W'(cnt_evt[i]);
-        else if (cnt_evt[i] && (cnt_r[i] != '1)) cnt_r[i] <= cnt_r[i] + 1'b1;
-      end
+  // A read clears its counter at the end of the execute cycle
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      count_clear[i] = e_read && (d_kind_r == R_COUNTER) && (int'(d_index_r) == i);
+    end
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      move_clear[l] = e_read && (d_kind_r == R_LANE_MOVE) && (int'(d_index_r) == l);
     end
   end
+
+  hsd_csr_counters #(
+      .NUM_COUNTERS(NUM_COUNTERS)
+  ) u_counters (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_evt          (i_evt),
+      .i_unacked_valid(i_unacked_valid),
+      .i_unacked_count(i_unacked_count),
+      .i_move_done    (i_move_done),
+      .i_move_fail    (i_move_fail),
+      .i_count_clear  (count_clear),
+      .i_move_clear   (move_clear),
+      .o_evt          (evt_sampled),
+      .o_count        (count),
+      .o_move         (move_count)
+  );
+
+  assign irq_set = {
+    evt_sampled.lane_fail,
+    evt_sampled.replay,
+    evt_sampled.sb_give_up,
+    evt_sampled.crc_err,
+    evt_sampled.train_fail,
+    evt_sampled.retrain,
+    evt_sampled.link_down,
+    evt_sampled.link_up
+  };
 
   // Write one to clear; a new event wins over the clear
   always_ff @(posedge i_clk) begin
@@ -461,6 +468,8 @@ module hsd_csr
   data_t       lane_status;
   data_t       lane_eye;
   data_t       cred_word;
+  data_t       count_word;
+  data_t       move_word;
 
   assign lane = d_index_r;
 
@@ -485,6 +494,17 @@ module hsd_csr
   end
 
   always_comb begin
+    count_word = '0;
+    move_word  = '0;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (d_index_r == 5'(i)) count_word = count[i];
+    end
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      if (lane == 5'(l)) move_word = move_count[l];
+    end
+  end
+
+  always_comb begin
     cred_word = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (d_index_r[2:0] == 3'(c)) cred_word = APB_DATA_W'(i_cred_avail[c]);
@@ -502,7 +522,10 @@ module hsd_csr
       R_SB_CFG: rdata = sb_cfg_r;
       R_EYE_CFG: rdata = eye_cfg_r;
       R_WRR: rdata = wrr_r;
-      R_LINK: rdata = {21'd0, i_retrain_cause, 1'b0, i_rx_half, i_tx_half, i_link_up, i_state};
+      R_LINK: begin
+        rdata = {20'd0, i_retrain_cause, 1'b0, i_rx_half, i_tx_half, i_link_up, i_state};
+        rdata[LINK_SEL_MODE_BIT] = i_sel_mode;
+      end
       R_IRQ_STATUS: rdata = APB_DATA_W'(irq_status_r);
       R_IRQ_ENABLE: rdata = APB_DATA_W'(irq_enable_r);
       R_TX_MAP: begin
@@ -512,9 +535,10 @@ module hsd_csr
         for (int k = 0; k < 4; k++) rdata[8*k+:8] = 8'(i_rx_map[4*d_index_r[1:0]+k]);
       end
       R_CRED: rdata = cred_word;
-      R_COUNTER: rdata = cnt_r[d_index_r[3:0]];
+      R_COUNTER: rdata = count_word;
       R_LANE_STATUS: rdata = lane_status;
       R_LANE_EYE: rdata = lane_eye;
+      R_LANE_MOVE: rdata = move_word;
       default: rdata = '0;
     endcase
   end
@@ -630,7 +654,7 @@ module hsd_csr
   // reset input is excused by the reset, which reaches this unit two edges
   // after the input
   a_apb_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (i_apb_psel && i_apb_penable && !o_apb_pready) ##3 1'b1 |->
       $past(
       i_apb_psel, 2
@@ -645,26 +669,26 @@ module hsd_csr
   )))
   else $error("hsd_csr: APB request changed before PREADY");
   a_one_local :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_take |-> !apb_valid_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) apb_take |-> !apb_valid_r)
   else $error("hsd_csr: second local access taken");
   a_pready_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pready_r |-> port_en_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) pready_r |-> port_en_r)
   else $error("hsd_csr: PREADY raised before the port was enabled");
   a_rem_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rind_valid |-> !rem_pend_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rind_valid |-> !rem_pend_r)
   else $error("hsd_csr: partner request while one is waiting");
   a_rreq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_rreq_valid && !i_rreq_ready && !win_refused |=> o_rreq_valid && $stable(
       o_rreq_payload
   ))
   else $error("hsd_csr: remote request changed before ready");
   a_rsp_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_rind_valid |-> ##[2:3] o_rind_rsp_valid)
   else $error("hsd_csr: partner request not answered within three cycles");
   a_no_stray_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rrsp_valid |-> win_wait_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rrsp_valid |-> win_wait_r)
   else $error("hsd_csr: remote response without a request");
 `endif
 

@@ -32,6 +32,7 @@
 #define HSD_CRED_AVAIL(cls)        (0x0060u + 4u * (cls))
 #define HSD_LANE_STATUS(lane)      (0x0100u + 8u * (lane))
 #define HSD_LANE_EYE(lane)         (0x0104u + 8u * (lane))
+#define HSD_LANE_MOVE(lane)        (0x0190u + 4u * (lane))
 
 /* Counters, cleared by a read */
 #define HSD_CNT_CRC_ERR            0x0080u
@@ -50,6 +51,15 @@
 #define HSD_CNT_AXI_DISCARD        0x00B4u
 #define HSD_CNT_MSG_DISCARD        0x00B8u
 #define HSD_CNT_STREAM_DISCARD     0x00BCu
+#define HSD_CNT_SEL_NAK_SENT       0x00C0u
+#define HSD_CNT_SEL_NAK_RCVD       0x00C4u
+#define HSD_CNT_RETRANSMIT         0x00C8u
+#define HSD_CNT_FALLBACK           0x00CCu
+#define HSD_CNT_UNACK_FLITS        0x00D0u
+#define HSD_CNT_MSG_TX_DISCARD(c)  (0x00D4u + 4u * (c))
+#define HSD_CNT_MSG_RX_DISCARD(c)  (0x00E4u + 4u * (c))
+#define HSD_CNT_STREAM_TX_DISCARD  0x00F4u
+#define HSD_CNT_STREAM_RX_DISCARD  0x00F8u
 
 /* ----------------------------------------------------------------------------
  * Identification
@@ -67,6 +77,7 @@
 #define HSD_CTRL_SW_RETRAIN        0x00000002u
 #define HSD_CTRL_RETRAIN_LIMIT_SH  4
 #define HSD_CTRL_RETRAIN_LIMIT_MSK 0x000000F0u
+#define HSD_CTRL_SEL_ENABLE        0x00000100u
 
 #define HSD_CRC_BURST_COUNT_SH     0
 #define HSD_CRC_BURST_COUNT_MSK    0x0000000Fu
@@ -99,7 +110,8 @@
 #define HSD_LINK_UP                0x00000010u
 #define HSD_LINK_TX_HALF           0x00000020u
 #define HSD_LINK_RX_HALF           0x00000040u
-#define HSD_LINK_RETRAIN_CAUSE(v)  (((v) >> 8) & 0x7u)
+#define HSD_LINK_RETRAIN_CAUSE(v)  (((v) >> 8) & 0xFu)
+#define HSD_LINK_SEL_MODE          0x00001000u
 
 #define HSD_CAUSE_NONE             0u
 #define HSD_CAUSE_CRC_BURST        1u
@@ -109,6 +121,7 @@
 #define HSD_CAUSE_NO_FRAMING       5u
 #define HSD_CAUSE_SOFTWARE         6u
 #define HSD_CAUSE_PARTNER          7u
+#define HSD_CAUSE_MOVE_FAIL        8u
 
 #define HSD_STATE_RESET            0u
 #define HSD_STATE_SB_HELLO         1u
@@ -139,6 +152,10 @@
 #define HSD_EYE_LO(v)              ((v) & 0x7Fu)
 #define HSD_EYE_HI(v)              (((v) >> 8) & 0x7Fu)
 #define HSD_EYE_WIDTH(v)           (((v) >> 16) & 0x7Fu)
+
+/* Eye-copy moves, both fields cleared by a read */
+#define HSD_LANE_MOVES(v)          ((v) & 0xFFFFu)
+#define HSD_LANE_MOVE_FAIL(v)      (((v) >> 16) & 0xFFFFu)
 
 /* ----------------------------------------------------------------------------
  * Interrupts

@@ -54,9 +54,9 @@ to clear). Reset values are given for the whole register.
 Offset   Name                 Access  Reset        Content
 =======  ===================  ======  ===========  ==========================
 0x0000   ID                   RO      0x48534432   Identification, "HSD2"
-0x0004   VERSION              RO      0x00010000   Major version in bits
+0x0004   VERSION              RO      0x00010001   Major version in bits
                                                    31:16, minor in 15:0
-0x0008   CTRL                 RW      0x00000031   Training control
+0x0008   CTRL                 RW      0x00000131   Training and replay control
 0x000C   CRC_BURST            RW      0x00004004   Retrain trigger on CRC
                                                    errors
 0x0010   TIMERS               RW      0x01000200   Replay and NAK timeouts
@@ -73,17 +73,20 @@ Offset   Name                 Access  Reset        Content
                                                    lanes per register
 0x0060   CRED_AVAIL0 to       RO      see fields   Transmit credits available
          CRED_AVAIL6                               per class
-0x0080   Counters (16)        RC      0x00000000   Event counters, see
-                                                   `Counters`_
+0x0080   Counters (31)        RC      0x00000000   Event counters at 0x0080
+                                                   to 0x00F8, see `Counters`_
 0x0100   LANE_STATUS0 to      RO      see fields   Per-lane status, lane l at
          LANE_STATUS17                             0x0100 + 8 x l
 0x0104   LANE_EYE0 to         RO      see fields   Per-lane eye, lane l at
          LANE_EYE17                                0x0104 + 8 x l
+0x0190   LANE_MOVE0 to        RC      0x00000000   Eye-copy moves per lane,
+         LANE_MOVE17                               lane l at 0x0190 + 4 x l,
+                                                   see `Eye-Copy Moves`_
 =======  ===================  ======  ===========  ==========================
 
 Register arrays are placed at consecutive words: TX_MAPn at 0x0030 + 4 x n,
-RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. Every address
-from 0x0190 up to 0x7FFC is unmapped.
+RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. The address
+0x00FC and every address from 0x01D8 up to 0x7FFC are unmapped.
 
 Control Fields
 --------------
@@ -100,6 +103,9 @@ CTRL          1        SW_RETRAIN        0        Writing 1 requests one
                                                   retrain. Reads as 0.
 CTRL          7:4      RETRAIN_LIMIT     3        Failed retrains in a row
                                                   before a link-down
+CTRL          8        SEL_ENABLE        1        This side offers selective
+                                                  replay in parameter
+                                                  exchange
 CRC_BURST     3:0      COUNT             4        CRC errors that trigger a
                                                   retrain
 CRC_BURST     15:8     WINDOW            64       Received flits in which
@@ -139,8 +145,12 @@ LINK_STATUS    4        LINK_UP         Link up (from the first active state
                                         to a link-down)
 LINK_STATUS    5        TX_HALF         Transmit direction at half width
 LINK_STATUS    6        RX_HALF         Receive direction at half width
-LINK_STATUS    10:8     RETRAIN_CAUSE   Cause of the last entry to the retrain
+LINK_STATUS    11:8     RETRAIN_CAUSE   Cause of the last entry to the retrain
                                         state, 0 until the first (see below)
+LINK_STATUS    12       SEL_MODE        Selective replay in effect. Set at a
+                                        parameter exchange in which both sides
+                                        offer it, and 0 at reset and after a
+                                        link-down.
 TX_MAPn        8k+4:8k  LANE            Physical lane of logical lane 4n+k,
                                         k = 0 to 3
 RX_MAPn        8k+4:8k  LANE            As TX_MAPn for the receive direction
@@ -161,6 +171,9 @@ LANE_EYEl      22:16    WIDTH           EYE_HI - EYE_LO + 1, or 0 when EYE_HI
 
 RETRAIN_CAUSE holds the trigger of the last retrain, as listed below. When
 several triggers meet in one cycle, the one listed first is recorded.
+MOVE_FAIL takes the rank of EYE_EDGE. Both come from the retrain request of
+the DLL control, and MOVE_FAIL is recorded when that request is raised
+because an eye-copy move could not be made.
 
 =====  ===================  ==================================================
 Value  Name                 Trigger
@@ -176,46 +189,120 @@ Value  Name                 Trigger
                             active state
 6      SOFTWARE             A write of 1 to CTRL.SW_RETRAIN
 7      PARTNER              The partner's retrain request
+8      MOVE_FAIL            An eye-copy move of a lane could not be made
 =====  ===================  ==================================================
 
 Counters
 --------
 
-Each counter is 32 bits wide, counts one per event cycle, saturates at
-0xFFFFFFFF and is cleared by a read. The counters are listed below. The
-discard counters count items (AXI transactions, messages and stream beats)
-rather than link-down events, as given for each protocol.
+Each counter is 32 bits wide, saturates at 0xFFFFFFFF and is cleared by a
+read. It adds the number of its events in each cycle. This is one for most
+counters, up to 8 for MSG_DISCARD, up to 2 for STREAM_DISCARD and up to 64
+for UNACK_FLITS. The counters are listed below. The discard counters count
+items (AXI transactions, messages and stream beats) rather than link-down
+events.
 
-=======  ================  ===================================================
-Offset   Name              Counts
-=======  ================  ===================================================
-0x0080   CRC_ERR           Received flits with a CRC error
-0x0084   PROTO_ERR         CRC-good flits with a reserved bit or invalid tag
-0x0088   MARKER_MISS       Expected markers that did not match
-0x008C   NAK_SENT          Flits sent with the NAK bit
-0x0090   NAK_RCVD          NAKs received
-0x0094   REPLAY            Replays started
-0x0098   REPLAY_TIMEOUT    Replays started by the replay timer
-0x009C   RETRAIN           Entries to the retrain state
-0x00A0   TRAIN_FAIL        Training failures: a state timeout, a failed
-                           lane map or parameter check, or a sideband
-                           failure before the link is up
-0x00A4   LINK_DOWN         Link-down events
-0x00A8   SB_CRC_ERR        Sideband frames dropped for CRC or length
-0x00AC   SB_RETRY          Sideband requests resent
-0x00B0   SB_GIVE_UP        Sideband requests given up
-0x00B4   AXI_DISCARD       AXI transactions discarded by a link-down
-0x00B8   MSG_DISCARD       Messages discarded by a link-down or sent
-                           without a credit
-0x00BC   STREAM_DISCARD    Stream beats discarded by a link-down or dropped
-                           from a cut frame
-=======  ================  ===================================================
+=======  ==================  =================================================
+Offset   Name                Counts
+=======  ==================  =================================================
+0x0080   CRC_ERR             Received flits with a CRC error
+0x0084   PROTO_ERR           CRC-good flits with a reserved bit or invalid
+                             tag
+0x0088   MARKER_MISS         Expected markers that did not match
+0x008C   NAK_SENT            Flits sent with the NAK bit, selective or not
+0x0090   NAK_RCVD            NAKs received
+0x0094   REPLAY              Replays started
+0x0098   REPLAY_TIMEOUT      Replays started by the replay timer
+0x009C   RETRAIN             Entries to the retrain state
+0x00A0   TRAIN_FAIL          Training failures: a state timeout, a failed
+                             lane map or parameter check, or a sideband
+                             failure before the link is up
+0x00A4   LINK_DOWN           Link-down events
+0x00A8   SB_CRC_ERR          Sideband frames dropped for CRC or length
+0x00AC   SB_RETRY            Sideband requests resent
+0x00B0   SB_GIVE_UP          Sideband requests given up
+0x00B4   AXI_DISCARD         AXI transactions discarded by a link-down
+0x00B8   MSG_DISCARD         Every message counted by MSG_TX_DISCARD0 to 3
+                             and MSG_RX_DISCARD0 to 3
+0x00BC   STREAM_DISCARD      Every stream beat counted by STREAM_TX_DISCARD
+                             and STREAM_RX_DISCARD
+0x00C0   SEL_NAK_SENT        Flits sent with both the NAK and the SEL bit
+0x00C4   SEL_NAK_RCVD        CRC-good flits received with both the NAK and
+                             the SEL bit
+0x00C8   RETRANSMIT          Selective retransmissions started
+0x00CC   FALLBACK            Fallbacks to go-back-N because a received
+                             flit did not fit the reorder window
+0x00D0   UNACK_FLITS         Data flits sent and not acknowledged at a
+                             link-down, added at each link-down
+0x00D4   MSG_TX_DISCARD0     Messages of class 0 discarded by the sender
+0x00D8   MSG_TX_DISCARD1     As MSG_TX_DISCARD0 for class 1
+0x00DC   MSG_TX_DISCARD2     As MSG_TX_DISCARD0 for class 2
+0x00E0   MSG_TX_DISCARD3     As MSG_TX_DISCARD0 for class 3
+0x00E4   MSG_RX_DISCARD0     Messages of class 0 discarded by the receiver
+0x00E8   MSG_RX_DISCARD1     As MSG_RX_DISCARD0 for class 1
+0x00EC   MSG_RX_DISCARD2     As MSG_RX_DISCARD0 for class 2
+0x00F0   MSG_RX_DISCARD3     As MSG_RX_DISCARD0 for class 3
+0x00F4   STREAM_TX_DISCARD   Stream beats discarded by the sender
+0x00F8   STREAM_RX_DISCARD   Stream beats discarded by the receiver
+=======  ==================  =================================================
 
-An event pulse is registered on entry, so it reaches its counter and its
+The items that the per-class discard counters and UNACK_FLITS count at a
+link-down, and the bound that relates them to the items lost, are given in
+`Loss Accounting`_.
+
+MSG_DISCARD and STREAM_DISCARD are read and cleared apart from their parts.
+Between reads, and below saturation, each advances by the sum of the advances
+of its parts.
+
+The inputs of ``hsd_csr`` that carry events and replay status are listed
+below. Every event input is a pulse per event and may be high in
+consecutive cycles.
+
+=====================  =====  ===============================================
+Port                   Width  Meaning
+=====================  =====  ===============================================
+``i_evt``              30     One bit per counted event and interrupt source.
+                              The message discard fields have one bit per
+                              class and direction, and every discard bit
+                              pulses once per item.
+``i_unacked_valid``    1      A link clear happened, ``i_unacked_count`` is
+                              valid
+``i_unacked_count``    7      Data flits sent and not acknowledged at the
+                              link clear, 0 to 64
+``i_move_done``        18     An eye-copy move of the lane completed
+``i_move_fail``        18     An eye-copy move of the lane ended without
+                              changing copy
+``i_sel_mode``         1      Selective replay in effect, shown in
+                              LINK_STATUS.SEL_MODE
+=====================  =====  ===============================================
+
+An event pulse, like the ``i_unacked_valid`` pulse that carries the count of
+UNACK_FLITS, is registered on entry, so it reaches its counter and its
 interrupt status bit at the end of the cycle after the pulse. A read clears
-its counter at the end of the second cycle of its access phase. An event that
-reaches the counter in that same cycle is not lost, and the counter holds 1
-afterwards.
+its counter at the end of the second cycle of its access phase. Events that
+reach the counter in that same cycle are not lost, and the counter holds
+their number afterwards.
+
+Eye-Copy Moves
+--------------
+
+LANE_MOVEl counts the eye-copy moves of physical lane l in the two fields
+listed below. Each field saturates at 0xFFFF on its own.
+
+=======  ===========  =======  ==============================================
+Bits     Field        Reset    Counts
+=======  ===========  =======  ==============================================
+15:0     MOVES        0        Moves that completed, with the data sampler
+                               on the other eye copy (``i_move_done``)
+31:16    MOVE_FAIL    0        Moves that ended without changing copy
+                               (``i_move_fail``)
+=======  ===========  =======  ==============================================
+
+A read returns both fields and clears both, with the timing of the
+counters. A pulse of ``i_move_done`` or ``i_move_fail`` reaches its field at
+the end of the cycle after the pulse, and a pulse that reaches a field in
+the cycle of the clearing read leaves that field at 1. The fields of
+different lanes, and the two fields of one lane, count independently.
 
 Interrupts
 ----------

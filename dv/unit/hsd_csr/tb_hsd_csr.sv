@@ -5,7 +5,7 @@
 module tb_hsd_csr;
   import hsd_pkg::*;
 
-  localparam longint unsigned WATCHDOG = 200_000;
+  localparam longint unsigned WATCHDOG = 1_000_000;
 
   // Wait states of a local access, and cycles from its setup phase to the
   // cycle in which it reaches the register file
@@ -57,6 +57,11 @@ module tb_hsd_csr;
   sb_payload_t           rind_payload;
   logic                  rind_rsp_valid;
   sb_payload_t           rind_rsp_payload;
+  logic                  sel_mode;
+  logic                  unacked_valid;
+  logic           [ 6:0] unacked_count;
+  phy_mask_t             move_done;
+  phy_mask_t             move_fail;
 
   always #5 clk = !clk;
 
@@ -101,7 +106,12 @@ module tb_hsd_csr;
       .i_rind_valid      (rind_valid),
       .i_rind_payload    (rind_payload),
       .o_rind_rsp_valid  (rind_rsp_valid),
-      .o_rind_rsp_payload(rind_rsp_payload)
+      .o_rind_rsp_payload(rind_rsp_payload),
+      .i_sel_mode        (sel_mode),
+      .i_unacked_valid   (unacked_valid),
+      .i_unacked_count   (unacked_count),
+      .i_move_done       (move_done),
+      .i_move_fail       (move_fail)
   );
 
   // ==========================================================================
@@ -131,7 +141,26 @@ module tb_hsd_csr;
   localparam logic [15:0] A_EYE_CFG = 16'h0018;
   localparam logic [15:0] A_COUNTER = 16'h0080;
   localparam logic [15:0] A_LANE = 16'h0100;
-  localparam int unsigned NUM_COUNTERS = 16;
+  localparam logic [15:0] A_LANE_MOVE = 16'h0190;
+  localparam logic [15:0] A_LINK_STATUS = 16'h0020;
+  localparam int unsigned NUM_COUNTERS = 31;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] CTRL_RESET = 32'h0000_0131;
+  localparam int unsigned MOVE_MAX = 16'hFFFF;
+
+  // Counter indices used by directed tests
+  localparam int unsigned C_NAK_SENT = 3;
+  localparam int unsigned C_MSG_DISCARD = 14;
+  localparam int unsigned C_STREAM_DISCARD = 15;
+  localparam int unsigned C_SEL_NAK_SENT = 16;
+  localparam int unsigned C_SEL_NAK_RCVD = 17;
+  localparam int unsigned C_RETRANSMIT = 18;
+  localparam int unsigned C_FALLBACK = 19;
+  localparam int unsigned C_UNACK_FLITS = 20;
+  localparam int unsigned C_MSG_TX_DISCARD = 21;
+  localparam int unsigned C_MSG_RX_DISCARD = 25;
+  localparam int unsigned C_STREAM_TX_DISCARD = 29;
+  localparam int unsigned C_STREAM_RX_DISCARD = 30;
   localparam int unsigned NUM_IRQ = 8;
   localparam logic [31:0] IRQ_ALL = 32'h0000_00FF;
 
@@ -151,7 +180,22 @@ module tb_hsd_csr;
       "SB_GIVE_UP",
       "AXI_DISCARD",
       "MSG_DISCARD",
-      "STREAM_DISCARD"
+      "STREAM_DISCARD",
+      "SEL_NAK_SENT",
+      "SEL_NAK_RCVD",
+      "RETRANSMIT",
+      "FALLBACK",
+      "UNACK_FLITS",
+      "MSG_TX_DISCARD0",
+      "MSG_TX_DISCARD1",
+      "MSG_TX_DISCARD2",
+      "MSG_TX_DISCARD3",
+      "MSG_RX_DISCARD0",
+      "MSG_RX_DISCARD1",
+      "MSG_RX_DISCARD2",
+      "MSG_RX_DISCARD3",
+      "STREAM_TX_DISCARD",
+      "STREAM_RX_DISCARD"
   };
 
   function automatic void add_reg(string name, logic [15:0] addr, access_e access,
@@ -167,8 +211,8 @@ module tb_hsd_csr;
 
   function automatic void build_map();
     add_reg("ID", 16'h0000, K_RO, 32'h4853_4432, 32'h0);
-    add_reg("VERSION", 16'h0004, K_RO, 32'h0001_0000, 32'h0);
-    add_reg("CTRL", 16'h0008, K_RW, 32'h0000_0031, 32'h0000_00F1);
+    add_reg("VERSION", 16'h0004, K_RO, VERSION_VALUE, 32'h0);
+    add_reg("CTRL", 16'h0008, K_RW, CTRL_RESET, 32'h0000_01F1);
     add_reg("CRC_BURST", 16'h000C, K_RW, 32'h0000_4004, 32'h0000_FF0F);
     add_reg("TIMERS", 16'h0010, K_RW, 32'h0100_0200, 32'h03FF_0FFF);
     add_reg("SB_CFG", 16'h0014, K_RW, 32'h0008_1000, 32'h000F_FFFF);
@@ -189,6 +233,8 @@ module tb_hsd_csr;
       add_reg($sformatf("LANE_STATUS%0d", l), A_LANE + 16'(8 * l), K_RO, 32'h0, 32'h0);
       add_reg($sformatf("LANE_EYE%0d", l), A_LANE + 16'(8 * l + 4), K_RO, 32'h0, 32'h0);
     end
+    for (int l = 0; l < NUM_PHY_LANES; l++)
+    add_reg($sformatf("LANE_MOVE%0d", l), A_LANE_MOVE + 16'(4 * l), K_RC, 32'h0, 32'h0);
   endfunction
 
   function automatic int find_reg(logic [15:0] addr);
@@ -200,8 +246,10 @@ module tb_hsd_csr;
   // Model state
   // ==========================================================================
 
-  logic            [       31:0] rw_value          [logic          [15:0]];
-  longint unsigned               cnt_model         [NUM_COUNTERS];
+  logic            [       31:0] rw_value          [logic           [15:0]];
+  longint unsigned               cnt_model         [ NUM_COUNTERS];
+  longint unsigned               move_model        [NUM_PHY_LANES];
+  longint unsigned               fail_model        [NUM_PHY_LANES];
   logic            [NUM_IRQ-1:0] irq_model;
   int unsigned                   errors = 0;
   int unsigned                   checks = 0;
@@ -213,9 +261,15 @@ module tb_hsd_csr;
     $error("cycle %0d: %s", cycle, text);
   endfunction
 
+  function automatic void clear_count_model();
+    foreach (cnt_model[i]) cnt_model[i] = 0;
+    foreach (move_model[l]) move_model[l] = 0;
+    foreach (fail_model[l]) fail_model[l] = 0;
+  endfunction
+
   function automatic void model_reset();
     foreach (regs[i]) if (regs[i].access == K_RW) rw_value[regs[i].addr] = regs[i].reset;
-    foreach (cnt_model[i]) cnt_model[i] = 0;
+    clear_count_model();
     irq_model = '0;
   endfunction
 
@@ -230,8 +284,14 @@ module tb_hsd_csr;
     logic [31:0] v;
     int unsigned i;
     v = '0;
-    if (addr == 16'h0020)
-      v = {21'd0, 3'(retrain_cause), 1'b0, rx_half, tx_half, link_up, 4'(state)};
+    if (addr == A_LINK_STATUS) begin
+      v[3:0]  = 4'(state);
+      v[4]    = link_up;
+      v[5]    = tx_half;
+      v[6]    = rx_half;
+      v[11:8] = 4'(retrain_cause);
+      v[12]   = sel_mode;
+    end
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
       for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(tx_map[4*i+k]);
@@ -261,7 +321,8 @@ module tb_hsd_csr;
 
   function automatic void randomize_status();
     state         = ltsm_state_e'($urandom % 9);
-    retrain_cause = retrain_cause_e'($urandom);
+    retrain_cause = retrain_cause_e'($urandom % 9);
+    sel_mode      = $urandom;
     link_up       = $urandom;
     tx_half       = $urandom;
     rx_half       = $urandom;
@@ -345,9 +406,17 @@ module tb_hsd_csr;
       K_RC: begin
         int unsigned i;
         logic [31:0] v;
-        i = (r.addr - A_COUNTER) / 4;
-        v = (cnt_model[i] > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(cnt_model[i]);
-        cnt_model[i] = 0;
+        if (r.addr >= A_LANE_MOVE) begin
+          i = (r.addr - A_LANE_MOVE) / 4;
+          v[15:0] = (move_model[i] > MOVE_MAX) ? 16'(MOVE_MAX) : 16'(move_model[i]);
+          v[31:16] = (fail_model[i] > MOVE_MAX) ? 16'(MOVE_MAX) : 16'(fail_model[i]);
+          move_model[i] = 0;
+          fail_model[i] = 0;
+        end else begin
+          i = (r.addr - A_COUNTER) / 4;
+          v = (cnt_model[i] > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(cnt_model[i]);
+          cnt_model[i] = 0;
+        end
         return v;
       end
       default: return (r.addr < 16'h0020) ? r.reset : status_value(r.addr);
@@ -381,6 +450,7 @@ module tb_hsd_csr;
       if (cfg.wrr_weight[p] !== rw_value[16'h001C][4*p+:4])
         fail($sformatf("o_cfg.wrr_weight[%0d] differs", p));
     end
+    if (cfg.sel_enable !== rw_value[A_CTRL][8]) fail("o_cfg.sel_enable differs from CTRL");
     if (cfg.sw_retrain !== 1'b0) fail("o_cfg.sw_retrain high outside a write");
   endtask
 
@@ -388,30 +458,52 @@ module tb_hsd_csr;
   // Events
   // ==========================================================================
 
-  bit          evt_random = 1'b0;
-  int unsigned evt_pct = 20;
-  int unsigned evt_pulses        [NUM_COUNTERS];
-  int unsigned evt_reads         [NUM_COUNTERS];
+  bit              evt_random = 1'b0;
+  int unsigned     evt_pct = 20;
+  longint unsigned evt_pulses        [ NUM_COUNTERS];
+  longint unsigned evt_reads         [ NUM_COUNTERS];
+  longint unsigned move_pulses       [NUM_PHY_LANES];
+  longint unsigned fail_pulses       [NUM_PHY_LANES];
+  longint unsigned move_reads        [NUM_PHY_LANES];
+  longint unsigned fail_reads        [NUM_PHY_LANES];
 
-  function automatic logic [NUM_COUNTERS-1:0] evt_counter_bits(csr_evt_t e);
-    return {
-      e.stream_discard,
-      e.msg_discard,
-      e.axi_discard,
-      e.sb_give_up,
-      e.sb_retry,
-      e.sb_crc_err,
-      e.link_down,
-      e.train_fail,
-      e.retrain,
-      e.replay_timeout,
-      e.replay,
-      e.nak_rcvd,
-      e.nak_sent,
-      e.marker_miss,
-      e.proto_err,
-      e.crc_err
-    };
+  typedef int unsigned count_vec_t[NUM_COUNTERS];
+
+  function automatic int unsigned ones(logic [3:0] bits);
+    return int'(bits[0]) + int'(bits[1]) + int'(bits[2]) + int'(bits[3]);
+  endfunction
+
+  // What each counter adds for one cycle of inputs
+  function automatic count_vec_t evt_increments(csr_evt_t e, logic valid, logic [6:0] unacked);
+    count_vec_t inc;
+    inc[0]  = e.crc_err;
+    inc[1]  = e.proto_err;
+    inc[2]  = e.marker_miss;
+    inc[3]  = e.nak_sent;
+    inc[4]  = e.nak_rcvd;
+    inc[5]  = e.replay;
+    inc[6]  = e.replay_timeout;
+    inc[7]  = e.retrain;
+    inc[8]  = e.train_fail;
+    inc[9]  = e.link_down;
+    inc[10] = e.sb_crc_err;
+    inc[11] = e.sb_retry;
+    inc[12] = e.sb_give_up;
+    inc[13] = e.axi_discard;
+    inc[14] = ones(e.msg_tx_discard) + ones(e.msg_rx_discard);
+    inc[15] = int'(e.stream_tx_discard) + int'(e.stream_rx_discard);
+    inc[16] = e.sel_nak_sent;
+    inc[17] = e.sel_nak_rcvd;
+    inc[18] = e.retransmit;
+    inc[19] = e.fallback;
+    inc[20] = valid ? int'(unacked) : 0;
+    for (int c = 0; c < 4; c++) begin
+      inc[21+c] = e.msg_tx_discard[c];
+      inc[25+c] = e.msg_rx_discard[c];
+    end
+    inc[29] = e.stream_tx_discard;
+    inc[30] = e.stream_rx_discard;
+    return inc;
   endfunction
 
   function automatic logic [NUM_IRQ-1:0] evt_irq_bits(csr_evt_t e);
@@ -588,9 +680,11 @@ module tb_hsd_csr;
           16'h002C,
           16'h0050,
           16'h007C,
-          16'h00C0,
           16'h00FC,
-          16'h0190,
+          16'h00FE,
+          16'h01D8,
+          16'h01DC,
+          16'h0192,
           16'h0200,
           16'h7FFC,
           16'h0001,
@@ -634,42 +728,105 @@ module tb_hsd_csr;
     end
   endtask
 
+  function automatic logic [15:0] counter_addr(int unsigned i);
+    return A_COUNTER + 16'(4 * i);
+  endfunction
+
+  function automatic logic [15:0] move_addr(int unsigned l);
+    return A_LANE_MOVE + 16'(4 * l);
+  endfunction
+
+  // Sets a counter near the top by a force from the testbench, because a
+  // real run to that value takes at least 2^26 cycles.
+  logic [NUM_COUNTERS-1:0][31:0] preset_image;
+
+  task automatic preset_counter(int unsigned i, logic [31:0] value);
+    @(posedge clk);
+    #1;
+    preset_image    = u_dut.u_counters.cnt_r;
+    preset_image[i] = value;
+    force u_dut.u_counters.cnt_r = preset_image;
+    @(posedge clk);
+    #1;
+    release u_dut.u_counters.cnt_r;
+    cnt_model[i] = value;
+  endtask
+
+  task automatic check_all_rc();
+    foreach (regs[i]) if (regs[i].access == K_RC) check_read(i);
+  endtask
+
+  task automatic idle_events(int unsigned cycles);
+    @(posedge clk);
+    #1;
+    evt           = '0;
+    unacked_valid = 1'b0;
+    unacked_count = '0;
+    move_done     = '0;
+    move_fail     = '0;
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
   task automatic test_counters();
     logic [31:0] got;
     bit err;
-    for (int i = 0; i < NUM_COUNTERS; i++) rd(A_COUNTER + 16'(4 * i), got, err);
-    evt_pulses = '{default: 0};
-    evt_reads  = '{default: 0};
-    evt_random = 1'b1;
-    repeat (300) begin
+    for (int i = 0; i < NUM_COUNTERS; i++) rd(counter_addr(i), got, err);
+    for (int l = 0; l < NUM_PHY_LANES; l++) rd(move_addr(l), got, err);
+    evt_pulses  = '{default: 0};
+    evt_reads   = '{default: 0};
+    move_pulses = '{default: 0};
+    fail_pulses = '{default: 0};
+    move_reads  = '{default: 0};
+    fail_reads  = '{default: 0};
+    evt_random  = 1'b1;
+    repeat (400) begin
       int unsigned i;
-      i = $urandom % NUM_COUNTERS;
-      rd(A_COUNTER + 16'(4 * i), got, err);
+      i = $urandom % (NUM_COUNTERS + NUM_PHY_LANES);
+      if (i < NUM_COUNTERS) begin
+        rd(counter_addr(i), got, err);
+        evt_reads[i] += got;
+      end else begin
+        rd(move_addr(i - NUM_COUNTERS), got, err);
+        move_reads[i-NUM_COUNTERS] += got[15:0];
+        fail_reads[i-NUM_COUNTERS] += got[31:16];
+      end
       if (err) fail("counter read gave PSLVERR");
-      evt_reads[i] += got;
       repeat ($urandom % 5) @(posedge clk);
     end
     evt_random = 1'b0;
-    evt        = '0;
-    repeat (4) @(posedge clk);
+    idle_events(4);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      rd(A_COUNTER + 16'(4 * i), got, err);
+      rd(counter_addr(i), got, err);
       evt_reads[i] += got;
       checks++;
       if (evt_reads[i] != evt_pulses[i])
         fail($sformatf(
              "%s read %0d in all, %0d events", counter_names[i], evt_reads[i], evt_pulses[i]));
-      rd(A_COUNTER + 16'(4 * i), got, err);
+      rd(counter_addr(i), got, err);
       if (got != 0) fail($sformatf("%s not cleared by its read", counter_names[i]));
     end
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      rd(move_addr(l), got, err);
+      move_reads[l] += got[15:0];
+      fail_reads[l] += got[31:16];
+      checks++;
+      if (move_reads[l] != move_pulses[l] || fail_reads[l] != fail_pulses[l])
+        fail($sformatf(
+             "LANE_MOVE%0d read %0d moves and %0d failures, %0d and %0d events",
+             l,
+             move_reads[l],
+             fail_reads[l],
+             move_pulses[l],
+             fail_pulses[l]
+             ));
+      rd(move_addr(l), got, err);
+      if (got != 0) fail($sformatf("LANE_MOVE%0d not cleared by its read", l));
+    end
+    clear_count_model();
 
     // Saturation: preset near the top, then more events than room
-    @(posedge clk);
-    #1;
-    force u_dut.cnt_r[3] = 32'hFFFF_FFFD;
-    @(posedge clk);
-    #1;
-    release u_dut.cnt_r[3];
+    preset_counter(C_NAK_SENT, 32'hFFFF_FFFD);
     repeat (5) begin
       @(posedge clk);
       #1;
@@ -679,11 +836,438 @@ module tb_hsd_csr;
     #1;
     evt.nak_sent = 1'b0;
     repeat (3) @(posedge clk);
-    rd(A_COUNTER + 16'(12), got, err);
+    rd(counter_addr(C_NAK_SENT), got, err);
     checks++;
     if (got != 32'hFFFF_FFFF) fail($sformatf("NAK_SENT saturated at %h", got));
-    rd(A_COUNTER + 16'(12), got, err);
+    rd(counter_addr(C_NAK_SENT), got, err);
     if (got != 0) fail("saturated counter not cleared by its read");
+    clear_count_model();
+  endtask
+
+  // Several discard pulses in one cycle add up in the totals
+  task automatic test_discards();
+    logic [3:0] tx_sets[$] = '{4'hF, 4'h0, 4'h5, 4'hF, 4'h8, 4'h3};
+    logic [3:0] rx_sets[$] = '{4'hF, 4'hA, 4'h0, 4'h1, 4'hF, 4'hC};
+    check_all_rc();
+    foreach (tx_sets[k]) begin
+      @(posedge clk);
+      #1;
+      evt                   = '0;
+      evt.msg_tx_discard    = tx_sets[k];
+      evt.msg_rx_discard    = rx_sets[k];
+      evt.stream_tx_discard = k[0];
+      evt.stream_rx_discard = (k % 3 != 1);
+    end
+    idle_events(3);
+    check_all_rc();
+
+    // Random bursts, then the totals against the sum of their parts
+    repeat (50) begin
+      @(posedge clk);
+      #1;
+      evt                   = '0;
+      evt.msg_tx_discard    = 4'($urandom);
+      evt.msg_rx_discard    = 4'($urandom);
+      evt.stream_tx_discard = $urandom;
+      evt.stream_rx_discard = $urandom;
+    end
+    idle_events(3);
+    begin
+      logic [31:0] got;
+      bit err;
+      longint unsigned msg_parts;
+      longint unsigned stream_parts;
+      longint unsigned msg_total;
+      longint unsigned stream_total;
+      msg_parts = 0;
+      for (int c = 0; c < 8; c++) begin
+        rd(counter_addr(C_MSG_TX_DISCARD + c), got, err);
+        msg_parts += got;
+      end
+      rd(counter_addr(C_STREAM_TX_DISCARD), got, err);
+      stream_parts = got;
+      rd(counter_addr(C_STREAM_RX_DISCARD), got, err);
+      stream_parts += got;
+      rd(counter_addr(C_MSG_DISCARD), got, err);
+      msg_total = got;
+      rd(counter_addr(C_STREAM_DISCARD), got, err);
+      stream_total = got;
+      checks++;
+      if (msg_total != msg_parts || msg_total != cnt_model[C_MSG_DISCARD])
+        fail($sformatf(
+             "MSG_DISCARD %0d, parts %0d, model %0d", msg_total, msg_parts, cnt_model[C_MSG_DISCARD]
+             ));
+      if (stream_total != stream_parts || stream_total != cnt_model[C_STREAM_DISCARD])
+        fail($sformatf("STREAM_DISCARD %0d, parts %0d", stream_total, stream_parts));
+      clear_count_model();
+    end
+  endtask
+
+  // UNACK_FLITS adds the count of every valid pulse and nothing else
+  task automatic test_unacked();
+    int unsigned counts[$] = '{64, 0, 1, 37, 64, 5};
+    check_all_rc();
+    foreach (counts[k]) begin
+      @(posedge clk);
+      #1;
+      unacked_valid = 1'b1;
+      unacked_count = 7'(counts[k]);
+      @(posedge clk);
+      #1;
+      unacked_valid = 1'b0;
+      unacked_count = 7'($urandom % 65);
+      repeat (k % 3) @(posedge clk);
+    end
+    idle_events(3);
+    checks++;
+    if (cnt_model[C_UNACK_FLITS] != 171) fail("testbench sum of UNACK_FLITS is wrong");
+    check_all_rc();
+
+    // Back-to-back pulses
+    @(posedge clk);
+    #1;
+    repeat (20) begin
+      unacked_valid = 1'b1;
+      unacked_count = 7'($urandom % 65);
+      @(posedge clk);
+      #1;
+    end
+    idle_events(3);
+    check_all_rc();
+  endtask
+
+  // Fields of every lane, and both fields of one lane, count on their own
+  task automatic test_lane_move();
+    check_all_rc();
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      @(posedge clk);
+      #1;
+      move_done    = '0;
+      move_fail    = '0;
+      move_done[l] = 1'b1;
+      @(posedge clk);
+      #1;
+      move_done    = '0;
+      move_fail[l] = 1'b1;
+      @(posedge clk);
+      #1;
+      move_fail = '0;
+      repeat (2) @(posedge clk);
+      #1;
+      for (int k = 0; k < NUM_PHY_LANES; k++) check_read(find_reg(move_addr(k)));
+    end
+    repeat (200) begin
+      @(posedge clk);
+      #1;
+      move_done = 18'($urandom);
+      move_fail = 18'($urandom & $urandom);
+    end
+    idle_events(3);
+    check_all_rc();
+  endtask
+
+  // A 16-bit field saturates through a real run of pulses
+  task automatic test_move_saturate();
+    check_all_rc();
+    @(posedge clk);
+    #1;
+    for (int n = 0; n < MOVE_MAX + 4; n++) begin
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        move_done[l] = (l % 3 == 0) || (l % 3 == 1 && n % 2 == 0);
+        move_fail[l] = (l % 2 == 0) || (l == 5 && n < 100);
+      end
+      @(posedge clk);
+      #1;
+    end
+    idle_events(3);
+    check_all_rc();
+    check_all_rc();
+    repeat (3) begin
+      move_done = '1;
+      move_fail = 18'h2AAAA;
+      @(posedge clk);
+      #1;
+    end
+    idle_events(3);
+    check_all_rc();
+  endtask
+
+  // 32-bit saturation with several events per cycle
+  task automatic test_saturate();
+    check_all_rc();
+    preset_counter(C_MSG_DISCARD, 32'hFFFF_FFF0);
+    preset_counter(C_STREAM_DISCARD, 32'hFFFF_FFFE);
+    preset_counter(C_UNACK_FLITS, 32'hFFFF_FFE0);
+    preset_counter(C_MSG_TX_DISCARD + 2, 32'hFFFF_FFFE);
+    preset_counter(C_FALLBACK, 32'hFFFF_FFFF);
+    @(posedge clk);
+    #1;
+    evt.msg_tx_discard    = 4'hF;
+    evt.msg_rx_discard    = 4'hF;
+    evt.stream_tx_discard = 1'b1;
+    evt.stream_rx_discard = 1'b1;
+    evt.fallback          = 1'b1;
+    unacked_valid         = 1'b1;
+    unacked_count         = 7'd31;
+    @(posedge clk);
+    #1;
+    evt.stream_rx_discard = 1'b0;
+    unacked_count         = 7'd1;
+    @(posedge clk);
+    #1;
+    evt.msg_tx_discard = 4'h4;
+    evt.msg_rx_discard = 4'h0;
+    unacked_count      = 7'd64;
+    idle_events(3);
+    checks++;
+    if (cnt_model[C_MSG_DISCARD] != 64'hFFFF_FFF0 + 17)
+      fail("testbench sum of MSG_DISCARD is wrong");
+    check_all_rc();
+
+    // Landing exactly on the top, and a read right after
+    preset_counter(C_UNACK_FLITS, 32'hFFFF_FFBF);
+    @(posedge clk);
+    #1;
+    unacked_valid = 1'b1;
+    unacked_count = 7'd64;
+    idle_events(3);
+    check_all_rc();
+  endtask
+
+  // Events that reach a counter one cycle before, in, and after the cycle
+  // of its clearing read
+  task automatic test_read_collide();
+    int unsigned targets[$] = '{C_MSG_DISCARD, C_UNACK_FLITS, C_SEL_NAK_RCVD, C_STREAM_DISCARD};
+    check_all_rc();
+    foreach (targets[t]) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        int unsigned i;
+        int unsigned pre;
+        int unsigned added;
+        count_vec_t inc;
+        logic [31:0] got;
+        logic [31:0] next;
+        bit err;
+        i = targets[t];
+        rd(counter_addr(i), got, err);
+        cnt_model[i] = 0;
+        pre = 0;
+        repeat (1 + t) begin
+          @(posedge clk);
+          #1;
+          evt.sel_nak_rcvd      = 1'b1;
+          evt.msg_rx_discard    = 4'h3;
+          evt.stream_tx_discard = 1'b1;
+          unacked_valid         = 1'b1;
+          unacked_count         = 7'd9;
+          inc                   = evt_increments(evt, unacked_valid, unacked_count);
+          pre += inc[i];
+        end
+        idle_events(3);
+        fork
+          rd(counter_addr(i), got, err);
+          begin
+            repeat (1 + LOCAL_ARRIVAL + offset) @(posedge clk);
+            #1;
+            evt.sel_nak_rcvd      = 1'b1;
+            evt.msg_tx_discard    = 4'hF;
+            evt.msg_rx_discard    = 4'h1;
+            evt.stream_tx_discard = 1'b1;
+            evt.stream_rx_discard = 1'b1;
+            unacked_valid         = 1'b1;
+            unacked_count         = 7'd50;
+            inc                   = evt_increments(evt, unacked_valid, unacked_count);
+            added                 = inc[i];
+            @(posedge clk);
+            #1;
+            evt           = '0;
+            unacked_valid = 1'b0;
+          end
+        join
+        idle_events(3);
+        rd(counter_addr(i), next, err);
+        checks++;
+        if (offset < 0) begin
+          if (got != pre + added || next != 0)
+            fail($sformatf(
+                 "%s with events before its clear: %0d then %0d, expected %0d then 0",
+                 counter_names[i],
+                 got,
+                 next,
+                 pre + added
+                 ));
+        end else begin
+          if (got != pre || next != added)
+            fail($sformatf(
+                 "%s with events %0d cycles into its clear: %0d then %0d, expected %0d then %0d",
+                 counter_names[i],
+                 offset,
+                 got,
+                 next,
+                 pre,
+                 added
+                 ));
+        end
+        cnt_model[i] = 0;
+      end
+    end
+    check_all_rc();
+
+    // Same for one lane of LANE_MOVE, with a move and a failure together
+    for (int offset = -1; offset <= 1; offset++) begin
+      logic [31:0] got;
+      logic [31:0] next;
+      bit err;
+      @(posedge clk);
+      #1;
+      move_done[11] = 1'b1;
+      @(posedge clk);
+      #1;
+      move_done[11] = 1'b0;
+      idle_events(3);
+      fork
+        rd(move_addr(11), got, err);
+        begin
+          repeat (1 + LOCAL_ARRIVAL + offset) @(posedge clk);
+          #1;
+          move_done[11] = 1'b1;
+          move_fail[11] = 1'b1;
+          @(posedge clk);
+          #1;
+          move_done = '0;
+          move_fail = '0;
+        end
+      join
+      idle_events(3);
+      rd(move_addr(11), next, err);
+      checks++;
+      if (offset < 0 && (got != 32'h0001_0002 || next != 0))
+        fail($sformatf("LANE_MOVE11 with events before its clear: %h then %h", got, next));
+      if (offset >= 0 && (got != 32'h0000_0001 || next != 32'h0001_0001))
+        fail($sformatf(
+             "LANE_MOVE11 with events %0d cycles into its clear: %h then %h", offset, got, next));
+      move_model[11] = 0;
+      fail_model[11] = 0;
+    end
+    check_all_rc();
+  endtask
+
+  // CTRL.SEL_ENABLE reaches o_cfg in the cycle in which its write completes
+  task automatic test_sel_enable();
+    bit err;
+    sb_rrsp_t rsp;
+    int latency;
+    checks++;
+    if (cfg.sel_enable !== 1'b1) fail("o_cfg.sel_enable not set after reset");
+    for (int k = 0; k < 4; k++) begin
+      logic [31:0] value;
+      logic [3:0] strb;
+      bit expect_sel;
+      value = rw_value[A_CTRL] ^ 32'h0000_0100;
+      strb = (k == 2) ? 4'h1 : 4'h3;
+      expect_sel = (strb[1]) ? value[8] : rw_value[A_CTRL][8];
+      fork
+        wr(A_CTRL, value, strb, err);
+        begin
+          bit done;
+          done = 1'b0;
+          while (!done) begin
+            @(posedge clk);
+            #1;
+            checks++;
+            if (pready) begin
+              if (cfg.sel_enable !== expect_sel)
+                fail("o_cfg.sel_enable not updated as the write completed");
+              done = 1'b1;
+            end else if (cfg.sel_enable !== rw_value[A_CTRL][8]) begin
+              fail("o_cfg.sel_enable changed before the write completed");
+            end
+          end
+        end
+      join
+      rw_value[A_CTRL] = (rw_value[A_CTRL] & ~(strb_mask(strb) & 32'h0000_01F1)) |
+          (value & strb_mask(strb) & 32'h0000_01F1);
+      check_read(find_reg(A_CTRL));
+      check_cfg();
+    end
+
+    // Through a partner write
+    partner(1'b1, A_CTRL, rw_value[A_CTRL] & ~32'h100, 4'h2, rsp, latency);
+    rw_value[A_CTRL] = rw_value[A_CTRL] & ~32'h100;
+    checks++;
+    if (rsp.error) fail("partner write of CTRL refused");
+    check_cfg();
+    partner(1'b1, A_CTRL, 32'h100, 4'h2, rsp, latency);
+    rw_value[A_CTRL] = rw_value[A_CTRL] | 32'h100;
+    check_cfg();
+    check_read(find_reg(A_CTRL));
+  endtask
+
+  // Partner requests and the local window on the new registers
+  task automatic test_remote_new();
+    logic [31:0] got;
+    bit err;
+    int waits;
+    sb_rrsp_t rsp;
+    int latency;
+    logic [15:0] targets[$];
+
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      evt.sel_nak_rcvd   = 1'b1;
+      evt.msg_rx_discard = 4'h6;
+      unacked_valid      = 1'b1;
+      unacked_count      = 7'd45;
+      move_done[7]       = 1'b1;
+      move_fail[17]      = 1'b1;
+    end
+    idle_events(3);
+    targets = '{
+        counter_addr(C_SEL_NAK_RCVD),
+        counter_addr(C_UNACK_FLITS),
+        counter_addr(C_MSG_RX_DISCARD + 2),
+        counter_addr(C_MSG_DISCARD),
+        move_addr(7),
+        move_addr(17)
+    };
+    foreach (targets[k]) begin
+      logic [31:0] exp;
+      partner(1'b0, targets[k], 32'h0, 4'h0, rsp, latency);
+      exp = expect_read(find_reg(targets[k]));
+      checks++;
+      if (exp == 0) fail("remote test drove no event into a target register");
+      if (rsp.error || rsp.rdata !== exp)
+        fail($sformatf(
+             "partner read of %h: %h error %0d, expected %h", targets[k], rsp.rdata, rsp.error, exp
+             ));
+      check_read(find_reg(targets[k]));
+      partner(1'b1, targets[k], 32'h0, 4'hF, rsp, latency);
+      if (!rsp.error) fail($sformatf("partner write of %h not refused", targets[k]));
+    end
+
+    // LINK_STATUS.SEL_MODE as the partner sees it
+    for (int k = 0; k < 2; k++) begin
+      sel_mode = k[0];
+      partner(1'b0, A_LINK_STATUS, 32'h0, 4'h0, rsp, latency);
+      checks++;
+      if (rsp.error || rsp.rdata !== status_value(A_LINK_STATUS))
+        fail($sformatf("partner read of LINK_STATUS: %h", rsp.rdata));
+    end
+    partner(1'b0, 16'h00FC, 32'h0, 4'h0, rsp, latency);
+    if (!rsp.error) fail("partner read of 0x00FC not refused");
+    partner(1'b0, 16'h01D8, 32'h0, 4'h0, rsp, latency);
+    if (!rsp.error) fail("partner read of 0x01D8 not refused");
+
+    // Local accesses to the new offsets through the partner window
+    apb(1'b0, 16'h8000 | move_addr(17), 32'h0, 4'h0, got, err, waits);
+    checks++;
+    if (err || last_rreq.addr !== move_addr(17) || last_rreq.write !== 1'b0)
+      fail("window read of LANE_MOVE17 not sent as a partner read");
+    apb(1'b0, 16'h8000 | counter_addr(C_STREAM_RX_DISCARD), 32'h0, 4'h0, got, err, waits);
+    if (err || last_rreq.addr !== counter_addr(C_STREAM_RX_DISCARD))
+      fail("window read of STREAM_RX_DISCARD not sent as a partner read");
+    check_all_rc();
   endtask
 
   task automatic test_irq();
@@ -1122,31 +1706,48 @@ module tb_hsd_csr;
   // Random events, counted when the DUT samples them
   always @(posedge clk) begin
     if (rst_n) begin
-      logic [NUM_COUNTERS-1:0] bits;
-      bits = evt_counter_bits(evt);
-      for (int i = 0; i < NUM_COUNTERS; i++) if (bits[i]) evt_pulses[i]++;
+      count_vec_t inc;
+      inc = evt_increments(evt, unacked_valid, unacked_count);
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        evt_pulses[i] += inc[i];
+        cnt_model[i] += inc[i];
+      end
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        move_pulses[l] += move_done[l];
+        fail_pulses[l] += move_fail[l];
+        move_model[l] += move_done[l];
+        fail_model[l] += move_fail[l];
+      end
     end
     #1;
-    // Directed tests drive evt themselves
+    // Directed tests drive the events themselves
     if (evt_random) begin
-      evt = csr_evt_t'($bits(csr_evt_t)'($urandom) & $bits(csr_evt_t)'($urandom));
-      evt.link_up = 1'b0;
+      evt           = csr_evt_t'($bits(csr_evt_t)'($urandom) & $bits(csr_evt_t)'($urandom));
+      evt.link_up   = 1'b0;
+      unacked_valid = ($urandom % 8 == 0);
+      unacked_count = 7'($urandom % 65);
+      move_done     = 18'($urandom & $urandom);
+      move_fail     = 18'($urandom & $urandom);
     end
   end
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
     build_map();
-    psel         = 1'b0;
-    penable      = 1'b0;
-    pwrite       = 1'b0;
-    paddr        = '0;
-    pwdata       = '0;
-    pstrb        = '0;
-    pprot        = '0;
-    evt          = '0;
-    rind_valid   = 1'b0;
-    rind_payload = '0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    evt           = '0;
+    unacked_valid = 1'b0;
+    unacked_count = '0;
+    move_done     = '0;
+    move_fail     = '0;
+    rind_valid    = 1'b0;
+    rind_payload  = '0;
     randomize_status();
     rst_n = 1'b0;
     model_reset();
@@ -1161,6 +1762,14 @@ module tb_hsd_csr;
     if (test_name == "reset_mid" || test_name == "all") test_reset_mid();
     if (test_name == "first_access" || test_name == "all") test_first_access();
     if (test_name == "abandon" || test_name == "all") test_abandon();
+    if (test_name == "discards" || test_name == "all") test_discards();
+    if (test_name == "unacked" || test_name == "all") test_unacked();
+    if (test_name == "lane_move" || test_name == "all") test_lane_move();
+    if (test_name == "move_saturate" || test_name == "all") test_move_saturate();
+    if (test_name == "saturate" || test_name == "all") test_saturate();
+    if (test_name == "read_collide" || test_name == "all") test_read_collide();
+    if (test_name == "sel_enable" || test_name == "all") test_sel_enable();
+    if (test_name == "remote_new" || test_name == "all") test_remote_new();
 
     repeat (5) @(posedge clk);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
