@@ -2,7 +2,7 @@
 -- hsd_replay_pipe.m : cycle model of the replay pipeline
 -- ============================================================================
 
--- Scaled from the design: 8 sequence numbers for 256, a window of 2 for 64,
+-- Scaled from the design: 4 sequence numbers for 256, a window of 2 for 64,
 -- 2 buffer slots indexed by the low sequence bit for 64 by seq[5:0], and
 -- 2 beats per flit for 4.
 
@@ -19,7 +19,7 @@ type
   slot_t : 0..SLOTS-1;
   beat_t : 0..BEATS-1;
   cnt_t  : 0..SEQ_N-1;
-  mode_t : enum {RP_NULL, RP_NEW, RP_REPLAY};
+  mode_t : enum {RP_NULL, RP_NEW, RP_REPLAY, RP_RETX};
 
 var
   -- ------------------------------------------------------------------------
@@ -37,14 +37,21 @@ var
   seq_r        : seq_t;
   seq_alt_r    : seq_t;
 
+  -- retransmission queue, one entry
+  rq_valid_r   : boolean;
+  rq_seq_r     : seq_t;
+
   -- ack pipeline: A holds the received header, C the checked result
   a_valid_r     : boolean;
   a_ack_valid_r : boolean;
   a_ack_r       : seq_t;
   a_nak_r       : boolean;
+  a_sel_r       : boolean;
   c_free_r      : boolean;
   c_base_r      : seq_t;
   c_nak_r       : boolean;
+  c_rq_r        : boolean;
+  c_rq_seq_r    : seq_t;
 
   -- buffer RAM, one ghost identity per beat
   ram : array [slot_t] of array [beat_t] of id_t;
@@ -59,8 +66,9 @@ var
   nb_seq      : seq_t;
   new_id      : id_t;
 
-  -- ghost identity of the flit at base_r
+  -- ghost identity of the flit at base_r, and whether any entry was freed
   base_id     : id_t;
+  freed_any   : boolean;
 
   -- one flit in flight to the receiver
   ch_valid    : boolean;
@@ -79,6 +87,7 @@ var
   hdr_ack_valid : boolean;
   hdr_ack       : seq_t;
   hdr_nak       : boolean;
+  hdr_sel       : boolean;
 
 
 -- ----------------------------------------------------------------------------
@@ -98,6 +107,68 @@ end;
 function idist(from_id : id_t; to_id : id_t) : id_t;
 begin
   return (to_id + ID_N - from_id) % ID_N;
+end;
+
+-- Shift every number so that base_r and base_id are 0. The unit only uses
+-- differences of sequence numbers, so this keeps the wrap and removes copies
+-- of each state that differ only by an offset.
+procedure shift_seq(var x : seq_t; k : seq_t);
+begin
+  if !isundefined(x) then
+    x := sdist(k, x);
+  end;
+end;
+
+procedure shift_id(var x : id_t; k : id_t);
+begin
+  if !isundefined(x) then
+    x := idist(k, x);
+  end;
+end;
+
+procedure normalize();
+var
+  k   : seq_t;
+  kid : id_t;
+  old : array [slot_t] of array [beat_t] of id_t;
+begin
+  k := base_r;
+  kid := base_id;
+  if k != 0 | kid != 0 then
+    shift_seq(base_r, k);
+    shift_seq(next_r, k);
+    shift_seq(rp_r, k);
+    shift_seq(wr_seq_r, k);
+    shift_seq(cur_seq_r, k);
+    shift_seq(seq_r, k);
+    shift_seq(seq_alt_r, k);
+    shift_seq(rq_seq_r, k);
+    shift_seq(a_ack_r, k);
+    shift_seq(c_base_r, k);
+    shift_seq(c_rq_seq_r, k);
+    shift_seq(nb_seq, k);
+    shift_seq(ch_seq, k);
+    shift_seq(hdr_ack, k);
+    shift_id(base_id, kid);
+    shift_id(new_id, kid);
+    shift_id(tx_rp_id, kid);
+    shift_id(ch_id, kid);
+    shift_id(rx_expect, kid);
+    old := ram;
+    for s : slot_t do
+      ram[(s + SEQ_N - k % SLOTS) % SLOTS] := old[s];
+    end;
+    for s : slot_t do
+      for b : beat_t do
+        shift_id(ram[s][b], kid);
+      end;
+    end;
+  end;
+end;
+
+function is_read(m : mode_t) : boolean;
+begin
+  return m = RP_REPLAY | m = RP_RETX;
 end;
 
 procedure rx_error();
@@ -122,15 +193,20 @@ startstate "reset"
   undefine cur_seq_r;
   replay_req_r := false;
   mode_r := RP_NULL;
-  undefine seq_r;
-  undefine seq_alt_r;
+  seq_r := 0;
+  seq_alt_r := 1;
+  rq_valid_r := false;
+  undefine rq_seq_r;
   a_valid_r := false;
   undefine a_ack_valid_r;
   undefine a_ack_r;
   undefine a_nak_r;
+  undefine a_sel_r;
   c_free_r := false;
   undefine c_base_r;
   c_nak_r := false;
+  c_rq_r := false;
+  undefine c_rq_seq_r;
   undefine ram;
   pre_idx := 0;
   undefine tx_rp_id;
@@ -139,6 +215,7 @@ startstate "reset"
   undefine nb_seq;
   new_id := 0;
   base_id := 0;
+  freed_any := false;
   ch_valid := false;
   undefine ch_good;
   undefine ch_seq;
@@ -151,6 +228,7 @@ startstate "reset"
   undefine hdr_ack_valid;
   undefine hdr_ack;
   undefine hdr_nak;
+  undefine hdr_sel;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -176,6 +254,11 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
     b_free       : boolean;
     b_base       : seq_t;
     b_nak        : boolean;
+    b_named      : seq_t;
+    b_rq         : boolean;
+    rq_valid_nxt : boolean;
+    rq_seq_nxt   : seq_t;
+    cur_mode_nxt : mode_t;
     base_nxt     : seq_t;
     skip         : boolean;
     trigger      : boolean;
@@ -197,10 +280,10 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
       "new flit still open at the next flit start";
     bump := new_end & is_data;
 
-    -- o_seq: a new flit that ends in the flit start cycle moves the number on
-    if mode_r = RP_NULL then
-      seq_now := 0;
-    elsif bump & mode_r = RP_NEW then
+    -- o_seq: a new flit that ends in the flit start cycle moves the number on.
+    -- A null flit names the next new flit, so it takes the same bypass, or it
+    -- would name the flit that has just ended.
+    if bump & (mode_r = RP_NEW | mode_r = RP_NULL) then
       seq_now := seq_alt_r;
     else
       seq_now := seq_r;
@@ -214,10 +297,25 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
     else
       b_base := 0;
     end;
-    b_nak := a_valid_r & a_nak_r;
+    b_nak := a_valid_r & a_nak_r & !a_sel_r;
+
+    -- a selective NAK names the flit after its ack, or flit 0 before any ack
+    if a_valid_r & a_nak_r & a_sel_r then
+      if a_ack_valid_r then
+        b_named := sinc(a_ack_r);
+      else
+        assert !freed_any "selective NAK without ack after a free";
+        b_named := 0;
+      end;
+      b_rq := sdist(base_r, b_named) < sdist(base_r, next_r);
+    else
+      b_named := 0;
+      b_rq := false;
+    end;
 
     -- stage C writes them
     if c_free_r then
+      freed_any := true;
       base_nxt := c_base_r;
       skip := sdist(base_r, c_base_r) > sdist(base_r, rp_r);
     else
@@ -228,6 +326,39 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
     trigger := c_nak_r | do_timeout;
     replay_start := flit_start & mode_r = RP_NULL & replay_req_r;
     replay_req_nxt := (replay_req_r & !replay_start) | trigger;
+
+    -- retransmission queue: freed entries leave, a started one leaves, a
+    -- go-back-N replay covers it
+    rq_valid_nxt := rq_valid_r;
+    if rq_valid_r then
+      rq_seq_nxt := rq_seq_r;
+    else
+      rq_seq_nxt := 0;
+    end;
+    if rq_valid_r & c_free_r then
+      if sdist(base_r, c_base_r) > sdist(base_r, rq_seq_r) then
+        rq_valid_nxt := false;
+      end;
+    end;
+    if flit_start & mode_r = RP_RETX then
+      assert rq_valid_r & rq_seq_r = seq_now "retransmission not from the queue";
+      rq_valid_nxt := false;
+    end;
+    if c_rq_r then
+      assert sdist(base_nxt, c_rq_seq_r) < sdist(base_nxt, next_r)
+        "retransmission queued for a flit not outstanding";
+      if rq_valid_nxt then
+        assert rq_seq_nxt = c_rq_seq_r "retransmission queue overflow";
+      end;
+      rq_valid_nxt := true;
+      rq_seq_nxt := c_rq_seq_r;
+    end;
+    if replay_start then
+      rq_valid_nxt := false;
+    end;
+    if !rq_valid_nxt then
+      rq_seq_nxt := 0;
+    end;
 
     if bump then
       next_nxt := sinc(next_r);
@@ -246,7 +377,7 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
     else
       rp_nxt := rp_r;
     end;
-    assert !(flit_start & mode_r = RP_REPLAY & bump)
+    assert !(flit_start & is_read(mode_r) & bump)
       "replay flit starts while a new flit ends";
 
     inflight_nxt := (flit_start & mode_r = RP_NEW) | (inflight_r & !new_end);
@@ -262,7 +393,7 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
       rd_mode := cur_mode_r;
       rd_seq := cur_seq_r;
     end;
-    ram_read := do_pre & rd_mode = RP_REPLAY;
+    ram_read := do_pre & is_read(rd_mode);
     assert !(ram_read & nb_valid) "buffer read and written in one cycle";
 
     -- transmitter side of a replay beat
@@ -300,14 +431,21 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
       new_id := (new_id + 1) % ID_N;
     end;
 
-    -- replay flit finished
-    if do_pre & pre_idx = BEATS - 1 & cur_mode_r = RP_REPLAY then
+    -- replay or retransmitted flit finished
+    if do_pre & pre_idx = BEATS - 1 & is_read(cur_mode_r) then
       if !ch_valid then
         ch_valid := true;
         ch_good := true;
         ch_seq := cur_seq_r;
         ch_id := tx_rp_id;
       end;
+    end;
+
+    -- Every flit below the number a null flit names has started, and none
+    -- from it on. Null flits are not sent to the receiver, which keeps the
+    -- model small, so this stands for the receiver's check.
+    if flit_start & mode_r = RP_NULL then
+      assert seq_now = next_nxt "null flit does not name the next new flit";
     end;
 
     -- transmitter beat pipeline
@@ -344,15 +482,18 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
         undefine a_ack_r;
       end;
       a_nak_r := hdr_nak;
+      a_sel_r := hdr_nak & hdr_sel;
       hdr_full := false;
       undefine hdr_ack_valid;
       undefine hdr_ack;
       undefine hdr_nak;
+      undefine hdr_sel;
     else
       a_valid_r := false;
       undefine a_ack_valid_r;
       undefine a_ack_r;
       undefine a_nak_r;
+      undefine a_sel_r;
     end;
 
     -- stage C register
@@ -363,6 +504,18 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
       undefine c_base_r;
     end;
     c_nak_r := b_nak;
+    c_rq_r := b_rq;
+    if b_rq then
+      c_rq_seq_r := b_named;
+    else
+      undefine c_rq_seq_r;
+    end;
+    rq_valid_r := rq_valid_nxt;
+    if rq_valid_nxt then
+      rq_seq_r := rq_seq_nxt;
+    else
+      undefine rq_seq_r;
+    end;
 
     -- window pointers
     base_r := base_nxt;
@@ -374,6 +527,10 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
     elsif !inflight_nxt then
       undefine wr_seq_r;
     end;
+    cur_mode_nxt := cur_mode_r;
+    if flit_start then
+      cur_mode_nxt := mode_r;
+    end;
     if flit_start then
       cur_mode_r := mode_r;
       if mode_r = RP_NULL then
@@ -384,9 +541,14 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
     end;
     replay_req_r := replay_req_nxt;
 
-    -- next flit decision, registered
+    -- next flit decision, registered. A retransmission never directly
+    -- follows a new flit, whose last beat is still being written.
     cnt_nxt := sdist(base_nxt, next_nxt);
     if replay_req_nxt then
+      mode_nxt := RP_NULL;
+    elsif rq_valid_nxt & cur_mode_nxt != RP_NEW then
+      mode_nxt := RP_RETX;
+    elsif rq_valid_nxt then
       mode_nxt := RP_NULL;
     elsif rp_nxt != next_nxt then
       mode_nxt := RP_REPLAY;
@@ -398,16 +560,21 @@ ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
       mode_nxt := RP_NULL;
     end;
     mode_r := mode_nxt;
-    if mode_nxt = RP_REPLAY then
+    if mode_nxt = RP_RETX then
+      seq_r := rq_seq_nxt;
+      undefine seq_alt_r;
+    elsif mode_nxt = RP_REPLAY then
       seq_r := rp_nxt;
       undefine seq_alt_r;
     elsif mode_nxt = RP_NEW then
       seq_r := next_nxt;
       seq_alt_r := sinc(next_nxt);
     else
-      undefine seq_r;
-      undefine seq_alt_r;
+      seq_r := next_nxt;
+      seq_alt_r := sinc(next_nxt);
     end;
+
+    normalize();
   end;
 end;
 
@@ -424,20 +591,27 @@ begin
   undefine ch_id;
 end;
 
+-- The receiver accepts in order only. Held flits make its ack jump, which a
+-- lost header does as well, so the acks and NAKs seen by the unit are those
+-- of the selective receiver. Either kind of NAK may be sent in any episode.
 rule "rx_receive"
   ch_valid
 ==>
+var
+  ahead : cnt_t;
 begin
   if !ch_good then
     rx_error();
-  elsif ch_seq = rx_expect % SEQ_N then
-    assert ch_id = rx_expect "flit delivered out of order or twice";
-    rx_expect := (rx_expect + 1) % ID_N;
-    rx_ack_valid := true;
-    rx_episode := false;
-  elsif (ch_seq + SEQ_N - rx_expect % SEQ_N) % SEQ_N < SEQ_N / 2 then
-    -- a gap; a flit behind the expected one is a duplicate and dropped
-    rx_error();
+  else
+    ahead := sdist(rx_expect % SEQ_N, ch_seq);
+    if ahead = 0 then
+      assert ch_id = rx_expect "flit delivered out of order or twice";
+      rx_expect := (rx_expect + 1) % ID_N;
+      rx_ack_valid := true;
+      rx_episode := false;
+    elsif ahead < SEQ_N / 2 then
+      rx_error();
+    end;
   end;
   ch_valid := false;
   undefine ch_good;
@@ -445,7 +619,7 @@ begin
   undefine ch_id;
 end;
 
--- a corrupted null flit
+-- a corrupted flit that never reached the channel
 rule "rx_noise"
   !rx_episode
 ==>
@@ -460,19 +634,26 @@ begin
   rx_nak_owed := true;
 end;
 
-rule "rx_send"
-  !hdr_full
-==>
-begin
-  hdr_full := true;
-  hdr_ack_valid := rx_ack_valid;
-  if rx_ack_valid then
-    hdr_ack := (rx_expect + ID_N - 1) % SEQ_N;
-  else
-    undefine hdr_ack;
+ruleset sel : boolean do
+  rule "rx_send"
+    !hdr_full & (sel -> rx_nak_owed)
+  ==>
+  begin
+    hdr_full := true;
+    hdr_ack_valid := rx_ack_valid;
+    if rx_ack_valid then
+      hdr_ack := (rx_expect + ID_N - 1) % SEQ_N;
+    else
+      undefine hdr_ack;
+    end;
+    hdr_nak := rx_nak_owed;
+    if rx_nak_owed then
+      hdr_sel := sel;
+    else
+      undefine hdr_sel;
+    end;
+    rx_nak_owed := false;
   end;
-  hdr_nak := rx_nak_owed;
-  rx_nak_owed := false;
 end;
 
 -- a header lost in a corrupted flit
@@ -484,6 +665,7 @@ begin
   undefine hdr_ack_valid;
   undefine hdr_ack;
   undefine hdr_nak;
+  undefine hdr_sel;
 end;
 
 -- ----------------------------------------------------------------------------
