@@ -8,7 +8,9 @@ rtl/hsd_tx_crc.sv
 rtl/hsd_tx_arb.sv
 rtl/hsd_tx_lane.sv
 rtl/hsd_tx.sv
+rtl/hsd_ram_1r1w.sv
 rtl/hsd_rx_frame.sv
+rtl/hsd_rx_reorder.sv
 rtl/hsd_rx.sv
 dv/unit/hsd_rx/tb_hsd_link.sv
 formal/hsd_rx_props.sv

@@ -19,6 +19,7 @@ rtl/hsd_ltsm.sv
 rtl/hsd_dll_ctl_pkg.sv
 rtl/hsd_dll_ctl_window.sv
 rtl/hsd_dll_ctl_lane.sv
+rtl/hsd_dll_ctl_move.sv
 rtl/hsd_dll_ctl.sv
 // hsd_align
 rtl/hsd_align_lane.sv
@@ -32,6 +33,7 @@ rtl/hsd_tx_lane.sv
 rtl/hsd_tx.sv
 // hsd_rx
 rtl/hsd_rx_frame.sv
+rtl/hsd_rx_reorder.sv
 rtl/hsd_rx.sv
 // hsd_replay
 rtl/hsd_replay.sv
@@ -56,6 +58,7 @@ rtl/hsd_msg_stx.sv
 rtl/hsd_msg_srx.sv
 rtl/hsd_msg.sv
 // hsd_csr
+rtl/hsd_csr_counters.sv
 rtl/hsd_csr.sv
 // top
 rtl/hsd_top.sv

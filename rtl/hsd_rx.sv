@@ -34,7 +34,13 @@ module hsd_rx
     output logic                             o_crc_burst,
     output logic                             o_evt_crc_err,
     output logic                             o_evt_proto_err,
-    output logic                             o_evt_marker_miss
+    output logic                             o_evt_marker_miss,
+    input  logic                             i_sel_mode,
+    output logic                             o_nak_sel,
+    output logic                             o_hdr_sel,
+    output logic                             o_release_busy,
+    output logic                             o_evt_sel_nak_sent,
+    output logic                             o_evt_fallback
 );
 
   localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
@@ -137,53 +143,93 @@ module hsd_rx
   logic                            crc_ok;
   logic                            bad_form;
   logic                            good;
-  logic                            accept;
-  logic                            ahead;
   logic                            crc_err;
-  seq_t                            expected_r;
-  seq_t                            seq_gap;
+  seq_t                            expected;
+  seq_t                            null_span;
 
   assign trailer = hold_r[LAST_BEAT][BEAT_W-1:CHUNK3_W];
   assign hdr = trailer[8*HDR_BYTE+:32];
   assign cred = trailer[8*CRED_BYTE+:32];
   assign crc_ok = (trailer[8*CRC0_BYTE+:32] == ~crc0_r) && (trailer[8*CRC1_BYTE+:32] == ~crc1_r);
 
-  // A null flit has no tags and no sequence, a data flit at least one tag
-  assign bad_form = (hdr.reserved != '0)
-                 || (!hdr.is_data && (hdr.tags != {BEATS_PER_FLIT{TAG_NONE}} || hdr.seq != '0))
+  assign null_span = hdr.seq - expected;
+
+  // A null flit has no tags, and a sequence number only in selective mode,
+  // where it names the sender's next new flit, at most 64 above E.
+  // A data flit has at least one tag. SEL is only defined beside NAK.
+  assign bad_form = (hdr.reserved != '0) || (hdr.sel && !hdr.nak)
+                 || (!hdr.is_data && hdr.tags != {BEATS_PER_FLIT{TAG_NONE}})
+                 || (!hdr.is_data && hdr.seq != '0 && !i_sel_mode)
+                 || (!hdr.is_data && i_sel_mode && null_span > seq_t'(REPLAY_FLITS))
                  || (hdr.is_data && hdr.tags == {BEATS_PER_FLIT{TAG_NONE}});
 
-  assign seq_gap = hdr.seq - expected_r;
   assign crc_err = flit_done_r && active && !crc_ok;
   assign good = flit_done_r && active && crc_ok && !bad_form;
-  assign accept = good && hdr.is_data && (seq_gap == '0);
-  assign ahead = good && hdr.is_data && (seq_gap != '0) && !seq_gap[SEQ_W-1];
 
   // ==========================================================================
-  // Sequence, ack and header outputs
+  // Receive sequence and reorder buffer
   // ==========================================================================
 
-  logic        ack_valid_r;
-  seq_t        ack_seq_r;
+  logic       accept;
+  logic       advance;
+  logic       direct;
+  logic       gap;
+  logic       fallback;
+  logic       fallback_start;
+  logic       hole;
+  logic       below_top;
+  logic       held_any;
+  logic       nofit_e;
+  logic       rel_valid;
+  chunk_tag_e rel_tag;
+  logic       rel_short;
+  beat_t      rel_beat;
+
+  hsd_rx_reorder u_reorder (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (i_link_clear),
+      .i_active        (active),
+      .i_sel_mode      (i_sel_mode),
+      .i_flit_end      (flit_done_r),
+      .i_good          (good),
+      .i_seq           (hdr.seq),
+      .i_is_data       (hdr.is_data),
+      .i_tags          (hdr.tags),
+      .i_flit          (hold_r),
+      .o_accept        (accept),
+      .o_advance       (advance),
+      .o_direct        (direct),
+      .o_gap           (gap),
+      .o_fallback      (fallback),
+      .o_fallback_start(fallback_start),
+      .o_hole          (hole),
+      .o_below_top     (below_top),
+      .o_held_any      (held_any),
+      .o_nofit_e       (nofit_e),
+      .o_expected      (expected),
+      .o_ack_valid     (o_ack_valid),
+      .o_ack_seq       (o_ack_seq),
+      .o_rel_valid     (rel_valid),
+      .o_rel_tag       (rel_tag),
+      .o_rel_short     (rel_short),
+      .o_rel_beat      (rel_beat),
+      .o_busy          (o_release_busy)
+  );
+
+  // ==========================================================================
+  // Header outputs and events
+  // ==========================================================================
+
   logic        hdr_valid_r;
   logic        hdr_ack_valid_r;
   seq_t        hdr_ack_r;
   logic        hdr_nak_r;
+  logic        hdr_sel_r;
   cred_field_t cred_field_r;
   logic        crc_evt_r;
   logic        proto_evt_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_link_clear) begin
-      expected_r  <= '0;
-      ack_valid_r <= 1'b0;
-      ack_seq_r   <= '0;
-    end else if (accept) begin
-      expected_r  <= hdr.seq + 1'b1;
-      ack_valid_r <= 1'b1;
-      ack_seq_r   <= hdr.seq;
-    end
-  end
+  logic        fallback_evt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,28 +237,32 @@ module hsd_rx
       hdr_ack_valid_r <= 1'b0;
       hdr_ack_r       <= '0;
       hdr_nak_r       <= 1'b0;
+      hdr_sel_r       <= 1'b0;
       cred_field_r    <= '0;
       crc_evt_r       <= 1'b0;
       proto_evt_r     <= 1'b0;
+      fallback_evt_r  <= 1'b0;
     end else begin
-      hdr_valid_r <= good;
-      crc_evt_r   <= crc_err;
-      proto_evt_r <= flit_done_r && active && crc_ok && bad_form;
+      hdr_valid_r    <= good;
+      crc_evt_r      <= crc_err;
+      proto_evt_r    <= flit_done_r && active && crc_ok && bad_form;
+      fallback_evt_r <= fallback_start;
       if (good) begin
         hdr_ack_valid_r <= hdr.ack_valid;
         hdr_ack_r       <= hdr.ack;
         hdr_nak_r       <= hdr.nak;
+        hdr_sel_r       <= hdr.sel;
         cred_field_r    <= cred;
       end
     end
   end
 
-  assign o_ack_valid     = ack_valid_r;
-  assign o_ack_seq       = ack_seq_r;
   assign o_hdr_valid     = hdr_valid_r;
   assign o_hdr_ack_valid = hdr_ack_valid_r;
   assign o_hdr_ack       = hdr_ack_r;
   assign o_hdr_nak       = hdr_nak_r;
+  assign o_hdr_sel       = hdr_sel_r;
+  assign o_evt_fallback  = fallback_evt_r;
   assign o_cred_valid    = hdr_valid_r;
   assign o_cred_field    = cred_field_r;
   assign o_evt_crc_err   = crc_evt_r;
@@ -232,15 +282,24 @@ module hsd_rx
   chunk_tag_e chunk_tag_r;
   logic       chunk_short_r;
   chunk_t     chunk_r;
+  beat_idx_t  disp_beat_idx;
   beat_t      disp_beat;
 
-  // Chunk 0 leaves in the verdict cycle, the others in the three after it
+  // Go-back-N: chunk 0 leaves in the verdict cycle, the others in the three
+  // after it. Selective: chunks come from the reorder buffer.
   always_comb begin
-    disp_go   = accept || disp_busy_r;
-    disp_idx  = accept ? '0 : disp_idx_r;
-    disp_tag  = accept ? hdr.tags[0] : disp_tags_r[disp_idx_r];
-    disp_beat = hold_r[disp_idx];
-    if (disp_idx == LAST_BEAT) disp_beat[BEAT_W-1:CHUNK3_W] = '0;
+    disp_go  = direct || disp_busy_r;
+    disp_idx = direct ? '0 : disp_idx_r;
+    disp_tag = direct ? hdr.tags[0] : disp_tags_r[disp_idx_r];
+  end
+
+  // The beat is chosen from registers alone and chunk_r loads in every
+  // cycle, so that the verdict drives no 512-bit select. Its content only
+  // counts with o_chunk_valid.
+  always_comb begin
+    disp_beat_idx = flit_done_r ? '0 : disp_idx_r;
+    disp_beat     = hold_r[disp_beat_idx];
+    if (disp_beat_idx == LAST_BEAT) disp_beat[BEAT_W-1:CHUNK3_W] = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -252,17 +311,23 @@ module hsd_rx
       chunk_tag_r   <= TAG_NONE;
       chunk_short_r <= 1'b0;
     end else begin
-      if (accept) disp_tags_r <= hdr.tags;
-      disp_idx_r    <= disp_idx + 1'b1;
-      disp_busy_r   <= disp_go && (disp_idx != LAST_BEAT);
-      chunk_valid_r <= disp_go && (disp_tag != TAG_NONE);
-      chunk_tag_r   <= disp_go ? disp_tag : TAG_NONE;
-      chunk_short_r <= disp_go && (disp_idx == LAST_BEAT);
+      if (direct) disp_tags_r <= hdr.tags;
+      disp_idx_r  <= disp_idx + 1'b1;
+      disp_busy_r <= disp_go && (disp_idx != LAST_BEAT);
+      if (disp_go) begin
+        chunk_valid_r <= disp_tag != TAG_NONE;
+        chunk_tag_r   <= disp_tag;
+        chunk_short_r <= disp_idx == LAST_BEAT;
+      end else begin
+        chunk_valid_r <= rel_valid && (rel_tag != TAG_NONE);
+        chunk_tag_r   <= rel_valid ? rel_tag : TAG_NONE;
+        chunk_short_r <= rel_valid && rel_short;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (disp_go) chunk_r <= disp_beat;
+    chunk_r <= rel_valid ? rel_beat : disp_beat;
   end
 
   assign o_chunk_valid = chunk_valid_r;
@@ -274,27 +339,104 @@ module hsd_rx
   // NAK
   // ==========================================================================
 
-  // One NAK per episode, sent again when the timer runs out before the
-  // expected flit arrives. The timer starts when the NAK leaves.
+  // Go-back-N: one NAK per episode, sent again when the timer runs out
+  // before the expected flit arrives. Selective: one NAK when a hole opens,
+  // and one at each later E that is a hole below a held flit. A hole seen
+  // only through null flits waits for the timer, which restarts whenever E
+  // advances, so a go-back-N replay that fills it in order costs no NAKs.
   logic       episode_r;
+  logic       sel_open_r;
+  seq_t       sel_target_r;
   logic       nak_req_r;
+  logic       nak_sel_r;
   logic       timer_run_r;
   logic [9:0] timer_r;
+  logic       sel_rules;
+  logic       sel_new;
+  logic       sel_passed;
+  logic       gbn_owed;
+  logic       e_moves;
+  logic       sel_evt_r;
+
+  assign sel_rules  = i_sel_mode && !fallback && !fallback_start;
+  assign sel_new    = active && hole && !sel_open_r;
+  assign sel_passed = sel_open_r && sel_target_r != expected;
+  assign gbn_owed   = nak_req_r && !nak_sel_r;
+  assign e_moves    = accept || advance;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
-      episode_r   <= 1'b0;
-      nak_req_r   <= 1'b0;
-      timer_run_r <= 1'b0;
-      timer_r     <= '0;
+      episode_r    <= 1'b0;
+      sel_open_r   <= 1'b0;
+      sel_target_r <= '0;
+      nak_req_r    <= 1'b0;
+      nak_sel_r    <= 1'b0;
+      timer_run_r  <= 1'b0;
+      timer_r      <= '0;
+    end else if (sel_rules) begin
+      episode_r <= 1'b0;
+      if (!active) begin
+        sel_open_r  <= 1'b0;
+        nak_req_r   <= 1'b0;
+        timer_run_r <= 1'b0;
+      end else if (nofit_e) begin
+        sel_open_r  <= 1'b0;
+        nak_req_r   <= 1'b1;
+        nak_sel_r   <= 1'b0;
+        timer_run_r <= 1'b0;
+      end else if (gbn_owed) begin
+        // A go-back-N NAK is never turned into a selective one
+        if (i_nak_sent) nak_req_r <= 1'b0;
+      end else if (sel_passed) begin
+        sel_target_r <= expected;
+        if (hole && held_any) begin
+          nak_req_r   <= 1'b1;
+          nak_sel_r   <= 1'b1;
+          timer_run_r <= 1'b0;
+        end else if (!below_top) begin
+          sel_open_r  <= 1'b0;
+          nak_req_r   <= 1'b0;
+          timer_run_r <= 1'b0;
+        end else begin
+          nak_req_r   <= 1'b0;
+          timer_run_r <= 1'b1;
+          timer_r     <= i_nak_timeout;
+        end
+      end else if (sel_new) begin
+        sel_open_r   <= 1'b1;
+        sel_target_r <= expected;
+        nak_req_r    <= 1'b1;
+        nak_sel_r    <= 1'b1;
+        timer_run_r  <= 1'b0;
+      end else if (nak_req_r && i_nak_sent) begin
+        nak_req_r   <= 1'b0;
+        timer_run_r <= 1'b1;
+        timer_r     <= i_nak_timeout;
+      end else if (timer_run_r) begin
+        if (timer_r == '0) begin
+          nak_req_r   <= sel_open_r && hole;
+          nak_sel_r   <= 1'b1;
+          timer_run_r <= 1'b0;
+        end else begin
+          timer_r <= timer_r - 1'b1;
+        end
+      end
+
+      // A selective request still pending when E moves is dropped here, not
+      // one cycle later, because the flit that takes it would already carry
+      // the new ack and so NAK a number that the rules have not yet judged.
+      if (active && e_moves && !nofit_e && !gbn_owed) nak_req_r <= 1'b0;
     end else if (accept) begin
       episode_r   <= 1'b0;
+      sel_open_r  <= 1'b0;
       nak_req_r   <= 1'b0;
       timer_run_r <= 1'b0;
     end else begin
-      if ((crc_err || ahead) && !episode_r) begin
+      sel_open_r <= 1'b0;
+      if ((crc_err || gap) && !episode_r) begin
         episode_r <= 1'b1;
         nak_req_r <= 1'b1;
+        nak_sel_r <= 1'b0;
       end else if (nak_req_r && i_nak_sent) begin
         nak_req_r   <= 1'b0;
         timer_run_r <= 1'b1;
@@ -310,7 +452,14 @@ module hsd_rx
     end
   end
 
-  assign o_nak_req = nak_req_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sel_evt_r <= 1'b0;
+    else sel_evt_r <= i_nak_sent && nak_req_r && nak_sel_r;
+  end
+
+  assign o_nak_req          = nak_req_r;
+  assign o_nak_sel          = nak_sel_r;
+  assign o_evt_sel_nak_sent = sel_evt_r;
 
   // ==========================================================================
   // CRC error burst
@@ -363,25 +512,35 @@ module hsd_rx
 
 `ifndef SYNTHESIS
   a_nak_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_nak_sent |-> o_nak_req)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_nak_sent |-> o_nak_req)
   else $error("hsd_rx: NAK sent without a request");
   a_accept_good :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     accept |-> crc_ok && hdr.is_data && active)
   else $error("hsd_rx: accepted a flit that breaks the rules");
   a_dispatch_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !disp_busy_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) direct |-> !disp_busy_r)
   else $error("hsd_rx: dispatch overlaps the next flit");
   a_short_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_chunk_valid && o_chunk_short |-> (o_chunk[SLOTS_PER_CHUNK-1] == NOP_SLOT))
   else $error("hsd_rx: short chunk with a fourth slot");
   a_tag_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_chunk_valid |-> (o_chunk_tag != TAG_NONE))
   else $error("hsd_rx: chunk without a tag");
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(disp_go && rel_valid))
+  else $error("hsd_rx: direct dispatch meets a release");
+  a_sel_nak :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_nak_req && o_nak_sel |-> i_sel_mode)
+  else $error("hsd_rx: selective NAK in go-back-N mode");
+  a_sel_nak_names_e :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_nak_req && o_nak_sel |-> sel_open_r && (sel_target_r == expected))
+  else $error("hsd_rx: selective NAK for a number other than E");
   a_no_accept_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_state != LT_ACTIVE) |-> !accept)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) (i_state != LT_ACTIVE) |-> !accept)
   else $error("hsd_rx: flit accepted outside the active state");
 `endif
 

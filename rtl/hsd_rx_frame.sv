@@ -181,7 +181,7 @@ module hsd_rx_frame
 
 `ifndef SYNTHESIS
   a_pos_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pos_r) <= HALF_WORDS)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(pos_r) <= HALF_WORDS)
   else $error("hsd_rx_frame: position out of range");
   beat_idx_t beat_expect_r;
 
@@ -191,11 +191,11 @@ module hsd_rx_frame
   end
 
   a_beat_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || !i_enable)
     o_beat_valid |-> (o_beat_idx == beat_expect_r))
   else $error("hsd_rx_frame: beats out of order");
   a_first_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable) $rose(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || !i_enable) $rose(
       framed_r
   ) |-> (pos_r == '0))
   else $error("hsd_rx_frame: framing without a flit start");

@@ -10,9 +10,9 @@ bytes, and each beat carries one chunk of four 16-byte slots, except the last,
 whose fourth slot position holds the header, the credit field and two CRC-32
 values. ``hsd_tx`` fills the chunks from the three egress slot queues, adds the
 trailer, scrambles the beats and stripes them over the logical lanes.
-``hsd_rx`` frames, descrambles and checks the flits, applies the go-back-N
-receive rules and dispatches the chunks of accepted flits to the protocol
-units.
+``hsd_rx`` frames, descrambles and checks the flits, applies the receive
+rules of the replay mode in effect and dispatches the chunks of accepted
+flits to the protocol units.
 
 Flit Layout
 -----------
@@ -47,21 +47,25 @@ first. Its fields are given below.
 =======  ===========  ========================================================
 Bits     Field        Meaning
 =======  ===========  ========================================================
-7:0      seq          Sequence number of a data flit, 0 in a null flit
+7:0      seq          Sequence number of a data flit. In a null flit 0 in
+                      go-back-N mode, and in selective mode the number that
+                      the sender's next new data flit will take
 15:8     ack          Last sequence number accepted by the sender's receiver,
                       0 when ack_valid is 0
 16       ack_valid    ack is valid
 17       nak          The sender's receiver requests a replay
 18       is_data      Data flit (1) or null flit (0)
-23:19    reserved     0
+19       sel          With nak: the NAK is selective and asks for the one
+                      flit after ack. Set without nak it is a protocol error
+23:20    reserved     0
 31:24    tags         Two bits per chunk, chunk *k* in bits 25 + 2\ *k* to
                       24 + 2\ *k*: 0 none, 1 AXI, 2 message, 3 stream
 =======  ===========  ========================================================
 
-A data flit has at least one tagged chunk, and a null flit has no tag and a
-sequence number of 0. Every flit carries the latest ack, the NAK request and a
-credit field, whatever its type. The credit field is the 32-bit word from
-``hsd_credit``, stored like the header.
+A data flit has at least one tagged chunk, and a null flit has no tag. Every
+flit carries the latest ack, the NAK request and a credit field, whatever its
+type. The credit field is the 32-bit word from ``hsd_credit``, stored like
+the header.
 
 Slot Streams
 ------------
@@ -218,12 +222,14 @@ any other state and by ``i_link_clear``, and ``o_framed`` shows the framing.
 Receive Rules
 -------------
 
-A flit is processed only when ``i_state`` is LT_ACTIVE. During LT_RETRAIN the
-expected sequence number and the ack are kept. A flit whose CRCs both match is
-CRC-good. A CRC-good flit with a nonzero reserved bit, a null flit with a tag
-or a nonzero sequence number, or a data flit with no tag is a protocol error
-(``o_evt_proto_err``) and is otherwise ignored. The outcomes for the other
-flits are given below.
+The rules below are those of go-back-N mode (``i_sel_mode`` low), and the
+Reliability chapter gives the selective rules. A flit is processed only when
+``i_state`` is LT_ACTIVE. During LT_RETRAIN the expected sequence number and
+the ack are kept. A flit whose CRCs both match is CRC-good. A CRC-good flit
+with a nonzero reserved bit or with SEL set and NAK clear, a null flit with
+a tag, a null flit with a nonzero sequence number, or a data flit with no
+tag is a protocol error (``o_evt_proto_err``) and is otherwise ignored. The
+outcomes for the other flits are given below.
 
 ==============================  ==============================================
 Flit                            Outcome

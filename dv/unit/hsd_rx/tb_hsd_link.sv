@@ -24,6 +24,9 @@ module tb_hsd_link;
   localparam int unsigned F_CRC1 = LAST_BASE + CRC1_BYTE;
   localparam longint unsigned WATCHDOG = 400_000;
   localparam int unsigned RX_VERDICT = 4;
+  // The ack shows a new E one cycle after the advance, and a NAK timer
+  // restarted by it raises the request the timeout plus two cycles later.
+  localparam int unsigned TIMER_AFTER_ADVANCE = 3;
 
   typedef enum int {
     FATE_CLEAN,
@@ -45,7 +48,7 @@ module tb_hsd_link;
   // ==========================================================================
 
   int unsigned cycles = 20_000;
-  int unsigned wr_pct            [3] = '{80, 80, 80};
+  int unsigned wr_pct                 [3] = '{80, 80, 80};
   int unsigned max_pkt = 12;
   int unsigned err_pm = 0;
   int unsigned drop_pm = 0;
@@ -55,7 +58,7 @@ module tb_hsd_link;
   int unsigned mkerr_pm = 0;
   int unsigned lock_lane = 99;
   bit          half = 1'b0;
-  int unsigned weight            [3] = '{1, 1, 1};
+  int unsigned weight                 [3] = '{1, 1, 1};
   int unsigned nak_timeout = 256;
   int unsigned burst_count = 4;
   int unsigned burst_window = 64;
@@ -68,6 +71,24 @@ module tb_hsd_link;
   int unsigned clear_at = '1;
   int unsigned reset_at = '1;
   int unsigned disruptions = 0;
+  bit          sel_mode = 1'b0;
+  int unsigned kill_times = 1;
+  bit          kill_first = 1'b0;
+  bit          kill_last = 1'b0;
+  int unsigned idle_every = 0;
+  int unsigned idle_len = 0;
+  int unsigned retx_delay = 0;
+  int unsigned ignore_sel_naks = 0;
+  int unsigned spurious_retx_pm = 0;
+  bit          retrain_on_jump = 1'b0;
+  bit          retrain_on_nak = 1'b0;
+  int unsigned kill_at = 0;
+  bit          down_on_jump = 1'b0;
+  int unsigned jump_chunks = 40;
+  bit          gap_null = 1'b0;
+  int          stall_at = -1;
+  int          max_sel_naks = -1;
+  int          min_sel_naks = -1;
 
   // ==========================================================================
   // Clock, reset and DUT signals
@@ -126,6 +147,11 @@ module tb_hsd_link;
   logic                                   evt_crc_err;
   logic                                   evt_proto_err;
   logic                                   evt_marker_miss;
+  logic                                   nak_sel;
+  logic                                   hdr_sel;
+  logic                                   release_busy;
+  logic                                   evt_sel_nak_sent;
+  logic                                   evt_fallback;
 
   logic         [ NUM_PROTOCOLS-1:0]      wr_valid;
   logic         [ NUM_PROTOCOLS-1:0][2:0] wr_count;
@@ -190,40 +216,48 @@ module tb_hsd_link;
       .i_cred_field      (cred_field),
       .o_cred_field_taken(cred_taken),
       .o_tx_logical      (tx_logical),
-      .o_tx_pattern_word (tx_pattern_word)
+      .o_tx_pattern_word (tx_pattern_word),
+      .i_sel_mode        (sel_mode),
+      .i_nak_sel         (nak_sel)
   );
 
   hsd_rx u_rx (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_word           (rx_word),
-      .i_marker         (rx_marker),
-      .i_half           (half),
-      .i_state          (state),
-      .i_link_clear     (link_clear),
-      .i_nak_timeout    (10'(nak_timeout)),
-      .i_burst_count    (4'(burst_count)),
-      .i_burst_window   (8'(burst_window)),
-      .o_chunk_valid    (chunk_valid),
-      .o_chunk_tag      (chunk_tag),
-      .o_chunk_short    (chunk_short),
-      .o_chunk          (chunk),
-      .o_hdr_valid      (hdr_valid),
-      .o_hdr_ack_valid  (hdr_ack_valid),
-      .o_hdr_ack        (hdr_ack),
-      .o_hdr_nak        (hdr_nak),
-      .o_cred_valid     (cred_valid),
-      .o_cred_field     (rx_cred_field),
-      .o_ack_valid      (ack_valid),
-      .o_ack_seq        (ack_seq),
-      .o_nak_req        (nak_req),
-      .i_nak_sent       (nak_sent),
-      .o_framed         (framed),
-      .o_lost_lock      (lost_lock),
-      .o_crc_burst      (crc_burst),
-      .o_evt_crc_err    (evt_crc_err),
-      .o_evt_proto_err  (evt_proto_err),
-      .o_evt_marker_miss(evt_marker_miss)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_word            (rx_word),
+      .i_marker          (rx_marker),
+      .i_half            (half),
+      .i_state           (state),
+      .i_link_clear      (link_clear),
+      .i_nak_timeout     (10'(nak_timeout)),
+      .i_burst_count     (4'(burst_count)),
+      .i_burst_window    (8'(burst_window)),
+      .o_chunk_valid     (chunk_valid),
+      .o_chunk_tag       (chunk_tag),
+      .o_chunk_short     (chunk_short),
+      .o_chunk           (chunk),
+      .o_hdr_valid       (hdr_valid),
+      .o_hdr_ack_valid   (hdr_ack_valid),
+      .o_hdr_ack         (hdr_ack),
+      .o_hdr_nak         (hdr_nak),
+      .o_cred_valid      (cred_valid),
+      .o_cred_field      (rx_cred_field),
+      .o_ack_valid       (ack_valid),
+      .o_ack_seq         (ack_seq),
+      .o_nak_req         (nak_req),
+      .i_nak_sent        (nak_sent),
+      .o_framed          (framed),
+      .o_lost_lock       (lost_lock),
+      .o_crc_burst       (crc_burst),
+      .o_evt_crc_err     (evt_crc_err),
+      .o_evt_proto_err   (evt_proto_err),
+      .o_evt_marker_miss (evt_marker_miss),
+      .i_sel_mode        (sel_mode),
+      .o_nak_sel         (nak_sel),
+      .o_hdr_sel         (hdr_sel),
+      .o_release_busy    (release_busy),
+      .o_evt_sel_nak_sent(evt_sel_nak_sent),
+      .o_evt_fallback    (evt_fallback)
   );
 
   // ==========================================================================
@@ -355,37 +389,87 @@ module tb_hsd_link;
   // Replay stand-in
   // ==========================================================================
 
-  beat_t           store_beat         [           256] [BEATS_PER_FLIT];
-  flit_tags_t      store_tags         [           256];
+  beat_t           store_beat          [           256] [BEATS_PER_FLIT];
+  flit_tags_t      store_tags          [           256];
   seq_t            next_seq = '0;
-  seq_t            unacked_q          [             $];
+  seq_t            unacked_q           [             $];
   bit              replay_on = 1'b0;
   int unsigned     replay_idx = 0;
   replay_mode_e    cur_mode = RP_NULL;
   seq_t            cur_seq = '0;
-  beat_t           new_beats          [BEATS_PER_FLIT];
+  beat_t           new_beats           [BEATS_PER_FLIT];
   longint unsigned last_progress = 0;
   longint unsigned replays = 0;
   bit              bc_valid = 1'b0;
   beat_idx_t       bc_idx = '0;
+  seq_t            retx_q              [             $];
+  longint unsigned retx_due            [             $];
+  bit              rp_from_retx = 1'b0;
+  longint unsigned sel_naks_rcvd = 0;
+  longint unsigned retransmissions = 0;
+  bit              gap_due = 1'b0;
+  bit              sender_hold = 1'b0;
+  bit              stall_done = 1'b0;
 
   // At full width the next flit is chosen in the cycle that ends a new flit,
   // so a data flit ending now already holds its sequence number.
   task automatic rp_decide();
     bit ending;
     ending = bc_valid && bc_idx == 2'd3 && cur_mode == RP_NEW && new_flit_data;
-    if (replay_on && replay_idx < unacked_q.size()) begin
+    rp_from_retx = 1'b0;
+    if (sender_hold) begin
+      rp_mode = RP_NULL;
+      rp_seq  = sel_mode ? next_seq + seq_t'(ending) : 8'($urandom);
+    end else if (replay_on && gap_due) begin
+      // Null flit in front of a replay, as the replay buffer sends it
+      rp_mode = RP_NULL;
+      rp_seq  = sel_mode ? next_seq + seq_t'(ending) : 8'($urandom);
+    end else if (replay_on && replay_idx < unacked_q.size()) begin
       rp_mode = RP_REPLAY;
       rp_seq  = unacked_q[replay_idx];
     end else if (replay_on && ending && replay_idx == unacked_q.size()) begin
       rp_mode = RP_REPLAY;
       rp_seq  = next_seq;
+    end else if (!replay_on && retx_q.size() != 0 && retx_due[0] <= cycle) begin
+      rp_mode      = RP_REPLAY;
+      rp_seq       = retx_q[0];
+      rp_from_retx = 1'b1;
+    end else if (stall_at >= 0 && !stall_done && next_seq + seq_t'(ending) == seq_t'(stall_at)
+                 && unacked_q.size() + int'(ending) != 0) begin
+      // No new flit until every flit before the stall number is acked
+      rp_mode = RP_NULL;
+      rp_seq  = sel_mode ? next_seq + seq_t'(ending) : 8'($urandom);
     end else if (unacked_q.size() + int'(ending) < RP_WINDOW) begin
+      if (stall_at >= 0 && next_seq + seq_t'(ending) == seq_t'(stall_at)) stall_done = 1'b1;
       rp_mode = RP_NEW;
       rp_seq  = next_seq + seq_t'(ending);
     end else begin
       rp_mode = RP_NULL;
-      rp_seq  = 8'($urandom);
+      rp_seq  = sel_mode ? next_seq + seq_t'(ending) : 8'($urandom);
+    end
+  endtask
+
+  function automatic bit outstanding(seq_t s);
+    seq_t d;
+    if (unacked_q.size() == 0) return 1'b0;
+    d = s - unacked_q[0];
+    return int'(d) < unacked_q.size();
+  endfunction
+
+  // One retransmission per selective NAK, unless queued or not outstanding
+  task automatic queue_retx(seq_t s, longint unsigned due);
+    if (!outstanding(s)) return;
+    foreach (retx_q[i]) if (retx_q[i] == s) return;
+    retx_q.push_back(s);
+    retx_due.push_back(due);
+  endtask
+
+  task automatic purge_retx();
+    for (int i = retx_q.size() - 1; i >= 0; i--) begin
+      if (!outstanding(retx_q[i])) begin
+        retx_q.delete(i);
+        retx_due.delete(i);
+      end
     end
   endtask
 
@@ -395,7 +479,7 @@ module tb_hsd_link;
     return !d[SEQ_W-1];
   endfunction
 
-  task automatic rp_header(bit ack_ok, seq_t ack, bit nak);
+  task automatic rp_header(bit ack_ok, seq_t ack, bit nak, bit sel);
     if (ack_ok) begin
       while (unacked_q.size() != 0 && seq_covered(
           unacked_q[0], ack
@@ -404,8 +488,16 @@ module tb_hsd_link;
         if (replay_idx != 0) replay_idx--;
         last_progress = cycle;
       end
+      purge_retx();
     end
-    if (nak) begin
+    if (nak && sel && sel_mode) begin
+      sel_naks_rcvd++;
+      if (verbose) $display("%0d: selective NAK received, ack %0b/%0d", cycle, ack_ok, ack);
+      if (sel_naks_rcvd > ignore_sel_naks)
+        queue_retx(ack_ok ? ack + seq_t'(1) : seq_t'(0), cycle + retx_delay);
+    end else if (nak) begin
+      retx_q.delete();
+      retx_due.delete();
       if (verbose)
         $display(
             "%0d: NAK received, replay of %0d flits from %0d",
@@ -413,8 +505,9 @@ module tb_hsd_link;
             unacked_q.size(),
             unacked_q.size() != 0 ? unacked_q[0] : 0
         );
-      replay_on  = 1'b1;
+      replay_on = 1'b1;
       replay_idx = 0;
+      gap_due = gap_null;
       replays++;
     end
   endtask
@@ -485,11 +578,12 @@ module tb_hsd_link;
     h.ack_valid = ack_valid;
     h.ack       = ack_valid ? ack_seq : '0;
     h.nak       = nak_req;
+    h.sel       = nak_req && nak_sel;
     h.tags      = bc_tags;
     h.is_data   = (bc_tags != {BEATS_PER_FLIT{TAG_NONE}});
     if (cur_mode == RP_NULL) h.is_data = 1'b0;
     if (!h.is_data) h.tags = '0;
-    h.seq = h.is_data ? cur_seq : '0;
+    h.seq = (h.is_data || sel_mode) ? cur_seq : '0;
     exp_flit[8*F_HDR+:32] = h;
     exp_flit[8*F_CRED+:32] = cred_field;
     exp_flit_q.push_back(exp_flit);
@@ -663,6 +757,23 @@ module tb_hsd_link;
   bit                                   exp_lost_lock = 1'b0;
   longint unsigned                      exp_lost_lock_at = 0;
 
+  // A dropped flit leaves a null flit in its place. In selective mode that
+  // null names the sender's next new number, as a real one would.
+  function automatic flit_bits_t make_null(seq_t next);
+    flit_bits_t fl;
+    flit_hdr_t h;
+    bit [2047:0] bytes;
+    fl               = '0;
+    h                = '0;
+    h.seq            = next;
+    fl[8*F_HDR+:32]  = h;
+    bytes            = fl;
+    fl[8*F_CRC0+:32] = hsd_zlib_crc32(bytes, 128);
+    bytes            = fl >> 1024;
+    fl[8*F_CRC1+:32] = hsd_zlib_crc32(bytes, 120);
+    return fl;
+  endfunction
+
   task automatic build_null_flit();
     bit [2047:0] bytes;
     null_flit = '0;
@@ -685,7 +796,7 @@ module tb_hsd_link;
     unique case (variant)
       0: begin
         h.is_data  = 1'b1;
-        h.reserved = 5'(1 + $urandom % 31);
+        h.reserved = 4'(1 + $urandom % 15);
       end
       1: begin
         h.is_data  = 1'b0;
@@ -693,10 +804,22 @@ module tb_hsd_link;
         h.seq      = '0;
       end
       2: begin
-        h.is_data  = 1'b0;
         h.reserved = '0;
-        h.tags     = '0;
-        h.seq      = 8'(1 + $urandom % 255);
+        if (sel_mode && $urandom % 2 == 0) begin
+          h.is_data = 1'b1;
+          h.sel     = 1'b1;
+          h.nak     = 1'b0;
+        end else if (sel_mode) begin
+          // A null flit may name at most 64 numbers above E
+          h.is_data = 1'b0;
+          h.tags    = '0;
+          h.sel     = 1'b0;
+          h.seq     = model_expected + seq_t'(100 + $urandom % 100);
+        end else begin
+          h.is_data = 1'b0;
+          h.tags    = '0;
+          h.seq     = 8'(1 + $urandom % 255);
+        end
       end
       default: begin
         h.is_data  = 1'b1;
@@ -711,6 +834,46 @@ module tb_hsd_link;
     bytes = fl >> 1024;
     fl[8*F_CRC1+:32] = hsd_zlib_crc32(bytes, 120);
     return fl;
+  endfunction
+
+  // Directed losses: listed numbers, the first data flit after link-up or
+  // retrain, and the last data flit before an idle gap
+  int unsigned     kill_left          [256];
+  bit              first_armed = 1'b0;
+  bit              idle_now = 1'b0;
+  bit              last_killed = 1'b0;
+  longint unsigned kills = 0;
+
+  function automatic bit directed_kill(int unsigned f);
+    flit_hdr_t h;
+    bit        hit;
+    if (!flit_log.exists(f)) return 1'b0;
+    h = flit_log[f][8*F_HDR+:32];
+    if (!h.is_data) return 1'b0;
+    hit = 1'b0;
+    if (kill_left[h.seq] != 0) begin
+      kill_left[h.seq]--;
+      hit = 1'b1;
+    end
+    if (first_armed) begin
+      first_armed = 1'b0;
+      hit = 1'b1;
+    end
+    if (kill_at != 0 && cycle >= kill_at) begin
+      kill_at = 0;
+      hit = 1'b1;
+    end
+    if (kill_last && idle_now && !last_killed && h.seq == next_seq - seq_t'(1)
+        && egr_valid == '0 && src_slot[0].size() == 0 && src_slot[1].size() == 0
+        && src_slot[2].size() == 0) begin
+      last_killed = 1'b1;
+      hit = 1'b1;
+    end
+    if (hit) begin
+      kills++;
+      if (verbose) $display("%0d: flit %0d (seq %0d) corrupted on purpose", cycle, f, h.seq);
+    end
+    return hit;
   endfunction
 
   task automatic channel();
@@ -749,17 +912,28 @@ module tb_hsd_link;
         err_bit  = $urandom % 32;
       end else if (($urandom % 1000) < drop_pm) begin
         fate[f] = FATE_DROP;
+        if (sel_mode) forge_flit[f] = make_null(next_seq);
       end else if (($urandom % 1000) < forge_pm) begin
         fate[f]       = FATE_FORGE;
         forge_flit[f] = make_forged();
       end
     end
+    if (k == KIND_DATA && pos == cycles_per_flit() - 1 && fate[f] == FATE_CLEAN && directed_kill(
+            f
+        )) begin
+      fate[f]  = FATE_BITERR;
+      err_pos  = pos;
+      err_lane = $urandom % active_lanes();
+      err_bit  = $urandom % 32;
+    end
     if (k == KIND_DATA && fate[f] == FATE_BITERR && pos == err_pos) begin
       w[err_lane][err_bit] = !w[err_lane][err_bit];
     end
     if (k == KIND_DATA && fate[f] == FATE_DROP) begin
+      flit_bits_t in_place;
+      in_place = sel_mode ? forge_flit[f] : null_flit;
       for (int l = 0; l < int'(active_lanes()); l++) begin
-        w[l] = w[l] ^ p[l] ^ null_flit[8*word_byte(pos, l)+:32];
+        w[l] = w[l] ^ p[l] ^ in_place[8*word_byte(pos, l)+:32];
       end
     end
     if (k == KIND_DATA && fate[f] == FATE_FORGE) begin
@@ -819,6 +993,7 @@ module tb_hsd_link;
     logic        ack_valid;
     seq_t        ack;
     logic        nak;
+    logic        sel;
     cred_field_t cred;
   } hdr_exp_t;
 
@@ -828,8 +1003,8 @@ module tb_hsd_link;
     bit         short_chunk;
   } chunk_exp_t;
 
-  hdr_exp_t        exp_hdr_q            [$];
-  chunk_exp_t      exp_chunk_q          [$];
+  hdr_exp_t        exp_hdr_q                 [  $];
+  chunk_exp_t      exp_chunk_q               [  $];
   seq_t            model_expected = '0;
   longint unsigned exp_crc_err = 0;
   longint unsigned obs_crc_err = 0;
@@ -840,7 +1015,7 @@ module tb_hsd_link;
   bit              model_episode = 1'b0;
   longint unsigned episode_start = 0;
   longint unsigned episode_end = 0;
-  bit              burst_hist           [$];
+  bit              burst_hist                [  $];
   bit              nak_req_prev = 1'b0;
   bit              nak_raised = 1'b0;
   longint unsigned last_nak_sent = 0;
@@ -851,6 +1026,224 @@ module tb_hsd_link;
   longint unsigned nak_resends = 0;
   bit              exp_burst = 1'b0;
   longint unsigned exp_burst_at = 0;
+
+  // Selective state: E is model_expected, R the release pointer
+  seq_t            model_release = '0;
+  int unsigned     release_pos = 0;
+  bit              held                      [256];
+  flit_bits_t      held_flit                 [256];
+  int unsigned     held_count = 0;
+  seq_t            model_top = '0;
+  longint unsigned gbn_owed_at = 0;
+  bit              fallback = 1'b0;
+  seq_t            fallback_seq = '0;
+  bit              fallback_now = 1'b0;
+  longint unsigned exp_fallback = 0;
+  longint unsigned obs_fallback = 0;
+  longint unsigned fallback_at = 0;
+  longint unsigned null_holes = 0;
+  longint unsigned held_flits = 0;
+  longint unsigned held_duplicates = 0;
+  longint unsigned advances = 0;
+  bit              advance_pre = 1'b0;
+  seq_t            expected_pre = '0;
+  bit              release_pre = 1'b0;
+  longint unsigned hole_seen                 [int];
+  bit              hole_now = 1'b0;
+  bit              nak_open = 1'b0;
+  seq_t            nak_e = '0;
+  bit              nak_owed = 1'b0;
+  longint unsigned owed_at = 0;
+  longint unsigned restart_at = 0;
+  bit              restart_by_nak = 1'b0;
+  bit              timer_raised = 1'b0;
+  bit              pre_open = 1'b0;
+  seq_t            pre_e = '0;
+  bit              pre_owed = 1'b0;
+  bit              pre_hole = 1'b0;
+  longint unsigned pre_restart_at = 0;
+  bit              pre_restart_by_nak = 1'b0;
+  longint unsigned owed_naks = 0;
+  longint unsigned timer_naks = 0;
+  longint unsigned sel_naks = 0;
+  bit              sel_evt_due = 1'b0;
+  bit              nak_sent_prev = 1'b0;
+  bit              nak_sel_prev = 1'b0;
+  longint unsigned dropped_sel_naks = 0;
+  bit              jump_fire = 1'b0;
+  bit              jump_done = 1'b0;
+
+  task automatic accept_flit(flit_bits_t flit);
+    flit_hdr_t h;
+    h = flit[8*F_HDR+:32];
+    for (int k = 0; k < BEATS_PER_FLIT; k++) begin
+      if (h.tags[k] != TAG_NONE) begin
+        chunk_exp_t c;
+        c.tag         = h.tags[k];
+        c.data        = flit[512*k+:512];
+        c.short_chunk = (k == 3);
+        if (k == 3) c.data[3] = '0;
+        exp_chunk_q.push_back(c);
+      end
+    end
+    model_expected++;
+    accepted++;
+    if (!sel_mode) model_release = model_expected;
+    if (model_episode) episode_end = cycle;
+    model_episode = 1'b0;
+  endtask
+
+  task automatic drop_held();
+    for (int i = 0; i < 256; i++) held[i] = 1'b0;
+    held_count = 0;
+  endtask
+
+  // Selective rules for one CRC-good, well-formed flit
+  // Top of the numbers seen: one past the highest flit above E, or the
+  // number that a null flit names
+  task automatic raise_top(seq_t top);
+    seq_t now;
+    seq_t cand;
+    now  = model_top - model_expected;
+    cand = top - model_expected;
+    if (cand > now) model_top = top;
+  endtask
+
+  // Selective rules for one CRC-good, well-formed flit
+  task automatic rx_model_sel(flit_bits_t flit, output bit gap);
+    flit_hdr_t h;
+    seq_t      d;
+    seq_t      fit;
+    h   = flit[8*F_HDR+:32];
+    gap = 1'b0;
+    d   = h.seq - model_expected;
+    if (!h.is_data) begin
+      if (d != '0 && int'(d) <= RP_WINDOW) begin
+        if (fallback) gap = 1'b1;
+        else if (h.seq != model_top) null_holes++;
+        raise_top(h.seq);
+      end
+      return;
+    end
+    fit = h.seq - model_release;
+    if (d[SEQ_W-1]) begin
+      duplicates++;
+    end else if (int'(fit) >= REORDER_FLITS) begin
+      gap = 1'b1;
+      raise_top(h.seq + seq_t'(1));
+      if (!fallback && d == '0) begin
+        gbn_owed_at = cycle;
+        nak_open    = 1'b0;
+        nak_owed    = 1'b0;
+      end else if (!fallback) begin
+        if (verbose)
+          $display("%0d: seq %0d does not fit, R %0d, fallback", cycle, h.seq, model_release);
+        drop_held();
+        fallback     = 1'b1;
+        fallback_seq = h.seq;
+        fallback_now = 1'b1;
+        fallback_at  = cycle;
+        exp_fallback++;
+      end
+    end else if (held[h.seq]) begin
+      duplicates++;
+      held_duplicates++;
+    end else if (d == '0) begin
+      accept_flit(flit);
+      if (fallback && model_expected == fallback_seq) fallback = 1'b0;
+    end else if (fallback) begin
+      gap = 1'b1;
+      raise_top(h.seq + seq_t'(1));
+    end else begin
+      held[h.seq]      = 1'b1;
+      held_flit[h.seq] = flit;
+      held_count++;
+      held_flits++;
+      raise_top(h.seq + seq_t'(1));
+    end
+  endtask
+
+  // State at the start of the cycle, before this cycle's verdict
+  task automatic sel_pre();
+    advance_pre        = sel_mode && !fallback && held[model_expected];
+    release_pre        = (model_release != model_expected);
+    expected_pre       = model_expected;
+    fallback_now       = 1'b0;
+    pre_open           = nak_open;
+    pre_e              = nak_e;
+    pre_owed           = nak_owed;
+    pre_hole           = hole_now;
+    pre_restart_at     = restart_at;
+    pre_restart_by_nak = restart_by_nak;
+  endtask
+
+  // Advance over one held flit, release one chunk position, track holes
+  task automatic sel_post();
+    seq_t top_span;
+    bit   below_top;
+    if (state != LT_ACTIVE) begin
+      drop_held();
+      fallback  = 1'b0;
+      model_top = model_expected;
+    end else if (advance_pre && !fallback_now) begin
+      held[model_expected] = 1'b0;
+      held_count--;
+      advances++;
+      accept_flit(held_flit[model_expected]);
+    end
+    if (release_pre) begin
+      release_pos++;
+      if (release_pos == BEATS_PER_FLIT) begin
+        release_pos = 0;
+        model_release++;
+      end
+    end
+    top_span = model_top - model_expected;
+    if (top_span[SEQ_W-1] || !sel_mode) model_top = model_expected;
+
+    // Selective NAK owed: a hole that opens, or a hole that E reaches with
+    // a flit held above it. Any other advance of E restarts the timer.
+    below_top = sel_mode && !fallback && state == LT_ACTIVE && model_top != model_expected;
+    hole_now  = below_top && !held[model_expected];
+    if (hole_now) hole_seen[model_expected] = cycle;
+    if (!below_top) begin
+      nak_open = 1'b0;
+      nak_owed = 1'b0;
+    end else if (!nak_open) begin
+      if (hole_now) begin
+        nak_open = 1'b1;
+        nak_e    = model_expected;
+        nak_owed = 1'b1;
+        owed_at  = cycle;
+        owed_naks++;
+      end
+    end else if (nak_e != model_expected) begin
+      nak_e = model_expected;
+      if (verbose)
+        $display(
+            "%0d: E %0d passes the NAKed hole, hole %0b held %0d",
+            cycle,
+            model_expected,
+            hole_now,
+            held_count
+        );
+      if (hole_now && held_count != 0) begin
+        nak_owed = 1'b1;
+        owed_at  = cycle;
+        owed_naks++;
+      end else begin
+        nak_owed       = 1'b0;
+        restart_at     = cycle;
+        restart_by_nak = 1'b0;
+        timer_raised   = 1'b0;
+      end
+    end
+
+    if ((retrain_on_jump || down_on_jump) && !jump_done && exp_chunk_q.size() >= jump_chunks) begin
+      jump_fire = 1'b1;
+      jump_done = 1'b1;
+    end
+  endtask
 
   task automatic rx_model(int unsigned f);
     flit_bits_t flit;
@@ -869,7 +1262,7 @@ module tb_hsd_link;
           "%0d: flit %0d out of channel, fate %0d, data %0b seq %0d ack %0b/%0d nak %0b, expected %0d",
           cycle, f, fate[f], v.is_data, v.seq, v.ack_valid, v.ack, v.nak, model_expected);
     end
-    flit   = (fate[f] == FATE_DROP) ? null_flit : flit_log[f];
+    flit   = (fate[f] == FATE_DROP) ? (sel_mode ? forge_flit[f] : null_flit) : flit_log[f];
     forged = (fate[f] == FATE_FORGE);
     fate.delete(f);
     flit_log.delete(f);
@@ -900,10 +1293,13 @@ module tb_hsd_link;
       e.ack_valid = h.ack_valid;
       e.ack       = h.ack;
       e.nak       = h.nak;
+      e.sel       = h.sel;
       e.cred      = flit[8*F_CRED+:32];
       exp_hdr_q.push_back(e);
       d = h.seq - model_expected;
-      if (h.is_data && d == '0) begin
+      if (sel_mode) begin
+        rx_model_sel(flit, gap);
+      end else if (h.is_data && d == '0) begin
         for (int k = 0; k < BEATS_PER_FLIT; k++) begin
           if (h.tags[k] != TAG_NONE) begin
             chunk_exp_t c;
@@ -924,6 +1320,7 @@ module tb_hsd_link;
         duplicates++;
       end
     end
+    if (sel_mode && !fallback && !gap) crc_bad = 1'b0;
     if ((crc_bad || gap) && !model_episode) begin
       model_episode = 1'b1;
       episode_start = cycle;
@@ -934,6 +1331,87 @@ module tb_hsd_link;
   // ==========================================================================
   // Receiver output checks
   // ==========================================================================
+
+  // Selective NAKs name the open hole, and go-back-N NAKs follow a fallback
+  task automatic check_sel_nak();
+    seq_t named;
+    named = ack_valid ? ack_seq + seq_t'(1) : seq_t'(0);
+
+    if (evt_sel_nak_sent != sel_evt_due) fail("selective NAK event does not follow the NAK");
+    if (nak_req_prev && nak_sel_prev && !nak_req && !nak_sent_prev) dropped_sel_naks++;
+    nak_sent_prev = nak_sent;
+    nak_sel_prev  = nak_sel;
+    sel_evt_due   = nak_sent && nak_sel;
+    if (evt_fallback) begin
+      obs_fallback++;
+      if (obs_fallback > exp_fallback) fail("fallback reported with every flit fitting");
+    end
+
+    // A request that no hole owes comes from the timer, at its exact cycle.
+    // The receiver outputs of this cycle still follow the state from before
+    // this cycle's verdict, so the checks look at that state.
+    if (nak_req && nak_sel && !nak_req_prev && !pre_owed && !nak_owed) begin
+      longint unsigned due;
+      due = pre_restart_at + nak_timeout + (pre_restart_by_nak ? 2 : TIMER_AFTER_ADVANCE);
+      nak_resends++;
+      timer_raised = 1'b1;
+      if (!pre_open || !pre_hole) begin
+        fail($sformatf("selective NAK raised for %0d without an open hole", named));
+      end else if (cycle != due) begin
+        fail($sformatf(
+             "selective NAK for %0d raised by the timer in cycle %0d, expected %0d",
+             named,
+             cycle,
+             due
+             ));
+      end
+    end
+
+    if (nak_sent) begin
+      last_nak_sent = cycle;
+      naks++;
+      if (nak_sel) begin
+        sel_naks++;
+        if (!hole_seen.exists(named) || cycle - hole_seen[named] > 12) begin
+          fail($sformatf("selective NAK for flit %0d, which is no open hole", named));
+        end
+        if (retrain_on_nak && !jump_done) begin
+          jump_fire = 1'b1;
+          jump_done = 1'b1;
+        end
+        if (nak_owed && named == nak_e) begin
+          nak_owed = 1'b0;
+        end else if (pre_owed && named == pre_e) begin
+          pre_owed = 1'b0;
+        end else if (timer_raised && pre_open && named == pre_e) begin
+          timer_naks++;
+        end else begin
+          fail($sformatf("selective NAK for %0d, which the rules do not call for", named));
+        end
+        timer_raised   = 1'b0;
+        restart_at     = cycle;
+        restart_by_nak = 1'b1;
+      end else if (!model_episode && cycle - episode_end > 8 && cycle - gbn_owed_at > 24) begin
+        fail("go-back-N NAK in selective mode without a fallback");
+      end
+    end
+
+    if (state == LT_ACTIVE && cycle > nak_hold_until && nak_open) begin
+      if (nak_owed && cycle - owed_at > 24) begin
+        fail($sformatf("no selective NAK for the hole at %0d", nak_e));
+        nak_owed = 1'b0;
+      end
+      if (!nak_owed && hole_now && cycle - restart_at > nak_timeout + 32) begin
+        fail($sformatf("selective NAK for %0d not resent after the timer", nak_e));
+        restart_at = cycle;
+      end
+    end
+    if (model_episode && !nak_raised && cycle - episode_start > 24 && cycle > nak_hold_until) begin
+      fail("no go-back-N NAK after a fallback");
+      nak_raised = 1'b1;
+    end
+    if (nak_sent && !nak_sel) nak_raised = 1'b1;
+  endtask
 
   task automatic check_rx();
     if (evt_proto_err) begin
@@ -954,21 +1432,24 @@ module tb_hsd_link;
         hdr_exp_t e;
         e = exp_hdr_q.pop_front();
         checks++;
-        if (hdr_ack_valid != e.ack_valid || hdr_ack != e.ack || hdr_nak != e.nak) begin
+        if (hdr_ack_valid != e.ack_valid || hdr_ack != e.ack || hdr_nak != e.nak
+            || hdr_sel != e.sel) begin
           fail($sformatf(
-               "header ack %0b/%0d nak %0b, expected %0b/%0d nak %0b",
+               "header ack %0b/%0d nak %0b sel %0b, expected %0b/%0d nak %0b sel %0b",
                hdr_ack_valid,
                hdr_ack,
                hdr_nak,
+               hdr_sel,
                e.ack_valid,
                e.ack,
-               e.nak
+               e.nak,
+               e.sel
                ));
         end
         if (rx_cred_field != e.cred)
           fail($sformatf("credit field %h, expected %h", rx_cred_field, e.cred));
       end
-      rp_header(hdr_ack_valid, hdr_ack, hdr_nak);
+      rp_header(hdr_ack_valid, hdr_ack, hdr_nak, hdr_sel);
     end else if (cred_valid) begin
       fail("credit field without header");
     end
@@ -994,8 +1475,10 @@ module tb_hsd_link;
       end
     end
 
+    if (sel_mode) check_sel_nak();
+
     // NAK once per episode, again after the timer
-    if (nak_req && !nak_req_prev) begin
+    if (!sel_mode && nak_req && !nak_req_prev) begin
       if (!model_episode && cycle - episode_end > 8) fail("NAK raised outside an error episode");
       if (nak_raised) nak_resends++;
       if (nak_raised && cycle > nak_hold_until) begin
@@ -1009,15 +1492,17 @@ module tb_hsd_link;
       end
       nak_raised = 1'b1;
     end
-    if (model_episode && !nak_raised && cycle - episode_start > 12 && cycle > nak_hold_until) begin
+    if (!sel_mode && model_episode && !nak_raised && cycle - episode_start > 12
+        && cycle > nak_hold_until) begin
       fail("no NAK for an error episode");
       nak_raised = 1'b1;
     end
-    if (nak_sent) begin
+    if (!sel_mode && nak_sent) begin
       last_nak_sent = cycle;
       naks++;
     end
-    if (model_episode && nak_raised && !nak_req && cycle - last_nak_sent > nak_timeout + 8
+    if (!sel_mode && model_episode && nak_raised && !nak_req
+        && cycle - last_nak_sent > nak_timeout + 8
         && cycle - episode_start > nak_timeout + 8 && cycle > nak_hold_until) begin
       fail("NAK not resent after the timer");
       last_nak_sent = cycle;
@@ -1110,6 +1595,17 @@ module tb_hsd_link;
     flit_log.delete();
     forge_flit.delete();
     model_expected = '0;
+    model_release = '0;
+    release_pos = 0;
+    drop_held();
+    fallback  = 1'b0;
+    model_top = '0;
+    nak_open  = 1'b0;
+    nak_owed  = 1'b0;
+    hole_seen.delete();
+    retx_q.delete();
+    retx_due.delete();
+    first_armed = kill_first;
     exp_hdr_q.delete();
     exp_chunk_q.delete();
     model_episode = 1'b0;
@@ -1120,6 +1616,7 @@ module tb_hsd_link;
     next_seq   = '0;
     replay_on  = 1'b0;
     replay_idx = 0;
+    gap_due    = 1'b0;
     cur_mode   = RP_NULL;
     bc_valid   = 1'b0;
     for (int p = 0; p < NUM_PROTOCOLS; p++) begin
@@ -1158,7 +1655,9 @@ module tb_hsd_link;
     end else if (rst_n && running) begin
       if (state != LT_ACTIVE && state != LT_PARAM && model_framed) frame_loss();
       if (state != LT_ACTIVE) nak_hold_until = cycle + nak_timeout + 100;
+      sel_pre();
       process_pending();
+      sel_post();
       sample_writers();
       tx_expect();
       if (cred_taken) next_cred = cred_field_t'($urandom);
@@ -1168,8 +1667,17 @@ module tb_hsd_link;
         if (beat_pre_idx == 2'd0) begin
           cur_mode = rp_mode;
           cur_seq  = rp_seq;
-          if (rp_mode == RP_REPLAY) replay_idx++;
-          else replay_on = 1'b0;
+          if (rp_mode == RP_REPLAY && rp_from_retx) begin
+            void'(retx_q.pop_front());
+            void'(retx_due.pop_front());
+            retransmissions++;
+          end else if (rp_mode == RP_REPLAY) begin
+            replay_idx++;
+          end else if (gap_due) begin
+            gap_due = 1'b0;
+          end else begin
+            replay_on = 1'b0;
+          end
         end
         if (cur_mode == RP_REPLAY) begin
           next_rp_beat = store_beat[cur_seq][beat_pre_idx];
@@ -1184,15 +1692,22 @@ module tb_hsd_link;
 
       // Replay without a NAK, which sends flits the receiver already holds
       if (!replay_on && unacked_q.size() != 0 && ($urandom % 1000) < spurious_pm) begin
-        replay_on  = 1'b1;
+        replay_on = 1'b1;
         replay_idx = 0;
+        gap_due = gap_null;
         replays++;
+      end
+
+      // Retransmission without a NAK, of a held or an accepted flit
+      if (!replay_on && unacked_q.size() != 0 && ($urandom % 1000) < spurious_retx_pm) begin
+        queue_retx(unacked_q[$urandom%unacked_q.size()], cycle);
       end
 
       // Replay timeout
       if (unacked_q.size() != 0 && !replay_on && cycle - last_progress > RP_TIMEOUT) begin
         replay_on     = 1'b1;
         replay_idx    = 0;
+        gap_due       = gap_null;
         last_progress = cycle;
         replays++;
       end
@@ -1251,6 +1766,30 @@ module tb_hsd_link;
     void'($value$plusargs("retrain_at=%d", retrain_at));
     void'($value$plusargs("clear_at=%d", clear_at));
     void'($value$plusargs("reset_at=%d", reset_at));
+    sel_mode = $test$plusargs("sel");
+    for (int i = 0; i < 256; i++) kill_left[i] = 0;
+    void'($value$plusargs("kill_times=%d", kill_times));
+    for (int i = 0; i < 8; i++) begin
+      int unsigned k;
+      if ($value$plusargs($sformatf("kill%0d=%%d", i), k)) kill_left[k%256] = kill_times;
+    end
+    kill_first  = $test$plusargs("kill_first");
+    first_armed = kill_first;
+    kill_last   = $test$plusargs("kill_last");
+    void'($value$plusargs("idle_every=%d", idle_every));
+    void'($value$plusargs("idle_len=%d", idle_len));
+    void'($value$plusargs("retx_delay=%d", retx_delay));
+    void'($value$plusargs("ignore_sel_naks=%d", ignore_sel_naks));
+    void'($value$plusargs("spurious_retx_per_mille=%d", spurious_retx_pm));
+    retrain_on_jump = $test$plusargs("retrain_on_jump");
+    retrain_on_nak  = $test$plusargs("retrain_on_nak");
+    void'($value$plusargs("kill_at=%d", kill_at));
+    down_on_jump = $test$plusargs("down_on_jump");
+    void'($value$plusargs("jump_chunks=%d", jump_chunks));
+    gap_null = $test$plusargs("gap_null");
+    void'($value$plusargs("stall_at=%d", stall_at));
+    void'($value$plusargs("max_sel_naks=%d", max_sel_naks));
+    void'($value$plusargs("min_sel_naks=%d", min_sel_naks));
 
     for (int p = 0; p < NUM_PROTOCOLS; p++) begin
       wrr_weight[p]   = 4'(weight[p]);
@@ -1320,8 +1859,74 @@ module tb_hsd_link;
         pattern    = PAT_FLIT;
         replay_on  = 1'b1;
         replay_idx = 0;
+        gap_due    = gap_null;
         repeat (30) @(negedge clk);
-        state = LT_ACTIVE;
+        state       = LT_ACTIVE;
+        first_armed = kill_first;
+        disruptions++;
+      end
+      if (idle_every != 0) begin
+        idle_now = (c % idle_every) >= idle_every - idle_len;
+        writing  = !idle_now;
+        if (!idle_now) last_killed = 1'b0;
+      end
+      if (jump_fire && (retrain_on_jump || retrain_on_nak)) begin
+        // Retrain while accepted flits drain, all of which must leave
+        jump_fire = 1'b0;
+        if (verbose) $display("%0d: retrain with %0d chunks to release", cycle, exp_chunk_q.size());
+        pattern = PAT_TBLOCK;
+        state   = LT_RETRAIN;
+        repeat (150) @(negedge clk);
+        if (exp_chunk_q.size() != 0)
+          fail($sformatf("%0d accepted chunks not released during the retrain", exp_chunk_q.size()
+               ));
+        if (release_busy) fail("release still busy after the retrain");
+        state   = LT_PARAM;
+        pattern = PAT_FLIT;
+        if (retrain_on_nak) begin
+          sender_hold = 1'b1;
+        end else begin
+          replay_on  = 1'b1;
+          replay_idx = 0;
+          gap_due    = gap_null;
+        end
+        repeat (30) @(negedge clk);
+        state       = LT_ACTIVE;
+        first_armed = kill_first;
+        disruptions++;
+        if (retrain_on_nak) begin
+          // The replay starts on the return to the active state
+          sender_hold = 1'b0;
+          replay_on   = 1'b1;
+          replay_idx  = 0;
+          gap_due     = gap_null;
+        end
+      end
+      if (jump_fire && down_on_jump) begin
+        // Link down while accepted flits drain: the clear waits for them
+        int unsigned waited;
+        jump_fire = 1'b0;
+        if (verbose)
+          $display("%0d: link down with %0d chunks to release", cycle, exp_chunk_q.size());
+        if (!release_busy) fail("release not busy with accepted flits");
+        pattern = PAT_TBLOCK;
+        state   = LT_RESET;
+        waited  = 0;
+        while (release_busy && waited < 200) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (waited > 130)
+          fail($sformatf("release took %0d cycles after the link went down", waited));
+        if (exp_chunk_q.size() != 0)
+          fail($sformatf("%0d accepted chunks lost at the link-down", exp_chunk_q.size()));
+        link_clear = 1'b1;
+        @(negedge clk);
+        link_clear = 1'b0;
+        state      = LT_PARAM;
+        repeat (40) @(negedge clk);
+        pattern = PAT_FLIT;
+        state   = LT_ACTIVE;
         disruptions++;
       end
       if (c == clear_at) begin
@@ -1400,6 +2005,24 @@ module tb_hsd_link;
     if ($test$plusargs("expect_nak") && naks == 0) fail("no NAK seen");
     if ($test$plusargs("expect_duplicate") && duplicates == 0) fail("no duplicate flit seen");
     if ($test$plusargs("expect_resend") && nak_resends == 0) fail("no NAK resent by the timer");
+    if ((retrain_on_jump || down_on_jump) && !jump_done) fail("no backlog for the disruption");
+    if (obs_fallback != exp_fallback)
+      fail($sformatf("%0d fallbacks reported, %0d expected", obs_fallback, exp_fallback));
+    if ($test$plusargs("expect_fallback") && exp_fallback == 0) fail("no fallback seen");
+    if ($test$plusargs("expect_sel_nak") && sel_naks == 0) fail("no selective NAK seen");
+    if ($test$plusargs("expect_null_hole") && null_holes == 0) fail("no hole found by a null flit");
+    if ($test$plusargs("expect_held_dup") && held_duplicates == 0)
+      fail("no duplicate of a held flit");
+    if ($test$plusargs("expect_kill") && kills == 0) fail("no flit corrupted on purpose");
+    if (max_sel_naks >= 0 && sel_naks > longint'(max_sel_naks))
+      fail($sformatf("%0d selective NAKs sent, the rules allow %0d", sel_naks, max_sel_naks));
+    if (min_sel_naks >= 0 && sel_naks < longint'(min_sel_naks))
+      fail($sformatf("%0d selective NAKs sent, the rules call for %0d", sel_naks, min_sel_naks));
+    if ($test$plusargs("expect_timer_nak") && timer_naks == 0)
+      fail("no selective NAK sent by the timer");
+    if (stall_at >= 0 && !stall_done) fail("the sender never left its stall");
+    if ($test$plusargs("expect_dropped_nak") && dropped_sel_naks == 0)
+      fail("no selective NAK dropped because its hole closed");
     if ((retrain_at != '1 || clear_at != '1 || reset_at != '1) && disruptions == 0) begin
       fail("disruption never happened");
     end
@@ -1415,6 +2038,14 @@ module tb_hsd_link;
     $display(
         "RESULT slots delivered %0d %0d %0d, duplicates %0d, worst AXI latency %0d, checks %0d",
         delivered[0], delivered[1], delivered[2], duplicates, worst_latency, checks);
+    if (sel_mode) begin
+      $display(
+          "RESULT selective: held %0d advanced %0d held duplicates %0d sel naks %0d (%0d dropped) retransmissions %0d null holes %0d fallbacks %0d kills %0d",
+          held_flits, advances, held_duplicates, sel_naks, dropped_sel_naks, retransmissions,
+          null_holes, exp_fallback, kills);
+      $display("RESULT selective NAKs owed by holes %0d, sent by the timer %0d", owed_naks,
+               timer_naks);
+    end
     if (errors == 0 && checks > 0 && accepted > 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
     $finish;
