@@ -1,5 +1,5 @@
 // ============================================================================
-// hsd_replay_props.sv : replay window and entry free checks
+// hsd_replay_props.sv : replay window, entry free and retransmission checks
 // ============================================================================
 
 module hsd_replay_props
@@ -21,7 +21,12 @@ module hsd_replay_props
     input logic         a_ack_valid_r,
     input seq_t         a_ack_r,
     input logic         c_free_r,
-    input seq_t         c_base_r
+    input seq_t         c_base_r,
+    input seq_t         seq_now,
+    input seq_t         seq_r,
+    input logic         pick_retx_r,
+    input logic         retx_valid_r,
+    input seq_t         retx_seq_r
 );
 
   logic clear;
@@ -56,12 +61,17 @@ module hsd_replay_props
   logic window_ok;
   logic free_ok;
   logic new_room_ok;
+  logic retx_ok;
 
   assign window_ok = count_now <= seq_t'(REPLAY_FLITS);
   assign free_ok     = (base_nxt == base_r) ||
                        (ack_d2_r && (base_nxt == ack_seq_d2_r + seq_t'(1)) &&
                         (ack_seq_d2_r - base_r < count_now));
   assign new_room_ok = !(flit_start && (mode_r == RP_NEW)) || (count_now < seq_t'(REPLAY_FLITS));
+
+  // A retransmission reads a flit that is still outstanding
+  assign retx_ok = !(flit_start && (mode_r == RP_REPLAY) && pick_retx_r) ||
+                   (seq_now - base_r < count_now);
 
 `ifdef FORMAL
   // ==========================================================================
@@ -94,6 +104,7 @@ module hsd_replay_props
       p_window : assert (window_ok);
       p_free_covered : assert (free_ok);
       p_new_room : assert (new_room_ok);
+      p_retx_outstanding : assert (retx_ok);
     end
   end
 
@@ -110,6 +121,8 @@ module hsd_replay_props
       h_stage_c : assert (!c_free_r || (ack_d2_r && c_base_r == ack_seq_d2_r + seq_t'(1)));
       h_last_ack : assert (last_ack_r + seq_t'(1) - base_r <= count_now);
       h_stage_c_base : assert (!c_free_r || (c_base_r - base_r <= last_ack_r + seq_t'(1) - base_r));
+      h_retx_entry : assert (!retx_valid_r || (retx_seq_r - base_r < count_now));
+      h_retx_pick : assert (!(mode_r == RP_REPLAY && pick_retx_r) || (seq_r - base_r < count_now));
     end
   end
 `else
@@ -127,6 +140,9 @@ module hsd_replay_props
   assert property (@(posedge i_clk) disable iff (clear)
     flit_start && (mode_r == RP_NEW) |-> count_now < seq_t'(REPLAY_FLITS))
   else $error("hsd_replay_props: new flit written into a full window");
+  a_retx_outstanding :
+  assert property (@(posedge i_clk) disable iff (clear) retx_ok)
+  else $error("hsd_replay_props: retransmission of a flit not outstanding");
 `endif
 
 endmodule

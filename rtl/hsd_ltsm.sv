@@ -65,7 +65,11 @@ module hsd_ltsm
     output logic                 o_evt_retrain,
     output logic                 o_evt_train_fail,
     output logic                 o_evt_lane_fail,
-    output retrain_cause_e       o_retrain_cause
+    output retrain_cause_e       o_retrain_cause,
+    input  logic                 i_sel_enable,
+    output logic                 o_sel_mode,
+    input  logic                 i_dll_retrain_move,
+    input  logic                 i_rx_release_busy
 );
 
   // ==========================================================================
@@ -86,6 +90,8 @@ module hsd_ltsm
   localparam logic [TCODE_W-1:0] TC_RETRAIN = 4'd7;
 
   localparam int unsigned SESSION_W = 8;
+  localparam int unsigned CLEAR_HOLD_MAX = 128;
+  localparam int unsigned CLEAR_HOLD_W = $clog2(CLEAR_HOLD_MAX + 1);
 
   // Hello report, payload bits 21:4
   typedef struct packed {
@@ -111,8 +117,9 @@ module hsd_ltsm
 
   localparam pool_codes_t OWN_POOLS = own_pools();
 
-  // Parameter report, payload bits 54:4
+  // Parameter report, payload bits 55:4
   typedef struct packed {
+    logic        sel_enable;
     logic        rx_half;
     logic        tx_half;
     pool_codes_t pools;
@@ -198,6 +205,8 @@ module hsd_ltsm
   logic           [          3:0] fails_nxt;
   pool_vec_t                      pool_r;
   pool_vec_t                      pool_nxt;
+  logic                           sel_mode_r;
+  logic                           sel_mode_nxt;
 
   // One-cycle outputs
   logic                           sweep_start_nxt;
@@ -217,6 +226,8 @@ module hsd_ltsm
   logic                           pool_load_r;
   logic                           replay_all_r;
   logic                           link_clear_r;
+  logic                           clear_wait_r;
+  logic                           clear_pend;
   logic                           evt_link_up_r;
   logic                           evt_link_down_r;
   logic                           evt_retrain_r;
@@ -247,12 +258,13 @@ module hsd_ltsm
   logic                           no_framing;
   logic                           retrain_trigger;
   logic                           param_ok;
+  logic                           own_sel_enable;
   timer_t                         state_limit;
   logic                           stable;
 
-  // Answer state fields and the top payload bit are informational
+  // Answer state fields are informational
   logic                           unused_payload;
-  assign unused_payload = ^{i_trsp_payload[SB_PAYLOAD_W-1:TCODE_W], i_tind_payload[SB_PAYLOAD_W-1]};
+  assign unused_payload = ^i_trsp_payload[SB_PAYLOAD_W-1:TCODE_W];
 
   assign tind_code = i_tind_payload[TCODE_W-1:0];
   assign tind_hello_info = i_tind_payload[TCODE_W+:HELLO_W];
@@ -294,12 +306,15 @@ module hsd_ltsm
   always_comb begin
     if (i_rx_crc_burst) retrain_cause = RC_CRC_BURST;
     else if (i_rx_lost_lock) retrain_cause = RC_LOST_LOCK;
-    else if (i_dll_retrain_req) retrain_cause = RC_EYE_EDGE;
+    else if (i_dll_retrain_req) retrain_cause = i_dll_retrain_move ? RC_MOVE_FAIL : RC_EYE_EDGE;
     else if (i_rp_timeout_burst) retrain_cause = RC_REPLAY_TIMEOUT;
     else if (no_framing) retrain_cause = RC_NO_FRAMING;
     else if (i_sw_retrain) retrain_cause = RC_SOFTWARE;
     else retrain_cause = RC_PARTNER;
   end
+
+  // Enable bit of the own parameter report, the top field of param_t
+  assign own_sel_enable = data_r[PARAM_W-1];
 
   assign param_ok = (partner_param_r.tx_half == rx_half_r)
                  && (partner_param_r.rx_half == tx_half_r)
@@ -373,6 +388,7 @@ module hsd_ltsm
     link_up_nxt        = link_up_r;
     fails_nxt          = fails_r;
     pool_nxt           = pool_r;
+    sel_mode_nxt       = sel_mode_r;
     sweep_start_nxt    = 1'b0;
     align_search_nxt   = 1'b0;
     map_load_nxt       = 1'b0;
@@ -530,7 +546,7 @@ module hsd_ltsm
                 step_req    = 1'b1;
                 step_code   = TC_PARAM;
                 step_ready  = 1'b1;
-                step_data   = DATA_W'({i_map_rx_half, i_map_tx_half, OWN_POOLS});
+                step_data   = DATA_W'({i_sel_enable, i_map_rx_half, i_map_tx_half, OWN_POOLS});
               end else begin
                 fail_req = 1'b1;
               end
@@ -546,6 +562,7 @@ module hsd_ltsm
             step_code       = TC_RETRAIN;
             evt_link_up_nxt = 1'b1;
             fails_nxt       = '0;
+            sel_mode_nxt    = partner_param_r.sel_enable && own_sel_enable;
             if (link_up_r) begin
               replay_all_nxt = 1'b1;
             end else begin
@@ -615,6 +632,7 @@ module hsd_ltsm
 
     if (down_req) begin
       link_up_nxt       = 1'b0;
+      sel_mode_nxt      = 1'b0;
       fails_nxt         = '0;
       link_clear_nxt    = 1'b1;
       evt_link_down_nxt = 1'b1;
@@ -662,6 +680,7 @@ module hsd_ltsm
       link_up_r       <= 1'b0;
       fails_r         <= '0;
       pool_r          <= '0;
+      sel_mode_r      <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       timer_r         <= timer_nxt;
@@ -687,8 +706,12 @@ module hsd_ltsm
       link_up_r       <= link_up_nxt;
       fails_r         <= fails_nxt;
       pool_r          <= pool_nxt;
+      sel_mode_r      <= sel_mode_nxt;
     end
   end
+
+  // A link-down clear waits while the receive side drains accepted flits
+  assign clear_pend = link_clear_nxt || clear_wait_r;
 
   // Pulses and lane pattern
   always_ff @(posedge i_clk) begin
@@ -699,6 +722,7 @@ module hsd_ltsm
       pool_load_r      <= 1'b0;
       replay_all_r     <= 1'b0;
       link_clear_r     <= 1'b0;
+      clear_wait_r     <= 1'b0;
       evt_link_up_r    <= 1'b0;
       evt_link_down_r  <= 1'b0;
       evt_retrain_r    <= 1'b0;
@@ -713,7 +737,8 @@ module hsd_ltsm
       map_load_r       <= map_load_nxt;
       pool_load_r      <= pool_load_nxt;
       replay_all_r     <= replay_all_nxt;
-      link_clear_r     <= link_clear_nxt;
+      link_clear_r     <= clear_pend && !i_rx_release_busy;
+      clear_wait_r     <= clear_pend && i_rx_release_busy;
       evt_link_up_r    <= evt_link_up_nxt;
       evt_link_down_r  <= evt_link_down_nxt;
       evt_retrain_r    <= evt_retrain_nxt;
@@ -778,30 +803,51 @@ module hsd_ltsm
   assign o_evt_train_fail = evt_train_fail_r;
   assign o_evt_lane_fail = evt_lane_fail_r;
   assign o_retrain_cause = retrain_cause_r;
+  assign o_sel_mode = sel_mode_r;
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_active_is_up: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // Length of the current link clear hold
+  logic [CLEAR_HOLD_W-1:0] clear_wait_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !clear_wait_r) clear_wait_cycles_r <= '0;
+    else if (clear_wait_cycles_r != '1) clear_wait_cycles_r <= clear_wait_cycles_r + 1'b1;
+  end
+
+  a_active_is_up: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     link_active_r |-> link_up_r)
     else $error("hsd_ltsm: link active without link state");
-  a_clear_drops_link: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_clear_drops_link: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     link_clear_r |-> !link_up_r && !link_active_r)
     else $error("hsd_ltsm: link clear while the link is up");
-  a_ack_needs_sent: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ack_needs_sent: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     acked_r |-> sent_r)
     else $error("hsd_ltsm: report acknowledged before it was sent");
-  a_pattern_active: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pattern_active: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     link_active_r |-> (pattern_r == PAT_FLIT))
     else $error("hsd_ltsm: active without flit pattern");
-  a_sweep_after_prbs: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_sweep_after_prbs: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     sweep_start_nxt |-> rcvd_r[TC_PRBS[2:0]])
     else $error("hsd_ltsm: sweep started before the partner sends PRBS");
-  a_pool_load_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pool_load_once: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     pool_load_r |-> !$past(link_up_r))
     else $error("hsd_ltsm: pools reloaded while the link was held");
-  a_one_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_clear_hold_bound: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    clear_wait_r |-> (clear_wait_cycles_r < CLEAR_HOLD_W'(CLEAR_HOLD_MAX)))
+    else $error("hsd_ltsm: link clear held back over %0d cycles", CLEAR_HOLD_MAX);
+  a_sel_needs_up: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    sel_mode_r |-> link_up_r)
+    else $error("hsd_ltsm: selective mode without link state");
+  a_one_request: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     $onehot0({sweep_start_r, align_search_r, map_load_r}))
     else $error("hsd_ltsm: two unit requests in one cycle");
+
+  // Replay mode in effect
+  cp_mode_selective: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    link_active_r && sel_mode_r);
+  cp_mode_go_back_n: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    link_active_r && !sel_mode_r);
 `endif
   // verilog_format: on
 

@@ -5,32 +5,38 @@
 module hsd_replay
   import hsd_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_link_clear,
-    input  logic                i_link_active,
-    input  logic                i_replay_all,
-    input  logic         [11:0] i_timeout,
-    output replay_mode_e        o_mode,
-    output seq_t                o_seq,
-    output beat_t               o_beat,
-    output flit_tags_t          o_tags,
-    input  logic                i_beat_pre,
-    input  beat_idx_t           i_beat_pre_idx,
-    input  logic                i_new_beat_valid,
-    input  beat_idx_t           i_new_beat_idx,
-    input  beat_t               i_new_beat,
-    input  logic                i_new_flit_end,
-    input  logic                i_new_flit_data,
-    input  flit_tags_t          i_new_flit_tags,
-    input  logic                i_hdr_valid,
-    input  logic                i_hdr_ack_valid,
-    input  seq_t                i_hdr_ack,
-    input  logic                i_hdr_nak,
-    output logic                o_timeout_burst,
-    output logic                o_evt_nak_rcvd,
-    output logic                o_evt_replay,
-    output logic                o_evt_timeout
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_link_clear,
+    input  logic                       i_link_active,
+    input  logic                       i_replay_all,
+    input  logic         [       11:0] i_timeout,
+    output replay_mode_e               o_mode,
+    output seq_t                       o_seq,
+    output beat_t                      o_beat,
+    output flit_tags_t                 o_tags,
+    input  logic                       i_beat_pre,
+    input  beat_idx_t                  i_beat_pre_idx,
+    input  logic                       i_new_beat_valid,
+    input  beat_idx_t                  i_new_beat_idx,
+    input  beat_t                      i_new_beat,
+    input  logic                       i_new_flit_end,
+    input  logic                       i_new_flit_data,
+    input  flit_tags_t                 i_new_flit_tags,
+    input  logic                       i_hdr_valid,
+    input  logic                       i_hdr_ack_valid,
+    input  seq_t                       i_hdr_ack,
+    input  logic                       i_hdr_nak,
+    output logic                       o_timeout_burst,
+    output logic                       o_evt_nak_rcvd,
+    output logic                       o_evt_replay,
+    output logic                       o_evt_timeout,
+    input  logic                       i_sel_mode,
+    input  logic                       i_hdr_sel,
+    output logic                       o_unacked_valid,
+    output logic         [UNACK_W-1:0] o_unacked_count,
+    output logic                       o_evt_sel_nak_rcvd,
+    output logic                       o_evt_retransmit
 );
 
   // --------------------------------------------------------------------------
@@ -65,6 +71,17 @@ module hsd_replay
   logic                       replay_req_r;
   logic                       replay_req_nxt;
 
+  // Retransmission queue of one flit
+  logic                       retx_valid_r;
+  logic                       retx_valid_nxt;
+  seq_t                       retx_seq_r;
+  seq_t                       retx_seq_nxt;
+  logic                       retx_take;
+  logic                       retx_live;
+  replay_mode_e               cur_mode_nxt;
+  logic                       pick_retx_r;
+  logic                       pick_retx_nxt;
+
   // Registered decision for the next flit
   replay_mode_e               mode_r;
   replay_mode_e               mode_nxt;
@@ -88,12 +105,19 @@ module hsd_replay
   logic                       a_ack_valid_r;
   seq_t                       a_ack_r;
   logic                       a_nak_r;
+  logic                       a_sel_r;
   seq_t                       b_dist;
   seq_t                       b_count;
   logic                       b_free;
+  seq_t                       b_target;
+  logic                       b_sel;
   logic                       c_free_r;
   seq_t                       c_base_r;
   logic                       c_nak_r;
+  logic                       c_gbn_r;
+  logic                       c_sel_r;
+  logic                       c_retx_r;
+  seq_t                       c_target_r;
   seq_t                       c_free_dist;
   seq_t                       c_rp_dist;
   logic                       c_skip;
@@ -109,7 +133,7 @@ module hsd_replay
   slot_idx_t                  rd_slot;
   buf_addr_t                  rd_addr;
   buf_addr_t                  wr_addr;
-  flit_tags_t                 tag_mem_r       [REPLAY_FLITS];
+  flit_tags_t                 tag_mem_r        [REPLAY_FLITS];
   flit_tags_t                 tags_out_r;
 
   // Timer
@@ -121,6 +145,12 @@ module hsd_replay
   logic                       evt_replay_r;
   logic                       evt_timeout_r;
   logic                       timeout_burst_r;
+  logic                       evt_retransmit_r;
+
+  // Outstanding count at a link clear
+  seq_t                       window_count;
+  logic                       unacked_valid_r;
+  logic         [UNACK_W-1:0] unacked_count_r;
 
   // --------------------------------------------------------------------------
   // Flit boundary
@@ -133,7 +163,8 @@ module hsd_replay
   assign seq_now    = new_bump ? seq_alt_r : seq_r;
 
   assign replay_start = flit_start && (mode_r == RP_NULL) && replay_req_r;
-  assign replay_take  = flit_start && (mode_r == RP_REPLAY);
+  assign replay_take  = flit_start && (mode_r == RP_REPLAY) && !pick_retx_r;
+  assign retx_take    = flit_start && (mode_r == RP_REPLAY) && pick_retx_r;
 
   // --------------------------------------------------------------------------
   // Ack pipeline
@@ -145,25 +176,40 @@ module hsd_replay
   assign b_count = next_r - base_r;
   assign b_free  = a_valid_r && a_ack_valid_r && (b_dist < b_count);
 
+  // A selective NAK without a valid ack names flit 0, the first after the
+  // link clear, because nothing can have been acknowledged before it.
+  assign b_target = a_ack_valid_r ? a_ack_r + SEQ_W'(1) : '0;
+  assign b_sel    = a_valid_r && a_nak_r && a_sel_r && i_sel_mode;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
       a_valid_r     <= 1'b0;
       a_ack_valid_r <= 1'b0;
       a_ack_r       <= '0;
       a_nak_r       <= 1'b0;
+      a_sel_r       <= 1'b0;
       c_free_r      <= 1'b0;
       c_base_r      <= '0;
       c_nak_r       <= 1'b0;
+      c_gbn_r       <= 1'b0;
+      c_sel_r       <= 1'b0;
+      c_retx_r      <= 1'b0;
+      c_target_r    <= '0;
     end else begin
       a_valid_r <= i_hdr_valid;
       if (i_hdr_valid) begin
         a_ack_valid_r <= i_hdr_ack_valid;
         a_ack_r       <= i_hdr_ack;
         a_nak_r       <= i_hdr_nak;
+        a_sel_r       <= i_hdr_sel;
       end
       c_free_r <= b_free;
       if (b_free) c_base_r <= a_ack_r + SEQ_W'(1);
-      c_nak_r <= a_valid_r && a_nak_r;
+      c_nak_r  <= a_valid_r && a_nak_r;
+      c_gbn_r  <= a_valid_r && a_nak_r && !b_sel;
+      c_sel_r  <= a_valid_r && a_nak_r && a_sel_r;
+      c_retx_r <= b_sel;
+      if (b_sel) c_target_r <= b_target;
     end
   end
 
@@ -178,7 +224,7 @@ module hsd_replay
   // --------------------------------------------------------------------------
   // Window pointers
   // --------------------------------------------------------------------------
-  assign trigger        = c_nak_r || timer_fire || i_replay_all;
+  assign trigger        = c_gbn_r || timer_fire || i_replay_all;
   assign replay_req_nxt = (replay_req_r && !replay_start) || trigger;
   assign next_nxt       = new_bump ? next_r + SEQ_W'(1) : next_r;
   assign inflight_nxt   = (flit_start && (mode_r == RP_NEW)) || (inflight_r && !new_end);
@@ -193,6 +239,28 @@ module hsd_replay
 
   assign replay_nonempty = (base_nxt != next_nxt);
 
+  // --------------------------------------------------------------------------
+  // Retransmission queue
+  // --------------------------------------------------------------------------
+  // One entry is enough. A selective NAK frees every flit before the one it
+  // names, so a later NAK only replaces an entry that is no longer
+  // outstanding. A go-back-N replay that starts resends the entry and
+  // empties it.
+  always_comb begin
+    retx_valid_nxt = retx_valid_r && !retx_take;
+    retx_seq_nxt   = retx_seq_r;
+    if (c_retx_r) begin
+      retx_valid_nxt = 1'b1;
+      retx_seq_nxt   = c_target_r;
+    end
+    if (replay_start) retx_valid_nxt = 1'b0;
+
+    // An entry that an ack has freed is dropped unsent. The check uses the
+    // registered next number to keep the new flit's end off this path.
+    retx_live = retx_valid_nxt && ((retx_seq_nxt - base_nxt) < (next_r - base_nxt));
+    if (!retx_live) retx_valid_nxt = 1'b0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
       base_r       <= '0;
@@ -203,12 +271,16 @@ module hsd_replay
       cur_mode_r   <= RP_NULL;
       cur_slot_r   <= '0;
       replay_req_r <= 1'b0;
+      retx_valid_r <= 1'b0;
+      retx_seq_r   <= '0;
     end else begin
       base_r       <= base_nxt;
       next_r       <= next_nxt;
       rp_r         <= rp_nxt;
       inflight_r   <= inflight_nxt;
       replay_req_r <= replay_req_nxt;
+      retx_valid_r <= retx_valid_nxt;
+      retx_seq_r   <= retx_seq_nxt;
       if (flit_start) begin
         cur_mode_r <= mode_r;
         cur_slot_r <= seq_now[ENTRY_W-1:0];
@@ -227,31 +299,46 @@ module hsd_replay
   assign window_full = inflight_nxt ? (count_nxt >= SEQ_W'(REPLAY_FLITS - 1))
                                     : (count_nxt >= SEQ_W'(REPLAY_FLITS));
 
+  // A retransmission cannot follow a new flit directly, whose last beat is
+  // written in the start cycle of the next flit. A null flit shows the number
+  // of the next new data flit, which moves on when a data flit ends in the
+  // flit start cycle.
+  assign cur_mode_nxt = flit_start ? mode_r : cur_mode_r;
+
   always_comb begin
-    mode_nxt    = RP_NULL;
-    seq_nxt     = next_nxt;
-    seq_alt_nxt = next_nxt;
+    mode_nxt      = RP_NULL;
+    seq_nxt       = next_nxt;
+    seq_alt_nxt   = next_nxt + SEQ_W'(1);
+    pick_retx_nxt = 1'b0;
     if (!i_link_active || replay_req_nxt) begin
+      mode_nxt = RP_NULL;
+    end else if (retx_live && (cur_mode_nxt != RP_NEW)) begin
+      mode_nxt      = RP_REPLAY;
+      seq_nxt       = retx_seq_nxt;
+      seq_alt_nxt   = retx_seq_nxt;
+      pick_retx_nxt = 1'b1;
+    end else if (retx_live) begin
       mode_nxt = RP_NULL;
     end else if (rp_nxt != next_nxt) begin
       mode_nxt    = RP_REPLAY;
       seq_nxt     = rp_nxt;
       seq_alt_nxt = rp_nxt;
     end else if (!window_full) begin
-      mode_nxt    = RP_NEW;
-      seq_alt_nxt = next_nxt + SEQ_W'(1);
+      mode_nxt = RP_NEW;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
-      mode_r    <= RP_NULL;
-      seq_r     <= '0;
-      seq_alt_r <= '0;
+      mode_r      <= RP_NULL;
+      seq_r       <= '0;
+      seq_alt_r   <= '0;
+      pick_retx_r <= 1'b0;
     end else begin
-      mode_r    <= mode_nxt;
-      seq_r     <= seq_nxt;
-      seq_alt_r <= seq_alt_nxt;
+      mode_r      <= mode_nxt;
+      seq_r       <= seq_nxt;
+      seq_alt_r   <= seq_alt_nxt;
+      pick_retx_r <= pick_retx_nxt;
     end
   end
 
@@ -331,28 +418,53 @@ module hsd_replay
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
-      evt_replay_r  <= 1'b0;
-      evt_timeout_r <= 1'b0;
+      evt_replay_r     <= 1'b0;
+      evt_timeout_r    <= 1'b0;
+      evt_retransmit_r <= 1'b0;
     end else begin
-      evt_replay_r  <= replay_start && replay_nonempty;
-      evt_timeout_r <= timer_fire;
+      evt_replay_r     <= replay_start && replay_nonempty;
+      evt_timeout_r    <= timer_fire;
+      evt_retransmit_r <= retx_take;
     end
   end
 
-  assign o_evt_nak_rcvd  = c_nak_r;
-  assign o_evt_replay    = evt_replay_r;
-  assign o_evt_timeout   = evt_timeout_r;
-  assign o_timeout_burst = timeout_burst_r;
+  assign o_evt_nak_rcvd     = c_nak_r;
+  assign o_evt_sel_nak_rcvd = c_sel_r;
+  assign o_evt_replay       = evt_replay_r;
+  assign o_evt_retransmit   = evt_retransmit_r;
+  assign o_evt_timeout      = evt_timeout_r;
+  assign o_timeout_burst    = timeout_burst_r;
+
+  // --------------------------------------------------------------------------
+  // Outstanding count at a link clear
+  // --------------------------------------------------------------------------
+  // Taken in the cycle of the clear pulse, so only reset clears these. A new
+  // flit still being sent is counted, because the transmitter has taken its
+  // chunks from the egress queues.
+  assign window_count       = next_r - base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unacked_valid_r <= 1'b0;
+      unacked_count_r <= '0;
+    end else begin
+      unacked_valid_r <= i_link_clear;
+      if (i_link_clear) unacked_count_r <= window_count[UNACK_W-1:0] + UNACK_W'(inflight_r);
+    end
+  end
+
+  assign o_unacked_valid = unacked_valid_r;
+  assign o_unacked_count = unacked_count_r;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   seq_t count_now;
-  assign count_now = next_r - base_r;
+  assign count_now = window_count;
 
   a_window_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_now <= SEQ_W'(REPLAY_FLITS))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) count_now <= SEQ_W'(REPLAY_FLITS))
   else $error("hsd_replay: window over %0d flits", REPLAY_FLITS);
 
   // Headers two cycles back, for the free check
@@ -377,31 +489,41 @@ module hsd_replay
   // The base moves only to one past an ack that arrived two cycles earlier
   // and covered an outstanding flit.
   a_free_after_ack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     base_moved |-> base_moved_ok)
   else $error("hsd_replay: entry freed without an ack covering it");
 
   a_buf_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(buf_read && buf_write))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(buf_read && buf_write))
   else $error("hsd_replay: replay buffer read and written in one cycle");
 
   a_new_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     flit_start && inflight_r |-> i_new_flit_end)
   else $error("hsd_replay: new flit still open at the next flit start");
 
   a_end_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     (i_new_flit_end || i_new_beat_valid) |-> inflight_r)
   else $error("hsd_replay: new flit beat without a new flit");
 
   a_replay_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
-    replay_take |-> (seq_now - base_r < count_now))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
+    (replay_take || retx_take) |-> (seq_now - base_r < count_now))
   else $error("hsd_replay: replay of a flit outside the window");
 
+  a_retx_outstanding :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
+    retx_valid_r |-> (retx_seq_r - base_r < count_now))
+  else $error("hsd_replay: queued retransmission not outstanding");
+
+  a_retx_after_gap :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
+    retx_take |-> (cur_mode_r != RP_NEW))
+  else $error("hsd_replay: retransmission directly after a new flit");
+
   a_new_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     flit_start && (mode_r == RP_NEW) |-> (count_now < SEQ_W'(REPLAY_FLITS)))
   else $error("hsd_replay: new flit with the window full");
 
@@ -413,9 +535,17 @@ module hsd_replay
   end
 
   a_beat_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     i_beat_pre |-> (i_beat_pre_idx == last_pre_idx_r + 2'd1))
   else $error("hsd_replay: beat index out of order");
+
+  // Selective replay
+  cp_retransmit :
+  cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) retx_take);
+  cp_sel_nak_stale :
+  cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) c_sel_r && !c_retx_r);
+  cp_sel_nak_in_replay :
+  cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) c_retx_r && rp_r != next_r);
 `endif
 
 endmodule

@@ -36,7 +36,9 @@ module hsd_tx
     input  cred_field_t                           i_cred_field,
     output logic                                  o_cred_field_taken,
     output data_words_t                           o_tx_logical,
-    output phy_words_t                            o_tx_pattern_word
+    output phy_words_t                            o_tx_pattern_word,
+    input  logic                                  i_sel_mode,
+    input  logic                                  i_nak_sel
 );
 
   localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
@@ -244,6 +246,7 @@ module hsd_tx
     hdr.ack_valid = i_ack_valid;
     hdr.ack       = i_ack_valid ? i_ack_seq : '0;
     hdr.nak       = i_nak_req;
+    hdr.sel       = i_nak_req && i_nak_sel;
     unique case (mode_r)
       RP_NEW: begin
         hdr.is_data = o_new_flit_data;
@@ -258,7 +261,8 @@ module hsd_tx
         hdr.tags    = {BEATS_PER_FLIT{TAG_NONE}};
       end
     endcase
-    hdr.seq = hdr.is_data ? seq_r : '0;
+    // Null flits carry the next new number only in selective mode
+    hdr.seq = (hdr.is_data || i_sel_mode) ? seq_r : '0;
 
     unique case (mode_r)
       RP_NEW:    src_beat = new_beat;
@@ -368,36 +372,36 @@ module hsd_tx
 
 `ifndef SYNTHESIS
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_egr_take & ~i_egr_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) (o_egr_take & ~i_egr_valid) == '0)
   else $error("hsd_tx: chunk taken from an empty port");
   a_take_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_egr_take))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(o_egr_take))
   else $error("hsd_tx: more than one port taken");
   a_take_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (o_egr_take != '0) |-> (mode_r == RP_NEW))
   else $error("hsd_tx: chunk taken outside a new flit");
   a_pre_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_rst_n && !i_link_clear && o_beat_pre |=> beat_cycle)
   else $error("hsd_tx: beat pre without a beat");
   a_flit_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_rst_n && !i_link_clear && beat_cycle && (idx_r != LAST_BEAT)
       |=> (role_r == ROLE_UPPER) || (beat_cycle && idx_r == $past(
       idx_r
   ) + 2'd1))
   else $error("hsd_tx: flit cut short");
   a_take_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (o_egr_take != '0) |-> (i_egr_count[grant_idx] != 3'd0))
   else $error("hsd_tx: port taken with no slots");
   a_mode_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_beat_pre && (pre_idx_r == '0) |-> (i_rp_mode inside {RP_NULL, RP_NEW, RP_REPLAY}))
   else $error("hsd_tx: illegal replay mode");
   a_marker_after_flit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (role_r == ROLE_MARKER) |-> (role_d1_r != ROLE_BEAT || idx_d1_r == LAST_BEAT))
   else $error("hsd_tx: marker inside a flit");
 `endif

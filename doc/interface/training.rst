@@ -224,7 +224,8 @@ Code   Step      Report
                  deskewed
 6      PARAM     Bits 52:4 credit pool of class *c* in bits 4 + 7\ *c* + 6 to
                  4 + 7\ *c*, in units of ``POOL_UNIT`` = 16 slots; bit 53
-                 transmit half width; bit 54 receive half width
+                 transmit half width; bit 54 receive half width; bit 55
+                 selective replay enabled (``i_sel_enable``)
 7      RETRAIN   None. The sender is retraining.
 =====  ========  =============================================================
 
@@ -289,10 +290,20 @@ receive good set is this side's transmit good set. When the step is complete,
 the pulse until the next pulse. They are sampled in the second cycle after the
 pulse. Without a map in either direction the training fails.
 
-Parameter exchange sends this side's pool sizes and both widths. The step
-passes when the partner's transmit width equals this side's receive width and
-the reverse. On a retrain the partner's pools must also equal the pools
-loaded at the first link-up. A failed check fails the training.
+Parameter exchange sends this side's pool sizes, both widths and
+``i_sel_enable`` as sampled when the report is built. The step passes when
+the partner's transmit width equals this side's receive width and the
+reverse. On a retrain the partner's pools must also equal the pools loaded at
+the first link-up. A failed check fails the training.
+
+``o_sel_mode`` is set on each entry to the active state from parameter
+exchange, to the AND of the two enable bits of that exchange. A mismatch
+therefore gives go-back-N on both sides and is not a failure. The mode holds
+until the next entry to the active state, so the parameter confirmation of
+every retrain sets it again from both sides' current enables, and a change of
+``CTRL.SEL_ENABLE`` takes effect at the next retrain or link-up.
+``o_sel_mode`` is 0 after reset and from the cycle in which ``o_link_up``
+falls at a link-down.
 
 On each entry to the active state ``o_evt_link_up`` pulses. On the first
 entry after reset or a link-down, ``o_pool_load`` pulses with
@@ -330,7 +341,10 @@ that it carries from then on, so the CRC burst detector starts the retrain
 within a few flits. Lost lock needs four missed markers in a row, about 3,000
 cycles at full width, and is the backstop for a slip that the CRC burst
 detector does not see (for example with ``CRC_BURST.COUNT`` set to zero). The
-trigger of the last retrain is shown in ``LINK_STATUS.RETRAIN_CAUSE``.
+trigger of the last retrain is shown in ``LINK_STATUS.RETRAIN_CAUSE``, in the
+order of precedence of the Registers chapter. A ``i_dll_retrain_req`` with
+``i_dll_retrain_move`` high is an eye-copy move that could not be made, and
+is recorded as MOVE_FAIL in place of EYE_EDGE.
 
 Timeouts and Link-Down
 ----------------------
@@ -354,10 +368,18 @@ returns to the reset state. While this side holds link state, a failure also
 counts toward ``i_retrain_limit``, and the count returns to zero on each entry
 to the active state.
 
-The link-down events are listed below. Each pulses ``o_link_clear`` for one
-cycle, drops ``o_link_up`` in the same cycle, pulses ``o_evt_link_down`` and
-returns to the reset state, from which training restarts with a fresh hello
-that in turn takes the link down on the partner.
+The link-down events are listed below. Each drops ``o_link_up``, pulses
+``o_evt_link_down`` in the same cycle and returns to the reset state, from
+which training restarts with a fresh hello that in turn takes the link down
+on the partner. ``o_link_clear`` pulses for one cycle in the same cycle as
+well, unless ``i_rx_release_busy`` is high. The receive side then still
+holds accepted flits, and the pulse is held back until they have drained.
+Counting from the cycle before ``o_link_up`` falls, the pulse comes in the
+cycle after the first cycle in which ``i_rx_release_busy`` is low. The
+receive side must bring it low within 128 cycles, so the pulse comes at most
+128 cycles after ``o_link_up`` falls, and an assertion checks this bound.
+The machine goes on meanwhile, and the hold-off of the reset state outlasts
+the wait.
 
 ==================================================  ==========================
 Event                                               Condition

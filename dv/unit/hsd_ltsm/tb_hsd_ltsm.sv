@@ -102,6 +102,10 @@ module tb_hsd_ltsm;
   logic                 evt_sb_crc_err   [SIDES];
   logic                 evt_sb_retry     [SIDES];
   logic                 evt_sb_give_up   [SIDES];
+  logic                 sel_enable       [SIDES];
+  logic                 sel_mode         [SIDES];
+  logic                 dll_retrain_move [SIDES];
+  logic                 rx_release_busy  [SIDES];
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -196,7 +200,11 @@ module tb_hsd_ltsm;
         .o_evt_retrain      (evt_retrain[s]),
         .o_evt_train_fail   (evt_train_fail[s]),
         .o_evt_lane_fail    (evt_lane_fail[s]),
-        .o_retrain_cause    (retrain_cause[s])
+        .o_retrain_cause    (retrain_cause[s]),
+        .i_sel_enable       (sel_enable[s]),
+        .o_sel_mode         (sel_mode[s]),
+        .i_dll_retrain_move (dll_retrain_move[s]),
+        .i_rx_release_busy  (rx_release_busy[s])
     );
   end
 
@@ -363,7 +371,14 @@ module tb_hsd_ltsm;
   endfunction
 
   bit          debug;
-  ltsm_state_e state_prev[SIDES];
+  ltsm_state_e state_prev   [SIDES];
+
+  // Link clear timing against the release busy input
+  bit          clear_waiting[SIDES];
+  bit          busy_prev    [SIDES];
+  bit          sel_prev     [SIDES];
+  int          clear_delay  [SIDES];
+  int          fall_cycle   [SIDES];
 
   always @(posedge clk) begin
     cycle++;
@@ -382,13 +397,42 @@ module tb_hsd_ltsm;
         `CHECK(dll_track_en[s] == link_active[s], $sformatf(
                "side %0d: tracking %0b", s, dll_track_en[s]));
         `CHECK(!link_active[s] || link_up[s], $sformatf("side %0d: active without link", s));
-        `CHECK((up_prev[s] && !link_up[s]) == link_clear[s], $sformatf(
-               "side %0d: link clear %0b as link up goes %0b to %0b",
-               s,
-               link_clear[s],
-               up_prev[s],
-               link_up[s]
-               ));
+        begin
+          bit fall;
+          bit pending;
+          fall    = up_prev[s] && !link_up[s];
+          pending = fall || clear_waiting[s];
+          if (fall) fall_cycle[s] = cycle;
+          `CHECK(link_clear[s] == (pending && !busy_prev[s]), $sformatf(
+                 "side %0d: link clear %0b, pending %0b, release busy %0b, link up %0b to %0b",
+                 s,
+                 link_clear[s],
+                 pending,
+                 busy_prev[s],
+                 up_prev[s],
+                 link_up[s]
+                 ));
+          if (link_clear[s]) clear_delay[s] = cycle - fall_cycle[s];
+          clear_waiting[s] = pending && busy_prev[s];
+          busy_prev[s]     = rx_release_busy[s];
+        end
+
+        // Mode: off without link state, changed only at an entry to active
+        // or a link-down, and set only when both sides enable it
+        `CHECK(link_up[s] || !sel_mode[s], $sformatf("side %0d: selective mode without link", s));
+        if (evt_link_up[s]) begin
+          `CHECK(sel_mode[s] == (sel_enable[0] && sel_enable[1]), $sformatf(
+                 "side %0d: selective mode %0b with enables %0b and %0b",
+                 s,
+                 sel_mode[s],
+                 sel_enable[0],
+                 sel_enable[1]
+                 ));
+        end else if (sel_mode[s] != sel_prev[s]) begin
+          `CHECK(!sel_mode[s] && up_prev[s] && !link_up[s], $sformatf(
+                 "side %0d: selective mode changed to %0b outside link-up", s, sel_mode[s]));
+        end
+        sel_prev[s] = sel_mode[s];
         if (pool_load[s]) begin
           `CHECK(partner_pool[s] == default_pools(), $sformatf(
                  "side %0d: partner pools %p", s, partner_pool[s]));
@@ -403,7 +447,10 @@ module tb_hsd_ltsm;
         if (pool_load[s]) n_pool_load[s]++;
         up_prev[s] = link_up[s];
       end else begin
-        up_prev[s] = 1'b0;
+        up_prev[s]       = 1'b0;
+        clear_waiting[s] = 1'b0;
+        busy_prev[s]     = rx_release_busy[s];
+        sel_prev[s]      = 1'b0;
       end
     end
   end
@@ -509,63 +556,15 @@ module tb_hsd_ltsm;
   endfunction
 
   int per_mille;
+  string scenario;
   int train_limit;
   int taken;
   int offset;
 
-  initial begin
-    if (!$value$plusargs("per_mille=%d", per_mille)) per_mille = 0;
-    debug = $test$plusargs("debug");
-    // Training time limit of the specification, without sideband errors
-    if (!$value$plusargs("train_limit=%d", train_limit)) train_limit = 60_000;
-    corrupt_per_mille = 0;
-    train_enable      = 1'b1;
-    retrain_limit     = 4'd3;
-    for (int s = 0; s < SIDES; s++) begin
-      rst_n[s]            = 1'b0;
-      sb_rx_clk[s]        = 1'b0;
-      sb_rx_data[s]       = 1'b0;
-      sw_retrain[s]       = 1'b0;
-      clk_good[s]         = '1;
-      rx_valid[s]         = '1;
-      dead_lanes[s]       = '0;
-      sweep_hang[s]       = 1'b0;
-      wrong_half[s]       = 1'b0;
-      dll_sweep_done[s]   = 1'b0;
-      dll_lane_pass[s]    = '0;
-      dll_retrain_req[s]  = 1'b0;
-      align_done[s]       = 1'b0;
-      align_lane_ok[s]    = '0;
-      rx_lost_lock[s]     = 1'b0;
-      rx_crc_burst[s]     = 1'b0;
-      rp_timeout_burst[s] = 1'b0;
-      wire_idle[s]        = 100;
-    end
-    for (int s = 0; s < SIDES; s++) begin
-      automatic int ss = s;
-      fork
-        dll_model(ss);
-        align_model(ss);
-      join_none
-    end
-
-    // Training from reset, the two dies released apart
-    repeat (5) @(posedge clk);
-    corrupt_per_mille = per_mille;
-    offset = $urandom_range(3000);
-    snapshot();
-    rst_n[0] = 1'b1;
-    repeat (offset) @(posedge clk);
-    rst_n[1] = 1'b1;
-    wait_active(train_limit, "initial", taken);
-    for (int s = 0; s < SIDES; s++) expect_counts("initial", s, 1, 0, 0, 0, 1);
-    for (int s = 0; s < SIDES; s++) begin
-      `CHECK(retrain_cause[s] == RC_NONE, $sformatf(
-             "side %0d: retrain cause %s before any retrain", s, retrain_cause[s].name()));
-      `CHECK(n_lane_fail[s] == base_lane_fail[s], $sformatf(
-             "side %0d: lane failure with every lane good", s));
-    end
-    hold_active(3000);
+  // --------------------------------------------------------------------------
+  // Retrains, repair, link-downs and resets
+  // --------------------------------------------------------------------------
+  task automatic run_main();
 
     // Software retrain on A, then a CRC burst on B
     snapshot();
@@ -710,6 +709,248 @@ module tb_hsd_ltsm;
     wait_active(train_limit + 4000, "reset in training", taken);
     for (int s = 0; s < SIDES; s++) expect_counts("reset in training", s, 1, 0, 0, 0, 1);
     hold_active(2000);
+
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Replay mode negotiation
+  // --------------------------------------------------------------------------
+  task automatic check_sel(input string phase, input bit expected);
+    for (int s = 0; s < SIDES; s++) begin
+      `CHECK(sel_mode[s] == expected, $sformatf(
+             "%s: side %0d selective mode %0b, expected %0b", phase, s, sel_mode[s], expected));
+    end
+  endtask
+
+  task automatic run_sel_mode();
+    check_sel("both enabled", 1'b1);
+
+    // B withdraws its enable: the mode holds until the next parameter exchange
+    sel_enable[1] = 1'b0;
+    hold_active(2000);
+    check_sel("enable withdrawn while active", 1'b1);
+    snapshot();
+    `PULSE(sw_retrain[0])
+    wait_left("retrain with B disabled");
+    wait_active(train_limit, "retrain with B disabled", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("retrain with B disabled", s, 1, 0, 1, 1, 0);
+    check_sel("retrain with B disabled", 1'b0);
+    hold_active(1000);
+
+    // Both enabled again: the next retrain confirms selective mode
+    sel_enable[1] = 1'b1;
+    hold_active(1000);
+    check_sel("enable restored while active", 1'b0);
+    `PULSE(sw_retrain[1])
+    wait_left("retrain with both enabled");
+    wait_active(train_limit, "retrain with both enabled", taken);
+    check_sel("retrain with both enabled", 1'b1);
+    hold_active(1000);
+
+    // A link-down clears the mode, and a link-up with A disabled is go-back-N
+    sel_enable[0] = 1'b0;
+    snapshot();
+    reset_side(1);
+    while (link_up[0]) @(posedge clk);
+    `CHECK(!sel_mode[0], "selective mode kept over a link-down");
+    wait_active(train_limit + 4000, "link-up with A disabled", taken);
+    expect_counts("link-up with A disabled", 0, 1, 1, 0, 0, 1);
+    check_sel("link-up with A disabled", 1'b0);
+    hold_active(1000);
+
+    // Training from reset with both enabled
+    sel_enable[0] = 1'b1;
+    reset_side(0);
+    wait_active(train_limit + 4000, "link-up with both enabled", taken);
+    check_sel("link-up with both enabled", 1'b1);
+    hold_active(1000);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Retrain causes of the DLL control
+  // --------------------------------------------------------------------------
+  task automatic expect_causes(input string phase, input retrain_cause_e cause_a,
+                               input retrain_cause_e cause_b);
+    `CHECK(retrain_cause[0] == cause_a && retrain_cause[1] == cause_b, $sformatf(
+           "%s: causes %s and %s, expected %s and %s",
+           phase,
+           retrain_cause[0].name(),
+           retrain_cause[1].name(),
+           cause_a.name(),
+           cause_b.name()));
+  endtask
+
+  task automatic retrain_done(input string phase);
+    wait_left(phase);
+    wait_active(train_limit, phase, taken);
+    for (int s = 0; s < SIDES; s++) expect_counts(phase, s, 1, 0, 1, 1, 0);
+    hold_active(1000);
+  endtask
+
+  task automatic run_move_fail();
+    // The move flag alone starts nothing
+    dll_retrain_move[0] <= 1'b1;
+    hold_active(200);
+    dll_retrain_move[0] <= 1'b0;
+
+    // A move that could not be made
+    snapshot();
+    dll_retrain_move[0] <= 1'b1;
+    `PULSE(dll_retrain_req[0])
+    dll_retrain_move[0] <= 1'b0;
+    retrain_done("move failure");
+    expect_causes("move failure", RC_MOVE_FAIL, RC_PARTNER);
+
+    // The same request without the flag is an eye edge
+    snapshot();
+    `PULSE(dll_retrain_req[1])
+    retrain_done("eye edge");
+    expect_causes("eye edge", RC_PARTNER, RC_EYE_EDGE);
+
+    // Precedence over a replay timeout burst in the same cycle
+    snapshot();
+    dll_retrain_move[1] <= 1'b1;
+    dll_retrain_req[1]  <= 1'b1;
+    rp_timeout_burst[1] <= 1'b1;
+    @(posedge clk);
+    dll_retrain_move[1] <= 1'b0;
+    dll_retrain_req[1]  <= 1'b0;
+    rp_timeout_burst[1] <= 1'b0;
+    retrain_done("move failure with replay timeouts");
+    expect_causes("move failure with replay timeouts", RC_PARTNER, RC_MOVE_FAIL);
+
+    // Lost lock in the same cycle ranks above it
+    snapshot();
+    dll_retrain_move[0] <= 1'b1;
+    dll_retrain_req[0]  <= 1'b1;
+    rx_lost_lock[0]     <= 1'b1;
+    @(posedge clk);
+    dll_retrain_move[0] <= 1'b0;
+    dll_retrain_req[0]  <= 1'b0;
+    rx_lost_lock[0]     <= 1'b0;
+    retrain_done("move failure with lost lock");
+    expect_causes("move failure with lost lock", RC_LOST_LOCK, RC_PARTNER);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Link clear held back while the receive side drains
+  // --------------------------------------------------------------------------
+  task automatic run_release_hold();
+    int busy_cycles;
+
+    // A still drains accepted flits when B resets
+    busy_cycles = 100;
+    snapshot();
+    rx_release_busy[0] <= 1'b1;
+    reset_side(1);
+    while (link_up[0]) @(posedge clk);
+    repeat (busy_cycles) begin
+      @(posedge clk);
+      `CHECK(!link_up[0] && state[0] == LT_RESET,
+             "link-down did not proceed while the clear waits");
+    end
+    `CHECK(n_clear[0] == base_clear[0], "link clear not held back while release busy");
+    `CHECK(n_link_down[0] == base_link_down[0] + 1, "link-down event not at the link-down");
+    rx_release_busy[0] <= 1'b0;
+    repeat (4) @(posedge clk);
+    `CHECK(n_clear[0] == base_clear[0] + 1, "no link clear after release busy fell");
+    `CHECK(clear_delay[0] > busy_cycles && clear_delay[0] <= 128, $sformatf(
+           "link clear %0d cycles after the link-down, busy for %0d", clear_delay[0], busy_cycles));
+    $display("RESULT link clear %0d cycles after the link-down", clear_delay[0]);
+    wait_active(train_limit + 4000, "after held clear", taken);
+    expect_counts("after held clear", 0, 1, 1, 0, 0, 1);
+    expect_counts("after held clear", 1, 1, 0, 0, 0, 1);
+    hold_active(1000);
+
+    // Busy low for one cycle only: the clear follows that cycle
+    snapshot();
+    rx_release_busy[0] <= 1'b1;
+    reset_side(1);
+    while (link_up[0]) @(posedge clk);
+    repeat (20) @(posedge clk);
+    rx_release_busy[0] <= 1'b0;
+    @(posedge clk);
+    rx_release_busy[0] <= 1'b1;
+    repeat (30) @(posedge clk);
+    rx_release_busy[0] <= 1'b0;
+    `CHECK(n_clear[0] == base_clear[0] + 1, $sformatf(
+           "%0d link clears for one link-down", n_clear[0] - base_clear[0]));
+    wait_active(train_limit + 4000, "after short release", taken);
+    expect_counts("after short release", 0, 1, 1, 0, 0, 1);
+
+    // Busy already low: the clear comes with the link-down as before
+    snapshot();
+    reset_side(1);
+    wait_active(train_limit + 4000, "release idle", taken);
+    expect_counts("release idle", 0, 1, 1, 0, 0, 1);
+    `CHECK(clear_delay[0] == 0, $sformatf("link clear %0d cycles after link-down", clear_delay[0]));
+    hold_active(1000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("per_mille=%d", per_mille)) per_mille = 0;
+    debug = $test$plusargs("debug");
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "main";
+    // Training time limit of the specification, without sideband errors
+    if (!$value$plusargs("train_limit=%d", train_limit)) train_limit = 60_000;
+    corrupt_per_mille = 0;
+    train_enable      = 1'b1;
+    retrain_limit     = 4'd3;
+    for (int s = 0; s < SIDES; s++) begin
+      rst_n[s]            = 1'b0;
+      sb_rx_clk[s]        = 1'b0;
+      sb_rx_data[s]       = 1'b0;
+      sw_retrain[s]       = 1'b0;
+      clk_good[s]         = '1;
+      rx_valid[s]         = '1;
+      dead_lanes[s]       = '0;
+      sweep_hang[s]       = 1'b0;
+      wrong_half[s]       = 1'b0;
+      dll_sweep_done[s]   = 1'b0;
+      dll_lane_pass[s]    = '0;
+      dll_retrain_req[s]  = 1'b0;
+      align_done[s]       = 1'b0;
+      align_lane_ok[s]    = '0;
+      rx_lost_lock[s]     = 1'b0;
+      rx_crc_burst[s]     = 1'b0;
+      rp_timeout_burst[s] = 1'b0;
+      sel_enable[s]       = 1'b1;
+      dll_retrain_move[s] = 1'b0;
+      rx_release_busy[s]  = 1'b0;
+      wire_idle[s]        = 100;
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      automatic int ss = s;
+      fork
+        dll_model(ss);
+        align_model(ss);
+      join_none
+    end
+
+    // Training from reset, the two dies released apart
+    repeat (5) @(posedge clk);
+    corrupt_per_mille = per_mille;
+    offset = $urandom_range(3000);
+    snapshot();
+    rst_n[0] = 1'b1;
+    repeat (offset) @(posedge clk);
+    rst_n[1] = 1'b1;
+    wait_active(train_limit, "initial", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("initial", s, 1, 0, 0, 0, 1);
+    for (int s = 0; s < SIDES; s++) begin
+      `CHECK(retrain_cause[s] == RC_NONE, $sformatf(
+             "side %0d: retrain cause %s before any retrain", s, retrain_cause[s].name()));
+      `CHECK(n_lane_fail[s] == base_lane_fail[s], $sformatf(
+             "side %0d: lane failure with every lane good", s));
+    end
+    hold_active(3000);
+
+    case (scenario)
+      "sel": run_sel_mode();
+      "move": run_move_fail();
+      "release": run_release_hold();
+      default: run_main();
+    endcase
 
     $display("RESULT checks=%0d", check_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");

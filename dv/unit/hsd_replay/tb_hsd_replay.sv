@@ -19,81 +19,95 @@ module tb_hsd_replay;
   localparam int NAK_TIMEOUT = 256;
   localparam int TIMEOUT_BURST = 4;
   localparam int NAK_LATENCY = 3;
+  localparam int REORDER = REORDER_FLITS;
 
-  int unsigned         error_count;
-  int unsigned         check_count;
-  longint              cyc;
+  int unsigned                error_count;
+  int unsigned                check_count;
+  longint                     cyc;
 
   // Plusargs
-  bit                  half;
-  int                  flits;
-  int                  fwd_err;
-  int                  rev_err;
-  int                  latency;
-  int                  timeout_cycles;
-  int                  data_pct;
-  string               scenario;
+  bit                         half;
+  int                         flits;
+  int                         fwd_err;
+  int                         rev_err;
+  int                         latency;
+  int                         timeout_cycles;
+  int                         data_pct;
+  string                      scenario;
+  bit                         sel_mode;
+  bit                         trace;
 
   // --------------------------------------------------------------------------
   // DUT
   // --------------------------------------------------------------------------
-  logic                clk;
-  logic                rst_n;
-  logic                link_clear;
-  logic                link_active;
-  logic                replay_all;
-  logic         [11:0] timeout;
-  replay_mode_e        mode;
-  seq_t                seq;
-  beat_t               rd_beat;
-  flit_tags_t          rd_tags;
-  logic                beat_pre;
-  beat_idx_t           beat_pre_idx;
-  logic                new_beat_valid;
-  beat_idx_t           new_beat_idx;
-  beat_t               new_beat;
-  logic                new_flit_end;
-  logic                new_flit_data;
-  flit_tags_t          new_flit_tags;
-  logic                hdr_valid;
-  logic                hdr_ack_valid;
-  seq_t                hdr_ack;
-  logic                hdr_nak;
-  logic                timeout_burst;
-  logic                evt_nak_rcvd;
-  logic                evt_replay;
-  logic                evt_timeout;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       link_clear;
+  logic                       link_active;
+  logic                       replay_all;
+  logic         [       11:0] timeout;
+  replay_mode_e               mode;
+  seq_t                       seq;
+  beat_t                      rd_beat;
+  flit_tags_t                 rd_tags;
+  logic                       beat_pre;
+  beat_idx_t                  beat_pre_idx;
+  logic                       new_beat_valid;
+  beat_idx_t                  new_beat_idx;
+  beat_t                      new_beat;
+  logic                       new_flit_end;
+  logic                       new_flit_data;
+  flit_tags_t                 new_flit_tags;
+  logic                       hdr_valid;
+  logic                       hdr_ack_valid;
+  seq_t                       hdr_ack;
+  logic                       hdr_nak;
+  logic                       timeout_burst;
+  logic                       evt_nak_rcvd;
+  logic                       evt_replay;
+  logic                       evt_timeout;
+  logic                       hdr_sel;
+  logic                       unacked_valid;
+  logic         [UNACK_W-1:0] unacked_count;
+  logic                       evt_sel_nak_rcvd;
+  logic                       evt_retransmit;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
   hsd_replay u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_link_clear    (link_clear),
-      .i_link_active   (link_active),
-      .i_replay_all    (replay_all),
-      .i_timeout       (timeout),
-      .o_mode          (mode),
-      .o_seq           (seq),
-      .o_beat          (rd_beat),
-      .o_tags          (rd_tags),
-      .i_beat_pre      (beat_pre),
-      .i_beat_pre_idx  (beat_pre_idx),
-      .i_new_beat_valid(new_beat_valid),
-      .i_new_beat_idx  (new_beat_idx),
-      .i_new_beat      (new_beat),
-      .i_new_flit_end  (new_flit_end),
-      .i_new_flit_data (new_flit_data),
-      .i_new_flit_tags (new_flit_tags),
-      .i_hdr_valid     (hdr_valid),
-      .i_hdr_ack_valid (hdr_ack_valid),
-      .i_hdr_ack       (hdr_ack),
-      .i_hdr_nak       (hdr_nak),
-      .o_timeout_burst (timeout_burst),
-      .o_evt_nak_rcvd  (evt_nak_rcvd),
-      .o_evt_replay    (evt_replay),
-      .o_evt_timeout   (evt_timeout)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_link_clear      (link_clear),
+      .i_link_active     (link_active),
+      .i_replay_all      (replay_all),
+      .i_timeout         (timeout),
+      .o_mode            (mode),
+      .o_seq             (seq),
+      .o_beat            (rd_beat),
+      .o_tags            (rd_tags),
+      .i_beat_pre        (beat_pre),
+      .i_beat_pre_idx    (beat_pre_idx),
+      .i_new_beat_valid  (new_beat_valid),
+      .i_new_beat_idx    (new_beat_idx),
+      .i_new_beat        (new_beat),
+      .i_new_flit_end    (new_flit_end),
+      .i_new_flit_data   (new_flit_data),
+      .i_new_flit_tags   (new_flit_tags),
+      .i_hdr_valid       (hdr_valid),
+      .i_hdr_ack_valid   (hdr_ack_valid),
+      .i_hdr_ack         (hdr_ack),
+      .i_hdr_nak         (hdr_nak),
+      .o_timeout_burst   (timeout_burst),
+      .o_evt_nak_rcvd    (evt_nak_rcvd),
+      .o_evt_replay      (evt_replay),
+      .o_evt_timeout     (evt_timeout),
+      .i_sel_mode        (sel_mode),
+      .i_hdr_sel         (hdr_sel),
+      .o_unacked_valid   (unacked_valid),
+      .o_unacked_count   (unacked_count),
+      .o_evt_sel_nak_rcvd(evt_sel_nak_rcvd),
+      .o_evt_retransmit  (evt_retransmit)
   );
 
   function automatic void fail(input string text);
@@ -120,6 +134,7 @@ module tb_hsd_replay;
     bit     ack_valid;
     seq_t   ack;
     bit     nak;
+    bit     sel;
   } rev_hdr_t;
 
   // Reference payload of every data flit, by position since the last clear
@@ -150,7 +165,6 @@ module tb_hsd_replay;
 
   // Previous flit start, for the replay order rules
   replay_mode_e prev_mode;
-  seq_t         prev_seq;
   bit           evt_replay_seen;
   bit           first_flit;
 
@@ -192,6 +206,53 @@ module tb_hsd_replay;
   int           rx_phase;
   int           delivered;
 
+  // Selective receiver: held flits by position, the open NAK and the fallback
+  fwd_flit_t    rx_held                                 [int];
+  bit           rx_nak_sel;
+  bit           rx_sel_open;
+  int           rx_sel_for;
+  bit           rx_fallback;
+  int           rx_fallback_abs;
+  bit           dup_sel_nak;
+  bit           dup_pending;
+  rev_hdr_t     dup_hdr;
+  bit           sel_hold;
+
+  // Retransmission queue model and its timing
+  bit           q_valid;
+  seq_t         q_seq;
+  bit           gbn_start_prev;
+  bit           gbn_running;
+  bit           gbn_active;
+  bit           gbn_first;
+  seq_t         gbn_next;
+  seq_t         gbn_prev_seq;
+  longint       flush_cyc;
+  longint       sel_push_due                            [$];
+  seq_t         sel_push_seq                            [$];
+  longint       retx_evt_due;
+  longint       unack_due;
+  int           unack_expect;
+  int           sent_before1;
+  int           sent_before2;
+  bit           dut_new_open;
+
+  // Selective statistics
+  int           retransmits;
+  int           sel_naks;
+  int           sel_queued;
+  int           sel_ignored;
+  int           sel_dups;
+  int           sel_in_gbn;
+  int           timeouts_in_sel;
+  int           fallbacks;
+  int           first_naks;
+  int           retx_wrap;
+  int           unack_checks;
+  int           unack_max;
+  int           forged;
+  seq_t         last_ack;
+
   function automatic int abs_of(input seq_t s);
     return sent_abs - int'(seq_t'(seq_t'(sent_abs) - s));
   endfunction
@@ -218,7 +279,6 @@ module tb_hsd_replay;
     cur_mode        = RP_NULL;
     rd_pending      = 0;
     prev_mode       = RP_NULL;
-    prev_seq        = '0;
     evt_replay_seen = 0;
     first_flit      = 1;
     mb              = '0;
@@ -237,6 +297,26 @@ module tb_hsd_replay;
     rx_nak_timer = 0;
     ref_beat.delete();
     ref_tags.delete();
+    rx_held.delete();
+    rx_nak_sel      = 0;
+    rx_sel_open     = 0;
+    rx_sel_for      = 0;
+    rx_fallback     = 0;
+    rx_fallback_abs = 0;
+    q_valid         = 0;
+    q_seq           = '0;
+    gbn_start_prev  = 0;
+    gbn_running     = 0;
+    gbn_active      = 0;
+    gbn_first       = 0;
+    gbn_next        = '0;
+    gbn_prev_seq    = '0;
+    flush_cyc       = -1;
+    sel_push_due.delete();
+    sel_push_seq.delete();
+    retx_evt_due = -1;
+    sent_before1 = 0;
+    sent_before2 = 0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -244,7 +324,21 @@ module tb_hsd_replay;
   // --------------------------------------------------------------------------
   task automatic flit_start_check(input replay_mode_e m, input seq_t s);
     bit   trig;
+    bit   expect_gap;
+    bit   expect_retx;
     seq_t cand;
+
+    if (trace)
+      $display(
+          "%0d: flit %s %0d, base %0d, outstanding %0d, queued %0b %0d",
+          cyc,
+          m.name(),
+          s,
+          mb,
+          window_count(),
+          q_valid,
+          q_seq
+      );
 
     // A trigger that took effect forces the gap flit
     trig = 0;
@@ -259,63 +353,115 @@ module tb_hsd_replay;
     if (first_flit) `CHECK(m == RP_NEW, ("first flit after a clear is %s, not new", m.name()))
     first_flit = 0;
 
-    cand = prev_seq + 1'b1;
-    if (prev_mode == RP_REPLAY && seq_dist(mb, cand) > window_count()) begin
+    // Go-back-N replay pointer, moved on by acks that overtake it
+    if (gbn_start_prev && window_count() > 0) begin
+      gbn_active = 1;
+      gbn_first  = 1;
+      gbn_next   = mb;
+    end
+    gbn_start_prev = 0;
+    cand = gbn_next;
+    if (gbn_active && seq_dist(mb, cand) > window_count()) begin
       cand = mb;
-      if (m == RP_REPLAY) overtakes++;
+      if (m == RP_REPLAY && s == cand) overtakes++;
+    end
+    if (gbn_active && cand == seq_t'(sent_abs)) gbn_active = 0;
+    gbn_running = gbn_active;
+
+    // Queued retransmission: ahead of replay and new flits, and behind a null
+    // flit when the flit before was new. One freed by an ack is dropped.
+    expect_gap  = 0;
+    expect_retx = 0;
+    if (trig) begin
+      q_valid    = 0;
+      flush_cyc  = cyc;
+      gbn_active = 0;
+    end else if (q_valid) begin
+      if (seq_dist(mb, q_seq) >= window_count()) q_valid = 0;
+      else if (prev_mode == RP_NEW) expect_gap = 1;
+      else expect_retx = 1;
+    end
+    if (expect_gap)
+      `CHECK(m == RP_NULL, ("flit after a new flit with a retransmission queued is %s", m.name()))
+
+    if (expect_retx) begin
+      `CHECK(m == RP_REPLAY && s == q_seq,
+             ("flit is %s %0d, expected the retransmission of %0d", m.name(), s, q_seq))
+      if (m == RP_REPLAY && s == q_seq) begin
+        retransmits++;
+        if (s >= 8'hF8) retx_wrap++;
+        retx_evt_due = cyc + 1;
+        q_valid      = 0;
+        prev_mode    = m;
+        return;
+      end
     end
 
     case (m)
       RP_REPLAY: begin
         `CHECK(prev_mode != RP_NEW, ("replay flit directly after a new flit"))
-        if (prev_mode == RP_NULL) begin
-          `CHECK(s == mb, ("replay starts at %0d, oldest outstanding is %0d", s, mb))
+        `CHECK(gbn_active, ("replay flit %0d with no replay running", s))
+        `CHECK(s == cand, ("replay continues at %0d, expected %0d", s, cand))
+        if (gbn_first) begin
           `CHECK(evt_replay_seen, ("replay started without its event"))
           evt_replay_seen = 0;
-        end else begin
-          `CHECK(s == cand, ("replay continues at %0d, expected %0d", s, cand))
-          if (prev_mode == RP_REPLAY && prev_seq == 8'hFF && s == 8'h00) wrap_replays++;
+          gbn_first       = 0;
         end
+        if (s == 8'h00 && gbn_prev_seq == 8'hFF) wrap_replays++;
         `CHECK(seq_dist(mb, s) < window_count(),
                ("replay of %0d outside the window %0d+%0d", s, mb, window_count()))
-        replaying = 1;
+        gbn_prev_seq = s;
+        gbn_next     = s + 1'b1;
+        replaying    = 1;
       end
       RP_NEW: begin
         `CHECK(s == seq_t'(sent_abs), ("new flit numbered %0d, expected %0d", s, seq_t'(sent_abs)))
         `CHECK(window_count() < WINDOW, ("new flit with %0d flits outstanding", window_count()))
-        if (prev_mode == RP_REPLAY) begin
-          `CHECK(cand == seq_t'(sent_abs),
-                 ("new flit before the replay caught up (at %0d of %0d)", cand, seq_t'(sent_abs)))
-        end
+        `CHECK(!gbn_running,
+               ("new flit before the replay caught up (at %0d of %0d)", cand, seq_t'(sent_abs)))
         replaying = 0;
       end
       default: begin
+        // A null flit shows the number of the next new data flit
+        `CHECK(s == seq_t'(sent_abs), ("null flit shows %0d, next new is %0d", s, seq_t'(sent_abs)))
         if (window_count() >= WINDOW) full_nulls++;
+
+        // Only a request or a full window gives a null flit. A new flit that
+        // ends in this start cycle counts as data, whatever it carried.
+        `CHECK(trig || expect_gap || window_count() + (prev_mode == RP_NEW ? 1 : 0) >= WINDOW,
+               ("null flit without a request, %0d flits outstanding", window_count()))
+        if (trig) gbn_start_prev = 1;
       end
     endcase
     prev_mode = m;
-    prev_seq  = s;
   endtask
 
   // --------------------------------------------------------------------------
-  // Receiver model: go-back-N receive rules
+  // Receiver model
   // --------------------------------------------------------------------------
-  task automatic rx_flit(input fwd_flit_t f);
+  task automatic deliver(input fwd_flit_t f, input int a);
+    `CHECK(ref_beat.exists(a), ("flit %0d delivered before it was sent", a))
+    if (ref_beat.exists(a)) begin
+      for (int k = 0; k < BEATS_PER_FLIT; k++) begin
+        `CHECK(f.beats[k] == ref_beat[a][k], ("flit %0d beat %0d payload differs", a, k))
+      end
+      `CHECK(f.tags == ref_tags[a], ("flit %0d tags differ", a))
+    end
+    delivered++;
+  endtask
+
+  // Go-back-N receive rules, also used after a fallback
+  task automatic rx_flit_gbn(input fwd_flit_t f);
     bit error;
     error = 0;
     if (!f.good) begin
       error = 1;
     end else if (f.is_data) begin
       if (f.seq == seq_t'(rx_abs)) begin
-        `CHECK(ref_beat.exists(rx_abs), ("flit %0d delivered before it was sent", rx_abs))
-        for (int k = 0; k < BEATS_PER_FLIT; k++) begin
-          `CHECK(f.beats[k] == ref_beat[rx_abs][k],
-                 ("flit %0d beat %0d payload differs", rx_abs, k))
-        end
-        `CHECK(f.tags == ref_tags[rx_abs], ("flit %0d tags differ", rx_abs))
+        deliver(f, rx_abs);
         rx_abs++;
-        delivered++;
         rx_episode = 0;
+        if (rx_fallback && rx_abs > rx_fallback_abs) rx_fallback = 0;
       end else if (seq_dist(seq_t'(rx_abs), f.seq) < 128) begin
         error = 1;
       end
@@ -323,8 +469,70 @@ module tb_hsd_replay;
     if (error && !rx_episode) begin
       rx_episode   = 1;
       rx_nak_owed  = 1;
+      rx_nak_sel   = 0;
       rx_nak_timer = NAK_TIMEOUT;
     end
+  endtask
+
+  // Only the lowest hole is NAKed, once per value of E until its timer expires
+  task automatic sel_hole();
+    if (!(rx_sel_open && rx_sel_for == rx_abs)) begin
+      rx_sel_open  = 1;
+      rx_sel_for   = rx_abs;
+      rx_nak_owed  = 1;
+      rx_nak_sel   = 1;
+      rx_nak_timer = NAK_TIMEOUT;
+    end
+  endtask
+
+  // Selective receive rules with a release that keeps up with acceptance
+  task automatic rx_flit_sel(input fwd_flit_t f);
+    int d;
+    int a;
+    if (!f.good) return;
+    d = seq_dist(seq_t'(rx_abs), f.seq);
+    if (!f.is_data) begin
+      if (d >= 1 && d < 128) sel_hole();
+      return;
+    end
+    if (d >= 128) return;
+    a = rx_abs + d;
+    if (d >= REORDER) begin
+      rx_held.delete();
+      rx_fallback     = 1;
+      rx_fallback_abs = a;
+      rx_sel_open     = 0;
+      rx_episode      = 1;
+      rx_nak_owed     = 1;
+      rx_nak_sel      = 0;
+      rx_nak_timer    = NAK_TIMEOUT;
+      fallbacks++;
+      return;
+    end
+    if (d == 0) begin
+      deliver(f, rx_abs);
+      rx_abs++;
+      while (rx_held.exists(
+          rx_abs
+      )) begin
+        deliver(rx_held[rx_abs], rx_abs);
+        rx_held.delete(rx_abs);
+        rx_abs++;
+      end
+      if (rx_sel_open && rx_abs > rx_sel_for) begin
+        rx_sel_open  = 0;
+        rx_nak_timer = 0;
+      end
+      if (rx_held.num() > 0) sel_hole();
+    end else if (!rx_held.exists(a)) begin
+      rx_held[a] = f;
+      sel_hole();
+    end
+  endtask
+
+  task automatic rx_flit(input fwd_flit_t f);
+    if (sel_mode && !rx_fallback) rx_flit_sel(f);
+    else rx_flit_gbn(f);
   endtask
 
   // --------------------------------------------------------------------------
@@ -332,7 +540,35 @@ module tb_hsd_replay;
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     cyc = cyc + 1;
+
+    // Outstanding count one cycle after a link clear. Outputs are known from
+    // the second cycle on, after the first reset edge.
+    if (cyc > 2) begin
+      if (unacked_valid) begin
+        `CHECK(unack_due == cyc, ("unacknowledged count without a link clear"))
+        `CHECK(int'(unacked_count) == unack_expect,
+               ("unacknowledged count %0d at the clear, expected %0d", unacked_count, unack_expect))
+        unack_checks++;
+        if (unack_expect > unack_max) unack_max = unack_expect;
+      end else begin
+        `CHECK(unack_due != cyc, ("no unacknowledged count after a link clear"))
+      end
+
+      // Retransmission event one cycle after its flit start
+      `CHECK(evt_retransmit == (retx_evt_due == cyc),
+             ("retransmission event %0b, expected %0b", evt_retransmit, retx_evt_due == cyc))
+    end
+
+    // The window count of the DUT lags the model by two cycles
+    sent_before2 = sent_before1;
+    sent_before1 = sent_abs;
+
     if (!rst_n || link_clear) begin
+      if (rst_n) begin
+        unack_expect = seq_dist(mb, seq_t'(sent_before2)) + int'(dut_new_open);
+        unack_due    = cyc + 1;
+      end
+      dut_new_open = 1'b0;
       // The DUT clears at this edge, and so does the partner
       clear_models();
       tx_align = 1;
@@ -341,6 +577,10 @@ module tb_hsd_replay;
       new_flit_end   <= 1'b0;
       hdr_valid      <= 1'b0;
     end else begin
+      // A new flit is open in the DUT from its start until its end is sampled
+      if (new_flit_end) dut_new_open = 1'b0;
+      if (beat_pre && beat_pre_idx == 2'd0 && mode == RP_NEW) dut_new_open = 1'b1;
+
       // Triggers that act on a flit start in this cycle
       if (evt_timeout) trig_due.push_back(cyc);
       if (replay_all) trig_due.push_back(cyc + 1);
@@ -396,7 +636,7 @@ module tb_hsd_replay;
         f.due     = cyc + latency;
         f.good    = !($urandom_range(999) < fwd_err);
         f.is_data = 0;
-        f.seq     = '0;
+        f.seq     = sel_mode ? cur_seq : '0;
         fwd_q.push_back(f);
       end
 
@@ -456,6 +696,22 @@ module tb_hsd_replay;
       end
       max_count = (window_count() > max_count) ? window_count() : max_count;
 
+      // Selective NAKs, checked after their own ack and after a retransmission
+      // that started in this cycle
+      while (sel_push_due.size() > 0 && sel_push_due[0] <= cyc) begin
+        seq_t t;
+        void'(sel_push_due.pop_front());
+        t = sel_push_seq.pop_front();
+        if (seq_dist(mb, t) < window_count() && flush_cyc != cyc) begin
+          if (q_valid && q_seq == t) sel_dups++;
+          q_valid = 1;
+          q_seq   = t;
+          sel_queued++;
+        end else begin
+          sel_ignored++;
+        end
+      end
+
       // Timer model
       // The timer counts from the cycle after its last reset, and the event
       // follows one cycle after it expires. The window model sees a new flit
@@ -466,6 +722,7 @@ module tb_hsd_replay;
       end
       if (evt_timeout) begin
         timeouts_seen++;
+        if (q_valid || rx_sel_open || rx_held.num() > 0) timeouts_in_sel++;
         consec_timeouts++;
         `CHECK(
             cyc - quiet_since == quiet_wait,
@@ -494,10 +751,20 @@ module tb_hsd_replay;
         f = fwd_q.pop_front();
         rx_flit(f);
       end
-      if (rx_episode && rx_nak_timer > 0) begin
+      if (sel_mode && !rx_fallback) begin
+        if (rx_sel_open && rx_nak_timer > 0) begin
+          rx_nak_timer--;
+          if (rx_nak_timer == 0) begin
+            rx_nak_owed  = 1;
+            rx_nak_sel   = 1;
+            rx_nak_timer = NAK_TIMEOUT;
+          end
+        end
+      end else if (rx_episode && rx_nak_timer > 0) begin
         rx_nak_timer--;
         if (rx_nak_timer == 0) begin
           rx_nak_owed  = 1;
+          rx_nak_sel   = 0;
           rx_nak_timer = NAK_TIMEOUT;
         end
       end
@@ -507,28 +774,53 @@ module tb_hsd_replay;
         rev_hdr_t h;
         h.due       = cyc + latency;
         h.ack_valid = (rx_abs > 0);
-        h.ack       = seq_t'(rx_abs - 1);
-        h.nak       = rx_nak_owed;
-        rx_nak_owed = 0;
+        h.ack       = (rx_abs > 0) ? seq_t'(rx_abs - 1) : '0;
+        // A repeated selective NAK goes out in the next header with the same ack
+        if (dup_pending) begin
+          h           = dup_hdr;
+          dup_pending = 0;
+        end else begin
+          h.nak       = rx_nak_owed;
+          h.sel       = rx_nak_owed && rx_nak_sel;
+          rx_nak_owed = 0;
+          if (h.sel && dup_sel_nak) begin
+            dup_hdr     = h;
+            dup_pending = 1;
+          end
+        end
+        h.due = cyc + latency;
+        if (h.sel) sel_naks++;
         if (!($urandom_range(999) < rev_err) && !(cyc >= blackout_start && cyc < blackout_end))
           rev_q.push_back(h);
       end
 
       // Reverse channel into the DUT
       hdr_valid <= 1'b0;
-      if (rev_q.size() > 0 && rev_q[0].due <= cyc) begin
+      if (rev_q.size() > 0 && rev_q[0].due <= cyc && !(sel_hold && rev_q[0].sel)) begin
         rev_hdr_t h;
         h = rev_q.pop_front();
+        if (trace)
+          $display(
+              "%0d: header ack %0b %0d nak %0b sel %0b", cyc, h.ack_valid, h.ack, h.nak, h.sel
+          );
         hdr_valid     <= 1'b1;
         hdr_ack_valid <= h.ack_valid;
         hdr_ack       <= h.ack;
         hdr_nak       <= h.nak;
+        hdr_sel       <= h.sel;
         // The header is seen in the next cycle
         if (h.ack_valid) begin
           ack_due.push_back(cyc + 1 + 2);
           ack_val.push_back(h.ack);
+          last_ack = h.ack;
         end
-        if (h.nak) begin
+        if (h.nak && h.sel && sel_mode) begin
+          // Selective NAK: applied with its ack, naming the flit after it
+          if (replaying) sel_in_gbn++;
+          if (!h.ack_valid) first_naks++;
+          sel_push_due.push_back(cyc + 1 + 2);
+          sel_push_seq.push_back(h.ack_valid ? h.ack + 1'b1 : '0);
+        end else if (h.nak) begin
           naks_seen++;
           if (replaying) naks_in_replay++;
           trig_due.push_back(cyc + 1 + NAK_LATENCY);
@@ -539,12 +831,18 @@ module tb_hsd_replay;
 
   // NAK event two cycles after the header
   logic [2:0] nak_hist;
+  logic [2:0] sel_hist;
   always @(posedge clk) begin
     if (!rst_n || link_clear) begin
       nak_hist <= '0;
+      sel_hist <= '0;
     end else begin
       nak_hist <= {nak_hist[1:0], hdr_valid && hdr_nak};
+      sel_hist <= {sel_hist[1:0], hdr_valid && hdr_nak && hdr_sel};
       if (evt_nak_rcvd != nak_hist[1]) fail("NAK event not two cycles after its header");
+      else check_count++;
+      if (evt_sel_nak_rcvd != sel_hist[1])
+        fail("selective NAK event not two cycles after its header");
       else check_count++;
     end
   end
@@ -583,6 +881,37 @@ module tb_hsd_replay;
     replay_all = 1'b0;
   endtask
 
+  // Flits in flight are lost, then everything outstanding is replayed
+  task automatic retrain(input int cycles);
+    // The transmitter stops at a flit boundary
+    tx_stop = 1;
+    wait_cycles(BEATS_PER_FLIT * step_cycles + 2);
+    @(negedge clk);
+    link_active = 1'b0;
+    tx_stop = 0;
+    foreach (fwd_q[i]) fwd_q[i].good = 0;
+    rev_q.delete();
+    // The receiver drops its held flits when the retrain starts
+    rx_held.delete();
+    rx_sel_open = 0;
+    wait_cycles(cycles);
+    @(negedge clk);
+    link_active = 1'b1;
+    pulse_replay_all();
+  endtask
+
+  // A header that no receiver would send, queued behind the real ones
+  task automatic forge_header(input bit ack_valid, input seq_t ack, input bit sel);
+    rev_hdr_t h;
+    h.due       = cyc;
+    h.ack_valid = ack_valid;
+    h.ack       = ack;
+    h.nak       = 1;
+    h.sel       = sel;
+    rev_q.push_back(h);
+    forged++;
+  endtask
+
   // Sends a burst and lands a NAK, then a replay-all, at each phase of a flit
   task automatic run_phases();
     int period;
@@ -614,6 +943,12 @@ module tb_hsd_replay;
     if (!$value$plusargs("data_pct=%d", data_pct)) data_pct = 90;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     half             = $test$plusargs("half");
+    sel_mode         = $test$plusargs("sel");
+    trace            = $test$plusargs("trace");
+    dup_sel_nak      = $test$plusargs("dup_sel_nak");
+    sel_hold         = 0;
+    dup_pending      = 0;
+    unack_due        = -1;
 
     step_cycles      = half ? 2 : 1;
     rst_n            = 1'b0;
@@ -633,6 +968,7 @@ module tb_hsd_replay;
     hdr_ack_valid    = 1'b0;
     hdr_ack          = '0;
     hdr_nak          = 1'b0;
+    hdr_sel          = 1'b0;
     tx_enable        = 1'b0;
     tx_align         = 1'b1;
     tx_stop          = 1'b0;
@@ -709,18 +1045,7 @@ module tb_hsd_replay;
         data_limit = 600;
         for (int r = 0; r < 3; r++) begin
           while (sent_abs < 100 + r * 150) @(posedge clk);
-          // The transmitter stops at a flit boundary
-          tx_stop = 1;
-          wait_cycles(BEATS_PER_FLIT * step_cycles + 2);
-          @(negedge clk);
-          link_active = 1'b0;
-          tx_stop = 0;
-          foreach (fwd_q[i]) fwd_q[i].good = 0;
-          rev_q.delete();
-          wait_cycles(150 + r * 7);
-          @(negedge clk);
-          link_active = 1'b1;
-          pulse_replay_all();
+          retrain(150 + r * 7);
         end
         drain(20000);
       end
@@ -768,6 +1093,161 @@ module tb_hsd_replay;
         `CHECK(overtakes > 0, ("no ack overtook a replay"))
       end
 
+      // Corrupted first data flit after each link clear (ack not yet valid),
+      // with the NAK landing at each phase of a new flit
+      "sel_first": begin
+        int period;
+        period = BEATS_PER_FLIT * step_cycles;
+        for (int r = 0; r < 2 * period; r++) begin
+          pulse_clear();
+          rx_phase    = r % period;
+          corrupt_abs = 0;
+          data_limit  = 60 + 13 * r;
+          wait_cycles(r);
+          while (sent_abs < 40) @(posedge clk);
+          drain(4000);
+        end
+        `CHECK(first_naks >= 2 * period, ("%0d selective NAKs with the ack not valid", first_naks))
+        `CHECK(retransmits >= 2 * period,
+               ("%0d retransmissions for %0d lost first flits", retransmits, 2 * period))
+
+        // A retrain before the first acceptance, and flit 0 lost again in the
+        // replay that follows it
+        for (int r = 0; r < 3; r++) begin
+          int first_before;
+          first_before = first_naks;
+          pulse_clear();
+          corrupt_abs = 0;
+          data_limit  = 50;
+          while (sent_abs < 2 + r) @(posedge clk);
+          corrupt_replay_k = 1;
+          retrain(60 + 11 * r);
+          while (sent_abs < 30) @(posedge clk);
+          drain(4000);
+          `CHECK(first_naks > first_before, ("no selective NAK without ack after retrain %0d", r))
+        end
+      end
+
+      // Selective NAKs that name no outstanding flit
+      "sel_stale": begin
+        int retransmits_before;
+        data_limit = 400;
+        while (sent_abs < 100) @(posedge clk);
+        forge_header(1, mb - 8'd5, 1);
+        wait_cycles(40);
+        forge_header(1, mb - 8'd1, 1);
+        drain(20000);
+        retransmits_before = retransmits;
+        forge_header(1, seq_t'(sent_abs - 1), 1);
+        wait_cycles(60);
+        forge_header(0, '0, 1);
+        wait_cycles(200);
+        `CHECK(retransmits == retransmits_before, ("retransmission of a flit not outstanding"))
+        `CHECK(sel_ignored >= 3, ("%0d selective NAKs ignored", sel_ignored))
+
+        // A selective NAK whose ack is the last flit sent frees every flit and
+        // names one not yet sent. The acks of the receiver are lost meanwhile.
+        data_limit = sent_abs + 30;
+        while (sent_abs < data_limit) @(posedge clk);
+        blackout_start = cyc;
+        blackout_end   = cyc + 400;
+        rev_q.delete();
+        while (rx_abs != sent_abs) @(posedge clk);
+        wait_cycles(8);
+        `CHECK(window_count() > 0, ("nothing outstanding before the NAK"))
+        forge_header(1, seq_t'(sent_abs - 1), 1);
+        wait_cycles(40);
+        `CHECK(window_count() == 0, ("%0d flits outstanding after the NAK", window_count()))
+        `CHECK(retransmits == retransmits_before, ("retransmission of a flit not yet sent"))
+        while (cyc < blackout_end) @(posedge clk);
+        data_limit  = 500;
+        corrupt_abs = 450;
+        drain(20000);
+      end
+
+      // A selective NAK that arrives while a go-back-N replay runs
+      "sel_gbn": begin
+        data_limit = 600;
+        for (int r = 0; r < 3; r++) begin
+          while (sent_abs < 100 + 150 * r) @(posedge clk);
+          corrupt_abs = sent_abs + 5;
+          sel_hold    = 1;
+          while (!(rev_q.size() > 0 && rev_q[0].sel)) @(posedge clk);
+          wait_cycles(20 + 9 * r);
+          pulse_replay_all();
+          while (!replaying) @(posedge clk);
+          wait_cycles(4 * r);
+          sel_hold = 0;
+        end
+        drain(20000);
+        `CHECK(sel_in_gbn >= 3, ("%0d selective NAKs during a go-back-N replay", sel_in_gbn))
+
+        // A go-back-N request meets a queued retransmission
+        data_limit = 900;
+        for (int r = 0; r < 6; r++) begin
+          while (sent_abs < 620 + 40 * r || cyc < blackout_end + 100) @(posedge clk);
+          @(negedge clk);
+          // Headers are lost for a while, so that the queued flit stays
+          // outstanding. The forged ack repeats the last one delivered.
+          rev_q.delete();
+          blackout_start = cyc;
+          blackout_end   = cyc + 150;
+          forge_header(1, last_ack, 1);
+          replay_all = 1'b1;
+          wait_cycles(1 + r % 3);
+          @(negedge clk);
+          replay_all = 1'b0;
+        end
+        drain(20000);
+      end
+
+      // Lost retransmissions, recovered by the replay timer
+      "sel_timeout": begin
+        data_limit = 800;
+        for (int r = 0; r < 4; r++) begin
+          while (sent_abs < 100 + 150 * r) @(posedge clk);
+          corrupt_abs      = sent_abs + 3;
+          corrupt_replay_k = 1;
+          wait_cycles(400);
+        end
+        drain(20000);
+        `CHECK(timeouts_in_sel > 0, ("no replay timeout during a selective episode"))
+      end
+
+      // Retransmissions around the sequence wrap
+      "sel_wrap": begin
+        data_limit  = 800;
+        corrupt_abs = 254;
+        while (sent_abs < 300) @(posedge clk);
+        corrupt_abs = 511;
+        while (sent_abs < 600) @(posedge clk);
+        corrupt_abs = 767;
+        while (sent_abs < 780) @(posedge clk);
+        drain(20000);
+        `CHECK(retx_wrap >= 3, ("%0d retransmissions at the wrap", retx_wrap))
+      end
+
+      // Outstanding count at link clears, one with the window full
+      "unack": begin
+        data_limit = 1000;
+        while (sent_abs < 50) @(posedge clk);
+        blackout_start = cyc;
+        blackout_end   = cyc + (WINDOW + 8) * BEATS_PER_FLIT * step_cycles;
+        while (cyc < blackout_end) @(posedge clk);
+        pulse_clear();
+        for (int r = 0; r < 6; r++) begin
+          data_limit = 1000;
+          while (sent_abs < 30 + r * 11) @(posedge clk);
+          wait_cycles(r);
+          pulse_clear();
+        end
+        data_limit = 200;
+        wait_cycles(4);
+        drain(20000);
+        `CHECK(unack_max == WINDOW, ("largest count at a clear %0d", unack_max))
+        `CHECK(unack_checks >= 7, ("%0d counts checked", unack_checks))
+      end
+
       default: begin
         data_limit = flits;
         while (sent_abs < flits) @(posedge clk);
@@ -787,7 +1267,13 @@ module tb_hsd_replay;
         "RESULT flits=%0d delivered=%0d replays=%0d naks=%0d naks_in_replay=%0d timeouts=%0d bursts=%0d max_window=%0d wraps=%0d overtakes=%0d checks=%0d",
         sent_abs, delivered, replays_seen, naks_seen, naks_in_replay, timeouts_seen, bursts_seen,
         max_count, wrap_replays, overtakes, check_count);
+    $display(
+        "RESULT sel_naks=%0d queued=%0d dups=%0d ignored=%0d retransmits=%0d in_gbn=%0d timeouts_in_sel=%0d fallbacks=%0d first=%0d wrap=%0d unack_checks=%0d unack_max=%0d forged=%0d",
+        sel_naks, sel_queued, sel_dups, sel_ignored, retransmits, sel_in_gbn, timeouts_in_sel,
+        fallbacks, first_naks, retx_wrap, unack_checks, unack_max, forged);
     `CHECK(delivered > 0, ("nothing delivered"))
+    if (sel_mode && fwd_err > 0) `CHECK(retransmits > 0, ("no selective retransmission"))
+    if (dup_sel_nak) `CHECK(sel_dups > 0, ("no repeated selective NAK met its queued flit"))
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
     $finish;

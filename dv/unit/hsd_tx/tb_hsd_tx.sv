@@ -40,6 +40,9 @@ module tb_hsd_tx;
   seq_t                            ack_seq;
   logic                            nak_req;
   logic                            nak_sent;
+  logic                            sel_mode;
+  logic                            nak_sel;
+  seq_t                            rp_seq;
   cred_field_t                     cred_field;
   logic                            cred_taken;
   data_words_t                     tx_logical;
@@ -59,7 +62,7 @@ module tb_hsd_tx;
       .o_egr_take        (egr_take),
       .o_egr_short       (egr_short),
       .i_rp_mode         (RP_NULL),
-      .i_rp_seq          (8'h5A),
+      .i_rp_seq          (rp_seq),
       .i_rp_beat         ('1),
       .i_rp_tags         ('1),
       .o_beat_pre        (beat_pre),
@@ -77,7 +80,9 @@ module tb_hsd_tx;
       .i_cred_field      (cred_field),
       .o_cred_field_taken(cred_taken),
       .o_tx_logical      (tx_logical),
-      .o_tx_pattern_word (tx_pattern_word)
+      .o_tx_pattern_word (tx_pattern_word),
+      .i_sel_mode        (sel_mode),
+      .i_nak_sel         (nak_sel)
   );
 
   // ==========================================================================
@@ -246,6 +251,7 @@ module tb_hsd_tx;
   longint unsigned last_pre = 0;
   beat_idx_t       next_idx = '0;
   bit              in_flit = 1'b0;
+  seq_t            flit_seq = '0;
 
   task automatic schedule_check();
     // Beat pre pulses in index order, one cycle or two apart inside a flit
@@ -280,10 +286,15 @@ module tb_hsd_tx;
       h.ack_valid = ack_valid;
       h.ack       = ack_valid ? ack_seq : '0;
       h.nak       = nak_req;
+      h.sel       = nak_req && nak_sel;
+      // Every flit here is a null flit, numbered only in selective mode
+      h.seq       = sel_mode ? flit_seq : '0;
       exp_hdr_q.push_back(h);
       exp_cred_q.push_back(cred_field);
     end
     if (egr_take != '0 || new_beat_valid) fail("null mode took a chunk");
+    // At full width a flit starts in the cycle that closes the one before
+    if (beat_pre && beat_pre_idx == 2'd0) flit_seq = rp_seq;
     pre_d     = beat_pre;
     pre_idx_d = beat_pre_idx;
     clear_d   = link_clear;
@@ -331,6 +342,8 @@ module tb_hsd_tx;
     ack_seq   = 8'($urandom);
     if ($urandom % 16 == 0) nak_req = !nak_req;
     if (nak_sent) nak_req = 1'b0;
+    nak_sel = $urandom % 2;
+    rp_seq  = seq_t'($urandom);
   end
 
   // ==========================================================================
@@ -346,6 +359,7 @@ module tb_hsd_tx;
   initial begin
     void'($value$plusargs("cycles=%d", cycles));
     half       = $test$plusargs("half");
+    sel_mode   = $test$plusargs("sel");
     rst_n      = 1'b0;
     link_clear = 1'b0;
     pattern    = PAT_OFF;
