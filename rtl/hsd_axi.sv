@@ -457,11 +457,11 @@ module hsd_axi
 
 `ifndef SYNTHESIS
   a_ret_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (int'(p_wr_ret) + int'(mgr_wr_ret)) < (1 << CRED_RET_W))
   else $error("hsd_axi: credit return overflow");
   a_evt_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_count_r < EVT_W'((1 << EVT_W) - 8))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) evt_count_r < EVT_W'((1 << EVT_W) - 8))
   else $error("hsd_axi: discard event count overflow");
 `endif
 

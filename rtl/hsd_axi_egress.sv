@@ -508,34 +508,34 @@ module hsd_axi_egress
 
 `ifndef SYNTHESIS
   a_wr_gq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     wr_req_r && i_cred_gnt[WR] |-> !wr_gq_full)
   else $error("hsd_axi_egress: write grant with no room to keep it");
   a_rd_gq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     rd_req_r && i_cred_gnt[RD] |-> !rd_gq_full)
   else $error("hsd_axi_egress: read grant with no room to keep it");
   a_carry_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     advance |-> (total - 4'(put_count)) <= 4'(CARRY_N))
   else $error("hsd_axi_egress: packer carry overrun");
   a_wr_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     wr_req_r && !i_cred_gnt[WR] |=> wr_req_r && $stable(
       wr_req_slots_r
   ))
   else $error("hsd_axi_egress: write credit request dropped");
   a_gnt_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cred_gnt[WR] |-> wr_req_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_cred_gnt[WR] |-> wr_req_r)
   else $error("hsd_axi_egress: write grant without a request");
   a_rd_gnt_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cred_gnt[RD] |-> rd_req_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_cred_gnt[RD] |-> rd_req_r)
   else $error("hsd_axi_egress: read grant without a request");
   a_beat_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wbeat_pop |-> i_wbeat_valid)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_wbeat_pop |-> i_wbeat_valid)
   else $error("hsd_axi_egress: beat popped while absent");
   a_w_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     o_wseg_pop |-> aw_ahead_r != '0)
   else $error("hsd_axi_egress: W segment requested before its AW");
 `endif

@@ -553,7 +553,7 @@ module hsd_axi_mgr
 
 `ifndef SYNTHESIS
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_awvalid && !i_awready |=> o_awvalid && $stable(
       o_awid
   ) && $stable(
@@ -563,7 +563,7 @@ module hsd_axi_mgr
   ))
   else $error("hsd_axi_mgr: AW changed before AWREADY");
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_wvalid && !i_wready |=> o_wvalid && $stable(
       o_wlast
   ) && $stable(
@@ -571,7 +571,7 @@ module hsd_axi_mgr
   ))
   else $error("hsd_axi_mgr: W changed before WREADY");
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_arvalid && !i_arready |=> o_arvalid && $stable(
       o_arid
   ) && $stable(
@@ -579,24 +579,24 @@ module hsd_axi_mgr
   ))
   else $error("hsd_axi_mgr: AR changed before ARREADY");
   a_wout_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wvalid_r == (wout_count_r != '0))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) wvalid_r == (wout_count_r != '0))
   else $error("hsd_axi_mgr: WVALID differs from the output queue");
   a_wlast_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     wdq_pop |-> (wdq_side.last == wlast_load))
   else $error("hsd_axi_mgr: WLAST of the link data disagrees with AWLEN");
   a_drain_no_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_drain_r |-> !awq_pop)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) wr_drain_r |-> !awq_pop)
   else $error("hsd_axi_mgr: AW issued during a drain");
   // The fabric enters reset up to two edges before the unit and keeps no
   // protocol from then on, so an unexpected response is an error only when
   // no unit reset follows it.
   a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     b_hs && (wr_out_r == '0) && !aw_hs |-> ##[1:2] !i_rst_n)
   else $error("hsd_axi_mgr: B without an outstanding write");
   a_r_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     r_hs && i_rlast && (rd_out_r == '0) && !ar_hs |-> ##[1:2] !i_rst_n)
   else $error("hsd_axi_mgr: RLAST without an outstanding read");
 `endif

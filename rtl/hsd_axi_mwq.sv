@@ -128,14 +128,14 @@ module hsd_axi_mwq #(
 
 `ifndef SYNTHESIS
   a_push_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_count <= 3'(LANES))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_push_count <= 3'(LANES))
   else $error("hsd_axi_mwq: push count out of range");
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_clear)
     (int'(count_r) + int'(i_push_count) - int'(pop)) <= DEPTH)
   else $error("hsd_axi_mwq: overflow");
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && !i_clear |-> o_valid)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_pop && !i_clear |-> o_valid)
   else $error("hsd_axi_mwq: pop while empty");
 `endif
 

@@ -370,19 +370,19 @@ module hsd_axi_parse
 
 `ifndef SYNTHESIS
   a_one_w_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     w_head_seen |-> !(w_beat_done && w_hold_count_r == 2'd0 && strb_count != 3'd0))
   else $error("hsd_axi_parse: beat completed beside its own strobe slots");
   a_w_head_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     w_head_seen |-> (w_head_seg.strb_slots <= 4'(MAX_STRB_SLOTS)))
   else $error("hsd_axi_parse: too many strobe slots");
   a_w_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     w_beat_done && !w_head_seen |-> (w_beat_idx_r <= w_seg_r.beats_m1))
   else $error("hsd_axi_parse: write beat beyond its segment");
   a_r_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     r_beat_done && !r_head_seen |-> (r_beat_idx_r <= r_seg_r.beats_m1))
   else $error("hsd_axi_parse: read beat beyond its segment");
 `endif

@@ -127,18 +127,18 @@ module hsd_axi_ramq #(
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_push && !i_clear |-> (int'(count_r) < DEPTH) || pop)
   else $error("hsd_axi_ramq: push while full");
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && !i_clear |-> o_valid)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_pop && !i_clear |-> o_valid)
   else $error("hsd_axi_ramq: pop while empty");
   a_buf_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     ({1'b0, buf_count_r} + 3'(inflight_r)) <= 3'(BUF_DEPTH))
   else $error("hsd_axi_ramq: head buffer overrun");
   a_count_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     int'(count_r) == int'(ram_count_r) + int'(inflight_r) + int'(buf_count_r))
   else $error("hsd_axi_ramq: counts disagree");
 `endif

@@ -396,11 +396,11 @@ module hsd_axi_sub_rd
 `ifndef SYNTHESIS
   // A master in reset drops ARVALID up to two edges before the unit reset
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_arvalid && !o_arready ##1 !i_arvalid |-> ##[1:2] !i_rst_n)
   else $error("hsd_axi_sub_rd: ARVALID dropped before ARREADY");
   a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_rvalid && !i_rready |=> o_rvalid && $stable(
       o_rid
   ) && $stable(
@@ -410,26 +410,26 @@ module hsd_axi_sub_rd
   ))
   else $error("hsd_axi_sub_rd: R changed before RREADY");
   a_rsv_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(rsv_r) <= RDB_BEATS)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(rsv_r) <= RDB_BEATS)
   else $error("hsd_axi_sub_rd: reservation above the buffer size");
   a_rdb_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_r_valid && !i_link_clear |-> rsv_r != '0)
   else $error("hsd_axi_sub_rd: read data without a reservation");
   a_head_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     ring_count_r != '0
       |-> head_id_r == ring_id_r[ring_head_r] && head_len_r == ring_len_r[ring_head_r])
   else $error("hsd_axi_sub_rd: head copy differs from the ring");
   a_nonzero_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     ring_count_r != '0 |-> done_nonzero_r[head_id_r] == (done_count_r[head_id_r] != '0))
   else $error("hsd_axi_sub_rd: nonzero flag differs from its count");
   a_fail_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_count_r <= ring_count_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) fail_count_r <= ring_count_r)
   else $error("hsd_axi_sub_rd: failed count above ring count");
   a_no_mix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     rdb_valid |-> !(head_fail && ring_count_r != '0 && done_count_r[head_id_r] == '0
                     && fail_count_r != '0 && !i_link_up))
   else $error("hsd_axi_sub_rd: buffered data while failed reads are pending");

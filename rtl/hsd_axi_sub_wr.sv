@@ -546,11 +546,11 @@ module hsd_axi_sub_wr
   // in reset drops AWVALID, so a drop is an error only when no unit reset
   // follows it.
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_awvalid && !o_awready ##1 !i_awvalid |-> ##[1:2] !i_rst_n)
   else $error("hsd_axi_sub_wr: AWVALID dropped before AWREADY");
   a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_bvalid && !i_bready |=> o_bvalid && $stable(
       o_bid
   ) && $stable(
@@ -558,24 +558,24 @@ module hsd_axi_sub_wr
   ))
   else $error("hsd_axi_sub_wr: B changed before BREADY");
   a_out_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wr_out_r) <= MAX_WRITES)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(wr_out_r) <= MAX_WRITES)
   else $error("hsd_axi_sub_wr: more writes outstanding than allowed");
   a_pend_le_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_count_r <= wr_out_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) pend_count_r <= wr_out_r)
   else $error("hsd_axi_sub_wr: pending writes exceed outstanding writes");
   a_b_lanes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     int'(i_b_count) + int'(wlast_fail) <= SLOTS_PER_CHUNK)
   else $error("hsd_axi_sub_wr: response lanes overrun");
   a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (i_b_count != 3'd0) |-> (done_count_r[i_b[0].id[AXI_ID_W-1:0]] != '0))
   else $error("hsd_axi_sub_wr: response for an ID with no write awaiting one");
   a_strb_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wstrb_pop |-> !strq_empty)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_wstrb_pop |-> !strq_empty)
   else $error("hsd_axi_sub_wr: strobe slot taken while absent");
   a_seg_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     beat_valid_r |-> (seg_beats_r < 5'(SEG_BEATS)))
   else $error("hsd_axi_sub_wr: segment overrun");
 `endif

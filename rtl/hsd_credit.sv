@@ -294,21 +294,21 @@ module hsd_credit
                        (int'(avail_r[c]) + granted_sum_r[c] - returned_sum_r[c] == int'(pool_r[c]));
 
     a_avail_le_pool :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
       settled |-> avail_r[c] <= pool_r[c])
     else $error("hsd_credit: class %0d holds more credits than its pool", c);
 
     a_conserved :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear) settled |-> conserved)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear) settled |-> conserved)
     else $error("hsd_credit: class %0d credits not conserved", c);
 
     a_req_nonzero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
       i_req_valid[c] |-> i_req_slots[c] != '0)
     else $error("hsd_credit: class %0d requests zero slots", c);
 
     a_gnt_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_clear)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
       req_wait_r |-> i_req_valid[c] && (i_req_slots[c] == slots_d_r))
     else $error("hsd_credit: class %0d request dropped before its grant", c);
   end

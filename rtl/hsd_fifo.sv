@@ -59,13 +59,13 @@ module hsd_fifo #(
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_push |-> !o_full || i_clear)
   else $error("hsd_fifo: push while full");
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty || i_clear)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_pop |-> !o_empty || i_clear)
   else $error("hsd_fifo: pop while empty");
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(count_r) <= DEPTH)
   else $error("hsd_fifo: count out of range");
 `endif
 

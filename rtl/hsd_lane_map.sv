@@ -252,22 +252,22 @@ module hsd_lane_map
 `ifndef SYNTHESIS
   // verilog_format: off
   for (genvar i = 0; i < NUM_DATA_LANES; i++) begin : g_sel_check
-    a_rx_sel_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_rx_sel_onehot: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       $onehot0(rx_sel_r[i]))
       else $error("hsd_lane_map: logical lane %0d has several receive sources", i);
   end
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_tx_sel_check
-    a_tx_sel_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_tx_sel_onehot: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       $onehot0(tx_sel_r[p]))
       else $error("hsd_lane_map: physical lane %0d has several transmit sources", p);
   end
-  a_tx_width: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_tx_width: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     tx_ok_r |-> $countones(tx_sel_r) == (tx_half_r ? NUM_HALF_LANES : NUM_DATA_LANES))
     else $error("hsd_lane_map: transmit map does not cover its width");
-  a_rx_width: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rx_width: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     rx_ok_r |-> $countones(rx_sel_r) == (rx_half_r ? NUM_HALF_LANES : NUM_DATA_LANES))
     else $error("hsd_lane_map: receive map does not cover its width");
-  a_map_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_map_stable: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     !$past(i_load) && $past(i_rst_n) |-> $stable(rx_sel_r) && $stable(tx_sel_r))
     else $error("hsd_lane_map: map changed without a load");
   // verilog_format: on

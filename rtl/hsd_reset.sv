@@ -12,16 +12,7 @@ module hsd_reset #(
 
   // Each copy carries keep so that synthesis does not join the copies, which
   // all load the same value, back into one register with their whole fan-out.
-  // Simulation starts the copies asserted, as a power-up reset leaves them
-  // two edges later. Otherwise the assertions of every unit would judge the
-  // unknown state of those first edges, while their reset is still unknown.
-`ifdef SYNTHESIS
   (* keep *) logic [COPIES-1:0] rst_n_r;
-`else
-  /* verilator lint_off PROCASSINIT */
-  (* keep *) logic [COPIES-1:0] rst_n_r = '0;
-  /* verilator lint_on PROCASSINIT */
-`endif
 
   always_ff @(posedge i_clk) begin
     rst_n_r <= {COPIES{i_rst_n}};

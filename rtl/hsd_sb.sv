@@ -247,10 +247,10 @@ module hsd_sb
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_one_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_grant: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     $onehot0({trsp_tx_grant, rrsp_tx_grant, treq_tx_grant, rreq_tx_grant}))
     else $error("hsd_sb: more than one transmit grant");
-  a_one_retry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_retry: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     !(treq_retry && rreq_retry))
     else $error("hsd_sb: two resends in one cycle");
 `endif

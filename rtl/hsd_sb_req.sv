@@ -114,13 +114,13 @@ module hsd_sb_req
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_grant_needs_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_grant_needs_req: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_tx_grant |-> send_r)
     else $error("hsd_sb_req: grant without a pending frame");
-  a_one_result: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_result: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     !(rsp_valid_r && fail_r))
     else $error("hsd_sb_req: response and failure together");
-  a_send_needs_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_send_needs_request: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     send_r |-> busy_r)
     else $error("hsd_sb_req: frame pending with no request outstanding");
 `endif

@@ -134,16 +134,16 @@ module hsd_sb_rsp
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_grant_needs_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_grant_needs_req: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_tx_grant |-> (state_r == RSP_SEND))
     else $error("hsd_sb_rsp: grant without a pending response");
-  a_answer_in_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_answer_in_wait: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_rsp_valid |-> (state_r == RSP_WAIT))
     else $error("hsd_sb_rsp: answer without an indication");
-  a_answer_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_answer_bound: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     !abandoned)
     else $error("hsd_sb_rsp: upper unit did not answer within the bound");
-  a_cache_never_hello: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cache_never_hello: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     cache_valid_r && HELLO_BYPASS |-> (cache_req_r.payload[3:0] != SB_TCODE_HELLO))
     else $error("hsd_sb_rsp: hello held in the response cache");
 `endif

@@ -113,10 +113,10 @@ module hsd_sb_rx
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_one_outcome: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_outcome: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     !(valid_r && crc_err_r))
     else $error("hsd_sb_rx: frame both delivered and dropped");
-  a_count_clears: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_count_clears: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     frame_end |=> (count_r == '0))
     else $error("hsd_sb_rx: bit counter not cleared at frame end");
 `endif

@@ -110,10 +110,10 @@ module hsd_sb_tx
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_clk_idle_in_gap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_clk_idle_in_gap: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     !busy_r |=> !sb_clk_r)
     else $error("hsd_sb_tx: clock toggles outside a frame");
-  a_data_stable_high: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_data_stable_high: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     $rose(sb_clk_r) |-> $stable(sb_data_r))
     else $error("hsd_sb_tx: data changes at the rising clock edge");
 `endif

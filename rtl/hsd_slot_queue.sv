@@ -257,28 +257,28 @@ module hsd_slot_queue
 
 `ifndef SYNTHESIS
   a_wr_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_wr_valid |-> (i_wr_count != 3'd0) && (i_wr_count <= 3'd4))
   else $error("hsd_slot_queue: write count out of range");
   a_wr_end_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_wr_valid |-> ((i_wr_end >> i_wr_count) == 4'd0))
   else $error("hsd_slot_queue: packet end beyond the written slots");
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chunk_take |-> o_chunk_valid)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_chunk_take |-> o_chunk_valid)
   else $error("hsd_slot_queue: take without a chunk");
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(count_r) <= DEPTH)
   else $error("hsd_slot_queue: count out of range");
   a_offer_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_t'(chunk_count_r) <= count_r)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) cnt_t'(chunk_count_r) <= count_r)
   else $error("hsd_slot_queue: more slots offered than present");
   a_more_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_chunk_take && o_chunk_more && !i_clear |=> o_chunk_valid)
   else $error("hsd_slot_queue: chunk_more broken");
   a_more_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chunk_more |-> (chunk_count_r == 3'd4))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_chunk_more |-> (chunk_count_r == 3'd4))
   else $error("hsd_slot_queue: chunk_more on a partial chunk");
 `endif
 

@@ -93,13 +93,13 @@ module hsd_tx_arb
 
 `ifndef SYNTHESIS
   a_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(grant_r))
   else $error("hsd_tx_arb: more than one grant");
   a_turn_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(turn_r) < NUM_PROTOCOLS)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(turn_r) < NUM_PROTOCOLS)
   else $error("hsd_tx_arb: turn out of range");
   a_grant_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_decide && (i_ready != '0) && !i_clear |=> (grant_r != '0))
   else $error("hsd_tx_arb: a ready protocol got no grant");
 `endif

@@ -138,10 +138,10 @@ module hsd_tx_lane
 
 `ifndef SYNTHESIS
   a_marker_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_marker && i_beat_valid))
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(i_marker && i_beat_valid))
   else $error("hsd_tx_lane: marker and beat in one cycle");
   a_upper_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_upper |-> i_half && i_beat_valid)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_beat_upper |-> i_half && i_beat_valid)
   else $error("hsd_tx_lane: upper half outside half width");
 `endif
 
