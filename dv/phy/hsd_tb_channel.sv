@@ -139,6 +139,15 @@ module hsd_tb_channel
     int          cred_count[NUM_CLASSES];
     int unsigned content[SEQ_MOD];
     bit          stored[SEQ_MOD];
+
+    // Selective replay: flits named by a selective NAK, flits that reached
+    // the receiver intact, and the last selective retransmission
+    bit sel;
+    bit sel_named[SEQ_MOD];
+    bit intact[SEQ_MOD];
+    bit retx_valid;
+    int retx_seq;
+    bit new_known;
   } mon_t;
 
   mon_t                            mon             [NUM_DIRS];
@@ -161,6 +170,9 @@ module hsd_tb_channel
   longint unsigned                 mon_stream_ends [NUM_DIRS];
   longint unsigned                 mon_replays     [NUM_DIRS];
   longint unsigned                 mon_naks        [NUM_DIRS];
+  longint unsigned                 mon_sel_naks    [NUM_DIRS];
+  longint unsigned                 mon_sel_clean   [NUM_DIRS];
+  longint unsigned                 mon_retransmits [NUM_DIRS];
   longint unsigned                 mon_errors_dir  [NUM_DIRS];
 
   // --------------------------------------------------------------------------
@@ -171,6 +183,8 @@ module hsd_tb_channel
   //
   //   set_skew(dir, lane, ui)                 lane delay in UI, 0 to 400
   //   set_eye(dir, lane, centre, width)       eye centre 0..63, width in codes
+  //   set_copy_width(dir, lane, code, width)  own width for the copy that
+  //                                           code samples, width -1 to undo
   //   set_mon_offset(dir, lane, codes)        monitor sampler offset
   //   set_code_delay(dir, lane, edges)        code pipeline, 0 to 3 edges
   //   set_lane_mode(dir, lane, mode)          0 good, 1 dead, 2 stuck at 0,
@@ -184,11 +198,16 @@ module hsd_tb_channel
   //   set_sb_error(dir, flip_rate, drop_rate) per clock pulse
   //   corrupt_sideband(dir, frames)           one bit flip in each next frame
   //   corrupt_markers(dir, count)             one bit flip in each next marker
+  //   aim_flit(dir, kind, seq)                one bit flip in the header of the
+  //                                           next flit of that kind, seq -1
+  //                                           for any number (AIM_* below)
+  //   aim_cancel(dir)                         drop the aims not yet hit
   //
   //   inside_eye(dir, lane, code)             code samples the eye
   //   in_eye(dir, lane)                       data sampler inside the eye
   //   eye_residual(dir, lane)                 data code minus nearest centre
   //   eye_centre(dir, lane)                   centre nearest the data code
+  //   copy_width(dir, lane, code)             width of the copy at code
   //   mon_residual(dir, lane)                 same for the monitor sampler
   //   lane_delay_ui(dir, lane)                UI from transmitter to sampler
   //
@@ -199,6 +218,8 @@ module hsd_tb_channel
   //                                           state; call at the first
   //                                           link-up after a link-down
   //   set_monitor_fatal(on)                   monitor errors call $error
+  //   set_monitor_sel(dir, on)                selective replay in effect (the
+  //                                           default) or go-back-N
   //   monitor_errors()                        errors found by the monitor
   //   report()                                prints the counters
   //
@@ -208,7 +229,11 @@ module hsd_tb_channel
   //
   // Counters per direction: mon_flits, mon_data_flits, mon_null_flits,
   // mon_corrupted (flits with a bit flipped on the wire), mon_crc_errors,
-  // mon_markers, mon_streams, mon_stream_ends, mon_replays, mon_naks,
+  // mon_markers, mon_streams, mon_stream_ends, mon_replays (replays and
+  // selective retransmissions), mon_naks, mon_sel_naks (NAK and SEL),
+  // mon_sel_clean (of these, not hit on the wire), mon_retransmits,
+  // aim_hits, with the last hit in aim_hit_hdr and aim_hit_flit (mon_flits
+  // before the hit flit),
   // bit_errors, markers_hit, drift_moves, sb_frames, sb_flips, sb_drops and
   // sb_corrupted (frames with at least one flip or drop).
   bit                              configured;
@@ -216,6 +241,8 @@ module hsd_tb_channel
   int                              skew_ui         [NUM_DIRS] [LANES];
   int                              eye_pos         [NUM_DIRS] [LANES];
   int                              eye_width       [NUM_DIRS] [LANES];
+  int                              narrow_back     [NUM_DIRS] [LANES];
+  int                              narrow_width    [NUM_DIRS] [LANES];
   int                              mon_offset      [NUM_DIRS] [LANES];
   int                              code_delay      [NUM_DIRS] [LANES];
   lane_mode_e                      lane_mode       [NUM_DIRS] [LANES];
@@ -250,6 +277,13 @@ module hsd_tb_channel
   function automatic void set_eye(int dir, int lane, int centre, int width);
     eye_pos[dir][lane]   = (BASE_UI + skew_ui[dir][lane]) * CODES_PER_UI + (centre % CODES_PER_UI);
     eye_width[dir][lane] = width;
+  endfunction
+
+  // The copy is named by the wire bit that it samples, so it keeps its own
+  // width while the eye drifts.
+  function automatic void set_copy_width(int dir, int lane, int code, int width);
+    narrow_back[dir][lane]  = (width < 0) ? -1 : bit_back(dir, lane, code);
+    narrow_width[dir][lane] = width;
   endfunction
 
   function automatic void set_mon_offset(int dir, int lane, int codes);
@@ -328,6 +362,88 @@ module hsd_tb_channel
   endfunction
 
   // --------------------------------------------------------------------------
+  // Aimed flit errors
+  // --------------------------------------------------------------------------
+  // The header word is decoded from the lanes in the cycle that carries it
+  // (beat 3, or its second cycle at half width), before the bit is flipped.
+  typedef enum int {
+    AIM_NEW     = 0,
+    AIM_DATA    = 1,
+    AIM_NULL    = 2,
+    AIM_RETX    = 3,
+    AIM_SEL_NAK = 4
+  } aim_kind_e;
+
+  typedef struct {
+    aim_kind_e kind;
+    int        seq;
+  } aim_t;
+
+  localparam int HDR_LANE_FULL = (PAYLOAD_BYTES - (BEATS_PER_FLIT - 1) * BEAT_BYTES) / 4;
+  localparam int HDR_LANE_HALF = HDR_LANE_FULL - NUM_HALF_LANES;
+
+  aim_t            aim_q       [NUM_DIRS] [$];
+  longint unsigned aim_hits    [NUM_DIRS];
+  longint unsigned aim_hit_flit[NUM_DIRS];
+  flit_hdr_t       aim_hit_hdr [NUM_DIRS];
+
+  function automatic void aim_flit(int dir, int kind, int seq);
+    aim_t aim;
+    aim.kind = aim_kind_e'(kind);
+    aim.seq  = seq;
+    aim_q[dir].push_back(aim);
+  endfunction
+
+  function automatic void aim_cancel(int dir);
+    aim_q[dir].delete();
+  endfunction
+
+  function automatic bit aim_matches(int dir, aim_t aim, flit_hdr_t hdr);
+    int seq;
+    seq = int'(hdr.seq);
+    if (aim.seq >= 0 && (!hdr.is_data || seq != aim.seq)) return 1'b0;
+    case (aim.kind)
+      AIM_NEW:  return hdr.is_data && (!mon[dir].seq_known || seq == mon[dir].next_new);
+      AIM_DATA: return hdr.is_data;
+      AIM_NULL: return !hdr.is_data;
+      AIM_RETX: begin
+        return hdr.is_data && mon[dir].sel && mon[dir].seq_known && seq != mon[dir].next_new &&
+            mon[dir].sel_named[seq];
+      end
+      default:  return hdr.nak && hdr.sel;
+    endcase
+  endfunction
+
+  function automatic phy_words_t aim_errors(int dir, phy_words_t tx);
+    phy_words_t flips;
+    flit_hdr_t  hdr;
+    int         lane;
+    bit         half;
+    flips = '0;
+    half  = (mon[dir].width == NUM_HALF_LANES);
+    if (aim_q[dir].size() == 0 || !mon[dir].enabled || mon[dir].state != MON_FLIT ||
+        mon[dir].beat != BEATS_PER_FLIT - 1 || mon[dir].cycle_in_beat != (half ? 1 : 0) ||
+        mon[dir].flit_break || is_pattern_break(
+            dir, tx
+        )) begin
+      return flips;
+    end
+    lane = half ? HDR_LANE_HALF : HDR_LANE_FULL;
+    hdr  = flit_hdr_t'(tx[mon[dir].phys[lane]] ^ lfsr_step(mon[dir].scram[lane]));
+    for (int i = 0; i < aim_q[dir].size(); i++) begin
+      if (aim_matches(dir, aim_q[dir][i], hdr)) begin
+        flips[mon[dir].phys[lane]][$urandom_range(WORD_W-1)] = 1'b1;
+        aim_q[dir].delete(i);
+        aim_hits[dir]++;
+        aim_hit_flit[dir] = mon_flits[dir];
+        aim_hit_hdr[dir]  = hdr;
+        break;
+      end
+    end
+    return flips;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Eye geometry
   // --------------------------------------------------------------------------
   // A sampler at code k lies e = eye_pos - k codes ahead of the lane's bit
@@ -341,11 +457,16 @@ module hsd_tb_channel
     return code + CODES_PER_UI * bit_back(dir, lane, code) - eye_pos[dir][lane];
   endfunction
 
+  function automatic int copy_width(int dir, int lane, int code);
+    if (bit_back(dir, lane, code) == narrow_back[dir][lane]) return narrow_width[dir][lane];
+    return eye_width[dir][lane];
+  endfunction
+
   function automatic bit inside_eye(int dir, int lane, int code);
     int r;
     r = residual_at(dir, lane, code);
     if (r < 0) r = -r;
-    return (2 * r <= eye_width[dir][lane] - 2);
+    return (2 * r <= copy_width(dir, lane, code) - 2);
   endfunction
 
   // Receiving die's data code for a direction
@@ -403,6 +524,8 @@ module hsd_tb_channel
         skew_ui[d][l] = $urandom_range(DEFAULT_SKEW_UI);
         eye_pos[d][l] = (BASE_UI + skew_ui[d][l]) * CODES_PER_UI + $urandom_range(CODES_PER_UI - 1);
         eye_width[d][l] = $urandom_range(48, 24);
+        narrow_back[d][l] = -1;
+        narrow_width[d][l] = -1;
         mon_offset[d][l] = $urandom_range(8) - 4;
         code_delay[d][l] = $urandom_range(CODE_PIPE_MAX);
         lane_mode[d][l] = LANE_OK;
@@ -608,6 +731,10 @@ module hsd_tb_channel
     mon_fatal = on;
   endfunction
 
+  function automatic void set_monitor_sel(int dir, bit on);
+    mon[dir].sel = on;
+  endfunction
+
   function automatic int unsigned monitor_errors();
     return mon_error_count;
   endfunction
@@ -632,8 +759,14 @@ module hsd_tb_channel
     mon[dir].seq_known   = 1'b0;
     mon[dir].ack_known   = 1'b0;
     mon[dir].pending_bad = 1'b0;
+    mon[dir].retx_valid  = 1'b0;
+    mon[dir].new_known   = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) mon[dir].cred_known[c] = 1'b0;
-    for (int s = 0; s < SEQ_MOD; s++) mon[dir].stored[s] = 1'b0;
+    for (int s = 0; s < SEQ_MOD; s++) begin
+      mon[dir].stored[s]    = 1'b0;
+      mon[dir].sel_named[s] = 1'b0;
+      mon[dir].intact[s]    = 1'b0;
+    end
   endfunction
 
   function automatic void mon_init(int dir);
@@ -650,7 +783,12 @@ module hsd_tb_channel
     mon_stream_ends[dir] = 0;
     mon_replays[dir]     = 0;
     mon_naks[dir]        = 0;
+    mon_sel_naks[dir]    = 0;
+    mon_sel_clean[dir]   = 0;
+    mon_retransmits[dir] = 0;
+    aim_hits[dir]        = 0;
     mon_errors_dir[dir]  = 0;
+    mon[dir].sel         = 1'b1;
     monitor_clear(dir);
   endfunction
 
@@ -909,8 +1047,25 @@ module hsd_tb_channel
     if (hdr.reserved != '0) mon_fail(dir, $sformatf("reserved header bits %b", hdr.reserved));
     if (hdr.is_data && !any_tag) mon_fail(dir, "data flit without a tagged chunk");
     if (!hdr.is_data && any_tag) mon_fail(dir, "null flit with a tagged chunk");
-    if (!hdr.is_data && hdr.seq != '0)
+    if (hdr.sel && !hdr.nak) mon_fail(dir, "SEL set without NAK");
+    if (!hdr.is_data && !mon[dir].sel && hdr.seq != '0) begin
       mon_fail(dir, $sformatf("null flit with sequence %0d", hdr.seq));
+    end
+    // The first data flits after a clear can be resent ones, so the first
+    // null flit after it may move the next new number on without a check
+    if (!hdr.is_data && mon[dir].sel && mon[dir].seq_known && !mon[dir].new_known) begin
+      if (seq_diff(int'(hdr.seq), mon[dir].next_new) > 0) mon[dir].next_new = int'(hdr.seq);
+      mon[dir].new_known = 1'b1;
+    end else if (!hdr.is_data && mon[dir].sel && mon[dir].seq_known &&
+                 int'(hdr.seq) != mon[dir].next_new) begin
+      mon_fail(dir, $sformatf(
+               "null flit with sequence %0d, the next new flit is %0d", hdr.seq, mon[dir].next_new
+               ));
+    end
+    if (hdr.nak && hdr.sel && !mon[dir].sel) mon_fail(dir, "selective NAK in go-back-N mode");
+    if (hdr.nak && hdr.sel) mon_sel_naks[dir]++;
+    if (hdr.nak && hdr.sel && !hit) mon_sel_clean[dir]++;
+    if (hdr.nak && !hit) mon_note_nak(other, hdr);
     if (!hdr.ack_valid && hdr.ack != '0)
       mon_fail(dir, $sformatf("ack %0d without ack_valid", hdr.ack));
     if (hdr.nak) mon_naks[dir]++;
@@ -953,6 +1108,17 @@ module hsd_tb_channel
     end
     mon[dir].cred_known[cls] = 1'b1;
     mon[dir].cred_count[cls] = int'(entry.count);
+  endfunction
+
+  // A NAK for the flits of direction dir that reached their transmitter. A
+  // selective NAK names the flit after its ack, or the first flit after
+  // link-up when the ack is not valid, and a go-back-N NAK cancels the rest.
+  function automatic void mon_note_nak(int dir, flit_hdr_t hdr);
+    if (!hdr.sel) begin
+      for (int s = 0; s < SEQ_MOD; s++) mon[dir].sel_named[s] = 1'b0;
+      return;
+    end
+    mon[dir].sel_named[hdr.ack_valid?(int'(hdr.ack)+1)&(SEQ_MOD-1) : 0] = 1'b1;
   endfunction
 
   // An ack for the flits of direction dir, seen in a flit going the other way
@@ -1011,12 +1177,29 @@ module hsd_tb_channel
             dir, $sformatf(
             "flit %0d leaves %0d flits outstanding (acked %0d)", seq, outstanding, mon[dir].acked));
       end
-      mon[dir].next_new     = (seq + 1) & (SEQ_MOD - 1);
-      mon[dir].content[seq] = content;
-      mon[dir].stored[seq]  = 1'b1;
+      mon[dir].next_new       = (seq + 1) & (SEQ_MOD - 1);
+      mon[dir].content[seq]   = content;
+      mon[dir].stored[seq]    = 1'b1;
+      mon[dir].sel_named[seq] = 1'b0;
+      mon[dir].intact[seq]    = 1'b0;
+    end else if (mon[dir].sel && mon[dir].sel_named[seq]) begin
+      // Selective retransmission: new flits may follow it at once, so the
+      // replay position stays where it was
+      mon_replays[dir]++;
+      mon_retransmits[dir]++;
+      mon[dir].sel_named[seq] = 1'b0;
+      mon[dir].retx_valid     = 1'b1;
+      mon[dir].retx_seq       = seq;
+      if (mon[dir].stored[seq] && mon[dir].content[seq] != content) begin
+        mon_fail(dir, $sformatf("resent flit %0d differs from its first transmission", seq));
+      end
+      mon_receive(dir, seq, hit);
+      return;
     end else begin
-      // Resent flit
-      if (seq != ((mon[dir].last_data + 1) & (SEQ_MOD - 1))) begin
+      // Resent flit. A go-back-N replay that began with a flit also named by
+      // a selective NAK goes on from that flit.
+      if (seq != ((mon[dir].last_data + 1) & (SEQ_MOD - 1)) &&
+          !(mon[dir].retx_valid && seq == ((mon[dir].retx_seq + 1) & (SEQ_MOD - 1)))) begin
         mon_replays[dir]++;
         if (seq_diff(seq, (mon[dir].acked + 1) & (SEQ_MOD - 1)) > 0) begin
           mon_fail(dir, $sformatf(
@@ -1030,11 +1213,23 @@ module hsd_tb_channel
         mon_fail(dir, $sformatf("resent flit %0d differs from its first transmission", seq));
       end
     end
-    mon[dir].last_data = seq;
+    mon[dir].last_data  = seq;
+    mon[dir].retx_valid = 1'b0;
+    mon_receive(dir, seq, hit);
+  endfunction
 
-    // Receiver model: accepts the expected flit when it arrives intact
-    if (!hit && seq == (mon[dir].rx_expected & (SEQ_MOD - 1))) begin
+  // Receiver model: in go-back-N mode it accepts the expected flit when it
+  // arrives intact, and in selective mode also the intact flits that follow.
+  // It bounds the acks, so holding every intact flit is the safe side.
+  function automatic void mon_receive(int dir, int seq, bit hit);
+    if (hit) return;
+    mon[dir].intact[seq] = 1'b1;
+    if (seq == (mon[dir].rx_expected & (SEQ_MOD - 1))) begin
       mon[dir].rx_expected = (seq + 1) & (SEQ_MOD - 1);
+      while (mon[dir].sel && mon[dir].intact[mon[dir].rx_expected] &&
+             mon[dir].rx_expected != mon[dir].next_new) begin
+        mon[dir].rx_expected = (mon[dir].rx_expected + 1) & (SEQ_MOD - 1);
+      end
     end
   endfunction
 
@@ -1046,6 +1241,8 @@ module hsd_tb_channel
           mon_crc_errors[d], mon_markers[d]);
       $display("  streams %0d, stream ends %0d, replays %0d, NAKs %0d, monitor errors %0d,",
                mon_streams[d], mon_stream_ends[d], mon_replays[d], mon_naks[d], mon_errors_dir[d]);
+      $display("  selective NAKs %0d (%0d clean), retransmissions %0d, aimed errors %0d,",
+               mon_sel_naks[d], mon_sel_clean[d], mon_retransmits[d], aim_hits[d]);
       $display("  bit errors %0d, markers hit %0d, drift steps %0d, sideband frames %0d, %s",
                bit_errors[d], markers_hit[d], drift_moves[d], sb_frames[d],
                $sformatf("flips %0d, drops %0d, corrupted frames %0d", sb_flips[d], sb_drops[d],
@@ -1061,11 +1258,13 @@ module hsd_tb_channel
 
     cycle++;
 
-    flips = draw_errors(DIR_AB) | marker_errors(DIR_AB, i_a_tx_word);
+    flips = draw_errors(DIR_AB) | marker_errors(DIR_AB, i_a_tx_word) |
+        aim_errors(DIR_AB, i_a_tx_word);
     step_lanes(DIR_AB, i_a_tx_word, flips, i_b_data_code, i_b_mon_code);
     step_monitor(DIR_AB, i_a_tx_word, flips);
 
-    flips = draw_errors(DIR_BA) | marker_errors(DIR_BA, i_b_tx_word);
+    flips = draw_errors(DIR_BA) | marker_errors(DIR_BA, i_b_tx_word) |
+        aim_errors(DIR_BA, i_b_tx_word);
     step_lanes(DIR_BA, i_b_tx_word, flips, i_a_data_code, i_a_mon_code);
     step_monitor(DIR_BA, i_b_tx_word, flips);
 

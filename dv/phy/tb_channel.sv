@@ -667,7 +667,12 @@ module tb_channel;
 
     if ($test$plusargs("phy")) test_phy();
     if ($test$plusargs("sideband")) test_sideband();
-    if ($test$plusargs("monitor")) test_monitor();
+    if ($test$plusargs("monitor")) begin
+      // The flits below follow the go-back-N rules
+      u_channel.set_monitor_sel(DIR_AB, 1'b0);
+      u_channel.set_monitor_sel(DIR_BA, 1'b0);
+      test_monitor();
+    end
 
     $display("RESULT channel checks %0d, failures %0d", checks, failures);
     if (checks > 0 && failures == 0) $display("TEST PASSED");

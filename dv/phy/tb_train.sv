@@ -38,6 +38,9 @@ module tb_train;
   localparam logic [APB_ADDR_W-1:0] REG_SB_CRC_ERR = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] REG_LANE_STATUS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] REG_LANE_EYE = 16'h0104;
+  localparam logic [APB_ADDR_W-1:0] REG_LANE_MOVE0 = 16'h0190;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 16'h0008;
+  localparam logic [APB_DATA_W-1:0] CTRL_SW_RETRAIN = 32'h0000_0133;
   localparam logic [APB_ADDR_W-1:0] REMOTE_WINDOW = 16'h8000;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4853_4432;
   localparam int STATE_ACTIVE = 7;
@@ -634,6 +637,18 @@ module tb_train;
     value = int'(data);
   endtask
 
+  // Completed and failed eye-copy moves of every lane of a die, cleared by the read
+  task automatic read_moves(int die, output int moves, output int fails);
+    logic [APB_DATA_W-1:0] data;
+    moves = 0;
+    fails = 0;
+    for (int l = 0; l < LANES; l++) begin
+      apb_read(die, REG_LANE_MOVE0 + APB_ADDR_W'(4 * l), data);
+      moves += int'(data[15:0]);
+      fails += int'(data[31:16]);
+    end
+  endtask
+
   // Idle link: stays up, flits flow, no monitor error and no lost stream
   task automatic check_idle(int cycles, string what);
     longint unsigned flits   [2];
@@ -993,7 +1008,9 @@ module tb_train;
   // variables of the task that forks it.
   bit drift_polling;
   bit drift_polled;
-  int drift_crc_total[NUM_DIES];
+  int drift_crc_total  [NUM_DIES];
+  int drift_retrain_at;
+  int drift_leaves;
 
   task automatic test_drift(bit near_end);
     int              cycles;
@@ -1040,21 +1057,36 @@ module tb_train;
     was_up = 1'b1;
     for (int die = 0; die < NUM_DIES; die++) begin
       int unused;
+      int unused_fails;
       read_counter(die, REG_CRC_ERR, unused);
       read_counter(die, REG_RETRAIN, unused);
+      read_moves(die, unused, unused_fails);
       drift_crc_total[die] = 0;
     end
-    cycles  = $test$plusargs("long") ? 200_000 : 104_000;
-    worst   = 0;
-    lost    = 0;
+    cycles = $test$plusargs("long") ? 200_000 : 104_000;
+    worst  = 0;
+    lost   = 0;
 
-    // CRC error counters polled, so that errors can be placed against retrains
+    // CRC error counters polled, so that errors can be placed against retrains.
+    // With +sw_retrain=N the poller also asks die A for a retrain N cycles in,
+    // which sweeps the lanes again while their eyes are near code 32.
+    if (!$value$plusargs("sw_retrain=%d", drift_retrain_at)) drift_retrain_at = -1;
+    drift_retrain_at += (drift_retrain_at >= 0) ? cycle : 0;
+    drift_leaves  = 0;
     drift_polling = 1'b1;
     drift_polled  = 1'b0;
     fork
       begin
         while (drift_polling) begin
           repeat (POLL_CYCLES) @(posedge clk);
+          if (drift_retrain_at >= 0 && cycle >= drift_retrain_at) begin
+            logic [APB_DATA_W-1:0] unused;
+            bit                    error;
+            $display("cycle %0d: software retrain of die A", cycle);
+            apb_access(DIE_A, 1'b1, REG_CTRL, CTRL_SW_RETRAIN, unused, error);
+            check(!error, "CTRL write for a software retrain ends in an error");
+            drift_retrain_at = -1;
+          end
           for (int die = 0; die < NUM_DIES; die++) begin
             int count;
             read_counter(die, REG_CRC_ERR, count);
@@ -1076,6 +1108,7 @@ module tb_train;
         $display("cycle %0d: link %s, eye edges from code %0d to %0d", cycle,
                  up ? "active again" : "left the active state", lowest_edge(1'b0), lowest_edge(1'b1
                  ));
+        if (!up) drift_leaves++;
         was_up = up;
       end
       if (!up) begin
@@ -1130,13 +1163,30 @@ module tb_train;
     for (int die = 0; die < NUM_DIES; die++) begin
       int crc_errors;
       int retrains;
+      int moves;
+      int fails;
       read_counter(die, REG_CRC_ERR, crc_errors);
       read_counter(die, REG_RETRAIN, retrains);
+      read_moves(die, moves, fails);
       crc_errors += drift_crc_total[die];
-      $display("RESULT drift die %0d: %0d CRC errors, %0d retrains", die, crc_errors, retrains);
+      $display("RESULT drift die %0d: %0d CRC errors, %0d retrains, %0d eye-copy moves, %0d failed",
+               die, crc_errors, retrains, moves, fails);
       check(crc_errors == 0, $sformatf(
             "die %0d counted %0d CRC errors during drift", die, crc_errors));
-      if (!near_end) check(retrains == 0, $sformatf("die %0d retrained during drift", die));
+      if (!near_end || $test$plusargs("moves")) begin
+        check(retrains == ($test$plusargs("sw_retrain") ? 1 : 0), $sformatf(
+              "die %0d retrained %0d times during drift", die, retrains));
+      end
+      if (near_end && $test$plusargs("moves")) begin
+        check((moves > 0 || $test$plusargs("sw_retrain")) && fails == 0, $sformatf(
+              "die %0d made %0d eye-copy moves with %0d failed", die, moves, fails));
+      end
+    end
+    $display("RESULT drift link left the active state %0d times, %0d cycles in all", drift_leaves,
+             lost);
+    if (near_end && $test$plusargs("moves")) begin
+      check(drift_leaves == ($test$plusargs("sw_retrain") ? 1 : 0), $sformatf(
+            "link left the active state %0d times for %0d cycles", drift_leaves, lost));
     end
     moves = u_channel.drift_moves[DIR_AB] + u_channel.drift_moves[DIR_BA];
     check(moves >= 2 * LANES * (cycles / DRIFT_PERIOD - 1), "drift did not run");

@@ -23,27 +23,28 @@ localparam logic [15:0] REG_SB_GIVE_UP = 16'h00B0;
 localparam logic [15:0] REG_AXI_DISCARD = 16'h00B4;
 localparam logic [15:0] REG_MSG_DISCARD = 16'h00B8;
 localparam logic [15:0] REG_ST_DISCARD = 16'h00BC;
-localparam logic [15:0] REG_UNMAPPED = 16'h0190;
+localparam logic [15:0] REG_UNMAPPED = 16'h01D8;
 localparam logic [15:0] REMOTE_WINDOW = 16'h8000;
 localparam logic [31:0] ID_VALUE = 32'h4853_4432;
-localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-localparam logic [31:0] CTRL_RESET = 32'h0000_0031;
+localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+localparam logic [31:0] CTRL_RESET = 32'h0000_0131;
 localparam logic [31:0] CTRL_SW_RETRAIN = 32'h0000_0002;
 
 // LINK_STATUS.RETRAIN_CAUSE
-typedef enum logic [2:0] {
-  CAUSE_NONE           = 3'd0,
-  CAUSE_CRC_BURST      = 3'd1,
-  CAUSE_LOST_LOCK      = 3'd2,
-  CAUSE_EYE_EDGE       = 3'd3,
-  CAUSE_REPLAY_TIMEOUT = 3'd4,
-  CAUSE_NO_FRAMING     = 3'd5,
-  CAUSE_SOFTWARE       = 3'd6,
-  CAUSE_PARTNER        = 3'd7
+typedef enum logic [3:0] {
+  CAUSE_NONE           = 4'd0,
+  CAUSE_CRC_BURST      = 4'd1,
+  CAUSE_LOST_LOCK      = 4'd2,
+  CAUSE_EYE_EDGE       = 4'd3,
+  CAUSE_REPLAY_TIMEOUT = 4'd4,
+  CAUSE_NO_FRAMING     = 4'd5,
+  CAUSE_SOFTWARE       = 4'd6,
+  CAUSE_PARTNER        = 4'd7,
+  CAUSE_MOVE_FAIL      = 4'd8
 } retrain_cause_t;
 
 function automatic retrain_cause_t retrain_cause(input logic [31:0] link_status);
-  return retrain_cause_t'(link_status[10:8]);
+  return retrain_cause_t'(link_status[11:8]);
 endfunction
 
 class hsd_tb_apb_op;

@@ -19,9 +19,10 @@ endclass
 // ----------------------------------------------------------------------------
 class hsd_tb_msg_model;
   int              dir;
-  hsd_tb_msg_item  exp_q    [4] [$];
-  int unsigned     delivered[4];
+  hsd_tb_msg_item  exp_q     [4] [$];
+  int unsigned     delivered [4];
   int unsigned     lost;
+  int unsigned     lost_class[4];
   longint unsigned bytes;
 
   function new(int dir);
@@ -55,6 +56,7 @@ class hsd_tb_msg_model;
           "dir %0d: class %0d message #%0d skipped by a later one", dir, cls, exp_q[cls][0].serial
           ));
       lost++;
+      lost_class[cls]++;
       void'(exp_q[cls].pop_front());
     end
     void'(exp_q[cls].pop_front());
@@ -79,8 +81,15 @@ class hsd_tb_msg_model;
       keep.delete();
       for (int i = 0; i < exp_q[c].size(); i++) if (!exp_q[c][i].dead) keep.push_back(exp_q[c][i]);
       lost += exp_q[c].size() - keep.size();
+      lost_class[c] += exp_q[c].size() - keep.size();
       exp_q[c] = keep;
     end
+  endfunction
+
+  // Messages of a class taken from the fabric and not delivered, counting
+  // those still queued as lost
+  function int unsigned undelivered(int cls);
+    return lost_class[cls] + exp_q[cls].size();
   endfunction
 
   function int unsigned pending();

@@ -5,12 +5,13 @@
 class hsd_tb_st_frame;
   rand int unsigned         nbeats;
   rand bit          [  1:0] keep_kind;
-  int unsigned              max_beats       = 40;
-  bit                       full_keep       = 0;
-  logic             [511:0] data       [$];
-  logic             [ 63:0] keep       [$];
+  int unsigned              max_beats            = 40;
+  bit                       full_keep            = 0;
+  logic             [511:0] data            [$];
+  logic             [ 63:0] keep            [$];
   int unsigned              serial;
   int unsigned              sent_beats;
+  int unsigned              delivered_beats;
   bit                       optional;
   bit                       dead;
   bit                       cut;
@@ -65,6 +66,10 @@ class hsd_tb_st_model;
   int unsigned     lost;
   longint unsigned bytes;
 
+  // Frames that ended short of their last beat, kept for the beat count
+  // because a cut frame can still have beats taken from the fabric later
+  hsd_tb_st_frame  gone_q      [$];
+
   function new(int dir);
     this.dir = dir;
   endfunction
@@ -100,7 +105,8 @@ class hsd_tb_st_model;
                rx_pos
                ));
       tb_check(data == '0, $sformatf("dir %0d: abort beat carries data %h", dir, data[63:0]));
-      void'(exp_q.pop_front());
+      exp_q[0].delivered_beats = rx_pos;
+      gone_q.push_back(exp_q.pop_front());
       rx_pos = 0;
       aborts++;
       return;
@@ -129,7 +135,7 @@ class hsd_tb_st_model;
       end
       for (int i = 0; i < found; i++) begin
         lost++;
-        void'(exp_q.pop_front());
+        gone_q.push_back(exp_q.pop_front());
       end
     end
 
@@ -165,8 +171,12 @@ class hsd_tb_st_model;
   function void flush_dead();
     hsd_tb_st_frame keep_q[$];
     foreach (exp_q[i]) begin
-      if (!exp_q[i].dead || (i == 0 && rx_pos > 0)) keep_q.push_back(exp_q[i]);
-      else lost++;
+      if (!exp_q[i].dead || (i == 0 && rx_pos > 0)) begin
+        keep_q.push_back(exp_q[i]);
+      end else begin
+        lost++;
+        gone_q.push_back(exp_q[i]);
+      end
     end
     exp_q = keep_q;
   endfunction
@@ -174,10 +184,20 @@ class hsd_tb_st_model;
   // The receiving fabric was reset and forgets a frame it had started
   function void receiver_reset();
     if (rx_pos > 0 && exp_q.size() > 0) begin
-      void'(exp_q.pop_front());
+      exp_q[0].delivered_beats = rx_pos;
+      gone_q.push_back(exp_q.pop_front());
       lost++;
     end
     rx_pos = 0;
+  endfunction
+
+  // Beats taken from the fabric and not delivered, counting those of frames
+  // still queued as lost
+  function longint unsigned undelivered_beats();
+    longint unsigned count = 0;
+    foreach (gone_q[i]) count += gone_q[i].sent_beats - gone_q[i].delivered_beats;
+    foreach (exp_q[i]) count += exp_q[i].sent_beats - ((i == 0) ? rx_pos : 0);
+    return count;
   endfunction
 
   function int unsigned pending();

@@ -176,6 +176,7 @@ task automatic test_first_access_mid(input int die);
   partner = 1 - die;
   wait_link_up();
   env.watch_stall = 1'b1;
+  loss_start();
   fork
     traffic(1_000_000, 1_000_000, 1_000_000);
     begin
@@ -530,7 +531,7 @@ task automatic test_irq();
       // Four lanes of direction A to B fail, which leaves no lane map. The
       // retrain fails, and the lanes recover before the retrain limit.
       for (int d = 0; d < 2; d++) begin
-        env.apb[d].write(REG_CTRL, 32'h0000_0071, error);
+        env.apb[d].write(REG_CTRL, (sel_ctrl(d) & ~32'h0000_00F0) | 32'h0000_0070, error);
         tb_check(!error, "CTRL write refused");
       end
       foreach (dead[i]) u_channel.set_lane_dead(0, dead[i]);
@@ -632,6 +633,7 @@ task automatic test_reset_replay();
   flit_hdr_t       hdr;
   wait_link_up();
   env.watch_stall = 1'b1;
+  loss_start();
   fork
     traffic(1_000_000, 1_000_000, 1_000_000);
     begin
@@ -663,6 +665,7 @@ task automatic test_reset_retrain(input int die);
   longint        start;
   wait_link_up();
   env.watch_stall = 1'b1;
+  loss_start();
   fork
     traffic(1_000_000, 1_000_000, 1_000_000);
     begin

@@ -13,7 +13,7 @@ localparam logic [15:0] LINK_REG_MARKER_MISS = 16'h0088;
 localparam logic [15:0] LINK_REG_TRAIN_FAIL = 16'h00A0;
 localparam logic [15:0] LINK_REG_LANE_STATUS0 = 16'h0100;
 localparam logic [31:0] LINK_IRQ_LINK_DOWN = 32'h0000_0002;
-localparam logic [31:0] LINK_CTRL_TRAIN = 32'h0000_0001;
+localparam logic [31:0] LINK_CTRL_LIMIT = 32'h0000_00F0;
 localparam logic [31:0] LINK_BURST_OFF = 32'h0000_4000;
 localparam logic [31:0] LINK_REPLAY_TIMER_OFF = 32'h0100_0000;
 
@@ -32,11 +32,6 @@ localparam int LINK_LOCK_LATEST = 5 * LINK_MARKER_PERIOD;
 localparam int LINK_DRIFT_PERIOD = 8_192;
 localparam int LINK_CODE_TOLERANCE = 2;
 localparam int LINK_POLL_CYCLES = 32;
-
-// A range-end retrain fires on an edge at code 2 or 125. The monitor's own
-// offset of up to 4 codes and one drift step since the last update put the
-// data eye edge of the channel at most 7 codes from the range end.
-localparam int LINK_END_MARGIN = 2 + 4 + 1;
 
 // An event reaches its status bit at the end of the cycle after its pulse,
 // and o_irq follows one cycle later.
@@ -356,37 +351,46 @@ task automatic test_slip(input int slip_ui);
 endtask
 
 // ============================================================================
-// Eye drift on every lane under traffic
+// Eye drift on every lane under saturated traffic
 // ============================================================================
-// Distance from the range ends to the nearest edge of the eye copy in use
-function automatic int link_end_distance(input bit passed[2][NUM_PHY_LANES], output int near_dir,
-                                         output int near_lane);
-  int nearest;
-  nearest   = NUM_CODES;
-  near_dir  = 0;
-  near_lane = 0;
+// In each direction half of the lanes train near code 96 and drift up, and
+// the other half train near code 32 and drift down, so that every lane
+// reaches a range guard once in the run and moves to the eye copy 64 codes
+// away: lanes drifting up move down, lanes drifting down move up. Eye widths
+// and start points are spread so that the moves fall due at different times.
+localparam int LINK_DRIFT_WIDTH_MIN = 40;
+localparam int LINK_DRIFT_WIDTH_MAX = 46;
+localparam int LINK_DRIFT_UP_CENTRE = 26;
+localparam int LINK_DRIFT_DOWN_CENTRE = 33;
+localparam int LINK_DRIFT_SPREAD = 5;
+
+// The drift loop gives up this many cycles after its active count falls
+// behind, so that a run with a retrain still ends with its figures.
+localparam int LINK_DRIFT_SLACK = 60_000;
+
+bit link_drift_up[2][NUM_PHY_LANES];
+
+function automatic void link_place_eyes();
   for (int dir = 0; dir < 2; dir++) begin
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
-      int centre;
-      int half;
-      int distance;
-      if (!passed[link_rx_die(dir)][l]) continue;
-      centre   = u_channel.eye_centre(dir, l);
-      half     = u_channel.eye_width[dir][l] / 2 - 1;
-      distance = centre - half;
-      if (NUM_CODES - 1 - (centre + half) < distance) distance = NUM_CODES - 1 - (centre + half);
-      if (distance < nearest) begin
-        nearest   = distance;
-        near_dir  = dir;
-        near_lane = l;
-      end
+    int lanes[$];
+    for (int l = 0; l < NUM_PHY_LANES; l++) lanes.push_back(l);
+    lanes.shuffle();
+    foreach (lanes[i]) begin
+      int l;
+      int width;
+      l                     = lanes[i];
+      width                 = $urandom_range(LINK_DRIFT_WIDTH_MAX, LINK_DRIFT_WIDTH_MIN);
+      link_drift_up[dir][l] = (i < NUM_PHY_LANES / 2);
+      u_channel.set_eye(
+          dir, l,
+          (link_drift_up[dir][l] ? LINK_DRIFT_UP_CENTRE : LINK_DRIFT_DOWN_CENTRE) + $urandom_range(
+          LINK_DRIFT_SPREAD), width);
     end
   end
-  return nearest;
 endfunction
 
-// Both dies are read once each retrain under drift has reached both of them.
-// One must name the range end and the other the range end or its partner.
+// Any retrain under drift fails the test. Both dies are read once the retrain
+// has reached both of them, to tell what caused it.
 bit          drift_running;
 int unsigned drift_causes_read;
 
@@ -403,23 +407,16 @@ task automatic link_drift_causes();
     if (was_up && !up) begin
       start = g_cycle;
       while ((env.st[0].link_up || env.st[1].link_up) && g_cycle - start < 20_000) @(posedge clk);
-      tb_check(!env.st[0].link_up && !env.st[1].link_up, "only one die retrained under drift");
       for (int d = 0; d < 2; d++) begin
         read_reg(d, REG_LINK_STATUS, data);
         cause[d] = retrain_cause(data);
       end
       drift_causes_read++;
-      tb_note($sformatf(
-              "drift: RETRAIN_CAUSE %s on die 0, %s on die 1", cause[0].name(), cause[1].name()));
-      tb_check(
-          (cause[0] == CAUSE_EYE_EDGE || cause[1] == CAUSE_EYE_EDGE) &&
-               (cause[0] == CAUSE_EYE_EDGE || cause[0] == CAUSE_PARTNER) &&
-               (cause[1] == CAUSE_EYE_EDGE || cause[1] == CAUSE_PARTNER),
-          $sformatf(
-          "retrain under drift with RETRAIN_CAUSE %s on die 0 and %s on die 1",
-          cause[0].name(),
-          cause[1].name()
-          ));
+      tb_check(0, $sformatf(
+               "retrain under drift with RETRAIN_CAUSE %s on die 0 and %s on die 1",
+               cause[0].name(),
+               cause[1].name()
+               ));
     end
     was_up = up;
   end
@@ -431,26 +428,30 @@ task automatic test_drift();
   int                     elapsed;
   int                     worst;
   int                     off_centre;
-  int                     distance;
-  int                     near_dir;
-  int                     near_lane;
   bit                     was_up;
-  int                     inactive    [2];
-  bit                     passed      [2] [NUM_PHY_LANES];
+  int                     inactive    [            2];
+  int                     failed      [            2];
+  bit                     passed      [            2] [NUM_PHY_LANES];
+  int                     moves       [NUM_PHY_LANES];
+  int                     fails       [NUM_PHY_LANES];
   logic            [31:0] data;
   logic            [31:0] crc_errors;
   logic            [31:0] retrains;
-  int unsigned            falls       [2];
-  int unsigned            start_aw    [2];
-  int unsigned            start_msgs  [2];
-  int unsigned            start_frames[2];
-  longint unsigned        moves;
+  int unsigned            falls       [            2];
+  int unsigned            start_aw    [            2];
+  int unsigned            start_msgs  [            2];
+  int unsigned            start_frames[            2];
+  longint unsigned        steps;
 
-  cycles = link_plusarg("DRIFT_CYCLES", 200_000);
+  cycles = link_plusarg("DRIFT_CYCLES", 400_000);
+  saturate();
+  cfg.max_len = 63;
+  wait_configured();
+  link_place_eyes();
   wait_link_up();
   env.watch_stall = 1'b1;
 
-  // Lanes that passed eye training
+  // Lanes that passed eye training, each on the copy that drifts to its guard
   for (int d = 0; d < 2; d++) begin
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
       read_reg(d, LINK_REG_LANE_STATUS0 + 16'(8 * l), data);
@@ -458,13 +459,24 @@ task automatic test_drift();
       tb_check(data[1], $sformatf("die %0d: lane %0d failed eye training", d, l));
     end
     link_clear_counters(d);
+    move_read(d, moves, fails);
     falls[d] = env.st[d].link_falls;
     start_aw[d] = env.axi_model[d].delivered_aw + env.axi_model[d].delivered_ar;
     start_msgs[d] = env.msg_model[d].delivered[0] + env.msg_model[d].delivered[1] +
                     env.msg_model[d].delivered[2] + env.msg_model[d].delivered[3];
     start_frames[d] = env.st_model[d].frames_done;
   end
-  for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, LINK_DRIFT_PERIOD);
+  for (int dir = 0; dir < 2; dir++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      int centre;
+      centre = u_channel.eye_centre(dir, l);
+      tb_check((centre > NUM_CODES / 2) == link_drift_up[dir][l], $sformatf(
+               "%s lane %0d trained on the copy at code %0d", u_channel.dir_name(dir), l, centre));
+      u_channel.set_drift(dir, l, LINK_DRIFT_PERIOD, link_drift_up[dir][l] ? 1 : -1);
+    end
+  end
+  move_clear();
+  move_watch        = 1'b1;
 
   worst             = 0;
   off_centre        = 0;
@@ -475,34 +487,15 @@ task automatic test_drift();
   drift_running     = 1'b1;
   drift_causes_read = 0;
   fork
-    traffic(100_000_000, 100_000_000, 100_000_000);
+    saturate_traffic();
     link_drift_causes();
     begin
       // Data code against the eye centre of the channel, every cycle, until
       // the link has carried traffic in both directions for the full time
-      while (active < cycles && elapsed < 2 * cycles) begin
+      while (active < cycles && elapsed < cycles + LINK_DRIFT_SLACK) begin
         @(negedge clk);
         elapsed++;
         if (env.st[0].link_up && env.st[1].link_up) active++;
-
-        // A retrain must come from an eye edge at a range end
-        if (was_up && !(env.st[0].link_up && env.st[1].link_up)) begin
-          distance = link_end_distance(passed, near_dir, near_lane);
-          tb_note($sformatf(
-                  "drift: retrain with %s lane %0d eye edge %0d codes from a range end",
-                  u_channel.dir_name(
-                      near_dir
-                  ),
-                  near_lane,
-                  distance
-                  ));
-          tb_check(distance <= LINK_END_MARGIN, $sformatf(
-                   "retrain under drift with every eye edge more than %0d codes from a range end, nearest %0d",
-                   LINK_END_MARGIN,
-                   distance
-                   ));
-        end
-        was_up = env.st[0].link_up && env.st[1].link_up;
         for (int dir = 0; dir < 2; dir++) begin
           int rx;
           rx = link_rx_die(dir);
@@ -545,17 +538,39 @@ task automatic test_drift();
       gen_stop = 1'b1;
     end
   join
+  move_watch = 1'b0;
 
   // Figures and counters
-  moves = u_channel.drift_moves[0] + u_channel.drift_moves[1];
+  steps = u_channel.drift_moves[0] + u_channel.drift_moves[1];
   $display(
       "RESULT drift over %0d cycles, %0d of them active: worst code error %0d (limit %0d), %0d drift steps",
-      elapsed, active, worst, LINK_CODE_TOLERANCE, moves);
+      elapsed, active, worst, LINK_CODE_TOLERANCE, steps);
   tb_check(active >= cycles, $sformatf("link active for %0d of %0d cycles", active, elapsed));
   tb_check(worst <= LINK_CODE_TOLERANCE && off_centre == 0, $sformatf(
            "data codes off the eye centre in %0d lane cycles, worst %0d codes", off_centre, worst));
-  tb_check(moves >= longint'(2 * NUM_PHY_LANES * (elapsed / LINK_DRIFT_PERIOD - 1)), $sformatf(
-           "only %0d drift steps in %0d cycles", moves, elapsed));
+  tb_check(steps >= longint'(2 * NUM_PHY_LANES * (elapsed / LINK_DRIFT_PERIOD - 1)), $sformatf(
+           "only %0d drift steps in %0d cycles", steps, elapsed));
+
+  move_compare("after the drift", failed);
+  for (int dir = 0; dir < 2; dir++) begin
+    int down;
+    int up;
+    down = move_total(dir, 1'b1);
+    up   = move_total(dir, 1'b0);
+    $display("RESULT drift moves %s: %0d to the lower copy, %0d to the higher copy, %0d failed",
+             u_channel.dir_name(dir), down, up, failed[dir]);
+    tb_check(down > 0 && up > 0, $sformatf(
+             "%s: %0d moves to the lower copy and %0d to the higher one, both are needed",
+             u_channel.dir_name(
+                 dir
+             ),
+             down,
+             up
+             ));
+    tb_check(failed[dir] == 0, $sformatf(
+             "%s: %0d eye-copy moves failed", u_channel.dir_name(dir), failed[dir]));
+  end
+
   for (int d = 0; d < 2; d++) begin
     int unsigned messages;
     read_reg(d, REG_CRC_ERR, crc_errors);
@@ -574,16 +589,10 @@ task automatic test_drift();
              u_channel.mon_crc_errors[d]
              ));
     tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d under drift", d, data));
-    tb_check(retrains == env.st[d].link_falls - falls[d], $sformatf(
-             "die %0d: RETRAIN reads %0d, o_link_up fell %0d times",
+    tb_check(retrains == 0 && env.st[d].link_falls == falls[d], $sformatf(
+             "die %0d: RETRAIN reads %0d and o_link_up fell %0d times under drift",
              d,
              retrains,
-             env.st[d].link_falls - falls[d]
-             ));
-    tb_check(drift_causes_read == env.st[d].link_falls - falls[d], $sformatf(
-             "RETRAIN_CAUSE read after %0d retrains, o_link_up of die %0d fell %0d times",
-             drift_causes_read,
-             d,
              env.st[d].link_falls - falls[d]
              ));
 
@@ -636,7 +645,6 @@ task automatic test_retrain_fail();
   int                     limit;
   int                     dead     [4];
   int                     returns  [2];
-  logic            [31:0] discarded[2];
   int unsigned            falls    [2];
   longint                 died;
   longint                 restored;
@@ -653,17 +661,19 @@ task automatic test_retrain_fail();
   wait_link_up();
   env.watch_stall = 1'b1;
   for (int d = 0; d < 2; d++) begin
-    link_write(d, REG_CTRL, LINK_CTRL_TRAIN | 32'(limit << 4));
+    link_write(d, REG_CTRL, (CTRL_RESET & ~LINK_CTRL_LIMIT) | 32'(limit << 4));
     read_reg(d, REG_CTRL, data);
     tb_check(data[7:4] == 4'(limit), $sformatf("die %0d: CTRL reads %h", d, data));
     link_write(d, LINK_REG_IRQ_ENABLE, LINK_IRQ_LINK_DOWN);
     link_clear_counters(d);
   end
+  loss_start();
 
   fork
     traffic(100_000_000, 100_000_000, 100_000_000);
     begin
       wait_cycles(4_000);
+      if ($test$plusargs("SLOW_FABRIC")) loss_slow_fabric(1'b1);
 
       // Lanes die in both directions
       for (int d = 0; d < 2; d++) falls[d] = env.st[d].link_falls;
@@ -690,6 +700,10 @@ task automatic test_retrain_fail();
         link_count_failures(0, 65_536 * (limit + 2), returns[0]);
         link_count_failures(1, 65_536 * (limit + 2), returns[1]);
       join
+
+      // The receive queues were emptied at the link-down, so the fabric may
+      // take the beat left on the port and the abort beat behind it
+      if ($test$plusargs("SLOW_FABRIC")) loss_slow_fabric(1'b0);
 
       // Link-down after the programmed number of failures
       for (int d = 0; d < 2; d++) begin
@@ -777,10 +791,7 @@ task automatic test_retrain_fail();
         $display("RESULT retrain_fail die %0d: AXI_DISCARD %0d, %0d messages and %0d %s", d, data,
                  link_down_messages[d], link_down_beats[d] + link_down_aborts[d],
                  "stream beats delivered while down");
-        read_reg(d, REG_MSG_DISCARD, discarded[d]);
-        $display("RESULT retrain_fail die %0d: MSG_DISCARD %0d", d, discarded[d]);
-        read_reg(d, REG_ST_DISCARD, data);
-        $display("RESULT retrain_fail die %0d: STREAM_DISCARD %0d", d, data);
+        loss_collect_down(d);
       end
 
       // Lanes restored
@@ -801,14 +812,6 @@ task automatic test_retrain_fail();
       for (int d = 0; d < 2; d++) begin
         tb_check(user_bytes(d) > bytes[d], $sformatf(
                  "dir %0d: nothing delivered in 6,000 cycles after the link came back", d));
-
-        // Messages counted as discarded on a die were never delivered there
-        tb_check(discarded[d] <= env.msg_model[1-d].lost, $sformatf(
-                 "die %0d: MSG_DISCARD reads %0d, but only %0d messages to it were lost",
-                 d,
-                 discarded[d],
-                 env.msg_model[1-d].lost
-                 ));
       end
       link_watch = 1'b0;
       gen_stop   = 1'b1;

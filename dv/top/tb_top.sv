@@ -688,7 +688,7 @@ module tb_top;
         wait_cycles(3_000);
         falls = env.st[0].link_falls;
         read_reg(0, REG_RETRAIN, data);
-        env.apb[0].write(REG_CTRL, CTRL_RESET | CTRL_SW_RETRAIN, error);
+        env.apb[0].write(REG_CTRL, sel_ctrl(0) | CTRL_SW_RETRAIN, error);
         tb_check(!error, "CTRL write refused");
         while (env.st[0].link_falls == falls && g_cycle < cfg.max_cycles) @(posedge clk);
         wait_link_up();
@@ -849,10 +849,12 @@ module tb_top;
     partner = 1 - die;
     wait_link_up();
     env.watch_stall = 1'b1;
+    loss_start();
     fork
       traffic(1_000_000, 1_000_000, 1_000_000);
       begin
         wait_cycles(3_000);
+        if ($test$plusargs("SLOW_FABRIC")) loss_slow_fabric(1'b1);
         falls = env.st[partner].link_falls;
         env.start_reset(die, 32);
         while (env.st[die].rst_pre) @(posedge clk);
@@ -862,6 +864,7 @@ module tb_top;
         wait_cycles(8);
         tb_check(env.apb[die].first_done, "no APB access in the first cycle after reset");
         wait_link_up();
+        if ($test$plusargs("SLOW_FABRIC")) loss_slow_fabric(1'b0);
         read_reg(partner, REG_LINK_DOWN, data);
         tb_check(data >= 1, $sformatf(
                  "die %0d: LINK_DOWN reads %0d after the partner's reset", partner, data));
@@ -1187,7 +1190,10 @@ module tb_top;
   endtask
 
   `include "hsd_tb_tests_ctl.svh"
+  `include "hsd_tb_tests_move.svh"
   `include "hsd_tb_tests_link.svh"
+  `include "hsd_tb_tests_edge.svh"
+  `include "hsd_tb_tests_sel.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
@@ -1224,6 +1230,7 @@ module tb_top;
     env.watch_stall = 1'b1;
     for (int d = 0; d < 2; d++) begin
       read_reg(d, REG_REPLAY, data);
+      read_reg(d, SEL_COUNTER_ADDR[SEL_CNT_RETRANSMIT], data);
       read_reg(d, REG_RETRAIN, data);
     end
     fork
@@ -1244,10 +1251,17 @@ module tb_top;
           end
         end
         wait_cycles(2_000);
+
+        // A broken flit is resent by a replay, or by a retransmission in selective mode
         for (int d = 0; d < 2; d++) begin
           read_reg(d, REG_REPLAY, data);
           $display("RESULT replays die %0d %0d", d, data);
-          tb_check(data >= 4, $sformatf("die %0d: %0d replays for 8 broken flits", d, data));
+          replays = data;
+          read_reg(d, SEL_COUNTER_ADDR[SEL_CNT_RETRANSMIT], data);
+          $display("RESULT retransmissions die %0d %0d", d, data);
+          replays += data;
+          tb_check(replays >= 4, $sformatf(
+                   "die %0d: %0d replays and retransmissions for 8 broken flits", d, replays));
         end
 
         u_channel.set_flit_error_rate(0, 0.2);
@@ -1281,37 +1295,52 @@ module tb_top;
   // Lane 3 of direction A to B gets an eye 40 codes wide with copies centred
   // at codes 30 and 94. Training takes the copy at 94, whose upper edge is
   // about 12 codes from the range end, and the eye then drifts up by one
-  // code per 2,048 cycles until the tracking asks for a retrain.
+  // code per 2,048 cycles until the lane moves to the copy 64 codes lower.
+  // The drift then stops, because at four times the specified rate the data
+  // code falls behind the eye.
   task automatic test_drift_retrain();
     logic   [31:0] data;
-    bit            reached;
     longint        start;
+    int            moves [NUM_PHY_LANES];
+    int            fails [NUM_PHY_LANES];
     wait_configured();
     u_channel.set_eye(0, 3, 30, 40);
     wait_link_up();
     env.watch_stall = 1'b1;
-    for (int d = 0; d < 2; d++) read_reg(d, REG_RETRAIN, data);
+    for (int d = 0; d < 2; d++) begin
+      link_clear_counters(d);
+      move_read(d, moves, fails);
+    end
+    move_clear();
+    move_watch = 1'b1;
     fork
       traffic(1_000_000, 1_000_000, 1_000_000);
       begin
         wait_cycles(2_000);
         u_channel.set_drift(0, 3, 2_048, 1);
         start = g_cycle;
-        wait_state(1, 1'b0, 80_000, reached, data);
-        tb_check(reached, "die 1 did not retrain with its eye drifting to the range end");
-        $display("RESULT drift_retrain %0d cycles after the drift started", g_cycle - start);
+        while (move_down[0][3] == 0 && env.st[1].link_up && g_cycle - start < 80_000) begin
+          @(posedge clk);
+        end
         u_channel.set_drift(0, 3, 0, 0);
-        wait_link_up();
-        wait_cycles(2_000);
+        tb_check(move_down[0][3] == 1,
+                 "lane 3 did not move with its eye drifting to the range end");
+        $display("RESULT drift_retrain: lane 3 moved %0d cycles after the drift started",
+                 g_cycle - start);
+        wait_cycles(4_000);
+        move_watch = 1'b0;
+        move_read(1, moves, fails);
+        tb_check(moves[3] == 1 && fails[3] == 0, $sformatf(
+                 "die 1 lane 3: LANE_MOVE reads %0d moves and %0d failed", moves[3], fails[3]));
         for (int d = 0; d < 2; d++) begin
           read_reg(d, REG_RETRAIN, data);
-          tb_check(data >= 1, $sformatf("die %0d: RETRAIN reads %0d after the drift", d, data));
+          tb_check(data == 0, $sformatf("die %0d: RETRAIN reads %0d after the move", d, data));
           read_reg(d, REG_LINK_DOWN, data);
           tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after the drift", d, data));
           read_reg(d, REG_CRC_ERR, data);
           $display("RESULT crc_errors die %0d %0d", d, data);
+          tb_check(data == 0, $sformatf("die %0d: CRC_ERR reads %0d after the move", d, data));
         end
-        wait_cycles(4_000);
         gen_stop = 1'b1;
       end
     join
@@ -1349,7 +1378,8 @@ module tb_top;
   localparam int CP_STREAM_ABORT = 56;
   localparam int CP_SB_RETRY = 57;
   localparam int CP_SB_CACHE_RESPONSE = 58;
-  localparam int CP_COUNT = 59;
+  localparam int CP_CAUSE_MOVE_FAIL = 59;
+  localparam int CP_COUNT = 60;
 
   localparam int CP_BLOCKED_CYCLES = 1_000;
   localparam int CP_SB_QUIET_CYCLES = 32;
@@ -1483,6 +1513,8 @@ module tb_top;
   cover property (@(posedge clk) cover_event[CP_SB_RETRY]);
   cp_sb_cache_response :
   cover property (@(posedge clk) cover_event[CP_SB_CACHE_RESPONSE]);
+  cp_cause_move_fail :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_MOVE_FAIL]);
 
   // ----------------------------------------------------------------------------
   // Observer state
@@ -1758,7 +1790,10 @@ module tb_top;
     if (!(psel && penable && pready) || pwrite || pslverr) return;
     if ((paddr & ~REMOTE_WINDOW) != REG_LINK_STATUS) return;
     if (paddr == REG_LINK_STATUS) cov_state(int'(prdata[3:0]));
-    if (!$isunknown(prdata[10:8])) cover_event[CP_CAUSE_FIRST+int'(retrain_cause(prdata))] = 1'b1;
+    if (!$isunknown(prdata[11:8]) && prdata[11:8] <= 4'(CAUSE_PARTNER)) begin
+      cover_event[CP_CAUSE_FIRST+int'(retrain_cause(prdata))] = 1'b1;
+    end
+    if (prdata[11:8] == 4'(CAUSE_MOVE_FAIL)) cover_event[CP_CAUSE_MOVE_FAIL] = 1'b1;
   endfunction
 
   function automatic void cov_die(input int d);
@@ -1840,6 +1875,8 @@ module tb_top;
   task automatic finish_test();
     int unsigned errors;
     wait_idle(100_000);
+    if (loss_on) loss_check();
+    if (sel_forced) sel_finish();
     env.final_check();
     tb_check(env.st[0].link_up && env.st[1].link_up, "link not up at the end of the test");
     if (env.st[0].link_up && env.st[1].link_up) check_credits_at_rest();
@@ -1862,7 +1899,18 @@ module tb_top;
     env =
         new(cfg, die_a, die_b, sub_a, sub_b, mgr_a, mgr_b, msg_a, msg_b, st_a, st_b, apb_a, apb_b);
 
-    // Both dies start in reset, with nothing relying on initial values
+    // Both dies start in reset, with nothing relying on initial values. The
+    // reset reaches the units through two registers, so their assertions
+    // wait for it rather than judge the power-up state of those two edges.
+    $assertoff(0, u_die_a);
+    $assertoff(0, u_die_b);
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        $asserton(0, u_die_a);
+        $asserton(0, u_die_b);
+      end
+    join_none
     die_a.rst_n = 1'b0;
     die_b.rst_n = 1'b0;
     env.start_reset(0, 32);
@@ -1875,6 +1923,7 @@ module tb_top;
       env.run();
     join_none
 
+    sel_setup();
     case (cfg.test_name)
       "basic":              test_basic();
       "axi_bursts":         test_axi_bursts();
@@ -1906,6 +1955,16 @@ module tb_top;
       "drift_retrain":      test_drift_retrain();
       "replay_timeout":     test_replay_timeout();
       "no_framing":         test_no_framing();
+      "move_fail":          test_move_fail();
+      "eye_edge":           test_eye_edge();
+      "sel_goodput":        test_sel_goodput();
+      "sel_aim_retx":       test_sel_aim(SEL_AIM_RETX);
+      "sel_aim_nak":        test_sel_aim(SEL_AIM_SEL_NAK);
+      "sel_aim_last":       test_sel_aim_last();
+      "sel_first":          test_sel_first();
+      "sel_wrap":           test_sel_wrap();
+      "sel_retrain":        test_sel_retrain();
+      "sel_mismatch":       test_sel_mismatch();
       default:              $fatal(1, "unknown test %s", cfg.test_name);
     endcase
     finish_test();
