@@ -63,13 +63,33 @@ def mutate(line):
     return None, None
 
 
+def changed_lines(revision):
+    # Line numbers of the working tree that differ from the revision, per file
+    diff = subprocess.run(['git', 'diff', '-U0', revision, '--', 'rtl'], capture_output=True,
+                          text=True, check=True).stdout
+    lines = {}
+    path = None
+    for row in diff.splitlines():
+        if row.startswith('+++ '):
+            path = os.path.basename(row[4:]) if row[4:] != '/dev/null' else None
+        elif row.startswith('@@') and path:
+            match = re.search(r'\+(\d+)(?:,(\d+))?', row)
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            lines.setdefault(path, set()).update(range(start, start + count))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--table', default='dv/mutants/mutants.tsv')
     parser.add_argument('--count', type=int, default=30)
     parser.add_argument('--units', nargs='+', required=True,
                         help='unit=test pairs, for example hsd_replay=replay_basic')
+    parser.add_argument('--since', help='add rows to the table, drawn only from lines '
+                        'added or changed since this revision')
     options = parser.parse_args()
+
+    changed = changed_lines(options.since) if options.since else None
 
     unit_tests = dict(u.split('=', 1) for u in options.units)
     candidates = []
@@ -86,6 +106,8 @@ def main():
                                 in_asserts = False
                             continue
                         if not line.strip() or SKIP.match(line) or DECLARATION.match(line):
+                            continue
+                        if changed is not None and number not in changed.get(path, ()):
                             continue
                         if re.search(r'begin\s*:\s*g_|\$(error|fatal)', line):
                             continue
@@ -128,10 +150,19 @@ def main():
             take(*candidate)
         if not any(wanted.values()):
             break
+    if options.since:
+        with open(options.table) as handle:
+            first = len([line for line in handle if re.match(r'M\d+\t', line)])
+        rows = [[f'M{first + i + 1:02d}'] + row for i, row in enumerate(rows)]
+        with open(options.table, 'a', newline='') as handle:
+            csv.writer(handle, delimiter='\t', lineterminator='\n').writerows(rows)
+        print(f'{len(rows)} mutants added to {options.table}')
+        return
+
     rows = [[f'M{i + 1:02d}'] + row for i, row in enumerate(rows)]
 
     if os.path.exists(options.table):
-        sys.exit(f'{options.table} exists: later draws only add rows')
+        sys.exit(f'{options.table} exists: later draws only add rows (use --since)')
     with open(options.table, 'w', newline='') as handle:
         handle.write('# Deliberate test bugs: one-line faults applied to a copy of the RTL, '
                      'never to the product\n')
