@@ -65,7 +65,7 @@ throughput:
 	$(MAKE) test ONLY='^top_throughput$$'
 
 goodput:
-	$(MAKE) test ONLY='^top_goodput$$'
+	$(MAKE) test ONLY='^top_goodput(_sel|_gbn)?$$'
 
 # ----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
@@ -155,6 +155,10 @@ PNR_PARTS_hsd_axi := hsd_axi_parse hsd_axi_sub_wr hsd_axi_sub_rd \
                      hsd_axi_egress:QUEUE_DEPTH=16 hsd_slot_queue
 PNR_PARTS_hsd_msg := hsd_msg_tx hsd_msg_stx hsd_msg_rx hsd_msg_srx hsd_msg_unpack \
                      hsd_slot_queue
+
+# hsd_dll_ctl came to 40,043 cells with the eye-copy move. It is laid out as
+# one lane, which stands for the 18, and the move sequencer.
+PNR_PARTS_hsd_dll_ctl := hsd_dll_ctl_lane hsd_dll_ctl_move
 PNR_RUNS          := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 
 pnr: check-platform
@@ -257,7 +261,8 @@ MODELS := $(wildcard model/*.m)
 
 model:
 	mkdir -p $(BUILD)/model
-	set -e; for m in $(MODELS); do \
+	command -v rumur > /dev/null || { echo "model: rumur is not installed"; exit 1; }
+	set -e -o pipefail; for m in $(MODELS); do \
 	  name=$$(basename $$m .m); \
 	  rumur $$m --output $(BUILD)/model/$$name.c; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \

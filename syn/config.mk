@@ -27,6 +27,7 @@ HALO_hsd_msg_rx         = 6 6
 HALO_hsd_msg_srx        = 6 6
 HALO_hsd_axi_sub_rd     = 6 6
 HALO_hsd_axi_mgr        = 6 6
+HALO_hsd_rx             = 6 6
 export MACRO_PLACE_HALO = $(or $(HALO_$(DESIGN_NAME)),2 2)
 
 # Parts with fakeregfile_128x64 macros place them by script, with each pin
@@ -36,6 +37,7 @@ PLACEMENT_hsd_axi_sub_rd = $(HSD_ROOT)/syn/macro_columns.tcl
 PLACEMENT_hsd_axi_mgr    = $(HSD_ROOT)/syn/macro_columns.tcl
 PLACEMENT_hsd_msg_rx     = $(HSD_ROOT)/syn/macro_columns.tcl
 PLACEMENT_hsd_msg_srx    = $(HSD_ROOT)/syn/macro_columns.tcl
+PLACEMENT_hsd_rx         = $(HSD_ROOT)/syn/macro_columns.tcl
 export MACRO_PLACEMENT_TCL = $(PLACEMENT_$(DESIGN_NAME))
 export GDS_ALLOW_EMPTY  = fake.*
 
@@ -50,6 +52,7 @@ UTILIZATION_hsd_msg_rx    = 15
 UTILIZATION_hsd_msg_srx   = 15
 UTILIZATION_hsd_axi_sub_rd = 25
 UTILIZATION_hsd_axi_mgr   = 25
+UTILIZATION_hsd_dll_ctl_move = 12
 export CORE_UTILIZATION  ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY     ?= 0.55
@@ -62,6 +65,7 @@ MARGIN_hsd_msg_rx         = 10
 MARGIN_hsd_msg_srx        = 10
 MARGIN_hsd_axi_sub_rd     = 10
 MARGIN_hsd_axi_mgr        = 10
+MARGIN_hsd_rx             = 10
 export CORE_MARGIN        = $(or $(MARGIN_$(DESIGN_NAME)),2)
 
 # Hold repair keeps 10 ps in hand at every corner
