@@ -240,11 +240,8 @@ def report(data_files, top_files, options, report_path, partial):
         exclusions = read_exclusions(options.exclusions)
         cover_list = read_cover_list(options.cover_points)
         totals = {}
-        for path in data_files:
-            read_data(path, totals)
-        top_totals = {}
         hit_by = {}
-        for path in top_files:
+        for path in data_files:
             single = {}
             read_data(path, single)
             name = os.path.splitext(os.path.basename(path))[0]
@@ -252,7 +249,7 @@ def report(data_files, top_files, options, report_path, partial):
                 if count > 0:
                     hit_by.setdefault(label, []).append(name)
             for key, count in single.items():
-                top_totals[key] = top_totals.get(key, 0) + count
+                totals[key] = totals.get(key, 0) + count
     except (InputError, OSError, UnicodeDecodeError, ValueError) as error:
         print(f'coverage: {error}')
         return 1
@@ -292,9 +289,9 @@ def report(data_files, top_files, options, report_path, partial):
             status = 1
 
     say()
-    say(f'Cover points of the top-level suite over {len(top_files)} tests')
+    say(f'Cover points of the test plan over {len(data_files)} tests')
     say()
-    hits = cover_hits(top_totals)
+    hits = cover_hits(totals)
     say(f'{"Cover point":28s} {"Hits":>8s} {"Tests":>5s}  {"Planned in":20s} Hit by')
     for row in cover_list:
         count = hits.get(row['label'])
