@@ -169,6 +169,73 @@ or run that covers it. Tests are named as in their ``tests.list`` files.
      - Credit pulses count from edge R+2, when the message unit leaves reset, and the specification says so.
      - top_first_access, msg_first_access
 
+Changes after Release 1.0
+=========================
+
+The eye-copy move, selective replay and the counts of losses at a link-down
+changed the architecture after release 1.0. The changes were reviewed in the
+same way by a reviewer who had only the requirements, the architecture and
+the specification. The findings are listed in the table below, with DR-21,
+which the top-level tests found after the logic was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 9 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+
+   * - DR-14
+     - An eye drifts up and the lane moves to the copy 64 codes lower. Bit 31 of every data word then comes from the next monitor word, so a switch in front of the aligner either corrupts bit 31 or makes the lane one word late, and every flit fails its CRC until the move ends.
+     - Serious
+     - The aligner keeps a two-word window of the monitor beside the data window of the moving lane and takes the monitor window at offset k+1 or k-1.
+     - align_move_offsets, align_move_random, dll_move_down, dll_move_up, dll_move_both, top_drift
+
+   * - DR-15
+     - After a move only the monitor's calibration is shifted by 64 codes. The tracked data edge stays near the range end, and the next update either asks for a move out of range or walks the data code out of the eye.
+     - Serious
+     - The calibrated data edges move by the same 64 codes as the monitor's.
+     - dll_move_down, dll_move_up, dll_move_both, top_drift
+
+   * - DR-16
+     - Flit 100 is corrupted and 101 to 113 are held. The retransmission arrives, E jumps to 114 and the partner frees 100 to 113 on the ack, but release runs at link rate, so the flits are still in the buffer when a retrain starts. Discarding held flits then loses 14 acknowledged flits.
+     - Serious
+     - A release pointer R stands beside E. Accepted flits (R to E-1) are never discarded, drain in every link state, and a link-down clear waits for them. Fit is judged against R.
+     - link_sel_retrain_drain, link_sel_down_drain, top_sel_retrain
+
+   * - DR-17
+     - An upward move returns to the data sampler at the new offset while the older word of the data window is still a monitor word, so one word per move is shifted by a bit. At an offset wrap the deskew buffer repeats one word or loses one.
+     - Moderate
+     - The return waits until both words of the data window come from the new copy, and at a wrap the deskew buffer takes two words or none in that cycle.
+     - align_move_wraps, align_move_offsets, dll_move_verify_error, top_drift
+
+   * - DR-18
+     - The receiving die's fabric is slow and 32 acknowledged class-2 messages wait in its receive queue when a link-down clears it. The sender has nothing unacknowledged, neither side counts them, and the scoreboard cannot account for them.
+     - Moderate
+     - Senders and receivers count per class what they discard, and the data flits sent and not acknowledged are counted apart. The messages lost equal the two discard counts plus at most what the unacknowledged flits can carry.
+     - msg_loss_places, msg_loss_slow_fab, msg_loss_stream, csr_discards, csr_unacked, top_retrain_fail, top_retrain_fail_slow, top_reset_a, top_reset_b, top_reset_b_slow
+
+   * - DR-19
+     - A selective NAK before the first acceptance after link-up has its ack-valid bit clear and ack 0, so the sender would retransmit flit 1 instead of flit 0.
+     - Minor
+     - A selective NAK with ack-valid clear names the first flit sent after link-up.
+     - link_sel_first_flit, link_sel_first_flit_down, replay_sel_first, replay_sel_first_half, top_sel_first
+
+   * - DR-20
+     - The budget said that retrains in place of moves would keep the link down nearly half the time. A retrain re-centres every lane, so the loss would be 15 to 25%.
+     - Minor
+     - The budget was corrected. A move still must not stop traffic.
+     - top_drift (make drift) reports moves, failed moves, retrains and inactive cycles
+
+   * - DR-21
+     - After a hole, a go-back-N replay follows a gap null flit that names the sender's next new number. E then stays below that number while the replay delivers flit after flit, and the rule that NAKs a further hole at once as E passes the last one sends a selective NAK for every replayed flit. Nothing is lost, but every replayed flit is also retransmitted (194 selective NAKs for 2 CRC errors in one run).
+     - Moderate
+     - When E passes a NAKed hole, a further hole is NAKed at once only when a flit above it is held. A hole known only from a null flit waits for the NAK timer, which restarts whenever E advances. Found by the top-level tests, not by the reviewer, and checked again in the selective message model.
+     - link_sel_gap_fallback, link_sel_gap_retrain, link_sel_gap_errors, link_sel_null_run_timer, top_sel_retrain
+
 Budgets
 =======
 
@@ -178,3 +245,14 @@ a flit error rate of 1e-3 (about 1.4% loss), the false rate of the CRC burst
 trigger (about 6e-7 per window), the training time (about 26,000 cycles), the
 sideband frame time (416 cycles), the replay window, the flit and header field
 sizes, and the 400 MHz timing of the named logic with registered boundaries.
+
+For the changes after release 1.0 the reviewer recomputed and found sound the
+sequence space (a 64-flit sender window, a 32-flit reorder window, 8-bit
+numbers and a slot index modulo 32), one write and one read per cycle on the
+reorder buffer, 12 to 16 flits per hole, goodput at a flit error rate of 1e-3
+(about 0.25 to 0.3% lost with selective replay against 1.3 to 1.4% with
+go-back-N), recovery from a lost selective NAK or retransmission through the
+fallback, a mode change at a retrain, the drift budget of the move (one move
+in about 29,000 cycles, a few hundred cycles each), the copy check for eyes up
+to about 55 codes with the monitor offset (wider eyes fall back to a retrain),
+the deskew range and the 400 MHz timing of the new paths.

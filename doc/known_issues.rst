@@ -35,9 +35,10 @@ yet built. Each has a line and its reason.
 
    * - Item
      - Reason
-   * - Selective replay, bonding of two modules, a low-power idle state, a
-       lightweight FEC and in-band lane-rate change are not built.
-     - The requirements list them as later hardware features.
+   * - Bonding of two modules, a low-power idle state, a lightweight FEC and
+       in-band lane-rate change are not built.
+     - The requirements list them as later hardware features. Selective
+       replay, the first of them, is built.
    * - Routing of ``hsd_axi_sub_rd`` and ``hsd_msg_srx`` ends with 3 and 87
        DRC violations (``make pnr``).
      - Both parts hold ``fakeregfile_128x64`` macros, whose signal pins end
@@ -49,18 +50,23 @@ yet built. Each has a line and its reason.
        (``syn/macro_columns.tcl``) took the two parts down from 1,570 and
        2,119 violations to 3 and 87 and let ``hsd_axi_mgr`` and
        ``hsd_msg_rx`` route clean. Neither part has a timing result.
-   * - Hold of ``hsd_axi_mgr`` at the fast corner is met by 8.5 ps, under
-       the 10 ps that hold repair aims at (``make pnr``).
+   * - Hold at the fast corner is met by less than the 10 ps that hold
+       repair aims at in ``hsd_axi_mgr`` (8.5 ps), ``hsd_align`` (8.5 ps),
+       ``hsd_dll_ctl_move`` (8.7 ps) and ``hsd_rx`` (9.7 ps) (``make pnr``).
      - The first hold repair stops at its buffer limit after some 10,000
        buffers, and the second pass closes the rest. A layout of the same
        part with one RAM macro fewer failed hold by 8.3 ps on the path from
        ``i_rvalid`` to ``o_evt_add[0]``, so the margin depends on placement.
-   * - ``hsd_axi`` and ``hsd_msg`` are laid out as their parts, not whole.
+       The other three parts have no failing hold path.
+   * - ``hsd_axi``, ``hsd_msg`` and ``hsd_dll_ctl`` are laid out as their
+       parts, not whole.
      - Each is over the 40,000 cells of one layout run. The parts and their
        parameters are listed in the README. The manager of ``hsd_axi`` is
        laid out at reduced ID and address widths and the egress with queues
-       of 16 slots, and the glue logic of the two units outside their parts
-       (about 300 cells) is not laid out.
+       of 16 slots, one lane of ``hsd_dll_ctl`` stands for its 18, and the
+       glue logic of the units outside their parts (about 300 cells in
+       ``hsd_axi`` and ``hsd_msg``, and the training sequencer of
+       ``hsd_dll_ctl``) is not laid out.
    * - Unit layouts take the top-level clock tree to reach neighbouring
        units within the hold uncertainty of 20 ps.
      - Port delays are timed against a virtual clock that follows the
@@ -73,12 +79,13 @@ yet built. Each has a line and its reason.
        (``carry_r``) can reach the slot queue, and without the option the
        proof ends undecided. In simulation ``carry_r`` is read only where
        ``carry_count_r`` says that it holds a slot.
-   * - The reset copies start asserted in simulation only.
-     - ``hsd_reset`` gives its registers an initial value outside synthesis.
-       Without it the assertions of every unit judge the unknown or random
-       state of the two edges before the reset copies reach the units, which
-       the hardware is allowed to have. The netlist runs from unknown state
-       in ``make gate-basic`` and ``make gate-reset`` without this value.
+   * - The top-level testbench turns the assertions of both dies off for the
+       first three clock edges.
+     - The reset input reaches the units through two registers, which start
+       from their power-up state. In the simulator's runs from random
+       register state the copies can start high, so for two edges the units
+       run from random state, which the hardware is allowed to do. Every
+       unit assertion is also disabled while its reset is low or unknown.
    * - The macro branch of the RAM wrappers is simulated only with models
        written for the purpose.
      - The platform's simulation models of the macros do not follow their
@@ -103,34 +110,47 @@ yet built. Each has a line and its reason.
      - Verilator has no random start for one module, so ``make coverage``
        randomizes the testbench's own variables as well. The simulator's run
        of the same test starts only the named module from random state.
-   * - Range-end retrains under drift keep the link out of the active state
-       for long stretches.
-     - In ``top_drift`` (``make drift``) the eyes of every lane moved by up
-       to one code per 8,192 cycles in random directions, and two range-end
-       retrains of about 27,000 cycles each left the link inactive for
-       54,240 of 254,671 cycles. Nothing was lost and no CRC error was
-       counted. Moving to the eye copy 64 codes away without a retrain would
-       avoid the loss of time.
-   * - A lane whose eye centre is near code 32 during a retrain can keep the
-       eye copy that is about to reach the range end.
+   * - Training can still choose the eye copy that drift then takes towards
+       the range end.
      - The sweep prefers copies clear of the range ends and then the centre
        nearest code 64, but drift between the sweep and the calibration can
-       move the chosen copy towards an end. In ``train_drift_edge`` this costs
-       a second retrain of about 27,000 cycles soon after the first. No check
-       fails.
-   * - Messages and stream beats already in an egress slot queue or on the
-       link at a link-down are lost without being counted.
-     - The discard counters count what the protocol units drop from their
-       own queues and packets only. In ``top_retrain_fail`` 45 and 47
-       messages were lost against a MSG_DISCARD of 28.
+       move the chosen copy towards an end. That copy is now left by an
+       eye-copy move without stopping traffic. In ``train_drift_edge`` 18
+       lanes per die moved with no retrain, and in
+       ``train_drift_edge_retrain`` the link left the active state once, for
+       the forced retrain only.
    * - ``AXI_ID_W`` is limited to 8.
      - The subordinate keeps a response count for every ID value, and
        elaboration stops above 8 bits.
    * - The AXI unit testbench reads signals inside ``hsd_axi_egress``.
      - Its packer check (four slots written whenever four are at hand) is a
        white-box check, so it must follow changes of that module.
-   * - The pipeline model of the replay unit runs at 4 sequence numbers.
-     - At 8 sequence numbers it runs past five minutes. What each model
-       leaves out is listed in ``model/README.rst``. On a heavily loaded
-       machine the pipeline model has taken longer than the five-minute limit
-       of ``make model``.
+   * - The pipeline model of the replay unit runs at 4 sequence numbers, and
+       the selective message model at 6 numbers with a reorder window of 3.
+     - Larger sizes run past five minutes. What each model leaves out is
+       listed in ``model/README.rst``. On a heavily loaded machine the
+       pipeline model has taken 338 s, over the five-minute limit of ``make
+       model``. The selective model does not count NAKs, so the rule that a
+       go-back-N replay costs at most one selective NAK is checked only in
+       simulation (``link_sel_gap_fallback``, ``link_sel_gap_retrain``).
+   * - The goodput runs cannot tell the two replay modes apart.
+     - Each run at a flit error rate of 1e-3 sees about ten errors per
+       direction, and the ratio to the error-free run varies by several
+       percent from seed to seed, while the budget expects 0.3% lost with
+       selective replay and 1.4% with go-back-N. Both modes meet the 95%
+       target in ``make goodput``.
+   * - A move that a retrain or a sweep cuts after the data code has jumped
+       leaves the lane's aligned words wrong for about four cycles.
+     - The aligner cannot tell which copy the data sampler is on until the
+       code is back. It happens only when the link leaves the active state,
+       and the search that follows aligns the lane again. A cut in the very
+       cycle of a completing return leaves the aligner at the new offset and
+       the data code on the old copy until that search.
+   * - A die that is reset loses its own discard counts.
+     - The counters of the reset die are cleared with it, so for the
+       directions that involve a reset die the tests check the partner's
+       counts against the scoreboard only as a lower bound.
+   * - ``top_irq`` runs in go-back-N mode only.
+     - Its REPLAY interrupt check needs a go-back-N replay, which a single
+       CRC error gives only in that mode. In selective mode the same error
+       gives a retransmission.
