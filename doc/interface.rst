@@ -21,14 +21,18 @@ identical instances, one on each die, form a link.
 The adapter carries three protocols: AXI4 (one subordinate port and one
 manager port, 512-bit data), a 64-byte message interface with four classes,
 and a 512-bit AXI4-Stream channel. Traffic travels in 256-byte flits, each with
-240 bytes of slot space, two CRC-32 fields and go-back-N replay, which gives
-192 Gb/s of payload per direction. A serial sideband per direction carries
+240 bytes of slot space and two CRC-32 fields, which gives 192 Gb/s of payload
+per direction. A corrupted flit is resent alone (selective replay, the
+default) or with every flit after it (go-back-N replay), as described in the
+reliability chapter. A serial sideband per direction carries
 training handshakes and remote register access. An APB4 port reaches the
 registers of both dies.
 
 The receiver trains each lane without clock and data recovery. It sweeps the
 DLL code of the data sampler against a known pattern, centres it in the eye,
-and tracks drift with a second, monitor sampler while traffic runs. Word
+and tracks drift with a second, monitor sampler while traffic runs. When an eye
+drifts to the end of the DLL range, the lane moves to the eye copy one UI away
+while traffic runs. Word
 framing comes from a training comma, and lane-to-lane skew of up to 8 words is
 removed by per-lane elastic buffers. Up to two failed lanes are repaired by
 remapping, and with more failures the link runs at half width.
@@ -352,7 +356,10 @@ and, through the fresh hello that follows, on the partner. The following
 happens on the die that sees the event.
 
 * The replay buffer, sequence numbers, credit counters, receive queues and
-  every egress slot queue are cleared, and what was discarded is counted.
+  every egress slot queue are cleared, and what was discarded is counted per
+  message class and for the stream, beside the data flits that were sent and
+  not acknowledged (message chapter, Loss Accounting). The reorder buffer is
+  cleared once its accepted flits have been delivered.
   Data that had not yet become a credited packet survives and is sent after
   the next link-up.
 * Every outstanding transaction of the AXI subordinate is completed with
@@ -392,6 +399,8 @@ cycle for one class                    grant is decided on the count before
                                        the return.
 NAK during a replay                    The replay restarts from the NAK's
                                        point.
+Selective NAK during a replay          The named flit is retransmitted
+                                       ahead of the next replay flit.
 Two packets ending and starting in     Allowed. Packets of one protocol
 one chunk                              stream follow each other slot by slot
                                        with no padding between them.
