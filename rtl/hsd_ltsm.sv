@@ -90,7 +90,8 @@ module hsd_ltsm
   localparam logic [TCODE_W-1:0] TC_RETRAIN = 4'd7;
 
   localparam int unsigned SESSION_W = 8;
-  localparam int unsigned CLEAR_HOLD_MAX = 128;
+  // Release of a full reorder buffer, one chunk per cycle, and its two stages
+  localparam int unsigned CLEAR_HOLD_MAX = REORDER_FLITS * BEATS_PER_FLIT + 2;
   localparam int unsigned CLEAR_HOLD_W = $clog2(CLEAR_HOLD_MAX + 1);
 
   // Hello report, payload bits 21:4

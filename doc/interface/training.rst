@@ -376,8 +376,9 @@ well, unless ``i_rx_release_busy`` is high. The receive side then still
 holds accepted flits, and the pulse is held back until they have drained.
 Counting from the cycle before ``o_link_up`` falls, the pulse comes in the
 cycle after the first cycle in which ``i_rx_release_busy`` is low. The
-receive side must bring it low within 128 cycles, so the pulse comes at most
-128 cycles after ``o_link_up`` falls, and an assertion checks this bound.
+receive side must bring it low within 130 cycles (the release of 32 flits at
+one chunk per cycle and its two stages), so the pulse comes at most 130
+cycles after ``o_link_up`` falls, and an assertion checks this bound.
 The machine goes on meanwhile, and the hold-off of the reset state outlasts
 the wait.
 
