@@ -58,6 +58,11 @@ yet built. Each has a line and its reason.
        part with one RAM macro fewer failed hold by 8.3 ps on the path from
        ``i_rvalid`` to ``o_evt_add[0]``, so the margin depends on placement.
        The other three parts have no failing hold path.
+   * - The parts of ``hsd_msg`` were not laid out again after their change
+       for release 1.1 (``make pnr``).
+     - Their rows in the README are the layouts of release 1.0. The change is
+       the loss counters, and the full-size synthesis (``make synth``) shows
+       positive slack in the unit (+301.1 ps).
    * - ``hsd_axi``, ``hsd_msg`` and ``hsd_dll_ctl`` are laid out as their
        parts, not whole.
      - Each is over the 40,000 cells of one layout run. The parts and their

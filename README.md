@@ -7,8 +7,8 @@
 Hallstatt-D2D is a die-to-die link adapter for one module of 16 data lanes and
 2 spare lanes, clock-forwarded and source-synchronous at 12.8 GT/s. It carries
 AXI4, a four-class message interface and an AXI4-Stream channel over
-256-byte CRC-protected flits with go-back-N replay, at 192 Gb/s of payload per
-direction. The whole block runs in one 400 MHz clock. Two identical instances,
+256-byte CRC-protected flits with selective or go-back-N replay, at 192 Gb/s
+of payload per direction. The whole block runs in one 400 MHz clock. Two identical instances,
 one on each die, form a link.
 
 ```
@@ -37,11 +37,15 @@ one on each die, form a link.
 
 - 16 data lanes and 2 spares, repair of up to two failed lanes by remapping,
   half-width operation beyond that.
-- Eye training of all 18 lanes in parallel by a sweep of 128 DLL codes, and
-  drift tracking with a monitor sampler during traffic.
+- Eye training of all 18 lanes in parallel by a sweep of 128 DLL codes,
+  drift tracking with a monitor sampler during traffic, and a move of a lane
+  to the eye copy 64 codes away, without a retrain or a lost word, when its
+  eye drifts to the end of the DLL range.
 - Comma alignment at any bit offset and deskew of up to 8 words per lane.
 - 256-byte flits with two CRC-32 fields, 8-bit sequence numbers, a 64-flit
-  replay buffer, cumulative acks, NAKs and go-back-N replay.
+  replay buffer and cumulative acks. Selective replay with a 32-flit reorder
+  buffer is the default, and go-back-N replay serves as its fallback and as
+  the mode when either die disables selective replay.
 - Per-class slot credits with coalesced cumulative returns, and weighted
   round-robin arbitration of the three protocols.
 - AXI4 subordinate and manager with 512-bit data, 64 reads and 64 writes
@@ -51,8 +55,10 @@ one on each die, form a link.
   AXI4-Stream channel.
 - A 100 Mb/s sideband with CRC-32 frames, retries and response caches, for
   training and remote register access.
-- APB4 registers for lane status, eye codes, counters and interrupts, with a
-  window onto the partner's registers.
+- APB4 registers for lane status, eye codes, eye-copy moves, counters and
+  interrupts, with a window onto the partner's registers. At a link-down each
+  die counts per class the messages and stream beats it discards and the
+  data flits that were not acknowledged.
 
 The interface is specified in `doc/interface.rst`. Design review findings are
 in `doc/design_review.rst` and the open items in `doc/known_issues.rst`.
@@ -76,17 +82,18 @@ design), `make mutants` (the deliberate faults of `dv/mutants/mutants.tsv`),
 Verilator, described in `dv/coverage/README.rst`) and `make formal` (the
 proofs of `formal/README.rst`, with the same properties run in simulation).
 Outside continuous integration, `make model` runs the Murphi models of the
-replay protocol, `make synth` synthesizes the whole design, `make pnr` and
+replay protocol (Debian package rumur), `make synth` synthesizes the whole design, `make pnr` and
 `make equiv` lay out each unit and prove the routed netlists, `make
 gate-basic` and `make gate-reset` run the synthesized netlist, and `make
 format` reports every SystemVerilog file that the formatter would change.
 
 ## Release
 
-This is release 1.0, and the VERSION register reads 0x00010000. Every
-feature of the requirements is built and tested at the top level except the
-later hardware features (selective replay, bonding of two modules, a
-low-power idle state, a lightweight FEC and in-band lane-rate change). The
+This is release 1.1, and the VERSION register reads 0x00010001. Every
+feature of the requirements is built and tested at the top level, with
+selective replay as the first of the later hardware features. Bonding of two
+modules, a low-power idle state, a lightweight FEC and in-band lane-rate
+change are not built. The
 open items, none of them a data corruption or a hang, are listed in
 `doc/known_issues.rst`.
 
@@ -99,39 +106,48 @@ target that measured it. The specification's target is given beside it.
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Training, reset to active, random skew up to 200 UI and random eyes | 29,370 cycles (both dies) | at most 60,000 cycles | `make training-time` |
-| Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.86% and 99.90% of slot capacity | at least 97% | `make throughput` |
-| User data in the same run | 161.4 and 162.0 Gb/s | reported only | `make throughput` |
-| Goodput at a flit error rate of 1e-3 | 96.3% and 100.3% of the error-free run, nothing lost or duplicated (the two runs carry different random traffic, so a ratio can exceed 100%) | at least 95% | `make goodput` |
-| Drift of up to one code per 8,192 cycles on every lane, all three protocols running, 200,000 active cycles | worst data code error 1, no CRC error, 2 range-end retrains with nothing lost | within 2 codes, no CRC error | `make drift` |
+| Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.87% and 99.90% of slot capacity | at least 97% | `make throughput` |
+| User data in the same run | 162.4 and 161.5 Gb/s | reported only | `make throughput` |
+| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`) | 100.9% and 99.0% of the error-free run, 9 and 10 retransmissions, no fallback, nothing lost or duplicated | at least 95% | `make goodput` |
+| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`) | 98.8% and 97.5% of the error-free run, 9 and 14 replays, nothing lost or duplicated | at least 95% | `make goodput` |
+| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective) | 100.6% and 99.5% of the error-free run, nothing lost or duplicated | at least 95% | `make goodput` |
+| Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst data code error 1, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | within 2 codes, no CRC error | `make drift` |
+| Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 | Line and branch coverage of `rtl/`, all tests in Verilator | 99.7% of line points (1,502 of 1,507) and 99.0% of branches (1,242 of 1,255), 220 tests | at least 90% each | `make coverage` |
 | Cover points of the test plan, top-level suite | 59 of 59 hit, every retrain cause among them | every point | `make coverage` |
-| Deliberate one-line faults (mutants) | 28 of 30 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
-| Formal proofs | 11 of 11 jobs proved (k-induction, credit counts at 6 bits), 36 s | every job proved | `make formal` |
+| Deliberate one-line faults (mutants) | 36 of 38 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
+| Formal proofs | 11 of 11 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release), 87 s, and 99 tests with the properties bound in | every job proved | `make formal` |
+
+The goodput runs carry other random traffic than their error-free runs, so a
+ratio can exceed 100%. At about ten errors per direction in each run the ratio
+varies by several percent from seed to seed, more than the difference that the
+budget gives between the two replay modes (about 0.3% and 1.4% lost).
+
 
 ### Synthesis
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros. It has
-403,134 cells, 88,152 registers and 79,412 um2, and no path has negative
-setup slack. No input port reaches an output port through logic. The
+423,180 cells, 91,035 registers and 84,441 um2, and no path has negative
+setup slack (worst +97.9 ps, at the output port `o_s_axi_arready`). No input port reaches an output port through logic. The
 figures per unit are listed below, with the worst setup slack of paths
 ending in the unit and of those starting at a register.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,046 | 824 | 0 | 451 | 1258.0 | 1258.0 |
-| `hsd_ltsm` | 1,476 | 344 | 0 | 201 | 1001.3 | 1001.3 |
-| `hsd_dll_ctl` | 36,385 | 7,995 | 0 | 5,267 | 164.9 | 164.9 |
-| `hsd_align` | 34,566 | 9,499 | 0 | 4,996 | 504.0 | 504.0 |
-| `hsd_lane_map` | 5,710 | 1,352 | 0 | 847 | 400.3 | 400.3 |
-| `hsd_tx` | 19,086 | 3,051 | 0 | 2,746 | 953.3 | 953.3 |
-| `hsd_rx` | 21,643 | 4,610 | 0 | 3,229 | 783.9 | 783.9 |
-| `hsd_replay` | 2,623 | 616 | 2 | 5,868 | 487.0 | 487.0 |
-| `hsd_credit` | 3,526 | 664 | 0 | 486 | 750.7 | 750.7 |
-| `hsd_axi` | 197,245 | 44,952 | 51 | 37,467 | 190.8 | 283.7 |
-| `hsd_msg` | 70,779 | 13,178 | 42 | 16,955 | 190.6 | 190.6 |
-| `hsd_csr` | 6,999 | 1,054 | 0 | 892 | 626.8 | 626.8 |
+| `hsd_sb` | 3,157 | 825 | 0 | 451 | 1184.0 | 1184.0 |
+| `hsd_ltsm` | 1,506 | 350 | 0 | 204 | 990.3 | 990.3 |
+| `hsd_dll_ctl` | 39,672 | 8,443 | 0 | 5,774 | 422.0 | 422.0 |
+| `hsd_align` | 39,557 | 10,139 | 0 | 5,654 | 508.2 | 508.2 |
+| `hsd_lane_map` | 5,719 | 1,352 | 0 | 850 | 449.0 | 449.0 |
+| `hsd_tx` | 19,384 | 3,051 | 0 | 2,792 | 911.4 | 911.4 |
+| `hsd_rx` | 25,855 | 4,951 | 8 | 6,009 | 446.9 | 446.9 |
+| `hsd_replay` | 2,771 | 647 | 2 | 5,888 | 933.2 | 933.2 |
+| `hsd_credit` | 3,515 | 664 | 0 | 485 | 751.1 | 751.1 |
+| `hsd_axi` | 197,097 | 44,952 | 51 | 37,578 | 170.1 | 170.1 |
+| `hsd_msg` | 72,727 | 13,476 | 42 | 17,186 | 301.1 | 301.1 |
+| `hsd_csr` | 12,170 | 2,172 | 0 | 1,560 | 272.8 | 272.8 |
 | `hsd_top` (reset copies and glue) | 50 | 13 | 0 | 9 | | |
 
 ### Layout
@@ -140,9 +156,10 @@ Each unit is placed and routed on its own by `make pnr` at 400 MHz, with the
 slow corner (WC) for setup and the fast corner (BC) for hold, and `make equiv`
 proves each routed netlist equal to its RTL. Port delays are given against a
 virtual clock that follows the unit's own clock tree, for the reason stated in
-`syn/hsd_top.sdc`. `hsd_axi` and `hsd_msg` are over the 40,000 cells of one
-run and are laid out as the parts listed in the Makefile (`PNR_PARTS_hsd_axi`
-and `PNR_PARTS_hsd_msg`). Parameters are shown where a part is laid out at a
+`syn/hsd_top.sdc`. `hsd_axi`, `hsd_msg` and `hsd_dll_ctl` are over the
+40,000 cells of one run and are laid out as the parts listed in the Makefile
+(`PNR_PARTS_hsd_axi`, `PNR_PARTS_hsd_msg` and `PNR_PARTS_hsd_dll_ctl`). One
+lane of `hsd_dll_ctl` stands for its 18. Parameters are shown where a part is laid out at a
 smaller size than in the adapter.
 
 The table below gives the figures of `make pnr` (cells, area, slack and router
@@ -156,15 +173,16 @@ in columns, with each pin edge between two M5 tracks.
 | Layout top | Part of | Parameters | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalent |
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
-| `hsd_ltsm` |  |  | 1,941 | 233 | 728.4 / 1033.1 | 13.0 / 17.5 | 0 | yes |
-| `hsd_dll_ctl` |  |  | 44,511 | 5,949 | 962.8 / 1083.0 | 23.2 / 9.0 | 0 | yes |
-| `hsd_align` |  |  | 42,244 | 5,646 | 861.0 / 1059.4 | 20.1 / 8.7 | 0 | yes |
+| `hsd_ltsm` |  |  | 1,988 | 237 | 681.7 / 1011.8 | 14.0 / 16.8 | 0 | yes |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,513 | 333 | 323.5 / 833.9 | 31.5 / 13.8 | 0 | yes |
+| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,485 | 491 | 101.6 / 234.5 | 43.2 / 8.7 | 0 | yes |
+| `hsd_align` |  |  | 47,121 | 6,281 | 845.8 / 1044.2 | 30.8 / 8.5 | 0 | yes |
 | `hsd_lane_map` |  |  | 10,915 | 1,260 | 204.5 / 749.2 | 26.2 / 16.4 | 0 | yes |
-| `hsd_tx` |  |  | 27,500 | 3,526 | 158.3 / 227.3 | 37.4 / 11.3 | 0 | yes |
-| `hsd_rx` |  |  | 27,982 | 3,942 | 652.4 / 959.1 | 30.4 / 11.5 | 0 | yes |
-| `hsd_replay` |  |  | 4,618 + 2 RAM | 6,108 | 176.3 / 271.1 | 19.2 / 13.2 | 0 | yes |
+| `hsd_tx` |  |  | 27,261 | 3,476 | 150.6 / 222.6 | 22.9 / 12.7 | 0 | yes |
+| `hsd_rx` |  |  | 32,393 + 8 RAM | 6,681 | 624.0 / 931.5 | 30.4 / 9.7 | 0 | yes |
+| `hsd_replay` |  |  | 4,743 + 2 RAM | 6,124 | 165.7 / 261.5 | 29.5 / 16.3 | 0 | yes |
 | `hsd_credit` |  |  | 4,352 | 585 | 70.3 / 222.7 | 18.3 / 13.4 | 0 | yes |
-| `hsd_csr` |  |  | 7,431 | 880 | 552.9 / 949.0 | 23.2 / 17.6 | 0 | yes |
+| `hsd_csr` |  |  | 12,864 | 1,619 | 562.7 / 945.6 | 24.1 / 13.8 | 0 | yes |
 | `hsd_axi_parse` | hsd_axi |  | 27,586 | 3,570 | 371.4 / 831.4 | 38.4 / 17.2 | 0 | yes |
 | `hsd_axi_sub_wr` | hsd_axi |  | 43,472 + 12 RAM | 6,700 | 40.8 / 165.6 | 26.5 / 13.8 | 0 | yes |
 | `hsd_axi_sub_rd` | hsd_axi |  | | | not reached | not reached | 3 | yes |
@@ -177,6 +195,11 @@ in columns, with each pin edge between two M5 tracks.
 | `hsd_msg_rx` | hsd_msg |  | 3,317 + 8 RAM | 2,538 | 754.8 / 1042.4 | 20.8 / 16.7 | 0 | yes |
 | `hsd_msg_srx` | hsd_msg |  | | | not reached | not reached | 87 | yes |
 | `hsd_msg_unpack` | hsd_msg |  | 10,008 | 1,351 | 458.2 / 881.9 | 26.1 / 9.1 | 0 | yes |
+
+The parts of `hsd_dll_ctl` and the units `hsd_align`, `hsd_rx`, `hsd_ltsm`,
+`hsd_tx`, `hsd_replay` and `hsd_csr` were laid out and proved again for
+release 1.1. The other rows are the figures of release 1.0. Of those, the
+parts of `hsd_msg` have changed since and were not laid out again.
 
 The proof of `hsd_axi_egress` lets unknown RTL values take any value, for
 the reason given in `doc/known_issues.rst`. A unit is laid out again and
