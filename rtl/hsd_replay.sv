@@ -543,7 +543,8 @@ module hsd_replay
   cp_retransmit :
   cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) retx_take);
   cp_sel_nak_stale :
-  cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) c_sel_r && !c_retx_r);
+  cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    c_retx_r && ((c_target_r - base_nxt) >= (next_r - base_nxt)));
   cp_sel_nak_in_replay :
   cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) c_retx_r && rp_r != next_r);
 `endif
