@@ -167,6 +167,12 @@ yet built. Each has a line and its reason.
      - The counters of the reset die are cleared with it, so for the
        directions that involve a reset die the tests check the partner's
        counts against the scoreboard only as a lower bound.
+   * - Continuous integration takes longer than the half hour it aims at.
+     - On the shared 8-core machine the tests took about 15 minutes and the
+       coverage run 32 minutes (1,934 s, about 1,550 s on quiet cores), so
+       ``make ci`` takes about an hour. The long tests are ``top_drift``
+       (400,000 active cycles) and ``top_throughput``. On a 2-core machine
+       it takes several times as long.
    * - ``top_irq`` runs in go-back-N mode only.
      - Its REPLAY interrupt check needs a go-back-N replay, which a single
        CRC error gives only in that mode. In selective mode the same error
