@@ -12,8 +12,8 @@ Failing Tests
 =============
 
 Every test of the simulator suites passes in ``make test``, and outside
-continuous integration in ``make gate-basic`` and ``make gate-reset``. Two
-tests fail only in the Verilator runs of ``make coverage``, whose random
+continuous integration in ``make gate-basic`` and ``make gate-reset``. One
+test fails only in the Verilator runs of ``make coverage``, whose random
 streams differ from the simulator's. A test that fails is listed in the
 table below with its reason. It stays in its list and is reported by its
 make target, but it does not fail that target or continuous integration.
@@ -21,11 +21,6 @@ make target, but it does not fail that target or continuous integration.
 =====================================  ======================================
 Test                                   Reason
 =====================================  ======================================
-``link_sel_errors_half``               In ``make coverage`` (seed 37) the
-                                       testbench counted 32 injected CRC
-                                       errors and the receiver reported 31
-                                       at cycle 12,467. Not yet analysed,
-                                       so a receiver fault is not ruled out.
 ``dll_move_no_room_down``              In ``make coverage`` (seed 30) the
                                        move of lane 2, after the planned
                                        failure of lane 1 for want of room,

@@ -41,6 +41,13 @@ module tb_hsd_link;
     KIND_DATA
   } kind_e;
 
+  typedef enum int {
+    TAIL_NONE,
+    TAIL_CRC,
+    TAIL_FORGE,
+    TAIL_MARKER
+  } tail_fault_e;
+
   typedef logic [8*FLIT_BYTES-1:0] flit_bits_t;
 
   // ==========================================================================
@@ -89,6 +96,7 @@ module tb_hsd_link;
   int          stall_at = -1;
   int          max_sel_naks = -1;
   int          min_sel_naks = -1;
+  tail_fault_e tail_fault = TAIL_NONE;
 
   // ==========================================================================
   // Clock, reset and DUT signals
@@ -843,6 +851,7 @@ module tb_hsd_link;
   bit              idle_now = 1'b0;
   bit              last_killed = 1'b0;
   longint unsigned kills = 0;
+  bit              tail_armed = 1'b0;
 
   function automatic bit directed_kill(int unsigned f);
     flit_hdr_t h;
@@ -917,6 +926,17 @@ module tb_hsd_link;
         fate[f]       = FATE_FORGE;
         forge_flit[f] = make_forged();
       end
+      if (tail_armed && tail_fault == TAIL_CRC) begin
+        tail_armed = 1'b0;
+        fate[f]    = FATE_BITERR;
+        err_pos    = $urandom % cycles_per_flit();
+        err_lane   = $urandom % active_lanes();
+        err_bit    = $urandom % 32;
+      end else if (tail_armed && tail_fault == TAIL_FORGE) begin
+        tail_armed    = 1'b0;
+        fate[f]       = FATE_FORGE;
+        forge_flit[f] = make_forged();
+      end
     end
     if (k == KIND_DATA && pos == cycles_per_flit() - 1 && fate[f] == FATE_CLEAN && directed_kill(
             f
@@ -962,6 +982,12 @@ module tb_hsd_link;
         lane               = $urandom % active_lanes();
         bit_index          = $urandom % 32;
         w[lane][bit_index] = !w[lane][bit_index];
+      end
+      if (tail_armed && tail_fault == TAIL_MARKER) begin
+        int unsigned lane;
+        tail_armed = 1'b0;
+        lane       = $urandom % active_lanes();
+        w[lane][0] ^= 1'b1;
       end
       if (lock_lane < active_lanes() && lock_markers < 4 && cycle > cycles / 4) begin
         w[lock_lane][0] ^= 1'b1;
@@ -1535,10 +1561,13 @@ module tb_hsd_link;
   // ==========================================================================
 
   // Markers and flits reach the receiver rules in channel order
+  longint unsigned judged_at = 0;
+
   task automatic process_pending();
     while (mark_due.size() != 0 && mark_due[0] <= cycle) begin
       logic        [NUM_DATA_LANES-1:0] hit;
       int unsigned                      votes;
+      judged_at = cycle;
       void'(mark_due.pop_front());
       hit   = mark_hit.pop_front();
       votes = 0;
@@ -1566,6 +1595,7 @@ module tb_hsd_link;
     end
     while (pend_due.size() != 0 && pend_due[0] <= cycle) begin
       int unsigned f;
+      judged_at = cycle;
       void'(pend_due.pop_front());
       f = pend_flit.pop_front();
       if (state == LT_ACTIVE && !link_clear) begin
@@ -1790,6 +1820,9 @@ module tb_hsd_link;
     void'($value$plusargs("stall_at=%d", stall_at));
     void'($value$plusargs("max_sel_naks=%d", max_sel_naks));
     void'($value$plusargs("min_sel_naks=%d", min_sel_naks));
+    if ($test$plusargs("tail_crc_error")) tail_fault = TAIL_CRC;
+    if ($test$plusargs("tail_forged")) tail_fault = TAIL_FORGE;
+    if ($test$plusargs("tail_marker_miss")) tail_fault = TAIL_MARKER;
 
     for (int p = 0; p < NUM_PROTOCOLS; p++) begin
       wrr_weight[p]   = 4'(weight[p]);
@@ -1983,6 +2016,24 @@ module tb_hsd_link;
       end
     end
     repeat (50) @(negedge clk);
+
+    // Tail fault, with the test ending in the cycle that judges it
+    if (tail_fault != TAIL_NONE) begin
+      longint unsigned judged;
+      longint unsigned limit;
+      judged     = exp_crc_err + exp_proto_err + exp_marker_miss;
+      limit      = cycle + 4 * MARKER_INTERVAL * cycles_per_flit();
+      tail_armed = 1'b1;
+      while (exp_crc_err + exp_proto_err + exp_marker_miss == judged && cycle < limit) begin
+        @(negedge clk);
+      end
+      if (exp_crc_err + exp_proto_err + exp_marker_miss == judged) fail("tail fault never judged");
+    end
+
+    // The checks sample an event of the receiver one edge after the model
+    // judged its flit or marker, so the counts are compared only after an
+    // edge that judged nothing.
+    while (judged_at == cycle) @(negedge clk);
 
     for (int p = 0; p < NUM_PROTOCOLS; p++) begin
       if (rx_ptr[p] != written[p].size()) begin
