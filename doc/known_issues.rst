@@ -11,24 +11,11 @@ Known Issues
 Failing Tests
 =============
 
-Every test of the simulator suites passes in ``make test``, and outside
-continuous integration in ``make gate-basic`` and ``make gate-reset``. One
-test fails only in the Verilator runs of ``make coverage``, whose random
-streams differ from the simulator's. A test that fails is listed in the
-table below with its reason. It stays in its list and is reported by its
-make target, but it does not fail that target or continuous integration.
-
-=====================================  ======================================
-Test                                   Reason
-=====================================  ======================================
-``dll_move_no_room_down``              In ``make coverage`` (seed 30) the
-                                       move of lane 2, after the planned
-                                       failure of lane 1 for want of room,
-                                       failed on a usable copy at cycle
-                                       81,985. Not yet analysed, so a fault
-                                       of the move sequence is not ruled
-                                       out.
-=====================================  ======================================
+No test is known to fail in ``make test`` or ``make coverage``, or outside
+continuous integration in ``make gate-basic`` and ``make gate-reset``. A
+test that fails is listed here with its reason. It stays in its list and is
+reported by its make target, but it does not fail that target or continuous
+integration.
 
 Open Items
 ==========

@@ -493,6 +493,7 @@ module tb_hsd_dll_ctl;
 
   typedef enum int {
     EXPECT_DONE,
+    EXPECT_NO_ROOM,
     EXPECT_FAIL_EARLY,
     EXPECT_FAIL_LATE,
     EXPECT_ANY
@@ -505,6 +506,8 @@ module tb_hsd_dll_ctl;
   bit                cut_flag;
   phy_mask_t         corrupt_data;
   phy_mask_t         corrupt_mon;
+  phy_mask_t         room_down_last;
+  phy_mask_t         room_up_last;
   int                ref_offset      [NUM_PHY_LANES];
   int                ref_pos         [NUM_PHY_LANES];
   int                win_fill        [NUM_PHY_LANES];
@@ -601,8 +604,15 @@ module tb_hsd_dll_ctl;
            )
            ));
     end
-    if (fault_armed && fault != "none") begin
-      mv_expect = (fault == "verify") ? EXPECT_FAIL_LATE : EXPECT_FAIL_EARLY;
+    // The move is judged by the room driven in the cycle before o_move_active
+    // rose. A room fault is disarmed only after that cycle's room was driven,
+    // so the next lane in the queue can still find no room.
+    if (!(mv_down ? room_down_last[p] : room_up_last[p])) begin
+      mv_expect = EXPECT_NO_ROOM;
+    end else if (fault_armed && (fault == "no_eye" || fault == "park")) begin
+      mv_expect = EXPECT_FAIL_EARLY;
+    end else if (fault_armed && fault == "verify") begin
+      mv_expect = EXPECT_FAIL_LATE;
     end else begin
       mv_expect = copy_outcome(p, mv_down);
     end
@@ -632,6 +642,14 @@ module tb_hsd_dll_ctl;
       case (mv_expect)
         EXPECT_DONE:
         if (!committed) fail($sformatf("lane %0d move failed on a usable copy", mv_lane));
+        EXPECT_NO_ROOM:
+        if (committed || mv_switched || cycle != mv_start + 2) begin
+          fail($sformatf(
+               "lane %0d move without room ended %0d cycles after it started, not 2",
+               mv_lane,
+               cycle - mv_start
+               ));
+        end
         EXPECT_FAIL_EARLY:
         if (committed || mv_switched) begin
           fail($sformatf("lane %0d move switched although it had to fail first", mv_lane));
@@ -795,10 +813,13 @@ module tb_hsd_dll_ctl;
     active_hist = {active_hist[0], move_active};
   endfunction
 
-  // Injected faults act on the moving lane only
+  // Injected faults act on the moving lane only, except that a room fault
+  // withdraws the room of every lane until a move meets it
   function automatic void set_faults();
-    corrupt_data = '0;
-    corrupt_mon  = '0;
+    corrupt_data   = '0;
+    corrupt_mon    = '0;
+    room_down_last = room_down;
+    room_up_last   = room_up;
     if (fault_armed && mv_open) begin
       if (fault == "park" && cycle >= mv_start + PARK_FIRST + 10 &&
           cycle <= mv_start + PARK_LAST - 10) begin
