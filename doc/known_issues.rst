@@ -33,30 +33,37 @@ yet built. Each has a line and its reason.
        in-band lane-rate change are not built.
      - The requirements list them as later hardware features. Selective
        replay, the first of them, is built.
-   * - Routing of ``hsd_axi_sub_rd`` and ``hsd_msg_srx`` ends with 3 and 87
-       DRC violations (``make pnr``).
-     - Both parts hold ``fakeregfile_128x64`` macros, whose signal pins end
+   * - Routing of ``hsd_axi_sub_rd`` ends with 3 DRC violations
+       (``make pnr``).
+     - The part holds ``fakeregfile_128x64`` macros, whose signal pins end
        0.024 um short of their M4 power pins. Where an M5 track crosses such
        a pin, the router reaches it by a via that lands too near the power
-       pin. Two further attempts were made. Macros in back-to-back columns on
-       the M4 pitch made it worse (2,298 violations in ``hsd_axi_sub_rd``).
-       Columns with every pin edge between two M5 tracks
-       (``syn/macro_columns.tcl``) took the two parts down from 1,570 and
-       2,119 violations to 3 and 87 and let ``hsd_axi_mgr`` and
-       ``hsd_msg_rx`` route clean. Neither part has a timing result.
+       pin. Columns with every pin edge between two M5 tracks
+       (``syn/macro_columns.tcl``) took the part from 1,570 violations to 3.
+       The same script now also blocks the M5 track over the pins, which
+       took ``hsd_msg_srx`` from 134 violations to none, but
+       ``hsd_axi_sub_rd`` has not been laid out again with it. The part has
+       no timing result.
+   * - ``hsd_msg_unpack`` misses setup at the slow corner by 18.9 ps
+       (``make pnr``).
+     - The path runs from the input port ``i_slots`` to the output port
+       ``o_first_hdr`` through logic alone, so in a layout of the part alone
+       it gets the input and output delays of both ports and the spread of
+       the clock tree between the corners. Two attempts were made: setup
+       repair with 80 ps in hand (-25.2 ps), and a clock tree of BUFx24
+       alone with the same margin (-18.9 ps, the row in the README). Both
+       settings are kept in ``syn/config.mk``. In the whole unit the path
+       ends in registers, and the full-size synthesis (``make synth``)
+       shows no negative slack in the unit (worst +301.1 ps).
    * - Hold at the fast corner is met by less than the 10 ps that hold
-       repair aims at in ``hsd_axi_mgr`` (8.5 ps), ``hsd_align`` (8.5 ps),
-       ``hsd_dll_ctl_move`` (8.7 ps) and ``hsd_rx`` (9.7 ps) (``make pnr``).
+       repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_axi_mgr`` (8.5 ps),
+       ``hsd_align`` (8.5 ps), ``hsd_dll_ctl_move`` (8.7 ps) and ``hsd_rx``
+       (9.7 ps) (``make pnr``).
      - The first hold repair stops at its buffer limit after some 10,000
        buffers, and the second pass closes the rest. A layout of the same
        part with one RAM macro fewer failed hold by 8.3 ps on the path from
        ``i_rvalid`` to ``o_evt_add[0]``, so the margin depends on placement.
-       The other three parts have no failing hold path.
-   * - The parts of ``hsd_msg`` were not laid out again after their change
-       for release 1.1 (``make pnr``).
-     - Their rows in the README are the layouts of release 1.0. The change is
-       the loss counters, and the full-size synthesis (``make synth``) shows
-       positive slack in the unit (+301.1 ps).
+       The other parts have no failing hold path.
    * - ``hsd_axi``, ``hsd_msg`` and ``hsd_dll_ctl`` are laid out as their
        parts, not whole.
      - Each is over the 40,000 cells of one layout run. The parts and their

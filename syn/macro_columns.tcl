@@ -14,6 +14,11 @@
 # every such pin ends as a spacing fault. Each macro is therefore moved so
 # that its pin edge lies midway between two M5 tracks, and its bottom edge
 # onto a whole M4 pitch so that the pins lie on M4 tracks.
+#
+# Of the two M5 tracks beside a pin, the one over the macro still gave a
+# via whose M4 landing reached the power pins, wherever the other end of
+# the net lay beyond the pin edge. That track is blocked on M5 along each
+# macro, so that every pin is reached from the track outside it.
 
 set block     [ord::get_db_block]
 set dbu       [$block getDbUnitsPerMicron]
@@ -47,6 +52,8 @@ lassign [track_pattern $block $dbu M5 x] m5_origin m5_pitch
 lassign [track_pattern $block $dbu M4 y] m4_origin m4_pitch
 set pin_width    0.024
 set pin_offset_y 0.060
+set m5_layer     [[[ord::get_db] getTech] findLayer M5]
+set m5_width     [expr {[$m5_layer getWidth] / double($dbu)}]
 
 # Macros, tallest first
 set macros {}
@@ -97,15 +104,23 @@ for {set index 0} {$index < [llength $columns]} {incr index} {
     if {$index % 2 == 0} {
       set pin_centre  [expr {$centre - $back_gap / 2 - $width + $pin_width / 2}]
       set x           [expr {[snap $pin_centre $m5_pitch $between] - $pin_width / 2}]
+      set inner_track [expr {$x + $pin_width / 2 + $m5_pitch / 2}]
       set orientation R0
     } else {
       set pin_centre  [expr {$centre + $back_gap / 2 + $width - $pin_width / 2}]
       set x           [expr {[snap $pin_centre $m5_pitch $between] + $pin_width / 2 - $width}]
+      set inner_track [expr {$x + $width - $pin_width / 2 - $m5_pitch / 2}]
       set orientation MY
     }
     set bottom [snap $y $m4_pitch [expr {$m4_origin - $pin_offset_y}]]
     place_macro -macro_name $name -location [list $x $bottom] \
       -orientation $orientation -exact
+
+    # M5 track over the pins
+    odb::dbObstruction_create $block $m5_layer \
+      [expr {round(($inner_track - $m5_width / 2) * $dbu)}] [expr {round($bottom * $dbu)}] \
+      [expr {round(($inner_track + $m5_width / 2) * $dbu)}] \
+      [expr {round(($bottom + $macro_height) * $dbu)}]
     set y [expr {$y + $macro_height + $stack_gap}]
   }
 }

@@ -165,8 +165,9 @@ smaller size than in the adapter.
 The table below gives the figures of `make pnr` (cells, area, slack and router
 DRC violations) and `make equiv` (equivalence). Cells include the buffers
 added in layout, and area includes the RAM macros. The targets are no DRC
-violation and no negative slack. `hsd_axi_sub_rd` and `hsd_msg_srx` fail
-routing, so their runs stop before the final timing. The RAM macros of the
+violation and no negative slack. `hsd_axi_sub_rd` fails routing, so its
+run stops before the final timing, and `hsd_msg_unpack` misses setup at the
+slow corner, as listed in `doc/known_issues.rst`. The RAM macros of the
 parts that hold `fakeregfile_128x64` are placed by `syn/macro_columns.tcl`
 in columns, with each pin edge between two M5 tracks.
 
@@ -190,16 +191,16 @@ in columns, with each pin edge between two M5 tracks.
 | `hsd_axi_mwq` | hsd_axi |  | 31,816 | 4,644 | 680.5 / 965.6 | 35.6 / 15.8 | 0 | yes |
 | `hsd_axi_egress` | hsd_axi | QUEUE_DEPTH=16 | 33,094 | 4,389 | 110.9 / 217.1 | 29.1 / 13.6 | 0 | yes |
 | `hsd_slot_queue` | hsd_axi, hsd_msg |  | 32,042 | 4,170 | 464.8 / 861.7 | 61.4 / 16.2 | 0 | yes |
-| `hsd_msg_tx` | hsd_msg |  | 4,721 + 12 RAM | 1,649 | 165.2 / 241.0 | 19.2 / 15.1 | 0 | yes |
+| `hsd_msg_tx` | hsd_msg |  | 4,628 + 12 RAM | 1,648 | 144.7 / 234.8 | 22.3 / 18.2 | 0 | yes |
 | `hsd_msg_stx` | hsd_msg |  | 7,504 + 12 RAM | 1,986 | 65.5 / 181.8 | 29.3 / 14.4 | 0 | yes |
-| `hsd_msg_rx` | hsd_msg |  | 3,317 + 8 RAM | 2,538 | 754.8 / 1042.4 | 20.8 / 16.7 | 0 | yes |
-| `hsd_msg_srx` | hsd_msg |  | | | not reached | not reached | 87 | yes |
-| `hsd_msg_unpack` | hsd_msg |  | 10,008 | 1,351 | 458.2 / 881.9 | 26.1 / 9.1 | 0 | yes |
+| `hsd_msg_rx` | hsd_msg |  | 4,182 + 8 RAM | 2,600 | 208.7 / 268.7 | 37.6 / 15.9 | 0 | yes |
+| `hsd_msg_srx` | hsd_msg |  | 4,824 + 10 RAM | 3,190 | 169.0 / 250.4 | 36.0 / 7.4 | 0 | yes |
+| `hsd_msg_unpack` | hsd_msg |  | 10,561 | 1,423 | -18.9 / 162.4 | 23.5 / 14.6 | 0 | yes |
 
-The parts of `hsd_dll_ctl` and the units `hsd_align`, `hsd_rx`, `hsd_ltsm`,
-`hsd_tx`, `hsd_replay` and `hsd_csr` were laid out and proved again for
-release 1.1. The other rows are the figures of release 1.0. Of those, the
-parts of `hsd_msg` have changed since and were not laid out again.
+The parts of `hsd_dll_ctl` and `hsd_msg` (`hsd_slot_queue` included) and
+the units `hsd_align`, `hsd_rx`, `hsd_ltsm`, `hsd_tx`, `hsd_replay` and
+`hsd_csr` were laid out and proved again for release 1.1. The other rows
+are the figures of release 1.0.
 
 The proof of `hsd_axi_egress` lets unknown RTL values take any value, for
 the reason given in `doc/known_issues.rst`. A unit is laid out again and
