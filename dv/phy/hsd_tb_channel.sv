@@ -194,6 +194,8 @@ module hsd_tb_channel
   //   set_drift_all(dir, period)              random step of +1 or -1 per lane
   //   set_ber(dir, rate)                      bit error rate on the wire
   //   set_flit_error_rate(dir, rate)          rate per 2,048-bit flit
+  //   set_error_seed(dir, seed)               own random stream for the wire
+  //                                           errors, apart from the thread's
   //   set_sb_delay(cycles)                    sideband wire delay, 3 to 15
   //   set_sb_error(dir, flip_rate, drop_rate) per clock pulse
   //   corrupt_sideband(dir, frames)           one bit flip in each next frame
@@ -250,6 +252,8 @@ module hsd_tb_channel
   int                              drift_step      [NUM_DIRS] [LANES];
   int                              drift_count     [NUM_DIRS] [LANES];
   real                             ber             [NUM_DIRS];
+  bit                              err_seeded      [NUM_DIRS];
+  longint unsigned                 err_state       [NUM_DIRS];
   real                             sb_flip_rate    [NUM_DIRS];
   real                             sb_drop_rate    [NUM_DIRS];
   int                              sb_delay;
@@ -317,11 +321,16 @@ module hsd_tb_channel
 
   function automatic void set_ber(int dir, real rate);
     ber[dir]     = rate;
-    err_gap[dir] = draw_gap(rate);
+    err_gap[dir] = draw_gap(dir, rate);
   endfunction
 
   function automatic void set_flit_error_rate(int dir, real rate);
     set_ber(dir, 1.0 - $exp($ln(1.0 - rate) / real'(FLIT_BITS)));
+  endfunction
+
+  function automatic void set_error_seed(int dir, longint unsigned seed);
+    err_seeded[dir] = 1'b1;
+    err_state[dir]  = seed;
   endfunction
 
   function automatic void set_sb_delay(int cycles);
@@ -508,6 +517,8 @@ module hsd_tb_channel
     for (int d = 0; d < NUM_DIRS; d++) begin
       ber[d]              = 0.0;
       err_gap[d]          = 0;
+      err_seeded[d]       = 1'b0;
+      err_state[d]        = 0;
       sb_flip_rate[d]     = 0.0;
       sb_drop_rate[d]     = 0.0;
       sb_corrupt_left[d]  = 0;
@@ -556,11 +567,23 @@ module hsd_tb_channel
   // Lanes
   // --------------------------------------------------------------------------
 
+  // 32 random bits for the wire errors of a direction (splitmix64 once seeded)
+  function automatic int unsigned error_bits(int dir);
+    longint unsigned z;
+    if (!err_seeded[dir]) return $urandom;
+    err_state[dir] += 64'h9E37_79B9_7F4A_7C15;
+    z = err_state[dir];
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    z = z ^ (z >> 31);
+    return z[63:32];
+  endfunction
+
   // Bits to the next error, geometric with the given rate
-  function automatic longint draw_gap(real rate);
+  function automatic longint draw_gap(int dir, real rate);
     real u;
     if (rate <= 0.0) return 64'h7fff_ffff_ffff_ffff;
-    u = (real'($urandom) + 1.0) / 4294967297.0;
+    u = (real'(error_bits(dir)) + 1.0) / 4294967297.0;
     return longint'($floor(-$ln(u) / rate));
   endfunction
 
@@ -571,7 +594,7 @@ module hsd_tb_channel
     while (err_gap[dir] < LANES * WORD_W) begin
       flips[err_gap[dir]/WORD_W][err_gap[dir]%WORD_W] = 1'b1;
       bit_errors[dir]++;
-      err_gap[dir] += 1 + draw_gap(ber[dir]);
+      err_gap[dir] += 1 + draw_gap(dir, ber[dir]);
     end
     err_gap[dir] -= LANES * WORD_W;
     return flips;

@@ -885,7 +885,7 @@ module tb_top;
     join
   endtask
 
-  // Saturated traffic: slot use and user-data rate, then goodput under errors
+  // Saturated traffic: slot use and user-data rate
   task automatic measure(input int unsigned cycles, output longint unsigned bytes[2],
                          output longint unsigned used[2], output longint unsigned flits[2]);
     longint unsigned start[2];
@@ -940,53 +940,6 @@ module tb_top;
                    user_rate * 8.0 * 0.4);
           tb_check(slot_rate >= 0.97, $sformatf("dir %0d: slot use %0.4f below 0.97", d, slot_rate
                    ));
-        end
-        gen_stop = 1'b1;
-      end
-    join
-  endtask
-
-  task automatic test_goodput();
-    longint unsigned        clean [2];
-    longint unsigned        noisy [2];
-    longint unsigned        used  [2];
-    longint unsigned        flits [2];
-    real                    ratio;
-    logic            [31:0] data;
-    saturate();
-    cfg.max_len = 63;
-    wait_link_up();
-    env.watch_stall = 1'b1;
-    fork
-      saturate_traffic();
-      begin
-        wait_cycles(5_000);
-        measure(cfg.measure_cycles, clean, used, flits);
-        for (int d = 0; d < 2; d++) begin
-          read_reg(d, REG_CRC_ERR, data);
-          read_reg(d, REG_RETRAIN, data);
-          read_reg(d, REG_REPLAY, data);
-        end
-        for (int d = 0; d < 2; d++) u_channel.set_flit_error_rate(d, cfg.flit_error_rate);
-        measure(cfg.measure_cycles, noisy, used, flits);
-        for (int d = 0; d < 2; d++) u_channel.set_flit_error_rate(d, 0.0);
-        for (int d = 0; d < 2; d++) begin
-          read_reg(d, REG_CRC_ERR, data);
-          $display("RESULT crc_errors die %0d %0d", d, data);
-          tb_check(data > 0, $sformatf("die %0d: no CRC error counted under injected errors", d));
-          read_reg(d, REG_REPLAY, data);
-          $display("RESULT replays die %0d %0d", d, data);
-          read_reg(d, REG_RETRAIN, data);
-          tb_check(data == 0, $sformatf(
-                   "die %0d: %0d retrains at a flit error rate of %g", d, data, cfg.flit_error_rate
-                   ));
-        end
-        for (int d = 0; d < 2; d++) begin
-          ratio = real'(noisy[d]) / real'((clean[d] > 0) ? clean[d] : 1);
-          $display(
-              "RESULT goodput dir %0d %0.4f of the error-free run (%0d and %0d bytes, flit error rate %g, target 0.95)",
-              d, ratio, noisy[d], clean[d], cfg.flit_error_rate);
-          tb_check(ratio >= 0.95, $sformatf("dir %0d: goodput %0.4f below 0.95", d, ratio));
         end
         gen_stop = 1'b1;
       end
@@ -1194,6 +1147,7 @@ module tb_top;
   `include "hsd_tb_tests_link.svh"
   `include "hsd_tb_tests_edge.svh"
   `include "hsd_tb_tests_sel.svh"
+  `include "hsd_tb_tests_goodput.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
@@ -1943,7 +1897,7 @@ module tb_top;
       "reset_b":            test_reset(1);
       "retrain":            test_retrain();
       "throughput":         test_throughput();
-      "goodput":            test_goodput();
+      "goodput":            test_goodput("default");
       "round_trip":         test_round_trip();
       "half_width":         test_half_width();
       "lane_death":         test_lane_death();
@@ -1957,7 +1911,7 @@ module tb_top;
       "no_framing":         test_no_framing();
       "move_fail":          test_move_fail();
       "eye_edge":           test_eye_edge();
-      "sel_goodput":        test_sel_goodput();
+      "sel_goodput":        test_goodput(sel_mode_expected() ? "selective" : "go_back_n");
       "sel_aim_retx":       test_sel_aim(SEL_AIM_RETX);
       "sel_aim_nak":        test_sel_aim(SEL_AIM_SEL_NAK);
       "sel_aim_last":       test_sel_aim_last();

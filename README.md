@@ -108,9 +108,9 @@ target that measured it. The specification's target is given beside it.
 | Training, reset to active, random skew up to 200 UI and random eyes | 29,370 cycles (both dies) | at most 60,000 cycles | `make training-time` |
 | Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.87% and 99.90% of slot capacity | at least 97% | `make throughput` |
 | User data in the same run | 162.4 and 161.5 Gb/s | reported only | `make throughput` |
-| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`) | 100.9% and 99.0% of the error-free run, 9 and 10 retransmissions, no fallback, nothing lost or duplicated | at least 95% | `make goodput` |
-| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`) | 98.8% and 97.5% of the error-free run, 9 and 14 replays, nothing lost or duplicated | at least 95% | `make goodput` |
-| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective) | 100.6% and 99.5% of the error-free run, nothing lost or duplicated | at least 95% | `make goodput` |
+| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.75% and 99.84%, 2.51 and 1.84 flits lost per error (0.25% and 0.16%), 125 and 110 errors, 124 and 110 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
+| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`), same traffic and error positions as `top_goodput_sel` | 98.51% and 98.78%, 14.80 and 13.86 flits lost per error (1.49% and 1.22%), 126 and 110 errors, 123 and 110 replays, nothing lost or duplicated | at least 95% (budget about 1.4% lost) | `make goodput` |
+| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective) | 99.80% and 99.81%, 2.16 and 2.01 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make goodput` |
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst data code error 1, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | within 2 codes, no CRC error | `make drift` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
@@ -119,10 +119,14 @@ target that measured it. The specification's target is given beside it.
 | Deliberate one-line faults (mutants) | 36 of 38 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
 | Formal proofs | 11 of 11 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release), 87 s, and 99 tests with the properties bound in | every job proved | `make formal` |
 
-The goodput runs carry other random traffic than their error-free runs, so a
-ratio can exceed 100%. At about ten errors per direction in each run the ratio
-varies by several percent from seed to seed, more than the difference that the
-budget gives between the two replay modes (about 0.3% and 1.4% lost).
+Each goodput run records the traffic of an error-free run and offers the
+same items in the same order in a second run with errors, drawn from a random
+stream of their own, and compares the bytes delivered in the same window of
+500,000 cycles. Each direction must see at least 100 errors. With no errors
+the method gives 100.0% in both directions. Selective replay loses about a
+seventh of what go-back-N loses. Go-back-N loses 1.49% in one direction,
+slightly over its budget of about 1.4%, as listed in `doc/known_issues.rst`.
+Repeated runs vary by one or two flits per error.
 
 
 ### Synthesis
