@@ -21,7 +21,33 @@ ONLY       ?=
 
 all: ci
 
-ci: lint test elab mutants coverage formal
+# ----------------------------------------------------------------------------
+# Continuous integration
+# ----------------------------------------------------------------------------
+# The targets run at once and share JOBS slots through make's job server,
+# which the runners of tests, mutants and proofs join, so that short targets
+# fill the cores beside the long tests. Each target prints its output when it
+# ends, and a failed target fails ci once the others have run.
+CI_TARGETS := coverage test mutants formal lint elab
+CI_OUT     := $(BUILD)/ci
+
+.PHONY: $(addprefix ci-,$(CI_TARGETS))
+
+ci: $(DPI_LIB)
+	@mkdir -p $(CI_OUT) && rm -f $(CI_OUT)/*.status
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target \
+	  $(addprefix ci-,$(CI_TARGETS)); \
+	status=0; for target in $(CI_TARGETS); do \
+	  result=$$(cat $(CI_OUT)/$$target.status 2>/dev/null || echo "not run"); \
+	  printf 'ci: %-10s %s\n' $$target "$$result"; \
+	  case "$$result" in passed*) ;; *) status=1;; esac; \
+	done; exit $$status
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $*; then result=passed; else result=failed; fi; \
+	echo "$$result in $$(( $$(date +%s) - start )) s" > $(CI_OUT)/$*.status; \
+	test $$result = passed
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -73,7 +99,8 @@ goodput:
 MUTANT_UNITS ?= hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr hsd_slot_queue
 
 mutants: $(DPI_LIB)
-	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS),@echo "mutants: no unit enabled")
+	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS) \
+	  --out $(BUILD)/mutants,@echo "mutants: no unit enabled")
 
 # ----------------------------------------------------------------------------
 # Line and branch coverage in Verilator, and the top-level cover points

@@ -4,15 +4,23 @@
 # ============================================================================
 
 import argparse
-import concurrent.futures
 import glob
+import heapq
+import json
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
+COSTS_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'costs.tsv')
+QUIET_CORES = 8
 
+
+# ----------------------------------------------------------------------------
+# Test lists
+# ----------------------------------------------------------------------------
 def read_lists(patterns):
     tests = []
     for pattern in patterns:
@@ -41,6 +49,11 @@ def read_known(path):
     return known
 
 
+def bench_name(test):
+    stem = os.path.splitext(os.path.basename(test['files']))[0]
+    return test['top'] if stem == 'files' else f'{test["top"]}.{stem}'
+
+
 def expand_args(test):
     # @random_init=MODULE starts MODULE from random register state
     words = []
@@ -55,22 +68,234 @@ def expand_args(test):
     return ' '.join(words)
 
 
+# ----------------------------------------------------------------------------
+# Processes
+# ----------------------------------------------------------------------------
+# Runs a command into a log and returns its exit code, or -1 past the
+# timeout, with the processor time of the command and its children.
+def run_logged(command, log_path, timeout=None, env=None, cwd=None):
+    shell = isinstance(command, str)
+    start = time.monotonic()
+    with open(log_path, 'w') as log:
+        log.write((command if shell else ' '.join(command)) + '\n')
+        log.flush()
+        process = subprocess.Popen(command, shell=shell, stdout=log, stderr=subprocess.STDOUT,
+                                   env=env, cwd=cwd)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if timeout is not None and time.monotonic() - start > timeout:
+                process.kill()
+                pid, status, usage = os.wait4(process.pid, 0)
+                process.returncode = -1
+                return -1, usage.ru_utime + usage.ru_stime
+            time.sleep(0.1)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+# ----------------------------------------------------------------------------
+# Costs and schedule
+# ----------------------------------------------------------------------------
+# Processor seconds of each job of one kind, from the record of the last run
+# in the output folder over the committed table. A test with neither takes
+# its time from the proxy (the simulator's run of it, for Verilator's), or
+# else the longest of its testbench, so that a new long test never starts
+# last.
+class Costs:
+    def __init__(self, kind, record_path, proxy=None):
+        self.known = {}
+        if os.path.exists(COSTS_TABLE):
+            with open(COSTS_TABLE) as handle:
+                for line in handle:
+                    words = line.split()
+                    if words and not words[0].startswith('#') and words[0] == kind:
+                        self.known[words[1]] = float(words[2])
+        self.known.update(read_record(record_path))
+        self.proxy = proxy
+        self.missing = set()
+
+    def of(self, name, bench, tests):
+        if name in self.known:
+            return self.known[name]
+        self.missing.add(name)
+        if self.proxy and name in self.proxy.known:
+            return self.proxy.known[name]
+        same = [self.known[t['name']] for t in tests
+                if bench_name(t) == bench and t['name'] in self.known]
+        tests_known = [value for key, value in self.known.items() if not key.startswith('build:')]
+        return max(same or tests_known or [0.0])
+
+
+def read_record(path):
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            return json.load(handle)
+    return {}
+
+
+# Called as each job ends, so that a run that is stopped keeps its record
+def write_record(path, name, seconds):
+    record = read_record(path)
+    record[name] = round(seconds, 1)
+    with open(path + '.tmp', 'w') as handle:
+        json.dump(record, handle, indent=1, sort_keys=True)
+    os.replace(path + '.tmp', path)
+
+
+# Replays a run on quiet cores, with every job lasting its processor time,
+# which leaves out how far a loaded machine stretches the wall time. Each job
+# is (name, slots, seconds, followers), and its followers become ready when
+# it ends. Jobs start by priority, the highest first.
+def estimate_wall(jobs, slots=QUIET_CORES):
+    ready = [(-priority, order, job) for order, (priority, job) in enumerate(jobs)]
+    heapq.heapify(ready)
+    order = len(ready)
+    now = 0.0
+    free = slots
+    running = []
+    while ready or running:
+        while ready and min(ready[0][2][1], slots) <= free:
+            _, _, (name, need, seconds, followers) = heapq.heappop(ready)
+            need = min(need, slots)
+            free -= need
+            heapq.heappush(running, (now + seconds, name, need, followers))
+        end, _, need, followers = heapq.heappop(running)
+        now = end
+        free += need
+        for priority, job in followers:
+            heapq.heappush(ready, (-priority, order, job))
+            order += 1
+    return now
+
+
+# ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+# Under make -j a runner takes its slots beyond the first from make's job
+# server, so that the targets of make ci share the cores. Run alone, it
+# serves its own slots the same way, from a named pipe in its output folder.
+# Child makes (Verilator's builds) join the same server through MAKEFLAGS.
+class JobServer:
+    def __init__(self, slots, folder):
+        self.tokens = []
+        self.own = None
+        self.fd = None
+        self.env = {}
+        if slots < 2:
+            return
+        auth = [word.split('=', 1)[1] for word in os.environ.get('MAKEFLAGS', '').split()
+                if word.startswith('--jobserver-auth=')]
+        if auth and auth[-1].startswith('fifo:'):
+            path = auth[-1][len('fifo:'):]
+        else:
+            self.own = path = os.path.join(os.path.abspath(folder), 'jobserver.fifo')
+            if os.path.exists(path):
+                os.remove(path)
+            os.mkfifo(path)
+            self.env = {'MAKEFLAGS': f'-j{slots} --jobserver-auth=fifo:{path}'}
+        self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+        if self.own:
+            os.write(self.fd, b'+' * (slots - 1))
+
+    def take(self):
+        if self.fd is None:
+            return False
+        try:
+            token = os.read(self.fd, 1)
+        except BlockingIOError:
+            return False
+        self.tokens.append(token)
+        return True
+
+    def give(self):
+        os.write(self.fd, self.tokens.pop())
+
+    def close(self):
+        while self.tokens:
+            self.give()
+        if self.fd is not None:
+            os.close(self.fd)
+        if self.own:
+            os.remove(self.own)
+
+
+# Jobs start by priority, the highest first, each on one slot. A slot is
+# given back to the server as its job ends, and none is taken for a short
+# pause after that, so that the other runners of make ci get their turn.
+class Scheduler:
+    PAUSE = 0.05
+
+    def __init__(self, slots, folder):
+        self.slots = max(1, slots)
+        self.server = JobServer(self.slots, folder)
+        self.env = dict(os.environ, **self.server.env)
+        self.free = 1
+        self.running = 0
+        self.order = 0
+        self.ready = []
+        self.errors = []
+        self.resume = 0.0
+        self.cond = threading.Condition()
+
+    def submit(self, priority, job):
+        with self.cond:
+            heapq.heappush(self.ready, (-priority, self.order, job))
+            self.order += 1
+            self.cond.notify_all()
+
+    def run(self):
+        threads = []
+        try:
+            with self.cond:
+                while self.ready or self.running:
+                    if self.ready and self.free:
+                        _, _, job = heapq.heappop(self.ready)
+                        self.free -= 1
+                        self.running += 1
+                        thread = threading.Thread(target=self.start, args=(job,))
+                        thread.start()
+                        threads.append(thread)
+                    elif (self.ready and len(self.server.tokens) < self.slots - 1
+                          and time.monotonic() >= self.resume and self.server.take()):
+                        self.free += 1
+                    else:
+                        self.cond.wait(self.PAUSE if self.ready else None)
+        finally:
+            for thread in threads:
+                thread.join()
+            self.server.close()
+        if self.errors:
+            raise self.errors[0]
+
+    def start(self, job):
+        try:
+            job()
+        except BaseException as error:  # raised again once every job has ended
+            with self.cond:
+                self.errors.append(error)
+        finally:
+            with self.cond:
+                self.running -= 1
+                if self.server.tokens:
+                    self.server.give()
+                    self.resume = time.monotonic() + self.PAUSE
+                else:
+                    self.free += 1
+                self.cond.notify_all()
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
 def run_one(test, template, dpi, out_dir, timeout):
     command = template.format(files=test['files'], top=test['top'], seed=test['seed'],
                               dpi=dpi, args=expand_args(test))
     log_path = os.path.join(out_dir, test['name'] + '.log')
     start = time.monotonic()
-    try:
-        with open(log_path, 'w') as log:
-            log.write(command + '\n')
-            log.flush()
-            result = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        code = result.returncode
-        reason = None
-    except subprocess.TimeoutExpired:
-        code = -1
-        reason = f'wall-clock limit of {timeout} s'
+    code, cpu = run_logged(command, log_path, timeout)
+    reason = f'wall-clock limit of {timeout} s' if code == -1 else None
     elapsed = time.monotonic() - start
     with open(log_path, errors='replace') as log:
         text = log.read()
@@ -78,7 +303,7 @@ def run_one(test, template, dpi, out_dir, timeout):
     if not passed and reason is None:
         reason = f'exit {code}' if code != 0 else 'no TEST PASSED line'
     results = re.findall(r'^RESULT .*$', text, re.M)
-    return test, passed, reason, elapsed, results, log_path
+    return passed, reason, elapsed, cpu, results, log_path
 
 
 def main():
@@ -105,30 +330,55 @@ def main():
         sys.exit('test names are not unique')
     known = read_known(options.known)
     os.makedirs(options.out, exist_ok=True)
+    record_path = os.path.join(options.out, 'cpu.json')
 
-    passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_one, t, template, options.dpi, options.out, options.timeout)
-                   for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, reason, elapsed, results, log_path = future.result()
+    # Longest first
+    costs = Costs('simulator', record_path)
+    priority = {t['name']: costs.of(t['name'], bench_name(t), tests) for t in tests}
+    if costs.missing:
+        print(f'{len(costs.missing)} tests have no recorded processor time and are '
+              f'taken as the longest of their testbench', flush=True)
+
+    lock = threading.Lock()
+    counts = {'passed': 0, 'failed': 0, 'known': 0}
+    cpu = {}
+
+    def job(test):
+        ok, reason, elapsed, seconds, results, log_path = run_one(
+            test, template, options.dpi, options.out, options.timeout)
+        with lock:
+            cpu[test['name']] = seconds
+            write_record(record_path, test['name'], seconds)
             if ok:
-                passed += 1
+                counts['passed'] += 1
                 status = 'PASS'
             elif test['name'] in known:
-                known_failed += 1
+                counts['known'] += 1
                 status = 'FAIL (known issue)'
             else:
-                failed += 1
+                counts['failed'] += 1
                 status = 'FAIL'
             detail = '' if ok else f'  [{reason}; {log_path}]'
-            print(f'{status:20s} {test["name"]:40s} {elapsed:7.1f} s{detail}', flush=True)
+            print(f'{status:20s} {test["name"]:40s} {elapsed:7.1f} s {seconds:7.1f} s cpu'
+                  f'{detail}', flush=True)
             for line in results:
                 print(f'{"":20s} {line}')
 
-    print(f'known issues among the failures: {known_failed}')
-    print(f'{passed} passed, {failed + known_failed} failed')
-    return 1 if failed else 0
+    scheduler = Scheduler(options.jobs, options.out)
+    for test in tests:
+        scheduler.submit(priority[test['name']], lambda t=test: job(t))
+    start = time.monotonic()
+    scheduler.run()
+    wall = time.monotonic() - start
+
+    quiet = estimate_wall([(priority[t['name']], (t['name'], 1, cpu[t['name']], []))
+                           for t in tests])
+    print(f'test run: {len(tests)} tests on {options.jobs} jobs in {wall:.0f} s wall time, '
+          f'{sum(cpu.values()):.0f} s of processor time')
+    print(f'estimated wall time on {QUIET_CORES} quiet cores: {quiet:.0f} s')
+    print(f'known issues among the failures: {counts["known"]}')
+    print(f'{counts["passed"]} passed, {counts["failed"] + counts["known"]} failed')
+    return 1 if counts['failed'] else 0
 
 
 if __name__ == '__main__':

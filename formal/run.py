@@ -4,13 +4,16 @@
 # ============================================================================
 
 import argparse
-import concurrent.futures
 import os
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'dv'))
+import run_tests  # noqa: E402
 
 
 def read_options(path, task):
@@ -61,23 +64,30 @@ def run_job(job, folder, out, limit):
     work = os.path.join(out, label)
     log_path = os.path.join(out, label + '.log')
     if not os.path.exists(sby_file):
-        return job, 'FAIL', 0.0, f'no file {sby_file}', log_path
+        return job, 'FAIL', 0.0, 0.0, f'no file {sby_file}', log_path
     settings = read_options(sby_file, task)
     command = ['sby', '-f', '-d', work, name + '.sby'] + ([task] if task else [])
 
     # The job runs in a session of its own, so that the solvers it starts
     # are stopped with it at the limit
     start = time.monotonic()
+    code = None
     with open(log_path, 'w') as log:
         process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            code = process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.monotonic() - start > limit:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                break
+            time.sleep(0.1)
+        process.returncode = -1 if code is None else code
     elapsed = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
 
     with open(log_path, errors='replace') as log:
         text = log.read()
@@ -88,7 +98,7 @@ def run_job(job, folder, out, limit):
         verdict = 'PASS'
     else:
         verdict = f'FAIL ({done[-1][0] if done else "no result"}, exit {code})'
-    return job, verdict, elapsed, describe(settings), log_path
+    return job, verdict, elapsed, cpu, describe(settings), log_path
 
 
 def main():
@@ -102,20 +112,38 @@ def main():
 
     out = os.path.abspath(options.out)
     os.makedirs(out, exist_ok=True)
-    start = time.monotonic()
-    failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.parallel) as pool:
-        futures = [pool.submit(run_job, job, options.folder, out, options.limit)
-                   for job in options.jobs]
-        for future in concurrent.futures.as_completed(futures):
-            job, verdict, elapsed, how, log_path = future.result()
-            if verdict != 'PASS':
-                failed += 1
-            print(f'{verdict:12s} {job:20s} {elapsed:6.1f} s  {how}  ({os.path.relpath(log_path)})',
-                  flush=True)
+    record_path = os.path.join(out, 'cpu.json')
+    costs = run_tests.Costs('proof', record_path)
+    priority = {job: costs.known.get(job, max(costs.known.values(), default=0.0))
+                for job in options.jobs}
+    lock = threading.Lock()
+    cpu = {}
+    failed = []
 
-    print(f'proofs: {len(options.jobs) - failed} passed, {failed} failed, '
-          f'{time.monotonic() - start:.0f} s wall time')
+    def run(job):
+        job, verdict, elapsed, seconds, how, log_path = run_job(job, options.folder, out,
+                                                                options.limit)
+        with lock:
+            cpu[job] = seconds
+            run_tests.write_record(record_path, job, seconds)
+            if verdict != 'PASS':
+                failed.append(job)
+            print(f'{verdict:12s} {job:20s} {elapsed:6.1f} s {seconds:6.1f} s cpu  {how}  '
+                  f'({os.path.relpath(log_path)})', flush=True)
+
+    # Longest first
+    scheduler = run_tests.Scheduler(options.parallel, out)
+    for job in options.jobs:
+        scheduler.submit(priority[job], lambda j=job: run(j))
+    start = time.monotonic()
+    scheduler.run()
+    wall = time.monotonic() - start
+
+    quiet = run_tests.estimate_wall([(priority[job], (job, 1, cpu[job], []))
+                                     for job in options.jobs])
+    print(f'proofs: {len(options.jobs) - len(failed)} passed, {len(failed)} failed, '
+          f'{wall:.0f} s wall time, {sum(cpu.values()):.0f} s of processor time')
+    print(f'estimated wall time on {run_tests.QUIET_CORES} quiet cores: {quiet:.0f} s')
     return 1 if failed else 0
 
 

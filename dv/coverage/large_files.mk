@@ -3,10 +3,13 @@
 # ============================================================================
 
 # Verilator inlines every task of a module testbench into one coroutine, and
-# GCC at -Os spends tens of minutes on such a file (47 MB for tb_train). Files
-# over 20 MB are compiled at -O0 instead. Make reads this file through the
-# MAKEFILES variable, so it does not change Verilator's arguments.
-LARGE_OBJECTS := $(notdir $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -size +20M)))
+# GCC at -Os spends minutes to tens of minutes on such a file (47 MB for
+# tb_train). Files over 5 MB are compiled at -O0 instead. That cut the build
+# of tb_hsd_dll_ctl, whose two such files are 8 and 10 MB, from 807 s to
+# 166 s of processor time, while its tests took 222 s in place of 194 s.
+# Make reads this file through the MAKEFILES variable, so it does not change
+# Verilator's arguments.
+LARGE_OBJECTS := $(notdir $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -size +5M)))
 
 $(LARGE_OBJECTS): OPT_FAST = -O0
 

@@ -4,12 +4,15 @@
 # ============================================================================
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import shutil
-import subprocess
 import sys
+import threading
+import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
+import run_tests  # noqa: E402
 
 
 def main():
@@ -66,7 +69,7 @@ def main():
         recorded = int(row['line']) - 1
         matches = [i for i, text in enumerate(lines) if text.strip() == row['old']]
         if not matches:
-            return row, 'LINE GONE'
+            return row, 'LINE GONE', 0.0
         index = min(matches, key=lambda i: abs(i - recorded))
         lines[index] = lines[index].replace(row['old'], row['new'])
         with open(target, 'w') as handle:
@@ -74,35 +77,70 @@ def main():
 
         test_line = find_test(row['test'])
         if test_line is None:
-            return row, 'NO TEST'
+            return row, 'NO TEST', 0.0
         check = check_template.format(files=test_line[1], top=test_line[2])
-        if subprocess.run(check, shell=True, cwd=work, capture_output=True).returncode != 0:
-            return row, 'NO BUILD'
+        code, check_cpu = run_tests.run_logged(check, os.path.join(work, 'check.log'), cwd=work)
+        if code != 0:
+            return row, 'NO BUILD', check_cpu
 
-        result = subprocess.run(
+        log_path = os.path.join(work, 'run.log')
+        code, cpu = run_tests.run_logged(
             [sys.executable, os.path.join(root, 'dv/run_tests.py'), '--lists', 'dv/**/tests.list',
              '--only', f'^{row["test"]}$', '--dpi', os.path.join(root, options.dpi),
              '--out', os.path.join(work, 'tests'), '--known', os.devnull, '--jobs', '1'],
-            cwd=work, capture_output=True, text=True)
-        timed_out = 'wall-clock limit' in result.stdout
-        if result.returncode != 0 and not timed_out:
-            return row, 'KILLED'
+            log_path, cwd=work)
+        cpu += check_cpu
+        with open(log_path, errors='replace') as log:
+            timed_out = 'wall-clock limit' in log.read()
+        if code != 0 and not timed_out:
+            return row, 'KILLED', cpu
         if row['id'] in waived:
-            return row, 'WAIVED'
-        return row, 'SURVIVED' if not timed_out else 'SURVIVED (wall-clock limit, no kill)'
+            return row, 'WAIVED', cpu
+        return row, 'SURVIVED' if not timed_out else 'SURVIVED (wall-clock limit, no kill)', cpu
+
+    # Longest first, by the last run of each mutant or else its test
+    record_path = os.path.join(root, options.out, 'cpu.json')
+    mutant_costs = run_tests.Costs('mutant', record_path)
+    test_costs = run_tests.Costs('simulator', None)
+
+    def cost(row):
+        return mutant_costs.known.get(row['id'], test_costs.known.get(row['test'], 0.0))
+
+    lock = threading.Lock()
+    verdicts = {}
+    cpu = {}
+
+    def job(row):
+        row, verdict, seconds = run_mutant(row)
+        with lock:
+            verdicts[row['id']] = verdict
+            cpu[row['id']] = seconds
+            run_tests.write_record(record_path, row['id'], seconds)
+            print(f'{row["id"]}  {verdict:10s}  {row["file"]}:{row["line"]}  {row["test"]}  '
+                  f'{seconds:.1f} s cpu', flush=True)
+
+    os.makedirs(os.path.join(root, options.out), exist_ok=True)
+    scheduler = run_tests.Scheduler(options.jobs, os.path.join(root, options.out))
+    for row in rows:
+        scheduler.submit(cost(row), lambda r=row: job(r))
+    start = time.monotonic()
+    scheduler.run()
+    wall = time.monotonic() - start
 
     killed = survived = broken = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for row, verdict in pool.map(run_mutant, rows):
-            if verdict == 'KILLED':
-                killed += 1
-            elif verdict.startswith('SURVIVED'):
-                survived += 1
-            elif verdict != 'WAIVED':
-                broken += 1
-            print(f'{row["id"]}  {verdict:10s}  {row["file"]}:{row["line"]}  {row["test"]}',
-                  flush=True)
+    for verdict in verdicts.values():
+        if verdict == 'KILLED':
+            killed += 1
+        elif verdict.startswith('SURVIVED'):
+            survived += 1
+        elif verdict != 'WAIVED':
+            broken += 1
 
+    quiet = run_tests.estimate_wall([(cost(row), (row['id'], 1, cpu[row['id']], []))
+                                     for row in rows])
+    print(f'mutant run: {len(rows)} mutants on {options.jobs} jobs in {wall:.0f} s wall time, '
+          f'{sum(cpu.values()):.0f} s of processor time')
+    print(f'estimated wall time on {run_tests.QUIET_CORES} quiet cores: {quiet:.0f} s')
     print(f'mutants: {killed} killed, {survived} survived, {broken} not run')
     return 1 if survived or broken else 0
 

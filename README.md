@@ -87,6 +87,34 @@ replay protocol (Debian package rumur), `make synth` synthesizes the whole desig
 gate-basic` and `make gate-reset` run the synthesized netlist, and `make
 format` reports every SystemVerilog file that the formatter would change.
 
+### Continuous integration
+
+`make ci` starts its six targets together, and they share `JOBS` slots (all
+cores by default) through make's job server. The runners of tests, mutants
+and proofs take a slot for each job and give it back when the job ends, and
+Verilator's compiles take theirs from the same server. Each runner starts its
+longest jobs first, by the processor times in `dv/costs.tsv`, which
+`dv/costs.py` writes from the records that the runners leave in `build/`.
+Each target prints its output when it ends, and a failed target fails
+`make ci`.
+
+The table below gives the processor time of each target and the wall time
+that the runners estimate for 8 quiet cores. The figures were taken on a
+shared 8-core machine under heavy load. The coverage figure is that of the
+last full run before its builds of large generated files were moved to
+`-O0`, which saved about 600 s of processor time in one testbench, and the
+coverage run was not repeated in full after that change.
+
+| Target | Processor time | 8 quiet cores | Make target |
+|---|---:|---:|---|
+| Lint | 21 s | 21 s | `make lint` |
+| Simulation of 332 tests | 7,103 s | 888 s | `make test` |
+| Elaboration check | 3 s | 3 s | `make elab` |
+| 38 mutants | 198 s | 40 s | `make mutants` |
+| Coverage in Verilator | 7,360 s | 1,550 s | `make coverage` |
+| 11 proof jobs and 99 tests with the properties bound in | 357 s | 53 s | `make formal` |
+| All targets sharing the cores | about 15,000 s | about 1,900 s | `make ci` |
+
 ## Release
 
 This is release 1.1, and the VERSION register reads 0x00010001. Every
