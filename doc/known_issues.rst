@@ -158,12 +158,17 @@ yet built. Each has a line and its reason.
      - The counters of the reset die are cleared with it, so for the
        directions that involve a reset die the tests check the partner's
        counts against the scoreboard only as a lower bound.
-   * - Continuous integration takes longer than the half hour it aims at.
-     - On the shared 8-core machine the tests took about 15 minutes and the
-       coverage run 32 minutes (1,934 s, about 1,550 s on quiet cores), so
-       ``make ci`` takes about an hour. The long tests are ``top_drift``
-       (400,000 active cycles) and ``top_throughput``. On a 2-core machine
-       it takes several times as long.
+   * - Continuous integration is not yet shown to fit the half hour it aims
+       at.
+     - ``make ci`` now runs its targets together and starts the longest jobs
+       first, and the runners estimate about 1,900 s on 8 quiet cores (the
+       table in the README). That estimate takes the coverage figure of the
+       run before the goodput tests were lengthened to 500,000 cycles, which
+       added about 1,400 s of processor time to ``make coverage`` and 450 s
+       to ``make test``, and no full run has yet been timed on a quiet
+       machine. ``dv/costs.tsv`` holds Verilator times of one testbench
+       only, so the coverage run orders the others by their simulator times
+       until ``dv/costs.py`` is run after a full coverage run.
    * - ``top_irq`` runs in go-back-N mode only.
      - Its REPLAY interrupt check needs a go-back-N replay, which a single
        CRC error gives only in that mode. In selective mode the same error

@@ -103,7 +103,9 @@ that the runners estimate for 8 quiet cores. The figures were taken on a
 shared 8-core machine under heavy load. The coverage figure is that of the
 last full run before its builds of large generated files were moved to
 `-O0`, which saved about 600 s of processor time in one testbench, and the
-coverage run was not repeated in full after that change.
+coverage run was not repeated in full after that change. The simulation and
+coverage figures also predate the goodput runs of 500,000 cycles, which add
+about 450 s and 1,400 s of processor time.
 
 | Target | Processor time | 8 quiet cores | Make target |
 |---|---:|---:|---|
