@@ -161,14 +161,13 @@ yet built. Each has a line and its reason.
    * - Continuous integration is not yet shown to fit the half hour it aims
        at.
      - ``make ci`` now runs its targets together and starts the longest jobs
-       first, and the runners estimate about 1,900 s on 8 quiet cores (the
-       table in the README). That estimate takes the coverage figure of the
-       run before the goodput tests were lengthened to 500,000 cycles, which
-       added about 1,400 s of processor time to ``make coverage`` and 450 s
-       to ``make test``, and no full run has yet been timed on a quiet
-       machine. ``dv/costs.tsv`` holds Verilator times of one testbench
-       only, so the coverage run orders the others by their simulator times
-       until ``dv/costs.py`` is run after a full coverage run.
+       first. The processor time of all targets, about 14,600 s with the
+       longer goodput runs, spreads over 8 cores to about 30 minutes, but no
+       full run has been timed on a quiet machine, and the coverage figure
+       in the README predates the longer goodput runs. ``dv/costs.tsv`` holds
+       Verilator times of one testbench only, so the coverage run orders the
+       others by their simulator times until ``dv/costs.py`` is run after a
+       full coverage run.
    * - ``top_irq`` runs in go-back-N mode only.
      - Its REPLAY interrupt check needs a go-back-N replay, which a single
        CRC error gives only in that mode. In selective mode the same error

@@ -99,23 +99,22 @@ Each target prints its output when it ends, and a failed target fails
 `make ci`.
 
 The table below gives the processor time of each target and the wall time
-that the runners estimate for 8 quiet cores. The figures were taken on a
-shared 8-core machine under heavy load. The coverage figure is that of the
-last full run before its builds of large generated files were moved to
-`-O0`, which saved about 600 s of processor time in one testbench, and the
-coverage run was not repeated in full after that change. The simulation and
-coverage figures also predate the goodput runs of 500,000 cycles, which add
-about 450 s and 1,400 s of processor time.
+that the runners estimate for 8 quiet cores, from a run of `.ci/run` in a
+clean clone on a shared 8-core machine. The lint and elaboration figures and
+the coverage figure are from earlier runs. The coverage figure is that of the
+last full run before the goodput runs were lengthened to 500,000 cycles,
+which add about 1,400 s of processor time, and before its builds of large
+generated files were moved to `-O0`, which saved about 600 s in one
+testbench.
 
 | Target | Processor time | 8 quiet cores | Make target |
 |---|---:|---:|---|
 | Lint | 21 s | 21 s | `make lint` |
-| Simulation of 332 tests | 7,103 s | 888 s | `make test` |
+| Simulation of 333 tests | 5,896 s | 737 s | `make test` |
 | Elaboration check | 3 s | 3 s | `make elab` |
-| 38 mutants | 198 s | 40 s | `make mutants` |
+| 38 mutants | 156 s | 31 s | `make mutants` |
 | Coverage in Verilator | 7,360 s | 1,550 s | `make coverage` |
-| 11 proof jobs and 99 tests with the properties bound in | 357 s | 53 s | `make formal` |
-| All targets sharing the cores | about 15,000 s | about 1,900 s | `make ci` |
+| 11 proof jobs and 99 tests with the properties bound in | 327 s | 46 s | `make formal` |
 
 ## Release
 
