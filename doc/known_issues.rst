@@ -158,16 +158,15 @@ yet built. Each has a line and its reason.
      - The counters of the reset die are cleared with it, so for the
        directions that involve a reset die the tests check the partner's
        counts against the scoreboard only as a lower bound.
-   * - Continuous integration is not yet shown to fit the half hour it aims
-       at.
-     - ``make ci`` now runs its targets together and starts the longest jobs
-       first. The processor time of all targets, about 14,600 s with the
-       longer goodput runs, spreads over 8 cores to about 30 minutes, but no
-       full run has been timed on a quiet machine, and the coverage figure
-       in the README predates the longer goodput runs. ``dv/costs.tsv`` holds
-       Verilator times of one testbench only, so the coverage run orders the
-       others by their simulator times until ``dv/costs.py`` is run after a
-       full coverage run.
+   * - Continuous integration took 39.7 minutes, against the half hour it
+       aims at.
+     - That was a clean-clone run of ``.ci/run`` on a shared 8-core machine
+       with other work running. ``make ci`` runs its targets together and
+       starts the longest jobs first, and the processor time of all targets
+       (about 14,300 s) spreads over 8 cores to about 30 minutes. The
+       coverage target is the longest (2,379 s in that run), and its order
+       still uses simulator times for every testbench but one, because
+       ``dv/costs.tsv`` was written before the full coverage run.
    * - ``top_irq`` runs in go-back-N mode only.
      - Its REPLAY interrupt check needs a go-back-N replay, which a single
        CRC error gives only in that mode. In selective mode the same error

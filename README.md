@@ -100,12 +100,9 @@ Each target prints its output when it ends, and a failed target fails
 
 The table below gives the processor time of each target and the wall time
 that the runners estimate for 8 quiet cores, from a run of `.ci/run` in a
-clean clone on a shared 8-core machine. The lint and elaboration figures and
-the coverage figure are from earlier runs. The coverage figure is that of the
-last full run before the goodput runs were lengthened to 500,000 cycles,
-which add about 1,400 s of processor time, and before its builds of large
-generated files were moved to `-O0`, which saved about 600 s in one
-testbench.
+clean clone with an empty home folder on a shared 8-core machine, which took
+39.7 minutes in all. The lint and elaboration figures are from an earlier
+run.
 
 | Target | Processor time | 8 quiet cores | Make target |
 |---|---:|---:|---|
@@ -113,7 +110,7 @@ testbench.
 | Simulation of 333 tests | 5,896 s | 737 s | `make test` |
 | Elaboration check | 3 s | 3 s | `make elab` |
 | 38 mutants | 156 s | 31 s | `make mutants` |
-| Coverage in Verilator | 7,360 s | 1,550 s | `make coverage` |
+| Coverage in Verilator, 333 tests | 7,730 s | 1,034 s | `make coverage` |
 | 11 proof jobs and 99 tests with the properties bound in | 327 s | 46 s | `make formal` |
 
 ## Release
@@ -143,8 +140,8 @@ target that measured it. The specification's target is given beside it.
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst data code error 1, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | within 2 codes, no CRC error | `make drift` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
-| Line and branch coverage of `rtl/`, all tests in Verilator | 99.4% of line points (1,794 of 1,804) and 98.9% of branches (1,492 of 1,509), 326 of 328 tests passing in that run (the two failures were testbench faults, since fixed) | at least 90% each | `make coverage` |
-| Cover points of the test plan, every test | 79 of 80 hit in the run that measured the figures above; the missed point (`cp_sel_nak_stale`) was then redefined on a selective NAK whose flit is not outstanding and is hit by `replay_sel_stale` | every point | `make coverage` |
+| Line and branch coverage of `rtl/`, all tests in Verilator | 99.4% of line points (1,794 of 1,804) and 98.9% of branches (1,492 of 1,509), 333 of 333 tests passing | at least 90% each | `make coverage` |
+| Cover points of the test plan, every test | 80 of 80 hit | every point | `make coverage` |
 | Deliberate one-line faults (mutants) | 36 of 38 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
 | Formal proofs | 11 of 11 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release), 87 s, and 99 tests with the properties bound in | every job proved | `make formal` |
 
