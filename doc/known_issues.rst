@@ -163,10 +163,11 @@ yet built. Each has a line and its reason.
      - That was a clean-clone run of ``.ci/run`` on a shared 8-core machine
        with other work running. ``make ci`` runs its targets together and
        starts the longest jobs first, and the processor time of all targets
-       (about 14,300 s) spreads over 8 cores to about 30 minutes. The
-       coverage target is the longest (2,379 s in that run), and its order
-       still uses simulator times for every testbench but one, because
-       ``dv/costs.tsv`` was written before the full coverage run.
+       (about 14,100 s) spreads over 8 cores to about 30 minutes. The
+       coverage target is the longest (2,379 s in that run). That run
+       ordered the coverage jobs by simulator times, and ``dv/costs.tsv``
+       has since been written again from its records, so the next run
+       starts the longest Verilator builds and tests first.
    * - ``top_irq`` runs in go-back-N mode only.
      - Its REPLAY interrupt check needs a go-back-N replay, which a single
        CRC error gives only in that mode. In selective mode the same error
