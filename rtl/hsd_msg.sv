@@ -196,6 +196,7 @@ module hsd_msg
   logic mun_beat_last;
   /* verilator lint_on UNUSEDSIGNAL */
   logic mun_first_valid;
+  logic mun_first_cleared;
   slot_t mun_first_hdr;
   logic [NUM_MSG_CLASSES-1:0] mrx_pop;
 
@@ -207,6 +208,7 @@ module hsd_msg
       .i_short        (i_ing_short),
       .i_slots        (i_ing_chunk),
       .o_first_valid  (mun_first_valid),
+      .o_first_cleared(mun_first_cleared),
       .o_first_hdr    (mun_first_hdr),
       .o_hdr_valid    (mun_hdr_valid),
       .o_hdr          (mun_hdr),
@@ -247,6 +249,7 @@ module hsd_msg
   slot_t  sun_beat_hdr;
   logic   sun_beat_last;
   logic   sun_first_valid;
+  logic   sun_first_cleared;
   // The stream has one class, so the header of its first slot is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   slot_t  sun_first_hdr;
@@ -261,6 +264,7 @@ module hsd_msg
       .i_short        (i_ing_short),
       .i_slots        (i_ing_chunk),
       .o_first_valid  (sun_first_valid),
+      .o_first_cleared(sun_first_cleared),
       .o_first_hdr    (sun_first_hdr),
       .o_hdr_valid    (sun_hdr_valid),
       .o_hdr          (sun_hdr),
@@ -407,8 +411,8 @@ module hsd_msg
   // ==========================================================================
 
   // A message or beat is held from its first received slot until it is read
-  // from its receive queue. The first slots of the clear cycle itself are
-  // added one cycle later.
+  // from its receive queue. The unpackers report first slots one cycle after
+  // their chunk, and those of the clear cycle itself on their own flag.
   localparam int unsigned MRX_HELD_W = $clog2(MSG_RXQ_DEPTH + 8);
   localparam int unsigned SRX_HELD_W = $clog2(ST_RXQ_DEPTH + 8);
 
@@ -421,13 +425,10 @@ module hsd_msg
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic      [NUM_MSG_CLASSES-1:0] mrx_first;
-  logic      [NUM_MSG_CLASSES-1:0] mrx_first_r;
-  logic      [NUM_MSG_CLASSES-1:0] mrx_clear_first_r;
+  logic      [NUM_MSG_CLASSES-1:0] mrx_clear_first;
   logic      [NUM_MSG_CLASSES-1:0] mrx_pop_r;
   mrx_held_t [NUM_MSG_CLASSES-1:0] mrx_held_r;
   mrx_held_t [NUM_MSG_CLASSES-1:0] mrx_held_nxt;
-  logic                            srx_first_r;
-  logic                            srx_clear_first_r;
   logic                            srx_pop_r;
   srx_held_t                       srx_held_r;
   srx_held_t                       srx_held_nxt;
@@ -436,31 +437,24 @@ module hsd_msg
 
   always_comb begin
     for (int c = 0; c < NUM_MSG_CLASSES; c++) begin
-      mrx_first[c]    = mun_first_valid && (mun_first_head.cls == msg_cls_t'(c));
-      mrx_held_nxt[c] = mrx_held_r[c] + mrx_held_t'(mrx_first_r[c]) - mrx_held_t'(mrx_pop_r[c]);
+      mrx_first[c]       = mun_first_valid && (mun_first_head.cls == msg_cls_t'(c));
+      mrx_clear_first[c] = mun_first_cleared && (mun_first_head.cls == msg_cls_t'(c));
+      mrx_held_nxt[c]    = mrx_held_r[c] + mrx_held_t'(mrx_first[c]) - mrx_held_t'(mrx_pop_r[c]);
     end
-    srx_held_nxt = srx_held_r + srx_held_t'(srx_first_r) - srx_held_t'(srx_pop_r);
+    srx_held_nxt = srx_held_r + srx_held_t'(sun_first_valid) - srx_held_t'(srx_pop_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mrx_first_r       <= '0;
-      mrx_clear_first_r <= '0;
-      mrx_pop_r         <= '0;
-      mrx_held_r        <= '0;
-      srx_first_r       <= 1'b0;
-      srx_clear_first_r <= 1'b0;
-      srx_pop_r         <= 1'b0;
-      srx_held_r        <= '0;
+      mrx_pop_r  <= '0;
+      mrx_held_r <= '0;
+      srx_pop_r  <= 1'b0;
+      srx_held_r <= '0;
     end else begin
-      mrx_first_r       <= i_link_clear ? '0 : mrx_first;
-      mrx_clear_first_r <= i_link_clear ? mrx_first : '0;
-      mrx_pop_r         <= mrx_pop;
-      mrx_held_r        <= i_link_clear ? '0 : mrx_held_nxt;
-      srx_first_r       <= sun_first_valid && !i_link_clear;
-      srx_clear_first_r <= sun_first_valid && i_link_clear;
-      srx_pop_r         <= srx_pop;
-      srx_held_r        <= i_link_clear ? '0 : srx_held_nxt;
+      mrx_pop_r  <= mrx_pop;
+      mrx_held_r <= i_link_clear ? '0 : mrx_held_nxt;
+      srx_pop_r  <= srx_pop;
+      srx_held_r <= i_link_clear ? '0 : srx_held_nxt;
     end
   end
 
@@ -485,14 +479,14 @@ module hsd_msg
         mtx_back_r[c] <= mtx_back_r[c] + DISC_W'(mtx_discard[c])
                          + (i_link_clear ? DISC_W'(egr_untaken[EGR_MSG][c]) : '0)
                          - DISC_W'(mtx_back_r[c] != '0);
-        mrx_back_r[c] <= mrx_back_r[c] + DISC_W'(mrx_clear_first_r[c])
+        mrx_back_r[c] <= mrx_back_r[c] + DISC_W'(mrx_clear_first[c])
                          + (i_link_clear ? DISC_W'(mrx_held_nxt[c]) : '0)
                          - DISC_W'(mrx_back_r[c] != '0);
       end
       stx_back_r <= stx_back_r + DISC_W'(stx_discard)
                     + (i_link_clear ? DISC_W'(egr_untaken[EGR_STREAM][0]) : '0)
                     - DISC_W'(stx_back_r != '0);
-      srx_back_r <= srx_back_r + DISC_W'(srx_clear_first_r)
+      srx_back_r <= srx_back_r + DISC_W'(sun_first_cleared)
                     + (i_link_clear ? DISC_W'(srx_held_nxt) : '0)
                     - DISC_W'(srx_back_r != '0);
     end

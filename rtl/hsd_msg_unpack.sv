@@ -14,8 +14,10 @@ module hsd_msg_unpack
     input logic   i_short,
     input chunk_t i_slots,
 
-    // First data slot of a beat in this chunk, with its packet header
+    // First data slot of a beat, one cycle after its chunk, with its packet
+    // header. A first slot that came with a clear is flagged apart.
     output logic  o_first_valid,
+    output logic  o_first_cleared,
     output slot_t o_first_hdr,
 
     // Headers, one cycle after their chunk
@@ -107,10 +109,29 @@ module hsd_msg_unpack
     end
   end
 
-  // Seen in the chunk's own cycle, also in a clear cycle, so that a beat
-  // whose first slot arrives with the clear is still counted as lost
-  assign o_first_valid = first_found;
-  assign o_first_hdr   = first_hdr;
+  // A first slot is also reported from a clear cycle, so that a beat whose
+  // first slot arrives with the clear is still counted as lost. The header is
+  // registered here because a layout of this module alone cannot meet a path
+  // from i_slots to an output port through logic.
+  logic  first_valid_r;
+  logic  first_cleared_r;
+  slot_t first_hdr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_valid_r   <= 1'b0;
+      first_cleared_r <= 1'b0;
+      first_hdr_r     <= NOP_SLOT;
+    end else begin
+      first_valid_r   <= first_found && !i_clear;
+      first_cleared_r <= first_found && i_clear;
+      if (first_found) first_hdr_r <= first_hdr;
+    end
+  end
+
+  assign o_first_valid   = first_valid_r;
+  assign o_first_cleared = first_cleared_r;
+  assign o_first_hdr     = first_hdr_r;
 
   logic               s1_hdr_valid_r;
   slot_t              s1_hdr_r;

@@ -68,19 +68,6 @@ MARGIN_hsd_axi_mgr        = 10
 MARGIN_hsd_rx             = 10
 export CORE_MARGIN        = $(or $(MARGIN_$(DESIGN_NAME)),2)
 
-# hsd_msg_unpack passes the header of a beat's first slot from i_slots to
-# o_first_hdr through logic alone. Once the clock tree is built, such a
-# port-to-port path loses to the virtual clock the spread between the
-# earliest tree latency (fast corner) and the latest (slow corner), about
-# 80 ps, which the repairs before the tree do not see. Setup repair keeps
-# 80 ps in hand there, and the tree is built of BUFx24 alone, which takes
-# its latency from 175 ps to 143 ps and the spread to 56 ps. The path still
-# fails setup at the slow corner.
-SETUP_MARGIN_hsd_msg_unpack = 80
-CTS_BUFFERS_hsd_msg_unpack  = BUFx24_ASAP7_75t_R
-export SETUP_SLACK_MARGIN   = $(or $(SETUP_MARGIN_$(DESIGN_NAME)),0)
-export CTS_BUF_LIST         = $(CTS_BUFFERS_$(DESIGN_NAME))
-
 # Hold repair keeps 10 ps in hand at every corner
 export HOLD_SLACK_MARGIN  = 10
 export POST_CTS_TCL       = $(HSD_ROOT)/syn/hold_repair.tcl
