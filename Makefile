@@ -186,7 +186,13 @@ PNR_PARTS_hsd_msg := hsd_msg_tx hsd_msg_stx hsd_msg_rx hsd_msg_srx hsd_msg_unpac
 # hsd_dll_ctl came to 40,043 cells with the eye-copy move. It is laid out as
 # one lane, which stands for the 18, and the move sequencer.
 PNR_PARTS_hsd_dll_ctl := hsd_dll_ctl_lane hsd_dll_ctl_move
-PNR_RUNS          := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
+
+# PNR_ONLY names the layout tops to run out of PNR_UNITS, for example
+# PNR_ONLY='hsd_axi_sub_rd hsd_axi_mgr'. Empty runs them all.
+PNR_ONLY          ?=
+PNR_ALL_RUNS      := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
+PNR_RUNS          := $(if $(strip $(PNR_ONLY)),$(foreach run,$(PNR_ALL_RUNS),$(if \
+                       $(filter $(PNR_ONLY),$(firstword $(subst :, ,$(run)))),$(run))),$(PNR_ALL_RUNS))
 
 pnr: check-platform
 	mkdir -p $(PNR_OUT)
