@@ -3,8 +3,11 @@
 # ============================================================================
 
 # Simulator: one test, compiled and run at once. The test runner fills in
-# {files}, {top}, {seed}, {dpi} and {args}.
-SIM_CMD ?= poppy sim --cache build/simcache -f {files} --top {top} --seed {seed} -sv_lib {dpi} {args}
+# {files}, {top}, {seed}, {dpi} and {args}. Every run is held to one
+# simulation thread and one build thread, because the runners give each job
+# one slot of make's job server and the simulator otherwise starts several.
+SIM_ONE_THREAD := --threads 1 --build-threads 1
+SIM_CMD ?= poppy sim $(SIM_ONE_THREAD) --cache build/simcache -f {files} --top {top} --seed {seed} -sv_lib {dpi} {args}
 
 # Simulator from random register state: {module} is the design top
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
@@ -25,7 +28,7 @@ ELAB_ERRORS ?= \[SV-276\]
 SIM_NETLIST_ARGS ?= -nospecify
 
 # Build check of one test without running it (mutant runs)
-SIM_CHECK_CMD ?= poppy sim --lint-only -f {files} --top {top}
+SIM_CHECK_CMD ?= poppy sim $(SIM_ONE_THREAD) --lint-only -f {files} --top {top}
 
 # Synthesis and timing of one top: TOP FILE_LIST SDC OUT_DIR, with the
 # libraries and options passed in the environment
