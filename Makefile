@@ -26,7 +26,9 @@ all: ci
 # ----------------------------------------------------------------------------
 # The targets run at once and share JOBS slots through make's job server,
 # which the runners of tests, mutants and proofs join, so that short targets
-# fill the cores beside the long tests. Each target prints its output when it
+# fill the cores beside the long tests. A job holds one slot for each process
+# or thread that it runs, so simulator runs are held to one thread and a
+# proof by induction takes two slots. Each target prints its output when it
 # ends, and a failed target fails ci once the others have run.
 CI_TARGETS := coverage test mutants formal lint elab
 CI_OUT     := $(BUILD)/ci
@@ -90,8 +92,12 @@ drift:
 throughput:
 	$(MAKE) test ONLY='^top_throughput$$'
 
+# The goodput runs that compare the replay modes are in a list of their own,
+# which make test and make coverage do not read.
+GOODPUT_LIST := dv/top/goodput.list
+
 goodput:
-	$(MAKE) test ONLY='^top_goodput(_sel|_gbn)?$$'
+	$(MAKE) test TEST_LISTS='dv/top/tests.list $(GOODPUT_LIST)' ONLY='^top_goodput(_sel|_gbn)?$$'
 
 # ----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass

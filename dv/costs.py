@@ -29,17 +29,19 @@ HEADER = '''\
 '''
 
 
-# Names that still exist: tests and their testbenches, mutants, and proof
-# jobs (FILE or FILE:TASK) of the .sby files
+# Names that still exist: tests and their testbenches, the goodput runs of
+# make goodput (simulator only), mutants, and proof jobs (FILE or FILE:TASK)
+# of the .sby files
 def current_names():
     tests = run_tests.read_lists(['dv/**/tests.list', 'formal/tests.list'])
     names = {t['name'] for t in tests}
     builds = {'build:' + run_tests.bench_name(t) for t in tests}
+    goodput = {t['name'] for t in run_tests.read_lists(['dv/top/goodput.list'])}
     with open('dv/mutants/mutants.tsv') as handle:
         lines = [line for line in handle if not line.startswith('#')]
         mutants = {row['id'] for row in csv.DictReader(lines, delimiter='\t')}
     proofs = {os.path.splitext(os.path.basename(path))[0] for path in glob.glob('formal/*.sby')}
-    return {'simulator': names, 'verilator': names | builds, 'mutant': mutants,
+    return {'simulator': names | goodput, 'verilator': names | builds, 'mutant': mutants,
             'proof': proofs}
 
 

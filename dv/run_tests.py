@@ -17,6 +17,10 @@ import time
 COSTS_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'costs.tsv')
 QUIET_CORES = 8
 
+# A guard against hangs only, well above the longest job on a loaded machine.
+# The cycle watchdogs of the testbenches end a stuck test first.
+WALL_LIMIT = 3600
+
 
 # ----------------------------------------------------------------------------
 # Test lists
@@ -221,9 +225,12 @@ class JobServer:
             os.remove(self.own)
 
 
-# Jobs start by priority, the highest first, each on one slot. A slot is
-# given back to the server as its job ends, and none is taken for a short
-# pause after that, so that the other runners of make ci get their turn.
+# Jobs start by priority, the highest first, each on as many slots as the
+# threads and processes it runs. A slot is given back to the server as its
+# job ends, and none is taken for a short pause after that, so that the other
+# runners of make ci get their turn. A job that waits for slots keeps the
+# ones it has, and a smaller job runs in them only while the runner has
+# nothing else running.
 class Scheduler:
     PAUSE = 0.05
 
@@ -239,27 +246,39 @@ class Scheduler:
         self.resume = 0.0
         self.cond = threading.Condition()
 
-    def submit(self, priority, job):
+    def submit(self, priority, job, slots=1):
         with self.cond:
-            heapq.heappush(self.ready, (-priority, self.order, job))
+            need = min(max(1, slots), self.slots)
+            heapq.heappush(self.ready, (-priority, self.order, need, job))
             self.order += 1
             self.cond.notify_all()
+
+    def next_job(self):
+        if self.ready[0][2] <= self.free:
+            return self.ready[0]
+        if self.running:
+            return None
+        return next((entry for entry in sorted(self.ready) if entry[2] <= self.free), None)
 
     def run(self):
         threads = []
         try:
             with self.cond:
                 while self.ready or self.running:
-                    if self.ready and self.free:
-                        _, _, job = heapq.heappop(self.ready)
-                        self.free -= 1
+                    entry = self.next_job() if self.ready else None
+                    if (self.ready and self.ready[0][2] > self.free
+                            and len(self.server.tokens) < self.slots - 1
+                            and time.monotonic() >= self.resume and self.server.take()):
+                        self.free += 1
+                    elif entry is not None:
+                        self.ready.remove(entry)
+                        heapq.heapify(self.ready)
+                        _, _, need, job = entry
+                        self.free -= need
                         self.running += 1
-                        thread = threading.Thread(target=self.start, args=(job,))
+                        thread = threading.Thread(target=self.start, args=(job, need))
                         thread.start()
                         threads.append(thread)
-                    elif (self.ready and len(self.server.tokens) < self.slots - 1
-                          and time.monotonic() >= self.resume and self.server.take()):
-                        self.free += 1
                     else:
                         self.cond.wait(self.PAUSE if self.ready else None)
         finally:
@@ -269,7 +288,7 @@ class Scheduler:
         if self.errors:
             raise self.errors[0]
 
-    def start(self, job):
+    def start(self, job, need):
         try:
             job()
         except BaseException as error:  # raised again once every job has ended
@@ -278,11 +297,12 @@ class Scheduler:
         finally:
             with self.cond:
                 self.running -= 1
-                if self.server.tokens:
-                    self.server.give()
-                    self.resume = time.monotonic() + self.PAUSE
-                else:
-                    self.free += 1
+                for _ in range(need):
+                    if self.server.tokens:
+                        self.server.give()
+                        self.resume = time.monotonic() + self.PAUSE
+                    else:
+                        self.free += 1
                 self.cond.notify_all()
 
 
@@ -313,7 +333,7 @@ def main():
     parser.add_argument('--out', default='build/tests')
     parser.add_argument('--dpi', required=True)
     parser.add_argument('--jobs', type=int, default=os.cpu_count())
-    parser.add_argument('--timeout', type=int, default=1800)
+    parser.add_argument('--timeout', type=int, default=WALL_LIMIT)
     parser.add_argument('--only', default=None, help='regular expression on test names')
     options = parser.parse_args()
 

@@ -57,6 +57,18 @@ def describe(settings):
     return f'{engine}, {settings["mode"]} to depth {depth}'
 
 
+# A proof by smtbmc runs the base case and the induction step at once, each
+# in its own process with its own solver, so it takes two slots.
+def slots_of(job, folder):
+    name, _, task = job.partition(':')
+    sby_file = os.path.join(folder, name + '.sby')
+    if not os.path.exists(sby_file):
+        return 1
+    settings = read_options(sby_file, task)
+    proof = settings['mode'] == 'prove' and (settings['engine'] or '').startswith('smtbmc')
+    return 2 if proof else 1
+
+
 def run_job(job, folder, out, limit):
     name, _, task = job.partition(':')
     sby_file = os.path.join(folder, name + '.sby')
@@ -116,6 +128,7 @@ def main():
     costs = run_tests.Costs('proof', record_path)
     priority = {job: costs.known.get(job, max(costs.known.values(), default=0.0))
                 for job in options.jobs}
+    slots = {job: slots_of(job, options.folder) for job in options.jobs}
     lock = threading.Lock()
     cpu = {}
     failed = []
@@ -134,12 +147,14 @@ def main():
     # Longest first
     scheduler = run_tests.Scheduler(options.parallel, out)
     for job in options.jobs:
-        scheduler.submit(priority[job], lambda j=job: run(j))
+        scheduler.submit(priority[job], lambda j=job: run(j), slots[job])
     start = time.monotonic()
     scheduler.run()
     wall = time.monotonic() - start
 
-    quiet = run_tests.estimate_wall([(priority[job], (job, 1, cpu[job], []))
+    # The induction step often ends long before the base case, so a proof is
+    # taken to last its whole processor time on its two slots
+    quiet = run_tests.estimate_wall([(priority[job], (job, slots[job], cpu[job], []))
                                      for job in options.jobs])
     print(f'proofs: {len(options.jobs) - len(failed)} passed, {len(failed)} failed, '
           f'{wall:.0f} s wall time, {sum(cpu.values()):.0f} s of processor time')

@@ -6,6 +6,9 @@
 // Limits and generators
 // --------------------------------------------------------------------------
 localparam real GOODPUT_TARGET = 0.95;
+
+// Errors that each direction must see in the window, unless +MIN_ERRORS
+// sets another count for a shorter window
 localparam int GOODPUT_MIN_ERRORS = 100;
 localparam int GOODPUT_WARMUP_CYCLES = 5_000;
 
@@ -237,9 +240,14 @@ task automatic test_goodput(input string label);
   real            ratio;
   real            lost_flits;
   int             partner;
+  int             min_errors;
   saturate();
   cfg.max_len = 63;
   goodput_seeds();
+  min_errors = GOODPUT_MIN_ERRORS;
+  if ($value$plusargs("MIN_ERRORS=%d", min_errors)) begin
+    tb_note($sformatf("at least %0d errors per direction", min_errors));
+  end
   wait_link_up();
   env.watch_stall = 1'b1;
   sel_check_mode("after link-up");
@@ -286,11 +294,11 @@ task automatic test_goodput(input string label);
         sel_count[d][SEL_CNT_RETRANSMIT], sel_count[partner][SEL_CNT_FALLBACK], noisy[d].replays);
     tb_check(ratio >= GOODPUT_TARGET, $sformatf(
              "dir %0d: %s goodput %0.4f below %0.2f", d, label, ratio, GOODPUT_TARGET));
-    tb_check(noisy[d].errors >= GOODPUT_MIN_ERRORS, $sformatf(
+    tb_check(noisy[d].errors >= longint'(min_errors), $sformatf(
              "dir %0d: %0d flit errors in the window, at least %0d needed",
              d,
              noisy[d].errors,
-             GOODPUT_MIN_ERRORS
+             min_errors
              ));
     tb_check(sel_count[partner][SEL_CNT_CRC_ERR] > 0, $sformatf(
              "die %0d: no CRC error counted under injected errors", partner));

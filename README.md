@@ -76,12 +76,16 @@ make ci
 ```
 
 which runs `make lint` (Verilator and slang), `make test` (every unit and
-top-level test in the simulator), `make elab` (elaboration check of the whole
-design), `make mutants` (the deliberate faults of `dv/mutants/mutants.tsv`),
-`make coverage` (line, branch and cover point coverage of every test in
-Verilator, described in `dv/coverage/README.rst`) and `make formal` (the
+top-level test of the test lists in the simulator), `make elab` (elaboration
+check of the whole design), `make mutants` (the deliberate faults of
+`dv/mutants/mutants.tsv`), `make coverage` (line, branch and cover point
+coverage of the same tests in Verilator, with shorter windows for the long
+measurements, described in `dv/coverage/README.rst`) and `make formal` (the
 proofs of `formal/README.rst`, with the same properties run in simulation).
-Outside continuous integration, `make model` runs the Murphi models of the
+Outside continuous integration, `make goodput` runs `top_goodput` and the
+two 500,000-cycle goodput runs that compare the replay modes
+(`top_goodput_sel` and `top_goodput_gbn`), which are listed on their own in
+`dv/top/goodput.list`. `make model` runs the Murphi models of the
 replay protocol (Debian package rumur), `make synth` synthesizes the whole design, `make pnr` and
 `make equiv` lay out each unit and prove the routed netlists, `make
 gate-basic` and `make gate-reset` run the synthesized netlist, and `make
@@ -91,12 +95,18 @@ format` reports every SystemVerilog file that the formatter would change.
 
 `make ci` starts its six targets together, and they share `JOBS` slots (all
 cores by default) through make's job server. The runners of tests, mutants
-and proofs take a slot for each job and give it back when the job ends, and
-Verilator's compiles take theirs from the same server. Each runner starts its
-longest jobs first, by the processor times in `dv/costs.tsv`, which
-`dv/costs.py` writes from the records that the runners leave in `build/`.
-Each target prints its output when it ends, and a failed target fails
-`make ci`.
+and proofs give each job one slot for every process or thread that it runs,
+and give the slots back when the job ends. Every simulator run is held to one
+thread, and the Verilator models of the coverage run are built without
+threads, so a test takes one slot. A proof by k-induction runs its base case
+and its induction step at once, each with its own solver, and takes two
+slots. Verilator's compiles take one slot each from the same server. Each
+runner starts its longest jobs first, by the processor times in
+`dv/costs.tsv`, which `dv/costs.py` writes from the records that the runners
+leave in `build/`. A job that runs for more than an hour is stopped and
+fails, as a guard against a hang, and the cycle watchdogs of the testbenches
+stop a stuck test long before that. Each target prints its output when it
+ends, and a failed target fails `make ci`.
 
 The table below gives the processor time of each target and the wall time
 that the runners estimate for 8 quiet cores, from a run of `.ci/run` in a
