@@ -115,11 +115,14 @@ class hsd_tb_apb_agent;
       @(posedge vif.i_clk);
       waited++;
     end while (vif.pready !== 1'b1 && waited < timeout);
-    tb_check(waited < timeout, $sformatf("die %0d: APB access to %h never completed", die, addr));
+    if (!tb_passed(waited < timeout))
+      tb_report($sformatf("die %0d: APB access to %h never completed", die, addr));
     if (!addr[15]) begin
-      tb_check(
-          waited == 3, $sformatf(
-          "die %0d: local APB access to %h took %0d access cycles, expected 3", die, addr, waited));
+      if (!tb_passed(waited == 3))
+        tb_report(
+            $sformatf(
+            "die %0d: local APB access to %h took %0d access cycles, expected 3", die, addr, waited
+            ));
     end
     rdata = vif.prdata;
     error = vif.pslverr;
@@ -160,21 +163,22 @@ class hsd_tb_apb_agent;
           op = first_ops.pop_front();
           expected = first_setup + 3;
           if (expected < release_edge + 5) expected = release_edge + 5;
-          tb_check(
-              vif.pready === 1'b1 && g_cycle == expected && !vif.pslverr &&
-                   (!op.check_data || vif.prdata == op.rdata_expected),
-              $sformatf(
-              "die %0d: %s of %h after reset: ready %b at edge R+%0d, expected R+%0d, data %h (expected %h), error %b",
-              die,
-              op.write ? "write" : "read",
-              op.addr,
-              vif.pready,
-              g_cycle - release_edge,
-              expected - release_edge,
-              vif.prdata,
-              op.rdata_expected,
-              vif.pslverr
-              ));
+          if (!tb_passed(
+                  vif.pready === 1'b1 && g_cycle == expected && !vif.pslverr &&
+                   (!op.check_data || vif.prdata == op.rdata_expected)
+              ))
+            tb_report($sformatf(
+                      "die %0d: %s of %h after reset: ready %b at edge R+%0d, expected R+%0d, data %h (expected %h), error %b",
+                      die,
+                      op.write ? "write" : "read",
+                      op.addr,
+                      vif.pready,
+                      g_cycle - release_edge,
+                      expected - release_edge,
+                      vif.prdata,
+                      op.rdata_expected,
+                      vif.pslverr
+                      ));
           if (!first_done) first_complete = g_cycle;
           first_done = 1'b1;
           if (first_ops.size() > 0) begin

@@ -9,6 +9,9 @@ localparam logic [1:0] AXI_OKAY = 2'd0;
 localparam logic [1:0] AXI_SLVERR = 2'd2;
 localparam logic [1:0] AXI_DECERR = 2'd3;
 
+// Burst lengths (beats - 1) of a wrapping burst
+localparam int unsigned AXI_WRAP_LENS[4] = '{1, 3, 7, 15};
+
 // Address bits 47:40 select the response of the memory slave
 localparam logic [7:0] REGION_SLVERR = 8'hEE;
 localparam logic [7:0] REGION_DECERR = 8'hDD;
@@ -34,23 +37,23 @@ endfunction
 // Transaction
 // ----------------------------------------------------------------------------
 class hsd_tb_axi_txn;
-  rand bit             is_write;
-  rand bit     [  7:0] id;
-  rand bit     [  7:0] len;
-  rand bit     [  2:0] size;
-  rand bit     [  1:0] burst;
-  rand bit     [  3:0] cache;
-  rand bit     [  2:0] prot;
-  rand bit     [  3:0] qos;
-  rand bit     [  3:0] region;
-  rand bit     [  1:0] err_kind;
-  rand bit     [  1:0] strobe_kind;
+  bit                  is_write;
+  bit          [  7:0] id;
+  bit          [  7:0] len;
+  bit          [  2:0] size;
+  bit          [  1:0] burst;
+  bit          [  3:0] cache;
+  bit          [  2:0] prot;
+  bit          [  3:0] qos;
+  bit          [  3:0] region;
+  bit          [  1:0] err_kind;
+  bit          [  1:0] strobe_kind;
   bit                  lock;
   bit          [ 63:0] addr;
   logic        [511:0] wdata            [$];
   logic        [ 63:0] wstrb            [$];
 
-  // Knobs used by the constraints
+  // Knobs of the draw
   int unsigned         id_pool               = 16;
   int unsigned         max_len               = 255;
   int unsigned         write_percent         = 50;
@@ -80,7 +83,7 @@ class hsd_tb_axi_txn;
   bit                  optional;
   bit                  dead;
 
-  // Shape picked ahead of the solver; a want_ field of -1 leaves it random
+  // Shape picked ahead of the other fields; a want_ field of -1 leaves it random
   int                  want_write            = -1;
   int                  want_burst            = -1;
   int                  want_size             = -1;
@@ -92,24 +95,54 @@ class hsd_tb_axi_txn;
   bit          [  1:0] pick_err;
   int unsigned         len_cap;
 
-  constraint c_shape {
-    is_write == pick_write;
-    burst == pick_burst;
-    size == pick_size;
-    err_kind == pick_err;
-  }
-  constraint c_id {id < id_pool;}
-  constraint c_len {
-    len <= len_cap;
-    (want_len >= 0) -> len == want_len;
-    (burst == AXI_FIXED) -> len <= 8'd15;
-    (burst == AXI_WRAP) -> len inside {8'd1, 8'd3, 8'd7, 8'd15};
-    (burst == AXI_INCR) -> ((32'(len) + 1) << size) <= 4096;
-  }
+  // Fields are drawn with $urandom instead of randomize(), because Verilator
+  // runs its constraint solver as a separate process at about 100 calls a
+  // second. Every field is uniform over its legal values, and the draw fails
+  // when none is left.
+  function bit draw();
+    int unsigned len_max;
+    int unsigned wrap_lens[$];
 
-  // Weighted picks are made here because some solvers treat dist weights as
-  // hard choices. The solver only fills in legal values.
-  function void pre_randomize();
+    pick_shape();
+    if (id_pool == 0) return 1'b0;
+
+    // Legal lengths
+    len_max = (len_cap < 255) ? len_cap : 255;
+    if (pick_burst == AXI_FIXED && len_max > 15) len_max = 15;
+    if (pick_burst == AXI_INCR && len_max > (4096 >> pick_size) - 1) begin
+      len_max = (4096 >> pick_size) - 1;
+    end
+    if (pick_burst == AXI_WRAP) begin
+      foreach (AXI_WRAP_LENS[i]) begin
+        if (AXI_WRAP_LENS[i] <= len_max) wrap_lens.push_back(AXI_WRAP_LENS[i]);
+      end
+    end
+    if (want_len >= 0) begin
+      if (want_len > len_max) return 1'b0;
+      if (pick_burst == AXI_WRAP && !(want_len inside {wrap_lens})) return 1'b0;
+    end else if (pick_burst == AXI_WRAP && wrap_lens.size() == 0) begin
+      return 1'b0;
+    end
+
+    is_write = pick_write;
+    burst    = pick_burst;
+    size     = pick_size;
+    err_kind = pick_err;
+    id       = 8'($urandom_range((id_pool < 256) ? id_pool - 1 : 255));
+    if (want_len >= 0) len = 8'(want_len);
+    else if (burst == AXI_WRAP) len = 8'(wrap_lens[$urandom_range(wrap_lens.size()-1)]);
+    else len = 8'($urandom_range(len_max));
+    cache       = 4'($urandom);
+    prot        = 3'($urandom);
+    qos         = 4'($urandom);
+    region      = 4'($urandom);
+    strobe_kind = 2'($urandom);
+    fill();
+    return 1'b1;
+  endfunction
+
+  // Weighted picks ahead of the uniform draws
+  function void pick_shape();
     int unsigned roll;
     pick_write = (want_write >= 0) ? want_write[0] : chance(write_percent);
     roll = $urandom_range(99);
@@ -140,7 +173,7 @@ class hsd_tb_axi_txn;
     end
   endfunction
 
-  function void post_randomize();
+  function void fill();
     int unsigned nbytes;
     int unsigned total;
     int unsigned offset;
@@ -237,6 +270,7 @@ class hsd_tb_axi_model;
   int            dir;
   hsd_tb_axi_txn exp_aw       [256][$];
   hsd_tb_axi_txn exp_ar       [256][$];
+  int unsigned   entries;
   int unsigned   delivered_aw;
   int unsigned   delivered_ar;
   int unsigned   lost;
@@ -248,6 +282,7 @@ class hsd_tb_axi_model;
   function void expect_txn(hsd_tb_axi_txn t);
     if (t.is_write) exp_aw[t.id].push_back(t);
     else exp_ar[t.id].push_back(t);
+    entries++;
   endfunction
 
   // Finds the request in its ID queue. Optional entries ahead of it were lost.
@@ -284,13 +319,15 @@ class hsd_tb_axi_model;
     end
     for (int i = 0; i < found; i++) begin
       t = is_write ? exp_aw[id][0] : exp_ar[id][0];
-      tb_check(t.optional, $sformatf(
-               "dir %0d: %s overtaken by a later request of the same ID", dir, t.describe()));
+      if (!tb_passed(t.optional))
+        tb_report($sformatf(
+                  "dir %0d: %s overtaken by a later request of the same ID", dir, t.describe()));
       lost++;
       if (is_write) void'(exp_aw[id].pop_front());
       else void'(exp_ar[id].pop_front());
     end
     t = is_write ? exp_aw[id].pop_front() : exp_ar[id].pop_front();
+    entries -= found + 1;
     tb_check(1, "request matched");
     delivered();
     if (is_write) delivered_aw++;
@@ -326,12 +363,14 @@ class hsd_tb_axi_model;
         if (!stale(exp_aw[id][i], optional_only)) keep.push_back(exp_aw[id][i]);
       end
       lost += exp_aw[id].size() - keep.size();
+      entries -= exp_aw[id].size() - keep.size();
       exp_aw[id] = keep;
       keep.delete();
       for (int i = 0; i < exp_ar[id].size(); i++) begin
         if (!stale(exp_ar[id][i], optional_only)) keep.push_back(exp_ar[id][i]);
       end
       lost += exp_ar[id].size() - keep.size();
+      entries -= exp_ar[id].size() - keep.size();
       exp_ar[id] = keep;
     end
   endfunction
@@ -344,34 +383,39 @@ class hsd_tb_axi_model;
         if (!exp_aw[id][i].dead) keep.push_back(exp_aw[id][i]);
       end
       lost += exp_aw[id].size() - keep.size();
+      entries -= exp_aw[id].size() - keep.size();
       exp_aw[id] = keep;
       keep.delete();
       for (int i = 0; i < exp_ar[id].size(); i++) begin
         if (!exp_ar[id][i].dead) keep.push_back(exp_ar[id][i]);
       end
       lost += exp_ar[id].size() - keep.size();
+      entries -= exp_ar[id].size() - keep.size();
       exp_ar[id] = keep;
     end
   endfunction
 
-  function int unsigned pending();
-    int unsigned count = 0;
+  // Any entry that must still arrive. The environment asks at every edge.
+  function bit pending();
+    if (entries == 0) return 1'b0;
     for (int id = 0; id < 256; id++) begin
-      for (int i = 0; i < exp_aw[id].size(); i++) if (!exp_aw[id][i].optional) count++;
-      for (int i = 0; i < exp_ar[id].size(); i++) if (!exp_ar[id][i].optional) count++;
+      for (int i = 0; i < exp_aw[id].size(); i++) if (!exp_aw[id][i].optional) return 1'b1;
+      for (int i = 0; i < exp_ar[id].size(); i++) if (!exp_ar[id][i].optional) return 1'b1;
     end
-    return count;
+    return 1'b0;
   endfunction
 
   function void final_check();
     for (int id = 0; id < 256; id++) begin
       for (int i = 0; i < exp_aw[id].size(); i++) begin
-        tb_check(exp_aw[id][i].optional, $sformatf(
-                 "dir %0d: %s never reached the manager", dir, exp_aw[id][i].describe()));
+        if (!tb_passed(exp_aw[id][i].optional))
+          tb_report($sformatf("dir %0d: %s never reached the manager", dir, exp_aw[id][i].describe()
+                    ));
       end
       for (int i = 0; i < exp_ar[id].size(); i++) begin
-        tb_check(exp_ar[id][i].optional, $sformatf(
-                 "dir %0d: %s never reached the manager", dir, exp_ar[id][i].describe()));
+        if (!tb_passed(exp_ar[id][i].optional))
+          tb_report($sformatf("dir %0d: %s never reached the manager", dir, exp_ar[id][i].describe()
+                    ));
       end
     end
   endfunction
@@ -429,45 +473,45 @@ localparam int unsigned LINK_TOLERANCE = 2;
 // Master on the subordinate port
 // ----------------------------------------------------------------------------
 class hsd_tb_axi_master;
-  virtual hsd_tb_axi_if #(8, 64)         vif;
-  hsd_tb_cfg                             cfg;
-  hsd_tb_die_state                       st;
-  hsd_tb_axi_model                       model;
-  int                                    die;
+  virtual hsd_tb_axi_if #(8, 64, 1'b1)         vif;
+  hsd_tb_cfg                                   cfg;
+  hsd_tb_die_state                             st;
+  hsd_tb_axi_model                             model;
+  int                                          die;
 
-  hsd_tb_axi_txn                         aw_q           [  $];
-  hsd_tb_axi_txn                         w_q            [  $];
-  hsd_tb_axi_txn                         ar_q           [  $];
-  hsd_tb_axi_txn                         aw_cur;
-  hsd_tb_axi_txn                         w_cur;
-  hsd_tb_axi_txn                         ar_cur;
-  bit                                    w_valid;
-  int unsigned                           aw_wait;
-  int unsigned                           ar_wait;
-  hsd_tb_axi_txn                         out_wr         [256] [$];
-  hsd_tb_axi_txn                         out_rd         [256] [$];
-  int unsigned                           outstanding;
-  int unsigned                           serial;
-  hsd_tb_axi_txn                         first_cycle    [  $];
-  hsd_tb_axi_txn                         recent         [  $];
+  hsd_tb_axi_txn                               aw_q           [  $];
+  hsd_tb_axi_txn                               w_q            [  $];
+  hsd_tb_axi_txn                               ar_q           [  $];
+  hsd_tb_axi_txn                               aw_cur;
+  hsd_tb_axi_txn                               w_cur;
+  hsd_tb_axi_txn                               ar_cur;
+  bit                                          w_valid;
+  int unsigned                                 aw_wait;
+  int unsigned                                 ar_wait;
+  hsd_tb_axi_txn                               out_wr         [256] [$];
+  hsd_tb_axi_txn                               out_rd         [256] [$];
+  int unsigned                                 outstanding;
+  int unsigned                                 serial;
+  hsd_tb_axi_txn                               first_cycle    [  $];
+  hsd_tb_axi_txn                               recent         [  $];
 
   // Counters
-  int unsigned                           accepted_count;
-  bit                                    b_held;
-  logic                          [  9:0] b_held_value;
-  bit                                    r_held;
-  logic                          [522:0] r_held_value;
-  int unsigned                           writes_done;
-  int unsigned                           reads_done;
-  int unsigned                           slverr_seen;
-  longint unsigned                       r_beats_total;
-  longint unsigned                       read_bytes;
-  longint unsigned                       write_bytes;
-  longint                                max_latency;
-  longint                                last_progress;
+  int unsigned                                 accepted_count;
+  bit                                          b_held;
+  logic                                [  9:0] b_held_value;
+  bit                                          r_held;
+  logic                                [522:0] r_held_value;
+  int unsigned                                 writes_done;
+  int unsigned                                 reads_done;
+  int unsigned                                 slverr_seen;
+  longint unsigned                             r_beats_total;
+  longint unsigned                             read_bytes;
+  longint unsigned                             write_bytes;
+  longint                                      max_latency;
+  longint                                      last_progress;
 
-  function new(int die, virtual hsd_tb_axi_if #(8, 64) vif, hsd_tb_cfg cfg, hsd_tb_die_state st,
-               hsd_tb_axi_model model);
+  function new(int die, virtual hsd_tb_axi_if #(8, 64, 1'b1) vif, hsd_tb_cfg cfg,
+               hsd_tb_die_state st, hsd_tb_axi_model model);
     this.die = die;
     this.vif = vif;
     this.cfg = cfg;
@@ -493,7 +537,7 @@ class hsd_tb_axi_master;
     t.want_size = size;
     t.want_len = len;
     t.want_err = err;
-    if (!t.randomize()) tb_check(0, "AXI transaction randomization failed");
+    if (!t.draw()) tb_check(0, "AXI transaction has no legal shape");
     return t;
   endfunction
 
@@ -546,8 +590,9 @@ class hsd_tb_axi_master;
       model.expect_txn(t);
     end else if (!st.link_up) begin
       t.slverr_expected = 1'b1;
-      tb_check(!st.ever_up || st.down_window, $sformatf(
-               "die %0d: %s accepted while the link was retraining", die, t.describe()));
+      if (!tb_passed(!st.ever_up || st.down_window))
+        tb_report($sformatf("die %0d: %s accepted while the link was retraining", die, t.describe()
+                  ));
     end else begin
       if (st.down_window) begin
         t.cut = 1'b1;
@@ -625,23 +670,27 @@ class hsd_tb_axi_master;
     end
     t = out_wr[vif.bid].pop_front();
     expected = t.resp();
-    tb_check(
-        t.w_sent == int'(t.len) + 1, $sformatf(
-        "die %0d: B for %s after %0d of %0d W beats", die, t.describe(), t.w_sent, int'(t.len) + 1
-        ));
+    if (!tb_passed(t.w_sent == int'(t.len) + 1))
+      tb_report(
+          $sformatf(
+          "die %0d: B for %s after %0d of %0d W beats", die, t.describe(), t.w_sent, int'(t.len) + 1
+          ));
     if (t.slverr_expected) begin
-      tb_check(vif.bresp == AXI_SLVERR, $sformatf(
-               "die %0d: %s accepted while down got BRESP %0d, expected SLVERR",
-               die,
-               t.describe(),
-               vif.bresp
-               ));
+      if (!tb_passed(vif.bresp == AXI_SLVERR))
+        tb_report($sformatf(
+                  "die %0d: %s accepted while down got BRESP %0d, expected SLVERR",
+                  die,
+                  t.describe(),
+                  vif.bresp
+                  ));
     end else if (t.maybe || t.cut) begin
-      tb_check(vif.bresp == AXI_SLVERR || vif.bresp == expected, $sformatf(
-               "die %0d: cut %s got BRESP %0d", die, t.describe(), vif.bresp));
+      if (!tb_passed(vif.bresp == AXI_SLVERR || vif.bresp == expected))
+        tb_report($sformatf("die %0d: cut %s got BRESP %0d", die, t.describe(), vif.bresp));
     end else begin
-      tb_check(vif.bresp == expected, $sformatf(
-               "die %0d: %s got BRESP %0d, expected %0d", die, t.describe(), vif.bresp, expected));
+      if (!tb_passed(vif.bresp == expected))
+        tb_report($sformatf(
+                  "die %0d: %s got BRESP %0d, expected %0d", die, t.describe(), vif.bresp, expected
+                  ));
     end
     if (vif.bresp == AXI_SLVERR && expected != AXI_SLVERR) slverr_seen++;
     writes_done++;
@@ -666,43 +715,47 @@ class hsd_tb_axi_master;
     lanes = t.beat_lanes(n);
     pattern = read_pattern(t.id, t.addr, t.len, t.size, t.burst, n);
     data_ok = (byte_select(vif.rdata, lanes) == byte_select(pattern, lanes));
-    tb_check(vif.rlast == (n == int'(t.len)), $sformatf(
-             "die %0d: %s beat %0d has RLAST %0b", die, t.describe(), n, vif.rlast));
+    if (!tb_passed(vif.rlast == (n == int'(t.len))))
+      tb_report($sformatf("die %0d: %s beat %0d has RLAST %0b", die, t.describe(), n, vif.rlast));
     if (t.slverr_expected) begin
-      tb_check(vif.rresp == AXI_SLVERR && vif.rdata == '0, $sformatf(
-               "die %0d: %s accepted while down got RRESP %0d data %h, expected SLVERR and zero",
-               die,
-               t.describe(),
-               vif.rresp,
-               vif.rdata[63:0]
-               ));
+      if (!tb_passed(vif.rresp == AXI_SLVERR && vif.rdata == '0))
+        tb_report($sformatf(
+                  "die %0d: %s accepted while down got RRESP %0d data %h, expected SLVERR and zero",
+                  die,
+                  t.describe(),
+                  vif.rresp,
+                  vif.rdata[63:0]
+                  ));
     end else if ((t.maybe || t.cut) && vif.rresp == AXI_SLVERR) begin
-      tb_check(expected == AXI_SLVERR || vif.rdata == '0, $sformatf(
-               "die %0d: cut %s beat %0d has SLVERR with data %h, expected zero",
-               die,
-               t.describe(),
-               n,
-               vif.rdata[63:0]
-               ));
+      if (!tb_passed(expected == AXI_SLVERR || vif.rdata == '0))
+        tb_report($sformatf(
+                  "die %0d: cut %s beat %0d has SLVERR with data %h, expected zero",
+                  die,
+                  t.describe(),
+                  n,
+                  vif.rdata[63:0]
+                  ));
     end else begin
-      tb_check(vif.rresp == expected, $sformatf(
-               "die %0d: %s beat %0d got RRESP %0d, expected %0d",
-               die,
-               t.describe(),
-               n,
-               vif.rresp,
-               expected
-               ));
+      if (!tb_passed(vif.rresp == expected))
+        tb_report($sformatf(
+                  "die %0d: %s beat %0d got RRESP %0d, expected %0d",
+                  die,
+                  t.describe(),
+                  n,
+                  vif.rresp,
+                  expected
+                  ));
       if (expected == AXI_OKAY) begin
-        tb_check(data_ok, $sformatf(
-                 "die %0d: %s beat %0d data %h, expected %h on lanes %h",
-                 die,
-                 t.describe(),
-                 n,
-                 vif.rdata,
-                 pattern,
-                 lanes
-                 ));
+        if (!tb_passed(data_ok))
+          tb_report($sformatf(
+                    "die %0d: %s beat %0d data %h, expected %h on lanes %h",
+                    die,
+                    t.describe(),
+                    n,
+                    vif.rdata,
+                    pattern,
+                    lanes
+                    ));
       end
     end
     if (vif.rresp == AXI_SLVERR && expected != AXI_SLVERR) slverr_seen++;
@@ -719,15 +772,16 @@ class hsd_tb_axi_master;
 
   // Ports that must be quiet in reset
   function void check_reset_outputs();
-    tb_check(!vif.awready && !vif.wready && !vif.arready && !vif.bvalid && !vif.rvalid, $sformatf(
-             "die %0d: subordinate port shows ready or valid in reset (aw %0b w %0b ar %0b b %0b r %0b)",
-             die,
-             vif.awready,
-             vif.wready,
-             vif.arready,
-             vif.bvalid,
-             vif.rvalid
-             ));
+    if (!tb_passed(!vif.awready && !vif.wready && !vif.arready && !vif.bvalid && !vif.rvalid))
+      tb_report($sformatf(
+                "die %0d: subordinate port shows ready or valid in reset (aw %0b w %0b ar %0b b %0b r %0b)",
+                die,
+                vif.awready,
+                vif.wready,
+                vif.arready,
+                vif.bvalid,
+                vif.rvalid
+                ));
   endfunction
 
   function void observe();
@@ -740,28 +794,29 @@ class hsd_tb_axi_master;
       ar_cur = null;
     end
     if (vif.wvalid && vif.wready) begin
-      tb_check(st.link_up || st.near_change(LINK_TOLERANCE) || !st.ever_up || st.down_window,
-               $sformatf("die %0d: W beat accepted while the link was retraining", die));
+      if (!tb_passed(st.link_up || st.near_change(LINK_TOLERANCE) || !st.ever_up || st.down_window))
+        tb_report($sformatf("die %0d: W beat accepted while the link was retraining", die));
       w_cur.w_sent++;
       w_valid = 1'b0;
       if (w_cur.w_sent == int'(w_cur.len) + 1) w_cur = null;
     end
-    tb_check(!$isunknown({vif.bvalid, vif.rvalid, vif.awready, vif.wready, vif.arready}), $sformatf(
-             "die %0d: subordinate handshake outputs unknown (aw %b w %b ar %b b %b r %b)",
-             die,
-             vif.awready,
-             vif.wready,
-             vif.arready,
-             vif.bvalid,
-             vif.rvalid
-             ));
+    if (!tb_passed(!$isunknown({vif.bvalid, vif.rvalid, vif.awready, vif.wready, vif.arready})))
+      tb_report($sformatf(
+                "die %0d: subordinate handshake outputs unknown (aw %b w %b ar %b b %b r %b)",
+                die,
+                vif.awready,
+                vif.wready,
+                vif.arready,
+                vif.bvalid,
+                vif.rvalid
+                ));
     if (b_held) begin
-      tb_check(vif.bvalid && {vif.bid, vif.bresp} == b_held_value, $sformatf(
-               "die %0d: B changed or withdrawn before BREADY", die));
+      if (!tb_passed(vif.bvalid && {vif.bid, vif.bresp} == b_held_value))
+        tb_report($sformatf("die %0d: B changed or withdrawn before BREADY", die));
     end
     if (r_held) begin
-      tb_check(vif.rvalid && {vif.rid, vif.rresp, vif.rlast, vif.rdata} == r_held_value, $sformatf(
-               "die %0d: R changed or withdrawn before RREADY", die));
+      if (!tb_passed(vif.rvalid && {vif.rid, vif.rresp, vif.rlast, vif.rdata} == r_held_value))
+        tb_report($sformatf("die %0d: R changed or withdrawn before RREADY", die));
     end
     b_held = vif.bvalid && !vif.bready;
     b_held_value = {vif.bid, vif.bresp};
@@ -773,45 +828,45 @@ class hsd_tb_axi_master;
 
   // Payload fields carry random values whenever their valid is low
   function void scramble_aw();
-    vif.awid     <= 8'($urandom());
-    vif.awaddr   <= {$urandom(), $urandom()};
-    vif.awlen    <= 8'($urandom());
-    vif.awsize   <= 3'($urandom());
-    vif.awburst  <= 2'($urandom());
-    vif.awlock   <= 1'($urandom());
-    vif.awcache  <= 4'($urandom());
-    vif.awprot   <= 3'($urandom());
-    vif.awqos    <= 4'($urandom());
-    vif.awregion <= 4'($urandom());
+    vif.awid_nxt     = 8'($urandom());
+    vif.awaddr_nxt   = {$urandom(), $urandom()};
+    vif.awlen_nxt    = 8'($urandom());
+    vif.awsize_nxt   = 3'($urandom());
+    vif.awburst_nxt  = 2'($urandom());
+    vif.awlock_nxt   = 1'($urandom());
+    vif.awcache_nxt  = 4'($urandom());
+    vif.awprot_nxt   = 3'($urandom());
+    vif.awqos_nxt    = 4'($urandom());
+    vif.awregion_nxt = 4'($urandom());
   endfunction
 
   function void scramble_ar();
-    vif.arid     <= 8'($urandom());
-    vif.araddr   <= {$urandom(), $urandom()};
-    vif.arlen    <= 8'($urandom());
-    vif.arsize   <= 3'($urandom());
-    vif.arburst  <= 2'($urandom());
-    vif.arlock   <= 1'($urandom());
-    vif.arcache  <= 4'($urandom());
-    vif.arprot   <= 3'($urandom());
-    vif.arqos    <= 4'($urandom());
-    vif.arregion <= 4'($urandom());
+    vif.arid_nxt     = 8'($urandom());
+    vif.araddr_nxt   = {$urandom(), $urandom()};
+    vif.arlen_nxt    = 8'($urandom());
+    vif.arsize_nxt   = 3'($urandom());
+    vif.arburst_nxt  = 2'($urandom());
+    vif.arlock_nxt   = 1'($urandom());
+    vif.arcache_nxt  = 4'($urandom());
+    vif.arprot_nxt   = 3'($urandom());
+    vif.arqos_nxt    = 4'($urandom());
+    vif.arregion_nxt = 4'($urandom());
   endfunction
 
   function void scramble_w();
-    vif.wdata <= rand_beat();
-    vif.wstrb <= rand_mask64();
-    vif.wlast <= 1'($urandom());
+    vif.wdata_nxt = rand_beat();
+    vif.wstrb_nxt = rand_mask64();
+    vif.wlast_nxt = 1'($urandom());
   endfunction
 
   // Valids toggle in reset to show that nothing is taken, and are low from
   // the last reset cycle until the fabric may present its first transfer.
   function void drive_idle();
-    vif.awvalid <= !st.rst_last && !st.rst_next && chance(50);
-    vif.wvalid  <= !st.rst_last && !st.rst_next && chance(50);
-    vif.arvalid <= !st.rst_last && !st.rst_next && chance(50);
-    vif.bready  <= chance(50);
-    vif.rready  <= chance(50);
+    vif.awvalid_nxt = !st.rst_last && !st.rst_next && chance(50);
+    vif.wvalid_nxt  = !st.rst_last && !st.rst_next && chance(50);
+    vif.arvalid_nxt = !st.rst_last && !st.rst_next && chance(50);
+    vif.bready_nxt  = chance(50);
+    vif.rready_nxt  = chance(50);
     scramble_aw();
     scramble_ar();
     scramble_w();
@@ -834,18 +889,18 @@ class hsd_tb_axi_master;
         end
       end
     end
-    vif.awvalid <= (aw_cur != null);
+    vif.awvalid_nxt = (aw_cur != null);
     if (aw_cur != null) begin
-      vif.awid     <= aw_cur.id;
-      vif.awaddr   <= aw_cur.addr;
-      vif.awlen    <= aw_cur.len;
-      vif.awsize   <= aw_cur.size;
-      vif.awburst  <= aw_cur.burst;
-      vif.awlock   <= aw_cur.lock;
-      vif.awcache  <= aw_cur.cache;
-      vif.awprot   <= aw_cur.prot;
-      vif.awqos    <= aw_cur.qos;
-      vif.awregion <= aw_cur.region;
+      vif.awid_nxt     = aw_cur.id;
+      vif.awaddr_nxt   = aw_cur.addr;
+      vif.awlen_nxt    = aw_cur.len;
+      vif.awsize_nxt   = aw_cur.size;
+      vif.awburst_nxt  = aw_cur.burst;
+      vif.awlock_nxt   = aw_cur.lock;
+      vif.awcache_nxt  = aw_cur.cache;
+      vif.awprot_nxt   = aw_cur.prot;
+      vif.awqos_nxt    = aw_cur.qos;
+      vif.awregion_nxt = aw_cur.region;
     end else begin
       scramble_aw();
     end
@@ -859,11 +914,11 @@ class hsd_tb_axi_master;
       end
     end
     if (w_cur != null && !w_valid) w_valid = w_cur.first_access || chance(85);
-    vif.wvalid <= w_valid;
+    vif.wvalid_nxt = w_valid;
     if (w_valid) begin
-      vif.wdata <= w_cur.wdata[w_cur.w_sent];
-      vif.wstrb <= w_cur.wstrb[w_cur.w_sent];
-      vif.wlast <= (w_cur.w_sent == int'(w_cur.len));
+      vif.wdata_nxt = w_cur.wdata[w_cur.w_sent];
+      vif.wstrb_nxt = w_cur.wstrb[w_cur.w_sent];
+      vif.wlast_nxt = (w_cur.w_sent == int'(w_cur.len));
     end else begin
       scramble_w();
     end
@@ -877,24 +932,24 @@ class hsd_tb_axi_master;
         ar_wait++;
       end
     end
-    vif.arvalid <= (ar_cur != null);
+    vif.arvalid_nxt = (ar_cur != null);
     if (ar_cur != null) begin
-      vif.arid     <= ar_cur.id;
-      vif.araddr   <= ar_cur.addr;
-      vif.arlen    <= ar_cur.len;
-      vif.arsize   <= ar_cur.size;
-      vif.arburst  <= ar_cur.burst;
-      vif.arlock   <= ar_cur.lock;
-      vif.arcache  <= ar_cur.cache;
-      vif.arprot   <= ar_cur.prot;
-      vif.arqos    <= ar_cur.qos;
-      vif.arregion <= ar_cur.region;
+      vif.arid_nxt     = ar_cur.id;
+      vif.araddr_nxt   = ar_cur.addr;
+      vif.arlen_nxt    = ar_cur.len;
+      vif.arsize_nxt   = ar_cur.size;
+      vif.arburst_nxt  = ar_cur.burst;
+      vif.arlock_nxt   = ar_cur.lock;
+      vif.arcache_nxt  = ar_cur.cache;
+      vif.arprot_nxt   = ar_cur.prot;
+      vif.arqos_nxt    = ar_cur.qos;
+      vif.arregion_nxt = ar_cur.region;
     end else begin
       scramble_ar();
     end
 
-    vif.bready <= chance(cfg.bready_percent);
-    vif.rready <= chance(cfg.rready_percent);
+    vif.bready_nxt = chance(cfg.bready_percent);
+    vif.rready_nxt = chance(cfg.rready_percent);
   endfunction
 
   function void step();
@@ -908,6 +963,7 @@ class hsd_tb_axi_master;
     end else begin
       drive();
     end
+    vif.drive_count++;
   endfunction
 endclass
 
@@ -950,32 +1006,32 @@ class hsd_tb_axi_slave;
     OW_RESP
   } one_write_e;
 
-  virtual hsd_tb_axi_if #(8, 64)         vif;
-  hsd_tb_cfg                             cfg;
-  hsd_tb_die_state                       st;
-  hsd_tb_axi_model                       model;
-  int                                    die;
+  virtual hsd_tb_axi_if #(8, 64, 1'b0)         vif;
+  hsd_tb_cfg                                   cfg;
+  hsd_tb_die_state                             st;
+  hsd_tb_axi_model                             model;
+  int                                          die;
 
-  hsd_tb_axi_aw_rec                      aw_pend            [$];
-  hsd_tb_axi_w_rec                       w_pend             [$];
-  hsd_tb_axi_w_rec                       w_build;
-  hsd_tb_axi_rsp                         b_list             [$];
-  hsd_tb_axi_rsp                         r_list             [$];
-  hsd_tb_axi_rsp                         b_cur;
-  hsd_tb_axi_rsp                         r_cur;
-  bit                                    r_valid;
-  one_write_e                            ow_state;
-  bit                                    aw_waiting;
-  bit                                    ar_waiting;
-  bit                                    w_waiting;
-  int unsigned                           aw_presented;
-  bit                                    aw_claimed;
-  bit                                    ar_claimed;
-  hsd_tb_axi_txn                         aw_claim;
-  int unsigned                           w_bursts_presented;
-  logic                          [100:0] aw_held_value;
-  logic                          [100:0] ar_held_value;
-  logic                          [576:0] w_held_value;
+  hsd_tb_axi_aw_rec                            aw_pend            [$];
+  hsd_tb_axi_w_rec                             w_pend             [$];
+  hsd_tb_axi_w_rec                             w_build;
+  hsd_tb_axi_rsp                               b_list             [$];
+  hsd_tb_axi_rsp                               r_list             [$];
+  hsd_tb_axi_rsp                               b_cur;
+  hsd_tb_axi_rsp                               r_cur;
+  bit                                          r_valid;
+  one_write_e                                  ow_state;
+  bit                                          aw_waiting;
+  bit                                          ar_waiting;
+  bit                                          w_waiting;
+  int unsigned                                 aw_presented;
+  bit                                          aw_claimed;
+  bit                                          ar_claimed;
+  hsd_tb_axi_txn                               aw_claim;
+  int unsigned                                 w_bursts_presented;
+  logic                                [100:0] aw_held_value;
+  logic                                [100:0] ar_held_value;
+  logic                                [576:0] w_held_value;
 
   function logic [100:0] aw_value();
     return {
@@ -1012,8 +1068,8 @@ class hsd_tb_axi_slave;
   int unsigned     zero_beats;
   longint unsigned w_beats;
 
-  function new(int die, virtual hsd_tb_axi_if #(8, 64) vif, hsd_tb_cfg cfg, hsd_tb_die_state st,
-               hsd_tb_axi_model model);
+  function new(int die, virtual hsd_tb_axi_if #(8, 64, 1'b0) vif, hsd_tb_cfg cfg,
+               hsd_tb_die_state st, hsd_tb_axi_model model);
     this.die = die;
     this.vif = vif;
     this.cfg = cfg;
@@ -1054,10 +1110,14 @@ class hsd_tb_axi_slave;
     while (aw_pend.size() > 0 && w_pend.size() > 0) begin
       a = aw_pend.pop_front();
       w = w_pend.pop_front();
-      tb_check(
-          w.data.size() == int'(a.len) + 1, $sformatf(
-          "die %0d: write burst of %0d beats for AW id %0d len %0d", die, w.data.size(), a.id, a.len
-          ));
+      if (!tb_passed(w.data.size() == int'(a.len) + 1))
+        tb_report($sformatf(
+                  "die %0d: write burst of %0d beats for AW id %0d len %0d",
+                  die,
+                  w.data.size(),
+                  a.id,
+                  a.len
+                  ));
       if (a.t != null && w.data.size() == int'(a.len) + 1) begin
         zero_ok = a.t.cut || a.t.optional || w.first_falls != w.last_falls ||
                   a.falls != w.last_falls;
@@ -1109,8 +1169,8 @@ class hsd_tb_axi_slave;
   endfunction
 
   function void check_reset_outputs();
-    tb_check(!vif.awvalid && !vif.wvalid && !vif.arvalid && !vif.bready && !vif.rready, $sformatf(
-             "die %0d: manager port shows valid or ready in reset", die));
+    if (!tb_passed(!vif.awvalid && !vif.wvalid && !vif.arvalid && !vif.bready && !vif.rready))
+      tb_report($sformatf("die %0d: manager port shows valid or ready in reset", die));
   endfunction
 
   // An address already offered stays offered after a link-down, so it is
@@ -1154,41 +1214,44 @@ class hsd_tb_axi_slave;
     hsd_tb_axi_aw_rec a;
     hsd_tb_axi_rsp    r;
 
-    tb_check(!$isunknown({vif.awvalid, vif.wvalid, vif.arvalid, vif.bready, vif.rready}), $sformatf(
-             "die %0d: manager handshake outputs unknown (aw %b w %b ar %b b %b r %b)",
-             die,
-             vif.awvalid,
-             vif.wvalid,
-             vif.arvalid,
-             vif.bready,
-             vif.rready
-             ));
+    if (!tb_passed(!$isunknown({vif.awvalid, vif.wvalid, vif.arvalid, vif.bready, vif.rready})))
+      tb_report($sformatf(
+                "die %0d: manager handshake outputs unknown (aw %b w %b ar %b b %b r %b)",
+                die,
+                vif.awvalid,
+                vif.wvalid,
+                vif.arvalid,
+                vif.bready,
+                vif.rready
+                ));
 
     // Nothing new is issued unless the link is up
     if (!st.link_up && !st.near_change(LINK_TOLERANCE)) begin
-      tb_check(!(vif.awvalid && !aw_waiting), $sformatf(
-               "die %0d: manager issued a new AW while the link is not up", die));
-      tb_check(!(vif.arvalid && !ar_waiting), $sformatf(
-               "die %0d: manager issued a new AR while the link is not up", die));
+      if (!tb_passed(!(vif.awvalid && !aw_waiting)))
+        tb_report($sformatf("die %0d: manager issued a new AW while the link is not up", die));
+      if (!tb_passed(!(vif.arvalid && !ar_waiting)))
+        tb_report($sformatf("die %0d: manager issued a new AR while the link is not up", die));
     end
     if (aw_waiting) begin
-      tb_check(vif.awvalid && aw_value() == aw_held_value, $sformatf(
-               "die %0d: manager AW changed or withdrawn before AWREADY", die));
+      if (!tb_passed(vif.awvalid && aw_value() == aw_held_value))
+        tb_report($sformatf("die %0d: manager AW changed or withdrawn before AWREADY", die));
     end
     if (ar_waiting) begin
-      tb_check(vif.arvalid && ar_value() == ar_held_value, $sformatf(
-               "die %0d: manager AR changed or withdrawn before ARREADY", die));
+      if (!tb_passed(vif.arvalid && ar_value() == ar_held_value))
+        tb_report($sformatf("die %0d: manager AR changed or withdrawn before ARREADY", die));
     end
     if (w_waiting) begin
-      tb_check(vif.wvalid && {vif.wdata, vif.wstrb, vif.wlast} == w_held_value, $sformatf(
-               "die %0d: manager W changed or withdrawn before WREADY", die));
+      if (!tb_passed(vif.wvalid && {vif.wdata, vif.wstrb, vif.wlast} == w_held_value))
+        tb_report($sformatf("die %0d: manager W changed or withdrawn before WREADY", die));
     end
     // WVALID of a burst follows the AWVALID of that burst
     if (vif.wvalid && !w_waiting && w_build == null) begin
-      tb_check(
-          w_bursts_presented < aw_presented, $sformatf(
-          "die %0d: manager raised WVALID of burst %0d before its AWVALID", die, w_bursts_presented
-          ));
+      if (!tb_passed(w_bursts_presented < aw_presented))
+        tb_report($sformatf(
+                  "die %0d: manager raised WVALID of burst %0d before its AWVALID",
+                  die,
+                  w_bursts_presented
+                  ));
       w_bursts_presented++;
     end
     if (vif.awvalid && !aw_waiting) aw_presented++;
@@ -1234,7 +1297,8 @@ class hsd_tb_axi_slave;
       w_build.data.push_back(vif.wdata);
       w_build.strb.push_back(vif.wstrb);
       if (vif.wlast || w_build.data.size() > 256) begin
-        tb_check(vif.wlast, $sformatf("die %0d: write burst runs past 256 beats", die));
+        if (!tb_passed(vif.wlast))
+          tb_report($sformatf("die %0d: write burst runs past 256 beats", die));
         w_build.last_falls = st.link_falls;
         w_pend.push_back(w_build);
         w_build = null;
@@ -1287,13 +1351,13 @@ class hsd_tb_axi_slave;
     // Address and data acceptance
     if (cfg.one_write_slave) begin
       if (ow_state == OW_IDLE && vif.wvalid) ow_state = OW_ADDR;
-      vif.awready <= (ow_state == OW_ADDR) && chance(cfg.slave_ready_pct);
-      vif.wready  <= (ow_state == OW_DATA) && chance(cfg.slave_ready_pct);
+      vif.awready_nxt = (ow_state == OW_ADDR) && chance(cfg.slave_ready_pct);
+      vif.wready_nxt  = (ow_state == OW_DATA) && chance(cfg.slave_ready_pct);
     end else begin
-      vif.awready <= chance(cfg.slave_ready_pct);
-      vif.wready  <= chance(cfg.slave_ready_pct);
+      vif.awready_nxt = chance(cfg.slave_ready_pct);
+      vif.wready_nxt  = chance(cfg.slave_ready_pct);
     end
-    vif.arready <= chance(cfg.slave_ready_pct);
+    vif.arready_nxt = chance(cfg.slave_ready_pct);
 
     // B
     if (b_cur == null) begin
@@ -1303,13 +1367,13 @@ class hsd_tb_axi_slave;
         b_list.delete(index);
       end
     end
-    vif.bvalid <= (b_cur != null);
+    vif.bvalid_nxt = (b_cur != null);
     if (b_cur != null) begin
-      vif.bid   <= b_cur.id;
-      vif.bresp <= b_cur.resp;
+      vif.bid_nxt   = b_cur.id;
+      vif.bresp_nxt = b_cur.resp;
     end else begin
-      vif.bid   <= 8'($urandom());
-      vif.bresp <= 2'($urandom());
+      vif.bid_nxt   = 8'($urandom());
+      vif.bresp_nxt = 2'($urandom());
     end
 
     // R, one burst at a time
@@ -1321,34 +1385,33 @@ class hsd_tb_axi_slave;
       end
     end
     if (r_cur != null && !r_valid) r_valid = chance(cfg.slave_ready_pct);
-    vif.rvalid <= r_valid;
+    vif.rvalid_nxt = r_valid;
     if (r_valid) begin
-      vif.rid <= r_cur.id;
-      vif.rdata <= read_pattern(
-          r_cur.id, r_cur.addr, r_cur.len, r_cur.size, r_cur.burst, int'(r_cur.beat)
-      );
-      vif.rresp <= r_cur.resp;
-      vif.rlast <= (r_cur.beat == int'(r_cur.len));
+      vif.rid_nxt = r_cur.id;
+      vif.rdata_nxt =
+          read_pattern(r_cur.id, r_cur.addr, r_cur.len, r_cur.size, r_cur.burst, int'(r_cur.beat));
+      vif.rresp_nxt = r_cur.resp;
+      vif.rlast_nxt = (r_cur.beat == int'(r_cur.len));
     end else begin
-      vif.rid   <= 8'($urandom());
-      vif.rdata <= rand_beat();
-      vif.rresp <= 2'($urandom());
-      vif.rlast <= 1'($urandom());
+      vif.rid_nxt   = 8'($urandom());
+      vif.rdata_nxt = rand_beat();
+      vif.rresp_nxt = 2'($urandom());
+      vif.rlast_nxt = 1'($urandom());
     end
   endfunction
 
   function void drive_idle();
-    vif.awready <= chance(50);
-    vif.wready  <= chance(50);
-    vif.arready <= chance(50);
-    vif.bvalid  <= !st.rst_last && !st.rst_next && chance(50);
-    vif.rvalid  <= !st.rst_last && !st.rst_next && chance(50);
-    vif.bid     <= 8'($urandom());
-    vif.bresp   <= 2'($urandom());
-    vif.rid     <= 8'($urandom());
-    vif.rdata   <= rand_beat();
-    vif.rresp   <= 2'($urandom());
-    vif.rlast   <= 1'($urandom());
+    vif.awready_nxt = chance(50);
+    vif.wready_nxt  = chance(50);
+    vif.arready_nxt = chance(50);
+    vif.bvalid_nxt  = !st.rst_last && !st.rst_next && chance(50);
+    vif.rvalid_nxt  = !st.rst_last && !st.rst_next && chance(50);
+    vif.bid_nxt     = 8'($urandom());
+    vif.bresp_nxt   = 2'($urandom());
+    vif.rid_nxt     = 8'($urandom());
+    vif.rdata_nxt   = rand_beat();
+    vif.rresp_nxt   = 2'($urandom());
+    vif.rlast_nxt   = 1'($urandom());
   endfunction
 
   function void step();
@@ -1362,5 +1425,6 @@ class hsd_tb_axi_slave;
     end else begin
       drive();
     end
+    vif.drive_count++;
   endfunction
 endclass

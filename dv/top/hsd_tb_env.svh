@@ -101,11 +101,12 @@ class hsd_tb_env;
   longint               last_progress;
   bit                   watch_stall;
 
-  function new(hsd_tb_cfg cfg, virtual hsd_tb_die_if die_a, virtual hsd_tb_die_if die_b,
-               virtual hsd_tb_axi_if #(8, 64) sub_a, virtual hsd_tb_axi_if #(8, 64) sub_b,
-               virtual hsd_tb_axi_if #(8, 64) mgr_a, virtual hsd_tb_axi_if #(8, 64) mgr_b,
-               virtual hsd_tb_msg_if msg_a, virtual hsd_tb_msg_if msg_b, virtual hsd_tb_st_if st_a,
-               virtual hsd_tb_st_if st_b, virtual hsd_tb_apb_if apb_a, virtual hsd_tb_apb_if apb_b);
+  function new(
+      hsd_tb_cfg cfg, virtual hsd_tb_die_if die_a, virtual hsd_tb_die_if die_b,
+      virtual hsd_tb_axi_if #(8, 64, 1'b1) sub_a, virtual hsd_tb_axi_if #(8, 64, 1'b1) sub_b,
+      virtual hsd_tb_axi_if #(8, 64, 1'b0) mgr_a, virtual hsd_tb_axi_if #(8, 64, 1'b0) mgr_b,
+      virtual hsd_tb_msg_if msg_a, virtual hsd_tb_msg_if msg_b, virtual hsd_tb_st_if st_a,
+      virtual hsd_tb_st_if st_b, virtual hsd_tb_apb_if apb_a, virtual hsd_tb_apb_if apb_b);
     this.cfg   = cfg;
     die_vif[0] = die_a;
     die_vif[1] = die_b;
@@ -169,9 +170,11 @@ class hsd_tb_env;
     tb_note($sformatf("die %0d link up", d));
     if (!st[d].ever_up) begin
       first_up[d] = g_cycle;
-      tb_check(
-          g_cycle - reset_end[d] <= longint'(cfg.train_limit), $sformatf(
-          "die %0d trained in %0d cycles, limit %0d", d, g_cycle - reset_end[d], cfg.train_limit));
+      if (!tb_passed(g_cycle - reset_end[d] <= longint'(cfg.train_limit)))
+        tb_report(
+            $sformatf(
+            "die %0d trained in %0d cycles, limit %0d", d, g_cycle - reset_end[d], cfg.train_limit
+            ));
     end
     st[d].ever_up = 1'b1;
     st[d].down_window = 1'b0;
@@ -199,8 +202,9 @@ class hsd_tb_env;
       if (reset_left[d] > 0) reset_left[d]--;
       st[d].rst_next = rst_next;
       st[d].rst_last = !rst_next && reset_left[d] == 0;
-      die_vif[d].rst_n <= rst_next;
-      die_vif[d].cycle <= g_cycle;
+      die_vif[d].rst_n_nxt = rst_next;
+      die_vif[d].cycle_nxt = g_cycle;
+      die_vif[d].drive_count++;
       if (!st[d].rst_pre && rst_next) begin
         reset_end[d] = g_cycle;
         apb[d].release_edge = g_cycle + 1;
@@ -212,9 +216,11 @@ class hsd_tb_env;
       link = (die_vif[d].link_up === 1'b1) && st[d].rst_pre;
 
       if (st[d].rst_pre) begin
-        tb_check(!$isunknown(die_vif[d].link_up), $sformatf("die %0d: o_link_up unknown", d));
+        if (!tb_passed(!$isunknown(die_vif[d].link_up)))
+          tb_report($sformatf("die %0d: o_link_up unknown", d));
       end else if (st[d].reset_edges >= 3) begin
-        tb_check(die_vif[d].link_up !== 1'b1, $sformatf("die %0d: o_link_up high in reset", d));
+        if (!tb_passed(die_vif[d].link_up !== 1'b1))
+          tb_report($sformatf("die %0d: o_link_up high in reset", d));
       end
       if (link != st[d].link_up) begin
         st[d].link_up = link;
@@ -227,8 +233,8 @@ class hsd_tb_env;
 
     for (int d = 0; d < 2; d++) begin
       if (st[d].quiet()) begin
-        tb_check(apb[d].vif.pready !== 1'b1, $sformatf(
-                 "die %0d: PREADY high at edge %s", d, reset_edge_name(d)));
+        if (!tb_passed(apb[d].vif.pready !== 1'b1))
+          tb_report($sformatf("die %0d: PREADY high at edge %s", d, reset_edge_name(d)));
       end
       apb[d].step(st[d].may_present() && st[d].offset() == st[d].first_offset);
       master[d].step();
@@ -268,7 +274,8 @@ class hsd_tb_env;
 
   task run();
     for (int d = 0; d < 2; d++) begin
-      die_vif[d].rst_n <= 1'b0;
+      die_vif[d].rst_n_nxt = 1'b0;
+      die_vif[d].drive_count++;
       apb[d].drive_idle();
     end
     forever begin
@@ -284,27 +291,28 @@ class hsd_tb_env;
     for (int d = 0; d < 2; d++) begin
       if (!master[d].idle() || !slave[d].idle() || msg[d].queued() > 0 || stream[d].queued() > 0)
         return 1'b1;
-      if (msg_model[d].pending() > 0 || st_model[d].pending() > 0 || axi_model[d].pending() > 0)
-        return 1'b1;
+      if (msg_model[d].pending() || st_model[d].pending() || axi_model[d].pending()) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   function void final_check();
     for (int d = 0; d < 2; d++) begin
-      tb_check(master[d].idle(), $sformatf(
-               "die %0d: AXI master still has %0d outstanding and %0d queued",
-               d,
-               master[d].outstanding,
-               master[d].queued()
-               ));
-      tb_check(slave[d].idle(), $sformatf(
-               "die %0d: memory slave has %0d addresses and %0d bursts unpaired, %0d responses pending",
-               d,
-               slave[d].aw_pend.size(),
-               slave[d].w_pend.size(),
-               slave[d].b_list.size() + slave[d].r_list.size()
-               ));
+      if (!tb_passed(master[d].idle()))
+        tb_report($sformatf(
+                  "die %0d: AXI master still has %0d outstanding and %0d queued",
+                  d,
+                  master[d].outstanding,
+                  master[d].queued()
+                  ));
+      if (!tb_passed(slave[d].idle()))
+        tb_report($sformatf(
+                  "die %0d: memory slave has %0d addresses and %0d bursts unpaired, %0d responses pending",
+                  d,
+                  slave[d].aw_pend.size(),
+                  slave[d].w_pend.size(),
+                  slave[d].b_list.size() + slave[d].r_list.size()
+                  ));
       axi_model[d].final_check();
       msg_model[d].final_check();
       st_model[d].final_check();

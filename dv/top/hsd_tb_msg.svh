@@ -51,10 +51,11 @@ class hsd_tb_msg_model;
       return;
     end
     for (int i = 0; i < found; i++) begin
-      tb_check(
-          exp_q[cls][0].optional, $sformatf(
-          "dir %0d: class %0d message #%0d skipped by a later one", dir, cls, exp_q[cls][0].serial
-          ));
+      if (!tb_passed(exp_q[cls][0].optional))
+        tb_report(
+            $sformatf(
+            "dir %0d: class %0d message #%0d skipped by a later one", dir, cls, exp_q[cls][0].serial
+            ));
       lost++;
       lost_class[cls]++;
       void'(exp_q[cls].pop_front());
@@ -92,24 +93,24 @@ class hsd_tb_msg_model;
     return lost_class[cls] + exp_q[cls].size();
   endfunction
 
-  function int unsigned pending();
-    int unsigned count = 0;
+  function bit pending();
     for (int c = 0; c < 4; c++) begin
-      for (int i = 0; i < exp_q[c].size(); i++) if (!exp_q[c][i].optional) count++;
+      for (int i = 0; i < exp_q[c].size(); i++) if (!exp_q[c][i].optional) return 1'b1;
     end
-    return count;
+    return 1'b0;
   endfunction
 
   function void final_check();
     for (int c = 0; c < 4; c++) begin
       for (int i = 0; i < exp_q[c].size(); i++) begin
-        tb_check(exp_q[c][i].optional, $sformatf(
-                 "dir %0d: class %0d message #%0d sent at cycle %0d never delivered",
-                 dir,
-                 c,
-                 exp_q[c][i].serial,
-                 exp_q[c][i].sent_cycle
-                 ));
+        if (!tb_passed(exp_q[c][i].optional))
+          tb_report($sformatf(
+                    "dir %0d: class %0d message #%0d sent at cycle %0d never delivered",
+                    dir,
+                    c,
+                    exp_q[c][i].serial,
+                    exp_q[c][i].sent_cycle
+                    ));
       end
     end
   endfunction
@@ -184,23 +185,25 @@ class hsd_tb_msg_agent;
   endfunction
 
   function void observe();
-    tb_check(!$isunknown({vif.tx_credit, vif.rx_valid}), $sformatf(
-             "die %0d: message credit or valid unknown", die));
+    if (!tb_passed(!$isunknown({vif.tx_credit, vif.rx_valid})))
+      tb_report($sformatf("die %0d: message credit or valid unknown", die));
 
     // Ingress credits, held off until the link is up
     for (int c = 0; c < 4; c++) begin
       if (vif.tx_credit[c]) begin
-        tb_check(st.link_up || st.near_change(LINK_TOLERANCE), $sformatf(
-                 "die %0d: class %0d ingress credit returned while the link is not up", die, c));
+        if (!tb_passed(st.link_up || st.near_change(LINK_TOLERANCE)))
+          tb_report($sformatf(
+                    "die %0d: class %0d ingress credit returned while the link is not up", die, c));
         tx_credits[c]++;
         if (tx_credits[c] > tx_credit_peak[c]) tx_credit_peak[c] = tx_credits[c];
-        tb_check(tx_credits[c] <= MSG_INGRESS_CREDITS, $sformatf(
-                 "die %0d: class %0d holds %0d ingress credits, more than the %0d entries",
-                 die,
-                 c,
-                 tx_credits[c],
-                 MSG_INGRESS_CREDITS
-                 ));
+        if (!tb_passed(tx_credits[c] <= MSG_INGRESS_CREDITS))
+          tb_report($sformatf(
+                    "die %0d: class %0d holds %0d ingress credits, more than the %0d entries",
+                    die,
+                    c,
+                    tx_credits[c],
+                    MSG_INGRESS_CREDITS
+                    ));
       end
     end
 
@@ -215,12 +218,14 @@ class hsd_tb_msg_agent;
 
     // Delivery needs an egress credit
     if (!st.ever_up) begin
-      tb_check(!vif.rx_valid, $sformatf("die %0d: message delivered before the first link-up", die
-               ));
+      if (!tb_passed(!vif.rx_valid))
+        tb_report($sformatf("die %0d: message delivered before the first link-up", die));
     end
     if (vif.rx_valid) begin
-      tb_check(rx_granted[vif.rx_class] > 0, $sformatf(
-               "die %0d: class %0d message delivered without an egress credit", die, vif.rx_class));
+      if (!tb_passed(rx_granted[vif.rx_class] > 0))
+        tb_report($sformatf(
+                  "die %0d: class %0d message delivered without an egress credit", die, vif.rx_class
+                  ));
       if (rx_granted[vif.rx_class] > 0) rx_granted[vif.rx_class]--;
       rx_model.received(vif.rx_class, vif.rx_data);
       received_count[vif.rx_class]++;
@@ -241,17 +246,17 @@ class hsd_tb_msg_agent;
       tx_cur = tx_q[cls].pop_front();
       tx_credits[cls]--;
     end
-    vif.tx_valid <= (tx_cur != null);
+    vif.tx_valid_nxt = (tx_cur != null);
     if (tx_cur != null) begin
-      vif.tx_class <= tx_cur.cls;
-      vif.tx_data  <= tx_cur.data;
+      vif.tx_class_nxt = tx_cur.cls;
+      vif.tx_data_nxt  = tx_cur.data;
     end else if (first_armed && st.offset() == st.first_offset) begin
-      vif.tx_valid <= 1'b1;
-      vif.tx_class <= 2'($urandom());
-      vif.tx_data  <= rand_beat();
+      vif.tx_valid_nxt = 1'b1;
+      vif.tx_class_nxt = 2'($urandom());
+      vif.tx_data_nxt  = rand_beat();
     end else begin
-      vif.tx_class <= 2'($urandom());
-      vif.tx_data  <= rand_beat();
+      vif.tx_class_nxt = 2'($urandom());
+      vif.tx_data_nxt  = rand_beat();
     end
 
     // Egress credits: the initial grant from edge R+2, then one per message taken
@@ -270,7 +275,7 @@ class hsd_tb_msg_agent;
         end
         if (credit[c]) rx_granted[c]++;
       end
-    vif.rx_credit <= credit;
+    vif.rx_credit_nxt = credit;
     if (first_armed && st.offset() == st.first_offset) begin
       first_armed = 1'b0;
       first_done  = 1'b1;
@@ -278,8 +283,8 @@ class hsd_tb_msg_agent;
   endfunction
 
   function void check_reset_outputs();
-    tb_check(vif.tx_credit == '0 && !vif.rx_valid, $sformatf(
-             "die %0d: message port returns credit or delivers in reset", die));
+    if (!tb_passed(vif.tx_credit == '0 && !vif.rx_valid))
+      tb_report($sformatf("die %0d: message port returns credit or delivers in reset", die));
   endfunction
 
   function void step();
@@ -287,12 +292,13 @@ class hsd_tb_msg_agent;
     if (st.rst_pre) observe();
     if (!st.rst_next) reset_state();
     if (!st.may_present()) begin
-      vif.tx_valid  <= !st.rst_last && !st.rst_next && chance(50);
-      vif.tx_class  <= 2'($urandom());
-      vif.tx_data   <= rand_beat();
-      vif.rx_credit <= (st.rst_last || st.rst_next) ? 4'h0 : 4'($urandom());
+      vif.tx_valid_nxt  = !st.rst_last && !st.rst_next && chance(50);
+      vif.tx_class_nxt  = 2'($urandom());
+      vif.tx_data_nxt   = rand_beat();
+      vif.rx_credit_nxt = (st.rst_last || st.rst_next) ? 4'h0 : 4'($urandom());
     end else begin
       drive();
     end
+    vif.drive_count++;
   endfunction
 endclass

@@ -3,33 +3,37 @@
 // ============================================================================
 
 class hsd_tb_st_frame;
-  rand int unsigned         nbeats;
-  rand bit          [  1:0] keep_kind;
-  int unsigned              max_beats            = 40;
-  bit                       full_keep            = 0;
-  logic             [511:0] data            [$];
-  logic             [ 63:0] keep            [$];
-  int unsigned              serial;
-  int unsigned              sent_beats;
-  int unsigned              delivered_beats;
-  bit                       optional;
-  bit                       dead;
-  bit                       cut;
+  int unsigned         nbeats;
+  bit          [  1:0] keep_kind;
+  int unsigned         max_beats            = 40;
+  bit                  full_keep            = 0;
+  logic        [511:0] data            [$];
+  logic        [ 63:0] keep            [$];
+  int unsigned         serial;
+  int unsigned         sent_beats;
+  int unsigned         delivered_beats;
+  bit                  optional;
+  bit                  dead;
+  bit                  cut;
 
-  int unsigned              beats_cap;
+  int unsigned         beats_cap;
 
-  constraint c_beats {nbeats inside {[1 : beats_cap]};}
-  constraint c_keep {full_keep -> keep_kind == 2'd0;}
-
-  // Length class picked ahead of the solver, as for the AXI bursts
-  function void pre_randomize();
+  // Drawn with $urandom like the AXI transactions: a weighted length class,
+  // then a uniform length up to it and a uniform keep kind
+  function bit draw();
     int unsigned roll;
     roll = $urandom_range(99);
     beats_cap = (roll < 20) ? 1 : (roll < 50) ? 4 : (roll < 80) ? 16 : max_beats;
     if (beats_cap > max_beats) beats_cap = max_beats;
+    if (beats_cap == 0) return 1'b0;
+
+    nbeats    = $urandom_range(beats_cap, 1);
+    keep_kind = full_keep ? 2'd0 : 2'($urandom);
+    fill();
+    return 1'b1;
   endfunction
 
-  function void post_randomize();
+  function void fill();
     logic [63:0] mask;
     data.delete();
     keep.delete();
@@ -98,13 +102,15 @@ class hsd_tb_st_model;
         tb_check(0, $sformatf("dir %0d: abort beat outside a frame", dir));
         return;
       end
-      tb_check(exp_q[0].cut, $sformatf(
-               "dir %0d: frame #%0d aborted after %0d beats with no link-down",
-               dir,
-               exp_q[0].serial,
-               rx_pos
-               ));
-      tb_check(data == '0, $sformatf("dir %0d: abort beat carries data %h", dir, data[63:0]));
+      if (!tb_passed(exp_q[0].cut))
+        tb_report($sformatf(
+                  "dir %0d: frame #%0d aborted after %0d beats with no link-down",
+                  dir,
+                  exp_q[0].serial,
+                  rx_pos
+                  ));
+      if (!tb_passed(data == '0))
+        tb_report($sformatf("dir %0d: abort beat carries data %h", dir, data[63:0]));
       exp_q[0].delivered_beats = rx_pos;
       gone_q.push_back(exp_q.pop_front());
       rx_pos = 0;
@@ -140,17 +146,18 @@ class hsd_tb_st_model;
     end
 
     f = exp_q[0];
-    tb_check(beat_matches(f, rx_pos, data, keep, last), $sformatf(
-             "dir %0d: frame #%0d beat %0d: got keep %h last %0b data %h, sent keep %h of %0d beats",
-             dir,
-             f.serial,
-             rx_pos,
-             keep,
-             last,
-             data[63:0],
-             (rx_pos < f.keep.size()) ? f.keep[rx_pos] : 64'h0,
-             f.data.size()
-             ));
+    if (!tb_passed(beat_matches(f, rx_pos, data, keep, last)))
+      tb_report($sformatf(
+                "dir %0d: frame #%0d beat %0d: got keep %h last %0b data %h, sent keep %h of %0d beats",
+                dir,
+                f.serial,
+                rx_pos,
+                keep,
+                last,
+                data[63:0],
+                (rx_pos < f.keep.size()) ? f.keep[rx_pos] : 64'h0,
+                f.data.size()
+                ));
     bytes += popcount64(keep);
     rx_pos++;
     if (last) begin
@@ -200,21 +207,22 @@ class hsd_tb_st_model;
     return count;
   endfunction
 
-  function int unsigned pending();
-    int unsigned count = 0;
-    foreach (exp_q[i]) if (!exp_q[i].optional) count++;
-    return count;
+  function bit pending();
+    foreach (exp_q[i]) if (!exp_q[i].optional) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void final_check();
-    tb_check(rx_pos == 0, $sformatf("dir %0d: a frame was left open after %0d beats", dir, rx_pos));
+    if (!tb_passed(rx_pos == 0))
+      tb_report($sformatf("dir %0d: a frame was left open after %0d beats", dir, rx_pos));
     foreach (exp_q[i]) begin
-      tb_check(exp_q[i].optional, $sformatf(
-               "dir %0d: frame #%0d of %0d beats never delivered",
-               dir,
-               exp_q[i].serial,
-               exp_q[i].data.size()
-               ));
+      if (!tb_passed(exp_q[i].optional))
+        tb_report($sformatf(
+                  "dir %0d: frame #%0d of %0d beats never delivered",
+                  dir,
+                  exp_q[i].serial,
+                  exp_q[i].data.size()
+                  ));
     end
   endfunction
 endclass
@@ -260,7 +268,7 @@ class hsd_tb_st_agent;
     f = new();
     f.max_beats = cfg.st_max_beats;
     f.full_keep = cfg.st_full_keep;
-    if (!f.randomize()) tb_check(0, "stream frame randomization failed");
+    if (!f.draw()) tb_check(0, "stream frame has no legal length");
     return f;
   endfunction
 
@@ -281,14 +289,15 @@ class hsd_tb_st_agent;
   endfunction
 
   function void observe();
-    tb_check(!$isunknown({vif.tx_tready, vif.rx_tvalid}), $sformatf(
-             "die %0d: stream TREADY or TVALID unknown", die));
+    if (!tb_passed(!$isunknown({vif.tx_tready, vif.rx_tvalid})))
+      tb_report($sformatf("die %0d: stream TREADY or TVALID unknown", die));
     if (vif.tx_tready) begin
-      tb_check(st.link_up || st.near_change(LINK_TOLERANCE), $sformatf(
-               "die %0d: stream TREADY high while the link is not up", die));
+      if (!tb_passed(st.link_up || st.near_change(LINK_TOLERANCE)))
+        tb_report($sformatf("die %0d: stream TREADY high while the link is not up", die));
     end
     if (!st.ever_up) begin
-      tb_check(!vif.rx_tvalid, $sformatf("die %0d: stream TVALID before the first link-up", die));
+      if (!tb_passed(!vif.rx_tvalid))
+        tb_report($sformatf("die %0d: stream TVALID before the first link-up", die));
     end
     if (vif.tx_tvalid && vif.tx_tready) begin
       if (tx_cur.sent_beats == 0) begin
@@ -309,8 +318,8 @@ class hsd_tb_st_agent;
     end
     // A beat stays unchanged until it is taken
     if (rx_held) begin
-      tb_check(vif.rx_tvalid && {vif.rx_tdata, vif.rx_tkeep, vif.rx_tlast} == rx_held_beat,
-               $sformatf("die %0d: stream beat changed or withdrawn before TREADY", die));
+      if (!tb_passed(vif.rx_tvalid && {vif.rx_tdata, vif.rx_tkeep, vif.rx_tlast} == rx_held_beat))
+        tb_report($sformatf("die %0d: stream beat changed or withdrawn before TREADY", die));
     end
     rx_held = vif.rx_tvalid && !vif.rx_tready;
     rx_held_beat = {vif.rx_tdata, vif.rx_tkeep, vif.rx_tlast};
@@ -330,22 +339,22 @@ class hsd_tb_st_agent;
     end
     if (tx_cur == null && tx_q.size() > 0) tx_cur = tx_q.pop_front();
     if (tx_cur != null && !tx_valid) tx_valid = !chance(cfg.st_pause_percent);
-    vif.tx_tvalid <= tx_valid;
+    vif.tx_tvalid_nxt = tx_valid;
     if (tx_valid) begin
-      vif.tx_tdata <= tx_cur.data[tx_cur.sent_beats];
-      vif.tx_tkeep <= tx_cur.keep[tx_cur.sent_beats];
-      vif.tx_tlast <= (tx_cur.sent_beats == tx_cur.data.size() - 1);
+      vif.tx_tdata_nxt = tx_cur.data[tx_cur.sent_beats];
+      vif.tx_tkeep_nxt = tx_cur.keep[tx_cur.sent_beats];
+      vif.tx_tlast_nxt = (tx_cur.sent_beats == tx_cur.data.size() - 1);
     end else begin
-      vif.tx_tdata <= rand_beat();
-      vif.tx_tkeep <= rand_mask64();
-      vif.tx_tlast <= 1'($urandom());
+      vif.tx_tdata_nxt = rand_beat();
+      vif.tx_tkeep_nxt = rand_mask64();
+      vif.tx_tlast_nxt = 1'($urandom());
     end
-    vif.rx_tready <= chance(cfg.st_ready_pct);
+    vif.rx_tready_nxt = chance(cfg.st_ready_pct);
   endfunction
 
   function void check_reset_outputs();
-    tb_check(!vif.tx_tready && !vif.rx_tvalid, $sformatf(
-             "die %0d: stream port shows TREADY or TVALID in reset", die));
+    if (!tb_passed(!vif.tx_tready && !vif.rx_tvalid))
+      tb_report($sformatf("die %0d: stream port shows TREADY or TVALID in reset", die));
   endfunction
 
   function void step();
@@ -353,13 +362,14 @@ class hsd_tb_st_agent;
     if (st.rst_pre) observe();
     if (!st.rst_next) abandon();
     if (!st.may_present()) begin
-      vif.tx_tvalid <= !st.rst_last && !st.rst_next && chance(50);
-      vif.tx_tdata  <= rand_beat();
-      vif.tx_tkeep  <= rand_mask64();
-      vif.tx_tlast  <= chance(50);
-      vif.rx_tready <= chance(50);
+      vif.tx_tvalid_nxt = !st.rst_last && !st.rst_next && chance(50);
+      vif.tx_tdata_nxt  = rand_beat();
+      vif.tx_tkeep_nxt  = rand_mask64();
+      vif.tx_tlast_nxt  = chance(50);
+      vif.rx_tready_nxt = chance(50);
     end else begin
       drive();
     end
+    vif.drive_count++;
   endfunction
 endclass

@@ -12,12 +12,20 @@ longint g_cycle;
 longint g_deliveries;
 
 function automatic void tb_check(input bit ok, input string what);
+  if (!tb_passed(ok)) tb_report(what);
+endfunction
+
+// Checks of every cycle call these two, so that their messages are formatted
+// only on a failure: if (!tb_passed(ok)) tb_report($sformatf(...));
+function automatic bit tb_passed(input bit ok);
   g_checks++;
-  if (!ok) begin
-    g_errors++;
-    if (g_errors <= g_error_limit) $error("cycle %0d: %s", g_cycle, what);
-    if (g_errors == g_error_limit) $display("further check failures are counted but not shown");
-  end
+  if (!ok) g_errors++;
+  return ok;
+endfunction
+
+function automatic void tb_report(input string what);
+  if (g_errors <= g_error_limit) $error("cycle %0d: %s", g_cycle, what);
+  if (g_errors == g_error_limit) $display("further check failures are counted but not shown");
 endfunction
 
 function automatic void delivered();

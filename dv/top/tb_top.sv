@@ -30,14 +30,16 @@ module tb_top;
       .i_clk(clk)
   );
   hsd_tb_axi_if #(
-      .ID_W  (8),
-      .ADDR_W(64)
+      .ID_W      (8),
+      .ADDR_W    (64),
+      .TB_MANAGER(1'b0)
   ) mgr_a (
       .i_clk(clk)
   );
   hsd_tb_axi_if #(
-      .ID_W  (8),
-      .ADDR_W(64)
+      .ID_W      (8),
+      .ADDR_W    (64),
+      .TB_MANAGER(1'b0)
   ) mgr_b (
       .i_clk(clk)
   );
