@@ -56,7 +56,7 @@ $(addprefix ci-,$(CI_TARGETS)): ci-%:
 # ----------------------------------------------------------------------------
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(RTL_LIST)
-	slang --top $(TOP) -f $(RTL_LIST)
+	slang --threads 1 --top $(TOP) -f $(RTL_LIST)
 
 # ----------------------------------------------------------------------------
 # Formatting of every SystemVerilog file (outside CI)
@@ -270,9 +270,10 @@ gate-reset: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
-# Each job is named as file or file:task of formal/*.sby. Jobs run $(JOBS)
-# at a time and each is stopped after five minutes, which counts as a
-# failure, as does any undecided proof. The unit tests then run again with
+# Each job is named as file or file:task of formal/*.sby. Jobs share $(JOBS)
+# slots, a proof by induction taking two because its base case and step run
+# at once. Each is stopped after five minutes, which counts as a failure, as
+# does any undecided proof. The unit tests then run again with
 # the same properties bound in as concurrent assertions.
 FORMAL_JOBS ?= hsd_slot_queue $(addprefix hsd_credit:class,0 1 2 3 4 5 6) hsd_credit:wrap \
                hsd_replay hsd_rx
