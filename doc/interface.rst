@@ -172,6 +172,12 @@ Port                 Dir    Width     Description
 ``i_phy_mon_word``   in     18 x 32   Word of the monitor sampler, same cycle
                                       as the data word
 ``i_phy_clk_good``   in     18        Forwarded clock of the lane is present
+``o_phy_tx_elec_``   out    18        Lane driver off (electrical idle)
+``idle``
+``o_phy_rx_low_``    out    18        Samplers and deserializer off
+``power``
+``i_phy_rx_elec_``   in     18        Lane not driven, as detected by the
+``idle``                              receiver
 ===================  =====  ========  =======================================
 
 Sideband
@@ -426,6 +432,8 @@ within 100 cycles.
 .. include:: interface/flits.rst
 
 .. include:: interface/reliability.rst
+
+.. include:: interface/power.rst
 
 .. include:: interface/axi.rst
 

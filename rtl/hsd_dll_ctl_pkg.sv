@@ -27,6 +27,7 @@ package hsd_dll_ctl_pkg;
     logic   settle;
     logic   apply;
     logic   track_en;
+    logic   track_stop;
   } ctl_t;
 
   // Commands to the moving lane

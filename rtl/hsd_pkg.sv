@@ -169,7 +169,8 @@ package hsd_pkg;
   // Header, flit bytes 240 to 243
   typedef struct packed {
     flit_tags_t tags;
-    logic [3:0] reserved;
+    logic [2:0] reserved;
+    logic       idle;
     logic       sel;
     logic       is_data;
     logic       nak;
@@ -307,8 +308,65 @@ package hsd_pkg;
     RC_NO_FRAMING     = 4'd5,
     RC_SOFTWARE       = 4'd6,
     RC_PARTNER        = 4'd7,
-    RC_MOVE_FAIL      = 4'd8
+    RC_MOVE_FAIL      = 4'd8,
+    RC_IDLE_EXIT      = 4'd9
   } retrain_cause_e;
+
+  // --------------------------------------------------------------------------
+  // Low-power idle
+  // --------------------------------------------------------------------------
+  localparam int unsigned PM_TIME_W = 16;
+  localparam int unsigned PM_EXIT_W = 4;
+  localparam int unsigned PM_ENTRY_DEFAULT = 256;
+  localparam int unsigned PM_REFRESH_DEFAULT = 6144;
+  localparam int unsigned PM_STAY_DEFAULT = 1536;
+  localparam int unsigned PM_EXIT_DEFAULT = 5;
+  localparam int unsigned PM_MIN_HOLD = 32;
+  localparam int unsigned PM_MIN_QUIET = 16;
+  localparam int unsigned PM_INVALID_ENTRY = 8;
+  localparam int unsigned PM_FRAME_MARGIN = 64;
+  localparam int unsigned PM_IDLE_FLITS = 2;
+
+  // PHY power timing, in cycles
+  localparam int unsigned PHY_TX_WAKE = 8;
+  localparam int unsigned PHY_RX_WAKE = 16;
+  localparam int unsigned PHY_EI_DETECT = 8;
+
+  // Exit blocks lost at the partner: the words sent before its samplers are
+  // back, and then the comma of the next block, because the first aligned
+  // word straddles an invalid one. The shortest exit keeps one whole block.
+  localparam int unsigned PM_EXIT_LOST = (PHY_TX_WAKE + PHY_EI_DETECT + PHY_RX_WAKE + TBLOCK_WORDS) /
+      TBLOCK_WORDS;
+  localparam int unsigned PM_EXIT_MIN = PM_EXIT_LOST + 1;
+
+  typedef logic [PM_TIME_W-1:0] pm_time_t;
+  typedef logic [PM_EXIT_W-1:0] pm_exit_t;
+
+  typedef enum logic [2:0] {
+    PM_TX_ACTIVE = 3'd0,
+    PM_TX_ENTRY  = 3'd1,
+    PM_TX_IDLE   = 3'd2,
+    PM_TX_EXIT   = 3'd3,
+    PM_TX_STAY   = 3'd4
+  } pm_tx_state_e;
+
+  typedef enum logic [2:0] {
+    PM_RX_ACTIVE = 3'd0,
+    PM_RX_IDLE   = 3'd1,
+    PM_RX_WAKE   = 3'd2,
+    PM_RX_FRAME  = 3'd3
+  } pm_rx_state_e;
+
+  // Cause of the last transmit exit
+  typedef enum logic [2:0] {
+    PX_NONE     = 3'd0,
+    PX_CHUNK    = 3'd1,
+    PX_REPLAY   = 3'd2,
+    PX_ACK_NAK  = 3'd3,
+    PX_CREDIT   = 3'd4,
+    PX_REFRESH  = 3'd5,
+    PX_SOFTWARE = 3'd6
+  } pm_exit_cause_e;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -317,6 +375,12 @@ package hsd_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   typedef struct packed {
+    logic              pm_enable;
+    pm_exit_t          pm_exit_blocks;
+    pm_time_t          pm_entry_time;
+    pm_time_t          pm_refresh;
+    pm_time_t          pm_stay;
+    logic              pm_sw_exit;
     logic              sel_enable;
     logic              train_enable;
     logic              sw_retrain;
@@ -356,6 +420,12 @@ package hsd_pkg;
     logic sel_nak_rcvd;
     logic retransmit;
     logic fallback;
+    logic pm_entry;
+    logic pm_exit;
+    logic pm_refresh;
+    logic pm_false_wake;
+    logic pm_exit_fail;
+    logic pm_tx_idle;
   } csr_evt_t;
 
 endpackage

@@ -33,6 +33,10 @@
 #define HSD_LANE_STATUS(lane)      (0x0100u + 8u * (lane))
 #define HSD_LANE_EYE(lane)         (0x0104u + 8u * (lane))
 #define HSD_LANE_MOVE(lane)        (0x0190u + 4u * (lane))
+#define HSD_PM_CTRL                0x01E0u
+#define HSD_PM_ENTRY               0x01E4u
+#define HSD_PM_TIMERS              0x01E8u
+#define HSD_PM_STATUS              0x01ECu
 
 /* Counters, cleared by a read */
 #define HSD_CNT_CRC_ERR            0x0080u
@@ -60,6 +64,12 @@
 #define HSD_CNT_MSG_RX_DISCARD(c)  (0x00E4u + 4u * (c))
 #define HSD_CNT_STREAM_TX_DISCARD  0x00F4u
 #define HSD_CNT_STREAM_RX_DISCARD  0x00F8u
+#define HSD_CNT_PM_ENTRIES         0x01F0u
+#define HSD_CNT_PM_EXITS           0x01F4u
+#define HSD_CNT_PM_REFRESHES       0x01F8u
+#define HSD_CNT_PM_FALSE_WAKES     0x01FCu
+#define HSD_CNT_PM_EXIT_FAILS      0x0200u
+#define HSD_CNT_PM_TX_IDLE_CYCLES  0x0204u
 
 /* ----------------------------------------------------------------------------
  * Identification
@@ -102,6 +112,20 @@
 #define HSD_WRR_STREAM_SH          8
 #define HSD_WRR_WEIGHT_MSK         0x0000000Fu
 
+/* Low-power idle; exit lengths below 4 are used as 4 */
+#define HSD_PM_CTRL_ENABLE         0x00000001u
+#define HSD_PM_CTRL_BLOCKS_SH      4
+#define HSD_PM_CTRL_BLOCKS_MSK     0x000000F0u
+#define HSD_PM_CTRL_EXIT           0x00000100u
+
+#define HSD_PM_ENTRY_TIME_SH       0
+#define HSD_PM_ENTRY_TIME_MSK      0x0000FFFFu
+
+#define HSD_PM_TIMERS_REFRESH_SH   0
+#define HSD_PM_TIMERS_REFRESH_MSK  0x0000FFFFu
+#define HSD_PM_TIMERS_STAY_SH      16
+#define HSD_PM_TIMERS_STAY_MSK     0xFFFF0000u
+
 /* ----------------------------------------------------------------------------
  * Status fields
  * ----------------------------------------------------------------------------
@@ -122,6 +146,7 @@
 #define HSD_CAUSE_SOFTWARE         6u
 #define HSD_CAUSE_PARTNER          7u
 #define HSD_CAUSE_MOVE_FAIL        8u
+#define HSD_CAUSE_IDLE_EXIT        9u
 
 #define HSD_STATE_RESET            0u
 #define HSD_STATE_SB_HELLO         1u
@@ -156,6 +181,32 @@
 /* Eye-copy moves, both fields cleared by a read */
 #define HSD_LANE_MOVES(v)          ((v) & 0xFFFFu)
 #define HSD_LANE_MOVE_FAIL(v)      (((v) >> 16) & 0xFFFFu)
+
+/* Low-power idle status */
+#define HSD_PM_TX_STATE(v)         ((v) & 0x7u)
+#define HSD_PM_RX_STATE(v)         (((v) >> 4) & 0x7u)
+#define HSD_PM_EXIT_CAUSE(v)       (((v) >> 8) & 0x7u)
+#define HSD_PM_PARTNER_SUPPORT     0x00001000u
+#define HSD_PM_PARTNER_BLOCKS(v)   (((v) >> 16) & 0xFu)
+
+#define HSD_PM_TX_ACTIVE           0u
+#define HSD_PM_TX_ENTRY            1u
+#define HSD_PM_TX_IDLE             2u
+#define HSD_PM_TX_EXIT             3u
+#define HSD_PM_TX_STAY             4u
+
+#define HSD_PM_RX_ACTIVE           0u
+#define HSD_PM_RX_IDLE             1u
+#define HSD_PM_RX_WAKE             2u
+#define HSD_PM_RX_FRAME            3u
+
+#define HSD_PM_EXIT_NONE           0u
+#define HSD_PM_EXIT_CHUNK          1u
+#define HSD_PM_EXIT_REPLAY         2u
+#define HSD_PM_EXIT_ACK_NAK        3u
+#define HSD_PM_EXIT_CREDIT         4u
+#define HSD_PM_EXIT_REFRESH        5u
+#define HSD_PM_EXIT_SOFTWARE       6u
 
 /* ----------------------------------------------------------------------------
  * Interrupts

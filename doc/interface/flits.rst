@@ -47,9 +47,8 @@ first. Its fields are given below.
 =======  ===========  ========================================================
 Bits     Field        Meaning
 =======  ===========  ========================================================
-7:0      seq          Sequence number of a data flit. In a null flit 0 in
-                      go-back-N mode, and in selective mode the number that
-                      the sender's next new data flit will take
+7:0      seq          Sequence number of a data flit. In a null flit the
+                      number that the sender's next new data flit will take
 15:8     ack          Last sequence number accepted by the sender's receiver,
                       0 when ack_valid is 0
 16       ack_valid    ack is valid
@@ -57,15 +56,17 @@ Bits     Field        Meaning
 18       is_data      Data flit (1) or null flit (0)
 19       sel          With nak: the NAK is selective and asks for the one
                       flit after ack. Set without nak it is a protocol error
-23:20    reserved     0
+20       idle         IDLE flit: a null flit after which the sender's lanes
+                      enter electrical idle
+23:21    reserved     0
 31:24    tags         Two bits per chunk, chunk *k* in bits 25 + 2\ *k* to
                       24 + 2\ *k*: 0 none, 1 AXI, 2 message, 3 stream
 =======  ===========  ========================================================
 
 A data flit has at least one tagged chunk, and a null flit has no tag. Every
 flit carries the latest ack, the NAK request and a credit field, whatever its
-type. The credit field is the 32-bit word from ``hsd_credit``, stored like
-the header.
+type, except that both IDLE flits carry those of the entry decision. The
+credit field is the 32-bit word from ``hsd_credit``, stored like the header.
 
 Slot Streams
 ------------
@@ -138,7 +139,8 @@ Transmit Sequence
 -----------------
 
 In flit mode the transmitter first sends one marker, then flits back to back
-with a marker after every 256 flits. At full width one beat is sent per cycle,
+with a marker after every 256 flits, until it enters low-power idle
+(`Transmitter in Low-Power Idle`_). At full width one beat is sent per cycle,
 and at half width one beat every second cycle. A flit once started is always
 finished, so a change of pattern or a retrain takes effect at a flit boundary
 for ``hsd_replay`` and the egress queues, although the lanes switch to the new
@@ -171,10 +173,11 @@ RP_NULL        A null flit
 In the beat cycle a granted chunk is taken with ``o_egr_take``, and
 ``o_egr_short`` is high when it is chunk 3. In the beat cycle of beat 3 the
 header is formed from ``i_ack_valid``, ``i_ack_seq`` and ``i_nak_req``, the
-credit field ``i_cred_field`` is sampled and ``o_cred_field_taken`` pulses.
-When ``i_nak_req`` is high, the flit carries the NAK bit and ``o_nak_sent``
-pulses in the same cycle. The finisher then computes CRC0 and CRC1 in two
-registered stages.
+credit field ``i_cred_field`` is sampled, and ``o_hdr_sent`` and
+``o_cred_field_taken`` pulse. When ``i_nak_req`` is high, the flit carries the
+NAK bit and ``o_nak_sent`` pulses in the same cycle. The sequence field is
+``i_rp_seq`` as sampled at the start of the flit, for null flits as well. The
+finisher then computes CRC0 and CRC1 in two registered stages.
 
 Lanes and Scrambling
 --------------------
@@ -192,9 +195,9 @@ Markers are not scrambled. Outside flit mode ``o_tx_logical`` is zero.
 
 ``o_tx_pattern_word`` carries the pattern of every physical lane. Its PRBS
 generators start from their seeds at reset and advance one word per cycle,
-whatever the pattern. A training block starts with word 0 and block count 0
-in the first cycle of the training-block pattern. The pattern words are listed
-below.
+whatever the pattern, except while the lane clock is stopped in idle. A
+training block starts with word 0 and block count 0 in the first cycle of the
+training-block pattern. The pattern words are listed below.
 
 ==============  =============================================================
 ``i_pattern``   ``o_tx_pattern_word``
@@ -202,8 +205,83 @@ below.
 PAT_OFF         Zero
 PAT_PRBS        PRBS of the physical lane
 PAT_TBLOCK      Training blocks, words 2 to 15 being the PRBS word of the cycle
-PAT_FLIT        PRBS of the physical lane, for lanes without a logical lane
+PAT_FLIT        PRBS of the physical lane, for lanes without a logical lane,
+                and exit blocks during an exit from idle
 ==============  =============================================================
+
+Transmitter in Low-Power Idle
+-----------------------------
+
+``hsd_pm`` decides when the transmit direction enters and leaves low-power
+idle (`Low-Power Idle`_), and ``hsd_tx`` carries it out. On an entry request
+it sends two IDLE flits, then turns the drivers of all 18 physical lanes off
+and stops the clock of its finisher and lane stage. On an exit request it
+turns the drivers on, sends the exit blocks and a marker, and resumes flits.
+The idle ports of ``hsd_tx`` are listed below.
+
+========================  ===  =====  ========================================
+Port                      Dir  Width  Description
+========================  ===  =====  ========================================
+``i_link_active``         in   1      Link in the active state
+``i_tx_map``              in   80     Transmit lane map (``o_tx_map`` of
+                                      ``hsd_lane_map``)
+``i_pm_idle_req``         in   1      Entry decision (pulse)
+``i_pm_exit_req``         in   1      Exit (pulse)
+``i_pm_exit_blocks``      in   4      Exit blocks the partner asked for.
+                                      Values below 4 are taken as 4.
+``o_pm_idle_start``       out  1      First cycle of electrical idle (pulse)
+``o_pm_exit_done``        out  1      First flit start after an exit (pulse)
+``o_hdr_sent``            out  1      The ack and NAK request were sampled
+                                      into a header (pulse)
+``o_phy_tx_elec_idle``    out  18     Electrical idle of every physical lane
+========================  ===  =====  ========================================
+
+**Entry.** In the cycle of ``i_pm_idle_req`` the transmitter latches the ack,
+the NAK and SEL bits and the credit field as it would for beat 3, and
+reports them sent in that cycle with ``o_hdr_sent``,
+``o_cred_field_taken`` and, for a NAK, ``o_nak_sent``. The next two flits
+that start after that cycle while ``i_link_active`` is high are IDLE flits.
+Each is a null flit with the ``idle`` bit set, the sequence field
+``i_rp_seq`` of its start and the latched fields, whatever ``i_rp_mode``
+says, and no chunk is taken for it. Its beat 3 gives no pulse on
+``o_hdr_sent``, ``o_cred_field_taken`` or ``o_nak_sent``, and the finisher
+computes its CRCs as for any flit.
+
+**Idle.** No flit starts after the second IDLE flit, and a marker that falls
+due there is not sent. The lane stage runs for one more cycle without a beat,
+so each logical lane carries the zero word, as in any cycle without a beat,
+marker or block, and the PRBS lanes take their next word. This pad word is
+driven, because the partner's aligner builds every word from two received
+words and the last flit word would otherwise straddle an undriven one. The
+lane clock then stops, so the lane outputs hold the pad, and every register of
+the finisher and the lane stage keeps its value. ``o_phy_tx_elec_idle`` rises
+on every physical lane in the cycle after the pad is on ``o_phy_tx_word``, and
+``o_pm_idle_start`` pulses in the same cycle. Electrical idle is high in
+exactly the cycles in which ``o_phy_tx_word`` repeats the pad, and the PRBS
+generators hold for those words, so the words driven on each lane continue its
+sequence without a gap.
+
+**Exit.** ``i_pm_exit_req`` starts the lane clock, and *N* exit blocks follow
+on every physical lane, *N* being ``i_pm_exit_blocks`` sampled with the
+request. ``o_phy_tx_elec_idle`` falls in the cycle in which the first exit
+word is on ``o_phy_tx_word``. Block *b* (0 to *N* − 1) is a training block of
+the physical lane whose count field holds *N* − 1 − *b*. A mapped lane
+carries it on its logical lane, with the physical lane number from
+``i_tx_map``, and ``o_tx_pattern_word`` carries it on every lane. The word
+after the last block is the marker on the logical lanes in use, while lanes
+without a logical lane return to PRBS. The scramblers are reseeded there and
+the next marker follows 256 flits later. Flits follow the marker directly,
+and ``o_pm_exit_done`` pulses in the cycle of the first flit's
+``o_beat_pre`` with index 0.
+
+**Leaving the active state.** When ``i_link_active`` falls, no further IDLE
+flit starts and a flit in progress finishes. If it falls before the last
+cycle of the second IDLE flit's schedule (the cycle of its ``o_beat_pre``
+with index 3, or the cycle after at half width), flits simply go on. If it
+falls in that cycle or later, up to the marker of the exit, the lane clock
+runs again, exit blocks stop, and flit mode restarts with a marker as at
+link-up, without ``o_pm_exit_done``. The lane words follow the normal pattern
+from the cycle after ``i_link_active`` falls.
 
 Receive Framing
 ---------------
@@ -218,6 +296,9 @@ marker there counts as a missed marker (``o_evt_marker_miss`` pulses once per
 position), and a lane that misses four expected markers in a row raises
 ``o_lost_lock``. Framing, the miss counts and ``o_lost_lock`` are cleared in
 any other state and by ``i_link_clear``, and ``o_framed`` shows the framing.
+Low-power idle stops the flit count and frames again at the marker after the
+exit blocks (`Receiver in Low-Power Idle`_), and ``o_framed`` stays high
+meanwhile.
 
 Receive Rules
 -------------
@@ -226,24 +307,33 @@ The rules below are those of go-back-N mode (``i_sel_mode`` low), and the
 Reliability chapter gives the selective rules. A flit is processed only when
 ``i_state`` is LT_ACTIVE. During LT_RETRAIN the expected sequence number and
 the ack are kept. A flit whose CRCs both match is CRC-good. A CRC-good flit
-with a nonzero reserved bit or with SEL set and NAK clear, a null flit with
-a tag, a null flit with a nonzero sequence number, or a data flit with no
-tag is a protocol error (``o_evt_proto_err``) and is otherwise ignored. The
-outcomes for the other flits are given below.
+is a protocol error (``o_evt_proto_err``) and is otherwise ignored when it
+has a nonzero reserved bit or SEL set with NAK clear, when it is a null flit
+with a tag or with a number that is not 0 to 64 above the expected one, or
+when it is a data flit with no tag or with the ``idle`` bit set. The outcomes
+for the other flits are given below.
 
 ==============================  ==============================================
 Flit                            Outcome
 ==============================  ==============================================
 CRC error                       Dropped, ``o_evt_crc_err`` pulses
-CRC-good null flit              Header and credit field used
+CRC-good null flit, seq equal   Header and credit field used, error episode
+to the expected one             closed
+CRC-good null flit, seq 1 to    Sequence gap: header and credit field used
+64 ahead of the expected one
 CRC-good data flit, seq equal   Accepted: header and credit field used,
 to the expected one             tagged chunks dispatched, expected sequence
-                                number and ack advanced
+                                number and ack advanced, ack owed
 CRC-good data flit, seq 1 to    Sequence gap: header and credit field used,
 127 ahead of the expected one   payload dropped
 Other CRC-good data flit        Duplicate: header and credit field used,
-                                payload dropped
+                                payload dropped, ack owed
 ==============================  ==============================================
+
+A null flit names the sender's next new data flit, so one that names the
+expected number shows that the receiver lacks nothing, and one that names a
+higher number shows a lost data flit even when no data flit follows. An IDLE
+flit is a null flit in all of these rules.
 
 The expected sequence number is 0 after reset and after ``i_link_clear``.
 ``o_ack_seq`` is the last accepted sequence number, with ``o_ack_valid`` high
@@ -262,14 +352,62 @@ timer of ``i_nak_timeout`` cycles (register default 256) when the NAK is sent.
 If the expected flit has not arrived when the timer expires, ``o_nak_req`` is
 raised again, in the cycle ``i_nak_timeout`` + 2 after the cycle of
 ``i_nak_sent``. Acceptance of the expected flit closes the episode and drops any
-pending request. The timer runs only in LT_ACTIVE, and a timeout of 0 resends
-the NAK in every flit.
+pending request, and so does a CRC-good null flit that names the expected
+number. A corrupted null flit therefore costs one NAK, not one every timeout.
+The timer runs only in LT_ACTIVE, and a timeout of 0 resends the NAK in every
+flit.
+
+``o_ack_owed`` rises in the cycle after a flit is accepted, after E advances
+over a held flit in selective mode, or after a CRC-good duplicate data flit
+(below E) is taken, in either mode. It falls after a cycle of ``i_hdr_sent``
+in which none of these happens. A header built in the cycle of an acceptance
+still carries the old ack, so the acceptance wins.
 
 ``o_crc_burst`` is raised when a CRC error makes ``i_burst_count`` errors
 within the last ``i_burst_window`` processed flits, counting the error itself
 (register defaults 4 and 64). A count of 1 raises it on any CRC error, and a
 count of 0 turns the detector off. It stays high until ``i_state`` leaves
 LT_ACTIVE.
+
+``i_valid`` carries RX valid of each logical lane with its word. A flit whose
+last beat was invalid on every lane of the map is dropped without a CRC error
+and is not a processed flit for the burst window, because the partner's lanes
+went idle in it. Any other flit with an invalid word counts as a CRC error
+whatever its CRCs, so a lane that dies under traffic still trips the burst
+detector.
+
+Receiver in Low-Power Idle
+--------------------------
+
+``hsd_pm`` raises ``i_pm_idle`` while the receive direction is in IDLE, WAKE
+or FRAME (`Low-Power Idle`_). A CRC-good IDLE flit gives one pulse on
+``o_idle_flit`` together with its header on ``o_hdr_valid``, which is how the
+power unit learns of the entry. While ``i_pm_idle`` is high the receiver
+drops every flit and counts no CRC error, missed marker or lost lock. From the
+cycle after ``i_pm_idle`` rises it stops the flit count and waits for a
+marker flag from at least half of the active lanes, as when it first frames.
+The aligner raises that flag on every lane of the map at the marker that ends
+the exit blocks, whether or not the word matched. The receiver drops the
+word, reseeds its descramblers, and the next flit follows the normal receive
+rules. A flit judged before that flag is dropped, and a flag while
+``i_pm_idle`` is still high frames as well. The sequence state, the ack, the
+NAK state and the burst history are kept through the idle period.
+
+The idle ports of ``hsd_rx`` are listed below.
+
+========================  ===  =====  ========================================
+Port                      Dir  Width  Description
+========================  ===  =====  ========================================
+``i_valid``               in   16     RX valid of each logical lane, aligned
+                                      with ``i_word``
+``i_pm_idle``             in   1      Receiver in IDLE, WAKE or FRAME
+                                      (``o_rx_idle`` of ``hsd_pm``)
+``o_idle_flit``           out  1      CRC-good IDLE flit (pulse)
+``o_ack_owed``            out  1      A flit was accepted or a duplicate
+                                      taken since the last header
+``i_hdr_sent``            in   1      The ack was sampled into a header
+                                      (``o_hdr_sent`` of ``hsd_tx``)
+========================  ===  =====  ========================================
 
 Simultaneous Events
 -------------------
@@ -290,6 +428,8 @@ Slot queue clear with a write or take    The clear wins and the queue is
 expected flit                            raised again.
 ``i_nak_sent`` and expiry of the timer   Cannot meet, because the timer runs
                                          only after the NAK has been sent.
+``i_hdr_sent`` and an acceptance or a    The ack stays owed.
+duplicate
 =======================================  =====================================
 
 Latency
@@ -309,6 +449,13 @@ Beat cycle to the beat's words on                3 (second half at half
 ``o_tx_logical``                                 width: 4)
 Last word of a flit on ``i_word`` to its         4
 header, ack, NAK request and chunk 0
+Last word of the second IDLE flit on             3
+``o_tx_logical`` to ``o_phy_tx_elec_idle`` high
+``i_pm_exit_req`` to the first exit word on      5
+``o_tx_logical`` and ``o_tx_pattern_word``
+``i_pm_exit_req`` to ``o_phy_tx_elec_idle`` low  6
+``i_link_active`` low to ``o_phy_tx_elec_idle``  2 (at most)
+low
 ===============================================  ============================
 
 A chunk offered in the cycle of ``o_beat_pre`` is on the lanes four cycles

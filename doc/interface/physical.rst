@@ -20,21 +20,26 @@ PHY Contract
 The PHY is outside the adapter and is modelled in the testbenches. Every
 signal below exists once per physical lane and is synchronous to ``i_clk``.
 
-========================  =====  =====  ======================================
-Signal                    Dir    Width  Meaning
-========================  =====  =====  ======================================
-``o_phy_tx_word[p]``      out    32     Word to serialize, bit 0 first on the
+==========================  ===  =====  ======================================
+Signal                      Dir  Width  Meaning
+==========================  ===  =====  ======================================
+``o_phy_tx_word[p]``        out  32     Word to serialize, bit 0 first on the
                                         wire
-``i_phy_rx_word[p]``      in     32     Data-sampler word, bit 0 received
+``i_phy_rx_word[p]``        in   32     Data-sampler word, bit 0 received
                                         first
-``i_phy_rx_valid[p]``     in     1      ``i_phy_rx_word[p]`` and
+``i_phy_rx_valid[p]``       in   1      ``i_phy_rx_word[p]`` and
                                         ``i_phy_mon_word[p]`` are valid
-``o_phy_data_code[p]``    out    7      DLL delay code of the data sampler
-``o_phy_mon_code[p]``     out    7      DLL delay code of the monitor sampler
-``i_phy_mon_word[p]``     in     32     Monitor-sampler word of the same cycle
+``o_phy_data_code[p]``      out  7      DLL delay code of the data sampler
+``o_phy_mon_code[p]``       out  7      DLL delay code of the monitor sampler
+``i_phy_mon_word[p]``       in   32     Monitor-sampler word of the same cycle
                                         as ``i_phy_rx_word[p]``
-``i_phy_clk_good[p]``     in     1      The lane's forwarded clock is present
-========================  =====  =====  ======================================
+``i_phy_clk_good[p]``       in   1      The lane's forwarded clock is present
+``o_phy_tx_elec_idle[p]``   out  1      The lane driver is off
+``o_phy_rx_low_power[p]``   out  1      Samplers and deserializer are off
+``i_phy_rx_elec_idle[p]``   in   1      The lane is not driven
+==========================  ===  =====  ======================================
+
+The timing of the three power signals is given in `PHY Power Signals`_.
 
 The PHY delivers one received word per cycle per lane, already in the adapter
 clock. A new code takes effect within ``CODE_LATENCY`` = 4 cycles: the words
@@ -73,6 +78,9 @@ Word     Content
 2 to 15  PRBS words of the lane's LFSR
 =======  =====================================================================
 
+An exit block of low-power idle holds in bits 7:0 of word 1 the number of
+blocks left before the marker instead (`Exit Blocks`_).
+
 A marker is the word ``MARKER_WORD`` = 0xDB2A_5613, sent unscrambled on every
 active lane in the same cycle.
 
@@ -101,6 +109,10 @@ Port                   Dir    Width  Description
 ``i_track_en``         in     1      Level: traffic is running, track drift
 ``o_retrain_req``      out    1      Pulse: an eye edge reached a range end,
                                      or an eye-copy move failed
+``i_pm_idle``          in     1      Level: the receiver is in low-power
+                                     idle, no update or move starts
+``i_pm_catch_up``      in     1      Pulse: run the catch-up updates after
+                                     an idle period
 =====================  =====  =====  =========================================
 
 Training runs in steps. In each step the codes are set in one cycle, the next
@@ -190,6 +202,31 @@ itself, or a lost eye.
 
 With the eye drifting by up to one code per 8,192 cycles, the applied data code
 stays within two codes of the eye centre and inside the eye.
+
+**Tracking around idle.** While ``i_pm_idle`` is high no update and no
+eye-copy move starts. An update that is still in its walks when ``i_pm_idle``
+rises is stopped in that cycle. Its measurements are dropped, the data code
+and the edges keep their values, and the monitor parks again at the centre of
+its last measured edges. An update whose walks are done completes. The update
+period runs on in idle and is counted from the start of the last update.
+
+An ``i_pm_catch_up`` pulse starts the catch-up updates in the next cycle in
+which ``i_pm_idle`` is low. They run back to back, each as a normal update
+that moves the data code by at most one step. Their number depends on the
+time since the start of the last update that completed, as given below.
+
+==================================  ==================================
+Cycles since the last update        Catch-up updates
+==================================  ==================================
+Below 8,192                         1
+8,192 to 12,287                     2
+12,288 to 16,383                    3
+Each further 4,096                  One more, at most 31 in all
+==================================  ==================================
+
+An update stopped by idle does not count as completed. The next update starts
+4,096 cycles after the start of the last catch-up update, and no eye-copy move
+starts before the catch-up updates are done.
 
 Eye-copy move
 ~~~~~~~~~~~~~
@@ -362,6 +399,12 @@ eye-copy move). A reset ends a move in the same way, with every register at
 its reset value. Either way the next sweep sets every code and calibration of
 the lane afresh.
 
+``i_pm_idle`` cuts a move in the same way, except in the cycle of a committed
+return (``o_move_to_data`` with ``o_move_commit``), in which the move completes
+because the aligner takes the return in that cycle. No sweep follows a cut by
+idle, so the lane keeps its calibration, and the move falls due again at the
+end of the first catch-up update if the lane's edges still call for it.
+
 Alignment and Deskew
 --------------------
 
@@ -382,6 +425,8 @@ Port                   Dir    Width  Description
 ``o_word``             out    18x32  Aligned and deskewed word of each lane
 ``o_marker``           out    18     ``o_word`` of a locked lane equals
                                      ``MARKER_WORD``
+``o_valid``            out    18     ``o_word`` of a locked lane was received
+                                     valid
 =====================  =====  =====  =========================================
 
 **Lock.** Each lane keeps its last two received words as a 64-bit window, the
@@ -408,10 +453,12 @@ delay, and every other lane is delayed by its distance from the latest, up to
 
 **Timing.** A word whose first bit arrives in received word *n* appears on
 ``o_word`` in cycle *n* + 5 + *d*, where *d* is the lane's delay, and
-``o_marker`` has the same timing. Deskewed lanes therefore present words sent
-in the same cycle together. With training blocks on all enabled lanes and
-skew up to 8 words, every enabled lane is deskewed within 200 cycles of
-``i_search`` or of reset. ``o_word`` keeps its framing and delays in every
+``o_marker`` and ``o_valid`` have the same timing. ``o_valid`` is high when
+``i_rx_valid`` was high for received word *n* and, unless the lane's bit
+offset is 0, for word *n* + 1, which holds the rest of the word. Deskewed
+lanes therefore present words sent in the same cycle together. With training
+blocks on all enabled lanes and skew up to 8 words, every enabled lane is
+deskewed within 200 cycles of ``i_search`` or of reset. ``o_word`` keeps its framing and delays in every
 later state until the next search, except where an eye-copy move changes
 them without changing the word stream (below).
 
@@ -531,6 +578,67 @@ lane's words are wrong until the data words come from the old copy again.
 a lane that is not locked, or that already uses the monitor window, is
 ignored, and so is an ``i_move_to_data`` pulse for a lane on its data window.
 
+Aligner in low-power idle
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The forwarded clock keeps running in idle, so every lane keeps its lock, bit
+offset and delay, and an exit only has to show where the next flit begins.
+The idle ports of ``hsd_align`` are driven by the power unit and are listed
+below.
+
+=======================  =====  =====  =======================================
+Port                     Dir    Width  Description
+=======================  =====  =====  =======================================
+``i_pm_idle``            in     1      Level: the receiver is in idle, waking
+                                       or framing
+``i_pm_gate``            in     1      Level: stop the clock of the lane
+                                       stages
+``i_pm_wake``            in     1      Pulse: start the exit check
+``i_pm_lanes``           in     18     Physical lanes of the receive map
+``o_exit_comma``         out    1      A map lane shows a comma at any offset
+``o_exit_framed``        out    1      Pulse: first good exit block
+``o_exit_marker``        out    1      Pulse: the marker position is on
+                                       ``o_word``
+``o_exit_offset_err``    out    1      Pulse: a map lane shows the comma at
+                                       another offset in two blocks in a row
+=======================  =====  =====  =======================================
+
+``i_pm_gate`` must be high only while ``i_pm_idle`` is high, and low in the
+cycle of ``i_pm_wake``. The lanes of ``i_pm_lanes`` must be deskewed.
+
+**Lane clock.** While ``i_pm_gate`` is high the lane stages run on a gated
+clock (the clock-gate wrapper) and keep every register, including the words
+in the pipeline and in the deskew buffer, which come out once the clock
+returns. A word presented in a cycle with ``i_pm_gate`` high is not taken, so
+the gate must be used only while the PHY delivers no valid word. The lane
+outputs repeat their last value meanwhile, and ``o_valid`` and ``o_marker``
+are low in every cycle that follows a cycle with ``i_pm_gate`` high.
+
+**Markers.** While ``i_pm_idle`` is high ``o_marker`` shows no marker word,
+only the marker position of an exit. The aligner counts no missed marker or
+lost lock at any time, because the receiver does.
+
+**Exit check.** The check starts in the cycle after an ``i_pm_wake`` pulse and
+ends when ``i_pm_idle`` falls. A block is good when every lane of
+``i_pm_lanes`` shows ``COMMA_WORD`` on ``o_word`` with ``o_valid`` high in one
+cycle, and in the next cycle valid words whose count fields (bits 7:0) are all
+equal. ``o_exit_framed`` pulses in the cycle after word 1 of the first good
+block is on ``o_word``, and later blocks are not checked. The marker position
+is 16 (count + 1) cycles after word 0 of that block, the word after the block
+with count 0. In the cycle in which it is on ``o_word``, ``o_marker`` is high
+on every map lane whether or not the word matched, and ``o_exit_marker``
+pulses. A block with a bit error in its comma or its count is not good, and
+the next block is taken.
+
+**Commas.** A lane shows a comma as for lock, at any of the 32 offsets of the
+window of its last two words, both valid. ``o_exit_comma`` is high while
+``i_pm_idle`` is high, 4 cycles after a received word in which a comma begins
+on a map lane. From the wake up to the marker position, a map lane that shows
+the comma at another offset than its locked one exactly 16 cycles after it
+last did pulses ``o_exit_offset_err`` with the same latency. A single such
+block gives no pulse. The lane keeps its lock and offset either way, and the
+power unit requests the retrain.
+
 Lane Map
 --------
 
@@ -564,9 +672,11 @@ Transmit            1 cycle     Physical lane *p* carries
                                 ``i_tx_logical[l]`` when ``i_tx_pattern`` is
                                 ``PAT_FLIT`` and logical lane *l* is mapped to it,
                                 else ``i_tx_pattern_word[p]``
-Receive             1 cycle     ``o_rx_logical[i]`` and ``o_rx_marker[i]`` are
-                                ``i_rx_word`` and ``i_rx_marker`` of the physical
-                                lane of logical lane *i*, or zero if unmapped
+Receive             1 cycle     ``o_rx_logical[i]``, ``o_rx_marker[i]`` and
+                                ``o_rx_valid[i]`` are ``i_rx_word``,
+                                ``i_rx_marker`` and ``i_rx_valid`` of the
+                                physical lane of logical lane *i*, or zero if
+                                unmapped
 ==================  ==========  ===================================================
 
 After reset both maps are empty, ``o_*_ok`` and ``o_*_half`` are low, every

@@ -54,7 +54,7 @@ to clear). Reset values are given for the whole register.
 Offset   Name                 Access  Reset        Content
 =======  ===================  ======  ===========  ==========================
 0x0000   ID                   RO      0x48534432   Identification, "HSD2"
-0x0004   VERSION              RO      0x00010001   Major version in bits
+0x0004   VERSION              RO      0x00010002   Major version in bits
                                                    31:16, minor in 15:0
 0x0008   CTRL                 RW      0x00000131   Training and replay control
 0x000C   CRC_BURST            RW      0x00004004   Retrain trigger on CRC
@@ -82,11 +82,28 @@ Offset   Name                 Access  Reset        Content
 0x0190   LANE_MOVE0 to        RC      0x00000000   Eye-copy moves per lane,
          LANE_MOVE17                               lane l at 0x0190 + 4 x l,
                                                    see `Eye-Copy Moves`_
+0x01E0   PM_CTRL              RW      0x00000051   Low-power idle enable,
+                                                   exit length and exit
+                                                   request
+0x01E4   PM_ENTRY             RW      0x00000100   Idle entry time
+0x01E8   PM_TIMERS            RW      0x06001800   Idle refresh and stay
+                                                   times
+0x01EC   PM_STATUS            RO      see fields   Idle states, last exit
+                                                   cause and partner
+                                                   parameters
+0x01F0   Idle counters (6)    RC      0x00000000   Idle event counters at
+                                                   0x01F0 to 0x0204, see
+                                                   `Counters`_
 =======  ===================  ======  ===========  ==========================
 
 Register arrays are placed at consecutive words: TX_MAPn at 0x0030 + 4 x n,
-RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. The address
-0x00FC and every address from 0x01D8 up to 0x7FFC are unmapped.
+RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. The addresses
+0x00FC, 0x01D8 and 0x01DC and every address from 0x0208 up to 0x7FFC are
+unmapped.
+
+The fields of the four idle registers are given in the Low-Power Idle
+chapter, section Registers, and they follow the access rules of this
+chapter.
 
 Control Fields
 --------------
@@ -126,6 +143,10 @@ WRR_WEIGHT    7:4      MSG               1        Arbiter weight of messages
 WRR_WEIGHT    11:8     STREAM            1        Arbiter weight of the
                                                   stream
 ============  =======  ================  =======  ===========================
+
+PM_CTRL.EXIT_BLOCKS reads back as written, and a value below 4 is used as 4.
+A write of 1 to PM_CTRL.EXIT gives one request pulse, in the cycle in which
+the write completes.
 
 Status Fields
 -------------
@@ -190,7 +211,10 @@ Value  Name                 Trigger
 6      SOFTWARE             A write of 1 to CTRL.SW_RETRAIN
 7      PARTNER              The partner's retrain request
 8      MOVE_FAIL            An eye-copy move of a lane could not be made
+9      IDLE_EXIT            A receiver exit from low-power idle failed
 =====  ===================  ==================================================
+
+IDLE_EXIT ranks after NO_FRAMING and before SOFTWARE.
 
 Counters
 --------
@@ -244,7 +268,18 @@ Offset   Name                Counts
 0x00F0   MSG_RX_DISCARD3     As MSG_RX_DISCARD0 for class 3
 0x00F4   STREAM_TX_DISCARD   Stream beats discarded by the sender
 0x00F8   STREAM_RX_DISCARD   Stream beats discarded by the receiver
+0x01F0   PM_ENTRIES          Entry decisions of the idle transmitter
+0x01F4   PM_EXITS            Exits of the idle transmitter
+0x01F8   PM_REFRESHES        Transmit exits for which the refresh timer was
+                             the only cause
+0x01FC   PM_FALSE_WAKES      False wakes of the idle receiver
+0x0200   PM_EXIT_FAILS       Failed exits of the idle receiver
+0x0204   PM_TX_IDLE_CYCLES   Cycles with the transmit lanes in electrical
+                             idle
 =======  ==================  =================================================
+
+At 400 MHz PM_TX_IDLE_CYCLES saturates after about 10.7 s of continuous
+idle.
 
 The items that the per-class discard counters and UNACK_FLITS count at a
 link-down, and the bound that relates them to the items lost, are given in
@@ -254,27 +289,35 @@ MSG_DISCARD and STREAM_DISCARD are read and cleared apart from their parts.
 Between reads, and below saturation, each advances by the sum of the advances
 of its parts.
 
-The inputs of ``hsd_csr`` that carry events and replay status are listed
-below. Every event input is a pulse per event and may be high in
+The inputs of ``hsd_csr`` that carry events, replay status and idle status
+are listed below. Every event input is a pulse per event and may be high in
 consecutive cycles.
 
-=====================  =====  ===============================================
-Port                   Width  Meaning
-=====================  =====  ===============================================
-``i_evt``              30     One bit per counted event and interrupt source.
-                              The message discard fields have one bit per
-                              class and direction, and every discard bit
-                              pulses once per item.
-``i_unacked_valid``    1      A link clear happened, ``i_unacked_count`` is
-                              valid
-``i_unacked_count``    7      Data flits sent and not acknowledged at the
-                              link clear, 0 to 64
-``i_move_done``        18     An eye-copy move of the lane completed
-``i_move_fail``        18     An eye-copy move of the lane ended without
-                              changing copy
-``i_sel_mode``         1      Selective replay in effect, shown in
-                              LINK_STATUS.SEL_MODE
-=====================  =====  ===============================================
+========================  =====  ============================================
+Port                      Width  Meaning
+========================  =====  ============================================
+``i_evt``                 36     One bit per counted event and interrupt
+                                 source. The message discard fields have one
+                                 bit per class and direction, and every
+                                 discard bit pulses once per item. The
+                                 transmit idle bit is high in every cycle of
+                                 electrical idle.
+``i_unacked_valid``       1      A link clear happened, ``i_unacked_count``
+                                 is valid
+``i_unacked_count``       7      Data flits sent and not acknowledged at the
+                                 link clear, 0 to 64
+``i_move_done``           18     An eye-copy move of the lane completed
+``i_move_fail``           18     An eye-copy move of the lane ended without
+                                 changing copy
+``i_sel_mode``            1      Selective replay in effect, shown in
+                                 LINK_STATUS.SEL_MODE
+``i_pm_tx_state``         3      Transmit idle state, PM_STATUS.TX_STATE
+``i_pm_rx_state``         3      Receive idle state, PM_STATUS.RX_STATE
+``i_pm_exit_cause``       3      Cause of the last transmit exit,
+                                 PM_STATUS.EXIT_CAUSE
+``i_pm_partner_support``  1      PM_STATUS.PARTNER_SUPPORT
+``i_pm_partner_blocks``   4      PM_STATUS.PARTNER_BLOCKS
+========================  =====  ============================================
 
 An event pulse, like the ``i_unacked_valid`` pulse that carries the count of
 UNACK_FLITS, is registered on entry, so it reaches its counter and its

@@ -67,6 +67,9 @@ Port                    Dir    Width  Meaning
                                       ``i_link_clear``
 ``o_evt_sel_nak_rcvd``  out    1      A selective NAK was received
 ``o_evt_retransmit``    out    1      A selective retransmission started
+``i_pm_hold``           in     1      Low-power idle allows only null flits
+``o_pm_busy``           out    1      A replay or retransmission is requested,
+                                      queued or running
 ======================  =====  =====  ==========================================
 
 Flit Source
@@ -84,7 +87,8 @@ state that the pointers will have after that cycle, in the order below.
 =====  ============================================  ===========  ==============
 Order  Condition                                     ``o_mode``   ``o_seq``
 =====  ============================================  ===========  ==============
-1      ``i_link_active`` low, or a replay requested  RP_NULL      Next number
+1      ``i_link_active`` low, ``i_pm_hold`` high,    RP_NULL      Next number
+       or a replay requested
 2      Queued flit outstanding, and the last flit    RP_REPLAY    Queued flit
        started is not a new flit
 3      Queued flit outstanding                       RP_NULL      Next number
@@ -95,7 +99,7 @@ Order  Condition                                     ``o_mode``   ``o_seq``
 
 Rows 2 and 3 apply only in selective mode (`Selective Retransmission`_). The
 next number that ``o_seq`` shows with a null flit is the number that the next
-new data flit will take, which the transmitter sends in selective mode.
+new data flit will take, which the transmitter puts into every null flit.
 
 A new flit is offered only while the window would still hold at most 64
 flits with it, counting a new flit that is still in flight as a data flit.
@@ -136,9 +140,13 @@ start from cycle *t* + 1 and the oldest outstanding flit at the next one.
 
 A NAK that arrives during a replay restarts it from the oldest outstanding
 flit, behind one null flit. New flits wait until the replay pointer reaches
-the next number. A request with nothing outstanding costs one null flit and
-starts no replay. Replayed flits keep their number, chunks and tags, and get a
-fresh header, credit field and CRCs from the transmitter.
+the next number. A request with nothing outstanding, such as a go-back-N NAK
+whose own ack frees every flit, costs one null flit and starts no replay, and
+``o_evt_replay`` does not pulse. Such a NAK still makes ``o_pm_busy`` high
+until its null flit starts, so it wakes an idle transmitter, and the null flit
+names the next number, which closes the partner's NAK episode. Replayed flits
+keep their number, chunks and tags, and get a fresh header, credit field and
+CRCs from the transmitter.
 
 A go-back-N NAK, the timer and ``i_replay_all`` act in this way in both
 replay modes. In go-back-N mode (``i_sel_mode`` low) ``i_hdr_sel`` is ignored
@@ -178,6 +186,23 @@ A go-back-N replay that starts empties the queue, including a flit queued in
 the same cycle, because the replay resends every outstanding flit.
 ``i_link_clear`` empties the queue. A retransmitted flit keeps its number,
 chunks and tags like a replayed one.
+
+Idle Hold
+---------
+
+``hsd_pm`` raises ``i_pm_hold`` from the entry decision of low-power idle to
+the first flit after the exit. While it is high the decision gives RP_NULL,
+so only null flits start, the IDLE flits among them. A requested replay
+still starts at such a null flit, but its flits, like a queued
+retransmission, wait until the hold ends. The timers run as usual. A flit
+start in the first cycle of the hold uses the decision of the cycle before,
+and ``hsd_pm`` raises the hold together with the entry request, one cycle or
+more before the first IDLE flit starts.
+
+``o_pm_busy`` is high while a replay is requested, a retransmission is
+queued, or the replay pointer differs from the next number. It is formed
+from registers, and it is one of the conditions that keep the transmitter
+out of idle and wake it.
 
 Replay Timer
 ------------
@@ -248,7 +273,7 @@ below, highest precedence first. Differences are taken modulo 256.
 ==============================  ==============================================
 Condition                       Outcome
 ==============================  ==============================================
-*s* - E from 128 to 255         Duplicate, dropped
+*s* - E from 128 to 255         Duplicate, dropped, ack owed
 *s* - R of 32 or more           The flit does not fit, and the receiver falls
                                 back to go-back-N
 *s* already held                Duplicate, dropped
@@ -357,9 +382,9 @@ first cycle after it, so that no flit is held when it changes. In go-back-N
 mode no flit is held, and an accepted flit is dispatched directly as given
 in the Flits and Slot Streams chapter. After a change of mode a flit
 numbered E that arrives while ``o_release_busy`` is high counts as a
-sequence gap, so that the two dispatch paths never meet. In selective mode
-a null flit that names a number 0 to 64 above E is well formed, and a
-header with SEL set and NAK clear is a protocol error in either mode.
+sequence gap, so that the two dispatch paths never meet. In either mode a
+null flit that names a number 0 to 64 above E is well formed, and a header
+with SEL set and NAK clear is a protocol error.
 
 The selective message model of `Model Checking`_ covers these rules. It
 showed that the fit check must come before acceptance and that a retrain
@@ -429,6 +454,12 @@ cycles earlier.
 the counts of both entries as reported. A field taken in two consecutive
 cycles is sent twice, which is harmless.
 
+``o_owed`` is high while the count of some class differs from the count last
+recorded as reported for it. It rises in the cycle after a freed slot is
+counted. After ``i_tx_field_taken`` in cycle *t* it stays high only for
+classes that the field did not carry and for slots freed in cycles *t* - 1
+and later, which the field does not include. It is formed from registers.
+
 For every received field (``i_rx_field_valid``) each non-empty entry adds the
 difference between its count and the last count seen for its class, modulo
 8192, to the available count. If both entries name one class, the pending
@@ -454,6 +485,7 @@ Port                     Dir    Width       Meaning
 ``i_rx_field_valid``     in     1           Credit field of a CRC-good flit
 ``i_rx_field``           in     32          Its content
 ``o_avail``              out    7 x 13      Available credits per class
+``o_owed``               out    1           A credit return is not yet reported
 =======================  =====  ==========  ===================================
 
 Model Checking
@@ -468,9 +500,11 @@ state. The models are listed below.
 ===============  ========================================  ====================
 Model            Contents                                  Size and states
 ===============  ========================================  ====================
-Messages         Sender and receiver with replay and NAK   8 numbers, window 3,
-                 timers, one channel each way that drops   2 flits per channel,
-                 or corrupts any flit, ack and NAK         about 2.3 million
+Messages         Sender and receiver with replay, NAK and  4 numbers, window 2,
+                 refresh timers and low-power idle of      2 flits per channel,
+                 both transmitters, one channel each way   about 5.1 million
+                 that drops or corrupts any flit, ack,
+                 NAK and IDLE flit
 Pipeline         ``hsd_replay`` cycle by cycle: decision   4 numbers, window 2,
                  register, ``o_seq`` path, ack stages,     2 beats per flit,
                  gap flit, RAM port, beat pipeline of the  about 2.2 million
@@ -505,6 +539,40 @@ writing the models were these: a NAK with nothing outstanding still costs one
 null flit, the replay pointer follows overtaking acks rather than resending
 freed flits, and the decision uses next-state values although the replay
 request alone would also be safe from the registered value.
+
+The message model was extended by low-power idle before the idle logic was
+written. Null flits there name the next number, and besides delivery it
+checks that both directions can settle in idle once no new data is offered
+and the channels lose nothing more, with no NAK episode, owed NAK, owed ack
+or replay request left and without help from the refresh timer. It was
+reduced from 8 numbers and a window of 3 to the sizes above, because it did
+not finish within five minutes at the old size. Variants with one rule
+removed failed as follows, and each failure is repeated by testbench cases.
+
+==========================================  ===================================  ==========================
+Rule removed                                Failure                              Cases
+==========================================  ===================================  ==========================
+Null flits name the next number, and a      A corrupted null flit before an      link_null_crc_closed,
+CRC-good null flit that names E closes      idle period keeps a NAK episode      link_null_crc_defaults,
+the NAK episode                             open, and the receiver NAKs at       link_idle_null_crc,
+                                            every NAK timeout                    link_idle_null_crc_half
+A NAK with nothing outstanding costs one    Both IDLE flits are corrupted, and   replay_nak_idle,
+null flit and wakes the transmitter         the idle sender never answers the    replay_nak_idle_half,
+                                            NAKs                                 replay_sel_nak_idle,
+                                                                                 replay_nak_empty
+A CRC-good duplicate makes an ack owed      A replay that reaches an idle        link_dup_owed,
+                                            receiver draws no ack, and the       link_sel_dup_owed
+                                            replay timer expires until a
+                                            retrain
+The replay timer runs while the partner     A lost ack of an idle receiver is    replay_hold_timeout,
+is idle                                     not recovered before a refresh       replay_hold_timeout_half,
+                                                                                 replay_sel_hold_timeout
+==========================================  ===================================  ==========================
+
+A null flit that names a number above E is a gap, which recovers a lost last
+data flit one NAK round trip after the null flit. The model passes without
+this rule, because the replay timer recovers the flit later, and
+link_null_gap checks the rule on its own.
 
 The models leave out the timer values, ``o_timeout_burst``, link clear and the
 inactive link, and the pipeline model lets the transmitter pause only between

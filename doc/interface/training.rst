@@ -230,9 +230,12 @@ Code   Step      Report
 =====  ========  =============================================================
 
 A training response has the request's code in bits 3:0 and the responder's
-state in bits 7:4. The responder answers one cycle after the indication. A
-response whose code differs from the outstanding request's code does not
-complete the step.
+state in bits 7:4. A response to a PARAM request also carries the
+responder's ``i_pm_enable`` in bit 8 and its ``i_pm_exit_blocks`` in bits
+12:9, with a value below 4 sent as 4, both as sampled when the response is
+built. The other response bits are zero. The responder answers one cycle
+after the indication. A response whose code differs from the outstanding
+request's code does not complete the step.
 
 A report that arrives before its step is kept and used when the step starts,
 because the partner can be one step ahead. Reports heard before a new hello
@@ -305,6 +308,13 @@ every retrain sets it again from both sides' current enables, and a change of
 ``o_sel_mode`` is 0 after reset and from the cycle in which ``o_link_up``
 falls at a link-down.
 
+``o_pm_partner_support`` and ``o_pm_partner_blocks`` hold bits 8 and 12:9 of
+the partner's response to this side's PARAM request. They are loaded in the
+cycle after that response arrives, at every parameter exchange and whether
+or not its checks pass. A late answer to the request of an exchange that
+the machine has already left is ignored. Like ``o_sel_mode``, they are 0 after reset and from the cycle in which
+``o_link_up`` falls at a link-down.
+
 On each entry to the active state ``o_evt_link_up`` pulses. On the first
 entry after reset or a link-down, ``o_pool_load`` pulses with
 ``o_partner_pool`` holding the partner's pools in slots, and ``o_link_up``
@@ -322,16 +332,22 @@ Output               Active      Retrain and   Reset and     After a link-down
 ``o_dll_track_en``   1           0             0             0
 ===================  ==========  ============  ============  =================
 
+Low-power idle is allowed only while ``o_link_active`` is high, so a retrain,
+a link-down or a reset returns both idle state machines to their active
+state.
+
 Retrain
 -------
 
 In the active state any of the following starts a retrain: ``i_rx_crc_burst``,
 ``i_rx_lost_lock``, ``i_dll_retrain_req``, ``i_rp_timeout_burst``,
-``i_sw_retrain``, the partner's RETRAIN report, or ``i_rx_framed`` still low
-65,536 cycles after the entry to the active state. The machine then enters
-the retrain state with ``o_link_active`` low and ``o_link_up`` high, pulses
-``o_evt_retrain``, and sends a RETRAIN report. Its lanes keep carrying flits,
-all of them null flits, until the RETRAIN step is complete, because the
+``i_sw_retrain``, ``i_pm_retrain`` (a failed exit from low-power idle), the
+partner's RETRAIN report, or ``i_rx_framed`` still low 65,536 cycles after
+the entry to the active state. A pulse of ``i_pm_retrain`` outside the
+active state is ignored. The machine then enters the retrain state with
+``o_link_active`` low and ``o_link_up`` high, pulses ``o_evt_retrain``, and
+sends a RETRAIN report. Its lanes keep carrying flits, all of them null
+flits, until the RETRAIN step is complete, because the
 partner checks every flit until it has heard the report. When the RETRAIN step is
 complete it runs clock check, DLL training, alignment, lane repair and a
 parameter confirmation, and returns to the active state.
