@@ -1,11 +1,14 @@
 -- ============================================================================
--- hsd_replay_msg.m : go-back-N replay over a lossy channel
+-- hsd_replay_msg.m : go-back-N replay and low-power idle over a lossy channel
 -- ============================================================================
 
+-- Data flows from sender A to receiver B. B sends no data, so every flit from
+-- B is a null flit that names A's expected number. Both transmitters may idle.
+
 const
-  SEQ_N : 8;   -- sequence number space
-  WIN   : 3;   -- replay window
-  ID_N  : 16;  -- ghost flit identities, twice the sequence space
+  SEQ_N : 4;   -- sequence number space
+  WIN   : 2;   -- replay window
+  ID_N  : 8;   -- ghost flit identities, twice the sequence space
   CHAN  : 2;   -- flits in flight per direction
 
 type
@@ -14,9 +17,17 @@ type
   cnt_t  : 0..WIN;
   slot_t : 0..CHAN;
 
+  -- ACTIVE sends flits, IDLE_FIRST and IDLE_SECOND owe the two IDLE flits,
+  -- IDLE sends nothing
+  tx_state_t : enum {TX_ACTIVE, TX_IDLE_FIRST, TX_IDLE_SECOND, TX_IDLE};
+
+  -- A null flit names the number of the sender's next new data flit
   fwd_flit_t : record
     good : boolean;
+    data : boolean;
+    idle : boolean;
     id   : id_t;
+    nak  : boolean;
   end;
 
   rev_flit_t : record
@@ -27,25 +38,40 @@ type
   end;
 
 var
-  -- sender
-  tx_base      : id_t;
-  tx_count     : cnt_t;
-  tx_rp        : id_t;
-  tx_replay    : boolean;
+  -- sender A
+  tx_base       : id_t;
+  tx_count      : cnt_t;
+  tx_rp         : id_t;
+  tx_replay     : boolean;
   tx_replay_req : boolean;
-  tx_acked_any : boolean;
+  tx_acked_any  : boolean;
+  tx_state      : tx_state_t;
 
-  -- receiver
-  rx_expect    : id_t;
-  rx_ack_valid : boolean;
-  rx_episode   : boolean;
-  rx_nak_owed  : boolean;
+  -- receiver at A of B's null flits
+  ra_episode    : boolean;
+  ra_nak_owed   : boolean;
+
+  -- receiver B
+  rx_expect     : id_t;
+  rx_ack_valid  : boolean;
+  rx_episode    : boolean;
+  rx_nak_owed   : boolean;
+  rx_ack_owed   : boolean;
+  rx_idle       : boolean;
+
+  -- transmitter at B
+  tb_state      : tx_state_t;
+  tb_null_owed  : boolean;
 
   -- channels
   fwd   : array [0..CHAN-1] of fwd_flit_t;
   fwd_n : slot_t;
   rev   : array [0..CHAN-1] of rev_flit_t;
   rev_n : slot_t;
+
+  -- No new data, no refresh and no channel errors from here on. Left only
+  -- once both directions have settled in idle.
+  quiet : boolean;
 
   -- progress marker for the liveness check
   delivered : boolean;
@@ -69,15 +95,42 @@ begin
   return x % SEQ_N;
 end;
 
+function seq_dist(from_seq : seq_t; to_seq : seq_t) : seq_t;
+begin
+  return (to_seq + SEQ_N - from_seq) % SEQ_N;
+end;
+
 function tx_next() : id_t;
 begin
   return (tx_base + tx_count) % ID_N;
 end;
 
-procedure fwd_push(id : id_t);
+function fwd_last_plain_null() : boolean;
+begin
+  return fwd_n > 0 & fwd[fwd_n - 1].good & !fwd[fwd_n - 1].data &
+         !fwd[fwd_n - 1].idle & !fwd[fwd_n - 1].nak &
+         fwd[fwd_n - 1].id = tx_next();
+end;
+
+function rev_last_plain_ack() : boolean;
+begin
+  return rev_n > 0 & rev[rev_n - 1].good & !rev[rev_n - 1].nak &
+         rev[rev_n - 1].ack_valid = rx_ack_valid &
+         (rx_ack_valid -> rev[rev_n - 1].ack = (rx_expect + ID_N - 1) % SEQ_N);
+end;
+
+-- Every flit from A carries the NAK that A's receiver owes
+procedure fwd_push(data : boolean; idle : boolean; id : id_t; nak : boolean);
 begin
   fwd[fwd_n].good := true;
+  fwd[fwd_n].data := data;
+  if data then
+    undefine fwd[fwd_n].idle;
+  else
+    fwd[fwd_n].idle := idle;
+  end;
   fwd[fwd_n].id := id;
+  fwd[fwd_n].nak := nak;
   fwd_n := fwd_n + 1;
 end;
 
@@ -92,6 +145,19 @@ begin
   undefine fwd[fwd_n];
 end;
 
+procedure rev_push(ack_valid : boolean; ack : seq_t; nak : boolean);
+begin
+  rev[rev_n].good := true;
+  rev[rev_n].ack_valid := ack_valid;
+  if ack_valid then
+    rev[rev_n].ack := ack;
+  else
+    undefine rev[rev_n].ack;
+  end;
+  rev[rev_n].nak := nak;
+  rev_n := rev_n + 1;
+end;
+
 procedure rev_remove(i : 0..CHAN-1);
 begin
   for j : 0..CHAN-2 do
@@ -103,13 +169,76 @@ begin
   undefine rev[rev_n];
 end;
 
--- Receiver starts or continues a NAK episode
+-- NAK episodes at B and at A
 procedure rx_error();
 begin
   if !rx_episode then
     rx_episode := true;
     rx_nak_owed := true;
   end;
+end;
+
+procedure ra_error();
+begin
+  if !ra_episode then
+    ra_episode := true;
+    ra_nak_owed := true;
+  end;
+end;
+
+-- An exit cause ends the idle at once. An IDLE flit that has already been
+-- decided goes out first in the design, which is the same as sending it just
+-- before the cause arose, so the latched state is always the current one here.
+procedure tx_wake();
+begin
+  if tx_replay_req | ra_nak_owed then
+    tx_state := TX_ACTIVE;
+  end;
+end;
+
+procedure tb_wake();
+begin
+  if rx_ack_owed | rx_nak_owed | tb_null_owed then
+    tb_state := TX_ACTIVE;
+  end;
+end;
+
+-- Shift every identity so that the sender base is 0. The protocol only uses
+-- differences of sequence numbers, so this keeps the wrap and removes copies
+-- of each state that differ only by an offset.
+procedure normalize();
+var
+  k : id_t;
+begin
+  k := tx_base;
+  if k != 0 then
+    tx_base := 0;
+    if tx_replay then
+      tx_rp := id_dist(k, tx_rp);
+    end;
+    rx_expect := id_dist(k, rx_expect);
+    for i : 0..CHAN-1 do
+      if i < fwd_n then
+        if fwd[i].good then
+          fwd[i].id := id_dist(k, fwd[i].id);
+        end;
+      end;
+      if i < rev_n then
+        if rev[i].good then
+          if rev[i].ack_valid then
+            rev[i].ack := seq_dist(seq_of(k), rev[i].ack);
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+function settled() : boolean;
+begin
+  return tx_state = TX_IDLE & tb_state = TX_IDLE & fwd_n = 0 & rev_n = 0 &
+         !tx_replay_req & !ra_episode & !ra_nak_owed &
+         !rx_episode & !rx_nak_owed & !rx_ack_owed & !tb_null_owed;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -123,35 +252,61 @@ startstate "link_clear"
   tx_replay := false;
   tx_replay_req := false;
   tx_acked_any := false;
+  tx_state := TX_ACTIVE;
+  ra_episode := false;
+  ra_nak_owed := false;
   rx_expect := 0;
   rx_ack_valid := false;
   rx_episode := false;
   rx_nak_owed := false;
+  rx_ack_owed := false;
+  rx_idle := false;
+  tb_state := TX_ACTIVE;
+  tb_null_owed := false;
   undefine fwd;
   fwd_n := 0;
   undefine rev;
   rev_n := 0;
+  quiet := false;
   delivered := false;
 end;
 
 -- ----------------------------------------------------------------------------
--- Sender
+-- Sender A
 -- ----------------------------------------------------------------------------
 
+-- A chunk ready ends the idle and goes out at once
 rule "tx_new"
-  !tx_replay & !tx_replay_req & tx_count < WIN & fwd_n < CHAN
+  !quiet & !tx_replay & !tx_replay_req & tx_count < WIN & fwd_n < CHAN
 ==>
 begin
-  fwd_push(tx_next());
+  tx_state := TX_ACTIVE;
+  fwd_push(true, false, tx_next(), ra_nak_owed);
+  ra_nak_owed := false;
   tx_count := tx_count + 1;
   delivered := false;
 end;
 
--- The replay restarts from the oldest outstanding flit.
-rule "tx_replay_start"
-  tx_replay_req
+-- A null flit right behind an identical one is left out, since a second
+-- copy changes nothing at the receiver.
+rule "tx_null"
+  tx_state = TX_ACTIVE & !tx_replay & !tx_replay_req & fwd_n < CHAN &
+  !(fwd_last_plain_null() & !ra_nak_owed)
 ==>
 begin
+  fwd_push(false, false, tx_next(), ra_nak_owed);
+  ra_nak_owed := false;
+  delivered := false;
+end;
+
+-- The replay starts at a null flit that names the next new number, and
+-- restarts from the oldest outstanding flit.
+rule "tx_replay_start"
+  tx_state = TX_ACTIVE & tx_replay_req & fwd_n < CHAN
+==>
+begin
+  fwd_push(false, false, tx_next(), ra_nak_owed);
+  ra_nak_owed := false;
   tx_replay_req := false;
   if tx_count > 0 then
     tx_replay := true;
@@ -167,7 +322,8 @@ rule "tx_replay_flit"
   tx_replay & !tx_replay_req & fwd_n < CHAN
 ==>
 begin
-  fwd_push(tx_rp);
+  fwd_push(true, false, tx_rp, ra_nak_owed);
+  ra_nak_owed := false;
   tx_rp := id_inc(tx_rp);
   if tx_rp = tx_next() then
     tx_replay := false;
@@ -186,6 +342,41 @@ begin
   delivered := false;
 end;
 
+-- idle entry
+rule "tx_idle_entry"
+  tx_state = TX_ACTIVE & tx_count = 0 & !tx_replay & !tx_replay_req &
+  !ra_nak_owed
+==>
+begin
+  tx_state := TX_IDLE_FIRST;
+  delivered := false;
+end;
+
+-- The IDLE flits carry the state latched at the entry decision, which owed
+-- no NAK, so their NAK bit is clear.
+rule "tx_idle_flit"
+  (tx_state = TX_IDLE_FIRST | tx_state = TX_IDLE_SECOND) & fwd_n < CHAN
+==>
+begin
+  fwd_push(false, true, tx_next(), false);
+  if tx_state = TX_IDLE_FIRST then
+    tx_state := TX_IDLE_SECOND;
+  else
+    tx_state := TX_IDLE;
+  end;
+  delivered := false;
+end;
+
+rule "tx_refresh"
+  !quiet & tx_state = TX_IDLE
+==>
+begin
+  tx_state := TX_ACTIVE;
+  delivered := false;
+end;
+
+-- B's flits all name A's expected number. A's receiver counts every CRC
+-- error, also after an IDLE flit, which keeps the IDLE bit out of the state.
 rule "tx_receive"
   rev_n > 0
 ==>
@@ -196,10 +387,14 @@ begin
   f := rev[0];
   rev_remove(0);
   delivered := false;
-  if f.good then
+  if !f.good then
+    ra_error();
+  else
+    ra_episode := false;
+    ra_nak_owed := false;
     if f.ack_valid then
       -- Acks outside [base - 1, next - 1] cannot occur on an in-order link.
-      freed := (f.ack + 1 + SEQ_N - seq_of(tx_base)) % SEQ_N;
+      freed := seq_dist(seq_of(tx_base), (f.ack + 1) % SEQ_N);
       assert freed <= tx_count "ack outside the window";
       tx_base := (tx_base + freed) % ID_N;
       tx_count := tx_count - freed;
@@ -215,48 +410,79 @@ begin
     else
       assert !tx_acked_any "ack-valid cleared after an ack";
     end;
+    -- A NAK with nothing outstanding replays nothing, but it still costs a
+    -- null flit and so ends the idle.
     if f.nak then
       tx_replay_req := true;
     end;
   end;
+  tx_wake();
+  normalize();
+end;
+
+rule "tx_nak_timer"
+  ra_episode & !ra_nak_owed
+==>
+begin
+  ra_nak_owed := true;
+  tx_wake();
+  delivered := false;
 end;
 
 -- ----------------------------------------------------------------------------
--- Receiver
+-- Receiver B
 -- ----------------------------------------------------------------------------
 
 rule "rx_receive"
   fwd_n > 0
 ==>
 var
-  f : fwd_flit_t;
+  f     : fwd_flit_t;
+  ahead : seq_t;
 begin
   f := fwd[0];
   fwd_remove(0);
   delivered := false;
   if !f.good then
-    rx_error();
-  elsif seq_of(f.id) = seq_of(rx_expect) then
-    assert f.id = rx_expect "flit delivered out of order or twice";
-    rx_expect := id_inc(rx_expect);
-    rx_ack_valid := true;
-    rx_episode := false;
-    delivered := true;
-  elsif (f.id + ID_N - rx_expect) % SEQ_N < SEQ_N / 2 then
-    -- a gap; a flit behind the expected one is a duplicate and dropped
-    rx_error();
+    -- The lanes of an idle receiver carry no flits, so errors are not counted.
+    if !rx_idle then
+      rx_error();
+    end;
+  else
+    if f.nak then
+      tb_null_owed := true;
+    end;
+    ahead := seq_dist(seq_of(rx_expect), seq_of(f.id));
+    if f.data then
+      rx_idle := false;
+      if ahead = 0 then
+        assert f.id = rx_expect "flit delivered out of order or twice";
+        rx_expect := id_inc(rx_expect);
+        rx_ack_valid := true;
+        rx_ack_owed := true;
+        rx_episode := false;
+        rx_nak_owed := false;
+        delivered := true;
+      elsif ahead < SEQ_N / 2 then
+        rx_error();
+      else
+        -- a duplicate owes a fresh ack
+        rx_ack_owed := true;
+      end;
+    else
+      rx_idle := f.idle;
+      assert ahead <= WIN "null flit names a number below E";
+      assert f.id = (rx_expect + ahead) % ID_N "null flit number aliased";
+      assert f.idle -> ahead = 0 "IDLE flit names a number other than E";
+      if ahead = 0 then
+        rx_episode := false;
+        rx_nak_owed := false;
+      else
+        rx_error();
+      end;
+    end;
   end;
-end;
-
--- A corrupted null flit, which carries no sequence number, still starts a
--- NAK episode. Null flits that arrive intact change nothing, so they are not
--- modelled in the channel.
-rule "rx_noise"
-  !rx_episode
-==>
-begin
-  rx_error();
-  delivered := false;
+  tb_wake();
 end;
 
 rule "rx_nak_timer"
@@ -264,23 +490,52 @@ rule "rx_nak_timer"
 ==>
 begin
   rx_nak_owed := true;
+  tb_wake();
   delivered := false;
 end;
 
+-- ----------------------------------------------------------------------------
+-- Transmitter B
+-- ----------------------------------------------------------------------------
+
+-- A plain ack equal to the one just queued is left out for the same reason
 rule "rx_send"
-  rev_n < CHAN
+  tb_state = TX_ACTIVE & rev_n < CHAN & !(rev_last_plain_ack() & !rx_nak_owed)
 ==>
 begin
-  rev[rev_n].good := true;
-  rev[rev_n].ack_valid := rx_ack_valid;
-  if rx_ack_valid then
-    rev[rev_n].ack := (rx_expect + ID_N - 1) % SEQ_N;
-  else
-    undefine rev[rev_n].ack;
-  end;
-  rev[rev_n].nak := rx_nak_owed;
+  rev_push(rx_ack_valid, (rx_expect + ID_N - 1) % SEQ_N, rx_nak_owed);
   rx_nak_owed := false;
-  rev_n := rev_n + 1;
+  rx_ack_owed := false;
+  tb_null_owed := false;
+  delivered := false;
+end;
+
+rule "rx_idle_entry"
+  tb_state = TX_ACTIVE & !rx_ack_owed & !rx_nak_owed & !tb_null_owed
+==>
+begin
+  tb_state := TX_IDLE_FIRST;
+  delivered := false;
+end;
+
+rule "rx_idle_flit"
+  (tb_state = TX_IDLE_FIRST | tb_state = TX_IDLE_SECOND) & rev_n < CHAN
+==>
+begin
+  rev_push(rx_ack_valid, (rx_expect + ID_N - 1) % SEQ_N, false);
+  if tb_state = TX_IDLE_FIRST then
+    tb_state := TX_IDLE_SECOND;
+  else
+    tb_state := TX_IDLE;
+  end;
+  delivered := false;
+end;
+
+rule "rx_refresh"
+  !quiet & tb_state = TX_IDLE
+==>
+begin
+  tb_state := TX_ACTIVE;
   delivered := false;
 end;
 
@@ -290,16 +545,19 @@ end;
 
 ruleset i : 0..CHAN-1 do
   rule "fwd_corrupt"
-    i < fwd_n & fwd[i].good
+    !quiet & i < fwd_n & fwd[i].good
   ==>
   begin
     fwd[i].good := false;
+    undefine fwd[i].data;
+    undefine fwd[i].idle;
     undefine fwd[i].id;
+    undefine fwd[i].nak;
     delivered := false;
   end;
 
   rule "fwd_drop"
-    i < fwd_n
+    !quiet & i < fwd_n
   ==>
   begin
     fwd_remove(i);
@@ -307,7 +565,7 @@ ruleset i : 0..CHAN-1 do
   end;
 
   rule "rev_corrupt"
-    i < rev_n & rev[i].good
+    !quiet & i < rev_n & rev[i].good
   ==>
   begin
     rev[i].good := false;
@@ -318,12 +576,32 @@ ruleset i : 0..CHAN-1 do
   end;
 
   rule "rev_drop"
-    i < rev_n
+    !quiet & i < rev_n
   ==>
   begin
     rev_remove(i);
     delivered := false;
   end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- No new data offered
+-- ----------------------------------------------------------------------------
+
+rule "quiet_start"
+  !quiet
+==>
+begin
+  quiet := true;
+  delivered := false;
+end;
+
+rule "quiet_end"
+  quiet & settled()
+==>
+begin
+  quiet := false;
+  delivered := false;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -338,5 +616,13 @@ invariant "no entry freed before its ack"
 invariant "window within limit"
   tx_count <= WIN;
 
+invariant "idle only with nothing outstanding"
+  tx_state != TX_ACTIVE -> tx_count = 0 & !tx_replay;
+
 liveness "delivery stays possible"
   delivered;
+
+-- With no new data, no refresh and no further errors, the replay and NAK
+-- timers alone must bring both directions to a lasting idle.
+liveness "both directions can settle in idle"
+  !quiet | settled();
