@@ -3,6 +3,7 @@ rtl/hsd_pkg.sv
 // wrappers
 rtl/hsd_reset.sv
 rtl/hsd_sync.sv
+rtl/hsd_clk_gate.sv
 rtl/hsd_ram_1p.sv
 rtl/hsd_ram_1r1w.sv
 rtl/hsd_fifo.sv
@@ -39,6 +40,8 @@ rtl/hsd_rx.sv
 rtl/hsd_replay.sv
 // hsd_credit
 rtl/hsd_credit.sv
+// hsd_pm
+rtl/hsd_pm.sv
 // hsd_axi
 rtl/hsd_axi_pkg.sv
 rtl/hsd_axi_ramq.sv

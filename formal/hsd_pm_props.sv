@@ -1,0 +1,213 @@
+// ============================================================================
+// hsd_pm_props.sv : idle entry and exit checks of the transmitter
+// ============================================================================
+
+module hsd_pm_props
+  import hsd_pkg::*;
+#(
+    parameter int unsigned MIN_HOLD = PM_MIN_HOLD
+) (
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_active,
+    input logic                             i_enable,
+    input logic                             i_partner_support,
+    input pm_time_t                         i_entry_time,
+    input pm_time_t                         i_refresh,
+    input pm_time_t                         i_stay,
+    input logic                             i_sw_exit,
+    input logic         [NUM_PROTOCOLS-1:0] i_egr_valid,
+    input logic                             i_replay_busy,
+    input logic                             i_unacked,
+    input logic                             i_ack_owed,
+    input logic                             i_nak_owed,
+    input logic                             i_cred_owed,
+    input logic                             i_tx_idle_start,
+    input logic                             o_tx_idle_req,
+    input logic                             o_tx_exit_req,
+    input logic                             o_tx_hold,
+    input pm_tx_state_e                     tx_state_r,
+    input pm_time_t                         tx_timer_r,
+    input logic                             sw_pending_r
+);
+
+  logic clear;
+  logic in_entry;
+  logic in_idle;
+
+  assign clear    = !i_rst_n;
+  assign in_entry = (tx_state_r == PM_TX_ENTRY);
+  assign in_idle  = (tx_state_r == PM_TX_IDLE);
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+
+  // A quiet cycle as the transmitter sees it: nothing to send, nothing
+  // unacknowledged and nothing owed to the partner
+  logic quiet;
+  logic entry_allowed;
+
+  assign quiet = (i_egr_valid == '0) && !i_replay_busy && !i_unacked && !i_ack_owed &&
+                 !i_nak_owed && !i_cred_owed && !i_sw_exit;
+  assign entry_allowed = quiet && i_active && i_enable && i_partner_support &&
+                         (i_entry_time != '0) && (tx_state_r == PM_TX_ACTIVE);
+
+  // IDLE cycles before the current one, a software request seen since the
+  // entry decision, and the run of IDLE cycles with an exit cause
+  logic         allowed_d1_r;
+  pm_tx_state_e state_d1_r;
+  logic         start_d1_r;
+  pm_time_t     idle_count_r;
+  logic         sw_owed_r;
+  pm_time_t     cause_run_r;
+  logic         cause;
+  logic         prompt;
+  logic         prompt_d1_r;
+
+  assign cause = (i_egr_valid != '0) || i_replay_busy || i_ack_owed || i_nak_owed ||
+                 i_cred_owed || i_sw_exit || sw_owed_r || (idle_count_r >= i_refresh);
+  assign prompt = in_idle && i_active && cause && (idle_count_r >= pm_time_t'(MIN_HOLD - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      allowed_d1_r <= 1'b0;
+      state_d1_r   <= PM_TX_ACTIVE;
+      start_d1_r   <= 1'b0;
+      idle_count_r <= '0;
+      sw_owed_r    <= 1'b0;
+      cause_run_r  <= '0;
+      prompt_d1_r  <= 1'b0;
+    end else begin
+      allowed_d1_r <= entry_allowed;
+      state_d1_r <= tx_state_r;
+      start_d1_r <= i_tx_idle_start;
+      idle_count_r <= !in_idle ? '0 : (idle_count_r == '1) ? idle_count_r : idle_count_r + 1'b1;
+      sw_owed_r <= (in_entry || in_idle) && (sw_owed_r || i_sw_exit);
+      cause_run_r  <= !(in_idle && i_active && cause) ? '0 :
+                      (cause_run_r == '1) ? cause_run_r : cause_run_r + 1'b1;
+      prompt_d1_r <= prompt;
+    end
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  logic entry_ok;
+  logic enter_ok;
+  logic idle_ok;
+  logic hold_ok;
+  logic bound_ok;
+  logic prompt_ok;
+  logic min_hold_ok;
+
+  // The entry decision is taken only in a quiet cycle, ENTRY starts only
+  // with it, and IDLE follows only ENTRY and the idle start
+  assign entry_ok = !o_tx_idle_req || allowed_d1_r;
+  assign enter_ok = !(in_entry && state_d1_r != PM_TX_ENTRY) ||
+                    (o_tx_idle_req && state_d1_r == PM_TX_ACTIVE);
+  assign idle_ok = !in_idle || (state_d1_r == PM_TX_IDLE) ||
+                   (state_d1_r == PM_TX_ENTRY && start_d1_r);
+  assign hold_ok = o_tx_hold == (in_entry || in_idle || (tx_state_r == PM_TX_EXIT));
+
+  // An exit cause ends IDLE within the minimum hold and one cycle, and
+  // never before the hold
+  assign bound_ok = !(in_idle && i_active && cause) || (cause_run_r < pm_time_t'(MIN_HOLD));
+  assign prompt_ok = !prompt_d1_r || (o_tx_exit_req && tx_state_r == PM_TX_EXIT);
+  assign min_hold_ok = !o_tx_exit_req || (state_d1_r == PM_TX_IDLE &&
+                                          idle_count_r >= pm_time_t'(MIN_HOLD));
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  // Timer settings are narrowed so that the base case reaches every state
+  always @(*) begin
+    if (!started_r) assume (!i_rst_n);
+`ifdef PM_NARROW
+    assume (i_entry_time < 16'd4);
+    assume (i_refresh < 16'd12);
+    assume (i_stay < 16'd4);
+`endif
+  end
+
+  // ==========================================================================
+  // Properties for the proof
+  // ==========================================================================
+
+  always @(posedge i_clk) begin
+    if (started_r && !clear) begin
+      p_entry_quiet : assert (entry_ok);
+      p_entry_state : assert (enter_ok);
+      p_idle_after_entry : assert (idle_ok);
+      p_hold : assert (hold_ok);
+      p_exit_bound : assert (bound_ok);
+      p_exit_prompt : assert (prompt_ok);
+      p_min_hold : assert (min_hold_ok);
+    end
+  end
+
+  // The design's timer and software request follow the reference, which
+  // lets the induction close
+  always @(posedge i_clk) begin
+    if (started_r && !clear) begin
+      h_idle_timer : assert (!in_idle || tx_timer_r == idle_count_r);
+      h_sw_owed : assert (!(in_entry || in_idle) || sw_pending_r == sw_owed_r);
+      h_cause_run : assert (!in_idle || cause_run_r <= idle_count_r);
+      h_entry_idle : assert (in_idle || idle_count_r == '0 || state_d1_r == PM_TX_IDLE);
+      h_run_idle : assert (cause_run_r == '0 || state_d1_r == PM_TX_IDLE);
+    end
+  end
+
+`ifdef PM_COVER
+  // The bound is reached, and the machine goes round to a second entry
+  logic exited_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) exited_r <= 1'b0;
+    else if (o_tx_exit_req) exited_r <= 1'b1;
+  end
+
+  always @(posedge i_clk) begin
+    if (started_r && !clear) begin
+      c_bound : cover (in_idle && i_active && cause && cause_run_r == pm_time_t'(MIN_HOLD - 1));
+      c_reentry : cover (o_tx_idle_req && exited_r);
+    end
+  end
+`endif
+`else
+  // ==========================================================================
+  // Properties for simulation
+  // ==========================================================================
+
+  a_entry_quiet :
+  assert property (@(posedge i_clk) disable iff (clear) entry_ok)
+  else $error("hsd_pm_props: entry decision in a cycle that was not quiet");
+  a_entry_state :
+  assert property (@(posedge i_clk) disable iff (clear) enter_ok)
+  else $error("hsd_pm_props: ENTRY without the entry request");
+  a_idle_after_entry :
+  assert property (@(posedge i_clk) disable iff (clear) idle_ok)
+  else $error("hsd_pm_props: IDLE without ENTRY and the idle start");
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (clear) hold_ok)
+  else $error("hsd_pm_props: hold %0b in state %s", o_tx_hold, tx_state_r.name());
+  a_exit_bound :
+  assert property (@(posedge i_clk) disable iff (clear) bound_ok)
+  else $error("hsd_pm_props: exit cause held %0d cycles in IDLE", cause_run_r);
+  a_exit_prompt :
+  assert property (@(posedge i_clk) disable iff (clear) prompt_ok)
+  else $error("hsd_pm_props: no exit after the hold with a cause");
+  a_min_hold :
+  assert property (@(posedge i_clk) disable iff (clear) min_hold_ok)
+  else $error("hsd_pm_props: exit after %0d IDLE cycles", idle_count_r);
+`endif
+
+endmodule
+
+bind hsd_pm hsd_pm_props #(.MIN_HOLD(MIN_HOLD)) u_props (.*);

@@ -1,0 +1,480 @@
+// ============================================================================
+// hsd_pm.sv : low-power idle state machines of both directions
+// ============================================================================
+
+module hsd_pm
+  import hsd_pkg::*;
+#(
+    parameter int unsigned MIN_HOLD      = PM_MIN_HOLD,
+    parameter int unsigned MIN_QUIET     = PM_MIN_QUIET,
+    parameter int unsigned INVALID_ENTRY = PM_INVALID_ENTRY,
+    parameter int unsigned FRAME_MARGIN  = PM_FRAME_MARGIN
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_active,
+    input  logic                               i_enable,
+    input  logic                               i_partner_support,
+    input  pm_exit_t                           i_partner_exit_blocks,
+    input  pm_exit_t                           i_own_exit_blocks,
+    input  pm_time_t                           i_entry_time,
+    input  pm_time_t                           i_refresh,
+    input  pm_time_t                           i_stay,
+    input  logic                               i_sw_exit,
+    input  logic           [NUM_PROTOCOLS-1:0] i_egr_valid,
+    input  logic                               i_replay_busy,
+    input  logic                               i_unacked,
+    input  logic                               i_ack_owed,
+    input  logic                               i_nak_owed,
+    input  logic                               i_cred_owed,
+    output logic                               o_tx_idle_req,
+    input  logic                               i_tx_idle_start,
+    output logic                               o_tx_exit_req,
+    input  logic                               i_tx_exit_done,
+    output logic                               o_tx_hold,
+    input  logic                               i_rx_idle_flit,
+    input  lane_map_t                          i_rx_map,
+    input  logic                               i_rx_half,
+    input  phy_mask_t                          i_rx_valid,
+    input  phy_mask_t                          i_phy_rx_elec_idle,
+    output phy_mask_t                          o_phy_rx_low_power,
+    output phy_mask_t                          o_rx_lanes,
+    output logic                               o_rx_idle,
+    output logic                               o_rx_gate,
+    output logic                               o_rx_wake,
+    input  logic                               i_exit_comma,
+    input  logic                               i_exit_framed,
+    input  logic                               i_exit_marker,
+    input  logic                               i_exit_offset_err,
+    output logic                               o_dll_catch_up,
+    output logic                               o_retrain_req,
+    output pm_tx_state_e                       o_tx_state,
+    output pm_rx_state_e                       o_rx_state,
+    output pm_exit_cause_e                     o_exit_cause,
+    output logic                               o_evt_entry,
+    output logic                               o_evt_exit,
+    output logic                               o_evt_refresh,
+    output logic                               o_evt_false_wake,
+    output logic                               o_evt_exit_fail
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam int unsigned HOLD_LAST = MIN_HOLD - 1;
+  localparam int unsigned INVALID_W = $clog2(INVALID_ENTRY);
+  localparam int unsigned BLOCK_SH = $clog2(TBLOCK_WORDS);
+  localparam int unsigned FRAME_MAX = ((1 << PM_EXIT_W) - 1) * TBLOCK_WORDS + FRAME_MARGIN;
+  localparam int unsigned FRAME_W = $clog2(FRAME_MAX + 1);
+
+  typedef logic [INVALID_W-1:0] invalid_count_t;
+  typedef logic [FRAME_W-1:0] frame_time_t;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+  // Transmit machine
+  pm_tx_state_e   tx_state_r;
+  pm_tx_state_e   tx_state_nxt;
+  pm_time_t       quiet_count_r;
+  pm_time_t       quiet_count_nxt;
+  pm_time_t       tx_timer_r;
+  pm_time_t       tx_timer_nxt;
+  logic           sw_pending_r;
+  logic           sw_pending_nxt;
+  logic           chunk_ready;
+  logic           quiet;
+  logic           entry_due;
+  pm_time_t       entry_limit_r;
+  pm_time_t       entry_limit_nxt;
+  logic           entry_go;
+  logic           hold_done;
+  logic           stay_done;
+  logic           exit_go;
+  pm_exit_cause_e cause;
+  logic           refresh_alone;
+
+  // Exit causes
+  logic           cause_chunk;
+  logic           cause_replay;
+  logic           cause_ack_nak;
+  logic           cause_credit;
+  logic           cause_refresh;
+  logic           cause_software;
+  logic           cause_any;
+
+  // Transmit outputs
+  logic           idle_req_r;
+  logic           exit_req_r;
+  logic           tx_hold_r;
+  logic           tx_hold_nxt;
+  pm_exit_cause_e exit_cause_r;
+  logic           evt_refresh_r;
+
+  // Receive machine
+  pm_rx_state_e   rx_state_r;
+  pm_rx_state_e   rx_state_nxt;
+  phy_mask_t      lanes_r;
+  phy_mask_t      lanes_nxt;
+  invalid_count_t invalid_count_r;
+  invalid_count_t invalid_count_nxt;
+  phy_mask_t      seen_r;
+  phy_mask_t      seen_nxt;
+  logic           comma_seen_r;
+  logic           comma_seen_nxt;
+  frame_time_t    frame_timer_r;
+  frame_time_t    frame_timer_nxt;
+  logic           failed_r;
+  logic           failed_nxt;
+  pm_exit_t       own_blocks;
+  frame_time_t    frame_limit;
+  logic           none_valid;
+  logic           invalid_due;
+  logic           all_seen;
+  logic           any_driven;
+  logic           all_idle;
+  logic           rx_entry_go;
+  logic           wake_go;
+  logic           false_wake_go;
+  logic           frame_go;
+  logic           marker_go;
+  logic           frame_timeout;
+  logic           fail_go;
+
+  // Receive outputs
+  phy_mask_t      low_power_r;
+  logic           rx_idle_r;
+  logic           rx_gate_r;
+  logic           rx_wake_r;
+  logic           catch_up_r;
+  logic           retrain_r;
+  logic           false_wake_r;
+
+  // ==========================================================================
+  // Transmit machine
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // Quiet cycles and entry count
+  // --------------------------------------------------------------------------
+  assign chunk_ready = |i_egr_valid;
+  assign quiet = !chunk_ready && !i_replay_busy && !i_unacked && !i_ack_owed && !i_nak_owed &&
+                 !i_cred_owed && !i_sw_exit && !sw_pending_r;
+
+  // A quiet run shorter than MIN_QUIET could follow a chunk whose flit
+  // is still being sent and not yet counted as outstanding, so shorter entry
+  // times are raised to it.
+  assign entry_due = ({1'b0, quiet_count_r} + (PM_TIME_W + 1)'(1)) >= {1'b0, entry_limit_r};
+  assign entry_go = i_active && (tx_state_r == PM_TX_ACTIVE) && i_enable && i_partner_support &&
+                    (i_entry_time != '0) && quiet && entry_due;
+
+  assign entry_limit_nxt = (i_entry_time < pm_time_t'(MIN_QUIET)) ? pm_time_t'(MIN_QUIET) :
+                           i_entry_time;
+
+  always_comb begin
+    quiet_count_nxt = '0;
+    if (i_active && quiet && ((tx_state_r == PM_TX_ACTIVE) || (tx_state_r == PM_TX_STAY))) begin
+      quiet_count_nxt = (quiet_count_r == '1) ? quiet_count_r : quiet_count_r + PM_TIME_W'(1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Exit causes
+  // --------------------------------------------------------------------------
+  assign cause_chunk = chunk_ready;
+  assign cause_replay = i_replay_busy;
+  assign cause_ack_nak = i_ack_owed || i_nak_owed;
+  assign cause_credit = i_cred_owed;
+  assign cause_refresh = (tx_timer_r >= i_refresh);
+  assign cause_software = sw_pending_r || i_sw_exit;
+  assign cause_any = cause_chunk || cause_replay || cause_ack_nak || cause_credit ||
+                     cause_refresh || cause_software;
+
+  always_comb begin
+    if (cause_chunk) cause = PX_CHUNK;
+    else if (cause_replay) cause = PX_REPLAY;
+    else if (cause_ack_nak) cause = PX_ACK_NAK;
+    else if (cause_credit) cause = PX_CREDIT;
+    else if (cause_refresh) cause = PX_REFRESH;
+    else cause = PX_SOFTWARE;
+  end
+
+  assign refresh_alone = cause_refresh && !cause_chunk && !cause_replay && !cause_ack_nak &&
+                         !cause_credit && !cause_software;
+
+  // The timer counts from 0 in the first cycle of IDLE or STAY
+  assign hold_done = (tx_timer_r >= PM_TIME_W'(HOLD_LAST));
+  assign exit_go = i_active && (tx_state_r == PM_TX_IDLE) && hold_done && cause_any;
+  assign stay_done = ({1'b0, tx_timer_r} + (PM_TIME_W + 1)'(1)) >= {1'b0, i_stay};
+
+  // A software request during the entry or the idle period is kept until
+  // the exit. Elsewhere it only breaks the quiet run.
+  always_comb begin
+    sw_pending_nxt = sw_pending_r;
+    if ((tx_state_r == PM_TX_ENTRY) || (tx_state_r == PM_TX_IDLE)) begin
+      sw_pending_nxt = sw_pending_r || i_sw_exit;
+    end
+    if (exit_go || !i_active) sw_pending_nxt = 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Transmit state
+  // --------------------------------------------------------------------------
+  always_comb begin
+    tx_state_nxt = tx_state_r;
+    case (tx_state_r)
+      PM_TX_ACTIVE: if (entry_go) tx_state_nxt = PM_TX_ENTRY;
+      PM_TX_ENTRY:  if (i_tx_idle_start) tx_state_nxt = PM_TX_IDLE;
+      PM_TX_IDLE:   if (exit_go) tx_state_nxt = PM_TX_EXIT;
+      PM_TX_EXIT: begin
+        if (i_tx_exit_done) tx_state_nxt = (i_stay == '0) ? PM_TX_ACTIVE : PM_TX_STAY;
+      end
+      PM_TX_STAY:   if (stay_done) tx_state_nxt = PM_TX_ACTIVE;
+      default:      tx_state_nxt = PM_TX_ACTIVE;
+    endcase
+    if (!i_active) tx_state_nxt = PM_TX_ACTIVE;
+  end
+
+  always_comb begin
+    tx_timer_nxt = '0;
+    if ((tx_state_nxt == tx_state_r) && (tx_state_r != PM_TX_ACTIVE)) begin
+      tx_timer_nxt = (tx_timer_r == '1) ? tx_timer_r : tx_timer_r + PM_TIME_W'(1);
+    end
+  end
+
+  assign tx_hold_nxt = (tx_state_nxt == PM_TX_ENTRY) || (tx_state_nxt == PM_TX_IDLE) ||
+                       (tx_state_nxt == PM_TX_EXIT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_state_r    <= PM_TX_ACTIVE;
+      entry_limit_r <= pm_time_t'(PM_ENTRY_DEFAULT);
+      quiet_count_r <= '0;
+      tx_timer_r    <= '0;
+      sw_pending_r  <= 1'b0;
+      idle_req_r    <= 1'b0;
+      exit_req_r    <= 1'b0;
+      tx_hold_r     <= 1'b0;
+      exit_cause_r  <= PX_NONE;
+      evt_refresh_r <= 1'b0;
+    end else begin
+      tx_state_r    <= tx_state_nxt;
+      entry_limit_r <= entry_limit_nxt;
+      quiet_count_r <= quiet_count_nxt;
+      tx_timer_r    <= tx_timer_nxt;
+      sw_pending_r  <= sw_pending_nxt;
+      idle_req_r    <= entry_go;
+      exit_req_r    <= exit_go;
+      tx_hold_r     <= tx_hold_nxt;
+      evt_refresh_r <= exit_go && refresh_alone;
+      if (exit_go) exit_cause_r <= cause;
+    end
+  end
+
+  // ==========================================================================
+  // Receive machine
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // Lanes of the receive map
+  // --------------------------------------------------------------------------
+  always_comb begin
+    lanes_nxt = '0;
+    for (int i = 0; i < NUM_DATA_LANES; i++) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if ((!i_rx_half || (i < NUM_HALF_LANES)) && (i_rx_map[i] == LANE_IDX_W'(p))) begin
+          lanes_nxt[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lane conditions
+  // --------------------------------------------------------------------------
+  assign none_valid = ((i_rx_valid & lanes_r) == '0);
+  assign invalid_due = (invalid_count_r >= invalid_count_t'(INVALID_ENTRY - 1));
+  assign all_seen = ((seen_r & lanes_r) == lanes_r);
+  assign any_driven = ((~i_phy_rx_elec_idle & lanes_r) != '0);
+  assign all_idle = ((i_phy_rx_elec_idle & lanes_r) == lanes_r);
+
+  always_comb begin
+    invalid_count_nxt = '0;
+    if (i_active && (rx_state_r == PM_RX_ACTIVE) && none_valid) begin
+      invalid_count_nxt = invalid_due ? invalid_count_r : invalid_count_r + invalid_count_t'(1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Exit watch
+  // --------------------------------------------------------------------------
+  assign own_blocks = (i_own_exit_blocks < pm_exit_t'(PM_EXIT_MIN)) ? pm_exit_t'(PM_EXIT_MIN)
+                                                                    : i_own_exit_blocks;
+  assign frame_limit = (frame_time_t'(own_blocks) << BLOCK_SH) + frame_time_t'(FRAME_MARGIN);
+
+  // A die with idle turned off never takes dead lanes for an idle partner,
+  // so lost lock and missed markers still report them.
+  assign rx_entry_go = (rx_state_r == PM_RX_ACTIVE) &&
+                       (i_rx_idle_flit || (i_enable && none_valid && invalid_due));
+  assign wake_go = (rx_state_r == PM_RX_IDLE) && all_seen && any_driven;
+  assign false_wake_go = (rx_state_r == PM_RX_WAKE) && !failed_r && all_idle && !comma_seen_r &&
+                         !i_exit_comma;
+  assign frame_timeout = (frame_timer_r >= frame_limit) && !i_exit_framed;
+  assign fail_go = !failed_r && !false_wake_go &&
+                   (((rx_state_r == PM_RX_WAKE) && (frame_timeout || i_exit_offset_err)) ||
+                    ((rx_state_r == PM_RX_FRAME) && i_exit_offset_err));
+  assign frame_go = (rx_state_r == PM_RX_WAKE) && !failed_r && !fail_go && !false_wake_go &&
+                    i_exit_framed;
+  assign marker_go = (rx_state_r == PM_RX_FRAME) && !failed_r && !fail_go && i_exit_marker;
+
+  // --------------------------------------------------------------------------
+  // Receive state
+  // --------------------------------------------------------------------------
+  // A failed exit holds the state, with the receiver still dropping flits,
+  // until the retrain takes the link out of the active state.
+  always_comb begin
+    rx_state_nxt = rx_state_r;
+    if (rx_entry_go) rx_state_nxt = PM_RX_IDLE;
+    if (wake_go) rx_state_nxt = PM_RX_WAKE;
+    if (false_wake_go) rx_state_nxt = PM_RX_IDLE;
+    if (frame_go) rx_state_nxt = PM_RX_FRAME;
+    if (marker_go) rx_state_nxt = PM_RX_ACTIVE;
+    if (!i_active) rx_state_nxt = PM_RX_ACTIVE;
+  end
+
+  always_comb begin
+    seen_nxt = '0;
+    if (i_active && (rx_state_r == PM_RX_IDLE) && !wake_go) seen_nxt = seen_r | i_phy_rx_elec_idle;
+  end
+
+  always_comb begin
+    comma_seen_nxt  = 1'b0;
+    frame_timer_nxt = '0;
+    if (i_active && (rx_state_r == PM_RX_WAKE) && !false_wake_go && !frame_go) begin
+      comma_seen_nxt  = comma_seen_r || i_exit_comma;
+      frame_timer_nxt = (frame_timer_r == '1) ? frame_timer_r : frame_timer_r + frame_time_t'(1);
+    end
+  end
+
+  assign failed_nxt = i_active && (failed_r || fail_go);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_state_r      <= PM_RX_ACTIVE;
+      lanes_r         <= '0;
+      invalid_count_r <= '0;
+      seen_r          <= '0;
+      comma_seen_r    <= 1'b0;
+      frame_timer_r   <= '0;
+      failed_r        <= 1'b0;
+      low_power_r     <= '0;
+      rx_idle_r       <= 1'b0;
+      rx_gate_r       <= 1'b0;
+      rx_wake_r       <= 1'b0;
+      catch_up_r      <= 1'b0;
+      retrain_r       <= 1'b0;
+      false_wake_r    <= 1'b0;
+    end else begin
+      rx_state_r      <= rx_state_nxt;
+      lanes_r         <= lanes_nxt;
+      invalid_count_r <= invalid_count_nxt;
+      seen_r          <= seen_nxt;
+      comma_seen_r    <= comma_seen_nxt;
+      frame_timer_r   <= frame_timer_nxt;
+      failed_r        <= failed_nxt;
+      low_power_r     <= {NUM_PHY_LANES{rx_state_nxt == PM_RX_IDLE}};
+      rx_idle_r       <= (rx_state_nxt != PM_RX_ACTIVE);
+      rx_gate_r       <= (rx_state_nxt == PM_RX_IDLE);
+      rx_wake_r       <= i_active && wake_go;
+      catch_up_r      <= i_active && marker_go;
+      retrain_r       <= i_active && fail_go;
+      false_wake_r    <= i_active && false_wake_go;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign o_tx_idle_req = idle_req_r;
+  assign o_tx_exit_req = exit_req_r;
+  assign o_tx_hold = tx_hold_r;
+  assign o_tx_state = tx_state_r;
+  assign o_exit_cause = exit_cause_r;
+  assign o_evt_entry = idle_req_r;
+  assign o_evt_exit = exit_req_r;
+  assign o_evt_refresh = evt_refresh_r;
+
+  assign o_phy_rx_low_power = low_power_r;
+  assign o_rx_lanes = lanes_r;
+  assign o_rx_idle = rx_idle_r;
+  assign o_rx_gate = rx_gate_r;
+  assign o_rx_wake = rx_wake_r;
+  assign o_dll_catch_up = catch_up_r;
+  assign o_retrain_req = retrain_r;
+  assign o_rx_state = rx_state_r;
+  assign o_evt_false_wake = false_wake_r;
+  assign o_evt_exit_fail = retrain_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Longest EXIT: the request cycle, the exit blocks, the marker and up to
+  // one flit of waiting for the first flit start
+  localparam int unsigned EXIT_SLACK = 2 * BEATS_PER_FLIT + 2;
+
+  logic [PM_TIME_W-1:0] exit_bound;
+  assign exit_bound = PM_TIME_W'(i_partner_exit_blocks) * PM_TIME_W'(TBLOCK_WORDS) +
+                      PM_TIME_W'(EXIT_SLACK);
+
+  a_idle_after_entry :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (tx_state_r == PM_TX_IDLE) |-> ($past(
+      tx_state_r
+  ) inside {PM_TX_ENTRY, PM_TX_IDLE}))
+  else $error("hsd_pm: transmit IDLE without ENTRY");
+
+  a_entry_quiet :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) idle_req_r |-> $past(
+      quiet && i_active && i_enable && i_partner_support
+  ))
+  else $error("hsd_pm: entry decision in a cycle that was not quiet");
+
+  a_hold_states :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    tx_hold_r == (tx_state_r inside {PM_TX_ENTRY, PM_TX_IDLE, PM_TX_EXIT}))
+  else $error("hsd_pm: hold does not follow the transmit state");
+
+  a_exit_after_hold :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) exit_req_r |-> ($past(
+      tx_timer_r
+  ) >= PM_TIME_W'(HOLD_LAST)))
+  else $error("hsd_pm: exit before the minimum hold");
+
+  a_exit_length :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_active && (tx_state_r == PM_TX_EXIT) |-> (tx_timer_r <= exit_bound))
+  else $error("hsd_pm: exit not done after %0d cycles", exit_bound);
+
+  a_outside_active :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    !i_active |=> (tx_state_r == PM_TX_ACTIVE) && (rx_state_r == PM_RX_ACTIVE) &&
+                  (low_power_r == '0) && !tx_hold_r && !rx_idle_r)
+  else $error("hsd_pm: idle state held outside the active state");
+
+  a_low_power_idle :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (low_power_r != '0) |-> (rx_state_r == PM_RX_IDLE) && (low_power_r == '1))
+  else $error("hsd_pm: RX low power outside the receive IDLE state");
+
+  a_retrain_from_exit :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    retrain_r |-> (rx_state_r inside {PM_RX_WAKE, PM_RX_FRAME}))
+  else $error("hsd_pm: retrain request outside a receive exit");
+
+  a_one_tx_request :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(idle_req_r && exit_req_r))
+  else $error("hsd_pm: entry and exit requested together");
+`endif
+
+endmodule
