@@ -35,23 +35,60 @@ module hsd_tx
     output logic                                  o_nak_sent,
     input  cred_field_t                           i_cred_field,
     output logic                                  o_cred_field_taken,
+    output logic                                  o_hdr_sent,
     output data_words_t                           o_tx_logical,
     output phy_words_t                            o_tx_pattern_word,
-    input  logic                                  i_sel_mode,
-    input  logic                                  i_nak_sel
+    input  logic                                  i_nak_sel,
+    input  logic                                  i_link_active,
+    input  lane_map_t                             i_tx_map,
+    input  logic                                  i_pm_idle_req,
+    input  logic                                  i_pm_exit_req,
+    input  pm_exit_t                              i_pm_exit_blocks,
+    output logic                                  o_pm_idle_start,
+    output logic                                  o_pm_exit_done,
+    output phy_mask_t                             o_phy_tx_elec_idle
 );
 
   localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
   localparam int unsigned MARK_CNT_W = $clog2(MARKER_INTERVAL);
+  localparam int unsigned BLOCK_IDX_W = $clog2(TBLOCK_WORDS);
+  localparam int unsigned EXIT_CNT_W = PM_EXIT_W + BLOCK_IDX_W;
+  localparam int unsigned ENTRY_W = $clog2(PM_IDLE_FLITS + 1);
   localparam beat_idx_t LAST_BEAT = beat_idx_t'(BEATS_PER_FLIT - 1);
 
   // Role of a cycle on the lanes
-  typedef enum logic [1:0] {
-    ROLE_IDLE   = 2'd0,
-    ROLE_MARKER = 2'd1,
-    ROLE_BEAT   = 2'd2,
-    ROLE_UPPER  = 2'd3
+  typedef enum logic [2:0] {
+    ROLE_IDLE   = 3'd0,
+    ROLE_MARKER = 3'd1,
+    ROLE_BEAT   = 3'd2,
+    ROLE_UPPER  = 3'd3,
+    ROLE_SLEEP  = 3'd4,
+    ROLE_BLOCK  = 3'd5
   } role_e;
+
+  // Exit words left, blocks left in the upper bits
+  typedef logic [EXIT_CNT_W-1:0] exit_cnt_t;
+
+  // ==========================================================================
+  // Idle requests
+  // ==========================================================================
+
+  // Idle ends as soon as the link leaves the active state. Sleep and block
+  // roles still in the later stages then do nothing, because the lane clock
+  // runs and no block is sent while the link is down, which lasts far longer
+  // than the three stages.
+  logic     idle_cancel;
+  logic     idle_accept;
+  logic     exit_accept;
+  pm_exit_t exit_blocks;
+
+  role_e    pre_role_r;
+
+  assign idle_cancel = !i_link_active;
+  assign idle_accept = i_pm_idle_req && i_link_active;
+  assign exit_accept = i_pm_exit_req && i_link_active && (pre_role_r == ROLE_SLEEP);
+  assign exit_blocks = (i_pm_exit_blocks < PM_EXIT_W'(PM_EXIT_MIN)) ?
+      PM_EXIT_W'(PM_EXIT_MIN) : i_pm_exit_blocks;
 
   // ==========================================================================
   // Beat schedule
@@ -60,13 +97,15 @@ module hsd_tx
   // The schedule runs one cycle ahead of the beat cycles so that hsd_replay
   // can read its RAM on o_beat_pre. A flit once started always finishes,
   // because its chunks have already left the egress queues.
-  role_e                      pre_role_r;
   beat_idx_t                  pre_idx_r;
   logic      [MARK_CNT_W-1:0] flit_count_r;
+  exit_cnt_t                  exit_count_r;
   role_e                      pre_role_nxt;
   beat_idx_t                  pre_idx_nxt;
   logic      [MARK_CNT_W-1:0] flit_count_nxt;
+  exit_cnt_t                  exit_count_nxt;
   logic                       flit_mode;
+  logic                       flit_last_idle_r;
 
   assign flit_mode = (i_pattern == PAT_FLIT);
 
@@ -74,6 +113,7 @@ module hsd_tx
     pre_role_nxt   = pre_role_r;
     pre_idx_nxt    = pre_idx_r;
     flit_count_nxt = flit_count_r;
+    exit_count_nxt = exit_count_r;
     unique case (pre_role_r)
       ROLE_IDLE: begin
         flit_count_nxt = '0;
@@ -83,6 +123,23 @@ module hsd_tx
       ROLE_MARKER: begin
         pre_idx_nxt  = '0;
         pre_role_nxt = flit_mode ? ROLE_BEAT : ROLE_IDLE;
+      end
+      ROLE_SLEEP: begin
+        if (idle_cancel) begin
+          pre_role_nxt = ROLE_IDLE;
+        end else if (exit_accept) begin
+          pre_role_nxt   = ROLE_BLOCK;
+          exit_count_nxt = {exit_blocks - 1'b1, {BLOCK_IDX_W{1'b1}}};
+        end
+      end
+      ROLE_BLOCK: begin
+        exit_count_nxt = exit_count_r - 1'b1;
+        if (idle_cancel) begin
+          pre_role_nxt = ROLE_IDLE;
+        end else if (exit_count_r == '0) begin
+          pre_role_nxt   = ROLE_MARKER;
+          flit_count_nxt = '0;
+        end
       end
       default: begin
         if (pre_role_r == ROLE_BEAT && i_half) begin
@@ -94,6 +151,7 @@ module hsd_tx
           flit_count_nxt = flit_count_r + 1'b1;
           pre_idx_nxt    = '0;
           if (!flit_mode) pre_role_nxt = ROLE_IDLE;
+          else if (flit_last_idle_r && !idle_cancel) pre_role_nxt = ROLE_SLEEP;
           else if (flit_count_r == '1) pre_role_nxt = ROLE_MARKER;
           else pre_role_nxt = ROLE_BEAT;
         end
@@ -107,26 +165,37 @@ module hsd_tx
   role_e     role_d1_r;
   beat_idx_t idx_d1_r;
   role_e     role_d2_r;
+  exit_cnt_t exit_cnt_r;
+  exit_cnt_t exit_cnt_d1_r;
+  exit_cnt_t exit_cnt_d2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
-      pre_role_r   <= ROLE_IDLE;
-      pre_idx_r    <= '0;
-      flit_count_r <= '0;
-      role_r       <= ROLE_IDLE;
-      idx_r        <= '0;
-      role_d1_r    <= ROLE_IDLE;
-      idx_d1_r     <= '0;
-      role_d2_r    <= ROLE_IDLE;
+      pre_role_r    <= ROLE_IDLE;
+      pre_idx_r     <= '0;
+      flit_count_r  <= '0;
+      exit_count_r  <= '0;
+      role_r        <= ROLE_IDLE;
+      idx_r         <= '0;
+      role_d1_r     <= ROLE_IDLE;
+      idx_d1_r      <= '0;
+      role_d2_r     <= ROLE_IDLE;
+      exit_cnt_r    <= '0;
+      exit_cnt_d1_r <= '0;
+      exit_cnt_d2_r <= '0;
     end else begin
-      pre_role_r   <= pre_role_nxt;
-      pre_idx_r    <= pre_idx_nxt;
-      flit_count_r <= flit_count_nxt;
-      role_r       <= pre_role_r;
-      idx_r        <= pre_idx_r;
-      role_d1_r    <= role_r;
-      idx_d1_r     <= idx_r;
-      role_d2_r    <= role_d1_r;
+      pre_role_r    <= pre_role_nxt;
+      pre_idx_r     <= pre_idx_nxt;
+      flit_count_r  <= flit_count_nxt;
+      exit_count_r  <= exit_count_nxt;
+      role_r        <= pre_role_r;
+      idx_r         <= pre_idx_r;
+      role_d1_r     <= role_r;
+      idx_d1_r      <= idx_r;
+      role_d2_r     <= role_d1_r;
+      exit_cnt_r    <= exit_count_r;
+      exit_cnt_d1_r <= exit_cnt_r;
+      exit_cnt_d2_r <= exit_cnt_d1_r;
     end
   end
 
@@ -135,9 +204,51 @@ module hsd_tx
 
   logic beat_cycle;
   logic last_beat;
+  logic flit_start;
 
   assign beat_cycle = (role_r == ROLE_BEAT);
   assign last_beat  = beat_cycle && (idx_r == LAST_BEAT);
+  assign flit_start = o_beat_pre && (pre_idx_r == '0);
+
+  // ==========================================================================
+  // IDLE flits and exit
+  // ==========================================================================
+
+  // The two flits that start after the entry decision are IDLE flits
+  logic [ENTRY_W-1:0] entry_left_r;
+  logic               idle_start;
+  logic               flit_idle_r;
+  logic               exit_pending_r;
+  logic               exit_done_r;
+
+  assign idle_start = flit_start && (entry_left_r != '0) && i_link_active;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      entry_left_r     <= '0;
+      flit_idle_r      <= 1'b0;
+      flit_last_idle_r <= 1'b0;
+      exit_pending_r   <= 1'b0;
+      exit_done_r      <= 1'b0;
+    end else begin
+      if (idle_cancel) entry_left_r <= '0;
+      else if (idle_accept) entry_left_r <= ENTRY_W'(PM_IDLE_FLITS);
+      else if (idle_start) entry_left_r <= entry_left_r - 1'b1;
+
+      if (flit_start) begin
+        flit_idle_r      <= idle_start;
+        flit_last_idle_r <= idle_start && (entry_left_r == ENTRY_W'(1));
+      end
+
+      if (idle_cancel || exit_done_r) exit_pending_r <= 1'b0;
+      else if (exit_accept) exit_pending_r <= 1'b1;
+
+      exit_done_r <= exit_pending_r && !idle_cancel && (pre_role_r == ROLE_MARKER)
+          && (pre_role_nxt == ROLE_BEAT);
+    end
+  end
+
+  assign o_pm_exit_done = exit_done_r;
 
   // ==========================================================================
   // Flit source
@@ -145,16 +256,18 @@ module hsd_tx
 
   replay_mode_e mode_r;
   seq_t         seq_r;
+  replay_mode_e start_mode;
   replay_mode_e pre_mode;
 
-  assign pre_mode = (pre_idx_r == '0) ? i_rp_mode : mode_r;
+  assign start_mode = idle_start ? RP_NULL : i_rp_mode;
+  assign pre_mode   = (pre_idx_r == '0) ? start_mode : mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
       mode_r <= RP_NULL;
       seq_r  <= '0;
-    end else if (o_beat_pre && pre_idx_r == '0) begin
-      mode_r <= i_rp_mode;
+    end else if (flit_start) begin
+      mode_r <= start_mode;
       seq_r  <= i_rp_seq;
     end
   end
@@ -238,15 +351,34 @@ module hsd_tx
   // Header and credit field
   // ==========================================================================
 
-  flit_hdr_t hdr;
-  beat_t     src_beat;
+  // The ack, NAK and credit field of both IDLE flits are taken at the entry
+  // decision and count as sent there.
+  flit_hdr_t   live_hdr;
+  flit_hdr_t   idle_hdr_r;
+  cred_field_t idle_cred_r;
+  flit_hdr_t   hdr;
+  cred_field_t cred;
+  logic        hdr_taken;
+  beat_t       src_beat;
 
   always_comb begin
-    hdr           = '0;
-    hdr.ack_valid = i_ack_valid;
-    hdr.ack       = i_ack_valid ? i_ack_seq : '0;
-    hdr.nak       = i_nak_req;
-    hdr.sel       = i_nak_req && i_nak_sel;
+    live_hdr           = '0;
+    live_hdr.ack_valid = i_ack_valid;
+    live_hdr.ack       = i_ack_valid ? i_ack_seq : '0;
+    live_hdr.nak       = i_nak_req;
+    live_hdr.sel       = i_nak_req && i_nak_sel;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (idle_accept) begin
+      idle_hdr_r  <= live_hdr;
+      idle_cred_r <= i_cred_field;
+    end
+  end
+
+  always_comb begin
+    hdr  = flit_idle_r ? idle_hdr_r : live_hdr;
+    cred = flit_idle_r ? idle_cred_r : i_cred_field;
     unique case (mode_r)
       RP_NEW: begin
         hdr.is_data = o_new_flit_data;
@@ -261,8 +393,8 @@ module hsd_tx
         hdr.tags    = {BEATS_PER_FLIT{TAG_NONE}};
       end
     endcase
-    // Null flits carry the next new number only in selective mode
-    hdr.seq = (hdr.is_data || i_sel_mode) ? seq_r : '0;
+    hdr.idle = flit_idle_r;
+    hdr.seq  = seq_r;
 
     unique case (mode_r)
       RP_NEW:    src_beat = new_beat;
@@ -272,12 +404,58 @@ module hsd_tx
     if (idx_r == LAST_BEAT) begin
       src_beat[BEAT_W-1:CHUNK3_W] = '0;
       src_beat[8*HDR_BYTE+:32] = hdr;
-      src_beat[8*CRED_BYTE+:32] = i_cred_field;
+      src_beat[8*CRED_BYTE+:32] = cred;
     end
   end
 
-  assign o_nak_sent         = last_beat && i_nak_req;
-  assign o_cred_field_taken = last_beat;
+  assign hdr_taken          = (last_beat && !flit_idle_r) || idle_accept;
+  assign o_hdr_sent         = hdr_taken;
+  assign o_cred_field_taken = hdr_taken;
+  assign o_nak_sent         = hdr_taken && i_nak_req;
+
+  // ==========================================================================
+  // Lane clock
+  // ==========================================================================
+
+  // The finisher and lane stage stop from the second cycle of a sleep role
+  // on. The first one still runs, so that one pad word follows the last IDLE
+  // flit on every lane. The partner's aligner builds a word from two received
+  // words, and without the pad the last flit word would straddle an undriven
+  // one. Electrical idle covers exactly the repeats of the pad on
+  // o_phy_tx_word, one register behind the lane stage in the lane map.
+  logic lane_clk;
+  logic lane_enable;
+  logic sleep_d_r;
+  logic lane_sleep_r;
+  logic elec_idle_r;
+  logic idle_start_r;
+
+  assign lane_enable = !i_rst_n || i_link_clear || idle_cancel || (role_d2_r != ROLE_SLEEP) ||
+                       !sleep_d_r;
+
+  hsd_clk_gate u_lane_gate (
+      .i_clk        (i_clk),
+      .i_enable     (lane_enable),
+      .i_test_enable(1'b0),
+      .o_clk        (lane_clk)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sleep_d_r    <= 1'b0;
+      lane_sleep_r <= 1'b0;
+      elec_idle_r  <= 1'b0;
+      idle_start_r <= 1'b0;
+    end else begin
+      sleep_d_r    <= (role_d2_r == ROLE_SLEEP);
+      lane_sleep_r <= !lane_enable;
+      elec_idle_r  <= lane_sleep_r;
+      idle_start_r <= lane_sleep_r && !elec_idle_r;
+    end
+  end
+
+  assign o_phy_tx_elec_idle = {NUM_PHY_LANES{elec_idle_r}};
+  assign o_pm_idle_start    = idle_start_r;
 
   // ==========================================================================
   // Finisher
@@ -295,7 +473,7 @@ module hsd_tx
   crc_t      crc_tail;
   crc_t      crc_start;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (beat_cycle) s1_beat_r <= src_beat;
   end
 
@@ -318,7 +496,7 @@ module hsd_tx
       .o_crc (crc_tail)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (!i_rst_n) begin
       crc_acc_r <= '0;
       crc0_r    <= '0;
@@ -335,7 +513,7 @@ module hsd_tx
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (role_d1_r == ROLE_BEAT) s2_beat_r <= s1_beat_r;
   end
 
@@ -354,14 +532,18 @@ module hsd_tx
   // ==========================================================================
 
   hsd_tx_lane u_lane (
-      .i_clk            (i_clk),
+      .i_clk            (lane_clk),
       .i_rst_n          (i_rst_n),
       .i_pattern        (i_pattern),
       .i_half           (i_half),
+      .i_tx_map         (i_tx_map),
       .i_marker         (role_d2_r == ROLE_MARKER),
       .i_beat_valid     (role_d2_r == ROLE_BEAT || role_d2_r == ROLE_UPPER),
       .i_beat_upper     (role_d2_r == ROLE_UPPER),
       .i_beat           (out_beat),
+      .i_block          (role_d2_r == ROLE_BLOCK && !idle_cancel),
+      .i_block_word     (~exit_cnt_d2_r[BLOCK_IDX_W-1:0]),
+      .i_block_left     (exit_cnt_d2_r[EXIT_CNT_W-1:BLOCK_IDX_W]),
       .o_tx_logical     (o_tx_logical),
       .o_tx_pattern_word(o_tx_pattern_word)
   );
@@ -371,6 +553,9 @@ module hsd_tx
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_last_idle_flit :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) flit_last_idle_r |-> flit_idle_r)
+  else $error("hsd_tx: last IDLE flit flag on a flit that is not an IDLE flit");
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) (o_egr_take & ~i_egr_valid) == '0)
   else $error("hsd_tx: chunk taken from an empty port");
@@ -404,6 +589,31 @@ module hsd_tx
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (role_r == ROLE_MARKER) |-> (role_d1_r != ROLE_BEAT || idx_d1_r == LAST_BEAT))
   else $error("hsd_tx: marker inside a flit");
+  a_active_flit :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_link_active |-> flit_mode)
+  else $error("hsd_tx: link active outside flit mode");
+  a_down_held :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $fell(
+      i_link_active
+  ) |=> !i_link_active [* 3])
+  else $error("hsd_tx: link back in the active state within three cycles");
+  a_idle_req_ready :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    idle_accept |-> (entry_left_r == '0) && !exit_pending_r
+      && (pre_role_r != ROLE_SLEEP) && (pre_role_r != ROLE_BLOCK))
+  else $error("hsd_tx: idle request during entry, idle or exit");
+  a_exit_req_asleep :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_pm_exit_req && i_link_active |-> (pre_role_r == ROLE_SLEEP) && elec_idle_r)
+  else $error("hsd_tx: exit request outside idle");
+  a_idle_not_replay :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    idle_start |-> (i_rp_mode != RP_REPLAY))
+  else $error("hsd_tx: IDLE flit in place of a replayed flit");
+  a_finisher_clocked :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    beat_cycle || (role_d1_r == ROLE_BEAT) |-> lane_enable)
+  else $error("hsd_tx: lane clock stopped under a flit");
 `endif
 
 endmodule

@@ -4,20 +4,24 @@
 
 module hsd_tx_lane
   import hsd_pkg::*;
-(
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  tx_pattern_e i_pattern,
-    input  logic        i_half,
-    input  logic        i_marker,
-    input  logic        i_beat_valid,
-    input  logic        i_beat_upper,
-    input  beat_t       i_beat,
-    output data_words_t o_tx_logical,
-    output phy_words_t  o_tx_pattern_word
+#(
+    localparam int unsigned TBLOCK_IDX_W = $clog2(TBLOCK_WORDS)
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  tx_pattern_e                    i_pattern,
+    input  logic                           i_half,
+    input  lane_map_t                      i_tx_map,
+    input  logic                           i_marker,
+    input  logic                           i_beat_valid,
+    input  logic                           i_beat_upper,
+    input  beat_t                          i_beat,
+    input  logic                           i_block,
+    input  logic        [TBLOCK_IDX_W-1:0] i_block_word,
+    input  pm_exit_t                       i_block_left,
+    output data_words_t                    o_tx_logical,
+    output phy_words_t                     o_tx_pattern_word
 );
-
-  localparam int unsigned TBLOCK_IDX_W = $clog2(TBLOCK_WORDS);
 
   // ==========================================================================
   // PRBS per physical lane
@@ -56,6 +60,37 @@ module hsd_tx_lane
   end
 
   // ==========================================================================
+  // Exit blocks
+  // ==========================================================================
+
+  // Training blocks whose count field holds the blocks left before the
+  // marker. Mapped lanes carry them through the logical words, and the lane
+  // map puts logical lane l only on one of the physical lanes below.
+  function automatic logic map_option(int unsigned logical, int unsigned physical);
+    int unsigned distance;
+    distance = physical - logical;
+    return physical >= logical && (distance <= 2 || distance == 9 || distance == 10);
+  endfunction
+
+  phy_words_t  block_word;
+  data_words_t block_logical;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (i_block_word == '0) block_word[p] = COMMA_WORD;
+      else if (i_block_word == TBLOCK_IDX_W'(1)) begin
+        block_word[p] = {TBLOCK_TAG, lane_idx_t'(p), TBLOCK_COUNT_W'(i_block_left)};
+      end else block_word[p] = prbs_word[p];
+    end
+    for (int l = 0; l < NUM_DATA_LANES; l++) begin
+      block_logical[l] = '0;
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (map_option(l, p) && i_tx_map[l] == lane_idx_t'(p)) block_logical[l] = block_word[p];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Pattern word register
   // ==========================================================================
 
@@ -69,7 +104,7 @@ module hsd_tx_lane
         unique case (i_pattern)
           PAT_OFF:  pattern_word_r[p] <= '0;
           PAT_PRBS: pattern_word_r[p] <= prbs_word[p];
-          PAT_FLIT: pattern_word_r[p] <= prbs_word[p];
+          PAT_FLIT: pattern_word_r[p] <= i_block ? block_word[p] : prbs_word[p];
           PAT_TBLOCK: begin
             if (tblock_word_r == '0) pattern_word_r[p] <= COMMA_WORD;
             else if (tblock_word_r == TBLOCK_IDX_W'(1)) begin
@@ -120,6 +155,8 @@ module hsd_tx_lane
         end else if (i_marker) begin
           logical_r[l]  <= lane_on[l] ? MARKER_WORD : '0;
           scramble_r[l] <= lfsr_seed(lane_idx_t'(l));
+        end else if (i_block) begin
+          logical_r[l] <= lane_on[l] ? block_logical[l] : '0;
         end else if (lane_busy[l]) begin
           logical_r[l]  <= lane_data[l] ^ lfsr_word(scramble_r[l]);
           scramble_r[l] <= lfsr_next(scramble_r[l]);
@@ -140,6 +177,10 @@ module hsd_tx_lane
   a_marker_alone :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(i_marker && i_beat_valid))
   else $error("hsd_tx_lane: marker and beat in one cycle");
+  a_block_alone :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_block |-> !i_marker && !i_beat_valid && (i_pattern == PAT_FLIT))
+  else $error("hsd_tx_lane: exit block with a marker, a beat or outside flit mode");
   a_upper_half :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_beat_upper |-> i_half && i_beat_valid)
   else $error("hsd_tx_lane: upper half outside half width");
