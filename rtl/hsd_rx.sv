@@ -40,7 +40,12 @@ module hsd_rx
     output logic                             o_hdr_sel,
     output logic                             o_release_busy,
     output logic                             o_evt_sel_nak_sent,
-    output logic                             o_evt_fallback
+    output logic                             o_evt_fallback,
+    input  logic        [NUM_DATA_LANES-1:0] i_valid,
+    input  logic                             i_pm_idle,
+    output logic                             o_idle_flit,
+    output logic                             o_ack_owed,
+    input  logic                             i_hdr_sent
 );
 
   localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
@@ -60,6 +65,9 @@ module hsd_rx
   logic      beat_valid;
   beat_idx_t beat_idx;
   beat_t     beat;
+  logic      beat_none;
+  logic      beat_some;
+  logic      seek;
 
   hsd_rx_frame u_frame (
       .i_clk            (i_clk),
@@ -67,12 +75,17 @@ module hsd_rx
       .i_word           (i_word),
       .i_marker         (i_marker),
       .i_half           (i_half),
+      .i_valid          (i_valid),
       .i_enable         (frame_enable),
-      .i_active         (active),
+      .i_active         (active && !i_pm_idle),
+      .i_idle           (i_pm_idle),
       .o_framed         (o_framed),
+      .o_seek           (seek),
       .o_beat_valid     (beat_valid),
       .o_beat_idx       (beat_idx),
       .o_beat           (beat),
+      .o_beat_none      (beat_none),
+      .o_beat_some      (beat_some),
       .o_lost_lock      (o_lost_lock),
       .o_evt_marker_miss(o_evt_marker_miss)
   );
@@ -91,6 +104,8 @@ module hsd_rx
   crc_t                       crc_tail;
   crc_t                       crc_start;
   logic                       flit_done_r;
+  logic                       last_none_r;
+  logic                       some_acc_r;
 
   always_ff @(posedge i_clk) begin
     if (beat_valid) hold_r[beat_idx] <= beat;
@@ -120,9 +135,13 @@ module hsd_rx
       crc0_r      <= '0;
       crc1_r      <= '0;
       flit_done_r <= 1'b0;
+      last_none_r <= 1'b0;
+      some_acc_r  <= 1'b0;
     end else begin
       flit_done_r <= beat_valid && (beat_idx == LAST_BEAT) && frame_enable;
       if (beat_valid) begin
+        last_none_r <= beat_none;
+        some_acc_r  <= beat_some || (some_acc_r && beat_idx != '0);
         unique case (beat_idx)
           2'd0:    crc_acc_r <= crc_full;
           2'd1:    crc0_r    <= crc_full;
@@ -142,6 +161,8 @@ module hsd_rx
   cred_field_t                     cred;
   logic                            crc_ok;
   logic                            bad_form;
+  logic                            judged;
+  logic                            counted;
   logic                            good;
   logic                            crc_err;
   seq_t                            expected;
@@ -154,17 +175,23 @@ module hsd_rx
 
   assign null_span = hdr.seq - expected;
 
-  // A null flit has no tags, and a sequence number only in selective mode,
-  // where it names the sender's next new flit, at most 64 above E.
-  // A data flit has at least one tag. SEL is only defined beside NAK.
+  // A null flit has no tags and names the sender's next new flit, at most
+  // 64 above E. A data flit has at least one tag and is never an IDLE flit.
+  // SEL is only defined beside NAK.
   assign bad_form = (hdr.reserved != '0) || (hdr.sel && !hdr.nak)
                  || (!hdr.is_data && hdr.tags != {BEATS_PER_FLIT{TAG_NONE}})
-                 || (!hdr.is_data && hdr.seq != '0 && !i_sel_mode)
-                 || (!hdr.is_data && i_sel_mode && null_span > seq_t'(REPLAY_FLITS))
-                 || (hdr.is_data && hdr.tags == {BEATS_PER_FLIT{TAG_NONE}});
+                 || (!hdr.is_data && null_span > seq_t'(REPLAY_FLITS))
+                 || (hdr.is_data && hdr.tags == {BEATS_PER_FLIT{TAG_NONE}})
+                 || (hdr.is_data && hdr.idle);
 
-  assign crc_err = flit_done_r && active && !crc_ok;
-  assign good = flit_done_r && active && crc_ok && !bad_form;
+  // Idle drops every flit until the receiver has framed again. A flit whose
+  // last beat has no valid word on any lane of the map is dropped as well,
+  // because the partner's lanes went idle in it. Any other flit with an
+  // invalid word is a CRC error whatever its CRCs say.
+  assign judged = flit_done_r && active && !i_pm_idle && !seek;
+  assign counted = judged && !last_none_r;
+  assign crc_err = counted && (!crc_ok || some_acc_r);
+  assign good = counted && !some_acc_r && crc_ok && !bad_form;
 
   // ==========================================================================
   // Receive sequence and reorder buffer
@@ -174,6 +201,8 @@ module hsd_rx
   logic       advance;
   logic       direct;
   logic       gap;
+  logic       null_at_e;
+  logic       duplicate;
   logic       fallback;
   logic       fallback_start;
   logic       hole;
@@ -201,6 +230,8 @@ module hsd_rx
       .o_advance       (advance),
       .o_direct        (direct),
       .o_gap           (gap),
+      .o_null_at_e     (null_at_e),
+      .o_duplicate     (duplicate),
       .o_fallback      (fallback),
       .o_fallback_start(fallback_start),
       .o_hole          (hole),
@@ -230,6 +261,8 @@ module hsd_rx
   logic        crc_evt_r;
   logic        proto_evt_r;
   logic        fallback_evt_r;
+  logic        idle_flit_r;
+  logic        ack_owed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,11 +275,13 @@ module hsd_rx
       crc_evt_r       <= 1'b0;
       proto_evt_r     <= 1'b0;
       fallback_evt_r  <= 1'b0;
+      idle_flit_r     <= 1'b0;
     end else begin
       hdr_valid_r    <= good;
       crc_evt_r      <= crc_err;
-      proto_evt_r    <= flit_done_r && active && crc_ok && bad_form;
+      proto_evt_r    <= counted && !some_acc_r && crc_ok && bad_form;
       fallback_evt_r <= fallback_start;
+      idle_flit_r    <= good && hdr.idle;
       if (good) begin
         hdr_ack_valid_r <= hdr.ack_valid;
         hdr_ack_r       <= hdr.ack;
@@ -267,6 +302,18 @@ module hsd_rx
   assign o_cred_field    = cred_field_r;
   assign o_evt_crc_err   = crc_evt_r;
   assign o_evt_proto_err = proto_evt_r;
+  assign o_idle_flit     = idle_flit_r;
+
+  // An ack is owed for every flit accepted and every duplicate taken since
+  // the last header was built. A header built in the cycle of the change
+  // still carries the old ack, so the change wins.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) ack_owed_r <= 1'b0;
+    else if (accept || advance || duplicate) ack_owed_r <= 1'b1;
+    else if (i_hdr_sent) ack_owed_r <= 1'b0;
+  end
+
+  assign o_ack_owed = ack_owed_r;
 
   // ==========================================================================
   // Chunk dispatch
@@ -340,10 +387,12 @@ module hsd_rx
   // ==========================================================================
 
   // Go-back-N: one NAK per episode, sent again when the timer runs out
-  // before the expected flit arrives. Selective: one NAK when a hole opens,
-  // and one at each later E that is a hole below a held flit. A hole seen
-  // only through null flits waits for the timer, which restarts whenever E
-  // advances, so a go-back-N replay that fills it in order costs no NAKs.
+  // before the expected flit arrives. A null flit that names E closes the
+  // episode, because the sender then has nothing the receiver lacks.
+  // Selective: one NAK when a hole opens, and one at each later E that is a
+  // hole below a held flit. A hole seen only through null flits waits for the
+  // timer, which restarts whenever E advances, so a go-back-N replay that
+  // fills it in order costs no NAKs.
   logic       episode_r;
   logic       sel_open_r;
   seq_t       sel_target_r;
@@ -426,7 +475,7 @@ module hsd_rx
       // one cycle later, because the flit that takes it would already carry
       // the new ack and so NAK a number that the rules have not yet judged.
       if (active && e_moves && !nofit_e && !gbn_owed) nak_req_r <= 1'b0;
-    end else if (accept) begin
+    end else if (accept || null_at_e) begin
       episode_r   <= 1'b0;
       sel_open_r  <= 1'b0;
       nak_req_r   <= 1'b0;
@@ -474,7 +523,7 @@ module hsd_rx
   logic                       crc_burst_r;
   logic                       flit_seen;
 
-  assign flit_seen = flit_done_r && active;
+  assign flit_seen = counted;
 
   always_comb begin
     for (int k = 0; k < BURST_HIST; k++) age_inc[k] = (age_r[k] == '1) ? age_r[k] : age_r[k] + 1'b1;
@@ -539,6 +588,12 @@ module hsd_rx
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_nak_req && o_nak_sel |-> sel_open_r && (sel_target_r == expected))
   else $error("hsd_rx: selective NAK for a number other than E");
+  a_idle_drop :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_pm_idle |-> !good && !crc_err)
+  else $error("hsd_rx: flit judged during idle");
+  a_idle_flit_null :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_idle_flit |-> o_hdr_valid)
+  else $error("hsd_rx: IDLE flit without its header");
   a_no_accept_frozen :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) (i_state != LT_ACTIVE) |-> !accept)
   else $error("hsd_rx: flit accepted outside the active state");

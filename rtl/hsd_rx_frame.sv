@@ -10,12 +10,17 @@ module hsd_rx_frame
     input  data_words_t                      i_word,
     input  logic        [NUM_DATA_LANES-1:0] i_marker,
     input  logic                             i_half,
+    input  logic        [NUM_DATA_LANES-1:0] i_valid,
     input  logic                             i_enable,
     input  logic                             i_active,
+    input  logic                             i_idle,
     output logic                             o_framed,
+    output logic                             o_seek,
     output logic                             o_beat_valid,
     output beat_idx_t                        o_beat_idx,
     output beat_t                            o_beat,
+    output logic                             o_beat_none,
+    output logic                             o_beat_some,
     output logic                             o_lost_lock,
     output logic                             o_evt_marker_miss
 );
@@ -34,9 +39,13 @@ module hsd_rx_frame
 
   logic [NUM_DATA_LANES-1:0] lane_on;
   logic [               4:0] votes;
+  logic                      vote;
   logic                      first_marker;
   logic                      framed_r;
+  logic                      seek_r;
+  logic                      idle_d_r;
   pos_t                      pos_r;
+  logic                      at_count;
   logic                      at_marker;
   logic                      data_cycle;
 
@@ -48,9 +57,14 @@ module hsd_rx_frame
     for (int l = 0; l < NUM_DATA_LANES; l++) votes = votes + 5'(i_marker[l] && lane_on[l]);
   end
 
-  assign first_marker = !framed_r && (votes >= (i_half ? 5'd4 : 5'd8));
-  assign at_marker    = framed_r && (pos_r == (i_half ? pos_t'(HALF_WORDS) : pos_t'(FULL_WORDS)));
-  assign data_cycle   = framed_r && !at_marker;
+  // Idle stops the flit count, and the receiver frames again on the next
+  // marker flag, which the aligner raises at the marker after the exit
+  // blocks. A flag while idle also frames, whichever of the two comes first.
+  assign vote         = votes >= (i_half ? 5'd4 : 5'd8);
+  assign at_count     = pos_r == (i_half ? pos_t'(HALF_WORDS) : pos_t'(FULL_WORDS));
+  assign first_marker = (!framed_r || seek_r || i_idle) && vote;
+  assign at_marker    = framed_r && !seek_r && !first_marker && at_count;
+  assign data_cycle   = framed_r && !seek_r && !first_marker && !at_marker;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
@@ -64,7 +78,19 @@ module hsd_rx_frame
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      seek_r   <= 1'b0;
+      idle_d_r <= 1'b0;
+    end else begin
+      idle_d_r <= i_idle;
+      if (first_marker) seek_r <= 1'b0;
+      else if (i_idle && !idle_d_r) seek_r <= 1'b1;
+    end
+  end
+
   assign o_framed = framed_r;
+  assign o_seek   = seek_r;
 
   // ==========================================================================
   // Descramblers
@@ -98,6 +124,8 @@ module hsd_rx_frame
   logic        plain_valid_r;
   logic        plain_upper_r;
   beat_idx_t   plain_idx_r;
+  logic        plain_none_r;
+  logic        plain_some_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
@@ -111,31 +139,52 @@ module hsd_rx_frame
     end
   end
 
+  // RX valid of the lanes of the map: none valid, or some invalid
   always_ff @(posedge i_clk) begin
-    if (data_cycle) plain_r <= plain;
+    if (data_cycle) begin
+      plain_r      <= plain;
+      plain_none_r <= (i_valid & lane_on) == '0;
+      plain_some_r <= (~i_valid & lane_on) != '0;
+    end
   end
 
   // At half width the lower 32 bytes wait for the upper ones
   logic      [BEAT_W/2-1:0] lower_r;
+  logic                     lower_none_r;
+  logic                     lower_some_r;
   beat_t                    beat_r;
+  logic                     beat_none_r;
+  logic                     beat_some_r;
   logic                     beat_valid_r;
   beat_idx_t                beat_idx_r;
 
   always_ff @(posedge i_clk) begin
-    if (plain_valid_r && i_half && !plain_upper_r) lower_r <= plain_r[NUM_HALF_LANES-1:0];
+    if (plain_valid_r && i_half && !plain_upper_r) begin
+      lower_r      <= plain_r[NUM_HALF_LANES-1:0];
+      lower_none_r <= plain_none_r;
+      lower_some_r <= plain_some_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (plain_valid_r && !i_half) beat_r <= plain_r;
-    else if (plain_valid_r && plain_upper_r) beat_r <= {plain_r[NUM_HALF_LANES-1:0], lower_r};
+    if (plain_valid_r && !i_half) begin
+      beat_r      <= plain_r;
+      beat_none_r <= plain_none_r;
+      beat_some_r <= plain_some_r;
+    end else if (plain_valid_r && plain_upper_r) begin
+      beat_r      <= {plain_r[NUM_HALF_LANES-1:0], lower_r};
+      beat_none_r <= plain_none_r && lower_none_r;
+      beat_some_r <= plain_some_r || lower_some_r;
+    end
   end
 
+  // A new framing drops the beat still in the pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       beat_valid_r <= 1'b0;
       beat_idx_r   <= '0;
     end else begin
-      beat_valid_r <= plain_valid_r && (!i_half || plain_upper_r);
+      beat_valid_r <= plain_valid_r && (!i_half || plain_upper_r) && !first_marker;
       beat_idx_r   <= plain_idx_r;
     end
   end
@@ -143,6 +192,8 @@ module hsd_rx_frame
   assign o_beat_valid = beat_valid_r;
   assign o_beat_idx   = beat_idx_r;
   assign o_beat       = beat_r;
+  assign o_beat_none  = beat_none_r;
+  assign o_beat_some  = beat_some_r;
 
   // ==========================================================================
   // Marker checks
@@ -186,7 +237,7 @@ module hsd_rx_frame
   beat_idx_t beat_expect_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable) beat_expect_r <= '0;
+    if (!i_rst_n || !i_enable || first_marker) beat_expect_r <= '0;
     else if (o_beat_valid) beat_expect_r <= o_beat_idx + 1'b1;
   end
 

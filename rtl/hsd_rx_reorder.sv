@@ -20,6 +20,8 @@ module hsd_rx_reorder
     output logic                            o_advance,
     output logic                            o_direct,
     output logic                            o_gap,
+    output logic                            o_null_at_e,
+    output logic                            o_duplicate,
     output logic                            o_fallback,
     output logic                            o_fallback_start,
     output logic                            o_hole,
@@ -106,13 +108,17 @@ module hsd_rx_reorder
   assign o_nofit_e        = i_sel_mode && !fallback_r && no_fit && ahead == '0;
   assign o_fallback       = fallback_r;
 
-  // A null flit names the sender's next new number, at most 64 above E
+  // A null flit names the sender's next new number, at most 64 above E. In
+  // go-back-N mode a number above E is a gap, and E itself shows that the
+  // receiver has every flit sent.
   logic null_ahead;
 
-  assign null_ahead = i_good && !i_is_data && ahead != '0 && ahead <= seq_t'(REPLAY_FLITS);
+  assign null_ahead  = i_good && !i_is_data && ahead != '0 && ahead <= seq_t'(REPLAY_FLITS);
+  assign o_null_at_e = i_good && !i_is_data && ahead == '0;
+  assign o_duplicate = data && behind;
 
   always_comb begin
-    if (!i_sel_mode) o_gap = data && !behind && !accept_gbn;
+    if (!i_sel_mode) o_gap = (data && !behind && !accept_gbn) || null_ahead;
     else
       o_gap = ((fallback_r || no_fit) && data && !behind && !accept_sel)
               || (fallback_r && null_ahead);

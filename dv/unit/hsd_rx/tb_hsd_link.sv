@@ -32,7 +32,9 @@ module tb_hsd_link;
     FATE_CLEAN,
     FATE_BITERR,
     FATE_DROP,
-    FATE_FORGE
+    FATE_FORGE,
+    FATE_DEAD,
+    FATE_PART
   } fate_e;
 
   typedef enum int {
@@ -40,6 +42,14 @@ module tb_hsd_link;
     KIND_MARKER,
     KIND_DATA
   } kind_e;
+
+  // Transmit direction in low-power idle, as the power unit drives it
+  typedef enum int {
+    PM_ACTIVE,
+    PM_ENTRY,
+    PM_ASLEEP,
+    PM_EXIT
+  } pm_state_e;
 
   typedef enum int {
     TAIL_NONE,
@@ -55,7 +65,7 @@ module tb_hsd_link;
   // ==========================================================================
 
   int unsigned cycles = 20_000;
-  int unsigned wr_pct                 [3] = '{80, 80, 80};
+  int unsigned wr_pct                        [3] = '{80, 80, 80};
   int unsigned max_pkt = 12;
   int unsigned err_pm = 0;
   int unsigned drop_pm = 0;
@@ -65,7 +75,7 @@ module tb_hsd_link;
   int unsigned mkerr_pm = 0;
   int unsigned lock_lane = 99;
   bit          half = 1'b0;
-  int unsigned weight                 [3] = '{1, 1, 1};
+  int unsigned weight                        [3] = '{1, 1, 1};
   int unsigned nak_timeout = 256;
   int unsigned burst_count = 4;
   int unsigned burst_window = 64;
@@ -97,6 +107,14 @@ module tb_hsd_link;
   int          max_sel_naks = -1;
   int          min_sel_naks = -1;
   tail_fault_e tail_fault = TAIL_NONE;
+  int unsigned idle_rounds = 0;
+  int unsigned idle_lose = 0;
+  int unsigned idle_hold = 64;
+  int unsigned exit_blocks = PM_EXIT_DEFAULT;
+  int unsigned dead_pm = 0;
+  int unsigned part_pm = 0;
+  bit          idle_late = 1'b0;
+  bit          idle_nak = 1'b0;
 
   // ==========================================================================
   // Clock, reset and DUT signals
@@ -160,6 +178,18 @@ module tb_hsd_link;
   logic                                   release_busy;
   logic                                   evt_sel_nak_sent;
   logic                                   evt_fallback;
+  logic                                   link_active;
+  lane_map_t                              tx_map;
+  logic                                   pm_idle_req;
+  logic                                   pm_exit_req;
+  logic                                   pm_idle_start;
+  logic                                   pm_exit_done;
+  logic                                   hdr_sent;
+  phy_mask_t                              elec_idle;
+  logic         [NUM_DATA_LANES-1:0]      rx_valid;
+  logic                                   rx_pm_idle;
+  logic                                   idle_flit;
+  logic                                   ack_owed;
 
   logic         [ NUM_PROTOCOLS-1:0]      wr_valid;
   logic         [ NUM_PROTOCOLS-1:0][2:0] wr_count;
@@ -225,9 +255,23 @@ module tb_hsd_link;
       .o_cred_field_taken(cred_taken),
       .o_tx_logical      (tx_logical),
       .o_tx_pattern_word (tx_pattern_word),
-      .i_sel_mode        (sel_mode),
-      .i_nak_sel         (nak_sel)
+      .i_nak_sel         (nak_sel),
+      .i_link_active     (link_active),
+      .i_tx_map          (tx_map),
+      .i_pm_idle_req     (pm_idle_req),
+      .i_pm_exit_req     (pm_exit_req),
+      .i_pm_exit_blocks  (pm_exit_t'(exit_blocks)),
+      .o_pm_idle_start   (pm_idle_start),
+      .o_pm_exit_done    (pm_exit_done),
+      .o_hdr_sent        (hdr_sent),
+      .o_phy_tx_elec_idle(elec_idle)
   );
+
+  assign link_active = (state == LT_ACTIVE);
+
+  always_comb begin
+    for (int l = 0; l < NUM_DATA_LANES; l++) tx_map[l] = lane_idx_t'(l);
+  end
 
   hsd_rx u_rx (
       .i_clk             (clk),
@@ -265,7 +309,12 @@ module tb_hsd_link;
       .o_hdr_sel         (hdr_sel),
       .o_release_busy    (release_busy),
       .o_evt_sel_nak_sent(evt_sel_nak_sent),
-      .o_evt_fallback    (evt_fallback)
+      .o_evt_fallback    (evt_fallback),
+      .i_valid           (rx_valid),
+      .i_pm_idle         (rx_pm_idle),
+      .o_idle_flit       (idle_flit),
+      .o_ack_owed        (ack_owed),
+      .i_hdr_sent        (hdr_sent)
   );
 
   // ==========================================================================
@@ -397,41 +446,45 @@ module tb_hsd_link;
   // Replay stand-in
   // ==========================================================================
 
-  beat_t           store_beat          [           256] [BEATS_PER_FLIT];
-  flit_tags_t      store_tags          [           256];
+  beat_t           store_beat           [           256] [BEATS_PER_FLIT];
+  flit_tags_t      store_tags           [           256];
   seq_t            next_seq = '0;
-  seq_t            unacked_q           [             $];
+  seq_t            unacked_q            [             $];
   bit              replay_on = 1'b0;
   int unsigned     replay_idx = 0;
   replay_mode_e    cur_mode = RP_NULL;
   seq_t            cur_seq = '0;
-  beat_t           new_beats           [BEATS_PER_FLIT];
+  beat_t           new_beats            [BEATS_PER_FLIT];
   longint unsigned last_progress = 0;
   longint unsigned replays = 0;
   bit              bc_valid = 1'b0;
   beat_idx_t       bc_idx = '0;
-  seq_t            retx_q              [             $];
-  longint unsigned retx_due            [             $];
+  seq_t            retx_q               [             $];
+  longint unsigned naks_idle_sender = 0;
+  bit              null_due = 1'b0;
+  longint unsigned retx_due             [             $];
   bit              rp_from_retx = 1'b0;
   longint unsigned sel_naks_rcvd = 0;
   longint unsigned retransmissions = 0;
   bit              gap_due = 1'b0;
   bit              sender_hold = 1'b0;
   bit              stall_done = 1'b0;
+  bit              pm_hold = 1'b0;
 
   // At full width the next flit is chosen in the cycle that ends a new flit,
-  // so a data flit ending now already holds its sequence number.
+  // so a data flit ending now already holds its sequence number. A null
+  // flit names the next new number in both replay modes.
   task automatic rp_decide();
     bit ending;
     ending = bc_valid && bc_idx == 2'd3 && cur_mode == RP_NEW && new_flit_data;
     rp_from_retx = 1'b0;
-    if (sender_hold) begin
+    if (sender_hold || pm_hold) begin
       rp_mode = RP_NULL;
-      rp_seq  = sel_mode ? next_seq + seq_t'(ending) : 8'($urandom);
-    end else if (replay_on && gap_due) begin
+      rp_seq  = next_seq + seq_t'(ending);
+    end else if ((replay_on && gap_due) || null_due) begin
       // Null flit in front of a replay, as the replay buffer sends it
       rp_mode = RP_NULL;
-      rp_seq  = sel_mode ? next_seq + seq_t'(ending) : 8'($urandom);
+      rp_seq  = next_seq + seq_t'(ending);
     end else if (replay_on && replay_idx < unacked_q.size()) begin
       rp_mode = RP_REPLAY;
       rp_seq  = unacked_q[replay_idx];
@@ -446,14 +499,14 @@ module tb_hsd_link;
                  && unacked_q.size() + int'(ending) != 0) begin
       // No new flit until every flit before the stall number is acked
       rp_mode = RP_NULL;
-      rp_seq  = sel_mode ? next_seq + seq_t'(ending) : 8'($urandom);
+      rp_seq  = next_seq + seq_t'(ending);
     end else if (unacked_q.size() + int'(ending) < RP_WINDOW) begin
       if (stall_at >= 0 && next_seq + seq_t'(ending) == seq_t'(stall_at)) stall_done = 1'b1;
       rp_mode = RP_NEW;
       rp_seq  = next_seq + seq_t'(ending);
     end else begin
       rp_mode = RP_NULL;
-      rp_seq  = sel_mode ? next_seq + seq_t'(ending) : 8'($urandom);
+      rp_seq  = next_seq + seq_t'(ending);
     end
   endtask
 
@@ -503,6 +556,10 @@ module tb_hsd_link;
       if (verbose) $display("%0d: selective NAK received, ack %0b/%0d", cycle, ack_ok, ack);
       if (sel_naks_rcvd > ignore_sel_naks)
         queue_retx(ack_ok ? ack + seq_t'(1) : seq_t'(0), cycle + retx_delay);
+    end else if (nak && unacked_q.size() == 0) begin
+      // Nothing outstanding: one null flit and no replay
+      naks_idle_sender++;
+      null_due = 1'b1;
     end else if (nak) begin
       retx_q.delete();
       retx_due.delete();
@@ -524,21 +581,52 @@ module tb_hsd_link;
   // Transmit expectation
   // ==========================================================================
 
-  logic            [8*F_CRC0-1:0] exp_flit_q     [$];
+  logic            [8*F_CRC0-1:0] exp_flit_q           [$];
+  bit                             exp_last_idle_q      [$];
   logic            [8*F_CRC0-1:0] exp_flit;
   flit_tags_t                     bc_tags;
   longint unsigned                flits_sent = 0;
   longint unsigned                data_flits = 0;
+
+  // IDLE flits: the header fields latched at the entry decision, the flits
+  // still to send as IDLE flits and whether the current flit is one
+  flit_hdr_t                      idle_hdr;
+  cred_field_t                    idle_cred;
+  int unsigned                    entry_left = 0;
+  bit                             entry_due = 1'b0;
+  bit                             cur_idle = 1'b0;
+  bit                             cur_last_idle = 1'b0;
+  longint unsigned                idle_flits_sent = 0;
 
   task automatic tx_expect();
     beat_t      b;
     chunk_tag_e tag;
     flit_hdr_t  h;
     int         taken;
+    bit         hdr_due;
+    bit         idle_take;
+
+    // The ack, NAK and credit field are taken in beat 3 of every flit but
+    // an IDLE flit, and at the entry decision for both IDLE flits
+    hdr_due   = bc_valid && bc_idx == 2'd3 && !cur_idle;
+    idle_take = pm_idle_req && link_active;
+    if (hdr_sent != (hdr_due || idle_take))
+      fail($sformatf("header sent %0b, expected %0b", hdr_sent, hdr_due || idle_take));
+    if (idle_take) begin
+      if (!cred_taken) fail("credit field not taken at the entry decision");
+      if (nak_sent != nak_req) fail("NAK sent at the entry decision does not follow the request");
+      idle_hdr           = '0;
+      idle_hdr.ack_valid = ack_valid;
+      idle_hdr.ack       = ack_valid ? ack_seq : '0;
+      idle_hdr.nak       = nak_req;
+      idle_hdr.sel       = nak_req && nak_sel;
+      idle_cred          = cred_field;
+      entry_due          = 1'b1;
+    end
 
     if (!bc_valid) begin
-      if (cred_taken) fail("credit field taken outside beat 3");
-      if (nak_sent) fail("NAK sent outside beat 3");
+      if (cred_taken && !idle_take) fail("credit field taken outside beat 3");
+      if (nak_sent && !idle_take) fail("NAK sent outside beat 3");
       return;
     end
 
@@ -575,26 +663,36 @@ module tb_hsd_link;
     bc_tags[bc_idx] = tag;
 
     if (bc_idx != 2'd3) begin
-      if (cred_taken) fail("credit field taken outside beat 3");
+      if (cred_taken && !idle_take) fail("credit field taken outside beat 3");
       return;
     end
 
-    // Header fields as sampled in beat 3
-    if (!cred_taken) fail("credit field not taken in beat 3");
-    if (nak_sent != nak_req) fail("NAK sent does not follow the request");
-    h           = '0;
-    h.ack_valid = ack_valid;
-    h.ack       = ack_valid ? ack_seq : '0;
-    h.nak       = nak_req;
-    h.sel       = nak_req && nak_sel;
-    h.tags      = bc_tags;
-    h.is_data   = (bc_tags != {BEATS_PER_FLIT{TAG_NONE}});
-    if (cur_mode == RP_NULL) h.is_data = 1'b0;
+    // Header fields as sampled in beat 3, or as latched for an IDLE flit
+    if (cur_idle) begin
+      if (cred_taken && !idle_take) fail("credit field taken for an IDLE flit");
+      if (nak_sent && !idle_take) fail("NAK sent in an IDLE flit");
+      h = idle_hdr;
+      exp_flit[8*F_CRED+:32] = idle_cred;
+      idle_flits_sent++;
+    end else begin
+      if (!cred_taken) fail("credit field not taken in beat 3");
+      if (nak_sent != nak_req) fail("NAK sent does not follow the request");
+      h                      = '0;
+      h.ack_valid            = ack_valid;
+      h.ack                  = ack_valid ? ack_seq : '0;
+      h.nak                  = nak_req;
+      h.sel                  = nak_req && nak_sel;
+      exp_flit[8*F_CRED+:32] = cred_field;
+    end
+    h.tags    = bc_tags;
+    h.is_data = (bc_tags != {BEATS_PER_FLIT{TAG_NONE}});
+    if (cur_mode == RP_NULL || cur_idle) h.is_data = 1'b0;
     if (!h.is_data) h.tags = '0;
-    h.seq = (h.is_data || sel_mode) ? cur_seq : '0;
+    h.idle = cur_idle;
+    h.seq = cur_seq;
     exp_flit[8*F_HDR+:32] = h;
-    exp_flit[8*F_CRED+:32] = cred_field;
     exp_flit_q.push_back(exp_flit);
+    exp_last_idle_q.push_back(cur_last_idle);
 
     if (cur_mode == RP_NEW) begin
       if (!new_flit_end) fail("new flit end missing");
@@ -618,13 +716,19 @@ module tb_hsd_link;
   // Transmit lane monitor
   // ==========================================================================
 
-  lfsr_t           mon_lfsr          [NUM_DATA_LANES];
+  lfsr_t           mon_lfsr             [NUM_DATA_LANES];
   bit              mon_framed = 1'b0;
+  bit              mon_asleep = 1'b0;
+  bit              mon_sleep_due = 1'b0;
+  bit              mon_pad = 1'b0;
+  int unsigned     mon_exit_words = 0;
+  bit              mon_valid = 1'b1;
+  longint unsigned exits_seen = 0;
   int unsigned     mon_pos = 0;
   int unsigned     mon_flits = 0;
   int unsigned     mon_flit_no = 0;
   flit_bits_t      mon_flit;
-  flit_bits_t      flit_log          [int];
+  flit_bits_t      flit_log             [int];
   longint unsigned markers_seen = 0;
 
   // Labels handed to the channel with each cycle's words
@@ -664,6 +768,7 @@ module tb_hsd_link;
     end else begin
       logic [8*F_CRC0-1:0] e;
       e = exp_flit_q.pop_front();
+      mon_sleep_due = exp_last_idle_q.pop_front();
       if (f[8*F_CRC0-1:0] != e) begin
         for (int b = 0; b < F_CRC0; b += 8) begin
           if (f[8*b+:64] != e[8*b+:64]) begin
@@ -683,8 +788,12 @@ module tb_hsd_link;
 
   task automatic monitor_tx();
     bit all_marker;
-    if (pattern != PAT_FLIT) mon_framed = 1'b0;
+    if (pattern != PAT_FLIT) begin
+      mon_framed = 1'b0;
+      mon_asleep = 1'b0;
+    end
     mon_kind   = KIND_NONE;
+    mon_valid  = 1'b1;
     all_marker = 1'b1;
     for (int l = 0; l < int'(active_lanes()); l++)
       if (tx_logical[l] != MARKER_WORD) all_marker = 1'b0;
@@ -692,6 +801,41 @@ module tb_hsd_link;
       for (int l = NUM_HALF_LANES; l < NUM_DATA_LANES; l++) begin
         if (tx_logical[l] != '0) fail($sformatf("idle lane %0d not zero at half width", l));
       end
+    end
+
+    // After the second IDLE flit the logical lanes carry a driven pad word
+    // and then hold it undriven until the exit blocks, and the marker after
+    // them reseeds the lanes. The pad is the zero word. The receiver keeps
+    // counting flit positions over these words until it is idle.
+    if (mon_framed && mon_asleep) begin
+      if (tx_logical == '0 && mon_exit_words == 0) begin
+        mon_valid = mon_pad;
+        mon_pad   = 1'b0;
+      end else if (!all_marker) begin
+        // The PHY delivers no valid word from the first two exit blocks
+        mon_exit_words++;
+        mon_valid = mon_exit_words > 2 * TBLOCK_WORDS;
+      end
+      if (all_marker && mon_exit_words != 0) begin
+        if (verbose) $display("%0d: exit marker after %0d words", cycle, mon_exit_words);
+        mon_asleep     = 1'b0;
+        mon_exit_words = 0;
+        mon_flits      = 0;
+        mon_pos        = 0;
+        exits_seen++;
+        mon_kind = KIND_MARKER;
+        for (int l = 0; l < NUM_DATA_LANES; l++) mon_lfsr[l] = ref_seed(l);
+      end else if (mon_pos == 0 && mon_flits == MARKER_INTERVAL) begin
+        mon_kind  = KIND_MARKER;
+        mon_flits = 0;
+      end else begin
+        mon_pos++;
+        if (mon_pos == cycles_per_flit()) begin
+          mon_pos = 0;
+          mon_flits++;
+        end
+      end
+      return;
     end
 
     if (!mon_framed) begin
@@ -725,6 +869,11 @@ module tb_hsd_link;
         mon_flit_no++;
         mon_flits++;
         mon_pos = 0;
+        if (mon_sleep_due) begin
+          mon_asleep = 1'b1;
+          mon_pad    = 1'b1;
+        end
+        mon_sleep_due = 1'b0;
       end
       return;
     end
@@ -740,33 +889,56 @@ module tb_hsd_link;
   // Channel
   // ==========================================================================
 
-  data_words_t                          ch_words             [      CH_DELAY];
-  data_words_t                          ch_plain             [      CH_DELAY];
-  kind_e                                ch_kind              [      CH_DELAY];
-  int unsigned                          ch_flit              [      CH_DELAY];
-  int unsigned                          ch_pos               [      CH_DELAY];
-  fate_e                                fate                 [int];
+  data_words_t                          ch_words               [CH_DELAY];
+  data_words_t                          ch_plain               [CH_DELAY];
+  bit                                   ch_valid               [CH_DELAY];
+  int unsigned                          part_pos;
+  int unsigned                          part_lane;
+  kind_e                                ch_kind                [CH_DELAY];
+  int unsigned                          ch_flit                [CH_DELAY];
+  int unsigned                          ch_pos                 [CH_DELAY];
+  fate_e                                fate                   [int];
   int unsigned                          err_pos;
   int unsigned                          err_lane;
   int unsigned                          err_bit;
-  flit_bits_t                           null_flit;
-  flit_bits_t                           forge_flit           [int];
+  flit_bits_t                           forge_flit             [int];
   int unsigned                          lock_markers = 0;
   bit                                   model_framed = 1'b0;
-  longint unsigned                      pend_due             [             $];
-  int unsigned                          pend_flit            [             $];
-  longint unsigned                      mark_due             [             $];
-  logic            [NUM_DATA_LANES-1:0] mark_hit             [             $];
+  longint unsigned                      pend_due               [       $];
+  int unsigned                          pend_flit              [       $];
+  longint unsigned                      mark_due               [       $];
+  logic            [NUM_DATA_LANES-1:0] mark_hit               [       $];
+
+  // Receive idle as the power unit drives it, and whether the receiver has
+  // framed again since
+  bit                                   rxm_idle = 1'b0;
+  bit                                   rxm_seek = 1'b0;
+  int unsigned                          rxm_idle_fall = 0;
+  int unsigned                          rxm_invalid = 0;
+  longint unsigned                      idle_flit_due = 0;
+  longint unsigned                      rx_idle_by_flit = 0;
+  longint unsigned                      rx_idle_by_invalid = 0;
+  longint unsigned                      reframes = 0;
+  longint unsigned                      idle_dropped = 0;
+  longint unsigned                      dead_flits = 0;
+  longint unsigned                      part_flits = 0;
+
+  function automatic bit votes_ok(logic [NUM_DATA_LANES-1:0] hit);
+    int unsigned votes;
+    votes = 0;
+    for (int l = 0; l < int'(active_lanes()); l++) votes += hit[l];
+    return votes * 2 >= active_lanes();
+  endfunction
 
   // Marker checks of the receiver model
-  int unsigned                          miss_run             [NUM_DATA_LANES];
-  longint unsigned                      exp_marker_miss = 0;
-  longint unsigned                      obs_marker_miss = 0;
-  bit                                   exp_lost_lock = 1'b0;
-  longint unsigned                      exp_lost_lock_at = 0;
+  int unsigned     miss_run             [NUM_DATA_LANES];
+  longint unsigned exp_marker_miss = 0;
+  longint unsigned obs_marker_miss = 0;
+  bit              exp_lost_lock = 1'b0;
+  longint unsigned exp_lost_lock_at = 0;
 
-  // A dropped flit leaves a null flit in its place. In selective mode that
-  // null names the sender's next new number, as a real one would.
+  // A dropped flit leaves a null flit in its place, which names the
+  // sender's next new number as a real one would
   function automatic flit_bits_t make_null(seq_t next);
     flit_bits_t fl;
     flit_hdr_t h;
@@ -782,13 +954,7 @@ module tb_hsd_link;
     return fl;
   endfunction
 
-  task automatic build_null_flit();
-    bit [2047:0] bytes;
-    null_flit = '0;
-    bytes = '0;
-    null_flit[8*F_CRC0+:32] = hsd_zlib_crc32(bytes, 128);
-    null_flit[8*F_CRC1+:32] = hsd_zlib_crc32(bytes, 120);
-  endtask
+  longint unsigned forged_idle = 0;
 
   // A CRC-good flit whose header breaks the format
   function automatic flit_bits_t make_forged();
@@ -800,11 +966,19 @@ module tb_hsd_link;
     for (int i = 0; i < 60; i++) fl[32*i+:32] = $urandom;
     h       = flit_hdr_t'($urandom);
     h.tags  = {TAG_NONE, TAG_NONE, TAG_NONE, TAG_AXI};
-    variant = $urandom % 4;
+    variant = $urandom % 5;
     unique case (variant)
       0: begin
         h.is_data  = 1'b1;
-        h.reserved = 4'(1 + $urandom % 15);
+        h.reserved = 3'(1 + $urandom % 7);
+      end
+      3: begin
+        // A data flit marked as an IDLE flit, well formed otherwise
+        h.is_data  = 1'b1;
+        h.idle     = 1'b1;
+        h.reserved = '0;
+        h.sel      = 1'b0;
+        forged_idle++;
       end
       1: begin
         h.is_data  = 1'b0;
@@ -817,16 +991,12 @@ module tb_hsd_link;
           h.is_data = 1'b1;
           h.sel     = 1'b1;
           h.nak     = 1'b0;
-        end else if (sel_mode) begin
+        end else begin
           // A null flit may name at most 64 numbers above E
           h.is_data = 1'b0;
           h.tags    = '0;
           h.sel     = 1'b0;
           h.seq     = model_expected + seq_t'(100 + $urandom % 100);
-        end else begin
-          h.is_data = 1'b0;
-          h.tags    = '0;
-          h.seq     = 8'(1 + $urandom % 255);
         end
       end
       default: begin
@@ -846,18 +1016,36 @@ module tb_hsd_link;
 
   // Directed losses: listed numbers, the first data flit after link-up or
   // retrain, and the last data flit before an idle gap
-  int unsigned     kill_left          [256];
+  int unsigned     kill_left               [256];
   bit              first_armed = 1'b0;
   bit              idle_now = 1'b0;
   bit              last_killed = 1'b0;
   longint unsigned kills = 0;
   bit              tail_armed = 1'b0;
 
+  int unsigned     idle_kills_left = 0;
+  bit              quiet_kill_armed = 1'b0;
+  bit              kill_quiet_null = 1'b0;
+  bit              kill_drop = 1'b0;
+  bit              kill_pre_idle = 1'b0;
+
   function automatic bit directed_kill(int unsigned f);
     flit_hdr_t h;
     bit        hit;
     if (!flit_log.exists(f)) return 1'b0;
     h = flit_log[f][8*F_HDR+:32];
+    if (h.idle && idle_kills_left != 0) begin
+      idle_kills_left--;
+      kills++;
+      if (verbose) $display("%0d: IDLE flit %0d corrupted on purpose", cycle, f);
+      return 1'b1;
+    end
+    if (!h.is_data && !h.idle && quiet_kill_armed) begin
+      quiet_kill_armed = 1'b0;
+      kills++;
+      if (verbose) $display("%0d: null flit %0d (seq %0d) corrupted on purpose", cycle, f, h.seq);
+      return 1'b1;
+    end
     if (!h.is_data) return 1'b0;
     hit = 1'b0;
     if (kill_left[h.seq] != 0) begin
@@ -892,24 +1080,28 @@ module tb_hsd_link;
     int unsigned                      f;
     int unsigned                      pos;
     logic        [NUM_DATA_LANES-1:0] hit;
+    logic        [NUM_DATA_LANES-1:0] valid_lanes;
 
-    w   = ch_words[CH_DELAY-1];
-    p   = ch_plain[CH_DELAY-1];
-    k   = ch_kind[CH_DELAY-1];
-    f   = ch_flit[CH_DELAY-1];
+    w = ch_words[CH_DELAY-1];
+    p = ch_plain[CH_DELAY-1];
+    k = ch_kind[CH_DELAY-1];
+    f = ch_flit[CH_DELAY-1];
     pos = ch_pos[CH_DELAY-1];
+    valid_lanes = ch_valid[CH_DELAY-1] ? '1 : '0;
     for (int i = CH_DELAY - 1; i > 0; i--) begin
       ch_words[i] = ch_words[i-1];
       ch_plain[i] = ch_plain[i-1];
       ch_kind[i]  = ch_kind[i-1];
       ch_flit[i]  = ch_flit[i-1];
       ch_pos[i]   = ch_pos[i-1];
+      ch_valid[i] = ch_valid[i-1];
     end
     ch_words[0] = tx_logical;
     ch_plain[0] = mon_plain;
     ch_kind[0]  = mon_kind;
     ch_flit[0]  = mon_kind_flit;
     ch_pos[0]   = mon_kind_pos;
+    ch_valid[0] = mon_valid;
 
     // Fate of a flit, decided at its first word
     if (k == KIND_DATA && pos == 0) begin
@@ -920,11 +1112,23 @@ module tb_hsd_link;
         err_lane = $urandom % active_lanes();
         err_bit  = $urandom % 32;
       end else if (($urandom % 1000) < drop_pm) begin
-        fate[f] = FATE_DROP;
-        if (sel_mode) forge_flit[f] = make_null(next_seq);
+        fate[f]       = FATE_DROP;
+        forge_flit[f] = make_null(next_seq);
       end else if (($urandom % 1000) < forge_pm) begin
         fate[f]       = FATE_FORGE;
         forge_flit[f] = make_forged();
+      end else if (($urandom % 1000) < dead_pm) begin
+        fate[f] = FATE_DEAD;
+      end else if (($urandom % 1000) < part_pm) begin
+        fate[f]   = FATE_PART;
+        part_pos  = $urandom % cycles_per_flit();
+        part_lane = $urandom % active_lanes();
+      end
+      // A directed loss as a flit that vanishes, leaving a good null flit
+      // in its place. The flit is complete in the log here at full width.
+      if (kill_drop && fate[f] == FATE_CLEAN && directed_kill(f)) begin
+        fate[f]       = FATE_DROP;
+        forge_flit[f] = make_null(next_seq);
       end
       if (tail_armed && tail_fault == TAIL_CRC) begin
         tail_armed = 1'b0;
@@ -938,7 +1142,8 @@ module tb_hsd_link;
         forge_flit[f] = make_forged();
       end
     end
-    if (k == KIND_DATA && pos == cycles_per_flit() - 1 && fate[f] == FATE_CLEAN && directed_kill(
+    if (k == KIND_DATA && pos == cycles_per_flit() - 1 && fate[f] == FATE_CLEAN && !kill_drop &&
+        directed_kill(
             f
         )) begin
       fate[f]  = FATE_BITERR;
@@ -950,12 +1155,18 @@ module tb_hsd_link;
       w[err_lane][err_bit] = !w[err_lane][err_bit];
     end
     if (k == KIND_DATA && fate[f] == FATE_DROP) begin
-      flit_bits_t in_place;
-      in_place = sel_mode ? forge_flit[f] : null_flit;
       for (int l = 0; l < int'(active_lanes()); l++) begin
-        w[l] = w[l] ^ p[l] ^ in_place[8*word_byte(pos, l)+:32];
+        w[l] = w[l] ^ p[l] ^ forge_flit[f][8*word_byte(pos, l)+:32];
       end
     end
+
+    // No valid word on any lane, or one invalid word on one lane that
+    // still carries its data
+    if (k == KIND_DATA && fate[f] == FATE_DEAD) begin
+      valid_lanes = '0;
+      w           = '0;
+    end
+    if (k == KIND_DATA && fate[f] == FATE_PART && pos == part_pos) valid_lanes[part_lane] = 1'b0;
     if (k == KIND_DATA && fate[f] == FATE_FORGE) begin
       for (int l = 0; l < int'(active_lanes()); l++) begin
         w[l] = w[l] ^ p[l] ^ forge_flit[f][8*word_byte(pos, l)+:32];
@@ -998,7 +1209,17 @@ module tb_hsd_link;
     for (int l = 0; l < NUM_DATA_LANES; l++) hit[l] = (w[l] == MARKER_WORD);
     rx_word   <= w;
     rx_marker <= hit;
+    rx_valid  <= valid_lanes;
 
+    // The power unit ends receive idle in the cycle in which the exit marker
+    // reaches the receiver, or a few cycles later
+    if (k == KIND_MARKER && rxm_idle && votes_ok(hit)) begin
+      if (idle_late) rxm_idle_fall = 3;
+      else begin
+        rx_pm_idle <= 1'b0;
+        rxm_idle = 1'b0;
+      end
+    end
     // The receiver sees a word one cycle after it leaves the channel and
     // decides on a flit RX_VERDICT cycles after its last word has left.
     if (k == KIND_MARKER) begin
@@ -1052,6 +1273,14 @@ module tb_hsd_link;
   longint unsigned nak_resends = 0;
   bit              exp_burst = 1'b0;
   longint unsigned exp_burst_at = 0;
+
+  // Ack owed: set by an acceptance or a duplicate, cleared by a header
+  bit              m_ack_owed = 1'b0;
+  bit              owed_set = 1'b0;
+  longint unsigned dup_owed = 0;
+  longint unsigned null_gaps = 0;
+  longint unsigned null_closes = 0;
+  bit              nak_level_failed = 1'b0;
 
   // Selective state: E is model_expected, R the release pointer
   seq_t            model_release = '0;
@@ -1114,6 +1343,7 @@ module tb_hsd_link;
     end
     model_expected++;
     accepted++;
+    owed_set = 1'b1;
     if (!sel_mode) model_release = model_expected;
     if (model_episode) episode_end = cycle;
     model_episode = 1'b0;
@@ -1154,6 +1384,8 @@ module tb_hsd_link;
     fit = h.seq - model_release;
     if (d[SEQ_W-1]) begin
       duplicates++;
+      owed_set = 1'b1;
+      dup_owed++;
     end else if (int'(fit) >= REORDER_FLITS) begin
       gap = 1'b1;
       raise_top(h.seq + seq_t'(1));
@@ -1280,7 +1512,17 @@ module tb_hsd_link;
     int         errs;
     bit         forged;
 
-    crc_bad = (fate[f] == FATE_BITERR);
+    crc_bad = (fate[f] == FATE_BITERR) || (fate[f] == FATE_PART);
+
+    // No valid word at all: dropped without a trace
+    if (fate[f] == FATE_DEAD) begin
+      dead_flits++;
+      fate.delete(f);
+      flit_log.delete(f);
+      forge_flit.delete(f);
+      return;
+    end
+    if (fate[f] == FATE_PART) part_flits++;
     if (verbose) begin
       flit_hdr_t v;
       v = flit_log[f][8*F_HDR+:32];
@@ -1288,7 +1530,7 @@ module tb_hsd_link;
           "%0d: flit %0d out of channel, fate %0d, data %0b seq %0d ack %0b/%0d nak %0b, expected %0d",
           cycle, f, fate[f], v.is_data, v.seq, v.ack_valid, v.ack, v.nak, model_expected);
     end
-    flit   = (fate[f] == FATE_DROP) ? (sel_mode ? forge_flit[f] : null_flit) : flit_log[f];
+    flit   = (fate[f] == FATE_DROP) ? forge_flit[f] : flit_log[f];
     forged = (fate[f] == FATE_FORGE);
     fate.delete(f);
     flit_log.delete(f);
@@ -1323,27 +1565,31 @@ module tb_hsd_link;
       e.cred      = flit[8*F_CRED+:32];
       exp_hdr_q.push_back(e);
       d = h.seq - model_expected;
+      if (h.idle) begin
+        idle_flit_due = cycle + 1;
+        rx_idle_by_flit++;
+        if (verbose) $display("%0d: IDLE flit received, seq %0d", cycle, h.seq);
+      end
       if (sel_mode) begin
         rx_model_sel(flit, gap);
-      end else if (h.is_data && d == '0) begin
-        for (int k = 0; k < BEATS_PER_FLIT; k++) begin
-          if (h.tags[k] != TAG_NONE) begin
-            chunk_exp_t c;
-            c.tag         = h.tags[k];
-            c.data        = flit[512*k+:512];
-            c.short_chunk = (k == 3);
-            if (k == 3) c.data[3] = '0;
-            exp_chunk_q.push_back(c);
-          end
+      end else if (!h.is_data && d == '0) begin
+        // A null flit that names E closes the episode
+        if (model_episode) begin
+          episode_end = cycle;
+          null_closes++;
         end
-        model_expected++;
-        accepted++;
-        if (model_episode) episode_end = cycle;
         model_episode = 1'b0;
+      end else if (!h.is_data) begin
+        gap = 1'b1;
+        null_gaps++;
+      end else if (h.is_data && d == '0) begin
+        accept_flit(flit);
       end else if (h.is_data && !d[SEQ_W-1]) begin
         gap = 1'b1;
       end else if (h.is_data) begin
         duplicates++;
+        owed_set = 1'b1;
+        dup_owed++;
       end
     end
     if (sel_mode && !fallback && !gap) crc_bad = 1'b0;
@@ -1503,6 +1749,14 @@ module tb_hsd_link;
 
     if (sel_mode) check_sel_nak();
 
+    // No request outlives its episode, whether acceptance or a null flit
+    // naming E closed it
+    if (!sel_mode && nak_req && !model_episode && cycle - episode_end > 8 && cycle > nak_hold_until
+        && !nak_level_failed) begin
+      fail("NAK request held with no error episode open");
+      nak_level_failed = 1'b1;
+    end
+
     // NAK once per episode, again after the timer
     if (!sel_mode && nak_req && !nak_req_prev) begin
       if (!model_episode && cycle - episode_end > 8) fail("NAK raised outside an error episode");
@@ -1536,24 +1790,27 @@ module tb_hsd_link;
     nak_req_prev = nak_req;
 
     // Burst and lock
-    if (crc_burst && !burst_prev) begin
-      if (!exp_burst) fail("CRC burst with too few errors");
-      else if (cycle - exp_burst_at > 8) fail("CRC burst late");
-    end
-    if (exp_burst && !crc_burst && cycle - exp_burst_at > 8) begin
-      fail("CRC burst not reported");
-      exp_burst = 1'b0;
-    end
+    check_report(crc_burst, burst_prev, exp_burst, exp_burst_at, 8, "CRC burst",
+                 "CRC burst with too few errors");
     burst_prev = crc_burst;
-    if (lost_lock && !lock_prev) begin
-      if (!exp_lost_lock) fail("lost lock without four missed markers");
-      else if (cycle - exp_lost_lock_at > 6) fail("lost lock late");
-    end
-    if (exp_lost_lock && !lost_lock && cycle - exp_lost_lock_at > 6) begin
-      fail("lost lock not reported");
-      exp_lost_lock = 1'b0;
-    end
+    check_report(lost_lock, lock_prev, exp_lost_lock, exp_lost_lock_at, 6, "lost lock",
+                 "lost lock without four missed markers");
     lock_prev = lost_lock;
+  endtask
+
+  // A report must rise only when the model expects it, and within late
+  // cycles of that
+  task automatic check_report(input bit level, input bit level_prev, inout bit expected,
+                              input longint unsigned expected_at, input int unsigned late,
+                              input string name, input string unexpected);
+    if (level && !level_prev) begin
+      if (!expected) fail(unexpected);
+      else if (cycle - expected_at > late) fail({name, " late"});
+    end
+    if (expected && !level && cycle - expected_at > late) begin
+      fail({name, " not reported"});
+      expected = 1'b0;
+    end
   endtask
 
   // ==========================================================================
@@ -1562,6 +1819,7 @@ module tb_hsd_link;
 
   // Markers and flits reach the receiver rules in channel order
   longint unsigned judged_at = 0;
+  bit              reframe_due = 1'b0;
 
   task automatic process_pending();
     while (mark_due.size() != 0 && mark_due[0] <= cycle) begin
@@ -1572,7 +1830,13 @@ module tb_hsd_link;
       hit   = mark_hit.pop_front();
       votes = 0;
       for (int l = 0; l < int'(active_lanes()); l++) votes += hit[l];
-      if (model_framed && state == LT_ACTIVE) begin
+      if (model_framed && (rxm_seek || rx_pm_idle)) begin
+        // Idle: a marker flag frames again, and nothing is counted
+        if (votes * 2 >= active_lanes()) begin
+          reframe_due = 1'b1;
+          reframes++;
+        end
+      end else if (model_framed && state == LT_ACTIVE) begin
         bit any_miss;
         any_miss = 1'b0;
         for (int l = 0; l < int'(active_lanes()); l++) begin
@@ -1598,7 +1862,12 @@ module tb_hsd_link;
       judged_at = cycle;
       void'(pend_due.pop_front());
       f = pend_flit.pop_front();
-      if (state == LT_ACTIVE && !link_clear) begin
+      if (state == LT_ACTIVE && !link_clear && (rx_pm_idle || rxm_seek)) begin
+        idle_dropped++;
+        fate.delete(f);
+        flit_log.delete(f);
+        forge_flit.delete(f);
+      end else if (state == LT_ACTIVE && !link_clear) begin
         rx_model(f);
       end else begin
         fate.delete(f);
@@ -1637,6 +1906,21 @@ module tb_hsd_link;
     retx_due.delete();
     first_armed = kill_first;
     exp_hdr_q.delete();
+    exp_last_idle_q.delete();
+    null_due = 1'b0;
+    m_ack_owed = 1'b0;
+    owed_set = 1'b0;
+    rxm_idle = 1'b0;
+    rxm_seek = 1'b0;
+    rxm_idle_fall = 0;
+    rxm_invalid = 0;
+    idle_flit_due = 0;
+    rx_pm_idle <= 1'b0;
+    mon_asleep = 1'b0;
+    mon_sleep_due = 1'b0;
+    mon_exit_words = 0;
+    entry_left = 0;
+    entry_due = 1'b0;
     exp_chunk_q.delete();
     model_episode = 1'b0;
     nak_raised    = 1'b0;
@@ -1668,6 +1952,10 @@ module tb_hsd_link;
     for (int l = 0; l < NUM_DATA_LANES; l++) miss_run[l] = 0;
   endtask
 
+  bit          rx_idle_prev = 1'b0;
+  bit          idle_start_seen = 1'b0;
+  bit          exit_done_seen = 1'b0;
+  bit          quiet_kill_done = 1'b0;
   cred_field_t next_cred;
   beat_t       next_rp_beat;
   flit_tags_t  next_rp_tags;
@@ -1692,10 +1980,66 @@ module tb_hsd_link;
       tx_expect();
       if (cred_taken) next_cred = cred_field_t'($urandom);
 
+      // Ack owed, from the acceptances and duplicates judged in this cycle
+      if (ack_owed !== m_ack_owed)
+        fail($sformatf("ack owed %0b, expected %0b", ack_owed, m_ack_owed));
+      m_ack_owed = owed_set || (m_ack_owed && !hdr_sent);
+      owed_set   = 1'b0;
+
+      // Receive idle as the power unit drives it: entry on a good IDLE flit
+      // or on eight cycles without a valid lane, exit at the marker
+      if (idle_flit !== (idle_flit_due == cycle)) begin
+        fail($sformatf("IDLE flit pulse %0b, expected %0b", idle_flit, idle_flit_due == cycle));
+      end
+      if (state != LT_ACTIVE) begin
+        rxm_idle = 1'b0;
+        rxm_idle_fall = 0;
+        rx_pm_idle <= 1'b0;
+      end else if (idle_flit_due == cycle && !rxm_idle) begin
+        rxm_idle = 1'b1;
+        rx_pm_idle <= 1'b1;
+      end
+      if (idle_rounds != 0 && !rxm_idle && state == LT_ACTIVE &&
+          (rx_valid & (half ? 16'h00FF : 16'hFFFF)) == '0) begin
+        rxm_invalid++;
+        if (rxm_invalid == PM_INVALID_ENTRY) begin
+          rxm_idle = 1'b1;
+          rx_pm_idle <= 1'b1;
+          rx_idle_by_invalid++;
+        end
+      end else begin
+        rxm_invalid = 0;
+      end
+      if (rxm_idle_fall != 0) begin
+        rxm_idle_fall--;
+        if (rxm_idle_fall == 0) begin
+          rxm_idle = 1'b0;
+          rx_pm_idle <= 1'b0;
+        end
+      end
+      if (state != LT_ACTIVE && state != LT_PARAM) rxm_seek = 1'b0;
+      else if (reframe_due) rxm_seek = 1'b0;
+      else if (rx_pm_idle && !rx_idle_prev) rxm_seek = 1'b1;
+      reframe_due  = 1'b0;
+      rx_idle_prev = rx_pm_idle;
+      if (pm_idle_start) idle_start_seen = 1'b1;
+      if (pm_exit_done) exit_done_seen = 1'b1;
+
+      // A null flit corrupted while the sender is quiet
+      if (kill_quiet_null && idle_now && egr_valid == '0 && unacked_q.size() == 0 &&
+          !quiet_kill_done) begin
+        quiet_kill_armed = 1'b1;
+        quiet_kill_done  = 1'b1;
+      end
+      if (!idle_now) quiet_kill_done = 1'b0;
+
       // Replay source for the next beat
       if (beat_pre) begin
         if (beat_pre_idx == 2'd0) begin
-          cur_mode = rp_mode;
+          cur_idle      = entry_left > 0 && link_active;
+          cur_last_idle = cur_idle && entry_left == 1;
+          if (cur_idle) entry_left--;
+          cur_mode = cur_idle ? RP_NULL : rp_mode;
           cur_seq  = rp_seq;
           if (rp_mode == RP_REPLAY && rp_from_retx) begin
             void'(retx_q.pop_front());
@@ -1703,9 +2047,10 @@ module tb_hsd_link;
             retransmissions++;
           end else if (rp_mode == RP_REPLAY) begin
             replay_idx++;
-          end else if (gap_due) begin
-            gap_due = 1'b0;
-          end else begin
+          end else if (gap_due || null_due) begin
+            gap_due  = 1'b0;
+            null_due = 1'b0;
+          end else if (!pm_hold && !cur_idle) begin
             replay_on = 1'b0;
           end
         end
@@ -1719,6 +2064,9 @@ module tb_hsd_link;
       end
       bc_valid = beat_pre;
       bc_idx   = beat_pre_idx;
+      if (!link_active) entry_left = 0;
+      if (entry_due) entry_left = PM_IDLE_FLITS;
+      entry_due = 1'b0;
 
       // Replay without a NAK, which sends flits the receiver already holds
       if (!replay_on && unacked_q.size() != 0 && ($urandom % 1000) < spurious_pm) begin
@@ -1757,6 +2105,55 @@ module tb_hsd_link;
       cred_field = next_cred;
     end
   end
+
+  // ==========================================================================
+  // Low-power idle of the transmit direction
+  // ==========================================================================
+
+  logic            pm_idle_req_d = 1'b0;
+  logic            pm_exit_req_d = 1'b0;
+  longint unsigned idle_rounds_done = 0;
+
+  assign pm_idle_req = pm_idle_req_d;
+  assign pm_exit_req = pm_exit_req_d;
+
+  // The transmitter enters idle once it has nothing to send and every flit
+  // is acknowledged, and leaves it after the hold
+  task automatic idle_round();
+    longint unsigned limit;
+    writing = 1'b0;
+    limit   = cycle + 20_000;
+    while (cycle < limit && (src_slot[0].size() != 0 || src_slot[1].size() != 0 ||
+                             src_slot[2].size() != 0 || egr_valid != '0 ||
+                             unacked_q.size() != 0 || replay_on || retx_q.size() != 0 ||
+                             nak_req || ack_owed || exp_chunk_q.size() != 0)) begin
+      @(negedge clk);
+    end
+    if (cycle >= limit) fail("sender never quiet before the idle entry");
+    if (idle_lose != 0) idle_kills_left = idle_lose;
+    if (kill_pre_idle) quiet_kill_armed = 1'b1;
+    pm_hold = 1'b1;
+    @(negedge clk);
+    idle_start_seen = 1'b0;
+    pm_idle_req_d   = 1'b1;
+    @(negedge clk);
+    pm_idle_req_d = 1'b0;
+    limit = cycle + 200;
+    while (!idle_start_seen && cycle < limit) @(negedge clk);
+    if (!idle_start_seen) fail("no idle start after the entry request");
+    repeat (idle_hold) @(negedge clk);
+    exit_done_seen = 1'b0;
+    pm_exit_req_d  = 1'b1;
+    @(negedge clk);
+    pm_exit_req_d = 1'b0;
+    limit = cycle + 400;
+    while (!exit_done_seen && cycle < limit) @(negedge clk);
+    if (!exit_done_seen) fail("no flit after the exit");
+    pm_hold = 1'b0;
+    writing = 1'b1;
+    idle_kills_left = 0;
+    idle_rounds_done++;
+  endtask
 
   // ==========================================================================
   // Main sequence
@@ -1823,6 +2220,18 @@ module tb_hsd_link;
     if ($test$plusargs("tail_crc_error")) tail_fault = TAIL_CRC;
     if ($test$plusargs("tail_forged")) tail_fault = TAIL_FORGE;
     if ($test$plusargs("tail_marker_miss")) tail_fault = TAIL_MARKER;
+    void'($value$plusargs("idle_rounds=%d", idle_rounds));
+    void'($value$plusargs("idle_lose=%d", idle_lose));
+    void'($value$plusargs("idle_hold=%d", idle_hold));
+    void'($value$plusargs("exit_blocks=%d", exit_blocks));
+    void'($value$plusargs("dead_per_mille=%d", dead_pm));
+    void'($value$plusargs("part_per_mille=%d", part_pm));
+    idle_late       = $test$plusargs("idle_late");
+    kill_quiet_null = $test$plusargs("kill_quiet_null");
+    kill_drop       = $test$plusargs("kill_drop");
+    kill_pre_idle   = $test$plusargs("kill_pre_idle");
+    if (kill_drop && half)
+      $fatal(1, "directed drops need the whole flit logged, at full width only");
 
     for (int p = 0; p < NUM_PROTOCOLS; p++) begin
       wrr_weight[p]   = 4'(weight[p]);
@@ -1847,24 +2256,25 @@ module tb_hsd_link;
     mon_kind      = KIND_NONE;
     mon_kind_flit = 0;
     mon_kind_pos  = 0;
-    build_null_flit();
 
-    rst_n      = 1'b0;
-    link_clear = 1'b0;
-    pattern    = PAT_OFF;
-    state      = LT_RESET;
-    rp_mode    = RP_NULL;
-    rp_seq     = '0;
-    rp_beat    = '0;
-    rp_tags    = '0;
-    cred_field = '0;
-    next_cred  = cred_field_t'($urandom);
-    wr_valid   = '0;
-    wr_count   = '0;
-    wr_slots   = '0;
-    wr_end     = '0;
-    rx_word    = '0;
-    rx_marker  = '0;
+    rst_n         = 1'b0;
+    link_clear    = 1'b0;
+    pattern       = PAT_OFF;
+    state         = LT_RESET;
+    rp_mode       = RP_NULL;
+    rp_seq        = '0;
+    rp_beat       = '0;
+    rp_tags       = '0;
+    cred_field    = '0;
+    next_cred     = cred_field_t'($urandom);
+    wr_valid      = '0;
+    wr_count      = '0;
+    wr_slots      = '0;
+    wr_end        = '0;
+    rx_word       = '0;
+    rx_marker     = '0;
+    rx_valid      = '1;
+    rx_pm_idle    = 1'b0;
     repeat (8) @(negedge clk);
     rst_n   = 1'b1;
 
@@ -1902,6 +2312,10 @@ module tb_hsd_link;
         idle_now = (c % idle_every) >= idle_every - idle_len;
         writing  = !idle_now;
         if (!idle_now) last_killed = 1'b0;
+      end
+      if (idle_rounds != 0 && idle_rounds_done < idle_rounds &&
+          c % ((cycles - cycles / 5) / idle_rounds) == 100) begin
+        idle_round();
       end
       if (jump_fire && (retrain_on_jump || retrain_on_nak)) begin
         // Retrain while accepted flits drain, all of which must leave
@@ -2074,6 +2488,39 @@ module tb_hsd_link;
     if (stall_at >= 0 && !stall_done) fail("the sender never left its stall");
     if ($test$plusargs("expect_dropped_nak") && dropped_sel_naks == 0)
       fail("no selective NAK dropped because its hole closed");
+    if (idle_rounds != 0) begin
+      if (idle_rounds_done != idle_rounds)
+        fail($sformatf("%0d of %0d idle rounds", idle_rounds_done, idle_rounds));
+      if (exits_seen != idle_rounds_done)
+        fail($sformatf("%0d exit markers for %0d idle rounds", exits_seen, idle_rounds_done));
+      if (idle_flits_sent != PM_IDLE_FLITS * idle_rounds_done)
+        fail($sformatf("%0d IDLE flits for %0d idle rounds", idle_flits_sent, idle_rounds_done));
+      if (reframes != idle_rounds_done)
+        fail($sformatf("receiver framed %0d times after %0d exits", reframes, idle_rounds_done));
+      if (rx_idle_by_flit + rx_idle_by_invalid != idle_rounds_done)
+        fail($sformatf(
+             "receiver entered idle %0d times by IDLE flit, %0d by invalid lanes, in %0d rounds",
+             rx_idle_by_flit,
+             rx_idle_by_invalid,
+             idle_rounds_done
+             ));
+      if (idle_lose < PM_IDLE_FLITS && rx_idle_by_invalid != 0)
+        fail("receiver entered idle on invalid lanes with an IDLE flit received");
+      if (idle_lose >= PM_IDLE_FLITS && rx_idle_by_flit != 0)
+        fail("receiver entered idle on an IDLE flit that was corrupted");
+    end
+    if ($test$plusargs("expect_dead") && dead_flits == 0) fail("no flit without a valid word");
+    if ($test$plusargs("expect_part") && part_flits == 0) fail("no flit with some invalid words");
+    if ($test$plusargs("expect_forged_idle") && forged_idle == 0) fail("no data flit marked idle");
+    if ($test$plusargs("expect_dup_owed") && dup_owed == 0) fail("no duplicate made an ack owed");
+    if ($test$plusargs("expect_null_gap") && null_gaps == 0) fail("no gap shown by a null flit");
+    if ($test$plusargs("expect_null_close") && null_closes == 0)
+      fail("no episode closed by a null flit");
+    begin
+      int max_naks;
+      if ($value$plusargs("max_naks=%d", max_naks) && naks > longint'(max_naks))
+        fail($sformatf("%0d NAKs sent, the rules allow %0d", naks, max_naks));
+    end
     if ((retrain_at != '1 || clear_at != '1 || reset_at != '1) && disruptions == 0) begin
       fail("disruption never happened");
     end
@@ -2089,6 +2536,13 @@ module tb_hsd_link;
     $display(
         "RESULT slots delivered %0d %0d %0d, duplicates %0d, worst AXI latency %0d, checks %0d",
         delivered[0], delivered[1], delivered[2], duplicates, worst_latency, checks);
+    $display(
+        "RESULT idle rounds %0d, IDLE flits %0d, receive idle by flit %0d by invalid lanes %0d, reframes %0d, dropped in idle %0d",
+        idle_rounds_done, idle_flits_sent, rx_idle_by_flit, rx_idle_by_invalid, reframes,
+        idle_dropped);
+    $display(
+        "RESULT flits without a valid word %0d, with some invalid words %0d, duplicates owing an ack %0d, null gaps %0d, null closes %0d, NAKs to an idle sender %0d",
+        dead_flits, part_flits, dup_owed, null_gaps, null_closes, naks_idle_sender);
     if (sel_mode) begin
       $display(
           "RESULT selective: held %0d advanced %0d held duplicates %0d sel naks %0d (%0d dropped) retransmissions %0d null holes %0d fallbacks %0d kills %0d",
