@@ -26,7 +26,15 @@ module hsd_replay_props
     input seq_t         seq_r,
     input logic         pick_retx_r,
     input logic         retx_valid_r,
-    input seq_t         retx_seq_r
+    input seq_t         retx_seq_r,
+    input logic         i_pm_hold,
+    input logic         o_pm_busy,
+    input logic         c_gbn_r,
+    input logic         replay_req_r,
+    input seq_t         rp_r,
+    input seq_t         next_nxt,
+    input logic         inflight_nxt,
+    input logic         o_evt_replay
 );
 
   logic clear;
@@ -73,6 +81,42 @@ module hsd_replay_props
   assign retx_ok = !(flit_start && (mode_r == RP_REPLAY) && pick_retx_r) ||
                    (seq_now - base_r < count_now);
 
+  // ==========================================================================
+  // Idle hold and busy
+  // ==========================================================================
+
+  // A flit decided while the hold was high is a null flit, and every replay
+  // or retransmission state shows as busy. A NAK applied with nothing
+  // outstanding, no new flit in flight and no replay running or queued
+  // starts no replay: until the next new flit starts, no replayed flit is
+  // decided and nothing becomes outstanding.
+  logic hold_d_r;
+  logic watch_r;
+  logic nak_empty;
+  logic pending;
+  logic hold_ok;
+  logic busy_ok;
+  logic nak_empty_ok;
+
+  assign nak_empty = c_gbn_r && (base_nxt == next_nxt) && !inflight_nxt && !retx_valid_r &&
+                     (rp_r == next_r);
+  assign pending = replay_req_r || retx_valid_r || (rp_r != next_r) || (mode_r == RP_REPLAY);
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      hold_d_r <= 1'b0;
+      watch_r  <= 1'b0;
+    end else begin
+      hold_d_r <= i_pm_hold;
+      watch_r  <= (watch_r || nak_empty) && !(flit_start && (mode_r == RP_NEW));
+    end
+  end
+
+  assign hold_ok = !hold_d_r || (mode_r == RP_NULL);
+  assign busy_ok = o_pm_busy || !pending;
+  assign nak_empty_ok = !watch_r || ((mode_r != RP_REPLAY) && (rp_r == next_r) &&
+                                     (base_r == next_r) && !inflight_r && !o_evt_replay);
+
 `ifdef FORMAL
   // ==========================================================================
   // Environment
@@ -105,6 +149,9 @@ module hsd_replay_props
       p_free_covered : assert (free_ok);
       p_new_room : assert (new_room_ok);
       p_retx_outstanding : assert (retx_ok);
+      p_hold_null : assert (hold_ok);
+      p_busy_covers : assert (busy_ok);
+      p_nak_nothing_out : assert (nak_empty_ok);
     end
   end
 
@@ -143,6 +190,15 @@ module hsd_replay_props
   a_retx_outstanding :
   assert property (@(posedge i_clk) disable iff (clear) retx_ok)
   else $error("hsd_replay_props: retransmission of a flit not outstanding");
+  a_hold_null :
+  assert property (@(posedge i_clk) disable iff (clear) hold_ok)
+  else $error("hsd_replay_props: flit other than null decided in the idle hold");
+  a_busy_covers :
+  assert property (@(posedge i_clk) disable iff (clear) busy_ok)
+  else $error("hsd_replay_props: replay or retransmission pending while not busy");
+  a_nak_nothing_out :
+  assert property (@(posedge i_clk) disable iff (clear) nak_empty_ok)
+  else $error("hsd_replay_props: NAK with nothing outstanding started a replay");
 `endif
 
 endmodule

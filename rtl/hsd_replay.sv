@@ -36,7 +36,10 @@ module hsd_replay
     output logic                       o_unacked_valid,
     output logic         [UNACK_W-1:0] o_unacked_count,
     output logic                       o_evt_sel_nak_rcvd,
-    output logic                       o_evt_retransmit
+    output logic                       o_evt_retransmit,
+    input  logic                       i_pm_hold,
+    output logic                       o_pm_busy,
+    output logic                       o_pm_unacked
 );
 
   // --------------------------------------------------------------------------
@@ -65,6 +68,7 @@ module hsd_replay
   seq_t                       rp_nxt;
   logic                       inflight_r;
   logic                       inflight_nxt;
+  logic                       pm_unacked_r;
   slot_idx_t                  wr_slot_r;
   replay_mode_e               cur_mode_r;
   slot_idx_t                  cur_slot_r;
@@ -215,19 +219,23 @@ module hsd_replay
 
   // An ack that overtakes the replay moves the replay on, so that a replay
   // never starts a flit that is already freed.
-  assign c_free_dist    = c_base_r - base_r;
-  assign c_rp_dist      = rp_r - base_r;
-  assign c_skip         = c_free_r && (c_free_dist > c_rp_dist);
-  assign base_nxt       = c_free_r ? c_base_r : base_r;
-  assign progress       = c_free_r;
+  assign c_free_dist     = c_base_r - base_r;
+  assign c_rp_dist       = rp_r - base_r;
+  assign c_skip          = c_free_r && (c_free_dist > c_rp_dist);
+  assign base_nxt        = c_free_r ? c_base_r : base_r;
+  assign progress        = c_free_r;
 
   // --------------------------------------------------------------------------
   // Window pointers
   // --------------------------------------------------------------------------
-  assign trigger        = c_gbn_r || timer_fire || i_replay_all;
-  assign replay_req_nxt = (replay_req_r && !replay_start) || trigger;
-  assign next_nxt       = new_bump ? next_r + SEQ_W'(1) : next_r;
-  assign inflight_nxt   = (flit_start && (mode_r == RP_NEW)) || (inflight_r && !new_end);
+  // A NAK whose own ack leaves nothing outstanding still requests a replay.
+  // The request costs one null flit and starts no replay, and it wakes an
+  // idle transmitter, which the partner's open NAK episode needs.
+  assign next_nxt        = new_bump ? next_r + SEQ_W'(1) : next_r;
+  assign replay_nonempty = (base_nxt != next_nxt);
+  assign trigger         = c_gbn_r || timer_fire || i_replay_all;
+  assign replay_req_nxt  = (replay_req_r && !replay_start) || trigger;
+  assign inflight_nxt    = (flit_start && (mode_r == RP_NEW)) || (inflight_r && !new_end);
 
   always_comb begin
     if (replay_start) rp_nxt = base_nxt;
@@ -236,8 +244,6 @@ module hsd_replay
     else if (new_bump && (rp_r == next_r)) rp_nxt = rp_r + SEQ_W'(1);
     else rp_nxt = rp_r;
   end
-
-  assign replay_nonempty = (base_nxt != next_nxt);
 
   // --------------------------------------------------------------------------
   // Retransmission queue
@@ -310,7 +316,7 @@ module hsd_replay
     seq_nxt       = next_nxt;
     seq_alt_nxt   = next_nxt + SEQ_W'(1);
     pick_retx_nxt = 1'b0;
-    if (!i_link_active || replay_req_nxt) begin
+    if (!i_link_active || replay_req_nxt || i_pm_hold) begin
       mode_nxt = RP_NULL;
     end else if (retx_live && (cur_mode_nxt != RP_NEW)) begin
       mode_nxt      = RP_REPLAY;
@@ -428,6 +434,9 @@ module hsd_replay
     end
   end
 
+  // A replay or retransmission requested, queued or running
+  assign o_pm_busy          = replay_req_r || retx_valid_r || (rp_r != next_r);
+
   assign o_evt_nak_rcvd     = c_nak_r;
   assign o_evt_sel_nak_rcvd = c_sel_r;
   assign o_evt_replay       = evt_replay_r;
@@ -447,14 +456,17 @@ module hsd_replay
     if (!i_rst_n) begin
       unacked_valid_r <= 1'b0;
       unacked_count_r <= '0;
+      pm_unacked_r    <= 1'b0;
     end else begin
       unacked_valid_r <= i_link_clear;
+      pm_unacked_r    <= (next_nxt != base_nxt);
       if (i_link_clear) unacked_count_r <= window_count[UNACK_W-1:0] + UNACK_W'(inflight_r);
     end
   end
 
   assign o_unacked_valid = unacked_valid_r;
   assign o_unacked_count = unacked_count_r;
+  assign o_pm_unacked    = pm_unacked_r;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -538,6 +550,25 @@ module hsd_replay
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
     i_beat_pre |-> (i_beat_pre_idx == last_pre_idx_r + 2'd1))
   else $error("hsd_replay: beat index out of order");
+
+  logic hold_d_r;
+
+  always_ff @(posedge i_clk) hold_d_r <= i_pm_hold;
+
+  a_hold_null :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
+    flit_start && hold_d_r |-> (mode_r == RP_NULL))
+  else $error("hsd_replay: flit other than null during the idle hold");
+
+  a_busy_replay :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
+    (mode_r == RP_REPLAY) || replay_req_r |-> o_pm_busy)
+  else $error("hsd_replay: replay pending while not busy");
+
+  a_empty_replay :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
+    replay_start && !replay_nonempty |=> (rp_r == next_r))
+  else $error("hsd_replay: replay started with nothing outstanding");
 
   // Selective replay
   cp_retransmit :

@@ -71,6 +71,8 @@ module tb_hsd_replay;
   logic         [UNACK_W-1:0] unacked_count;
   logic                       evt_sel_nak_rcvd;
   logic                       evt_retransmit;
+  logic                       pm_hold;
+  logic                       pm_busy;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -107,7 +109,9 @@ module tb_hsd_replay;
       .o_unacked_valid   (unacked_valid),
       .o_unacked_count   (unacked_count),
       .o_evt_sel_nak_rcvd(evt_sel_nak_rcvd),
-      .o_evt_retransmit  (evt_retransmit)
+      .o_evt_retransmit  (evt_retransmit),
+      .i_pm_hold         (pm_hold),
+      .o_pm_busy         (pm_busy)
   );
 
   function automatic void fail(input string text);
@@ -253,6 +257,23 @@ module tb_hsd_replay;
   int           forged;
   seq_t         last_ack;
 
+  // Idle hold and busy: the replay pointer and the requests as the unit
+  // sees them in each cycle
+  bit           hold_rand;
+  int           hold_pct;
+  bit           hold_prev;
+  int           hold_nulls;
+  int           hold_left;
+  seq_t         m_rp;
+  bit           m_start_now;
+  bit           m_take_now;
+  longint       nak_due                                 [$];
+  int           naks_nothing_out;
+  int           busy_cycles;
+  int           busy_in_hold;
+  int           replays_in_hold;
+  int           timeouts_in_hold;
+
   function automatic int abs_of(input seq_t s);
     return sent_abs - int'(seq_t'(seq_t'(sent_abs) - s));
   endfunction
@@ -317,6 +338,11 @@ module tb_hsd_replay;
     retx_evt_due = -1;
     sent_before1 = 0;
     sent_before2 = 0;
+    m_rp         = '0;
+    m_start_now  = 0;
+    m_take_now   = 0;
+    hold_prev    = 0;
+    nak_due.delete();
   endtask
 
   // --------------------------------------------------------------------------
@@ -368,6 +394,27 @@ module tb_hsd_replay;
     if (gbn_active && cand == seq_t'(sent_abs)) gbn_active = 0;
     gbn_running = gbn_active;
 
+    // Idle hold in the decision cycle: a null flit, on which a requested
+    // replay may still start. A queued retransmission waits.
+    if (hold_prev) begin
+      `CHECK(m == RP_NULL, ("flit %s %0d decided during the idle hold", m.name(), s))
+      `CHECK(s == seq_t'(sent_abs),
+             ("null flit in the hold shows %0d, next new is %0d", s, seq_t'(sent_abs)))
+      hold_nulls++;
+      if (trig) begin
+        q_valid        = 0;
+        flush_cyc      = cyc;
+        gbn_active     = 0;
+        gbn_start_prev = 1;
+        m_start_now    = 1;
+        replays_in_hold++;
+      end else if (q_valid && seq_dist(mb, q_seq) >= window_count()) begin
+        q_valid = 0;
+      end
+      prev_mode = m;
+      return;
+    end
+
     // Queued retransmission: ahead of replay and new flits, and behind a null
     // flit when the flit before was new. One freed by an ack is dropped.
     expect_gap  = 0;
@@ -413,6 +460,7 @@ module tb_hsd_replay;
         gbn_prev_seq = s;
         gbn_next     = s + 1'b1;
         replaying    = 1;
+        m_take_now   = 1;
       end
       RP_NEW: begin
         `CHECK(s == seq_t'(sent_abs), ("new flit numbered %0d, expected %0d", s, seq_t'(sent_abs)))
@@ -430,7 +478,10 @@ module tb_hsd_replay;
         // ends in this start cycle counts as data, whatever it carried.
         `CHECK(trig || expect_gap || window_count() + (prev_mode == RP_NEW ? 1 : 0) >= WINDOW,
                ("null flit without a request, %0d flits outstanding", window_count()))
-        if (trig) gbn_start_prev = 1;
+        if (trig) begin
+          gbn_start_prev = 1;
+          m_start_now    = 1;
+        end
       end
     endcase
     prev_mode = m;
@@ -465,6 +516,15 @@ module tb_hsd_replay;
       end else if (seq_dist(seq_t'(rx_abs), f.seq) < 128) begin
         error = 1;
       end
+    end else if (f.seq == seq_t'(rx_abs)) begin
+      // A null flit that names E shows that nothing is missing
+      rx_episode   = 0;
+      rx_nak_owed  = 0;
+      rx_nak_timer = 0;
+    end else begin
+      `CHECK(seq_dist(seq_t'(rx_abs), f.seq) <= WINDOW,
+             ("null flit names %0d, %0d above E", f.seq, seq_dist(seq_t'(rx_abs), f.seq)))
+      error = 1;
     end
     if (error && !rx_episode) begin
       rx_episode   = 1;
@@ -576,6 +636,8 @@ module tb_hsd_replay;
       new_beat_valid <= 1'b0;
       new_flit_end   <= 1'b0;
       hdr_valid      <= 1'b0;
+      pm_hold        <= 1'b0;
+      hold_left = 0;
     end else begin
       // A new flit is open in the DUT from its start until its end is sampled
       if (new_flit_end) dut_new_open = 1'b0;
@@ -584,6 +646,22 @@ module tb_hsd_replay;
       // Triggers that act on a flit start in this cycle
       if (evt_timeout) trig_due.push_back(cyc);
       if (replay_all) trig_due.push_back(cyc + 1);
+
+      // Busy while a replay is requested, a retransmission queued or the
+      // replay pointer short of the next number
+      begin
+        bit busy_exp;
+        busy_exp = (trig_due.size() > 0 && trig_due[0] <= cyc) || q_valid ||
+                   (m_rp != seq_t'(sent_before2));
+        `CHECK(pm_busy == busy_exp,
+               ("busy %0b, expected %0b (request %0b, queued %0b, pointer %0d of %0d)",
+                                     pm_busy, busy_exp, trig_due.size() > 0 && trig_due[0] <= cyc,
+                                     q_valid, m_rp, seq_t'(sent_before2)))
+        if (busy_exp) busy_cycles++;
+        if (busy_exp && pm_hold) busy_in_hold++;
+      end
+      m_start_now = 0;
+      m_take_now  = 0;
 
       // Replay read data, one cycle after each read
       if (rd_pending) begin
@@ -636,7 +714,7 @@ module tb_hsd_replay;
         f.due     = cyc + latency;
         f.good    = !($urandom_range(999) < fwd_err);
         f.is_data = 0;
-        f.seq     = sel_mode ? cur_seq : '0;
+        f.seq     = cur_seq;
         fwd_q.push_back(f);
       end
 
@@ -683,16 +761,39 @@ module tb_hsd_replay;
       end
 
       // Acks take effect two cycles after their header
-      while (ack_due.size() > 0 && ack_due[0] <= cyc) begin
-        seq_t a;
-        void'(ack_due.pop_front());
-        a = ack_val.pop_front();
-        if (seq_dist(mb, a) < window_count()) begin
-          mb = a + 1'b1;
-          quiet_since = cyc;
-          quiet_wait = timeout_cycles + 1;
-          consec_timeouts = 0;
+      begin
+        seq_t base_before;
+        bit   bump;
+        base_before = mb;
+        bump        = sent_before1 != sent_before2;
+        while (ack_due.size() > 0 && ack_due[0] <= cyc) begin
+          seq_t a;
+          void'(ack_due.pop_front());
+          a = ack_val.pop_front();
+          if (seq_dist(mb, a) < window_count()) begin
+            mb = a + 1'b1;
+            quiet_since = cyc;
+            quiet_wait = timeout_cycles + 1;
+            consec_timeouts = 0;
+          end
         end
+
+        // Replay pointer of the next cycle
+        if (m_start_now) m_rp = mb;
+        else if (seq_dist(base_before, mb) > seq_dist(base_before, m_rp)) m_rp = mb;
+        else if (m_take_now) m_rp = m_rp + 1'b1;
+        else if (bump && m_rp == seq_t'(sent_before2)) m_rp = m_rp + 1'b1;
+
+        // A go-back-N NAK asks for a replay. With nothing outstanding once its
+        // own ack is applied, the request costs one null flit and starts none.
+        while (nak_due.size() > 0 && nak_due[0] <= cyc) begin
+          void'(nak_due.pop_front());
+          trig_due.push_back(cyc + 1);
+          if (mb == seq_t'(sent_before1)) naks_nothing_out++;
+        end
+
+        // A queued flit that an ack frees is dropped at once
+        if (q_valid && seq_dist(mb, q_seq) >= window_count()) q_valid = 0;
       end
       max_count = (window_count() > max_count) ? window_count() : max_count;
 
@@ -722,6 +823,7 @@ module tb_hsd_replay;
       end
       if (evt_timeout) begin
         timeouts_seen++;
+        if (pm_hold) timeouts_in_hold++;
         if (q_valid || rx_sel_open || rx_held.num() > 0) timeouts_in_sel++;
         consec_timeouts++;
         `CHECK(
@@ -823,9 +925,15 @@ module tb_hsd_replay;
         end else if (h.nak) begin
           naks_seen++;
           if (replaying) naks_in_replay++;
-          trig_due.push_back(cyc + 1 + NAK_LATENCY);
+          nak_due.push_back(cyc + 1 + 2);
         end
       end
+
+      // Idle hold at random times, for a random number of cycles
+      hold_prev = pm_hold;
+      if (hold_left > 0) hold_left--;
+      else if (hold_rand && $urandom_range(999) < hold_pct) hold_left = $urandom_range(300, 20);
+      pm_hold <= (hold_left > 0);
     end
   end
 
@@ -942,10 +1050,14 @@ module tb_hsd_replay;
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 512;
     if (!$value$plusargs("data_pct=%d", data_pct)) data_pct = 90;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
-    half             = $test$plusargs("half");
-    sel_mode         = $test$plusargs("sel");
-    trace            = $test$plusargs("trace");
-    dup_sel_nak      = $test$plusargs("dup_sel_nak");
+    half        = $test$plusargs("half");
+    sel_mode    = $test$plusargs("sel");
+    trace       = $test$plusargs("trace");
+    dup_sel_nak = $test$plusargs("dup_sel_nak");
+    if (!$value$plusargs("hold_pct=%d", hold_pct)) hold_pct = 0;
+    hold_rand        = hold_pct > 0;
+    pm_hold          = 1'b0;
+    hold_left        = 0;
     sel_hold         = 0;
     dup_pending      = 0;
     unack_due        = -1;
@@ -1248,6 +1360,87 @@ module tb_hsd_replay;
         `CHECK(unack_checks >= 7, ("%0d counts checked", unack_checks))
       end
 
+      // NAKs that find nothing outstanding, with the acks on time and with
+      // the acks lost so that the NAK's own ack frees everything
+      "nak_empty": begin
+        int replays_before;
+        data_limit = 200;
+        for (int r = 0; r < 2 * BEATS_PER_FLIT * step_cycles; r++) begin
+          while (sent_abs < data_limit) @(posedge clk);
+          drain(20000);
+          wait_cycles(r);
+          replays_before = replays_seen;
+          forge_header(1, seq_t'(sent_abs - 1), 0);
+          wait_cycles(60);
+          `CHECK(replays_seen == replays_before, ("replay started with nothing outstanding"))
+          data_limit = sent_abs + 20;
+          while (sent_abs < data_limit) @(posedge clk);
+          blackout_start = cyc;
+          blackout_end   = cyc + 300;
+          rev_q.delete();
+          while (rx_abs != sent_abs) @(posedge clk);
+          wait_cycles(8 + r);
+          `CHECK(window_count() > 0, ("nothing outstanding before the NAK"))
+          forge_header(1, seq_t'(sent_abs - 1), 0);
+          wait_cycles(40);
+          `CHECK(window_count() == 0, ("%0d flits outstanding after the NAK", window_count()))
+          `CHECK(replays_seen == replays_before, ("replay of flits that the NAK acknowledged"))
+          while (cyc < blackout_end) @(posedge clk);
+          data_limit = sent_abs + 40;
+        end
+        drain(20000);
+        `CHECK(naks_nothing_out >= 4 * BEATS_PER_FLIT * step_cycles,
+               ("%0d NAKs found nothing outstanding", naks_nothing_out))
+      end
+
+      // A NAK with nothing outstanding reaches an idle transmitter: the
+      // request stays busy while no flit starts, and the first flit after
+      // the exit takes it without a replay
+      "nak_idle": begin
+        int replays_before;
+        data_limit = 100;
+        for (int r = 0; r < 4; r++) begin
+          while (sent_abs < data_limit) @(posedge clk);
+          drain(20000);
+          @(negedge clk);
+          hold_left = 1_000_000;
+          tx_stop   = 1;
+          wait_cycles(BEATS_PER_FLIT * step_cycles + 2);
+          replays_before = replays_seen;
+          busy_cycles    = 0;
+          forge_header(1, seq_t'(sent_abs - 1), 0);
+          wait_cycles(200);
+          `CHECK(pm_busy, ("NAK to an idle transmitter left the unit not busy"))
+          `CHECK(busy_cycles > 150, ("busy for %0d of 200 idle cycles", busy_cycles))
+          tx_stop = 0;
+          wait_cycles(20 + r);
+          `CHECK(!pm_busy, ("still busy after the first flit of the exit"))
+          @(negedge clk);
+          hold_left = 0;
+          wait_cycles(40);
+          `CHECK(replays_seen == replays_before, ("replay started with nothing outstanding"))
+          data_limit = sent_abs + 50;
+        end
+        drain(20000);
+      end
+
+      // Acks lost while the transmitter holds for idle: the replay timer
+      // runs, and its replay waits for the hold to end
+      "hold_timeout": begin
+        data_limit = 600;
+        for (int r = 0; r < 4; r++) begin
+          while (sent_abs < 60 + 120 * r) @(posedge clk);
+          @(negedge clk);
+          rev_q.delete();
+          blackout_start = cyc;
+          blackout_end   = cyc + 2 * timeout_cycles;
+          hold_left      = 3 * timeout_cycles;
+          wait_cycles(3 * timeout_cycles + 10);
+        end
+        drain(20000);
+        `CHECK(timeouts_in_hold >= 4, ("%0d replay timeouts during a hold", timeouts_in_hold))
+      end
+
       default: begin
         data_limit = flits;
         while (sent_abs < flits) @(posedge clk);
@@ -1271,7 +1464,14 @@ module tb_hsd_replay;
         "RESULT sel_naks=%0d queued=%0d dups=%0d ignored=%0d retransmits=%0d in_gbn=%0d timeouts_in_sel=%0d fallbacks=%0d first=%0d wrap=%0d unack_checks=%0d unack_max=%0d forged=%0d",
         sel_naks, sel_queued, sel_dups, sel_ignored, retransmits, sel_in_gbn, timeouts_in_sel,
         fallbacks, first_naks, retx_wrap, unack_checks, unack_max, forged);
+    $display(
+        "RESULT hold nulls=%0d busy=%0d busy_in_hold=%0d replays_in_hold=%0d timeouts_in_hold=%0d naks_nothing_out=%0d",
+        hold_nulls, busy_cycles, busy_in_hold, replays_in_hold, timeouts_in_hold, naks_nothing_out);
     `CHECK(delivered > 0, ("nothing delivered"))
+    if (hold_rand) begin
+      `CHECK(hold_nulls > 0, ("no flit decided during a hold"))
+      `CHECK(busy_in_hold > 0, ("never busy during a hold"))
+    end
     if (sel_mode && fwd_err > 0) `CHECK(retransmits > 0, ("no selective retransmission"))
     if (dup_sel_nak) `CHECK(sel_dups > 0, ("no repeated selective NAK met its queued flit"))
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
