@@ -16,6 +16,7 @@ module hsd_align
     output logic       o_done,
     output phy_words_t o_word,
     output phy_mask_t  o_marker,
+    output phy_mask_t  o_valid,
     input  phy_words_t i_mon_word,
     input  logic       i_move_active,
     input  lane_idx_t  i_move_lane,
@@ -24,7 +25,15 @@ module hsd_align
     input  logic       i_move_to_data,
     input  logic       i_move_commit,
     output phy_mask_t  o_move_room_down,
-    output phy_mask_t  o_move_room_up
+    output phy_mask_t  o_move_room_up,
+    input  logic       i_pm_idle,
+    input  logic       i_pm_gate,
+    input  logic       i_pm_wake,
+    input  phy_mask_t  i_pm_lanes,
+    output logic       o_exit_comma,
+    output logic       o_exit_framed,
+    output logic       o_exit_marker,
+    output logic       o_exit_offset_err
 );
 
   localparam int unsigned TIME_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
@@ -219,13 +228,47 @@ module hsd_align
   assign o_lane_deskewed = deskewed_r & lane_locked;
   assign o_done          = done_r;
 
+  // --------------------------------------------------------------------------
+  // Lane clock gate
+  // --------------------------------------------------------------------------
+  // Lane outputs repeat their last value in every cycle after a gated one,
+  // so held_r masks their flags.
+  logic lane_clk;
+  logic lane_clk_enable;
+  logic held_r;
+
+  assign lane_clk_enable = !i_pm_gate || !i_rst_n;
+
+  hsd_clk_gate u_lane_gate (
+      .i_clk        (i_clk),
+      .i_enable     (lane_clk_enable),
+      .i_test_enable(1'b0),
+      .o_clk        (lane_clk)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else begin
+      held_r <= i_pm_gate;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lane instances
+  // --------------------------------------------------------------------------
+  phy_mask_t lane_marker;
+  phy_mask_t lane_valid;
+  phy_mask_t lane_comma;
+  phy_mask_t lane_stray;
+
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
     hsd_align_lane #(
         .TIME_W   (TIME_W),
         .DELAY_W  (DELAY_W),
         .MAX_DELAY(MAX_DELAY)
     ) u_lane (
-        .i_clk             (i_clk),
+        .i_clk             (lane_clk),
         .i_rst_n           (i_rst_n),
         .i_clear           (i_search),
         .i_enable          (i_lane_enable[p]),
@@ -237,7 +280,8 @@ module hsd_align
         .o_arrival         (arrival[p]),
         .i_delay           (lane_delay_r[p]),
         .o_word            (o_word[p]),
-        .o_marker          (o_marker[p]),
+        .o_marker          (lane_marker[p]),
+        .o_valid           (lane_valid[p]),
         .i_move_sel        (move_sel[p]),
         .i_move_active     (i_move_active),
         .i_move_down       (i_move_down),
@@ -250,7 +294,9 @@ module hsd_align
         .o_offset          (lane_offset[p]),
         .o_extra_load      (extra_load[p]),
         .o_room_down       (lane_room_down[p]),
-        .o_room_up         (lane_room_up[p])
+        .o_room_up         (lane_room_up[p]),
+        .o_comma           (lane_comma[p]),
+        .o_comma_stray     (lane_stray[p])
     );
   end
 
@@ -326,6 +372,154 @@ module hsd_align
   assign o_move_room_up   = lane_room_up & deskewed_r & lane_locked;
 
   // --------------------------------------------------------------------------
+  // Exit block check
+  // --------------------------------------------------------------------------
+  // A block is good when every map lane shows the comma on o_word in one
+  // cycle and the same count in the next. The marker follows the block with
+  // count 0, so it is 16 x (count + 1) cycles after word 0 of a good block.
+  typedef enum logic [1:0] {
+    EX_OFF   = 2'd0,
+    EX_WAKE  = 2'd1,
+    EX_FRAME = 2'd2
+  } exit_state_e;
+
+  localparam int unsigned GAP_W = $clog2(TBLOCK_WORDS);
+  localparam int unsigned WAIT_W = TBLOCK_COUNT_W + GAP_W;
+  // The wait is loaded in the cycle after word 1 and the flag is registered
+  localparam int unsigned MARKER_LEAD = 3;
+
+  typedef logic [TBLOCK_COUNT_W-1:0] count_t;
+
+  exit_state_e              exit_state_r;
+  phy_mask_t                out_valid;
+  phy_mask_t                comma_out;
+  phy_mask_t                comma_out_r;
+  count_t                   count_and;
+  count_t                   count_or;
+  logic                     block_good;
+  logic        [WAIT_W-1:0] marker_wait_r;
+  logic                     framed_r;
+  logic                     force_marker_r;
+
+  assign out_valid = lane_valid & ~{NUM_PHY_LANES{held_r}};
+
+  always_comb begin
+    count_and = '1;
+    count_or  = '0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      comma_out[p] = out_valid[p] && (o_word[p] == COMMA_WORD);
+      if (i_pm_lanes[p]) begin
+        count_and &= o_word[p][TBLOCK_COUNT_W-1:0];
+        count_or |= o_word[p][TBLOCK_COUNT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comma_out_r <= '0;
+    end else begin
+      comma_out_r <= comma_out;
+    end
+  end
+
+  // Equal counts on every map lane: each bit is set on all of them or on none
+  assign block_good = (exit_state_r == EX_WAKE) && (i_pm_lanes != '0) &&
+      ((i_pm_lanes & ~(comma_out_r & out_valid)) == '0) && (count_and == count_or);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_pm_idle) begin
+      exit_state_r   <= EX_OFF;
+      marker_wait_r  <= '0;
+      framed_r       <= 1'b0;
+      force_marker_r <= 1'b0;
+    end else begin
+      framed_r       <= 1'b0;
+      force_marker_r <= 1'b0;
+      case (exit_state_r)
+        EX_WAKE: begin
+          if (block_good) begin
+            exit_state_r  <= EX_FRAME;
+            marker_wait_r <= {count_or, GAP_W'(TBLOCK_WORDS - MARKER_LEAD)};
+            framed_r      <= 1'b1;
+          end
+        end
+        EX_FRAME: begin
+          marker_wait_r <= marker_wait_r - 1'b1;
+          if (marker_wait_r == '0) begin
+            exit_state_r   <= EX_OFF;
+            force_marker_r <= 1'b1;
+          end
+        end
+        default: ;
+      endcase
+      if (i_pm_wake) exit_state_r <= EX_WAKE;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Commas away from the locked offset
+  // --------------------------------------------------------------------------
+  // A lane whose comma shows at another offset exactly one block after the
+  // last time has slipped.
+  phy_mask_t             stray;
+  phy_mask_t             stray_armed_r;
+  logic      [GAP_W-1:0] stray_age_r   [NUM_PHY_LANES];
+  phy_mask_t             stray_repeat;
+  logic                  offset_err_r;
+  logic                  exit_comma_r;
+
+  assign stray = lane_stray & lane_locked & i_pm_lanes & ~{NUM_PHY_LANES{held_r}};
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (!i_rst_n || exit_state_r == EX_OFF) begin
+        stray_armed_r[p] <= 1'b0;
+        stray_age_r[p]   <= '0;
+      end else if (stray[p]) begin
+        stray_armed_r[p] <= 1'b1;
+        stray_age_r[p]   <= '0;
+      end else begin
+        stray_age_r[p] <= stray_age_r[p] + 1'b1;
+        if (stray_age_r[p] == '1) stray_armed_r[p] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      stray_repeat[p] = stray[p] && stray_armed_r[p] && (stray_age_r[p] == '1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offset_err_r <= 1'b0;
+      exit_comma_r <= 1'b0;
+    end else begin
+      offset_err_r <= (exit_state_r != EX_OFF) && (stray_repeat != '0);
+      exit_comma_r <= i_pm_idle && !held_r && ((lane_comma & i_pm_lanes) != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs in idle
+  // --------------------------------------------------------------------------
+  // In idle the only marker is the one placed by the exit blocks, on every
+  // map lane whether or not its word matched.
+  phy_mask_t marker_kept;
+  phy_mask_t marker_exit;
+
+  assign marker_kept       = lane_marker & ~{NUM_PHY_LANES{held_r || i_pm_idle}};
+  assign marker_exit       = i_pm_lanes & {NUM_PHY_LANES{force_marker_r}};
+  assign o_marker          = marker_kept | marker_exit;
+  assign o_valid           = out_valid;
+  assign o_exit_comma      = exit_comma_r;
+  assign o_exit_framed     = framed_r;
+  assign o_exit_marker     = force_marker_r;
+  assign o_exit_offset_err = offset_err_r;
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -352,6 +546,18 @@ module hsd_align
   a_move_lane_range: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_move_active |-> int'(i_move_lane) < NUM_PHY_LANES)
     else $error("hsd_align: move on lane %0d", i_move_lane);
+  a_gate_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_pm_gate |-> i_pm_idle)
+    else $error("hsd_align: lane clock gated outside idle");
+  a_wake_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_pm_wake |-> i_pm_idle && !i_pm_gate)
+    else $error("hsd_align: wake outside idle or with the lane clock gated");
+  a_map_lanes_locked: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    exit_state_r != EX_OFF |-> (i_pm_lanes & ~o_lane_deskewed) == '0)
+    else $error("hsd_align: exit check on a lane that is not deskewed");
+  a_framed_once: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_exit_framed |=> !o_exit_framed)
+    else $error("hsd_align: two good exit blocks in a row");
   // verilog_format: on
 `endif
 

@@ -23,6 +23,7 @@ module hsd_align_lane
     input  logic  [ DELAY_W-1:0] i_delay,
     output word_t                o_word,
     output logic                 o_marker,
+    output logic                 o_valid,
     input  logic                 i_move_sel,
     input  logic                 i_move_active,
     input  logic                 i_move_down,
@@ -35,7 +36,9 @@ module hsd_align_lane
     output logic  [OFFSET_W-1:0] o_offset,
     output logic                 o_extra_load,
     output logic                 o_room_down,
-    output logic                 o_room_up
+    output logic                 o_room_up,
+    output logic                 o_comma,
+    output logic                 o_comma_stray
 );
 
   localparam int unsigned COMMAS_TO_LOCK = 4;
@@ -56,6 +59,7 @@ module hsd_align_lane
   typedef struct packed {
     word_t word;
     logic  marker;
+    logic  valid;
   } tagged_word_t;
 
   // --------------------------------------------------------------------------
@@ -250,6 +254,26 @@ module hsd_align_lane
     aligned_r <= picked;
   end
 
+  // Commas for the exit check. hit_r is one-hot, so a comma away from the
+  // locked offset is any other bit.
+  assign o_comma       = hit_any;
+  assign o_comma_stray = hit_any && !hit_r[offset_r];
+
+  // Received valid of the word: at offset 0 the word lies in the previous
+  // received word alone
+  logic shift_rx_valid_r;
+  logic aligned_rx_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      shift_rx_valid_r   <= 1'b0;
+      aligned_rx_valid_r <= 1'b0;
+    end else begin
+      shift_rx_valid_r   <= prev_valid_r && (cur_valid_r || offset_r == '0);
+      aligned_rx_valid_r <= shift_rx_valid_r;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Block arrival time
   // --------------------------------------------------------------------------
@@ -297,6 +321,7 @@ module hsd_align_lane
   tagged_word_t                out_nxt;
   word_t                       out_word_r;
   logic                        out_marker_r;
+  logic                        out_valid_r;
   logic signed  [ADJUST_W-1:0] adjust_r;
   logic signed  [ADJUST_W-1:0] tap_sum;
   logic         [ DELAY_W-1:0] tap;
@@ -308,7 +333,7 @@ module hsd_align_lane
   logic                        aligned_valid_r;
   logic                        extra_valid_r;
 
-  assign delay_in = '{word: aligned_r, marker: aligned_marker_r};
+  assign delay_in = '{word: aligned_r, marker: aligned_marker_r, valid: aligned_rx_valid_r};
 
   always_ff @(posedge i_clk) begin
     delay_r[0] <= delay_in;
@@ -360,16 +385,19 @@ module hsd_align_lane
     if (insert_now) begin
       out_nxt.word   = i_mon_extra;
       out_nxt.marker = i_mon_extra_marker && (line_double ? aligned_valid_r : extra_valid_r);
+      out_nxt.valid  = line_double ? aligned_valid_r : extra_valid_r;
     end
   end
 
-  // The marker flags travel in the datapath copy of the delay line, so
-  // invalidate them here on a restart.
+  // The marker and valid flags travel in the datapath copy of the delay
+  // line, so invalidate them here on a restart.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       out_marker_r <= 1'b0;
+      out_valid_r  <= 1'b0;
     end else begin
       out_marker_r <= out_nxt.marker && o_locked;
+      out_valid_r  <= out_nxt.valid && o_locked;
     end
   end
 
@@ -379,6 +407,7 @@ module hsd_align_lane
 
   assign o_word   = out_word_r;
   assign o_marker = out_marker_r;
+  assign o_valid  = out_valid_r;
 
   // --------------------------------------------------------------------------
   // Room for a move

@@ -37,30 +37,48 @@ module tb_hsd_align;
   logic       move_commit;
   phy_mask_t  room_down;
   phy_mask_t  room_up;
+  phy_mask_t  out_valid;
+  logic       pm_idle;
+  logic       pm_gate;
+  logic       pm_wake;
+  phy_mask_t  pm_lanes;
+  logic       exit_comma;
+  logic       exit_framed;
+  logic       exit_marker;
+  logic       exit_offset_err;
 
   always #5 clk = !clk;
 
   hsd_align u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_rx_word       (rx_word),
-      .i_rx_valid      (rx_valid),
-      .i_search        (search),
-      .i_lane_enable   (lane_enable),
-      .o_lane_locked   (lane_locked),
-      .o_lane_deskewed (lane_deskewed),
-      .o_done          (done),
-      .o_word          (out_word),
-      .o_marker        (out_marker),
-      .i_mon_word      (mon_word),
-      .i_move_active   (move_active),
-      .i_move_lane     (move_lane),
-      .i_move_down     (move_down),
-      .i_move_to_mon   (move_to_mon),
-      .i_move_to_data  (move_to_data),
-      .i_move_commit   (move_commit),
-      .o_move_room_down(room_down),
-      .o_move_room_up  (room_up)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_rx_word        (rx_word),
+      .i_rx_valid       (rx_valid),
+      .i_search         (search),
+      .i_lane_enable    (lane_enable),
+      .o_lane_locked    (lane_locked),
+      .o_lane_deskewed  (lane_deskewed),
+      .o_done           (done),
+      .o_word           (out_word),
+      .o_marker         (out_marker),
+      .i_mon_word       (mon_word),
+      .i_move_active    (move_active),
+      .i_move_lane      (move_lane),
+      .i_move_down      (move_down),
+      .i_move_to_mon    (move_to_mon),
+      .i_move_to_data   (move_to_data),
+      .i_move_commit    (move_commit),
+      .o_move_room_down (room_down),
+      .o_move_room_up   (room_up),
+      .o_valid          (out_valid),
+      .i_pm_idle        (pm_idle),
+      .i_pm_gate        (pm_gate),
+      .i_pm_wake        (pm_wake),
+      .i_pm_lanes       (pm_lanes),
+      .o_exit_comma     (exit_comma),
+      .o_exit_framed    (exit_framed),
+      .o_exit_marker    (exit_marker),
+      .o_exit_offset_err(exit_offset_err)
   );
 
   // ==========================================================================
@@ -72,39 +90,84 @@ module tb_hsd_align;
 
   typedef enum int {
     TX_BLOCKS,
-    TX_TRAFFIC
+    TX_TRAFFIC,
+    TX_IDLE,
+    TX_EXIT
   } tx_mode_e;
 
   tx_mode_e                            tx_mode;
   int unsigned                         tx_cycle;
   int unsigned                         block_word;
   logic        [   TBLOCK_COUNT_W-1:0] block_count;
-  lfsr_t                               lfsr                [NUM_PHY_LANES];
-  word_t                               tx_now              [NUM_PHY_LANES];
+  lfsr_t                               lfsr                       [NUM_PHY_LANES];
+  word_t                               tx_now                     [NUM_PHY_LANES];
   bit                                  marker_now;
-  logic        [HIST_WORDS*WORD_W-1:0] line                [NUM_PHY_LANES];
-  int unsigned                         skew                [NUM_PHY_LANES];
+  logic        [HIST_WORDS*WORD_W-1:0] line                       [NUM_PHY_LANES];
+  int unsigned                         skew                       [NUM_PHY_LANES];
   phy_mask_t                           dead;
   phy_mask_t                           silent;
   bit                                  send_marker;
   int unsigned                         error_per_mille = 0;
+  // Loop bound of channel_step. A variable keeps Verilator from unrolling
+  // the lane loop in each of the many places it copies the task into.
+  int                                  lane_count = NUM_PHY_LANES;
   bit                                  inject_errors;
 
   // Each sampler reads the lane's bit stream at the lane's skew plus its own
   // shift in bits, or returns noise while it is away from the eye. A sampler
   // at the copy 64 codes lower sees every bit one place later (shift +1).
-  int                                  data_shift          [NUM_PHY_LANES];
-  int                                  mon_shift           [NUM_PHY_LANES];
+  int                                  data_shift                 [NUM_PHY_LANES];
+  int                                  mon_shift                  [NUM_PHY_LANES];
   phy_mask_t                           data_noise;
   phy_mask_t                           mon_noise;
 
   // Sent words and marker flags by cycle, for the checker
-  word_t                               tx_hist             [NUM_PHY_LANES] [TX_HIST];
-  bit                                  marker_hist         [      TX_HIST];
+  word_t                               tx_hist                    [NUM_PHY_LANES] [TX_HIST];
+  bit                                  marker_hist                [      TX_HIST];
+
+  // Low-power idle: words of an idle transmitter are not driven, and the
+  // receiver delivers a valid word only when every bit of it was driven and
+  // its samplers are on. Words sent with an injected bit error are kept as
+  // sent, and flagged.
+  int unsigned                         exit_blocks;
+  int unsigned                         exit_pos;
+  bit                                  rx_on;
+  int unsigned                         valid_drop_per_cent = 0;
+  bit                                  drv_hist                   [      TX_HIST];
+  bit                                  rxv_hist                   [NUM_PHY_LANES] [TX_HIST];
+  word_t                               sent_hist                  [NUM_PHY_LANES] [TX_HIST];
+  bit                                  err_hist                   [NUM_PHY_LANES] [TX_HIST];
+  bit                                  shift_hist                 [NUM_PHY_LANES] [TX_HIST];
+  int                                  corrupt_lane;
+  int unsigned                         corrupt_cycle;
+  int unsigned                         corrupt_bit;
+  int                                  shift_lane;
+  int unsigned                         shift_from;
+  int unsigned                         shift_to;
+  int                                  shift_bits;
 
   function automatic word_t next_tx_word(input int p);
     word_t w;
-    if (tx_mode == TX_BLOCKS) begin
+    if (tx_mode == TX_EXIT) begin
+      // Exit blocks count down the blocks left, then the marker
+      if (exit_pos < exit_blocks * TBLOCK_WORDS) begin
+        case (exit_pos % TBLOCK_WORDS)
+          0: w = COMMA_WORD;
+          1:
+          w = {
+            TBLOCK_TAG, lane_idx_t'(p), TBLOCK_COUNT_W'(exit_blocks - 1 - exit_pos / TBLOCK_WORDS)
+          };
+          default: begin
+            w       = lfsr_word(lfsr[p]);
+            lfsr[p] = lfsr_next(lfsr[p]);
+          end
+        endcase
+      end else begin
+        w = MARKER_WORD;
+      end
+    end else if (tx_mode == TX_IDLE) begin
+      w = $urandom();
+    end else if (tx_mode == TX_BLOCKS) begin
       case (block_word)
         0: w = COMMA_WORD;
         1: w = {TBLOCK_TAG, lane_idx_t'(p), block_count};
@@ -122,15 +185,32 @@ module tb_hsd_align;
 
   // Advances the transmitter by one cycle and drives the received words
   task automatic channel_step();
-    marker_now  = (tx_mode == TX_TRAFFIC) && send_marker;
+    int unsigned now;
+    now = tx_cycle % TX_HIST;
+    marker_now  = ((tx_mode == TX_TRAFFIC) && send_marker) ||
+        ((tx_mode == TX_EXIT) && exit_pos == exit_blocks * TBLOCK_WORDS);
     send_marker = 1'b0;
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      tx_now[p]                    = next_tx_word(p);
-      tx_hist[p][tx_cycle%TX_HIST] = tx_now[p];
-      line[p]                      = {tx_now[p], line[p][HIST_WORDS*WORD_W-1:WORD_W]};
+    drv_hist[now] = (tx_mode != TX_IDLE);
+    for (int p = 0; p < lane_count; p++) begin
+      word_t sent;
+      int    lane_skew;
+      int    head;
+      tx_now[p]        = next_tx_word(p);
+      tx_hist[p][now]  = tx_now[p];
+      sent             = tx_now[p];
+      err_hist[p][now] = 1'b0;
+      if (p == corrupt_lane && tx_cycle == corrupt_cycle) begin
+        sent[corrupt_bit] = !sent[corrupt_bit];
+        err_hist[p][now]  = 1'b1;
+      end
+      sent_hist[p][now] = sent;
+      line[p]           = {sent, line[p][HIST_WORDS*WORD_W-1:WORD_W]};
+      lane_skew         = skew[p];
+      if (p == shift_lane && tx_cycle >= shift_from && tx_cycle <= shift_to)
+        lane_skew += shift_bits;
       if (silent[p]) rx_word[p] = '0;
       else if (dead[p] || data_noise[p]) rx_word[p] = $urandom();
-      else rx_word[p] = line[p][(HIST_WORDS-1)*WORD_W-skew[p]-data_shift[p]+:WORD_W];
+      else rx_word[p] = line[p][(HIST_WORDS-1)*WORD_W-lane_skew-data_shift[p]+:WORD_W];
       if (mon_noise[p] || dead[p] || silent[p]) mon_word[p] = $urandom();
       else mon_word[p] = line[p][(HIST_WORDS-1)*WORD_W-skew[p]-mon_shift[p]+:WORD_W];
       // Bit errors while training only, as traffic is checked word by word
@@ -141,12 +221,25 @@ module tb_hsd_align;
         bit_index = $urandom_range(WORD_W - 1);
         rx_word[p][bit_index] = !rx_word[p][bit_index];
       end
-      rx_valid[p] = !silent[p];
+      // Every bit of the received word driven, the samplers on, and now and
+      // then a word dropped on purpose
+      head = int'(tx_cycle) - (lane_skew + data_shift[p]) / int'(WORD_W) + int'(TX_HIST);
+      rx_valid[p] = !silent[p] && rx_on && drv_hist[head%TX_HIST] &&
+          ((lane_skew + data_shift[p]) % int'(WORD_W) == 0 || drv_hist[(head-1)%TX_HIST]);
+      if (tx_mode == TX_TRAFFIC && $urandom_range(99) < valid_drop_per_cent) rx_valid[p] = 1'b0;
+      if (!rx_valid[p] && !silent[p]) rx_word[p] = $urandom();
+      rxv_hist[p][now] = rx_valid[p];
+      shift_hist[p][now] = (p == shift_lane && tx_cycle + MAX_DELAY + 2 >= shift_from &&
+                            tx_cycle <= shift_to);
     end
-    marker_hist[tx_cycle%TX_HIST] = marker_now;
+    marker_hist[now] = marker_now;
     if (tx_mode == TX_BLOCKS) begin
       block_word = (block_word + 1) % TBLOCK_WORDS;
       if (block_word == 0) block_count++;
+    end
+    if (tx_mode == TX_EXIT) begin
+      exit_pos++;
+      if (exit_pos > exit_blocks * TBLOCK_WORDS) tx_mode = TX_TRAFFIC;
     end
     tx_cycle++;
   endtask
@@ -180,32 +273,231 @@ module tb_hsd_align;
     return worst + LATENCY;
   endfunction
 
+  // The word on o_word is the one sampled at the last enabled edge of the
+  // lane clock, less the latency. Every output follows the reference model
+  // of the exit check further below.
+  int unsigned valid_checks;
+  int unsigned lane_idx;
+  bit          held;
+
+  // Received valid of sent word s: the received word that holds its first
+  // bit, and the next one unless the lane's bit offset is 0
+  function automatic bit valid_model(input int p, input int unsigned s);
+    int unsigned a;
+    a = skew[p] / WORD_W;
+    return rxv_hist[p][(s+a)%TX_HIST] && (skew[p] % WORD_W == 0 || rxv_hist[p][(s+a+1)%TX_HIST]);
+  endfunction
+
+  // Words never match where either received word of the window was invalid
+  function automatic bit marker_model(input int p, input int unsigned s);
+    int unsigned a;
+    a = skew[p] / WORD_W;
+    return marker_hist[s%TX_HIST] && rxv_hist[p][(s+a)%TX_HIST] &&
+        rxv_hist[p][(s+a+1)%TX_HIST] && !err_hist[p][s%TX_HIST];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Exit check reference
+  // --------------------------------------------------------------------------
+  // After a wake, a block is good when every map lane shows the comma on
+  // o_word, valid, in one cycle, and valid words with the same count in the
+  // next. The marker is due 16 x (count + 1) words after word 0 of the first
+  // good block. Commas are seen, at any offset, in the window of the last
+  // two words that a lane took, both valid.
+
+  typedef enum int {
+    XM_OFF,
+    XM_WAKE,
+    XM_FRAME
+  } xm_state_e;
+
+  xm_state_e                xm_state;
+  xm_state_e                xm_state_now;
+  bit                       xm_comma_prev;
+  bit                       xm_framed_next;
+  bit                       xm_marker_now;
+  int unsigned              xm_marker_sent;
+  int unsigned              framed_seen;
+  int unsigned              markers_seen;
+  int unsigned              count_seen         [ TBLOCK_WORDS];
+  word_t                    hm_cur             [NUM_PHY_LANES];
+  word_t                    hm_prev            [NUM_PHY_LANES];
+  bit                       hm_cur_valid       [NUM_PHY_LANES];
+  bit                       hm_prev_valid      [NUM_PHY_LANES];
+  logic        [WORD_W-1:0] hm_hit             [NUM_PHY_LANES];
+  bit                       hm_comma_next;
+  bit                       hm_offset_err_next;
+  int                       stray_last         [NUM_PHY_LANES];
+  int                       hm_cycle;
+  int unsigned              locked_offset      [NUM_PHY_LANES];
+  int unsigned              comma_cycles;
+  int unsigned              offset_err_seen;
+
+  function automatic bit word_known(input int p, input int unsigned s);
+    return !held && valid_model(p, s) && !shift_hist[p][s%TX_HIST];
+  endfunction
+
+  task automatic exit_model_outputs(input int unsigned sent);
+    xm_marker_now = (xm_state == XM_FRAME) && (sent == xm_marker_sent);
+    checks += 2;
+    if (exit_framed !== xm_framed_next) begin
+      fail($sformatf("exit framed %b expected %b", exit_framed, xm_framed_next));
+    end
+    if (exit_marker !== xm_marker_now) begin
+      fail($sformatf("exit marker %b expected %b", exit_marker, xm_marker_now));
+    end
+    if (xm_framed_next) framed_seen++;
+    if (xm_marker_now) begin
+      markers_seen++;
+      checks++;
+      if (!marker_hist[sent%TX_HIST]) fail("exit marker placed where no marker was sent");
+    end
+  endtask
+
+  task automatic exit_model_update(input int unsigned sent);
+    bit                        all_comma;
+    bit                        good;
+    logic [TBLOCK_COUNT_W-1:0] count_and;
+    logic [TBLOCK_COUNT_W-1:0] count_or;
+    xm_framed_next = 1'b0;
+    if (xm_marker_now) xm_state = XM_OFF;
+    all_comma = (pm_lanes != '0);
+    good      = (pm_lanes != '0);
+    count_and = '1;
+    count_or  = '0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (pm_lanes[p]) begin
+        all_comma = all_comma && word_known(p, sent) && sent_hist[p][sent%TX_HIST] == COMMA_WORD;
+        good = good && word_known(p, sent);
+        count_and &= sent_hist[p][sent%TX_HIST][TBLOCK_COUNT_W-1:0];
+        count_or |= sent_hist[p][sent%TX_HIST][TBLOCK_COUNT_W-1:0];
+      end
+    end
+    if (good && xm_comma_prev && count_and == count_or && xm_state == XM_WAKE) begin
+      xm_state       = XM_FRAME;
+      xm_framed_next = 1'b1;
+      xm_marker_sent = sent - 1 + TBLOCK_WORDS * (int'(count_or) + 1);
+      if (count_or < TBLOCK_WORDS) count_seen[count_or]++;
+    end
+    xm_comma_prev = all_comma;
+    if (pm_wake) xm_state = XM_WAKE;
+    if (!pm_idle) xm_state = XM_OFF;
+  endtask
+
+  function automatic logic [WORD_W-1:0] comma_offsets(input word_t cur, input word_t prev);
+    logic [2*WORD_W-1:0] window;
+    logic [  WORD_W-1:0] hits;
+    window = {cur, prev};
+    for (int k = 0; k < WORD_W; k++) hits[k] = (window[k+:WORD_W] == COMMA_WORD);
+    return hits;
+  endfunction
+
+  task automatic hit_model_update();
+    bit comma_any;
+    bit offset_err;
+    hm_cycle++;
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        hm_hit[p]        = '0;
+        hm_cur_valid[p]  = 1'b0;
+        hm_prev_valid[p] = 1'b0;
+        stray_last[p]    = -1;
+      end
+      hm_comma_next      = 1'b0;
+      hm_offset_err_next = 1'b0;
+      return;
+    end
+
+    // Outputs of this cycle
+    checks += 2;
+    if (exit_comma !== hm_comma_next) begin
+      fail($sformatf("exit comma %b expected %b", exit_comma, hm_comma_next));
+    end
+    if (exit_offset_err !== hm_offset_err_next) begin
+      fail($sformatf("exit offset error %b expected %b", exit_offset_err, hm_offset_err_next));
+    end
+    if (exit_comma) comma_cycles++;
+    if (exit_offset_err) offset_err_seen++;
+
+    // Commas of this cycle, registered for the next one. A comma away from
+    // the locked offset exactly 16 cycles after the last one on its lane is
+    // an offset error.
+    comma_any  = 1'b0;
+    offset_err = 1'b0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      bit in_map;
+      bit stray;
+      in_map = pm_lanes[p] && !held;
+      if (in_map && hm_hit[p] != '0) comma_any = 1'b1;
+      stray = in_map && lane_locked[p] && ((hm_hit[p] & ~(WORD_W'(1) << locked_offset[p])) != '0);
+      if (xm_state_now == XM_OFF) begin
+        stray_last[p] = -1;
+      end else if (stray) begin
+        if (stray_last[p] >= 0 && hm_cycle - stray_last[p] == TBLOCK_WORDS) offset_err = 1'b1;
+        stray_last[p] = hm_cycle;
+      end
+    end
+    hm_comma_next      = pm_idle && !held && comma_any;
+    hm_offset_err_next = offset_err;
+
+    // Lane stages take the words of this cycle unless the lane clock is gated
+    if (!pm_gate) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        hm_hit[p] = (hm_cur_valid[p] && hm_prev_valid[p]) ? comma_offsets(hm_cur[p], hm_prev[p]) :
+            '0;
+        hm_prev[p] = hm_cur[p];
+        hm_prev_valid[p] = hm_cur_valid[p];
+        hm_cur[p] = rx_word[p];
+        hm_cur_valid[p] = rx_valid[p] && lane_enable[p];
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
+    xm_state_now = xm_state;
     if (rst_n && check_words) begin
       int unsigned sent;
-      sent = (tx_cycle - 1 - latency) % TX_HIST;
+      sent = lane_idx + 1 - latency;
+      exit_model_outputs(sent);
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
-        if (live[p]) begin
-          word_checks++;
-          if (out_word[p] !== tx_hist[p][sent]) begin
+        if (live[p] && !shift_hist[p][sent%TX_HIST]) begin
+          bit exp_valid;
+          bit exp_marker;
+          exp_valid = !held && valid_model(p, sent);
+          valid_checks++;
+          if (out_valid[p] !== exp_valid) begin
             fail($sformatf(
-                 "lane %0d word %h expected %h (latency %0d)",
-                 p,
-                 out_word[p],
-                 tx_hist[p][sent],
-                 latency
-                 ));
+                 "lane %0d valid %b expected %b (held %b)", p, out_valid[p], exp_valid, held));
           end
+          if (exp_valid && !err_hist[p][sent%TX_HIST]) begin
+            word_checks++;
+            if (out_word[p] !== tx_hist[p][sent%TX_HIST]) begin
+              fail($sformatf(
+                   "lane %0d word %h expected %h (latency %0d)",
+                   p,
+                   out_word[p],
+                   tx_hist[p][sent%TX_HIST],
+                   latency
+                   ));
+            end
+          end
+          exp_marker = (!held && !pm_idle && marker_model(p, sent)) ||
+              (pm_lanes[p] && xm_marker_now);
           marker_checks++;
-          if (out_marker[p] !== marker_hist[sent]) begin
-            fail($sformatf("lane %0d marker %0b expected %0b", p, out_marker[p], marker_hist[sent]
-                 ));
+          if (out_marker[p] !== exp_marker) begin
+            fail($sformatf("lane %0d marker %0b expected %0b", p, out_marker[p], exp_marker));
           end
         end else if (out_marker[p] === 1'b1 && !lane_deskewed[p]) begin
           fail($sformatf("marker on lane %0d, which is not deskewed", p));
         end
       end
+      exit_model_update(sent);
     end
+    hit_model_update();
+
+    // Lane stages take the word of this cycle unless the lane clock is gated
+    held = pm_gate && rst_n;
+    if (!held) lane_idx = tx_cycle - 1;
   end
 
   // A search drops every delay at once. With +search_in_traffic the skews
@@ -254,6 +546,11 @@ module tb_hsd_align;
   int unsigned done_bound = 200;
   int unsigned enable_drops = 0;
   bit          edge_drive = 1'b0;
+  string       idle_test = "";
+  int unsigned idle_exits = 8;
+  int unsigned min_counts = 0;
+  int unsigned exits_made;
+  int unsigned pauses_made;
 
   task automatic choose_skews();
     int unsigned base;
@@ -276,6 +573,10 @@ module tb_hsd_align;
           if (p == NUM_PHY_LANES - 2) skew[p] = MAX_SKEW_BITS + WORD_W - 1;
           else if (p == NUM_PHY_LANES - 1) skew[p] = 0;
           else skew[p] = move_offsets[p%4] + WORD_W * $urandom_range(7, 1);
+        end
+        "words": begin
+          // Whole words of skew only, every lane at bit offset 0
+          skew[p] = WORD_W * $urandom_range(MAX_DELAY);
         end
         "eight_early": begin
           // One lane exactly 8 words ahead of all others
@@ -646,6 +947,230 @@ module tb_hsd_align;
     if (move_test != "search") check_room();
   endtask
 
+  // ==========================================================================
+  // Low-power idle
+  // ==========================================================================
+  // The testbench plays the partner's transmitter and the power unit. An
+  // exit sends exit blocks and the marker, and the receiver's samplers come
+  // back so that the first fully valid block carries a chosen count.
+
+  function automatic int pick_map_lane();
+    int lane;
+    do lane = $urandom_range(NUM_PHY_LANES - 1); while (!pm_lanes[lane]);
+    return lane;
+  endfunction
+
+  // Map lanes: the live lanes, less up to two of them while at least 8 remain
+  task automatic choose_map();
+    pm_lanes = live;
+    repeat ($urandom_range(
+        2
+    )) begin
+      int lane;
+      if ($countones(pm_lanes) > NUM_HALF_LANES) begin
+        lane = pick_map_lane();
+        pm_lanes[lane] = 1'b0;
+      end
+    end
+    for (int p = 0; p < NUM_PHY_LANES; p++) locked_offset[p] = lane_offset_model(p);
+    $display("map lanes %h", pm_lanes);
+  endtask
+
+  // One idle period and its exit, or with pause set a stop of the lane clock
+  // in traffic. err_word 0 to 15 puts a bit error in that word of the first
+  // valid block on one map lane, 16 in the marker. With offset_blocks 1 or 2
+  // one map lane shows the comma at another offset in that many blocks in a
+  // row. The channel steps in one place only, because Verilator copies a
+  // task into every place that calls it.
+  typedef struct {
+    int unsigned n_blocks;
+    int unsigned first_count;
+    int          err_word;
+    int unsigned offset_blocks;
+    bit          gate;
+    bit          pause;
+  } idle_case_t;
+
+  task automatic do_idle(input idle_case_t c);
+    int unsigned t0;
+    int unsigned t_idle;
+    int unsigned t_quiet;
+    int unsigned t_exit;
+    int unsigned rx_back;
+    int unsigned wake_at;
+    int unsigned t_end;
+    int unsigned first_block;
+    int unsigned k;
+    int unsigned k_gate;
+    int unsigned k_step;
+    int unsigned k_end;
+    int unsigned framed_before;
+    int unsigned markers_before;
+    int unsigned offset_before;
+    bit          drop_idle;
+    bit          frames;
+    framed_before  = framed_seen;
+    markers_before = markers_seen;
+    offset_before  = offset_err_seen;
+    first_block    = c.n_blocks - 1 - c.first_count;
+
+    // Exit: the receiver takes the IDLE flit, then the lanes go quiet. The
+    // receiver wakes so that the first block fully received is first_block.
+    t0             = tx_cycle;
+    t_idle         = t0 + $urandom_range(40, 10);
+    t_quiet        = t_idle + 3;
+    t_exit         = t_quiet + 53 + $urandom_range(200, 20) + 30;
+    rx_back        = t_exit + TBLOCK_WORDS * first_block - 4;
+    wake_at        = rx_back - PHY_RX_WAKE;
+    t_end          = t_exit + TBLOCK_WORDS * c.n_blocks + latency + 40;
+
+    // Pause, in loop cycles: the clock stops after k_gate cycles and the
+    // channel waits until k_step
+    k_gate         = $urandom_range(5, 2);
+    k_step         = k_gate + $urandom_range(30, 1);
+    k_end          = k_step + $urandom_range(40, 10);
+
+    if (!c.pause && c.err_word >= 0) begin
+      corrupt_lane = pick_map_lane();
+      corrupt_cycle = (c.err_word == TBLOCK_WORDS) ? t_exit + TBLOCK_WORDS * c.n_blocks :
+          t_exit + TBLOCK_WORDS * first_block + c.err_word;
+      corrupt_bit = (c.err_word == 1 && $urandom_range(1)) ? $urandom_range(TBLOCK_COUNT_W - 1) :
+          $urandom_range(WORD_W - 1);
+    end
+    if (!c.pause && c.offset_blocks > 0) begin
+      int unsigned head;
+      shift_lane = pick_map_lane();
+      shift_bits = $urandom_range(WORD_W - 1, 1);
+      head       = t_exit + TBLOCK_WORDS * first_block + (skew[shift_lane] + shift_bits) / WORD_W;
+      shift_from = head - 1;
+      shift_to   = head + 2 + TBLOCK_WORDS * (c.offset_blocks - 1);
+    end
+
+    drop_idle = 1'b0;
+    k         = 0;
+    while (c.pause ? k < k_end : tx_cycle < t_end) begin
+      bit stall;
+      @(negedge clk);
+      stall = 1'b0;
+      if (c.pause) begin
+        pm_idle = (k >= 1) && (k < k_step + 2);
+        pm_gate = (k >= k_gate) && (k < k_step);
+        stall   = pm_gate;
+      end else begin
+        if (tx_cycle == t_idle) pm_idle = 1'b1;
+        if (tx_cycle == t_quiet) tx_mode = TX_IDLE;
+        if (tx_cycle == t_quiet + 20) rx_on = 1'b0;
+        if (tx_cycle == t_quiet + 50 && c.gate) pm_gate = 1'b1;
+        if (tx_cycle + 2 == wake_at) pm_gate = 1'b0;
+        pm_wake = (tx_cycle == wake_at);
+        if (tx_cycle == rx_back) rx_on = 1'b1;
+        if (tx_cycle == t_exit) begin
+          tx_mode     = TX_EXIT;
+          exit_blocks = c.n_blocks;
+          exit_pos    = 0;
+        end
+        // The power unit leaves idle in the cycle after the marker, and
+        // without a marker at the end
+        if (drop_idle || tx_cycle + 1 == t_end) pm_idle = 1'b0;
+        drop_idle = exit_marker;
+      end
+      if (!stall) traffic_step();
+      k++;
+    end
+    corrupt_lane = -1;
+    shift_lane   = -1;
+
+    // A single stray comma or a bit error costs nothing, and a block is left
+    // to frame on
+    if (c.pause) begin
+      pauses_made++;
+    end else begin
+      frames = (c.offset_blocks == 0 && !(c.err_word inside {0, 1} && c.first_count == 0)) ||
+          c.first_count >= c.offset_blocks;
+      checks += 2;
+      if (offset_err_seen != offset_before + ((c.offset_blocks == 2) ? 1 : 0)) begin
+        fail($sformatf(
+             "%0d offset errors for %0d stray blocks",
+             offset_err_seen - offset_before,
+             c.offset_blocks
+             ));
+      end
+      if (frames && (framed_seen != framed_before + 1 || markers_seen != markers_before + 1)) begin
+        fail($sformatf("exit of %0d blocks from count %0d not framed", c.n_blocks, c.first_count));
+      end
+      exits_made++;
+    end
+    checks++;
+    if ((lane_locked & live) != live || (lane_deskewed & live) != live) begin
+      fail($sformatf(
+           "lock or deskew lost in idle (locked %h deskewed %h)", lane_locked, lane_deskewed));
+    end
+  endtask
+
+  function automatic idle_case_t exit_case(input int unsigned n_blocks,
+                                           input int unsigned first_count, input int err_word,
+                                           input int unsigned offset_blocks);
+    idle_case_t c;
+    c.n_blocks      = n_blocks;
+    c.first_count   = first_count;
+    c.err_word      = err_word;
+    c.offset_blocks = offset_blocks;
+    c.gate          = 1'($urandom_range(1));
+    c.pause         = 1'b0;
+    return c;
+  endfunction
+
+  task automatic run_idle_tests();
+    idle_case_t plan[$];
+    int unsigned longest;
+    longest = (1 << PM_EXIT_W) - 1;
+    choose_map();
+    case (idle_test)
+      "counts": begin
+        // Every count of the first good block, for the shortest, default and
+        // longest exits
+        int unsigned lengths[3];
+        lengths = '{PM_EXIT_MIN, PM_EXIT_DEFAULT, longest};
+        foreach (lengths[i]) begin
+          for (int n = 0; n < lengths[i]; n++) plan.push_back(exit_case(lengths[i], n, -1, 0));
+        end
+      end
+      "errors": begin
+        // A bit error in each word of the first valid block and in the
+        // marker. Block 0 is not chosen, because its comma comes with the
+        // undriven word before it on lanes away from bit offset 0.
+        for (int w = 0; w <= TBLOCK_WORDS; w++) begin
+          int unsigned n;
+          n = $urandom_range(longest, 3);
+          plan.push_back(exit_case(n, $urandom_range(n - 2, 1), w, 0));
+        end
+      end
+      "offset": begin
+        // A comma at another offset in one block, then in two in a row
+        for (int i = 0; i < idle_exits; i++) begin
+          int unsigned n;
+          n = $urandom_range(longest, 4);
+          plan.push_back(exit_case(n, $urandom_range(n - 2, 2), -1, 1 + (i % 2)));
+        end
+      end
+      "pause": begin
+        for (int i = 0; i < 2 * idle_exits; i++) begin
+          plan.push_back(exit_case(PM_EXIT_DEFAULT, $urandom_range(PM_EXIT_DEFAULT - 2), -1, 0));
+          plan[i].gate  = 1'b1;
+          plan[i].pause = (i % 2 == 0);
+        end
+      end
+      default: begin
+        for (int i = 0; i < idle_exits; i++) begin
+          int unsigned n;
+          n = $urandom_range(longest, PM_EXIT_MIN);
+          plan.push_back(exit_case(n, $urandom_range(n - 1), -1, 0));
+        end
+      end
+    endcase
+    foreach (plan[i]) do_idle(plan[i]);
+  endtask
+
   initial begin
     void'($value$plusargs("skew_mode=%s", skew_mode));
     void'($value$plusargs("offset_base=%d", offset_base));
@@ -661,6 +1186,10 @@ module tb_hsd_align;
     void'($value$plusargs("move_test=%s", move_test));
     void'($value$plusargs("move_count=%d", move_count));
     void'($value$plusargs("marker_per_cent=%d", marker_per_cent));
+    void'($value$plusargs("idle_test=%s", idle_test));
+    void'($value$plusargs("idle_exits=%d", idle_exits));
+    void'($value$plusargs("min_counts=%d", min_counts));
+    void'($value$plusargs("valid_drop_per_cent=%d", valid_drop_per_cent));
     edge_drive        = $test$plusargs("edge_drive");
     search_in_traffic = $test$plusargs("search_in_traffic");
 
@@ -689,6 +1218,31 @@ module tb_hsd_align;
     move_commit       = 1'b0;
     data_noise        = '0;
     mon_noise         = '1;
+    pm_idle           = 1'b0;
+    pm_gate           = 1'b0;
+    pm_wake           = 1'b0;
+    pm_lanes          = '0;
+    rx_on             = 1'b1;
+    exit_blocks       = 0;
+    exit_pos          = 0;
+    corrupt_lane      = -1;
+    shift_lane        = -1;
+    xm_state          = XM_OFF;
+    xm_comma_prev     = 1'b0;
+    xm_framed_next    = 1'b0;
+    xm_marker_now     = 1'b0;
+    framed_seen       = 0;
+    markers_seen      = 0;
+    comma_cycles      = 0;
+    offset_err_seen   = 0;
+    exits_made        = 0;
+    pauses_made       = 0;
+    valid_checks      = 0;
+    lane_idx          = 0;
+    held              = 1'b0;
+    hm_cycle          = 0;
+    foreach (drv_hist[i]) drv_hist[i] = 1'b1;
+    foreach (count_seen[i]) count_seen[i] = 0;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       data_shift[p] = 0;
       mon_shift[p] = 0;
@@ -710,8 +1264,14 @@ module tb_hsd_align;
     rst_n = 1'b1;
     channel_step();
 
-    // First training straight out of reset, without a search pulse
+    // First training straight out of reset, without a search pulse, then
+    // the idle periods while traffic runs
     train_and_check(1'b0);
+    if (idle_test != "") begin
+      check_words = 1'b1;
+      run_idle_tests();
+      check_words = 1'b0;
+    end
 
     // Retrains with new skews, entered while traffic runs
     for (int r = 0; r < retrains; r++) begin
@@ -740,8 +1300,18 @@ module tb_hsd_align;
       train_and_check(1'b1);
     end
 
-    checks += word_checks + marker_checks + room_checks;
+    checks += word_checks + marker_checks + room_checks + valid_checks;
     if (word_checks == 0) fail("no words checked");
+    if (idle_test != "") begin
+      $display("idle: %0d exits, %0d pauses, %0d framed, %0d exit markers, %0d offset errors",
+               exits_made, pauses_made, framed_seen, markers_seen, offset_err_seen);
+      $display("first good block by count: %p", count_seen);
+      if (exits_made == 0 || framed_seen == 0) fail("no exit framed");
+      if (idle_test == "pause" && pauses_made == 0) fail("no pause made");
+      for (int c = 0; c < min_counts; c++) begin
+        if (count_seen[c] == 0) fail($sformatf("no exit framed on a block with count %0d", c));
+      end
+    end
     if (move_test != "") begin
       $display("moves %0d committed %0d wraps down %0d up %0d refused %0d", moves_made,
                moves_committed, wraps_down, wraps_up, refusals);
