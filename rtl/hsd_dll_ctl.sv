@@ -32,7 +32,9 @@ module hsd_dll_ctl
     output logic       o_move_to_data,
     output logic       o_move_commit,
     input  phy_mask_t  i_move_room_down,
-    input  phy_mask_t  i_move_room_up
+    input  phy_mask_t  i_move_room_up,
+    input  logic       i_pm_idle,
+    input  logic       i_pm_catch_up
 );
 
   // --------------------------------------------------------------------------
@@ -54,6 +56,7 @@ module hsd_dll_ctl
   localparam int unsigned FINISH_STEPS = CODE_LATENCY + 2;
   localparam int unsigned DWELL_W = $clog2(SETTLE_WORDS + SWEEP_WORDS);
   localparam int unsigned TIMER_W = $clog2(TRACK_PERIOD);
+  localparam int unsigned CATCH_UP_W = 5;
   localparam int unsigned AUX_W = 3;
   localparam code_t TRACK_STEPS = code_t'(2 * TRACK_SPAN + 1);
   localparam code_t CODE_MAX = code_t'(NUM_CODES - 1);
@@ -101,6 +104,17 @@ module hsd_dll_ctl
   end
 
   assign step_end = (state_r == SQ_DWELL) && (dwell_r == dwell_last);
+
+  // Updates wait while idle, and catch-up updates start as soon as the last
+  // one ends. Idle stops an update in its walks, before any result is taken.
+  logic                  track_start;
+  logic                  track_abort;
+  logic [CATCH_UP_W-1:0] pending_r;
+
+  assign track_start = (state_r == SQ_READY) && i_track_en && !i_pm_idle &&
+      (timer_r == '1 || pending_r != '0);
+  assign track_abort = i_pm_idle && (state_r == SQ_LOAD || state_r == SQ_DWELL) &&
+      (phase_r == PH_TRACK_LO || phase_r == PH_TRACK_HI);
 
   always_comb begin
     case (phase_r)
@@ -162,7 +176,7 @@ module hsd_dll_ctl
         end
       end
       SQ_READY: begin
-        if (i_track_en && timer_r == '1) begin
+        if (track_start) begin
           state_nxt = SQ_LOAD;
           phase_nxt = PH_TRACK_LO;
           start_nxt = 1'b1;
@@ -171,6 +185,11 @@ module hsd_dll_ctl
       end
       default: ;
     endcase
+
+    if (track_abort) begin
+      state_nxt = SQ_READY;
+      phase_nxt = PH_IDLE;
+    end
 
     if (i_sweep_start) begin
       state_nxt = SQ_LOAD;
@@ -201,9 +220,9 @@ module hsd_dll_ctl
     end
   end
 
-  // Update period
+  // Update period, restarted by every update
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_track_en) begin
+    if (!i_rst_n || !i_track_en || track_start) begin
       timer_r <= '0;
     end else begin
       timer_r <= timer_r + 1'b1;
@@ -224,6 +243,32 @@ module hsd_dll_ctl
   assign ctl.settle     = (state_r == SQ_FINISH) && (aux_r == AUX_W'(1));
   assign ctl.apply      = (state_r == SQ_FINISH) && (aux_r == AUX_W'(2));
   assign ctl.track_en   = i_track_en;
+  assign ctl.track_stop = track_abort;
+
+  // --------------------------------------------------------------------------
+  // Catch-up after idle
+  // --------------------------------------------------------------------------
+  // periods_r counts the whole update periods missed in idle, including an
+  // update that idle stopped. The catch-up runs that many updates, at least
+  // one.
+  logic [CATCH_UP_W-1:0] periods_r;
+  logic [CATCH_UP_W-1:0] catch_up_count;
+  logic                  period_missed;
+
+  assign period_missed  = track_abort || (i_pm_idle && timer_r == '1);
+  assign catch_up_count = (periods_r == '0) ? CATCH_UP_W'(1) : periods_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_track_en || i_sweep_start) begin
+      periods_r <= '0;
+      pending_r <= '0;
+    end else begin
+      if (i_pm_catch_up) periods_r <= '0;
+      else if (period_missed && periods_r != '1) periods_r <= periods_r + 1'b1;
+      if (i_pm_catch_up) pending_r <= catch_up_count - CATCH_UP_W'(track_start);
+      else if (track_start && pending_r != '0) pending_r <= pending_r - 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Lanes
@@ -271,8 +316,13 @@ module hsd_dll_ctl
   // Eye-copy move
   // --------------------------------------------------------------------------
   logic move_idle;
+  logic move_track_en;
 
-  assign move_idle = (state_r == SQ_READY) && (timer_r != '1);
+  assign move_idle = (state_r == SQ_READY) && (timer_r != '1) && (pending_r == '0) && !i_pm_idle;
+
+  // Idle cuts a move as tracking off does, except in the cycle of a committed
+  // return, because the aligner takes that return in the same cycle.
+  assign move_track_en = i_track_en && (!i_pm_idle || (o_move_to_data && o_move_commit));
 
   hsd_dll_ctl_move #(
       .EDGE_GUARD  (EDGE_GUARD),
@@ -287,7 +337,7 @@ module hsd_dll_ctl
       .i_rx_valid   (i_rx_valid),
       .i_mon_word   (i_mon_word),
       .i_min_width  (i_min_width),
-      .i_track_en   (i_track_en),
+      .i_track_en   (move_track_en),
       .i_sweep_start(i_sweep_start),
       .i_idle       (move_idle),
       .i_due        (lane_due),
@@ -345,6 +395,14 @@ module hsd_dll_ctl
   a_update_fits: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     timer_r == '1 && i_track_en && !i_sweep_start && done_r |-> state_r == SQ_READY)
     else $error("hsd_dll_ctl: tracking update overran its period");
+  a_no_walk_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_pm_idle && $past(i_pm_idle) |->
+      !((state_r == SQ_LOAD || state_r == SQ_DWELL) &&
+        (phase_r == PH_TRACK_LO || phase_r == PH_TRACK_HI)))
+    else $error("hsd_dll_ctl: tracking walk while idle");
+  a_no_move_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_pm_idle && $past(i_pm_idle) |-> !o_move_active)
+    else $error("hsd_dll_ctl: eye-copy move while idle");
   // verilog_format: on
 `endif
 

@@ -405,6 +405,9 @@ module hsd_dll_ctl_lane
         endcase
       end
 
+      // An update stopped by idle parks the monitor at its last centre
+      if (i_ctl.track_stop && tracking) mon_code_r <= mon_centre;
+
       if (i_ctl.start && i_ctl.phase == PH_SWEEP) begin
         pass_r   <= 1'b0;
         eye_lo_r <= '0;

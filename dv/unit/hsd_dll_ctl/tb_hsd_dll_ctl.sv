@@ -58,6 +58,8 @@ module tb_hsd_dll_ctl;
   logic       move_commit;
   phy_mask_t  room_down;
   phy_mask_t  room_up;
+  logic       pm_idle;
+  logic       pm_catch_up;
 
   always #5 clk = !clk;
 
@@ -88,7 +90,9 @@ module tb_hsd_dll_ctl;
       .o_move_to_data  (move_to_data),
       .o_move_commit   (move_commit),
       .i_move_room_down(room_down),
-      .i_move_room_up  (room_up)
+      .i_move_room_up  (room_up),
+      .i_pm_idle       (pm_idle),
+      .i_pm_catch_up   (pm_catch_up)
   );
 
   // ==========================================================================
@@ -223,9 +227,14 @@ module tb_hsd_dll_ctl;
     endfunction
   endclass
 
-  lane_model lanes     [NUM_PHY_LANES];
+  lane_model lanes                      [NUM_PHY_LANES];
   bit        prbs_mode;
+  bit        low_power;
   phy_mask_t silent;
+
+  // Loop bound of the lane loops run in every cycle. As a variable it keeps
+  // the coverage build from unrolling them in every place it copies them to.
+  int        lane_count = NUM_PHY_LANES;
 
   // ==========================================================================
   // Training model
@@ -508,13 +517,13 @@ module tb_hsd_dll_ctl;
   phy_mask_t         corrupt_mon;
   phy_mask_t         room_down_last;
   phy_mask_t         room_up_last;
-  int                ref_offset      [NUM_PHY_LANES];
-  int                ref_pos         [NUM_PHY_LANES];
-  int                win_fill        [NUM_PHY_LANES];
-  word_t             data_win        [NUM_PHY_LANES] [3];
-  word_t             mon_win         [NUM_PHY_LANES] [3];
-  code_t             seen_code       [NUM_PHY_LANES];
-  int                need_cycles     [NUM_PHY_LANES];
+  int                ref_offset         [NUM_PHY_LANES];
+  int                ref_pos            [NUM_PHY_LANES];
+  int                win_fill           [NUM_PHY_LANES];
+  word_t             data_win           [NUM_PHY_LANES] [3];
+  word_t             mon_win            [NUM_PHY_LANES] [3];
+  code_t             seen_code          [NUM_PHY_LANES];
+  int                need_cycles        [NUM_PHY_LANES];
   bit                align_check;
   int unsigned       align_errors;
   logic        [1:0] active_hist;
@@ -535,7 +544,10 @@ module tb_hsd_dll_ctl;
   int unsigned       edge_retrains;
   int unsigned       edge_in_queue;
   int unsigned       last_fail_cycle;
-  int                move_order      [            $];
+  int                move_order         [            $];
+  int                idle_cut_lane = -1;
+  int unsigned       idle_cut_cycle;
+  bit                idle_cut_redone;
 
   function automatic word_t window_word(input word_t win[3], input int offset);
     logic [95:0] bits;
@@ -662,6 +674,7 @@ module tb_hsd_dll_ctl;
       endcase
       if (committed) begin
         moves_done++;
+        if (mv_lane == idle_cut_lane && mv_start > idle_cut_cycle) idle_cut_redone = 1'b1;
         if (data_code[mv_lane] != (mv_code ^ code_t'(CODES_PER_UI))) begin
           fail($sformatf("lane %0d data code %0d after its move", mv_lane, data_code[mv_lane]));
         end
@@ -688,7 +701,7 @@ module tb_hsd_dll_ctl;
 
   // Once a cycle, after the words of the cycle are made
   function automatic void move_monitor();
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+    for (int p = 0; p < lane_count; p++) begin
       for (int w = 2; w > 0; w--) begin
         data_win[p][w] = data_win[p][w-1];
         mon_win[p][w]  = mon_win[p][w-1];
@@ -700,7 +713,7 @@ module tb_hsd_dll_ctl;
 
     if (!rst_n) begin
       if (mv_open) move_end();
-      for (int p = 0; p < NUM_PHY_LANES; p++) on_monitor[p] = 1'b0;
+      for (int p = 0; p < lane_count; p++) on_monitor[p] = 1'b0;
       active_hist = '0;
       return;
     end
@@ -708,7 +721,7 @@ module tb_hsd_dll_ctl;
     // Data code changes: one step while the data window is used, the jump
     // of one UI only while it is not
     if (tracking_check) begin
-      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      for (int p = 0; p < lane_count; p++) begin
         if (data_code[p] != seen_code[p] && chosen[p].pass) begin
           int change;
           change = int'(data_code[p]) - int'(seen_code[p]);
@@ -782,7 +795,7 @@ module tb_hsd_dll_ctl;
 
     // Aligned words
     if (align_check) begin
-      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      for (int p = 0; p < lane_count; p++) begin
         if (chosen[p].pass && !unchecked[p] && win_fill[p] == 3) begin
           word_t aligned;
           word_t expected;
@@ -838,7 +851,7 @@ module tb_hsd_dll_ctl;
 
   task automatic phy_step();
     set_faults();
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+    for (int p = 0; p < lane_count; p++) begin
       word_t d;
       word_t m;
       lanes[p].step(data_code[p], mon_code[p], prbs_mode, d, m);
@@ -847,8 +860,15 @@ module tb_hsd_dll_ctl;
       rx_word[p]  = d;
       mon_word[p] = m;
       rx_valid[p] = !silent[p];
+      // Receiver in low power: no valid word
+      if (low_power) begin
+        rx_word[p]  = $urandom();
+        mon_word[p] = $urandom();
+        rx_valid[p] = 1'b0;
+      end
     end
     move_monitor();
+    update_monitor();
   endtask
 
   // ==========================================================================
@@ -856,6 +876,7 @@ module tb_hsd_dll_ctl;
   // ==========================================================================
 
   string       mode = "static";
+  string       idle_case = "due";
   int unsigned track_cycles = 20_000;
   int unsigned dead_lanes = 1;
   int unsigned disabled_lanes = 1;
@@ -870,6 +891,308 @@ module tb_hsd_dll_ctl;
   int          fast_lane = NUM_PHY_LANES - 1;
   bit          fast_started;
   int          order_lanes                   [$];
+
+  // ==========================================================================
+  // Tracking updates and low-power idle
+  // ==========================================================================
+  // Within an update the monitor code of a passing lane changes once per
+  // 25-cycle step, 14 times, and then parks. A change that comes 25 cycles
+  // before the next one, and not 25 cycles after the one before, is the
+  // first step of an update.
+
+  localparam int unsigned STEP_CYCLES = 25;
+  localparam int unsigned UPDATE_GAP = 380;
+  localparam int unsigned CODE_HIST = 512;
+
+  bit          watch_updates;
+  bit          idle_quiet;
+  int          ref_lane;
+  code_t       mon_seen       [NUM_PHY_LANES];
+  int unsigned mon_change     [NUM_PHY_LANES];
+  int unsigned mon_gap        [NUM_PHY_LANES];
+  code_t       mon_hist       [NUM_PHY_LANES] [CODE_HIST];
+  code_t       data_seen      [NUM_PHY_LANES];
+  code_t       idle_data_code [NUM_PHY_LANES];
+  int unsigned update_starts  [NUM_PHY_LANES] [        $];
+  int unsigned catch_up_counts[            4];
+
+  function automatic bit idle_cut_mode();
+    return cut inside {"idle_walk", "idle_switch", "idle_return"};
+  endfunction
+
+  function automatic void watch_start();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      mon_seen[p]   = mon_code[p];
+      mon_change[p] = cycle;
+      mon_gap[p]    = 0;
+      data_seen[p]  = data_code[p];
+      update_starts[p].delete();
+    end
+    watch_updates = 1'b1;
+  endfunction
+
+  // Once a cycle, after the words of the cycle are made
+  function automatic void update_monitor();
+    // Eyes of the idle mode stay clear of the guards
+    if (watch_updates && mode == "idle" && (retrain_req || move_active)) begin
+      fail("retrain request or move in the idle mode");
+    end
+    for (int p = 0; p < lane_count; p++) begin
+      if (watch_updates && chosen[p].pass) begin
+        if (mon_code[p] != mon_seen[p]) begin
+          int unsigned gap;
+          gap = cycle - mon_change[p];
+          if (gap == STEP_CYCLES && mon_gap[p] != STEP_CYCLES) begin
+            update_starts[p].push_back(mon_change[p]);
+          end
+          mon_gap[p]    = gap;
+          mon_change[p] = cycle;
+          checks++;
+          if (idle_quiet) fail($sformatf("lane %0d monitor code changed while idle", p));
+        end
+        // Outside moves, tracking moves the data code one step at a time
+        if (!mv_open && data_code[p] != data_seen[p]) begin
+          int change;
+          change = int'(data_code[p]) - int'(data_seen[p]);
+          checks++;
+          if (change > 1 || change < -1) begin
+            fail($sformatf("lane %0d data code changed by %0d outside a move", p, change));
+          end
+        end
+        if (idle_quiet && data_code[p] != idle_data_code[p]) begin
+          fail($sformatf("lane %0d data code changed while idle", p));
+        end
+      end
+      mon_seen[p]                  = mon_code[p];
+      data_seen[p]                 = data_code[p];
+      mon_hist[p][cycle%CODE_HIST] = mon_code[p];
+    end
+  endfunction
+
+  function automatic int unsigned last_start();
+    if (update_starts[ref_lane].size() == 0) return 0;
+    return update_starts[ref_lane][update_starts[ref_lane].size()-1];
+  endfunction
+
+  // Waits for an update that starts after the given cycle
+  task automatic next_update(input int unsigned after, output int unsigned start);
+    int unsigned waited;
+    waited = 0;
+    while (!(update_starts[ref_lane].size() > 0 && last_start() > after) &&
+           waited < 2 * TRACK_PERIOD) begin
+      run_cycles(1);
+      waited++;
+    end
+    if (waited >= 2 * TRACK_PERIOD) fail("no tracking update seen");
+    start = last_start();
+  endtask
+
+  // Checks of the reference aligner and of the data code start afresh after
+  // the words of the idle period
+  function automatic void resume_checks();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      win_fill[p]    = 0;
+      seen_code[p]   = data_code[p];
+      need_cycles[p] = 0;
+    end
+    cut_flag       = 1'b0;
+    tracking_check = 1'b1;
+    align_check    = 1'b1;
+  endfunction
+
+  // Checks in the first cycles of an idle period: a stopped update leaves
+  // the monitor parked where it was and the data code alone, and a cut move
+  // is over in the next cycle with its data code on the old copy, or on the
+  // new one after a committed return
+  bit    stop_check;
+  bit    cut_check;
+  bit    cut_complete;
+  int    cut_lane;
+  code_t cut_code;
+  code_t park_code [NUM_PHY_LANES];
+  code_t held_code [NUM_PHY_LANES];
+
+  function automatic void idle_entry_checks(input int unsigned age);
+    if (cut_check && age == 1) begin
+      code_t expected;
+      expected = cut_complete ? cut_code ^ code_t'(CODES_PER_UI) : cut_code;
+      checks += 2;
+      if (move_active) fail("move still active in the cycle after idle");
+      if (data_code[cut_lane] != expected) begin
+        fail($sformatf(
+             "lane %0d data code %0d after idle in its move, %0d expected",
+             cut_lane,
+             data_code[cut_lane],
+             expected
+             ));
+      end
+    end
+    if (stop_check && age == 3) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (chosen[p].pass) begin
+          checks += 2;
+          if (mon_code[p] != park_code[p]) begin
+            fail($sformatf(
+                 "lane %0d monitor at %0d after idle stopped the update, parked at %0d",
+                 p,
+                 mon_code[p],
+                 park_code[p]
+                 ));
+          end
+          if (data_code[p] != held_code[p]) begin
+            fail($sformatf("lane %0d data code changed by the stopped update", p));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Idle from the current cycle up to the catch-up pulse, with the PHY in low
+  // power in between. Called at a falling edge, before or after the PHY step
+  // of that cycle.
+  task automatic idle_until(input int unsigned pulse_at, input bit stepped);
+    int unsigned from;
+    from           = cycle;
+    pm_idle        = 1'b1;
+    tracking_check = 1'b0;
+    align_check    = 1'b0;
+    if (!stepped) phy_step();
+    while (cycle + 1 < pulse_at) begin
+      @(negedge clk);
+      idle_entry_checks(cycle - from);
+      low_power = (cycle >= from + 10) && (cycle + 40 < pulse_at);
+      if (cycle == from + 3) begin
+        for (int p = 0; p < NUM_PHY_LANES; p++) idle_data_code[p] = data_code[p];
+        idle_quiet = 1'b1;
+      end
+      phy_step();
+    end
+    stop_check = 1'b0;
+    cut_check  = 1'b0;
+    @(negedge clk);
+    low_power   = 1'b0;
+    idle_quiet  = 1'b0;
+    pm_idle     = 1'b0;
+    pm_catch_up = 1'b1;
+    phy_step();
+    @(negedge clk);
+    pm_catch_up = 1'b0;
+    phy_step();
+  endtask
+
+  // The catch-up updates start back to back from the pulse, and the next
+  // update follows one period after the last of them
+  task automatic check_catch_up(input int unsigned pulse, input int unsigned expected);
+    int unsigned chain;
+    int unsigned last;
+    int unsigned after [$];
+    while (cycle < pulse + expected * UPDATE_GAP + TRACK_PERIOD + 2 * STEP_CYCLES + 10) begin
+      run_cycles(1);
+      if (!tracking_check && cycle == pulse + expected * UPDATE_GAP) resume_checks();
+    end
+    for (int i = 0; i < update_starts[ref_lane].size(); i++) begin
+      if (update_starts[ref_lane][i] >= pulse) after.push_back(update_starts[ref_lane][i]);
+    end
+    chain = 0;
+    last  = pulse;
+    foreach (after[i]) begin
+      if (after[i] - last <= ((chain == 0) ? 3 : UPDATE_GAP)) begin
+        chain++;
+        last = after[i];
+      end
+    end
+    checks += 2;
+    $display("cycle %0d: %0d catch-up updates after the pulse in cycle %0d, %0d expected", cycle,
+             chain, pulse, expected);
+    if (chain != expected) begin
+      fail($sformatf("%0d catch-up updates, %0d expected (starts %p)", chain, expected, after));
+    end
+    if (after.size() <= chain || after[chain] < last + TRACK_PERIOD - 2 ||
+        after[chain] > last + TRACK_PERIOD + 2) begin
+      fail($sformatf("update after the catch-up not one period after %0d (starts %p)", last, after
+           ));
+    end
+  endtask
+
+  // Idle periods after which 0, 1, 2 and 3 updates are due, twice each in
+  // random order. With +idle_case=stop the idle starts inside an update.
+  task automatic run_idle_cases();
+    int unsigned cases[$];
+    start_tracking();
+    ref_lane = -1;
+    for (int p = NUM_PHY_LANES - 1; p >= 0; p--) if (chosen[p].pass) ref_lane = p;
+    if (ref_lane < 0) begin
+      fail("no lane passed");
+      return;
+    end
+    watch_start();
+    for (int k = 0; k < 8; k++) cases.push_back(k % 4);
+    cases.shuffle();
+    if (idle_case == "stop") foreach (cases[i]) cases[i] = 1 + (cases[i] % 3);
+    foreach (cases[i]) begin
+      int unsigned start;
+      int unsigned base;
+      int unsigned idle_at;
+      int unsigned pulse;
+      int unsigned due;
+      next_update(last_start(), start);
+      due = cases[i];
+      if (idle_case == "stop") begin
+        // Idle inside the update, whose results are dropped, so the
+        // periods count from the update before it
+        idle_at = start + $urandom_range(300, 40);
+        base = (update_starts[ref_lane].size() > 1) ?
+            update_starts[ref_lane][update_starts[ref_lane].size()-2] : start - TRACK_PERIOD;
+        pulse = base + due * TRACK_PERIOD + $urandom_range(3900, (due == 1) ? 800 : 100);
+      end else begin
+        idle_at = start + $urandom_range(600, 400);
+        base    = start;
+        pulse   = base + due * TRACK_PERIOD + $urandom_range(3900, (due == 0) ? 1200 : 100);
+      end
+      while (cycle + 1 < idle_at) run_cycles(1);
+      @(negedge clk);
+      if (idle_case == "stop") begin
+        for (int p = 0; p < NUM_PHY_LANES; p++) begin
+          park_code[p] = mon_hist[p][(start-1)%CODE_HIST];
+          held_code[p] = data_code[p];
+        end
+        stop_check = 1'b1;
+      end
+      idle_until(pulse, 1'b0);
+      check_catch_up(pulse, (due == 0) ? 1 : due);
+      catch_up_counts[due]++;
+    end
+
+    // Every passing lane runs every update
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (chosen[p].pass) begin
+        checks++;
+        if (update_starts[p] != update_starts[ref_lane]) begin
+          fail($sformatf("lane %0d updates differ from lane %0d", p, ref_lane));
+        end
+      end
+    end
+    tracking_check = 1'b0;
+    align_check    = 1'b0;
+  endtask
+
+  // A move cut by idle returns to its old copy and is made again after the
+  // exit. Idle in the cycle of a committed return lets the move complete.
+  task automatic idle_cut();
+    cut_check    = 1'b1;
+    cut_lane     = mv_lane;
+    cut_code     = mv_code;
+    cut_complete = (cut == "idle_return");
+    if (cut_complete) begin
+      cut_flag = 1'b0;
+    end else begin
+      idle_cut_lane  = mv_lane;
+      idle_cut_cycle = cycle;
+    end
+    idle_until(cycle + $urandom_range(4000, 2000), 1'b1);
+    run_cycles(UPDATE_GAP);
+    resume_checks();
+  endtask
 
   // Outputs stay idle after a reset until a sweep is started
   task automatic check_idle(input int unsigned n);
@@ -921,6 +1244,13 @@ module tb_hsd_dll_ctl;
           // Copy one UI lower reaches the low guard
           l.width  = $urandom_range(61, 60);
           l.centre = $urandom_range(25, 23) * SUB + $urandom_range(SUB - 1);
+        end
+        "idle": begin
+          // Chosen copy centred within 8 codes of code 64, so the edges stay
+          // clear of the guards through the drift of the whole test
+          l.width = $urandom_range(40, 16);
+          l.centre = ($urandom_range(1) ? $urandom_range(6, 1) : $urandom_range(63, 58)) * SUB +
+              $urandom_range(SUB - 1);
         end
         "move_many", "edge_wait": begin
           l.width      = 46;
@@ -1092,7 +1422,8 @@ module tb_hsd_dll_ctl;
   // Planned cut of a move: during the copy walk or after the switch
   function automatic bit cut_now();
     if (!cut_armed || !mv_open) return 1'b0;
-    if (cut inside {"track_walk", "reset_walk"}) return cycle == mv_start + 200;
+    if (cut == "idle_return") return move_to_data && move_commit;
+    if (cut inside {"track_walk", "reset_walk", "idle_walk"}) return cycle == mv_start + 200;
     return mv_switched && cycle == mv_switch + 20;
   endfunction
 
@@ -1101,6 +1432,9 @@ module tb_hsd_dll_ctl;
     cut_flag  = 1'b1;
     $display("cycle %0d: %s in the move of lane %0d", cycle, cut, mv_lane);
     case (cut)
+      "idle_walk", "idle_switch", "idle_return": begin
+        idle_cut();
+      end
       "track_walk", "track_switch": begin
         track_en       = 1'b0;
         tracking_check = 1'b0;
@@ -1140,7 +1474,7 @@ module tb_hsd_dll_ctl;
       phy_step();
       if (cut_now()) begin
         do_cut();
-        start_tracking();
+        if (!idle_cut_mode()) start_tracking();
         continue;
       end
       if (mode == "edge_wait" && mv_open && !fast_started) begin
@@ -1206,6 +1540,7 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("idle_cycles=%d", idle_cycles));
     void'($value$plusargs("fault=%s", fault));
     void'($value$plusargs("cut=%s", cut));
+    void'($value$plusargs("idle_case=%s", idle_case));
     void'($value$plusargs("min_moves=%d", min_moves));
     void'($value$plusargs("min_fails=%d", min_fails));
     no_retrain       = $test$plusargs("no_retrain");
@@ -1233,9 +1568,16 @@ module tb_hsd_dll_ctl;
     end
     setup_lanes();
 
-    rst_n       = 1'b0;
-    sweep_start = 1'b0;
-    track_en    = 1'b0;
+    rst_n         = 1'b0;
+    sweep_start   = 1'b0;
+    track_en      = 1'b0;
+    pm_idle       = 1'b0;
+    pm_catch_up   = 1'b0;
+    low_power     = 1'b0;
+    idle_quiet    = 1'b0;
+    watch_updates = 1'b0;
+    stop_check    = 1'b0;
+    cut_check     = 1'b0;
     run_cycles(4);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1252,7 +1594,8 @@ module tb_hsd_dll_ctl;
         lanes[p].live_copy = chosen[p].copy;
       end
     end
-    if (errors == 0) track(track_cycles);
+    if (errors == 0 && mode == "idle") run_idle_cases();
+    else if (errors == 0) track(track_cycles);
 
     // Reset under traffic, then a sweep in the first cycle after it
     for (int r = 0; r < resets && errors == 0; r++) begin
@@ -1281,7 +1624,19 @@ module tb_hsd_dll_ctl;
       fail($sformatf("%0d moves failed, %0d expected", moves_failed, min_fails));
     end
     if (fault_armed) fail($sformatf("fault %s never met a move", fault));
-    if (cut != "none" && moves_cut == 0) fail($sformatf("%s never cut a move", cut));
+    if (cut != "none" && cut != "idle_return" && moves_cut == 0) begin
+      fail($sformatf("%s never cut a move", cut));
+    end
+    if (idle_cut_lane >= 0 && !idle_cut_redone) begin
+      fail($sformatf("lane %0d did not move again after idle cut its move", idle_cut_lane));
+    end
+    if (mode == "idle") begin
+      $display("catch-up cases by updates due: %p", catch_up_counts);
+      foreach (catch_up_counts[k]) begin
+        if (idle_case != "stop" && catch_up_counts[k] == 0)
+          fail($sformatf("no case with %0d due", k));
+      end
+    end
     if (expect_edge && edge_in_queue == 0) fail("no eye-edge retrain while lanes waited to move");
     if (expect_order) begin
       checks++;
