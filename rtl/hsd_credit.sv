@@ -22,7 +22,8 @@ module hsd_credit
     input  logic                                     i_tx_field_taken,
     input  logic                                     i_rx_field_valid,
     input  field_t                                   i_rx_field,
-    output cnt_t   [NUM_CLASSES-1:0]                 o_avail
+    output cnt_t   [NUM_CLASSES-1:0]                 o_avail,
+    output logic                                     o_owed
 );
 
   localparam int unsigned CLS_W = 3;
@@ -240,6 +241,15 @@ module hsd_credit
   end
 
   assign o_tx_field = field_r;
+
+  // Returns counted and not yet carried by a taken field, in any class
+  logic [NUM_CLASSES-1:0] owed;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) owed[c] = ret_cnt_r[c] != reported_r[c];
+  end
+
+  assign o_owed = owed != '0;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -22,8 +22,10 @@ module hsd_lane_map
     output phy_words_t                       o_phy_tx_word,
     input  phy_words_t                       i_rx_word,
     input  phy_mask_t                        i_rx_marker,
+    input  phy_mask_t                        i_rx_valid,
     output data_words_t                      o_rx_logical,
-    output logic        [NUM_DATA_LANES-1:0] o_rx_marker
+    output logic        [NUM_DATA_LANES-1:0] o_rx_marker,
+    output logic        [NUM_DATA_LANES-1:0] o_rx_valid
 );
 
   // --------------------------------------------------------------------------
@@ -217,17 +219,21 @@ module hsd_lane_map
   // --------------------------------------------------------------------------
   data_words_t                      rx_word_nxt;
   logic        [NUM_DATA_LANES-1:0] rx_marker_nxt;
+  logic        [NUM_DATA_LANES-1:0] rx_valid_nxt;
   data_words_t                      rx_word_r;
   logic        [NUM_DATA_LANES-1:0] rx_marker_r;
+  logic        [NUM_DATA_LANES-1:0] rx_valid_r;
 
   always_comb begin
     for (int i = 0; i < NUM_DATA_LANES; i++) begin
       rx_word_nxt[i]   = '0;
       rx_marker_nxt[i] = 1'b0;
+      rx_valid_nxt[i]  = 1'b0;
       for (int s = 0; s < NUM_SRC; s++) begin
         if (i + SRC_OFFSET[s] < NUM_PHY_LANES) begin
           rx_word_nxt[i] |= i_rx_word[i+SRC_OFFSET[s]] & {WORD_W{rx_sel_r[i][s]}};
           rx_marker_nxt[i] |= i_rx_marker[i+SRC_OFFSET[s]] & rx_sel_r[i][s];
+          rx_valid_nxt[i] |= i_rx_valid[i+SRC_OFFSET[s]] & rx_sel_r[i][s];
         end
       end
     end
@@ -237,14 +243,17 @@ module hsd_lane_map
     if (!i_rst_n) begin
       rx_word_r   <= '0;
       rx_marker_r <= '0;
+      rx_valid_r  <= '0;
     end else begin
       rx_word_r   <= rx_word_nxt;
       rx_marker_r <= rx_marker_nxt;
+      rx_valid_r  <= rx_valid_nxt;
     end
   end
 
   assign o_rx_logical = rx_word_r;
   assign o_rx_marker  = rx_marker_r;
+  assign o_rx_valid   = rx_valid_r;
 
   // --------------------------------------------------------------------------
   // Assertions

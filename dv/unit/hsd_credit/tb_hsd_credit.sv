@@ -50,6 +50,7 @@ module tb_hsd_credit;
   logic        [      SIDES-1:0]                 rx_field_valid;
   cred_field_t                                   rx_field       [SIDES];
   pool_vec_t                                     avail          [SIDES];
+  logic        [      SIDES-1:0]                 owed;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -69,7 +70,8 @@ module tb_hsd_credit;
         .i_tx_field_taken(tx_field_taken[s]),
         .i_rx_field_valid(rx_field_valid[s]),
         .i_rx_field      (rx_field[s]),
-        .o_avail         (avail[s])
+        .o_avail         (avail[s]),
+        .o_owed          (owed[s])
     );
   end
 
@@ -98,19 +100,25 @@ module tb_hsd_credit;
   bit         req_on;
   bit         drain_on;
   int         loss_now;
-  int         queue_fill  [SIDES] [NUM_CLASSES];
-  int         granted     [SIDES] [NUM_CLASSES];
-  int         freed       [SIDES] [NUM_CLASSES];
-  int         ret_total   [SIDES] [NUM_CLASSES];
-  int         ret_hist    [SIDES] [NUM_CLASSES] [4];
-  int         reported    [SIDES] [NUM_CLASSES];
-  int         rot_expect  [SIDES];
-  longint     last_gnt    [SIDES] [NUM_CLASSES];
+  int         queue_fill   [SIDES] [NUM_CLASSES];
+  int         granted      [SIDES] [NUM_CLASSES];
+  int         freed        [SIDES] [NUM_CLASSES];
+  int         ret_total    [SIDES] [NUM_CLASSES];
+  int         ret_hist     [SIDES] [NUM_CLASSES] [4];
+  int         reported     [SIDES] [NUM_CLASSES];
+  int         rot_expect   [SIDES];
+  longint     last_gnt     [SIDES] [NUM_CLASSES];
   longint     wait_limit;
   int         max_wait;
-  pkt_t       pkt_q       [SIDES] [          $];
-  field_msg_t field_q     [SIDES] [          $];
+  pkt_t       pkt_q        [SIDES] [          $];
+  field_msg_t field_q      [SIDES] [          $];
   int         fields_lost;
+  bit         takes_on;
+  bit         owed_prev    [SIDES];
+  bit         take_prev    [SIDES];
+  int         owed_cycles;
+  int         owed_kept;
+  int         owed_cleared;
 
   task automatic clear_models();
     for (int s = 0; s < SIDES; s++) begin
@@ -124,6 +132,8 @@ module tb_hsd_credit;
         for (int h = 0; h < 4; h++) ret_hist[s][c][h] = 0;
       end
       rot_expect[s] = 0;
+      owed_prev[s]  = 0;
+      take_prev[s]  = 0;
       pkt_q[s].delete();
       field_q[s].delete();
     end
@@ -145,7 +155,22 @@ module tb_hsd_credit;
     end else begin
       for (int s = 0; s < SIDES; s++) begin
         int peer;
+        bit owed_exp;
         peer = 1 - s;
+
+        // A return is owed from the cycle after it is counted until a taken
+        // field carries its class at a count that includes it
+        owed_exp = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if ((ret_hist[s][c][0] & 13'h1FFF) != reported[s][c]) owed_exp = 1;
+        end
+        `CHECK(owed[s] == owed_exp,
+               ("side %0d credit owed %0b, expected %0b", s, owed[s], owed_exp))
+        if (owed_exp) owed_cycles++;
+        if (take_prev[s] && owed_prev[s] && owed_exp) owed_kept++;
+        if (take_prev[s] && owed_prev[s] && !owed_exp) owed_cleared++;
+        owed_prev[s] = owed_exp;
+        take_prev[s] = tx_field_taken[s];
 
         // Field as sent: counts from three cycles back, rotate class in order
         if (tx_field_taken[s]) begin
@@ -247,7 +272,7 @@ module tb_hsd_credit;
         end
 
         // One credit field per flit
-        tx_field_taken[s] <= ((cyc % FLIT_CYCLES) == s);
+        tx_field_taken[s] <= takes_on && ((cyc % FLIT_CYCLES) == s);
 
         // Fields arriving
         rx_field_valid[s] <= 1'b0;
@@ -316,6 +341,7 @@ module tb_hsd_credit;
     loss_now   = loss;
     max_wait   = 0;
     cyc        = 0;
+    takes_on   = 1;
     for (int s = 0; s < SIDES; s++) begin
       partner_pool[s]   = pool;
       req_valid[s]      = '0;
@@ -357,6 +383,32 @@ module tb_hsd_credit;
         quiesce_check("busy");
       end
 
+      // Returns while no field is taken, as in low-power idle, stay owed until
+      // fields carry them again
+      "owed": begin
+        for (int r = 0; r < 4; r++) begin
+          req_on   = 1;
+          drain_on = 0;
+          wait_cycles(200 + 31 * r);
+          req_on = 0;
+          wait_cycles(latency + 10);
+          takes_on = 0;
+          wait_cycles(20);
+          for (int s = 0; s < SIDES; s++)
+            `CHECK(!owed[s], ("side %0d owes credits before any return", s))
+          drain_on = 1;
+          wait_cycles(300);
+          for (int s = 0; s < SIDES; s++)
+            `CHECK(owed[s], ("side %0d owes nothing after returns", s))
+          takes_on = 1;
+          wait_cycles(600);
+          for (int s = 0; s < SIDES; s++)
+            `CHECK(!owed[s], ("side %0d still owes after the fields", s))
+        end
+        quiesce_check("owed");
+        `CHECK(owed_kept > 0, ("no take left a later return owed"))
+      end
+
       // Link clear under traffic, then a fresh pool load
       "clear": begin
         for (int r = 0; r < 3; r++) begin
@@ -389,6 +441,9 @@ module tb_hsd_credit;
     $display("RESULT granted=%0d/%0d fields_lost=%0d max_wait=%0d checks=%0d",
              granted[0][0] + granted[0][6], granted[1][0] + granted[1][6], fields_lost, max_wait,
              check_count);
+    $display("RESULT owed cycles=%0d kept by a take=%0d cleared by a take=%0d", owed_cycles,
+             owed_kept, owed_cleared);
+    `CHECK(owed_cleared > 0, ("no take cleared the credits owed"))
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
     $finish;

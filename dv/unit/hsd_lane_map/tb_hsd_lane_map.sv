@@ -29,8 +29,10 @@ module tb_hsd_lane_map;
   phy_words_t                       phy_tx_word;
   phy_words_t                       rx_word;
   phy_mask_t                        rx_marker;
+  phy_mask_t                        rx_valid;
   data_words_t                      rx_logical;
   logic        [NUM_DATA_LANES-1:0] rx_logical_marker;
+  logic        [NUM_DATA_LANES-1:0] rx_logical_valid;
 
   always #5 clk = !clk;
 
@@ -52,8 +54,10 @@ module tb_hsd_lane_map;
       .o_phy_tx_word    (phy_tx_word),
       .i_rx_word        (rx_word),
       .i_rx_marker      (rx_marker),
+      .i_rx_valid       (rx_valid),
       .o_rx_logical     (rx_logical),
-      .o_rx_marker      (rx_logical_marker)
+      .o_rx_marker      (rx_logical_marker),
+      .o_rx_valid       (rx_logical_valid)
   );
 
   // ==========================================================================
@@ -117,6 +121,9 @@ module tb_hsd_lane_map;
   phy_words_t                       exp_tx_word;
   data_words_t                      exp_rx_word;
   logic        [NUM_DATA_LANES-1:0] exp_rx_marker;
+  logic        [NUM_DATA_LANES-1:0] exp_rx_valid;
+  int unsigned                      valid_checks_full;
+  int unsigned                      valid_checks_half;
   int unsigned                      checks;
   int unsigned                      errors;
   int unsigned                      cycle;
@@ -145,6 +152,12 @@ module tb_hsd_lane_map;
         check_eq($sformatf("rx_logical[%0d]", i), 64'(rx_logical[i]), 64'(exp_rx_word[i]));
       end
       check_eq("rx_marker", 64'(rx_logical_marker), 64'(exp_rx_marker));
+      check_eq("rx_valid", 64'(rx_logical_valid), 64'(exp_rx_valid));
+      // Valid flags of mapped lanes, counted by width
+      if (rx_model.ok && exp_rx_valid != '0 && exp_rx_valid != '1) begin
+        if (rx_model.half) valid_checks_half++;
+        else valid_checks_full++;
+      end
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
         check_eq($sformatf("phy_tx_word[%0d]", p), 64'(phy_tx_word[p]), 64'(exp_tx_word[p]));
       end
@@ -155,6 +168,7 @@ module tb_hsd_lane_map;
       exp_tx_word   = '0;
       exp_rx_word   = '0;
       exp_rx_marker = '0;
+      exp_rx_valid  = '0;
       tx_model      = model_reset();
       rx_model      = model_reset();
     end else begin
@@ -171,9 +185,11 @@ module tb_hsd_lane_map;
         if (rx_model.map[i] != NO_LANE) begin
           exp_rx_word[i]   = rx_word[rx_model.map[i]];
           exp_rx_marker[i] = rx_marker[rx_model.map[i]];
+          exp_rx_valid[i]  = rx_valid[rx_model.map[i]];
         end else begin
           exp_rx_word[i]   = '0;
           exp_rx_marker[i] = 1'b0;
+          exp_rx_valid[i]  = 1'b0;
         end
       end
       if (load) begin
@@ -196,6 +212,7 @@ module tb_hsd_lane_map;
       rx_word[p]         = $urandom();
     end
     rx_marker = phy_mask_t'($urandom());
+    rx_valid  = phy_mask_t'($urandom());
   endtask
 
   // Loads one pair of good masks, then runs traffic with the masks changing
@@ -261,6 +278,35 @@ module tb_hsd_lane_map;
     $display("exhaustive: %0d failure sets", sets);
   endtask
 
+  // Full width and both half widths, each with the valid flag of one
+  // physical lane at a time and then random flags
+  task automatic run_widths();
+    phy_mask_t sets[3];
+    sets[0] = failures_to_good('{3, 11});
+    sets[1] = failures_to_good('{9, 10, 11, 12});
+    sets[2] = failures_to_good('{0, 2, 4, 6});
+    foreach (sets[k]) begin
+      @(negedge clk);
+      load    = 1'b1;
+      rx_good = sets[k];
+      tx_good = sets[k];
+      randomize_data();
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        @(negedge clk);
+        load = 1'b0;
+        randomize_data();
+        rx_valid = phy_mask_t'(1) << p;
+        @(negedge clk);
+        randomize_data();
+        rx_valid = ~(phy_mask_t'(1) << p);
+      end
+      repeat (20) begin
+        @(negedge clk);
+        randomize_data();
+      end
+    end
+  endtask
+
   task automatic pulse_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -278,14 +324,16 @@ module tb_hsd_lane_map;
 
   initial begin
     void'($value$plusargs("random_sets=%d", random_sets));
-    rst_n    = 1'b0;
-    load     = 1'b0;
-    tx_good  = phy_mask_t'($urandom());
-    rx_good  = phy_mask_t'($urandom());
-    checking = 1'b0;
-    checks   = 0;
-    errors   = 0;
-    cycle    = 0;
+    rst_n             = 1'b0;
+    load              = 1'b0;
+    tx_good           = phy_mask_t'($urandom());
+    rx_good           = phy_mask_t'($urandom());
+    checking          = 1'b0;
+    checks            = 0;
+    errors            = 0;
+    cycle             = 0;
+    valid_checks_full = 0;
+    valid_checks_half = 0;
     randomize_data();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -298,6 +346,7 @@ module tb_hsd_lane_map;
       @(negedge clk);
     end
 
+    run_widths();
     run_exhaustive();
 
     // Random larger failure sets, with a reset under traffic now and then
@@ -312,6 +361,12 @@ module tb_hsd_lane_map;
     @(negedge clk);
 
     if (checks == 0) $error("no checks made");
+    $display("valid flags checked on %0d full-width and %0d half-width cycles", valid_checks_full,
+             valid_checks_half);
+    if (valid_checks_full == 0 || valid_checks_half == 0) begin
+      errors++;
+      $error("valid flags not checked at both widths");
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
