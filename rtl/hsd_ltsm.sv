@@ -69,7 +69,12 @@ module hsd_ltsm
     input  logic                 i_sel_enable,
     output logic                 o_sel_mode,
     input  logic                 i_dll_retrain_move,
-    input  logic                 i_rx_release_busy
+    input  logic                 i_rx_release_busy,
+    input  logic                 i_pm_enable,
+    input  pm_exit_t             i_pm_exit_blocks,
+    input  logic                 i_pm_retrain,
+    output logic                 o_pm_partner_support,
+    output pm_exit_t             o_pm_partner_blocks
 );
 
   // ==========================================================================
@@ -128,6 +133,15 @@ module hsd_ltsm
 
   localparam int unsigned PARAM_W = $bits(param_t);
 
+  // Idle parameters of a PARAM response, payload bits 12:8
+  typedef struct packed {
+    pm_exit_t exit_blocks;
+    logic     support;
+  } pm_param_t;
+
+  localparam int unsigned RSP_STATE_W = 4;
+  localparam int unsigned RSP_PM_LSB = TCODE_W + RSP_STATE_W;
+  localparam int unsigned PM_PARAM_W = $bits(pm_param_t);
 
   // ==========================================================================
   // State
@@ -171,6 +185,8 @@ module hsd_ltsm
   phy_mask_t                      partner_good_nxt;
   param_t                         partner_param_r;
   param_t                         partner_param_nxt;
+  pm_param_t                      partner_pm_r;
+  pm_param_t                      partner_pm_nxt;
 
   // Hello handshake
   logic           [SESSION_W-1:0] session_r;
@@ -240,6 +256,8 @@ module hsd_ltsm
   logic                           link_active_r;
   logic                           tind_rsp_valid_r;
   sb_payload_t                    tind_rsp_payload_r;
+  sb_payload_t                    tind_rsp_payload;
+  pm_param_t                      own_pm;
 
   // ==========================================================================
   // Decoded inputs
@@ -301,7 +319,7 @@ module hsd_ltsm
 
   assign retrain_trigger = i_rx_crc_burst || i_rx_lost_lock || i_dll_retrain_req
                         || i_rp_timeout_burst || i_sw_retrain || rcvd_r[TC_RETRAIN[2:0]]
-                        || no_framing;
+                        || no_framing || i_pm_retrain;
 
   // Cause of a retrain that starts in this cycle
   always_comb begin
@@ -310,6 +328,7 @@ module hsd_ltsm
     else if (i_dll_retrain_req) retrain_cause = i_dll_retrain_move ? RC_MOVE_FAIL : RC_EYE_EDGE;
     else if (i_rp_timeout_burst) retrain_cause = RC_REPLAY_TIMEOUT;
     else if (no_framing) retrain_cause = RC_NO_FRAMING;
+    else if (i_pm_retrain) retrain_cause = RC_IDLE_EXIT;
     else if (i_sw_retrain) retrain_cause = RC_SOFTWARE;
     else retrain_cause = RC_PARTNER;
   end
@@ -376,6 +395,7 @@ module hsd_ltsm
     rcvd_nxt           = rcvd_r;
     partner_good_nxt   = partner_good_r;
     partner_param_nxt  = partner_param_r;
+    partner_pm_nxt     = partner_pm_r;
     session_nxt        = session_r;
     last_hello_nxt     = last_hello_r;
     heard_nxt          = heard_r;
@@ -407,7 +427,10 @@ module hsd_ltsm
       sent_nxt      = 1'b1;
       sent_echo_nxt = partner_id;
     end
-    if (i_trsp_valid && sent_r && (i_trsp_payload[TCODE_W-1:0] == code_r)) acked_nxt = 1'b1;
+    if (i_trsp_valid && sent_r && (i_trsp_payload[TCODE_W-1:0] == code_r)) begin
+      acked_nxt = 1'b1;
+      if (code_r == TC_PARAM) partner_pm_nxt = i_trsp_payload[RSP_PM_LSB+:PM_PARAM_W];
+    end
 
     // Partner reports
     if (report_in && (int'(tind_code) < NUM_CODE)) begin
@@ -634,6 +657,7 @@ module hsd_ltsm
     if (down_req) begin
       link_up_nxt       = 1'b0;
       sel_mode_nxt      = 1'b0;
+      partner_pm_nxt    = '0;
       fails_nxt         = '0;
       link_clear_nxt    = 1'b1;
       evt_link_down_nxt = 1'b1;
@@ -668,6 +692,7 @@ module hsd_ltsm
       rcvd_r          <= '0;
       partner_good_r  <= '0;
       partner_param_r <= '0;
+      partner_pm_r    <= '0;
       session_r       <= '0;
       last_hello_r    <= '0;
       heard_r         <= 1'b0;
@@ -694,6 +719,7 @@ module hsd_ltsm
       rcvd_r          <= rcvd_nxt;
       partner_good_r  <= partner_good_nxt;
       partner_param_r <= partner_param_nxt;
+      partner_pm_r    <= partner_pm_nxt;
       session_r       <= session_nxt;
       last_hello_r    <= last_hello_nxt;
       heard_r         <= heard_nxt;
@@ -759,6 +785,16 @@ module hsd_ltsm
     end
   end
 
+  // Own idle parameters, exit length at least the minimum
+  assign own_pm.support = i_pm_enable;
+  assign own_pm.exit_blocks = (i_pm_exit_blocks < PM_EXIT_W'(PM_EXIT_MIN)) ? PM_EXIT_W'(PM_EXIT_MIN)
+                                                                            : i_pm_exit_blocks;
+
+  always_comb begin
+    tind_rsp_payload = SB_PAYLOAD_W'({state_r, tind_code});
+    if (tind_code == TC_PARAM) tind_rsp_payload[RSP_PM_LSB+:PM_PARAM_W] = own_pm;
+  end
+
   // Every training request is answered in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -767,7 +803,7 @@ module hsd_ltsm
     end else begin
       tind_rsp_valid_r <= i_tind_valid;
       if (i_tind_valid) begin
-        tind_rsp_payload_r <= SB_PAYLOAD_W'({state_r, tind_code});
+        tind_rsp_payload_r <= tind_rsp_payload;
       end
     end
   end
@@ -805,6 +841,8 @@ module hsd_ltsm
   assign o_evt_lane_fail = evt_lane_fail_r;
   assign o_retrain_cause = retrain_cause_r;
   assign o_sel_mode = sel_mode_r;
+  assign o_pm_partner_support = partner_pm_r.support;
+  assign o_pm_partner_blocks = partner_pm_r.exit_blocks;
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -843,6 +881,9 @@ module hsd_ltsm
   a_one_request: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     $onehot0({sweep_start_r, align_search_r, map_load_r}))
     else $error("hsd_ltsm: two unit requests in one cycle");
+  a_partner_pm_down: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    $fell(link_up_r) |-> (partner_pm_r == '0))
+    else $error("hsd_ltsm: partner idle parameters kept over a link-down");
 
   // Replay mode in effect
   cp_mode_selective: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

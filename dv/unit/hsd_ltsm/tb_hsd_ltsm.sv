@@ -106,6 +106,11 @@ module tb_hsd_ltsm;
   logic                 sel_mode         [SIDES];
   logic                 dll_retrain_move [SIDES];
   logic                 rx_release_busy  [SIDES];
+  logic                 pm_enable        [SIDES];
+  pm_exit_t             pm_exit_blocks   [SIDES];
+  logic                 pm_retrain       [SIDES];
+  logic                 partner_support  [SIDES];
+  pm_exit_t             partner_blocks   [SIDES];
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -147,64 +152,69 @@ module tb_hsd_ltsm;
     );
 
     hsd_ltsm u_ltsm (
-        .i_clk              (clk),
-        .i_rst_n            (rst_n[s]),
-        .i_train_enable     (train_enable),
-        .i_sw_retrain       (sw_retrain[s]),
-        .i_retrain_limit    (retrain_limit),
-        .i_phy_clk_good     (clk_good[s]),
-        .i_phy_rx_valid     (rx_valid[s]),
-        .o_treq_valid       (treq_valid[s]),
-        .o_treq_payload     (treq_payload[s]),
-        .i_treq_ready       (treq_ready[s]),
-        .i_trsp_valid       (trsp_valid[s]),
-        .i_trsp_payload     (trsp_payload[s]),
-        .i_treq_fail        (treq_fail[s]),
-        .i_tind_valid       (tind_valid[s]),
-        .i_tind_payload     (tind_payload[s]),
-        .i_tind_hello       (tind_hello[s]),
-        .o_tind_rsp_valid   (tind_rsp_valid[s]),
-        .o_tind_rsp_payload (tind_rsp_payload[s]),
-        .i_rreq_fail        (rreq_fail[s]),
-        .o_dll_lane_enable  (dll_lane_enable[s]),
-        .o_dll_sweep_start  (dll_sweep_start[s]),
-        .i_dll_sweep_done   (dll_sweep_done[s]),
-        .i_dll_lane_pass    (dll_lane_pass[s]),
-        .o_dll_track_en     (dll_track_en[s]),
-        .i_dll_retrain_req  (dll_retrain_req[s]),
-        .o_align_search     (align_search[s]),
-        .o_align_lane_enable(align_lane_enable[s]),
-        .i_align_done       (align_done[s]),
-        .i_align_lane_ok    (align_lane_ok[s]),
-        .o_map_load         (map_load[s]),
-        .o_map_tx_good      (map_tx_good[s]),
-        .o_map_rx_good      (map_rx_good[s]),
-        .i_map_tx_ok        (map_tx_ok[s]),
-        .i_map_rx_ok        (map_rx_ok[s]),
-        .i_map_tx_half      (map_tx_half[s]),
-        .i_map_rx_half      (map_rx_half[s]),
-        .o_tx_pattern       (tx_pattern[s]),
-        .i_rx_framed        (rx_framed[s]),
-        .i_rx_lost_lock     (rx_lost_lock[s]),
-        .i_rx_crc_burst     (rx_crc_burst[s]),
-        .i_rp_timeout_burst (rp_timeout_burst[s]),
-        .o_rp_replay_all    (rp_replay_all[s]),
-        .o_pool_load        (pool_load[s]),
-        .o_partner_pool     (partner_pool[s]),
-        .o_state            (state[s]),
-        .o_link_active      (link_active[s]),
-        .o_link_up          (link_up[s]),
-        .o_link_clear       (link_clear[s]),
-        .o_evt_link_up      (evt_link_up[s]),
-        .o_evt_link_down    (evt_link_down[s]),
-        .o_evt_retrain      (evt_retrain[s]),
-        .o_evt_train_fail   (evt_train_fail[s]),
-        .o_evt_lane_fail    (evt_lane_fail[s]),
-        .o_retrain_cause    (retrain_cause[s]),
-        .i_sel_enable       (sel_enable[s]),
-        .o_sel_mode         (sel_mode[s]),
-        .i_dll_retrain_move (dll_retrain_move[s]),
-        .i_rx_release_busy  (rx_release_busy[s])
+        .i_clk               (clk),
+        .i_rst_n             (rst_n[s]),
+        .i_train_enable      (train_enable),
+        .i_sw_retrain        (sw_retrain[s]),
+        .i_retrain_limit     (retrain_limit),
+        .i_phy_clk_good      (clk_good[s]),
+        .i_phy_rx_valid      (rx_valid[s]),
+        .o_treq_valid        (treq_valid[s]),
+        .o_treq_payload      (treq_payload[s]),
+        .i_treq_ready        (treq_ready[s]),
+        .i_trsp_valid        (trsp_valid[s]),
+        .i_trsp_payload      (trsp_payload[s]),
+        .i_treq_fail         (treq_fail[s]),
+        .i_tind_valid        (tind_valid[s]),
+        .i_tind_payload      (tind_payload[s]),
+        .i_tind_hello        (tind_hello[s]),
+        .o_tind_rsp_valid    (tind_rsp_valid[s]),
+        .o_tind_rsp_payload  (tind_rsp_payload[s]),
+        .i_rreq_fail         (rreq_fail[s]),
+        .o_dll_lane_enable   (dll_lane_enable[s]),
+        .o_dll_sweep_start   (dll_sweep_start[s]),
+        .i_dll_sweep_done    (dll_sweep_done[s]),
+        .i_dll_lane_pass     (dll_lane_pass[s]),
+        .o_dll_track_en      (dll_track_en[s]),
+        .i_dll_retrain_req   (dll_retrain_req[s]),
+        .o_align_search      (align_search[s]),
+        .o_align_lane_enable (align_lane_enable[s]),
+        .i_align_done        (align_done[s]),
+        .i_align_lane_ok     (align_lane_ok[s]),
+        .o_map_load          (map_load[s]),
+        .o_map_tx_good       (map_tx_good[s]),
+        .o_map_rx_good       (map_rx_good[s]),
+        .i_map_tx_ok         (map_tx_ok[s]),
+        .i_map_rx_ok         (map_rx_ok[s]),
+        .i_map_tx_half       (map_tx_half[s]),
+        .i_map_rx_half       (map_rx_half[s]),
+        .o_tx_pattern        (tx_pattern[s]),
+        .i_rx_framed         (rx_framed[s]),
+        .i_rx_lost_lock      (rx_lost_lock[s]),
+        .i_rx_crc_burst      (rx_crc_burst[s]),
+        .i_rp_timeout_burst  (rp_timeout_burst[s]),
+        .o_rp_replay_all     (rp_replay_all[s]),
+        .o_pool_load         (pool_load[s]),
+        .o_partner_pool      (partner_pool[s]),
+        .o_state             (state[s]),
+        .o_link_active       (link_active[s]),
+        .o_link_up           (link_up[s]),
+        .o_link_clear        (link_clear[s]),
+        .o_evt_link_up       (evt_link_up[s]),
+        .o_evt_link_down     (evt_link_down[s]),
+        .o_evt_retrain       (evt_retrain[s]),
+        .o_evt_train_fail    (evt_train_fail[s]),
+        .o_evt_lane_fail     (evt_lane_fail[s]),
+        .o_retrain_cause     (retrain_cause[s]),
+        .i_sel_enable        (sel_enable[s]),
+        .o_sel_mode          (sel_mode[s]),
+        .i_dll_retrain_move  (dll_retrain_move[s]),
+        .i_rx_release_busy   (rx_release_busy[s]),
+        .i_pm_enable         (pm_enable[s]),
+        .i_pm_exit_blocks    (pm_exit_blocks[s]),
+        .i_pm_retrain        (pm_retrain[s]),
+        .o_pm_partner_support(partner_support[s]),
+        .o_pm_partner_blocks (partner_blocks[s])
     );
   end
 
@@ -452,6 +462,109 @@ module tb_hsd_ltsm;
         busy_prev[s]     = rx_release_busy[s];
         sel_prev[s]      = 1'b0;
       end
+    end
+  end
+
+
+  // --------------------------------------------------------------------------
+  // Idle parameters in PARAM responses and at the partner
+  // --------------------------------------------------------------------------
+  localparam logic [3:0] CODE_PARAM = 4'd6;
+
+  typedef struct packed {
+    logic [3:0] blocks;
+    logic       support;
+  } pm_param_t;
+
+  // Parameters that a response built now would carry
+  function automatic pm_param_t pm_advertised(input int s);
+    pm_param_t v;
+    v.support = pm_enable[s];
+    v.blocks  = (pm_exit_blocks[s] < PM_EXIT_MIN) ? 4'(PM_EXIT_MIN) : pm_exit_blocks[s];
+    return v;
+  endfunction
+
+  bit              ind_seen    [SIDES];
+  logic      [3:0] ind_code    [SIDES];
+  pm_param_t       ind_param   [SIDES];
+  pm_param_t       built_param [SIDES];
+  pm_param_t       partner_exp [SIDES];
+  bit              pm_up_prev  [SIDES];
+  bit              param_sent  [SIDES];
+  int              n_param_rsp [SIDES];
+  int              n_param_late[SIDES];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (!rst_n[s]) begin
+        ind_seen[s]    = 1'b0;
+        partner_exp[s] = '0;
+        pm_up_prev[s]  = 1'b0;
+        param_sent[s]  = 1'b0;
+        continue;
+      end
+
+      // Response to the indication of the previous cycle
+      if (ind_seen[s]) begin
+        sb_payload_t rsp;
+        rsp = tind_rsp_payload[s];
+        `CHECK(tind_rsp_valid[s] && rsp[3:0] == ind_code[s], $sformatf(
+               "side %0d: no response with code %0d after its indication", s, ind_code[s]));
+        if (ind_code[s] == CODE_PARAM) begin
+          `CHECK(rsp[12:8] == ind_param[s] && rsp[SB_PAYLOAD_W-1:13] == '0, $sformatf(
+                 "side %0d: PARAM response %h, expected support %0b and %0d blocks",
+                 s,
+                 rsp,
+                 ind_param[s].support,
+                 ind_param[s].blocks
+                 ));
+          built_param[s] = ind_param[s];
+        end else begin
+          `CHECK(rsp[SB_PAYLOAD_W-1:8] == '0, $sformatf(
+                 "side %0d: response %h to code %0d has bits above the state", s, rsp, ind_code[s]
+                 ));
+        end
+      end
+      ind_seen[s] = tind_valid[s];
+      if (tind_valid[s]) begin
+        ind_code[s]  = tind_hello[s] ? SB_TCODE_HELLO : tind_payload[s][3:0];
+        ind_param[s] = pm_advertised(s);
+      end
+
+      // Partner parameters: set by the answer to the PARAM request of the
+      // exchange in progress, and cleared in the cycle in which the link goes
+      // down. An answer that arrives after the side has left the exchange
+      // belongs to an abandoned request and is not taken.
+      if (state[s] != LT_PARAM) param_sent[s] = 1'b0;
+      if (pm_up_prev[s] && !link_up[s]) partner_exp[s] = '0;
+      `CHECK(
+          partner_support[s] == partner_exp[s].support
+             && partner_blocks[s] == partner_exp[s].blocks,
+          $sformatf(
+          "side %0d: partner support %0b and %0d blocks, expected %0b and %0d",
+          s,
+          partner_support[s],
+          partner_blocks[s],
+          partner_exp[s].support,
+          partner_exp[s].blocks
+          ));
+      if (trsp_valid[s] && trsp_payload[s][3:0] == CODE_PARAM && !param_sent[s]) begin
+        n_param_late[s]++;
+        if (debug) $display("%0d: side %0d late PARAM answer in %s", cycle, s, state[s].name());
+      end else if (trsp_valid[s] && trsp_payload[s][3:0] == CODE_PARAM) begin
+        `CHECK(trsp_payload[s][12:8] == built_param[1-s], $sformatf(
+               "side %0d: PARAM answer carries %h, the partner built %h",
+               s,
+               trsp_payload[s][12:8],
+               built_param[1-s]
+               ));
+        partner_exp[s] = built_param[1-s];
+        n_param_rsp[s]++;
+      end
+      if (treq_valid[s] && treq_ready[s] && treq_payload[s][3:0] == CODE_PARAM) begin
+        param_sent[s] = 1'b1;
+      end
+      pm_up_prev[s] = link_up[s];
     end
   end
 
@@ -887,6 +1000,146 @@ module tb_hsd_ltsm;
     hold_active(1000);
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // Low-power idle: advertised parameters and the failed exit retrain
+  // --------------------------------------------------------------------------
+  bit pm_stir_on;
+
+  // Changes the idle settings of both sides at random times, so that every
+  // exchange samples whatever is set when its response is built
+  task automatic pm_stir();
+    forever begin
+      repeat ($urandom_range(5000, 100)) @(posedge clk);
+      if (pm_stir_on) begin
+        int s;
+        s = $urandom_range(SIDES - 1);
+        pm_enable[s]      <= $urandom;
+        pm_exit_blocks[s] <= 4'($urandom);
+      end
+    end
+  endtask
+
+  task automatic expect_partner_pm(input string phase, input int s, input bit support,
+                                   input int blocks);
+    `CHECK(partner_support[s] == support && int'(partner_blocks[s]) == blocks, $sformatf(
+           "%s: side %0d partner support %0b and %0d blocks, expected %0b and %0d",
+           phase,
+           s,
+           partner_support[s],
+           partner_blocks[s],
+           support,
+           blocks));
+  endtask
+
+  task automatic run_pm();
+    int rsp_base[SIDES];
+    int side;
+
+    // Every retrain exchanges parameters again while the settings move
+    repeat (3) begin
+      side = $urandom_range(SIDES - 1);
+      snapshot();
+      `PULSE(sw_retrain[side])
+      retrain_done("retrain with moving settings");
+    end
+    pm_stir_on = 1'b0;
+
+    // Fixed settings, the exit length of B below the least
+    pm_enable[0]      <= 1'b1;
+    pm_exit_blocks[0] <= 4'd15;
+    pm_enable[1]      <= 1'b0;
+    pm_exit_blocks[1] <= 4'd1;
+    @(posedge clk);
+
+    // A failed exit retrains with its own cause, and both sides exchange
+    // parameters again
+    snapshot();
+    foreach (rsp_base[s]) rsp_base[s] = n_param_rsp[s];
+    `PULSE(pm_retrain[0])
+    retrain_done("failed exit");
+    expect_causes("failed exit", RC_IDLE_EXIT, RC_PARTNER);
+    for (int s = 0; s < SIDES; s++) begin
+      `CHECK(n_param_rsp[s] - rsp_base[s] == 1, $sformatf(
+             "failed exit: side %0d took %0d PARAM answers", s, n_param_rsp[s] - rsp_base[s]));
+    end
+    expect_partner_pm("failed exit", 0, 1'b0, PM_EXIT_MIN);
+    expect_partner_pm("failed exit", 1, 1'b1, 15);
+
+    // Settings changed in the active state wait for the next exchange
+    pm_enable[1]      <= 1'b1;
+    pm_exit_blocks[1] <= 4'd0;
+    pm_enable[0]      <= 1'b0;
+    pm_exit_blocks[0] <= 4'd7;
+    hold_active(1000);
+    expect_partner_pm("settings changed while active", 0, 1'b0, PM_EXIT_MIN);
+    expect_partner_pm("settings changed while active", 1, 1'b1, 15);
+    snapshot();
+    `PULSE(pm_retrain[1])
+    retrain_done("failed exit on B");
+    expect_causes("failed exit on B", RC_PARTNER, RC_IDLE_EXIT);
+    expect_partner_pm("failed exit on B", 0, 1'b1, PM_EXIT_MIN);
+    expect_partner_pm("failed exit on B", 1, 1'b0, 7);
+
+    // Ranking against other triggers in the same cycle
+    snapshot();
+    pm_retrain[0]   <= 1'b1;
+    rx_crc_burst[0] <= 1'b1;
+    pm_retrain[1]   <= 1'b1;
+    sw_retrain[1]   <= 1'b1;
+    @(posedge clk);
+    pm_retrain[0]   <= 1'b0;
+    rx_crc_burst[0] <= 1'b0;
+    pm_retrain[1]   <= 1'b0;
+    sw_retrain[1]   <= 1'b0;
+    retrain_done("failed exit with other triggers");
+    expect_causes("failed exit with other triggers", RC_CRC_BURST, RC_IDLE_EXIT);
+
+    // Outside the active state the request starts nothing
+    snapshot();
+    `PULSE(sw_retrain[0])
+    wait_left("failed exit in retrain");
+    repeat (50) begin
+      @(posedge clk);
+      side = $urandom_range(SIDES - 1);
+      if (!link_active[0] && !link_active[1]) `PULSE(pm_retrain[side])
+    end
+    wait_active(train_limit, "failed exit in retrain", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("failed exit in retrain", s, 1, 0, 1, 1, 0);
+    expect_causes("failed exit in retrain", RC_SOFTWARE, RC_PARTNER);
+    hold_active(1000);
+
+    // A link-down clears the partner parameters until the next exchange
+    snapshot();
+    reset_side(1);
+    while (link_up[0]) @(posedge clk);
+    expect_partner_pm("link-down", 0, 1'b0, 0);
+    expect_partner_pm("partner in reset", 1, 1'b0, 0);
+    pm_enable[1]      <= 1'b1;
+    pm_exit_blocks[1] <= 4'd9;
+    wait_active(train_limit + 4000, "link-up after reset", taken);
+    expect_counts("link-up after reset", 0, 1, 1, 0, 0, 1);
+    expect_partner_pm("link-up after reset", 0, 1'b1, 9);
+    expect_partner_pm("link-up after reset", 1, 1'b0, 7);
+    hold_active(1000);
+
+    // A link-down after failed retrains
+    snapshot();
+    sweep_hang[0] = 1'b1;
+    `PULSE(pm_retrain[0])
+    while (!(n_clear[0] > base_clear[0] && n_clear[1] > base_clear[1])
+           && (cycle < WATCHDOG - 100_000)) begin
+      @(posedge clk);
+    end
+    `CHECK(n_clear[0] > base_clear[0] && n_clear[1] > base_clear[1],
+           "retrain limit: no link-down on both sides");
+    sweep_hang[0] = 1'b0;
+    wait_active(2 * train_limit, "link-up after the retrain limit", taken);
+    expect_partner_pm("link-up after the retrain limit", 0, 1'b1, 9);
+    expect_partner_pm("link-up after the retrain limit", 1, 1'b0, 7);
+    hold_active(1000);
+  endtask
+
   initial begin
     if (!$value$plusargs("per_mille=%d", per_mille)) per_mille = 0;
     debug = $test$plusargs("debug");
@@ -917,6 +1170,9 @@ module tb_hsd_ltsm;
       sel_enable[s]       = 1'b1;
       dll_retrain_move[s] = 1'b0;
       rx_release_busy[s]  = 1'b0;
+      pm_enable[s]        = 1'b1;
+      pm_exit_blocks[s]   = 4'(PM_EXIT_DEFAULT);
+      pm_retrain[s]       = 1'b0;
       wire_idle[s]        = 100;
     end
     for (int s = 0; s < SIDES; s++) begin
@@ -924,6 +1180,12 @@ module tb_hsd_ltsm;
       fork
         dll_model(ss);
         align_model(ss);
+      join_none
+    end
+    if (scenario == "pm") begin
+      pm_stir_on = 1'b1;
+      fork
+        pm_stir();
       join_none
     end
 
@@ -949,9 +1211,11 @@ module tb_hsd_ltsm;
       "sel": run_sel_mode();
       "move": run_move_fail();
       "release": run_release_hold();
+      "pm": run_pm();
       default: run_main();
     endcase
 
+    $display("RESULT late PARAM answers A=%0d B=%0d", n_param_late[0], n_param_late[1]);
     $display("RESULT checks=%0d", check_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
