@@ -53,7 +53,12 @@ module hsd_csr
     input  logic                            i_unacked_valid,
     input  logic           [   UNACK_W-1:0] i_unacked_count,
     input  phy_mask_t                       i_move_done,
-    input  phy_mask_t                       i_move_fail
+    input  phy_mask_t                       i_move_fail,
+    input  pm_tx_state_e                    i_pm_tx_state,
+    input  pm_rx_state_e                    i_pm_rx_state,
+    input  pm_exit_cause_e                  i_pm_exit_cause,
+    input  logic                            i_pm_partner_support,
+    input  pm_exit_t                        i_pm_partner_blocks
 );
 
   typedef logic [APB_DATA_W-1:0] data_t;
@@ -64,7 +69,7 @@ module hsd_csr
   // ==========================================================================
 
   localparam data_t ID_VALUE = 32'h4853_4432;
-  localparam data_t VERSION_VALUE = 32'h0001_0001;
+  localparam data_t VERSION_VALUE = 32'h0001_0002;
 
   localparam addr_t A_ID = 16'h0000;
   localparam addr_t A_VERSION = 16'h0004;
@@ -83,9 +88,17 @@ module hsd_csr
   localparam addr_t A_COUNTER = 16'h0080;
   localparam addr_t A_LANE = 16'h0100;
   localparam addr_t A_LANE_MOVE = 16'h0190;
+  localparam addr_t A_PM_CTRL = 16'h01E0;
+  localparam addr_t A_PM_ENTRY = 16'h01E4;
+  localparam addr_t A_PM_TIMERS = 16'h01E8;
+  localparam addr_t A_PM_STATUS = 16'h01EC;
+  localparam addr_t A_PM_COUNTER = 16'h01F0;
 
   localparam int unsigned NUM_MAP_WORDS = NUM_DATA_LANES / 4;
-  localparam int unsigned NUM_COUNTERS = 31;
+  localparam int unsigned NUM_LINK_COUNTERS = 31;
+  localparam int unsigned NUM_PM_COUNTERS = 6;
+  localparam int unsigned NUM_COUNTERS = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
+  localparam int unsigned INDEX_W = 6;
   localparam int unsigned NUM_IRQ = 8;
   localparam int unsigned WINDOW_BIT = APB_ADDR_W - 1;
   localparam int unsigned LINK_SEL_MODE_BIT = 12;
@@ -93,7 +106,8 @@ module hsd_csr
   localparam addr_t A_TX_MAP_END = A_TX_MAP + addr_t'(4 * NUM_MAP_WORDS);
   localparam addr_t A_RX_MAP_END = A_RX_MAP + addr_t'(4 * NUM_MAP_WORDS);
   localparam addr_t A_CRED_END = A_CRED + addr_t'(4 * NUM_CLASSES);
-  localparam addr_t A_COUNTER_END = A_COUNTER + addr_t'(4 * NUM_COUNTERS);
+  localparam addr_t A_COUNTER_END = A_COUNTER + addr_t'(4 * NUM_LINK_COUNTERS);
+  localparam addr_t A_PM_COUNTER_END = A_PM_COUNTER + addr_t'(4 * NUM_PM_COUNTERS);
   localparam addr_t A_LANE_END = A_LANE + addr_t'(8 * NUM_PHY_LANES);
   localparam addr_t A_LANE_MOVE_END = A_LANE_MOVE + addr_t'(4 * NUM_PHY_LANES);
 
@@ -116,13 +130,19 @@ module hsd_csr
     R_COUNTER,
     R_LANE_STATUS,
     R_LANE_EYE,
-    R_LANE_MOVE
+    R_LANE_MOVE,
+    R_PM_CTRL,
+    R_PM_ENTRY,
+    R_PM_TIMERS,
+    R_PM_STATUS
   } reg_e;
 
+  typedef logic [INDEX_W-1:0] index_t;
+
   typedef struct packed {
-    reg_e       kind;
-    logic [4:0] index;
-    logic       writable;
+    reg_e   kind;
+    index_t index;
+    logic   writable;
   } decode_t;
 
   function automatic decode_t decode(input addr_t addr);
@@ -140,26 +160,35 @@ module hsd_csr
       A_LINK:       d.kind = R_LINK;
       A_IRQ_STATUS: d = '{kind: R_IRQ_STATUS, index: '0, writable: 1'b1};
       A_IRQ_ENABLE: d = '{kind: R_IRQ_ENABLE, index: '0, writable: 1'b1};
+      A_PM_CTRL:    d = '{kind: R_PM_CTRL, index: '0, writable: 1'b1};
+      A_PM_ENTRY:   d = '{kind: R_PM_ENTRY, index: '0, writable: 1'b1};
+      A_PM_TIMERS:  d = '{kind: R_PM_TIMERS, index: '0, writable: 1'b1};
+      A_PM_STATUS:  d.kind = R_PM_STATUS;
       default: begin
         if (addr[1:0] == 2'b00) begin
           if (addr >= A_TX_MAP && addr < A_TX_MAP_END) begin
             d.kind  = R_TX_MAP;
-            d.index = 5'(addr[3:2]);
+            d.index = index_t'(addr[3:2]);
           end else if (addr >= A_RX_MAP && addr < A_RX_MAP_END) begin
             d.kind  = R_RX_MAP;
-            d.index = 5'(addr[3:2]);
+            d.index = index_t'(addr[3:2]);
           end else if (addr >= A_CRED && addr < A_CRED_END) begin
             d.kind  = R_CRED;
-            d.index = 5'(addr[4:2]);
+            d.index = index_t'(addr[4:2]);
           end else if (addr >= A_COUNTER && addr < A_COUNTER_END) begin
             d.kind  = R_COUNTER;
-            d.index = addr[6:2];
+            d.index = index_t'(addr[6:2]);
           end else if (addr >= A_LANE && addr < A_LANE_END) begin
             d.kind  = addr[2] ? R_LANE_EYE : R_LANE_STATUS;
-            d.index = addr[7:3];
+            d.index = index_t'(addr[7:3]);
           end else if (addr >= A_LANE_MOVE && addr < A_LANE_MOVE_END) begin
             d.kind  = R_LANE_MOVE;
-            d.index = 5'(addr[7:2] - A_LANE_MOVE[7:2]);
+            d.index = index_t'(addr[7:2] - A_LANE_MOVE[7:2]);
+          end else if (addr >= A_PM_COUNTER && addr < A_PM_COUNTER_END) begin
+            // The idle counters follow the link counters in one array. Their
+            // word offset is taken from bits 5:2 alone, which wrap at 0x0200.
+            d.kind  = R_COUNTER;
+            d.index = index_t'(NUM_LINK_COUNTERS) + index_t'(4'(addr[5:2] - A_PM_COUNTER[5:2]));
           end
         end
       end
@@ -261,7 +290,7 @@ module hsd_csr
   logic    [           3:0] d_strb_r;
   logic    [WINDOW_BIT-1:0] d_addr_r;
   reg_e                     d_kind_r;
-  logic    [           4:0] d_index_r;
+  index_t                   d_index_r;
   logic                     d_err_r;
 
   addr_t                    sel_addr;
@@ -323,13 +352,19 @@ module hsd_csr
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  data_t ctrl_r;
-  data_t crc_burst_r;
-  data_t timers_r;
-  data_t sb_cfg_r;
-  data_t eye_cfg_r;
-  data_t wrr_r;
-  logic  sw_retrain_r;
+  data_t    ctrl_r;
+  data_t    crc_burst_r;
+  data_t    timers_r;
+  data_t    sb_cfg_r;
+  data_t    eye_cfg_r;
+  data_t    wrr_r;
+  logic     sw_retrain_r;
+  data_t    pm_ctrl_r;
+  data_t    pm_entry_r;
+  data_t    pm_timers_r;
+  logic     pm_sw_exit_r;
+  logic     pm_sw_exit_nxt;
+  pm_exit_t pm_exit_blocks;
 
   localparam data_t CTRL_MASK = 32'h0000_01F1;
   localparam data_t CRC_BURST_MASK = 32'h0000_FF0F;
@@ -337,6 +372,18 @@ module hsd_csr
   localparam data_t SB_CFG_MASK = 32'h000F_FFFF;
   localparam data_t EYE_CFG_MASK = 32'h0000_007F;
   localparam data_t WRR_MASK = 32'h0000_0FFF;
+  localparam data_t PM_CTRL_MASK = 32'h0000_00F1;
+  localparam data_t PM_ENTRY_MASK = 32'h0000_FFFF;
+  localparam data_t PM_TIMERS_MASK = 32'hFFFF_FFFF;
+
+  localparam data_t PM_CTRL_RESET = data_t'({pm_exit_t'(PM_EXIT_DEFAULT), 3'b000, 1'b1});
+  localparam data_t PM_ENTRY_RESET = data_t'(PM_ENTRY_DEFAULT);
+  localparam data_t PM_TIMERS_RESET = {pm_time_t'(PM_STAY_DEFAULT), pm_time_t'(PM_REFRESH_DEFAULT)};
+  localparam int unsigned PM_EXIT_BIT = 8;
+
+  // A write of 1 to PM_CTRL.EXIT is a request, never stored
+  assign pm_sw_exit_nxt = e_write && (d_kind_r == R_PM_CTRL) && d_strb_r[PM_EXIT_BIT/8]
+                       && d_wdata_r[PM_EXIT_BIT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,8 +394,13 @@ module hsd_csr
       eye_cfg_r    <= 32'h0000_0008;
       wrr_r        <= 32'h0000_0111;
       sw_retrain_r <= 1'b0;
+      pm_ctrl_r    <= PM_CTRL_RESET;
+      pm_entry_r   <= PM_ENTRY_RESET;
+      pm_timers_r  <= PM_TIMERS_RESET;
+      pm_sw_exit_r <= 1'b0;
     end else begin
       sw_retrain_r <= 1'b0;
+      pm_sw_exit_r <= pm_sw_exit_nxt;
       if (e_write) begin
         unique case (d_kind_r)
           R_CTRL: begin
@@ -360,11 +412,18 @@ module hsd_csr
           R_SB_CFG:    sb_cfg_r <= merge(sb_cfg_r, d_wdata_r, wmask & SB_CFG_MASK);
           R_EYE_CFG:   eye_cfg_r <= merge(eye_cfg_r, d_wdata_r, wmask & EYE_CFG_MASK);
           R_WRR:       wrr_r <= merge(wrr_r, d_wdata_r, wmask & WRR_MASK);
+          R_PM_CTRL:   pm_ctrl_r <= merge(pm_ctrl_r, d_wdata_r, wmask & PM_CTRL_MASK);
+          R_PM_ENTRY:  pm_entry_r <= merge(pm_entry_r, d_wdata_r, wmask & PM_ENTRY_MASK);
+          R_PM_TIMERS: pm_timers_r <= merge(pm_timers_r, d_wdata_r, wmask & PM_TIMERS_MASK);
           default:     ;
         endcase
       end
     end
   end
+
+  // Exit lengths below the minimum are stored as written and used as the minimum
+  assign pm_exit_blocks = (pm_ctrl_r[7:4] < pm_exit_t'(PM_EXIT_MIN)) ? pm_exit_t'(PM_EXIT_MIN)
+                                                                     : pm_ctrl_r[7:4];
 
   always_comb begin
     o_cfg                  = '0;
@@ -379,6 +438,12 @@ module hsd_csr
     o_cfg.sb_retry_limit   = sb_cfg_r[19:16];
     o_cfg.eye_min_width    = eye_cfg_r[CODE_W-1:0];
     o_cfg.sel_enable       = ctrl_r[8];
+    o_cfg.pm_enable        = pm_ctrl_r[0];
+    o_cfg.pm_exit_blocks   = pm_exit_blocks;
+    o_cfg.pm_entry_time    = pm_entry_r[15:0];
+    o_cfg.pm_refresh       = pm_timers_r[15:0];
+    o_cfg.pm_stay          = pm_timers_r[31:16];
+    o_cfg.pm_sw_exit       = pm_sw_exit_r;
     for (int p = 0; p < NUM_PROTOCOLS; p++) o_cfg.wrr_weight[p] = wrr_r[4*p+:4];
   end
 
@@ -465,13 +530,23 @@ module hsd_csr
 
   data_t       rdata;
   logic  [4:0] lane;
+  data_t       pm_status;
   data_t       lane_status;
   data_t       lane_eye;
   data_t       cred_word;
   data_t       count_word;
   data_t       move_word;
 
-  assign lane = d_index_r;
+  assign lane = d_index_r[4:0];
+
+  always_comb begin
+    pm_status        = '0;
+    pm_status[2:0]   = i_pm_tx_state;
+    pm_status[6:4]   = i_pm_rx_state;
+    pm_status[10:8]  = i_pm_exit_cause;
+    pm_status[12]    = i_pm_partner_support;
+    pm_status[19:16] = i_pm_partner_blocks;
+  end
 
   // Lane and class selects compare every index, so an index past the last
   // lane or class reads zero instead of an undefined element.
@@ -497,7 +572,7 @@ module hsd_csr
     count_word = '0;
     move_word  = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      if (d_index_r == 5'(i)) count_word = count[i];
+      if (d_index_r == index_t'(i)) count_word = count[i];
     end
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
       if (lane == 5'(l)) move_word = move_count[l];
@@ -539,6 +614,10 @@ module hsd_csr
       R_LANE_STATUS: rdata = lane_status;
       R_LANE_EYE: rdata = lane_eye;
       R_LANE_MOVE: rdata = move_word;
+      R_PM_CTRL: rdata = pm_ctrl_r;
+      R_PM_ENTRY: rdata = pm_entry_r;
+      R_PM_TIMERS: rdata = pm_timers_r;
+      R_PM_STATUS: rdata = pm_status;
       default: rdata = '0;
     endcase
   end
@@ -690,6 +769,10 @@ module hsd_csr
   a_no_stray_rsp :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rrsp_valid |-> win_wait_r)
   else $error("hsd_csr: remote response without a request");
+  a_pm_exit_min :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_cfg.pm_exit_blocks >= pm_exit_t'(PM_EXIT_MIN))
+  else $error("hsd_csr: exit length below the minimum");
 `endif
 
 endmodule

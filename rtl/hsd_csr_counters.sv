@@ -5,7 +5,7 @@
 module hsd_csr_counters
   import hsd_pkg::*;
 #(
-    parameter int unsigned NUM_COUNTERS = 31
+    parameter int unsigned NUM_COUNTERS = 37
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
@@ -117,6 +117,14 @@ module hsd_csr_counters
     end
     cnt_inc[29] = inc_t'(evt_r.stream_tx_discard);
     cnt_inc[30] = inc_t'(evt_r.stream_rx_discard);
+
+    // Low-power idle
+    cnt_inc[31] = inc_t'(evt_r.pm_entry);
+    cnt_inc[32] = inc_t'(evt_r.pm_exit);
+    cnt_inc[33] = inc_t'(evt_r.pm_refresh);
+    cnt_inc[34] = inc_t'(evt_r.pm_false_wake);
+    cnt_inc[35] = inc_t'(evt_r.pm_exit_fail);
+    cnt_inc[36] = inc_t'(evt_r.pm_tx_idle);
   end
 
   // ==========================================================================

@@ -62,56 +62,66 @@ module tb_hsd_csr;
   logic           [ 6:0] unacked_count;
   phy_mask_t             move_done;
   phy_mask_t             move_fail;
+  pm_tx_state_e          pm_tx_state;
+  pm_rx_state_e          pm_rx_state;
+  pm_exit_cause_e        pm_exit_cause;
+  logic                  partner_support;
+  pm_exit_t              partner_blocks;
 
   always #5 clk = !clk;
 
   hsd_csr u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_apb_psel        (psel),
-      .i_apb_penable     (penable),
-      .i_apb_pwrite      (pwrite),
-      .i_apb_paddr       (paddr),
-      .i_apb_pwdata      (pwdata),
-      .i_apb_pstrb       (pstrb),
-      .i_apb_pprot       (pprot),
-      .o_apb_prdata      (prdata),
-      .o_apb_pready      (pready),
-      .o_apb_pslverr     (pslverr),
-      .o_irq             (irq),
-      .o_cfg             (cfg),
-      .i_evt             (evt),
-      .i_state           (state),
-      .i_retrain_cause   (retrain_cause),
-      .i_link_up         (link_up),
-      .i_tx_half         (tx_half),
-      .i_rx_half         (rx_half),
-      .i_tx_map          (tx_map),
-      .i_rx_map          (rx_map),
-      .i_clk_good        (clk_good),
-      .i_lane_pass       (lane_pass),
-      .i_lane_locked     (lane_locked),
-      .i_lane_deskewed   (lane_deskewed),
-      .i_data_code       (data_code),
-      .i_mon_code        (mon_code),
-      .i_eye_lo          (eye_lo),
-      .i_eye_hi          (eye_hi),
-      .i_cred_avail      (cred_avail),
-      .o_rreq_valid      (rreq_valid),
-      .o_rreq_payload    (rreq_payload),
-      .i_rreq_ready      (rreq_ready),
-      .i_rrsp_valid      (rrsp_valid),
-      .i_rrsp_payload    (rrsp_payload),
-      .i_rreq_fail       (rreq_fail),
-      .i_rind_valid      (rind_valid),
-      .i_rind_payload    (rind_payload),
-      .o_rind_rsp_valid  (rind_rsp_valid),
-      .o_rind_rsp_payload(rind_rsp_payload),
-      .i_sel_mode        (sel_mode),
-      .i_unacked_valid   (unacked_valid),
-      .i_unacked_count   (unacked_count),
-      .i_move_done       (move_done),
-      .i_move_fail       (move_fail)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_apb_psel          (psel),
+      .i_apb_penable       (penable),
+      .i_apb_pwrite        (pwrite),
+      .i_apb_paddr         (paddr),
+      .i_apb_pwdata        (pwdata),
+      .i_apb_pstrb         (pstrb),
+      .i_apb_pprot         (pprot),
+      .o_apb_prdata        (prdata),
+      .o_apb_pready        (pready),
+      .o_apb_pslverr       (pslverr),
+      .o_irq               (irq),
+      .o_cfg               (cfg),
+      .i_evt               (evt),
+      .i_state             (state),
+      .i_retrain_cause     (retrain_cause),
+      .i_link_up           (link_up),
+      .i_tx_half           (tx_half),
+      .i_rx_half           (rx_half),
+      .i_tx_map            (tx_map),
+      .i_rx_map            (rx_map),
+      .i_clk_good          (clk_good),
+      .i_lane_pass         (lane_pass),
+      .i_lane_locked       (lane_locked),
+      .i_lane_deskewed     (lane_deskewed),
+      .i_data_code         (data_code),
+      .i_mon_code          (mon_code),
+      .i_eye_lo            (eye_lo),
+      .i_eye_hi            (eye_hi),
+      .i_cred_avail        (cred_avail),
+      .o_rreq_valid        (rreq_valid),
+      .o_rreq_payload      (rreq_payload),
+      .i_rreq_ready        (rreq_ready),
+      .i_rrsp_valid        (rrsp_valid),
+      .i_rrsp_payload      (rrsp_payload),
+      .i_rreq_fail         (rreq_fail),
+      .i_rind_valid        (rind_valid),
+      .i_rind_payload      (rind_payload),
+      .o_rind_rsp_valid    (rind_rsp_valid),
+      .o_rind_rsp_payload  (rind_rsp_payload),
+      .i_sel_mode          (sel_mode),
+      .i_unacked_valid     (unacked_valid),
+      .i_unacked_count     (unacked_count),
+      .i_move_done         (move_done),
+      .i_move_fail         (move_fail),
+      .i_pm_tx_state       (pm_tx_state),
+      .i_pm_rx_state       (pm_rx_state),
+      .i_pm_exit_cause     (pm_exit_cause),
+      .i_pm_partner_support(partner_support),
+      .i_pm_partner_blocks (partner_blocks)
   );
 
   // ==========================================================================
@@ -143,10 +153,27 @@ module tb_hsd_csr;
   localparam logic [15:0] A_LANE = 16'h0100;
   localparam logic [15:0] A_LANE_MOVE = 16'h0190;
   localparam logic [15:0] A_LINK_STATUS = 16'h0020;
-  localparam int unsigned NUM_COUNTERS = 31;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [15:0] A_PM_CTRL = 16'h01E0;
+  localparam logic [15:0] A_PM_ENTRY = 16'h01E4;
+  localparam logic [15:0] A_PM_TIMERS = 16'h01E8;
+  localparam logic [15:0] A_PM_STATUS = 16'h01EC;
+  localparam logic [15:0] A_PM_COUNTER = 16'h01F0;
+  localparam int unsigned NUM_LINK_COUNTERS = 31;
+  localparam int unsigned NUM_PM_COUNTERS = 6;
+  localparam int unsigned NUM_COUNTERS = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
   localparam logic [31:0] CTRL_RESET = 32'h0000_0131;
   localparam int unsigned MOVE_MAX = 16'hFFFF;
+
+  // Idle registers as specified
+  localparam logic [31:0] PM_CTRL_RESET = 32'h0000_0051;
+  localparam logic [31:0] PM_ENTRY_RESET = 32'h0000_0100;
+  localparam logic [31:0] PM_TIMERS_RESET = 32'h0600_1800;
+  localparam logic [31:0] PM_CTRL_MASK = 32'h0000_00F1;
+  localparam logic [31:0] PM_ENTRY_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] PM_TIMERS_MASK = 32'hFFFF_FFFF;
+  localparam logic [31:0] PM_CTRL_EXIT = 32'h0000_0100;
+  localparam int unsigned PM_EXIT_LEAST = 4;
 
   // Counter indices used by directed tests
   localparam int unsigned C_NAK_SENT = 3;
@@ -161,6 +188,8 @@ module tb_hsd_csr;
   localparam int unsigned C_MSG_RX_DISCARD = 25;
   localparam int unsigned C_STREAM_TX_DISCARD = 29;
   localparam int unsigned C_STREAM_RX_DISCARD = 30;
+  localparam int unsigned C_PM_ENTRIES = 31;
+  localparam int unsigned C_PM_TX_IDLE_CYCLES = 36;
   localparam int unsigned NUM_IRQ = 8;
   localparam logic [31:0] IRQ_ALL = 32'h0000_00FF;
 
@@ -195,8 +224,25 @@ module tb_hsd_csr;
       "MSG_RX_DISCARD2",
       "MSG_RX_DISCARD3",
       "STREAM_TX_DISCARD",
-      "STREAM_RX_DISCARD"
+      "STREAM_RX_DISCARD",
+      "PM_ENTRIES",
+      "PM_EXITS",
+      "PM_REFRESHES",
+      "PM_FALSE_WAKES",
+      "PM_EXIT_FAILS",
+      "PM_TX_IDLE_CYCLES"
   };
+
+  // The link counters start at 0x0080 and the idle counters at 0x01F0
+  function automatic logic [15:0] counter_addr(int unsigned i);
+    if (i < NUM_LINK_COUNTERS) return A_COUNTER + 16'(4 * i);
+    return A_PM_COUNTER + 16'(4 * (i - NUM_LINK_COUNTERS));
+  endfunction
+
+  function automatic int unsigned counter_index(logic [15:0] addr);
+    if (addr >= A_PM_COUNTER) return NUM_LINK_COUNTERS + (addr - A_PM_COUNTER) / 4;
+    return (addr - A_COUNTER) / 4;
+  endfunction
 
   function automatic void add_reg(string name, logic [15:0] addr, access_e access,
                                   logic [31:0] reset, logic [31:0] mask);
@@ -228,13 +274,17 @@ module tb_hsd_csr;
     for (int i = 0; i < 7; i++)
     add_reg($sformatf("CRED_AVAIL%0d", i), 16'h0060 + 16'(4 * i), K_RO, 32'h0, 32'h0);
     for (int i = 0; i < NUM_COUNTERS; i++)
-    add_reg(counter_names[i], A_COUNTER + 16'(4 * i), K_RC, 32'h0, 32'h0);
+    add_reg(counter_names[i], counter_addr(i), K_RC, 32'h0, 32'h0);
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
       add_reg($sformatf("LANE_STATUS%0d", l), A_LANE + 16'(8 * l), K_RO, 32'h0, 32'h0);
       add_reg($sformatf("LANE_EYE%0d", l), A_LANE + 16'(8 * l + 4), K_RO, 32'h0, 32'h0);
     end
     for (int l = 0; l < NUM_PHY_LANES; l++)
     add_reg($sformatf("LANE_MOVE%0d", l), A_LANE_MOVE + 16'(4 * l), K_RC, 32'h0, 32'h0);
+    add_reg("PM_CTRL", A_PM_CTRL, K_RW, PM_CTRL_RESET, PM_CTRL_MASK);
+    add_reg("PM_ENTRY", A_PM_ENTRY, K_RW, PM_ENTRY_RESET, PM_ENTRY_MASK);
+    add_reg("PM_TIMERS", A_PM_TIMERS, K_RW, PM_TIMERS_RESET, PM_TIMERS_MASK);
+    add_reg("PM_STATUS", A_PM_STATUS, K_RO, 32'h0, 32'h0);
   endfunction
 
   function automatic int find_reg(logic [15:0] addr);
@@ -292,6 +342,13 @@ module tb_hsd_csr;
       v[11:8] = 4'(retrain_cause);
       v[12]   = sel_mode;
     end
+    if (addr == A_PM_STATUS) begin
+      v[2:0]   = 3'(pm_tx_state);
+      v[6:4]   = 3'(pm_rx_state);
+      v[10:8]  = 3'(pm_exit_cause);
+      v[12]    = partner_support;
+      v[19:16] = partner_blocks;
+    end
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
       for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(tx_map[4*i+k]);
@@ -321,7 +378,7 @@ module tb_hsd_csr;
 
   function automatic void randomize_status();
     state         = ltsm_state_e'($urandom % 9);
-    retrain_cause = retrain_cause_e'($urandom % 9);
+    retrain_cause = retrain_cause_e'($urandom % 10);
     sel_mode      = $urandom;
     link_up       = $urandom;
     tx_half       = $urandom;
@@ -341,6 +398,11 @@ module tb_hsd_csr;
       eye_hi[l]    = ($urandom % 4 == 0) ? 7'($urandom) : eye_lo[l] + 7'($urandom % 40);
     end
     for (int c = 0; c < NUM_CLASSES; c++) cred_avail[c] = 13'($urandom);
+    pm_tx_state     = pm_tx_state_e'(3'($urandom));
+    pm_rx_state     = pm_rx_state_e'(3'($urandom));
+    pm_exit_cause   = pm_exit_cause_e'(3'($urandom));
+    partner_support = $urandom;
+    partner_blocks  = 4'($urandom);
   endfunction
 
   // ==========================================================================
@@ -406,14 +468,14 @@ module tb_hsd_csr;
       K_RC: begin
         int unsigned i;
         logic [31:0] v;
-        if (r.addr >= A_LANE_MOVE) begin
+        if (r.addr >= A_LANE_MOVE && r.addr < A_LANE_MOVE + 16'(4 * NUM_PHY_LANES)) begin
           i = (r.addr - A_LANE_MOVE) / 4;
           v[15:0] = (move_model[i] > MOVE_MAX) ? 16'(MOVE_MAX) : 16'(move_model[i]);
           v[31:16] = (fail_model[i] > MOVE_MAX) ? 16'(MOVE_MAX) : 16'(fail_model[i]);
           move_model[i] = 0;
           fail_model[i] = 0;
         end else begin
-          i = (r.addr - A_COUNTER) / 4;
+          i = counter_index(r.addr);
           v = (cnt_model[i] > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(cnt_model[i]);
           cnt_model[i] = 0;
         end
@@ -434,6 +496,11 @@ module tb_hsd_csr;
     if (got !== exp) fail($sformatf("read of %s: %h, expected %h", regs[idx].name, got, exp));
   endtask
 
+  // Exit length in use for a PM_CTRL.EXIT_BLOCKS value
+  function automatic logic [3:0] exit_blocks_used(logic [3:0] field);
+    return (field < PM_EXIT_LEAST) ? 4'(PM_EXIT_LEAST) : field;
+  endfunction
+
   task automatic check_cfg();
     checks++;
     if (cfg.train_enable !== rw_value[16'h0008][0]) fail("o_cfg.train_enable differs from CTRL");
@@ -452,6 +519,17 @@ module tb_hsd_csr;
     end
     if (cfg.sel_enable !== rw_value[A_CTRL][8]) fail("o_cfg.sel_enable differs from CTRL");
     if (cfg.sw_retrain !== 1'b0) fail("o_cfg.sw_retrain high outside a write");
+    if (cfg.pm_enable !== rw_value[A_PM_CTRL][0]) fail("o_cfg.pm_enable differs from PM_CTRL");
+    if (cfg.pm_exit_blocks !== exit_blocks_used(rw_value[A_PM_CTRL][7:4]))
+      fail($sformatf(
+           "o_cfg.pm_exit_blocks %0d with PM_CTRL.EXIT_BLOCKS %0d",
+           cfg.pm_exit_blocks,
+           rw_value[A_PM_CTRL][7:4]
+           ));
+    if (cfg.pm_entry_time !== rw_value[A_PM_ENTRY][15:0]) fail("o_cfg.pm_entry_time differs");
+    if (cfg.pm_refresh !== rw_value[A_PM_TIMERS][15:0]) fail("o_cfg.pm_refresh differs");
+    if (cfg.pm_stay !== rw_value[A_PM_TIMERS][31:16]) fail("o_cfg.pm_stay differs");
+    if (cfg.pm_sw_exit !== 1'b0) fail("o_cfg.pm_sw_exit high outside a write");
   endtask
 
   // ==========================================================================
@@ -503,6 +581,12 @@ module tb_hsd_csr;
     end
     inc[29] = e.stream_tx_discard;
     inc[30] = e.stream_rx_discard;
+    inc[31] = e.pm_entry;
+    inc[32] = e.pm_exit;
+    inc[33] = e.pm_refresh;
+    inc[34] = e.pm_false_wake;
+    inc[35] = e.pm_exit_fail;
+    inc[36] = e.pm_tx_idle;
     return inc;
   endfunction
 
@@ -685,7 +769,9 @@ module tb_hsd_csr;
           16'h01D8,
           16'h01DC,
           16'h0192,
-          16'h0200,
+          16'h0208,
+          16'h020C,
+          16'h0206,
           16'h7FFC,
           16'h0001,
           16'h0002,
@@ -727,10 +813,6 @@ module tb_hsd_csr;
       check_read(find_reg(A_CTRL));
     end
   endtask
-
-  function automatic logic [15:0] counter_addr(int unsigned i);
-    return A_COUNTER + 16'(4 * i);
-  endfunction
 
   function automatic logic [15:0] move_addr(int unsigned l);
     return A_LANE_MOVE + 16'(4 * l);
@@ -1432,7 +1514,7 @@ module tb_hsd_csr;
     partner(1'b0, 16'h8000, 32'h0, 4'h0, rsp, latency);
     checks++;
     if (!rsp.error) fail("partner request into the partner window not refused");
-    partner(1'b0, 16'h01F0, 32'h0, 4'h0, rsp, latency);
+    partner(1'b0, 16'h0208, 32'h0, 4'h0, rsp, latency);
     if (!rsp.error) fail("partner read of an unmapped address not refused");
     partner(1'b1, 16'h0000, 32'h1, 4'hF, rsp, latency);
     if (!rsp.error) fail("partner write of a read-only register not refused");
@@ -1695,6 +1777,389 @@ module tb_hsd_csr;
   endtask
 
   // ==========================================================================
+  // Low-power idle registers
+  // ==========================================================================
+
+  // Counts the cycles of o_cfg.pm_sw_exit around one access, and whether one
+  // of them was the cycle in which the access completed
+  int unsigned exit_pulses;
+  bit          exit_at_ready;
+
+  task automatic watch_exit(input int unsigned cycles);
+    exit_pulses   = 0;
+    exit_at_ready = 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      if (cfg.pm_sw_exit) begin
+        exit_pulses++;
+        if (pready) exit_at_ready = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic write_pm_ctrl(input logic [31:0] data, input logic [3:0] strb,
+                               input int unsigned pulses);
+    bit err;
+    fork
+      wr(A_PM_CTRL, data, strb, err);
+      watch_exit(8);
+    join
+    rw_value[A_PM_CTRL] = (rw_value[A_PM_CTRL] & ~(strb_mask(strb) & PM_CTRL_MASK)) |
+        (data & strb_mask(strb) & PM_CTRL_MASK);
+    checks++;
+    if (err) fail("write of PM_CTRL gave PSLVERR");
+    if (exit_pulses != pulses)
+      fail($sformatf(
+           "PM_CTRL write %h strobes %h: %0d exit pulses, expected %0d",
+           data,
+           strb,
+           exit_pulses,
+           pulses
+           ));
+    if (pulses != 0 && !exit_at_ready)
+      fail("exit pulse not in the cycle in which the write completed");
+    check_read(find_reg(A_PM_CTRL));
+    check_cfg();
+  endtask
+
+  task automatic test_pm_regs();
+    logic [15:0] pm_regs[3] = '{A_PM_CTRL, A_PM_ENTRY, A_PM_TIMERS};
+    logic [31:0] got;
+    bit err;
+
+    // Reset values and the configuration they give
+    do_reset(4);
+    foreach (pm_regs[k]) check_read(find_reg(pm_regs[k]));
+    checks++;
+    if (cfg.pm_enable !== 1'b1 || cfg.pm_exit_blocks !== 4'd5 || cfg.pm_entry_time !== 16'd256
+        || cfg.pm_refresh !== 16'd6144 || cfg.pm_stay !== 16'd1536 || cfg.pm_sw_exit !== 1'b0)
+      fail("idle configuration after reset differs from the defaults");
+    check_cfg();
+
+    // Write masks, byte by byte, from all zeros and from all ones
+    foreach (pm_regs[k]) begin
+      int idx;
+      logic [31:0] ones;
+      idx  = find_reg(pm_regs[k]);
+      // Bit 8 of PM_CTRL is the exit request, written separately below
+      ones = (pm_regs[k] == A_PM_CTRL) ? ~PM_CTRL_EXIT : 32'hFFFF_FFFF;
+      for (int b = 0; b < 4; b++) begin
+        logic [3:0] strb;
+        strb = 4'(1 << b);
+        wr(pm_regs[k], 32'h0, 4'hF, err);
+        rw_value[pm_regs[k]] = 32'h0;
+        wr(pm_regs[k], ones, strb, err);
+        rw_value[pm_regs[k]] = strb_mask(strb) & regs[idx].mask;
+        checks++;
+        if (err) fail($sformatf("write of %s gave PSLVERR", regs[idx].name));
+        check_read(idx);
+        wr(pm_regs[k], ones, 4'hF, err);
+        wr(pm_regs[k], 32'h0, strb, err);
+        rw_value[pm_regs[k]] = ~strb_mask(strb) & regs[idx].mask;
+        check_read(idx);
+        check_cfg();
+      end
+    end
+
+    // Every exit length reads back as written, and the least is 4 in use
+    for (int v = 0; v < 16; v++) begin
+      logic [31:0] value;
+      value = 32'(v << 4) | 32'(v % 2);
+      fork
+        wr(A_PM_CTRL, value, 4'h1, err);
+        begin
+          bit done;
+          done = 1'b0;
+          while (!done) begin
+            @(posedge clk);
+            #1;
+            checks++;
+            if (pready) begin
+              if (cfg.pm_exit_blocks !== exit_blocks_used(4'(v)))
+                fail(
+                    $sformatf(
+                    "EXIT_BLOCKS %0d gives %0d in use as the write completes", v, cfg.pm_exit_blocks
+                    ));
+              done = 1'b1;
+            end else if (cfg.pm_exit_blocks !== exit_blocks_used(rw_value[A_PM_CTRL][7:4])) begin
+              fail("o_cfg.pm_exit_blocks changed before the write completed");
+            end
+          end
+        end
+      join
+      rw_value[A_PM_CTRL] = value;
+      check_read(find_reg(A_PM_CTRL));
+      checks++;
+      if (cfg.pm_exit_blocks !== exit_blocks_used(4'(v)))
+        fail($sformatf("EXIT_BLOCKS %0d gives %0d in use", v, cfg.pm_exit_blocks));
+      check_cfg();
+    end
+
+    // The exit request pulses once, reads as zero and leaves the fields
+    write_pm_ctrl(32'h0000_0051, 4'hF, 0);
+    write_pm_ctrl(PM_CTRL_EXIT, 4'h2, 1);
+    write_pm_ctrl(PM_CTRL_EXIT | 32'h0000_00E0, 4'h1, 0);
+    write_pm_ctrl(32'h0000_0000, 4'h2, 0);
+    write_pm_ctrl(PM_CTRL_EXIT | 32'h0000_0030, 4'hF, 1);
+    write_pm_ctrl(32'hFFFF_FFFF, 4'hF, 1);
+    write_pm_ctrl(32'hFFFF_FEFF, 4'hF, 0);
+
+    // Status fields from the inputs, and RETRAIN_CAUSE 9
+    repeat (24) begin
+      randomize_status();
+      check_read(find_reg(A_PM_STATUS));
+    end
+    pm_tx_state     = PM_TX_STAY;
+    pm_rx_state     = PM_RX_FRAME;
+    pm_exit_cause   = PX_SOFTWARE;
+    partner_support = 1'b1;
+    partner_blocks  = 4'd15;
+    rd(A_PM_STATUS, got, err);
+    checks++;
+    if (err || got !== 32'h000F_1634) fail($sformatf("PM_STATUS %h, expected 000F1634", got));
+    wr(A_PM_STATUS, 32'hFFFF_FFFF, 4'hF, err);
+    if (!err) fail("write of PM_STATUS gave no PSLVERR");
+    retrain_cause = RC_IDLE_EXIT;
+    rd(A_LINK_STATUS, got, err);
+    checks++;
+    if (err || got[11:8] !== 4'd9)
+      fail($sformatf("LINK_STATUS.RETRAIN_CAUSE %0d for a failed exit, expected 9", got[11:8]));
+    check_read(find_reg(A_LINK_STATUS));
+  endtask
+
+  // Reads of one counter until it reads zero twice, adding up its value
+  task automatic drain_counter(input int unsigned i, output longint unsigned total);
+    logic [31:0] got;
+    bit err;
+    total = 0;
+    repeat (2) begin
+      rd(counter_addr(i), got, err);
+      total += got;
+      if (err) fail($sformatf("read of %s gave PSLVERR", counter_names[i]));
+    end
+  endtask
+
+  // Holds a set of events for a number of cycles, then lets the counters
+  // settle
+  task automatic hold_events(input csr_evt_t events, input int unsigned cycles);
+    @(posedge clk);
+    #1;
+    evt = events;
+    repeat (cycles) @(posedge clk);
+    #1;
+    evt = '0;
+    idle_events(3);
+  endtask
+
+  task automatic test_pm_counters();
+    logic     [31:0] got;
+    bit              err;
+    csr_evt_t        events;
+    check_all_rc();
+
+    // Each event reaches its own counter only
+    for (int i = C_PM_ENTRIES; i < NUM_COUNTERS; i++) begin
+      int unsigned pulses;
+      pulses = 3 + i - C_PM_ENTRIES;
+      for (int n = 0; n < pulses; n++) begin
+        @(posedge clk);
+        #1;
+        evt = '0;
+        unique case (i)
+          31: evt.pm_entry = 1'b1;
+          32: evt.pm_exit = 1'b1;
+          33: evt.pm_refresh = 1'b1;
+          34: evt.pm_false_wake = 1'b1;
+          35: evt.pm_exit_fail = 1'b1;
+          default: evt.pm_tx_idle = 1'b1;
+        endcase
+        if (n % 2 == 0) begin
+          @(posedge clk);
+          #1;
+          evt = '0;
+        end
+      end
+      idle_events(3);
+      for (int k = C_PM_ENTRIES; k < NUM_COUNTERS; k++) begin
+        rd(counter_addr(k), got, err);
+        checks++;
+        if (err || got !== ((k == i) ? pulses : 0))
+          fail(
+              $sformatf(
+              "%s reads %0d after %0d events of %s", counter_names[k], got, pulses, counter_names[i]
+              ));
+        rd(counter_addr(k), got, err);
+        if (got !== 0) fail($sformatf("%s not cleared by its read", counter_names[k]));
+      end
+      clear_count_model();
+    end
+    check_all_rc();
+
+    // Idle cycles in a run, every event together, then at random
+    events            = '0;
+    events.pm_tx_idle = 1'b1;
+    hold_events(events, 1000);
+    rd(counter_addr(C_PM_TX_IDLE_CYCLES), got, err);
+    checks++;
+    if (got !== 32'd1000) fail($sformatf("PM_TX_IDLE_CYCLES %0d after 1000 idle cycles", got));
+    cnt_model[C_PM_TX_IDLE_CYCLES] = 0;
+    events.pm_entry                = 1'b1;
+    events.pm_exit                 = 1'b1;
+    events.pm_refresh              = 1'b1;
+    events.pm_false_wake           = 1'b1;
+    events.pm_exit_fail            = 1'b1;
+    events.pm_tx_idle              = 1'b1;
+    hold_events(events, 50);
+    for (int i = C_PM_ENTRIES; i < NUM_COUNTERS; i++) begin
+      checks++;
+      if (cnt_model[i] != 50) fail("testbench count of simultaneous events is wrong");
+    end
+    check_all_rc();
+    repeat (300) begin
+      @(posedge clk);
+      #1;
+      evt.pm_entry      = $urandom;
+      evt.pm_exit       = $urandom;
+      evt.pm_refresh    = $urandom;
+      evt.pm_false_wake = $urandom;
+      evt.pm_exit_fail  = $urandom;
+      evt.pm_tx_idle    = ($urandom % 4 != 0);
+    end
+    idle_events(3);
+    check_all_rc();
+
+    // Reads while the lanes stay idle lose no cycle
+    begin
+      longint unsigned total;
+      longint unsigned rest;
+      evt_pulses[C_PM_TX_IDLE_CYCLES] = 0;
+      total = 0;
+      @(posedge clk);
+      #1;
+      evt.pm_tx_idle = 1'b1;
+      repeat (12) begin
+        rd(counter_addr(C_PM_TX_IDLE_CYCLES), got, err);
+        total += got;
+        repeat ($urandom % 7) @(posedge clk);
+      end
+      #1;
+      evt = '0;
+      idle_events(3);
+      drain_counter(C_PM_TX_IDLE_CYCLES, rest);
+      total += rest;
+      checks++;
+      if (total != evt_pulses[C_PM_TX_IDLE_CYCLES])
+        fail($sformatf(
+             "PM_TX_IDLE_CYCLES read %0d in all over %0d idle cycles",
+             total,
+             evt_pulses[C_PM_TX_IDLE_CYCLES]
+             ));
+      cnt_model[C_PM_TX_IDLE_CYCLES] = 0;
+    end
+
+    // Saturation of the idle cycle count and of an event counter
+    preset_counter(C_PM_TX_IDLE_CYCLES, 32'hFFFF_FFF0);
+    preset_counter(C_PM_ENTRIES, 32'hFFFF_FFFF);
+    events            = '0;
+    events.pm_tx_idle = 1'b1;
+    events.pm_entry   = 1'b1;
+    hold_events(events, 40);
+    rd(counter_addr(C_PM_TX_IDLE_CYCLES), got, err);
+    checks++;
+    if (got !== 32'hFFFF_FFFF) fail($sformatf("PM_TX_IDLE_CYCLES saturated at %h", got));
+    rd(counter_addr(C_PM_ENTRIES), got, err);
+    if (got !== 32'hFFFF_FFFF) fail($sformatf("PM_ENTRIES saturated at %h", got));
+    rd(counter_addr(C_PM_TX_IDLE_CYCLES), got, err);
+    if (got !== 32'h0) fail("saturated PM_TX_IDLE_CYCLES not cleared by its read");
+    events.pm_entry = 1'b0;
+    hold_events(events, 3);
+    rd(counter_addr(C_PM_TX_IDLE_CYCLES), got, err);
+    if (got !== 32'd3) fail($sformatf("PM_TX_IDLE_CYCLES %0d after saturation and 3 cycles", got));
+    clear_count_model();
+    check_all_rc();
+  endtask
+
+  // The idle registers through the sideband, both ways
+  task automatic test_pm_remote();
+    logic [31:0] got;
+    bit err;
+    int waits;
+    sb_rrsp_t rsp;
+    int latency;
+
+    // Partner writes take effect as local ones
+    partner(1'b1, A_PM_CTRL, 32'h0000_0010, 4'hF, rsp, latency);
+    rw_value[A_PM_CTRL] = 32'h0000_0010;
+    checks++;
+    if (rsp.error) fail("partner write of PM_CTRL refused");
+    check_cfg();
+    partner(1'b1, A_PM_ENTRY, 32'hABCD_1234, 4'h3, rsp, latency);
+    rw_value[A_PM_ENTRY] = 32'h0000_1234;
+    partner(1'b1, A_PM_TIMERS, 32'h1357_9BDF, 4'hC, rsp, latency);
+    rw_value[A_PM_TIMERS] = (rw_value[A_PM_TIMERS] & 32'h0000_FFFF) | 32'h1357_0000;
+    foreach (regs[i]) begin
+      if (regs[i].addr >= A_PM_CTRL && regs[i].access != K_RC) begin
+        randomize_status();
+        partner(1'b0, regs[i].addr, 32'h0, 4'h0, rsp, latency);
+        checks++;
+        if (rsp.error || rsp.rdata !== expect_read(i))
+          fail($sformatf("partner read of %s: %h error %0d", regs[i].name, rsp.rdata, rsp.error));
+        check_read(i);
+      end
+    end
+    check_cfg();
+
+    // A partner exit request pulses once
+    fork
+      partner(1'b1, A_PM_CTRL, PM_CTRL_EXIT, 4'h2, rsp, latency);
+      watch_exit(8);
+    join
+    checks++;
+    if (rsp.error || exit_pulses != 1)
+      fail($sformatf("partner exit request gave %0d pulses", exit_pulses));
+    check_read(find_reg(A_PM_CTRL));
+
+    // Counters read and cleared by the partner, never written
+    repeat (5) begin
+      @(posedge clk);
+      #1;
+      evt.pm_exit_fail = 1'b1;
+      evt.pm_tx_idle   = 1'b1;
+    end
+    idle_events(3);
+    for (int i = C_PM_ENTRIES; i < NUM_COUNTERS; i++) begin
+      logic [31:0] exp;
+      partner(1'b0, counter_addr(i), 32'h0, 4'h0, rsp, latency);
+      exp = expect_read(find_reg(counter_addr(i)));
+      checks++;
+      if (rsp.error || rsp.rdata !== exp)
+        fail($sformatf("partner read of %s: %h, expected %h", counter_names[i], rsp.rdata, exp));
+      check_read(find_reg(counter_addr(i)));
+      partner(1'b1, counter_addr(i), 32'h0, 4'hF, rsp, latency);
+      if (!rsp.error) fail($sformatf("partner write of %s not refused", counter_names[i]));
+    end
+    partner(1'b1, A_PM_STATUS, 32'h0, 4'hF, rsp, latency);
+    if (!rsp.error) fail("partner write of PM_STATUS not refused");
+    partner(1'b0, 16'h0208, 32'h0, 4'h0, rsp, latency);
+    if (!rsp.error) fail("partner read of 0x0208 not refused");
+    partner(1'b0, 16'h01DC, 32'h0, 4'h0, rsp, latency);
+    if (!rsp.error) fail("partner read of 0x01DC not refused");
+
+    // Local accesses to the partner's idle registers
+    apb(1'b1, 16'h8000 | A_PM_TIMERS, 32'h0123_4567, 4'hF, got, err, waits);
+    checks++;
+    if (err || last_rreq.addr !== A_PM_TIMERS || last_rreq.write !== 1'b1
+        || last_rreq.wdata !== 32'h0123_4567 || last_rreq.strb !== 4'hF)
+      fail("window write of PM_TIMERS not sent as a partner write");
+    apb(1'b0, 16'h8000 | counter_addr(C_PM_TX_IDLE_CYCLES), 32'h0, 4'h0, got, err, waits);
+    if (err || last_rreq.addr !== counter_addr(C_PM_TX_IDLE_CYCLES) || last_rreq.write !== 1'b0)
+      fail("window read of PM_TX_IDLE_CYCLES not sent as a partner read");
+    if (got !== ({17'h0, counter_addr(C_PM_TX_IDLE_CYCLES)} ^ 32'hA5A5_0000))
+      fail($sformatf("window read of PM_TX_IDLE_CYCLES returned %h", got));
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1770,6 +2235,9 @@ module tb_hsd_csr;
     if (test_name == "read_collide" || test_name == "all") test_read_collide();
     if (test_name == "sel_enable" || test_name == "all") test_sel_enable();
     if (test_name == "remote_new" || test_name == "all") test_remote_new();
+    if (test_name == "pm_regs" || test_name == "all") test_pm_regs();
+    if (test_name == "pm_counters" || test_name == "all") test_pm_counters();
+    if (test_name == "pm_remote" || test_name == "all") test_pm_remote();
 
     repeat (5) @(posedge clk);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
