@@ -21,6 +21,9 @@ module hsd_top
     output phy_codes_t o_phy_mon_code,
     input  phy_words_t i_phy_mon_word,
     input  phy_mask_t  i_phy_clk_good,
+    output phy_mask_t  o_phy_tx_elec_idle,
+    output phy_mask_t  o_phy_rx_low_power,
+    input  phy_mask_t  i_phy_rx_elec_idle,
 
     // Sideband
     output logic o_sb_clk,
@@ -289,6 +292,35 @@ module hsd_top
   logic                                                rx_release_busy;
   logic                                                rp_unacked_valid;
   logic           [       UNACK_W-1:0]                 rp_unacked_count;
+  logic                                                rp_pm_busy;
+  logic                                                rp_pm_unacked;
+  logic                                                rx_ack_owed;
+  logic                                                rx_idle_flit;
+  logic                                                tx_hdr_sent;
+
+  // Low-power idle
+  logic                                                pm_partner_support;
+  pm_exit_t                                            pm_partner_blocks;
+  logic                                                pm_tx_idle_req;
+  logic                                                pm_tx_exit_req;
+  logic                                                pm_tx_idle_start;
+  logic                                                pm_tx_exit_done;
+  logic                                                pm_tx_hold;
+  phy_mask_t                                           pm_rx_lanes;
+  logic                                                pm_rx_idle;
+  logic                                                pm_rx_gate;
+  logic                                                pm_rx_wake;
+  logic                                                pm_exit_comma;
+  logic                                                pm_exit_framed;
+  logic                                                pm_exit_marker;
+  logic                                                pm_exit_offset_err;
+  logic                                                pm_catch_up;
+  logic                                                pm_retrain;
+  pm_tx_state_e                                        pm_tx_state;
+  pm_rx_state_e                                        pm_rx_state;
+  pm_exit_cause_e                                      pm_exit_cause;
+  phy_mask_t                                           align_valid;
+  logic           [NUM_DATA_LANES-1:0]                 rx_logical_valid;
 
   // Credits
   logic           [   NUM_CLASSES-1:0]                 cred_req_valid;
@@ -297,6 +329,7 @@ module hsd_top
   logic           [   NUM_CLASSES-1:0][CRED_RET_W-1:0] cred_ret;
   cred_field_t                                         cred_tx_field;
   logic                                                cred_tx_field_taken;
+  logic                                                cred_owed;
   logic                                                rx_cred_valid;
   cred_field_t                                         rx_cred_field;
   logic                                                pool_load;
@@ -322,7 +355,8 @@ module hsd_top
   localparam int unsigned RST_AXI = 9;
   localparam int unsigned RST_MSG = 10;
   localparam int unsigned RST_CSR = 11;
-  localparam int unsigned RST_UNITS = 12;
+  localparam int unsigned RST_PM = 12;
+  localparam int unsigned RST_UNITS = 13;
 
   logic                 root_rst_n;
   logic [RST_UNITS-1:0] unit_rst_n;
@@ -385,64 +419,69 @@ module hsd_top
   );
 
   hsd_ltsm u_ltsm (
-      .i_clk              (i_clk),
-      .i_rst_n            (unit_rst_n[RST_LTSM]),
-      .i_train_enable     (cfg.train_enable),
-      .i_sw_retrain       (cfg.sw_retrain),
-      .i_retrain_limit    (cfg.retrain_limit),
-      .i_phy_clk_good     (i_phy_clk_good),
-      .i_phy_rx_valid     (i_phy_rx_valid),
-      .o_treq_valid       (sb_treq_valid),
-      .o_treq_payload     (sb_treq_payload),
-      .i_treq_ready       (sb_treq_ready),
-      .i_trsp_valid       (sb_trsp_valid),
-      .i_trsp_payload     (sb_trsp_payload),
-      .i_treq_fail        (sb_treq_fail),
-      .i_tind_valid       (sb_tind_valid),
-      .i_tind_payload     (sb_tind_payload),
-      .i_tind_hello       (sb_tind_hello),
-      .o_tind_rsp_valid   (sb_tind_rsp_valid),
-      .o_tind_rsp_payload (sb_tind_rsp_payload),
-      .i_rreq_fail        (sb_rreq_fail),
-      .o_dll_lane_enable  (dll_lane_enable),
-      .o_dll_sweep_start  (dll_sweep_start),
-      .i_dll_sweep_done   (dll_sweep_done),
-      .i_dll_lane_pass    (dll_lane_pass),
-      .o_dll_track_en     (dll_track_en),
-      .i_dll_retrain_req  (dll_retrain_req),
-      .o_align_search     (align_search),
-      .o_align_lane_enable(align_lane_enable),
-      .i_align_done       (align_done),
-      .i_align_lane_ok    (align_lane_deskewed),
-      .o_map_load         (map_load),
-      .o_map_tx_good      (map_tx_good),
-      .o_map_rx_good      (map_rx_good),
-      .i_map_tx_ok        (map_tx_ok),
-      .i_map_rx_ok        (map_rx_ok),
-      .i_map_tx_half      (map_tx_half),
-      .i_map_rx_half      (map_rx_half),
-      .o_tx_pattern       (tx_pattern),
-      .i_rx_framed        (rx_framed),
-      .i_rx_lost_lock     (rx_lost_lock),
-      .i_rx_crc_burst     (rx_crc_burst),
-      .i_rp_timeout_burst (rp_timeout_burst),
-      .o_rp_replay_all    (rp_replay_all),
-      .o_pool_load        (pool_load),
-      .o_partner_pool     (partner_pool),
-      .o_state            (lt_state),
-      .o_link_active      (link_active),
-      .o_link_up          (link_up),
-      .o_link_clear       (link_clear),
-      .o_evt_link_up      (evt.link_up),
-      .o_evt_link_down    (evt.link_down),
-      .o_evt_retrain      (evt.retrain),
-      .o_evt_train_fail   (evt.train_fail),
-      .o_evt_lane_fail    (evt.lane_fail),
-      .o_retrain_cause    (lt_retrain_cause),
-      .i_sel_enable       (cfg.sel_enable),
-      .o_sel_mode         (sel_mode),
-      .i_dll_retrain_move (dll_retrain_move),
-      .i_rx_release_busy  (rx_release_busy)
+      .i_clk               (i_clk),
+      .i_rst_n             (unit_rst_n[RST_LTSM]),
+      .i_train_enable      (cfg.train_enable),
+      .i_sw_retrain        (cfg.sw_retrain),
+      .i_retrain_limit     (cfg.retrain_limit),
+      .i_phy_clk_good      (i_phy_clk_good),
+      .i_phy_rx_valid      (i_phy_rx_valid),
+      .o_treq_valid        (sb_treq_valid),
+      .o_treq_payload      (sb_treq_payload),
+      .i_treq_ready        (sb_treq_ready),
+      .i_trsp_valid        (sb_trsp_valid),
+      .i_trsp_payload      (sb_trsp_payload),
+      .i_treq_fail         (sb_treq_fail),
+      .i_tind_valid        (sb_tind_valid),
+      .i_tind_payload      (sb_tind_payload),
+      .i_tind_hello        (sb_tind_hello),
+      .o_tind_rsp_valid    (sb_tind_rsp_valid),
+      .o_tind_rsp_payload  (sb_tind_rsp_payload),
+      .i_rreq_fail         (sb_rreq_fail),
+      .o_dll_lane_enable   (dll_lane_enable),
+      .o_dll_sweep_start   (dll_sweep_start),
+      .i_dll_sweep_done    (dll_sweep_done),
+      .i_dll_lane_pass     (dll_lane_pass),
+      .o_dll_track_en      (dll_track_en),
+      .i_dll_retrain_req   (dll_retrain_req),
+      .o_align_search      (align_search),
+      .o_align_lane_enable (align_lane_enable),
+      .i_align_done        (align_done),
+      .i_align_lane_ok     (align_lane_deskewed),
+      .o_map_load          (map_load),
+      .o_map_tx_good       (map_tx_good),
+      .o_map_rx_good       (map_rx_good),
+      .i_map_tx_ok         (map_tx_ok),
+      .i_map_rx_ok         (map_rx_ok),
+      .i_map_tx_half       (map_tx_half),
+      .i_map_rx_half       (map_rx_half),
+      .o_tx_pattern        (tx_pattern),
+      .i_rx_framed         (rx_framed),
+      .i_rx_lost_lock      (rx_lost_lock),
+      .i_rx_crc_burst      (rx_crc_burst),
+      .i_rp_timeout_burst  (rp_timeout_burst),
+      .o_rp_replay_all     (rp_replay_all),
+      .o_pool_load         (pool_load),
+      .o_partner_pool      (partner_pool),
+      .o_state             (lt_state),
+      .o_link_active       (link_active),
+      .o_link_up           (link_up),
+      .o_link_clear        (link_clear),
+      .o_evt_link_up       (evt.link_up),
+      .o_evt_link_down     (evt.link_down),
+      .o_evt_retrain       (evt.retrain),
+      .o_evt_train_fail    (evt.train_fail),
+      .o_evt_lane_fail     (evt.lane_fail),
+      .o_retrain_cause     (lt_retrain_cause),
+      .i_sel_enable        (cfg.sel_enable),
+      .o_sel_mode          (sel_mode),
+      .i_dll_retrain_move  (dll_retrain_move),
+      .i_rx_release_busy   (rx_release_busy),
+      .i_pm_enable         (cfg.pm_enable),
+      .i_pm_exit_blocks    (cfg.pm_exit_blocks),
+      .i_pm_retrain        (pm_retrain),
+      .o_pm_partner_support(pm_partner_support),
+      .o_pm_partner_blocks (pm_partner_blocks)
   );
 
   hsd_dll_ctl u_dll_ctl (
@@ -472,30 +511,41 @@ module hsd_top
       .o_move_to_data  (move_to_data),
       .o_move_commit   (move_commit),
       .i_move_room_down(move_room_down),
-      .i_move_room_up  (move_room_up)
+      .i_move_room_up  (move_room_up),
+      .i_pm_idle       (pm_rx_idle),
+      .i_pm_catch_up   (pm_catch_up)
   );
 
   hsd_align u_align (
-      .i_clk           (i_clk),
-      .i_rst_n         (unit_rst_n[RST_ALIGN]),
-      .i_rx_word       (i_phy_rx_word),
-      .i_rx_valid      (i_phy_rx_valid),
-      .i_search        (align_search),
-      .i_lane_enable   (align_lane_enable),
-      .o_lane_locked   (align_lane_locked),
-      .o_lane_deskewed (align_lane_deskewed),
-      .o_done          (align_done),
-      .o_word          (align_word),
-      .o_marker        (align_marker),
-      .i_mon_word      (i_phy_mon_word),
-      .i_move_active   (move_active),
-      .i_move_lane     (move_lane),
-      .i_move_down     (move_down),
-      .i_move_to_mon   (move_to_mon),
-      .i_move_to_data  (move_to_data),
-      .i_move_commit   (move_commit),
-      .o_move_room_down(move_room_down),
-      .o_move_room_up  (move_room_up)
+      .i_clk            (i_clk),
+      .i_rst_n          (unit_rst_n[RST_ALIGN]),
+      .i_rx_word        (i_phy_rx_word),
+      .i_rx_valid       (i_phy_rx_valid),
+      .i_search         (align_search),
+      .i_lane_enable    (align_lane_enable),
+      .o_lane_locked    (align_lane_locked),
+      .o_lane_deskewed  (align_lane_deskewed),
+      .o_done           (align_done),
+      .o_word           (align_word),
+      .o_marker         (align_marker),
+      .i_mon_word       (i_phy_mon_word),
+      .i_move_active    (move_active),
+      .i_move_lane      (move_lane),
+      .i_move_down      (move_down),
+      .i_move_to_mon    (move_to_mon),
+      .i_move_to_data   (move_to_data),
+      .i_move_commit    (move_commit),
+      .o_move_room_down (move_room_down),
+      .o_move_room_up   (move_room_up),
+      .o_valid          (align_valid),
+      .i_pm_idle        (pm_rx_idle),
+      .i_pm_gate        (pm_rx_gate),
+      .i_pm_wake        (pm_rx_wake),
+      .i_pm_lanes       (pm_rx_lanes),
+      .o_exit_comma     (pm_exit_comma),
+      .o_exit_framed    (pm_exit_framed),
+      .o_exit_marker    (pm_exit_marker),
+      .o_exit_offset_err(pm_exit_offset_err)
   );
 
   hsd_lane_map u_lane_map (
@@ -517,7 +567,9 @@ module hsd_top
       .i_rx_word        (align_word),
       .i_rx_marker      (align_marker),
       .o_rx_logical     (rx_logical_word),
-      .o_rx_marker      (rx_logical_marker)
+      .o_rx_marker      (rx_logical_marker),
+      .i_rx_valid       (align_valid),
+      .o_rx_valid       (rx_logical_valid)
   );
 
   // ==========================================================================
@@ -557,8 +609,16 @@ module hsd_top
       .o_cred_field_taken(cred_tx_field_taken),
       .o_tx_logical      (tx_logical_word),
       .o_tx_pattern_word (tx_pattern_word),
-      .i_sel_mode        (sel_mode),
-      .i_nak_sel         (rx_nak_sel)
+      .i_nak_sel         (rx_nak_sel),
+      .i_link_active     (link_active),
+      .i_tx_map          (map_tx_map),
+      .i_pm_idle_req     (pm_tx_idle_req),
+      .i_pm_exit_req     (pm_tx_exit_req),
+      .i_pm_exit_blocks  (pm_partner_blocks),
+      .o_pm_idle_start   (pm_tx_idle_start),
+      .o_pm_exit_done    (pm_tx_exit_done),
+      .o_hdr_sent        (tx_hdr_sent),
+      .o_phy_tx_elec_idle(o_phy_tx_elec_idle)
   );
 
   hsd_rx u_rx (
@@ -597,7 +657,12 @@ module hsd_top
       .o_hdr_sel         (rx_hdr_sel),
       .o_release_busy    (rx_release_busy),
       .o_evt_sel_nak_sent(evt.sel_nak_sent),
-      .o_evt_fallback    (evt.fallback)
+      .o_evt_fallback    (evt.fallback),
+      .i_valid           (rx_logical_valid),
+      .i_pm_idle         (pm_rx_idle),
+      .o_idle_flit       (rx_idle_flit),
+      .o_ack_owed        (rx_ack_owed),
+      .i_hdr_sent        (tx_hdr_sent)
   );
 
   hsd_replay u_replay (
@@ -632,7 +697,10 @@ module hsd_top
       .o_unacked_valid   (rp_unacked_valid),
       .o_unacked_count   (rp_unacked_count),
       .o_evt_sel_nak_rcvd(evt.sel_nak_rcvd),
-      .o_evt_retransmit  (evt.retransmit)
+      .o_evt_retransmit  (evt.retransmit),
+      .i_pm_hold         (pm_tx_hold),
+      .o_pm_busy         (rp_pm_busy),
+      .o_pm_unacked      (rp_pm_unacked)
   );
 
   assign evt.nak_sent = tx_nak_sent;
@@ -651,8 +719,64 @@ module hsd_top
       .i_tx_field_taken(cred_tx_field_taken),
       .i_rx_field_valid(rx_cred_valid),
       .i_rx_field      (rx_cred_field),
-      .o_avail         (cred_avail)
+      .o_avail         (cred_avail),
+      .o_owed          (cred_owed)
   );
+
+  // ==========================================================================
+  // Low-power idle
+  // ==========================================================================
+
+  hsd_pm u_pm (
+      .i_clk                (i_clk),
+      .i_rst_n              (unit_rst_n[RST_PM]),
+      .i_active             (link_active),
+      .i_enable             (cfg.pm_enable),
+      .i_partner_support    (pm_partner_support),
+      .i_partner_exit_blocks(pm_partner_blocks),
+      .i_own_exit_blocks    (cfg.pm_exit_blocks),
+      .i_entry_time         (cfg.pm_entry_time),
+      .i_refresh            (cfg.pm_refresh),
+      .i_stay               (cfg.pm_stay),
+      .i_sw_exit            (cfg.pm_sw_exit),
+      .i_egr_valid          (egr_valid),
+      .i_replay_busy        (rp_pm_busy),
+      .i_unacked            (rp_pm_unacked),
+      .i_ack_owed           (rx_ack_owed),
+      .i_nak_owed           (rx_nak_req),
+      .i_cred_owed          (cred_owed),
+      .o_tx_idle_req        (pm_tx_idle_req),
+      .i_tx_idle_start      (pm_tx_idle_start),
+      .o_tx_exit_req        (pm_tx_exit_req),
+      .i_tx_exit_done       (pm_tx_exit_done),
+      .o_tx_hold            (pm_tx_hold),
+      .i_rx_idle_flit       (rx_idle_flit),
+      .i_rx_map             (map_rx_map),
+      .i_rx_half            (map_rx_half),
+      .i_rx_valid           (align_valid),
+      .i_phy_rx_elec_idle   (i_phy_rx_elec_idle),
+      .o_phy_rx_low_power   (o_phy_rx_low_power),
+      .o_rx_lanes           (pm_rx_lanes),
+      .o_rx_idle            (pm_rx_idle),
+      .o_rx_gate            (pm_rx_gate),
+      .o_rx_wake            (pm_rx_wake),
+      .i_exit_comma         (pm_exit_comma),
+      .i_exit_framed        (pm_exit_framed),
+      .i_exit_marker        (pm_exit_marker),
+      .i_exit_offset_err    (pm_exit_offset_err),
+      .o_dll_catch_up       (pm_catch_up),
+      .o_retrain_req        (pm_retrain),
+      .o_tx_state           (pm_tx_state),
+      .o_rx_state           (pm_rx_state),
+      .o_exit_cause         (pm_exit_cause),
+      .o_evt_entry          (evt.pm_entry),
+      .o_evt_exit           (evt.pm_exit),
+      .o_evt_refresh        (evt.pm_refresh),
+      .o_evt_false_wake     (evt.pm_false_wake),
+      .o_evt_exit_fail      (evt.pm_exit_fail)
+  );
+
+  assign evt.pm_tx_idle = o_phy_tx_elec_idle[0];
 
   // ==========================================================================
   // Protocol units
@@ -816,52 +940,57 @@ module hsd_top
   // ==========================================================================
 
   hsd_csr u_csr (
-      .i_clk             (i_clk),
-      .i_rst_n           (unit_rst_n[RST_CSR]),
-      .i_apb_psel        (i_apb_psel),
-      .i_apb_penable     (i_apb_penable),
-      .i_apb_pwrite      (i_apb_pwrite),
-      .i_apb_paddr       (i_apb_paddr),
-      .i_apb_pwdata      (i_apb_pwdata),
-      .i_apb_pstrb       (i_apb_pstrb),
-      .i_apb_pprot       (i_apb_pprot),
-      .o_apb_prdata      (o_apb_prdata),
-      .o_apb_pready      (o_apb_pready),
-      .o_apb_pslverr     (o_apb_pslverr),
-      .o_irq             (o_irq),
-      .o_cfg             (cfg),
-      .i_evt             (evt),
-      .i_state           (lt_state),
-      .i_retrain_cause   (lt_retrain_cause),
-      .i_link_up         (link_up),
-      .i_tx_half         (map_tx_half),
-      .i_rx_half         (map_rx_half),
-      .i_tx_map          (map_tx_map),
-      .i_rx_map          (map_rx_map),
-      .i_clk_good        (i_phy_clk_good),
-      .i_lane_pass       (dll_lane_pass),
-      .i_lane_locked     (align_lane_locked),
-      .i_lane_deskewed   (align_lane_deskewed),
-      .i_data_code       (o_phy_data_code),
-      .i_mon_code        (o_phy_mon_code),
-      .i_eye_lo          (dll_eye_lo),
-      .i_eye_hi          (dll_eye_hi),
-      .i_cred_avail      (cred_avail),
-      .o_rreq_valid      (sb_rreq_valid),
-      .o_rreq_payload    (sb_rreq_payload),
-      .i_rreq_ready      (sb_rreq_ready),
-      .i_rrsp_valid      (sb_rrsp_valid),
-      .i_rrsp_payload    (sb_rrsp_payload),
-      .i_rreq_fail       (sb_rreq_fail),
-      .i_rind_valid      (sb_rind_valid),
-      .i_rind_payload    (sb_rind_payload),
-      .o_rind_rsp_valid  (sb_rind_rsp_valid),
-      .o_rind_rsp_payload(sb_rind_rsp_payload),
-      .i_sel_mode        (sel_mode),
-      .i_unacked_valid   (rp_unacked_valid),
-      .i_unacked_count   (rp_unacked_count),
-      .i_move_done       (dll_move_done),
-      .i_move_fail       (dll_move_fail)
+      .i_clk               (i_clk),
+      .i_rst_n             (unit_rst_n[RST_CSR]),
+      .i_apb_psel          (i_apb_psel),
+      .i_apb_penable       (i_apb_penable),
+      .i_apb_pwrite        (i_apb_pwrite),
+      .i_apb_paddr         (i_apb_paddr),
+      .i_apb_pwdata        (i_apb_pwdata),
+      .i_apb_pstrb         (i_apb_pstrb),
+      .i_apb_pprot         (i_apb_pprot),
+      .o_apb_prdata        (o_apb_prdata),
+      .o_apb_pready        (o_apb_pready),
+      .o_apb_pslverr       (o_apb_pslverr),
+      .o_irq               (o_irq),
+      .o_cfg               (cfg),
+      .i_evt               (evt),
+      .i_state             (lt_state),
+      .i_retrain_cause     (lt_retrain_cause),
+      .i_link_up           (link_up),
+      .i_tx_half           (map_tx_half),
+      .i_rx_half           (map_rx_half),
+      .i_tx_map            (map_tx_map),
+      .i_rx_map            (map_rx_map),
+      .i_clk_good          (i_phy_clk_good),
+      .i_lane_pass         (dll_lane_pass),
+      .i_lane_locked       (align_lane_locked),
+      .i_lane_deskewed     (align_lane_deskewed),
+      .i_data_code         (o_phy_data_code),
+      .i_mon_code          (o_phy_mon_code),
+      .i_eye_lo            (dll_eye_lo),
+      .i_eye_hi            (dll_eye_hi),
+      .i_cred_avail        (cred_avail),
+      .o_rreq_valid        (sb_rreq_valid),
+      .o_rreq_payload      (sb_rreq_payload),
+      .i_rreq_ready        (sb_rreq_ready),
+      .i_rrsp_valid        (sb_rrsp_valid),
+      .i_rrsp_payload      (sb_rrsp_payload),
+      .i_rreq_fail         (sb_rreq_fail),
+      .i_rind_valid        (sb_rind_valid),
+      .i_rind_payload      (sb_rind_payload),
+      .o_rind_rsp_valid    (sb_rind_rsp_valid),
+      .o_rind_rsp_payload  (sb_rind_rsp_payload),
+      .i_sel_mode          (sel_mode),
+      .i_unacked_valid     (rp_unacked_valid),
+      .i_unacked_count     (rp_unacked_count),
+      .i_move_done         (dll_move_done),
+      .i_move_fail         (dll_move_fail),
+      .i_pm_tx_state       (pm_tx_state),
+      .i_pm_rx_state       (pm_rx_state),
+      .i_pm_exit_cause     (pm_exit_cause),
+      .i_pm_partner_support(pm_partner_support),
+      .i_pm_partner_blocks (pm_partner_blocks)
   );
 
 endmodule
