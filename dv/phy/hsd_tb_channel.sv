@@ -15,6 +15,9 @@ module hsd_tb_channel
     input  phy_codes_t i_a_mon_code,
     output phy_words_t o_a_mon_word,
     output phy_mask_t  o_a_clk_good,
+    input  phy_mask_t  i_a_tx_elec_idle,
+    input  phy_mask_t  i_a_rx_low_power,
+    output phy_mask_t  o_a_rx_elec_idle,
     input  logic       i_a_sb_clk,
     input  logic       i_a_sb_data,
     output logic       o_a_sb_clk,
@@ -28,6 +31,9 @@ module hsd_tb_channel
     input  phy_codes_t i_b_mon_code,
     output phy_words_t o_b_mon_word,
     output phy_mask_t  o_b_clk_good,
+    input  phy_mask_t  i_b_tx_elec_idle,
+    input  phy_mask_t  i_b_rx_low_power,
+    output phy_mask_t  o_b_rx_elec_idle,
     input  logic       i_b_sb_clk,
     input  logic       i_b_sb_data,
     output logic       o_b_sb_clk,
@@ -82,8 +88,16 @@ module hsd_tb_channel
 
   typedef enum int {
     MON_HUNT = 0,
-    MON_FLIT = 1
+    MON_FLIT = 1,
+    MON_IDLE = 2,
+    MON_EXIT = 3
   } mon_state_e;
+
+  // An exit whose first comma is this many cycles late is taken as no exit
+  localparam int EXIT_SEEK_CYCLES = PHY_TX_WAKE;
+  localparam int EXIT_COUNT_LSB = 0;
+  localparam int EXIT_LANE_LSB = 8;
+  localparam int EXIT_TAG_LSB = 13;
 
   // --------------------------------------------------------------------------
   // State
@@ -96,6 +110,17 @@ module hsd_tb_channel
   phy_words_t                 mon_word_r     [NUM_DIRS];
   phy_mask_t                  rx_valid_r     [NUM_DIRS];
   phy_mask_t                  clk_good_r     [NUM_DIRS];
+
+  // Lane power: bits carried by a driven wire, the wake times of the driver
+  // and the samplers, and electrical idle detection at the receiver
+  logic       [HIST_BITS-1:0] hist_on        [NUM_DIRS] [      LANES];
+  int                         tx_wake_left   [NUM_DIRS] [      LANES];
+  int                         rx_wake_left   [NUM_DIRS] [      LANES];
+  bit                         ei_arrival     [NUM_DIRS] [      LANES];
+  int                         ei_left        [NUM_DIRS] [      LANES];
+  bit                         ei_state       [NUM_DIRS] [      LANES];
+  phy_mask_t                  rx_ei_r        [NUM_DIRS];
+  word_t                      noise_state    [NUM_DIRS];
 
   logic       [          1:0] sb_line        [NUM_DIRS] [SB_LINE_MAX];
   logic                       sb_prev_clk    [NUM_DIRS];
@@ -135,6 +160,7 @@ module hsd_tb_channel
     int          rx_expected;
     bit          ack_known;
     int          last_ack;
+    int          prior_ack;
     bit          cred_known[NUM_CLASSES];
     int          cred_count[NUM_CLASSES];
     int unsigned content[SEQ_MOD];
@@ -148,9 +174,23 @@ module hsd_tb_channel
     bit retx_valid;
     int retx_seq;
     bit new_known;
+
+    // Low-power idle: the run of IDLE flits, the header and credit field of
+    // its first flit, and the position in the exit blocks
+    int          idle_run;
+    flit_hdr_t   idle_hdr;
+    cred_field_t idle_cred;
+    bit          idle_partial;
+    bit          idle_pad;
+    bit          exit_found;
+    int          exit_seek;
+    int          exit_cycle;
+    int          exit_count;
+    longint      flit_start;
   } mon_t;
 
   mon_t                            mon             [NUM_DIRS];
+  phy_mask_t                       tx_on           [NUM_DIRS];
   word_t                           mon_prev_word   [NUM_DIRS] [LANES];
   bit              [FLIT_BITS-1:0] mon_last_flit   [NUM_DIRS];
   bit                              mon_last_hit    [NUM_DIRS];
@@ -174,6 +214,25 @@ module hsd_tb_channel
   longint unsigned                 mon_sel_clean   [NUM_DIRS];
   longint unsigned                 mon_retransmits [NUM_DIRS];
   longint unsigned                 mon_errors_dir  [NUM_DIRS];
+
+  // Idle per direction, with the cycle of the last event of each kind
+  longint unsigned                 mon_idle_flits  [NUM_DIRS];
+  longint unsigned                 mon_entries     [NUM_DIRS];
+  longint unsigned                 mon_idles       [NUM_DIRS];
+  longint unsigned                 mon_idle_cycles [NUM_DIRS];
+  longint unsigned                 mon_exits       [NUM_DIRS];
+  longint unsigned                 mon_exits_done  [NUM_DIRS];
+  longint unsigned                 mon_exit_breaks [NUM_DIRS];
+  longint unsigned                 mon_idle_ends   [NUM_DIRS];
+  longint                          mon_entry_start [NUM_DIRS];
+  flit_hdr_t                       mon_entry_hdr   [NUM_DIRS];
+  longint                          mon_idle_start  [NUM_DIRS];
+  longint                          mon_exit_start  [NUM_DIRS];
+  longint                          mon_exit_marker [NUM_DIRS];
+  int                              mon_exit_blocks [NUM_DIRS];
+  longint                          mon_break_cycle [NUM_DIRS];
+  string                           mon_break_msg   [NUM_DIRS];
+  longint                          mon_flit_start  [NUM_DIRS];
 
   // --------------------------------------------------------------------------
   // Control
@@ -204,6 +263,9 @@ module hsd_tb_channel
   //                                           next flit of that kind, seq -1
   //                                           for any number (AIM_* below)
   //   aim_cancel(dir)                         drop the aims not yet hit
+  //   corrupt_exit(dir, block, word)          one bit flip in that word of
+  //                                           that block of the next exit,
+  //                                           word -1 for its marker
   //
   //   inside_eye(dir, lane, code)             code samples the eye
   //   in_eye(dir, lane)                       data sampler inside the eye
@@ -238,6 +300,18 @@ module hsd_tb_channel
   // before the hit flit),
   // bit_errors, markers_hit, drift_moves, sb_frames, sb_flips, sb_drops and
   // sb_corrupted (frames with at least one flip or drop).
+  //
+  // Lane power follows the PHY contract. A lane carries no word while its
+  // driver is off or waking, nor while it is dead, and the receiver then
+  // sees noise with i_phy_rx_valid low. Idle counters per direction:
+  // mon_idle_flits, mon_entries (runs of IDLE flits, first word in
+  // mon_entry_start), mon_idles (electrical idle periods, from
+  // mon_idle_start), mon_exits (exits whose first block was good, from
+  // mon_exit_start), mon_exits_done (marker in mon_exit_marker after
+  // mon_exit_blocks blocks), mon_exit_breaks (exits cut short) and
+  // mon_idle_ends (idle periods that ended in no exit), with
+  // mon_break_cycle and mon_break_msg for the last two, exit_hits, and
+  // mon_flit_start, the first word of the last flit.
   bit                              configured;
 
   int                              skew_ui         [NUM_DIRS] [LANES];
@@ -380,7 +454,8 @@ module hsd_tb_channel
     AIM_DATA    = 1,
     AIM_NULL    = 2,
     AIM_RETX    = 3,
-    AIM_SEL_NAK = 4
+    AIM_SEL_NAK = 4,
+    AIM_IDLE    = 5
   } aim_kind_e;
 
   typedef struct {
@@ -414,7 +489,8 @@ module hsd_tb_channel
     case (aim.kind)
       AIM_NEW:  return hdr.is_data && (!mon[dir].seq_known || seq == mon[dir].next_new);
       AIM_DATA: return hdr.is_data;
-      AIM_NULL: return !hdr.is_data;
+      AIM_NULL: return !hdr.is_data && !hdr.idle;
+      AIM_IDLE: return hdr.idle;
       AIM_RETX: begin
         return hdr.is_data && mon[dir].sel && mon[dir].seq_known && seq != mon[dir].next_new &&
             mon[dir].sel_named[seq];
@@ -449,6 +525,54 @@ module hsd_tb_channel
         break;
       end
     end
+    return flips;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Aimed exit errors
+  // --------------------------------------------------------------------------
+  // The block is counted from the first of the exit, and the bit is flipped
+  // on one lane of the transmit map.
+  bit              exit_aim_armed[NUM_DIRS];
+  int              exit_aim_block[NUM_DIRS];
+  int              exit_aim_word [NUM_DIRS];
+  longint unsigned exit_hits     [NUM_DIRS];
+  longint          exit_hit_cycle[NUM_DIRS];
+
+  function automatic void corrupt_exit(int dir, int block, int word);
+    exit_aim_armed[dir] = 1'b1;
+    exit_aim_block[dir] = block;
+    exit_aim_word[dir]  = word;
+  endfunction
+
+  // Cycle of the exit that the words of this cycle take, or -1
+  function automatic int exit_position(int dir, phy_words_t tx, phy_mask_t idle_mask);
+    if (!mon[dir].enabled || idle_mask != '0) return -1;
+    if (mon[dir].state == MON_EXIT && mon[dir].exit_found) return mon[dir].exit_cycle;
+    if ((mon[dir].state == MON_IDLE || mon[dir].state == MON_EXIT) && all_commas(tx)) return 0;
+    return -1;
+  endfunction
+
+  function automatic phy_words_t exit_errors(int dir, phy_words_t tx, phy_mask_t idle_mask);
+    phy_words_t flips;
+    int         position;
+    int         target;
+    int         lane;
+    flips    = '0;
+    position = exit_position(dir, tx, idle_mask);
+    if (!exit_aim_armed[dir] || position < 0 || mon[dir].width == 0) return flips;
+    if (exit_aim_word[dir] < 0) begin
+      if (!mon[dir].exit_found) return flips;
+      target = int'(TBLOCK_WORDS) * mon[dir].exit_count;
+    end else begin
+      target = int'(TBLOCK_WORDS) * exit_aim_block[dir] + exit_aim_word[dir];
+    end
+    if (position != target) return flips;
+    lane                                  = mon[dir].phys[$urandom_range(mon[dir].width-1)];
+    flips[lane][$urandom_range(WORD_W-1)] = 1'b1;
+    exit_aim_armed[dir]                   = 1'b0;
+    exit_hits[dir]++;
+    exit_hit_cycle[dir] = longint'(cycle);
     return flips;
   endfunction
 
@@ -530,6 +654,12 @@ module hsd_tb_channel
       sb_corrupted[d]     = 0;
       marker_hits_left[d] = 0;
       markers_hit[d]      = 0;
+      exit_aim_armed[d]   = 1'b0;
+      exit_hits[d]        = 0;
+      exit_hit_cycle[d]   = -1;
+      noise_state[d]      = 32'h9E37_79B9 ^ 32'(d);
+      rx_ei_r[d]          = '0;
+      tx_on[d]            = '1;
 
       for (int l = 0; l < LANES; l++) begin
         skew_ui[d][l] = $urandom_range(DEFAULT_SKEW_UI);
@@ -544,6 +674,12 @@ module hsd_tb_channel
         drift_step[d][l] = 0;
         drift_count[d][l] = 0;
         hist[d][l] = '0;
+        hist_on[d][l] = '1;
+        tx_wake_left[d][l] = 0;
+        rx_wake_left[d][l] = 0;
+        ei_arrival[d][l] = 1'b0;
+        ei_left[d][l] = 0;
+        ei_state[d][l] = 1'b0;
         for (int p = 0; p <= CODE_PIPE_MAX; p++) begin
           data_code_q[d][l][p] = '0;
           mon_code_q[d][l][p]  = '0;
@@ -607,13 +743,58 @@ module hsd_tb_channel
     return hist[dir][lane][HIST_TOP-back+:WORD_W];
   endfunction
 
-  task automatic step_lanes(int dir, phy_words_t tx, phy_words_t flips, phy_codes_t data_code,
-                            phy_codes_t mon_code);
+  // Noise for words that no driver carried, drawn apart from $urandom
+  function automatic word_t noise_word(int dir);
+    word_t x;
+    x = noise_state[dir];
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    noise_state[dir] = x;
+    return x;
+  endfunction
+
+  // Every bit of the word that a sampler at code takes was driven
+  function automatic bit window_driven(int dir, int lane, int code);
+    int back;
+    back = bit_back(dir, lane, code);
+    if (back < 0 || back > HIST_TOP) return 1'b1;
+    return &hist_on[dir][lane][HIST_TOP-back+:WORD_W];
+  endfunction
+
+  function automatic phy_mask_t high_bits(phy_mask_t mask);
+    phy_mask_t high;
+    for (int l = 0; l < LANES; l++) high[l] = (mask[l] === 1'b1);
+    return high;
+  endfunction
+
+  task automatic step_lanes(int dir, phy_words_t tx, phy_words_t flips, phy_mask_t tx_idle,
+                            phy_mask_t rx_sleep, phy_codes_t data_code, phy_codes_t mon_code);
     for (int l = 0; l < LANES; l++) begin
       word_t data_word;
       word_t mon_word;
+      bit    driven;
+      bit    arrived;
+      bit    asleep;
+      bit    valid;
 
-      hist[dir][l] = {tx[l] ^ flips[l], hist[dir][l][HIST_BITS-1:WORD_W]};
+      // Driver off while in electrical idle and for its wake time after it
+      if (tx_idle[l]) begin
+        driven               = 1'b0;
+        tx_wake_left[dir][l] = PHY_TX_WAKE;
+      end else if (tx_wake_left[dir][l] > 0) begin
+        driven = 1'b0;
+        tx_wake_left[dir][l]--;
+      end else begin
+        driven = 1'b1;
+      end
+      tx_on[dir][l] = driven;
+      if (lane_mode[dir][l] == LANE_DEAD) driven = 1'b0;
+
+      hist[dir][l] = {
+        driven ? tx[l] ^ flips[l] : noise_word(dir), hist[dir][l][HIST_BITS-1:WORD_W]
+      };
+      hist_on[dir][l] = {{WORD_W{driven}}, hist_on[dir][l][HIST_BITS-1:WORD_W]};
 
       for (int p = CODE_PIPE_MAX; p > 0; p--) begin
         data_code_q[dir][l][p] = data_code_q[dir][l][p-1];
@@ -635,31 +816,67 @@ module hsd_tb_channel
       data_word = sample_word(dir, l, int'(data_code_q[dir][l][code_delay[dir][l]]));
       mon_word =
           sample_word(dir, l, int'(mon_code_q[dir][l][code_delay[dir][l]]) + mon_offset[dir][l]);
-      rx_valid_r[dir][l] <= 1'b1;
+      arrived = window_driven(dir, l, int'(data_code_q[dir][l][code_delay[dir][l]]));
+
+      // Samplers off in low power and for their wake time after it
+      if (rx_sleep[l]) begin
+        asleep               = 1'b1;
+        rx_wake_left[dir][l] = PHY_RX_WAKE;
+      end else if (rx_wake_left[dir][l] > 0) begin
+        asleep = 1'b1;
+        rx_wake_left[dir][l]--;
+      end else begin
+        asleep = 1'b0;
+      end
+      valid = arrived && !asleep;
+
       clk_good_r[dir][l] <= 1'b1;
       case (lane_mode[dir][l])
         LANE_DEAD: begin
           data_word = $urandom;
           mon_word  = $urandom;
-          rx_valid_r[dir][l] <= 1'b0;
+          valid     = 1'b0;
+          arrived   = 1'b0;
           clk_good_r[dir][l] <= 1'b0;
         end
         LANE_STUCK0: begin
           data_word = '0;
           mon_word  = '0;
+          valid     = !asleep;
+          arrived   = 1'b1;
         end
         LANE_STUCK1: begin
           data_word = '1;
           mon_word  = '1;
+          valid     = !asleep;
+          arrived   = 1'b1;
         end
         LANE_NOISE: begin
           data_word = $urandom;
           mon_word  = $urandom;
+          valid     = !asleep;
+          arrived   = 1'b1;
         end
         default: ;
       endcase
+      if (!valid && lane_mode[dir][l] != LANE_DEAD) begin
+        data_word = noise_word(dir);
+        mon_word  = noise_word(dir);
+      end
+      rx_valid_r[dir][l] <= valid;
       rx_word_r[dir][l]  <= data_word;
       mon_word_r[dir][l] <= mon_word;
+
+      // Electrical idle shows the detection time after the first undriven
+      // word arrives, and clears the same time after the first driven one
+      if (!arrived != ei_arrival[dir][l]) begin
+        ei_arrival[dir][l] = !arrived;
+        ei_left[dir][l]    = PHY_EI_DETECT;
+      end else if (ei_left[dir][l] > 0) begin
+        ei_left[dir][l]--;
+        if (ei_left[dir][l] == 0) ei_state[dir][l] = ei_arrival[dir][l];
+      end
+      rx_ei_r[dir][l] <= ei_state[dir][l];
     end
   endtask
 
@@ -784,6 +1001,8 @@ module hsd_tb_channel
     mon[dir].pending_bad = 1'b0;
     mon[dir].retx_valid  = 1'b0;
     mon[dir].new_known   = 1'b0;
+    mon[dir].idle_run    = 0;
+    mon[dir].idle_pad    = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) mon[dir].cred_known[c] = 1'b0;
     for (int s = 0; s < SEQ_MOD; s++) begin
       mon[dir].stored[s]    = 1'b0;
@@ -811,6 +1030,22 @@ module hsd_tb_channel
     mon_retransmits[dir] = 0;
     aim_hits[dir]        = 0;
     mon_errors_dir[dir]  = 0;
+    mon_idle_flits[dir]  = 0;
+    mon_entries[dir]     = 0;
+    mon_idles[dir]       = 0;
+    mon_idle_cycles[dir] = 0;
+    mon_exits[dir]       = 0;
+    mon_exits_done[dir]  = 0;
+    mon_exit_breaks[dir] = 0;
+    mon_idle_ends[dir]   = 0;
+    mon_entry_start[dir] = -1;
+    mon_idle_start[dir]  = -1;
+    mon_exit_start[dir]  = -1;
+    mon_exit_marker[dir] = -1;
+    mon_exit_blocks[dir] = 0;
+    mon_break_cycle[dir] = -1;
+    mon_flit_start[dir]  = -1;
+    mon[dir].width       = 0;
     mon[dir].sel         = 1'b1;
     monitor_clear(dir);
   endfunction
@@ -915,17 +1150,212 @@ module hsd_tb_channel
     end
   endfunction
 
-  task automatic step_monitor(int dir, phy_words_t tx, phy_words_t flips);
+  task automatic step_monitor(int dir, phy_words_t tx, phy_words_t flips, phy_mask_t idle_mask);
     if (!mon[dir].enabled) return;
-    if (mon[dir].state == MON_FLIT) begin
+    if (mon[dir].state == MON_FLIT && idle_mask == '0) begin
       mon[dir].cycles_locked++;
       mon_check_unused(dir, tx);
     end
-    step_monitor_lanes(dir, tx, flips);
+    step_monitor_lanes(dir, tx, flips, idle_mask);
     for (int l = 0; l < LANES; l++) mon_prev_word[dir][l] = tx[l];
   endtask
 
-  task automatic step_monitor_lanes(int dir, phy_words_t tx, phy_words_t flips);
+  // --------------------------------------------------------------------------
+  // Electrical idle and exit blocks
+  // --------------------------------------------------------------------------
+  function automatic bit all_commas(phy_words_t tx);
+    for (int l = 0; l < LANES; l++) if (tx[l] != COMMA_WORD) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void mon_enter_idle(int dir, phy_mask_t idle_mask);
+    if (idle_mask != '1) mon_fail(dir, $sformatf("electrical idle on lanes %b only", idle_mask));
+    if (mon[dir].state == MON_FLIT) begin
+      if (mon[dir].beat != 0 || mon[dir].cycle_in_beat != 0) begin
+        mon_fail(dir, $sformatf("electrical idle in beat %0d of a flit", mon[dir].beat));
+      end else if (mon[dir].idle_run != PM_IDLE_FLITS) begin
+        mon_fail(dir, $sformatf("electrical idle after %0d IDLE flits", mon[dir].idle_run));
+      end else if (!mon[dir].idle_pad) begin
+        mon_fail(dir, "electrical idle with no pad word after the IDLE flits");
+      end
+      if (mon[dir].pending_bad) begin
+        mon_crc_errors[dir]++;
+        mon_fail(dir, {"transmitted flit with bad ", mon[dir].pending_msg});
+      end
+    end
+    mon[dir].state        = MON_IDLE;
+    mon[dir].pending_bad  = 1'b0;
+    mon[dir].idle_run     = 0;
+    mon[dir].idle_pad     = 1'b0;
+    mon[dir].idle_partial = (idle_mask != '1);
+    mon_idles[dir]++;
+    mon_idle_start[dir] = longint'(cycle);
+    mon_idle_cycles[dir]++;
+  endfunction
+
+  // The link left the active state, or the exit went wrong: the tests tell
+  // which from the link state
+  function automatic void mon_exit_break(int dir, string msg);
+    mon_exit_breaks[dir]++;
+    mon_break_cycle[dir] = longint'(cycle);
+    mon_break_msg[dir]   = msg;
+    mon_end_stream(dir);
+  endfunction
+
+  function automatic void mon_idle_end(int dir, string msg);
+    mon_idle_ends[dir]++;
+    mon_break_cycle[dir] = longint'(cycle);
+    mon_break_msg[dir]   = msg;
+    mon_end_stream(dir);
+  endfunction
+
+  // Error in one word of the exit blocks, or an empty string
+  function automatic string exit_word_error(int dir, phy_words_t tx, int word, int block);
+    logic  [2*WORD_W-1:0] window;
+    word_t                errors;
+    int                   count;
+    count = int'(tx[0][EXIT_LANE_LSB-1:EXIT_COUNT_LSB]);
+    for (int l = 0; l < LANES; l++) begin
+      case (word)
+        0: begin
+          if (tx[l] != COMMA_WORD) begin
+            return $sformatf("lane %0d: block %0d starts with %08h", l, block, tx[l]);
+          end
+        end
+        1: begin
+          if (tx[l][WORD_W-1:EXIT_TAG_LSB] != TBLOCK_TAG ||
+              int'(tx[l][EXIT_TAG_LSB-1:EXIT_LANE_LSB]) != l) begin
+            return $sformatf("lane %0d: block %0d word 1 is %08h", l, block, tx[l]);
+          end
+          if (int'(tx[l][EXIT_LANE_LSB-1:EXIT_COUNT_LSB]) != count) begin
+            return $sformatf(
+                "lanes 0 and %0d: block %0d counts %0d and %0d blocks left",
+                l,
+                block,
+                count,
+                tx[l][EXIT_LANE_LSB-1:EXIT_COUNT_LSB]
+            );
+          end
+          if (block > 0 && count != mon[dir].exit_count - 1 - block) begin
+            return $sformatf(
+                "block %0d counts %0d blocks left, expected %0d",
+                block,
+                count,
+                mon[dir].exit_count - 1 - block
+            );
+          end
+        end
+        // Word 2 follows word 1, so the recurrence holds from word 3 on
+        2: ;
+        default: begin
+          window = {tx[l], mon_prev_word[dir][l]};
+          errors = tx[l] ^ window[45:14] ^ window[40:9];
+          if (errors != '0)
+            return $sformatf("lane %0d: block %0d word %0d is not PRBS", l, block, word);
+        end
+      endcase
+    end
+    return "";
+  endfunction
+
+  task automatic mon_step_idle(int dir, phy_words_t tx, phy_mask_t idle_mask);
+    if (idle_mask != '0) begin
+      mon_idle_cycles[dir]++;
+      if (idle_mask != '1 && !mon[dir].idle_partial) begin
+        mon_fail(dir, $sformatf("electrical idle on lanes %b only", idle_mask));
+        mon[dir].idle_partial = 1'b1;
+      end
+      return;
+    end
+    mon[dir].state      = MON_EXIT;
+    mon[dir].exit_found = 1'b0;
+    mon[dir].exit_seek  = 0;
+    mon_exit_start[dir] = longint'(cycle);
+    mon_step_exit(dir, tx, idle_mask);
+  endtask
+
+  task automatic mon_step_exit(int dir, phy_words_t tx, phy_mask_t idle_mask);
+    int    word;
+    int    block;
+    string msg;
+
+    if (idle_mask != '0) begin
+      mon_exit_break(dir, "electrical idle again during an exit");
+      mon_enter_idle(dir, idle_mask);
+      return;
+    end
+
+    // First block, whose comma may follow the fall by up to the wake time
+    if (!mon[dir].exit_found) begin
+      if (!all_commas(tx)) begin
+        mon[dir].exit_seek++;
+        if (mon[dir].exit_seek > EXIT_SEEK_CYCLES) begin
+          mon_idle_end(dir, "no exit block after electrical idle");
+        end
+        return;
+      end
+      mon[dir].exit_found = 1'b1;
+      mon[dir].exit_cycle = 0;
+      mon[dir].exit_count = 0;
+    end
+    word  = mon[dir].exit_cycle % TBLOCK_WORDS;
+    block = mon[dir].exit_cycle / TBLOCK_WORDS;
+    mon[dir].exit_cycle++;
+
+    // Marker after the block that counts no blocks left
+    if (mon[dir].exit_count > 0 && block == mon[dir].exit_count) begin
+      if (!is_marker_cycle(dir, tx)) begin
+        mon_exit_break(dir, "no marker after the exit blocks");
+        return;
+      end
+      mon_exits_done[dir]++;
+      mon_exit_marker[dir] = longint'(cycle);
+      mon_exit_blocks[dir] = mon[dir].exit_count;
+      mon_markers[dir]++;
+      mon_reseed(dir);
+      mon[dir].state         = MON_FLIT;
+      mon[dir].cycles_locked = 0;
+      mon[dir].prbs_bad_lane = -1;
+      mon[dir].idle_run      = 0;
+      mon[dir].idle_pad      = 1'b0;
+      return;
+    end
+
+    msg = exit_word_error(dir, tx, word, block);
+    if (msg != "") begin
+      mon_exit_break(dir, msg);
+      return;
+    end
+    if (block == 0 && word == 1) begin
+      // Training blocks count up from 0, so a first count of 0 is no exit
+      if (tx[0][EXIT_LANE_LSB-1:EXIT_COUNT_LSB] == '0) begin
+        mon_idle_end(dir, "training blocks after electrical idle");
+        return;
+      end
+      mon[dir].exit_count = int'(tx[0][EXIT_LANE_LSB-1:EXIT_COUNT_LSB]) + 1;
+      mon_exits[dir]++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Flits
+  // --------------------------------------------------------------------------
+  task automatic step_monitor_lanes(int dir, phy_words_t tx, phy_words_t flips,
+                                    phy_mask_t idle_mask);
+
+    if (idle_mask != '0 && (mon[dir].state == MON_FLIT ||
+                            (mon[dir].state == MON_HUNT && mon[dir].width > 0))) begin
+      mon_enter_idle(dir, idle_mask);
+      return;
+    end
+    if (mon[dir].state == MON_IDLE) begin
+      mon_step_idle(dir, tx, idle_mask);
+      return;
+    end
+    if (mon[dir].state == MON_EXIT) begin
+      mon_step_exit(dir, tx, idle_mask);
+      return;
+    end
 
     if (mon[dir].state == MON_HUNT) begin
       if (mon_try_lock(dir, tx)) begin
@@ -938,6 +1368,28 @@ module hsd_tb_channel
         mon_streams[dir]++;
         mon_reseed(dir);
       end
+      return;
+    end
+
+    // Pad word after the second IDLE flit, zero on every lane of the map,
+    // which takes the place of a marker that falls due.
+    // Lanes that go on without it or without electrical idle after it are
+    // reported as a break, which the tests match against the link state.
+    if (mon[dir].idle_pad) begin
+      mon_exit_break(dir, "no electrical idle after the pad word");
+      return;
+    end
+    if (mon[dir].idle_run == PM_IDLE_FLITS && mon[dir].beat == 0 && mon[dir].cycle_in_beat == 0) begin
+      for (int i = 0; i < mon[dir].width; i++) begin
+        if (tx[mon[dir].phys[i]] !== '0) begin
+          mon_exit_break(
+              dir, $sformatf(
+              "lane %0d: pad word %08h after the IDLE flits", mon[dir].phys[i], tx[mon[dir].phys[i]]
+              ));
+          return;
+        end
+      end
+      mon[dir].idle_pad = 1'b1;
       return;
     end
 
@@ -972,6 +1424,7 @@ module hsd_tb_channel
     end
 
     // Descramble and unstripe
+    if (mon[dir].beat == 0 && mon[dir].cycle_in_beat == 0) mon[dir].flit_start = longint'(cycle);
     for (int i = 0; i < mon[dir].width; i++) begin
       int    phys;
       int    byte_index;
@@ -1047,8 +1500,9 @@ module hsd_tb_channel
     mon[dir].prbs_bad_lane = -1;
 
     mon_flits[dir]++;
-    mon_last_flit[dir] = flit;
-    mon_last_hit[dir]  = mon[dir].flit_hit;
+    mon_flit_start[dir] = mon[dir].flit_start;
+    mon_last_flit[dir]  = flit;
+    mon_last_hit[dir]   = mon[dir].flit_hit;
     if (mon[dir].flit_hit) mon_corrupted[dir]++;
     mon_check_flit(dir, flit, mon[dir].flit_hit);
   endfunction
@@ -1071,16 +1525,13 @@ module hsd_tb_channel
     if (hdr.is_data && !any_tag) mon_fail(dir, "data flit without a tagged chunk");
     if (!hdr.is_data && any_tag) mon_fail(dir, "null flit with a tagged chunk");
     if (hdr.sel && !hdr.nak) mon_fail(dir, "SEL set without NAK");
-    if (!hdr.is_data && !mon[dir].sel && hdr.seq != '0) begin
-      mon_fail(dir, $sformatf("null flit with sequence %0d", hdr.seq));
-    end
-    // The first data flits after a clear can be resent ones, so the first
-    // null flit after it may move the next new number on without a check
-    if (!hdr.is_data && mon[dir].sel && mon[dir].seq_known && !mon[dir].new_known) begin
+    // Null flits name the next new flit in both replay modes. The first data
+    // flits after a clear can be resent ones, so the first null flit after
+    // it may move the next new number on without a check.
+    if (!hdr.is_data && mon[dir].seq_known && !mon[dir].new_known) begin
       if (seq_diff(int'(hdr.seq), mon[dir].next_new) > 0) mon[dir].next_new = int'(hdr.seq);
       mon[dir].new_known = 1'b1;
-    end else if (!hdr.is_data && mon[dir].sel && mon[dir].seq_known &&
-                 int'(hdr.seq) != mon[dir].next_new) begin
+    end else if (!hdr.is_data && mon[dir].seq_known && int'(hdr.seq) != mon[dir].next_new) begin
       mon_fail(dir, $sformatf(
                "null flit with sequence %0d, the next new flit is %0d", hdr.seq, mon[dir].next_new
                ));
@@ -1092,13 +1543,15 @@ module hsd_tb_channel
     if (!hdr.ack_valid && hdr.ack != '0)
       mon_fail(dir, $sformatf("ack %0d without ack_valid", hdr.ack));
     if (hdr.nak) mon_naks[dir]++;
+    if (hdr.idle) mon_idle_flit(dir, hdr, cred);
+    else mon[dir].idle_run = 0;
 
     // Credit field: counts are cumulative and never go back
     mon_check_credit(dir, cred.pending, hit);
     mon_check_credit(dir, cred.rotate, hit);
 
     // Ack of the partner's flits
-    if (hdr.ack_valid) mon_check_ack(other, int'(hdr.ack), hit);
+    if (hdr.ack_valid) mon_check_ack(other, int'(hdr.ack), hit, hdr.idle);
 
     if (!hdr.is_data) begin
       mon_null_flits[dir]++;
@@ -1107,6 +1560,27 @@ module hsd_tb_channel
     mon_data_flits[dir]++;
     seq = int'(hdr.seq);
     mon_check_seq(dir, seq, hsd_zlib_crc32(flit, PAYLOAD_BYTES) ^ {24'h0, hdr.tags}, hit);
+  endfunction
+
+  // Both flits of an entry carry the state latched at the entry decision,
+  // in which no NAK is owed
+  function automatic void mon_idle_flit(int dir, flit_hdr_t hdr, cred_field_t cred);
+    mon_idle_flits[dir]++;
+    if (hdr.is_data) mon_fail(dir, "IDLE flit marked as a data flit");
+    if (hdr.nak || hdr.sel) mon_fail(dir, "IDLE flit with the NAK or SEL bit");
+    if (mon[dir].idle_run == 0) begin
+      mon[dir].idle_hdr    = hdr;
+      mon[dir].idle_cred   = cred;
+      mon_entry_start[dir] = mon[dir].flit_start;
+      mon_entry_hdr[dir]   = hdr;
+      mon_entries[dir]++;
+    end else if (hdr != mon[dir].idle_hdr || cred != mon[dir].idle_cred) begin
+      mon_fail(dir, "the two IDLE flits of an entry differ");
+    end
+    mon[dir].idle_run++;
+    if (mon[dir].idle_run > PM_IDLE_FLITS) begin
+      mon_fail(dir, $sformatf("%0d IDLE flits in a row", mon[dir].idle_run));
+    end
   endfunction
 
   function automatic void mon_check_credit(int dir, cred_entry_t entry, bit hit);
@@ -1145,9 +1619,16 @@ module hsd_tb_channel
   endfunction
 
   // An ack for the flits of direction dir, seen in a flit going the other way
-  function automatic void mon_check_ack(int dir, int ack, bit hit);
-    if (mon[dir].ack_known && seq_diff(ack, mon[dir].last_ack) < 0) begin
-      mon_fail(dir, $sformatf("cumulative ack went back from %0d to %0d", mon[dir].last_ack, ack));
+  //
+  // The IDLE flits carry the ack latched at the entry decision. The flit under
+  // way at the decision takes its ack later and can be ahead of them, so an
+  // IDLE flit is held only to the ack of the flit before that one, and it
+  // leaves the latest ack in place for the flits after the exit.
+  function automatic void mon_check_ack(int dir, int ack, bit hit, bit idle);
+    int floor;
+    floor = idle ? mon[dir].prior_ack : mon[dir].last_ack;
+    if (mon[dir].ack_known && seq_diff(ack, floor) < 0) begin
+      mon_fail(dir, $sformatf("cumulative ack went back from %0d to %0d", floor, ack));
     end
     if (mon[dir].seq_known && seq_diff(ack, mon[dir].rx_expected - 1) > 0) begin
       mon_fail(dir, $sformatf(
@@ -1156,8 +1637,15 @@ module hsd_tb_channel
                mon[dir].rx_expected & (SEQ_MOD - 1)
                ));
     end
+    if (!mon[dir].ack_known) begin
+      mon[dir].last_ack  = ack;
+      mon[dir].prior_ack = ack;
+    end
+    if (!idle || seq_diff(ack, mon[dir].last_ack) > 0) begin
+      mon[dir].prior_ack = mon[dir].last_ack;
+      mon[dir].last_ack  = ack;
+    end
     mon[dir].ack_known = 1'b1;
-    mon[dir].last_ack  = ack;
     // Only an ack in a clean flit can reach the transmitter
     if (!hit && mon[dir].seq_known && seq_diff(ack, mon[dir].acked) > 0) mon[dir].acked = ack;
   endfunction
@@ -1270,6 +1758,10 @@ module hsd_tb_channel
                bit_errors[d], markers_hit[d], drift_moves[d], sb_frames[d],
                $sformatf("flips %0d, drops %0d, corrupted frames %0d", sb_flips[d], sb_drops[d],
                          sb_corrupted[d]));
+      $display("  IDLE flits %0d, entries %0d, idle periods %0d (%0d cycles), exits %0d, %s",
+               mon_idle_flits[d], mon_entries[d], mon_idles[d], mon_idle_cycles[d], mon_exits[d],
+               $sformatf("done %0d, broken %0d, without exit %0d, exit errors %0d",
+                         mon_exits_done[d], mon_exit_breaks[d], mon_idle_ends[d], exit_hits[d]));
     end
   endfunction
 
@@ -1278,35 +1770,43 @@ module hsd_tb_channel
   // --------------------------------------------------------------------------
   always @(posedge i_clk) begin
     phy_words_t flips;
+    phy_mask_t  idle_ab;
+    phy_mask_t  idle_ba;
 
     cycle++;
+    idle_ab = high_bits(i_a_tx_elec_idle);
+    idle_ba = high_bits(i_b_tx_elec_idle);
 
     flips = draw_errors(DIR_AB) | marker_errors(DIR_AB, i_a_tx_word) |
-        aim_errors(DIR_AB, i_a_tx_word);
-    step_lanes(DIR_AB, i_a_tx_word, flips, i_b_data_code, i_b_mon_code);
-    step_monitor(DIR_AB, i_a_tx_word, flips);
+        aim_errors(DIR_AB, i_a_tx_word) | exit_errors(DIR_AB, i_a_tx_word, idle_ab);
+    step_lanes(DIR_AB, i_a_tx_word, flips, idle_ab, high_bits(i_b_rx_low_power), i_b_data_code,
+               i_b_mon_code);
+    step_monitor(DIR_AB, i_a_tx_word, flips, idle_ab);
 
     flips = draw_errors(DIR_BA) | marker_errors(DIR_BA, i_b_tx_word) |
-        aim_errors(DIR_BA, i_b_tx_word);
-    step_lanes(DIR_BA, i_b_tx_word, flips, i_a_data_code, i_a_mon_code);
-    step_monitor(DIR_BA, i_b_tx_word, flips);
+        aim_errors(DIR_BA, i_b_tx_word) | exit_errors(DIR_BA, i_b_tx_word, idle_ba);
+    step_lanes(DIR_BA, i_b_tx_word, flips, idle_ba, high_bits(i_a_rx_low_power), i_a_data_code,
+               i_a_mon_code);
+    step_monitor(DIR_BA, i_b_tx_word, flips, idle_ba);
 
     step_sideband(DIR_AB, i_a_sb_clk, i_a_sb_data);
     step_sideband(DIR_BA, i_b_sb_clk, i_b_sb_data);
   end
 
-  assign o_b_rx_word  = rx_word_r[DIR_AB];
+  assign o_b_rx_word = rx_word_r[DIR_AB];
   assign o_b_mon_word = mon_word_r[DIR_AB];
   assign o_b_rx_valid = rx_valid_r[DIR_AB];
   assign o_b_clk_good = clk_good_r[DIR_AB];
-  assign o_b_sb_clk   = sb_out_r[DIR_AB][1];
-  assign o_b_sb_data  = sb_out_r[DIR_AB][0];
+  assign o_b_rx_elec_idle = rx_ei_r[DIR_AB];
+  assign o_b_sb_clk = sb_out_r[DIR_AB][1];
+  assign o_b_sb_data = sb_out_r[DIR_AB][0];
 
-  assign o_a_rx_word  = rx_word_r[DIR_BA];
+  assign o_a_rx_word = rx_word_r[DIR_BA];
   assign o_a_mon_word = mon_word_r[DIR_BA];
   assign o_a_rx_valid = rx_valid_r[DIR_BA];
   assign o_a_clk_good = clk_good_r[DIR_BA];
-  assign o_a_sb_clk   = sb_out_r[DIR_BA][1];
-  assign o_a_sb_data  = sb_out_r[DIR_BA][0];
+  assign o_a_rx_elec_idle = rx_ei_r[DIR_BA];
+  assign o_a_sb_clk = sb_out_r[DIR_BA][1];
+  assign o_a_sb_data = sb_out_r[DIR_BA][0];
 
 endmodule

@@ -35,6 +35,12 @@ module tb_channel;
   phy_mask_t  b_rx_valid;
   phy_mask_t  a_clk_good;
   phy_mask_t  b_clk_good;
+  phy_mask_t  a_tx_idle;
+  phy_mask_t  b_tx_idle;
+  phy_mask_t  a_rx_sleep;
+  phy_mask_t  b_rx_sleep;
+  phy_mask_t  a_rx_idle;
+  phy_mask_t  b_rx_idle;
   phy_codes_t a_data_code;
   phy_codes_t b_data_code;
   phy_codes_t a_mon_code;
@@ -62,29 +68,35 @@ module tb_channel;
   end
 
   hsd_tb_channel u_channel (
-      .i_clk        (clk),
-      .i_a_tx_word  (a_tx_word),
-      .o_a_rx_word  (a_rx_word),
-      .o_a_rx_valid (a_rx_valid),
-      .i_a_data_code(a_data_code),
-      .i_a_mon_code (a_mon_code),
-      .o_a_mon_word (a_mon_word),
-      .o_a_clk_good (a_clk_good),
-      .i_a_sb_clk   (a_sb_clk),
-      .i_a_sb_data  (a_sb_data),
-      .o_a_sb_clk   (a_sb_clk_in),
-      .o_a_sb_data  (a_sb_data_in),
-      .i_b_tx_word  (b_tx_word),
-      .o_b_rx_word  (b_rx_word),
-      .o_b_rx_valid (b_rx_valid),
-      .i_b_data_code(b_data_code),
-      .i_b_mon_code (b_mon_code),
-      .o_b_mon_word (b_mon_word),
-      .o_b_clk_good (b_clk_good),
-      .i_b_sb_clk   (b_sb_clk),
-      .i_b_sb_data  (b_sb_data),
-      .o_b_sb_clk   (b_sb_clk_in),
-      .o_b_sb_data  (b_sb_data_in)
+      .i_clk           (clk),
+      .i_a_tx_word     (a_tx_word),
+      .o_a_rx_word     (a_rx_word),
+      .o_a_rx_valid    (a_rx_valid),
+      .i_a_data_code   (a_data_code),
+      .i_a_mon_code    (a_mon_code),
+      .o_a_mon_word    (a_mon_word),
+      .o_a_clk_good    (a_clk_good),
+      .i_a_tx_elec_idle(a_tx_idle),
+      .i_a_rx_low_power(a_rx_sleep),
+      .o_a_rx_elec_idle(a_rx_idle),
+      .i_a_sb_clk      (a_sb_clk),
+      .i_a_sb_data     (a_sb_data),
+      .o_a_sb_clk      (a_sb_clk_in),
+      .o_a_sb_data     (a_sb_data_in),
+      .i_b_tx_word     (b_tx_word),
+      .o_b_rx_word     (b_rx_word),
+      .o_b_rx_valid    (b_rx_valid),
+      .i_b_data_code   (b_data_code),
+      .i_b_mon_code    (b_mon_code),
+      .o_b_mon_word    (b_mon_word),
+      .o_b_clk_good    (b_clk_good),
+      .i_b_tx_elec_idle(b_tx_idle),
+      .i_b_rx_low_power(b_rx_sleep),
+      .o_b_rx_elec_idle(b_rx_idle),
+      .i_b_sb_clk      (b_sb_clk),
+      .i_b_sb_data     (b_sb_data),
+      .o_b_sb_clk      (b_sb_clk_in),
+      .o_b_sb_data     (b_sb_data_in)
   );
 
   function automatic void check(bit ok, string msg);
@@ -368,6 +380,178 @@ module tb_channel;
   endtask
 
   // --------------------------------------------------------------------------
+  // Lane power
+  // --------------------------------------------------------------------------
+  // Every change is driven between two edges, so the PHY sees it first at
+  // the next edge, cycle + 1. A word whose bits straddle two transmitted
+  // words is invalid if either was not carried, so such a lane stays invalid
+  // one cycle longer than its driver is off.
+  int power_valid_fall[LANES];
+  int power_valid_rise[LANES];
+  int power_ei_rise   [LANES];
+  int power_ei_fall   [LANES];
+
+  task automatic power_watch(int cycles);
+    phy_mask_t valid_prev;
+    phy_mask_t ei_prev;
+    valid_prev = b_rx_valid;
+    ei_prev    = b_rx_idle;
+    repeat (cycles) begin
+      @(negedge clk);
+      for (int l = 0; l < LANES; l++) begin
+        if (valid_prev[l] && !b_rx_valid[l]) power_valid_fall[l] = cycle;
+        if (!valid_prev[l] && b_rx_valid[l]) power_valid_rise[l] = cycle;
+        if (!ei_prev[l] && b_rx_idle[l]) power_ei_rise[l] = cycle;
+        if (ei_prev[l] && !b_rx_idle[l]) power_ei_fall[l] = cycle;
+      end
+      valid_prev = b_rx_valid;
+      ei_prev    = b_rx_idle;
+    end
+  endtask
+
+  // Data code nearest the eye centre of a lane
+  function automatic int centre_code(int lane);
+    int best;
+    int best_residual;
+    best          = 0;
+    best_residual = NUM_CODES;
+    for (int k = 0; k < NUM_CODES; k++) begin
+      int r;
+      r = u_channel.residual_at(DIR_AB, lane, k);
+      if (r < 0) r = -r;
+      if (r < best_residual) begin
+        best          = k;
+        best_residual = r;
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic test_power();
+    int     off_edge;
+    int     on_edge;
+    int     delay      [LANES];
+    int     sleep_edge;
+    int     wake_edge;
+    longint steps;
+
+    for (int l = 0; l < LANES; l++) begin
+      prbs_state[l] = 23'h2345 + 23'(l * 613);
+      u_channel.set_skew(DIR_AB, l, $urandom_range(200));
+      u_channel.set_eye(DIR_AB, l, $urandom_range(63), 40);
+      u_channel.set_code_delay(DIR_AB, l, 0);
+      b_data_code[l] <= code_t'(centre_code(l));
+      b_mon_code[l]  <= code_t'(centre_code(l));
+    end
+    prbs_on = 1'b1;
+    repeat (LOG_WORDS) @(posedge clk);
+    check(b_rx_valid == '1 && b_rx_idle == '0 && b_clk_good == '1, "lanes driven and valid");
+
+    // Driver off: each lane goes invalid after its delay, and shows idle
+    // PHY_EI_DETECT cycles later
+    for (int l = 0; l < LANES; l++) begin
+      power_valid_fall[l] = -1;
+      power_ei_rise[l]    = -1;
+    end
+    @(negedge clk);
+    a_tx_idle = '1;
+    off_edge  = cycle + 1;
+    fork
+      power_watch(300);
+      begin
+        // Drift goes on in electrical idle
+        repeat (100) @(posedge clk);
+        steps = u_channel.drift_moves[DIR_AB];
+        u_channel.set_drift(DIR_AB, 9, 4, 1);
+        repeat (80) @(posedge clk);
+        u_channel.set_drift(DIR_AB, 9, 4, -1);
+        steps = u_channel.drift_moves[DIR_AB] - steps;
+        repeat (80) @(posedge clk);
+        u_channel.set_drift(DIR_AB, 9, 0, 0);
+      end
+    join
+    for (int l = 0; l < LANES; l++) begin
+      delay[l] = power_valid_fall[l] - off_edge;
+      check(delay[l] >= 1 && delay[l] <= 16, $sformatf(
+            "lane %0d: invalid %0d cycles after the driver turned off", l, delay[l]));
+      check(power_ei_rise[l] - power_valid_fall[l] == PHY_EI_DETECT, $sformatf(
+            "lane %0d: electrical idle %0d cycles after the first undriven word",
+            l,
+            power_ei_rise[l] - power_valid_fall[l]
+            ));
+    end
+    check(b_clk_good == '1, "clock good lost in electrical idle");
+    check(steps == 20, $sformatf("%0d drift steps in electrical idle, 20 expected", steps));
+
+    // Driver on: the first PHY_TX_WAKE words are lost
+    for (int l = 0; l < LANES; l++) begin
+      power_valid_rise[l] = -1;
+      power_ei_fall[l]    = -1;
+    end
+    @(negedge clk);
+    a_tx_idle = '0;
+    on_edge   = cycle + 1;
+    power_watch(60);
+    for (int l = 0; l < LANES; l++) begin
+      int straddle;
+      straddle = (u_channel.lane_delay_ui(DIR_AB, l) % WORD_W != 0) ? 1 : 0;
+      check(power_valid_rise[l] - on_edge == delay[l] + PHY_TX_WAKE + straddle, $sformatf(
+            "lane %0d: valid %0d cycles after the driver turned on, delay %0d and wake time %0d",
+            l,
+            power_valid_rise[l] - on_edge,
+            delay[l],
+            PHY_TX_WAKE
+            ));
+      check(power_ei_fall[l] - power_valid_rise[l] == PHY_EI_DETECT, $sformatf(
+            "lane %0d: electrical idle cleared %0d cycles after the first driven word",
+            l,
+            power_ei_fall[l] - power_valid_rise[l]
+            ));
+      check(find_delay(l, b_rx_word[l]) >= 0, $sformatf("lane %0d: word after the wake", l));
+    end
+
+    // Samplers off: no valid word while low power is high and for
+    // PHY_RX_WAKE cycles after it falls, and electrical idle stays clear
+    for (int l = 0; l < LANES; l++) begin
+      power_valid_fall[l] = -1;
+      power_valid_rise[l] = -1;
+    end
+    @(negedge clk);
+    b_rx_sleep = '1;
+    sleep_edge = cycle + 1;
+    power_watch(30);
+    b_rx_sleep = '0;
+    wake_edge  = cycle + 1;
+    power_watch(40);
+    for (int l = 0; l < LANES; l++) begin
+      check(power_valid_fall[l] == sleep_edge && power_valid_rise[l] == wake_edge + PHY_RX_WAKE,
+            $sformatf(
+            "lane %0d: invalid from %0d to %0d for low power from %0d to %0d",
+            l,
+            power_valid_fall[l],
+            power_valid_rise[l],
+            sleep_edge,
+            wake_edge
+            ));
+    end
+    check(b_rx_idle == '0, "electrical idle shown in low power on driven lanes");
+
+    // Dead lanes are undriven, stuck lanes driven even with the driver off
+    u_channel.set_lane_dead(DIR_AB, 5);
+    a_tx_idle[6] = 1'b1;
+    u_channel.set_lane_mode(DIR_AB, 6, 3);
+    repeat (PHY_EI_DETECT + 4) @(posedge clk);
+    check(b_rx_idle[5] && !b_rx_valid[5] && !b_clk_good[5], "dead lane not in electrical idle");
+    check(!b_rx_idle[6] && b_rx_valid[6] && b_rx_word[6] == '1, "stuck lane shown as idle");
+    u_channel.set_lane_mode(DIR_AB, 5, 0);
+    u_channel.set_lane_mode(DIR_AB, 6, 0);
+    a_tx_idle[6] = 1'b0;
+    repeat (40) @(posedge clk);
+    check(b_rx_idle == '0 && b_rx_valid == '1, "lanes restored");
+    prbs_on = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sideband
   // --------------------------------------------------------------------------
   bit   sb_sent     [$];
@@ -461,8 +645,9 @@ module tb_channel;
       end
       if (hdr.tags == '0) hdr.tags[0] = TAG_AXI;
       hdr.is_data = 1'b1;
-      hdr.seq     = seq_t'(seq);
     end
+    // A null flit names the next new data flit
+    hdr.seq       = seq_t'(seq);
     hdr.ack_valid = ack_on[die];
     hdr.ack       = seq_t'(ack_to_send[die]);
     cred_count[die] += 3;
@@ -565,11 +750,11 @@ module tb_channel;
         send_training(0, 64);
         send_marker(0);
         send_data(0, 0, 19, 0);
-        while (!ack_on[1]) send_flit(0, make_flit(0, 1'b0, 0, 0));
-        repeat (4) send_flit(0, make_flit(0, 1'b0, 0, 0));
+        while (!ack_on[1]) send_flit(0, make_flit(0, 1'b0, 20, 0));
+        repeat (4) send_flit(0, make_flit(0, 1'b0, 20, 0));
         send_data(0, 10, 19, 0);
         send_data(0, 20, 299, 0);
-        send_flit(0, make_flit(0, 1'b0, 0, 0));
+        send_flit(0, make_flit(0, 1'b0, 300 & 255, 0));
         send_data(0, 300, 599, 0);
         a_phase = 1;
         send_training(0, 48);
@@ -643,6 +828,160 @@ module tb_channel;
   endtask
 
   // --------------------------------------------------------------------------
+  // Idle entry and exit for the flit monitor
+  // --------------------------------------------------------------------------
+  localparam int EXIT_BLOCKS = 5;
+
+  // IDLE flit naming the next data flit. Both flits of an entry are this one.
+  function automatic flit_bits_t make_idle_flit(int die, int seq);
+    flit_bits_t f;
+    flit_hdr_t  hdr;
+    f            = make_flit(die, 1'b0, 0, 0);
+    hdr          = flit_hdr_t'(f[8*240+:32]);
+    hdr.idle     = 1'b1;
+    hdr.seq      = seq_t'(seq);
+    f[8*240+:32] = hdr;
+    f[8*248+:32] = hsd_zlib_crc32(f, 128);
+    f[8*252+:32] = hsd_zlib_crc32(f >> 1024, 120);
+    return f;
+  endfunction
+
+  // Lanes off for a number of cycles, with stale words presented
+  task automatic send_elec_idle(int cycles, phy_mask_t lanes);
+    a_tx_idle <= lanes;
+    repeat (cycles) drive(0, model_word);
+    a_tx_idle <= '0;
+  endtask
+
+  // Exit blocks on every lane, counting down to the marker. A count given
+  // in bad_block replaces the count of that block.
+  task automatic send_exit(int blocks, int bad_block);
+    for (int b = 0; b < blocks; b++) begin
+      for (int w = 0; w < TBLOCK_WORDS; w++) begin
+        phy_words_t words;
+        for (int l = 0; l < LANES; l++) begin
+          word_t prbs;
+          prbs = serial_lfsr_word(idle_prbs[0][l]);
+          case (w)
+            0:       words[l] = COMMA_WORD;
+            1:       words[l] = {TBLOCK_TAG, 5'(l), 8'((b == bad_block) ? blocks : blocks - 1 - b)};
+            default: words[l] = prbs;
+          endcase
+        end
+        drive(0, words);
+      end
+    end
+    send_marker(0);
+  endtask
+
+  task automatic send_idle_flits(int count, int seq);
+    flit_bits_t f;
+    f = make_idle_flit(0, seq);
+    repeat (count) send_flit(0, f);
+  endtask
+
+  // Zero pad word on the lanes of the map, next PRBS word on the others
+  task automatic send_pad();
+    phy_words_t words;
+    for (int l = 0; l < LANES; l++) words[l] = serial_lfsr_word(idle_prbs[0][l]);
+    for (int i = 0; i < tx_width; i++) words[tx_phys[0][i]] = '0;
+    drive(0, words);
+  endtask
+
+  task automatic test_monitor_idle();
+    int              errors_before;
+    longint unsigned breaks_before;
+    tx_width = NUM_DATA_LANES;
+    for (int i = 0; i < NUM_DATA_LANES; i++) tx_phys[0][i] = i;
+    for (int l = 0; l < LANES; l++) idle_prbs[0][l] = 23'h3C3C3 + 23'(l * 71);
+    spoil_lane[0]  = -1;
+    ack_on[0]      = 1'b0;
+    ack_to_send[0] = 0;
+    cred_count[0]  = 0;
+    flits_sent[0]  = 0;
+    data_sent[0]   = 0;
+
+    // Flits, entry, idle, exit and flits again
+    send_training(0, 64);
+    send_marker(0);
+    send_data(0, 0, 9, 0);
+    send_idle_flits(PM_IDLE_FLITS, 10);
+    send_pad();
+    send_elec_idle(100, '1);
+    send_exit(EXIT_BLOCKS, -1);
+    send_data(0, 10, 29, 0);
+    send_flit(0, make_flit(0, 1'b0, 30, 0));
+    check(u_channel.mon_idle_flits[DIR_AB] == PM_IDLE_FLITS && u_channel.mon_entries[DIR_AB] == 1,
+          $sformatf(
+          "%0d IDLE flits and %0d entries seen",
+          u_channel.mon_idle_flits[DIR_AB],
+          u_channel.mon_entries[DIR_AB]
+          ));
+    check(u_channel.mon_idles[DIR_AB] == 1 && u_channel.mon_idle_cycles[DIR_AB] == 100, $sformatf(
+          "%0d idle periods of %0d cycles",
+          u_channel.mon_idles[DIR_AB],
+          u_channel.mon_idle_cycles[DIR_AB]
+          ));
+    check(
+        u_channel.mon_exits[DIR_AB] == 1 && u_channel.mon_exits_done[DIR_AB] == 1 &&
+              u_channel.mon_exit_blocks[DIR_AB] == EXIT_BLOCKS,
+        $sformatf(
+        "%0d exits, %0d done, %0d blocks",
+        u_channel.mon_exits[DIR_AB],
+        u_channel.mon_exits_done[DIR_AB],
+        u_channel.mon_exit_blocks[DIR_AB]
+        ));
+    check(u_channel.mon_data_flits[DIR_AB] == 30, $sformatf(
+          "%0d data flits seen around an idle period", u_channel.mon_data_flits[DIR_AB]));
+    check(u_channel.monitor_errors() == 0, "monitor errors on a clean idle period");
+
+    // Planted faults: a third IDLE flit, which stands where the pad belongs
+    // and ends the stream as a break, idle inside a flit, idle on some lanes
+    // only, and a count out of order, which ends the exit
+    u_channel.set_monitor_fatal(1'b0);
+    errors_before = u_channel.monitor_errors();
+    breaks_before = u_channel.mon_exit_breaks[DIR_AB];
+    send_idle_flits(PM_IDLE_FLITS + 1, 30);
+    send_elec_idle(40, '1);
+    send_exit(EXIT_BLOCKS, -1);
+    send_data(0, 30, 31, 0);
+    check(
+        u_channel.mon_exit_breaks[DIR_AB] - breaks_before == 1 &&
+            u_channel.monitor_errors() == errors_before,
+        $sformatf(
+        "%0d breaks and %0d errors for three IDLE flits",
+        u_channel.mon_exit_breaks[DIR_AB] - breaks_before,
+        u_channel.monitor_errors() - errors_before
+        ));
+
+    errors_before = u_channel.monitor_errors();
+    for (int c = 0; c < 2; c++) begin
+      phy_words_t words;
+      for (int l = 0; l < LANES; l++) words[l] = $urandom;
+      drive(0, words);
+    end
+    send_elec_idle(40, '1);
+    send_exit(EXIT_BLOCKS, -1);
+    send_data(0, 32, 33, 0);
+    check(u_channel.monitor_errors() - errors_before == 1, $sformatf(
+          "%0d errors for idle inside a flit", u_channel.monitor_errors() - errors_before));
+
+    errors_before = u_channel.monitor_errors();
+    send_idle_flits(PM_IDLE_FLITS, 34);
+    send_pad();
+    send_elec_idle(40, 18'h0_FFFE);
+    send_exit(EXIT_BLOCKS, 2);
+    check(u_channel.monitor_errors() - errors_before == 1, $sformatf(
+          "%0d errors for idle on some lanes", u_channel.monitor_errors() - errors_before));
+    check(u_channel.mon_exit_breaks[DIR_AB] == 2, $sformatf(
+          "%0d breaks for a third IDLE flit and a count out of order",
+          u_channel.mon_exit_breaks[DIR_AB]
+          ));
+    send_training(0, 64);
+    u_channel.report();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   initial begin
@@ -653,6 +992,10 @@ module tb_channel;
     model_word  = '0;
     prbs_word   = '0;
     b_tx_word   = '0;
+    a_tx_idle   = '0;
+    b_tx_idle   = '0;
+    a_rx_sleep  = '0;
+    b_rx_sleep  = '0;
     a_data_code = '0;
     b_data_code = '0;
     a_mon_code  = '0;
@@ -666,12 +1009,17 @@ module tb_channel;
     @(posedge clk);
 
     if ($test$plusargs("phy")) test_phy();
+    if ($test$plusargs("power")) test_power();
     if ($test$plusargs("sideband")) test_sideband();
     if ($test$plusargs("monitor")) begin
       // The flits below follow the go-back-N rules
       u_channel.set_monitor_sel(DIR_AB, 1'b0);
       u_channel.set_monitor_sel(DIR_BA, 1'b0);
       test_monitor();
+    end
+    if ($test$plusargs("idle")) begin
+      u_channel.set_monitor_sel(DIR_AB, 1'b0);
+      test_monitor_idle();
     end
 
     $display("RESULT channel checks %0d, failures %0d", checks, failures);

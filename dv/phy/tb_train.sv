@@ -46,6 +46,16 @@ module tb_train;
   localparam int STATE_ACTIVE = 7;
   localparam int EYE_TOLERANCE = 3;
 
+  // Low-power idle registers, and the flit state of the channel's monitor
+  localparam logic [APB_ADDR_W-1:0] REG_PM_CTRL = 16'h01E0;
+  localparam logic [APB_ADDR_W-1:0] REG_PM_ENTRY = 16'h01E4;
+  localparam logic [APB_ADDR_W-1:0] REG_PM_TIMERS = 16'h01E8;
+  localparam logic [APB_DATA_W-1:0] PM_TIMERS_LONG_STAY = 32'hFFFF_1800;
+  localparam logic [APB_DATA_W-1:0] PM_CTRL_EXIT = 32'h0000_0151;
+  localparam logic [APB_DATA_W-1:0] PM_ENTRY_RESET = 32'h0000_0100;
+  localparam logic [APB_DATA_W-1:0] PM_ENTRY_LONGEST = 32'h0000_FFFF;
+  localparam int MONITOR_FLITS = 1;
+
   // Lane modes of the channel
   localparam int LANE_OK = 0;
   localparam int LANE_DEAD = 1;
@@ -89,6 +99,9 @@ module tb_train;
   phy_codes_t                  mon_code   [NUM_DIES];
   phy_words_t                  mon_word   [NUM_DIES];
   phy_mask_t                   clk_good   [NUM_DIES];
+  phy_mask_t                   tx_idle    [NUM_DIES];
+  phy_mask_t                   rx_sleep   [NUM_DIES];
+  phy_mask_t                   rx_idle    [NUM_DIES];
   logic                        sb_clk_out [NUM_DIES];
   logic                        sb_data_out[NUM_DIES];
   logic                        sb_clk_in  [NUM_DIES];
@@ -109,158 +122,167 @@ module tb_train;
   // ready and have no response pending, the stream sink is always ready.
   for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
     hsd_top u_dut (
-        .i_clk           (clk),
-        .i_rst_n         (rst_n[d]),
-        .o_phy_tx_word   (tx_word[d]),
-        .i_phy_rx_word   (rx_word[d]),
-        .i_phy_rx_valid  (rx_valid[d]),
-        .o_phy_data_code (data_code[d]),
-        .o_phy_mon_code  (mon_code[d]),
-        .i_phy_mon_word  (mon_word[d]),
-        .i_phy_clk_good  (clk_good[d]),
-        .o_sb_clk        (sb_clk_out[d]),
-        .o_sb_data       (sb_data_out[d]),
-        .i_sb_clk        (sb_clk_in[d]),
-        .i_sb_data       (sb_data_in[d]),
-        .i_s_axi_awid    ('0),
-        .i_s_axi_awaddr  ('0),
-        .i_s_axi_awlen   ('0),
-        .i_s_axi_awsize  ('0),
-        .i_s_axi_awburst ('0),
-        .i_s_axi_awlock  (1'b0),
-        .i_s_axi_awcache ('0),
-        .i_s_axi_awprot  ('0),
-        .i_s_axi_awqos   ('0),
-        .i_s_axi_awregion('0),
-        .i_s_axi_awuser  ('0),
-        .i_s_axi_awvalid (1'b0),
-        .o_s_axi_awready (),
-        .i_s_axi_wdata   ('0),
-        .i_s_axi_wstrb   ('0),
-        .i_s_axi_wlast   (1'b0),
-        .i_s_axi_wvalid  (1'b0),
-        .o_s_axi_wready  (),
-        .o_s_axi_bid     (),
-        .o_s_axi_bresp   (),
-        .o_s_axi_bvalid  (),
-        .i_s_axi_bready  (1'b1),
-        .i_s_axi_arid    ('0),
-        .i_s_axi_araddr  ('0),
-        .i_s_axi_arlen   ('0),
-        .i_s_axi_arsize  ('0),
-        .i_s_axi_arburst ('0),
-        .i_s_axi_arlock  (1'b0),
-        .i_s_axi_arcache ('0),
-        .i_s_axi_arprot  ('0),
-        .i_s_axi_arqos   ('0),
-        .i_s_axi_arregion('0),
-        .i_s_axi_aruser  ('0),
-        .i_s_axi_arvalid (1'b0),
-        .o_s_axi_arready (),
-        .o_s_axi_rid     (),
-        .o_s_axi_rdata   (),
-        .o_s_axi_rresp   (),
-        .o_s_axi_rlast   (),
-        .o_s_axi_rvalid  (),
-        .i_s_axi_rready  (1'b1),
-        .o_m_axi_awid    (),
-        .o_m_axi_awaddr  (),
-        .o_m_axi_awlen   (),
-        .o_m_axi_awsize  (),
-        .o_m_axi_awburst (),
-        .o_m_axi_awlock  (),
-        .o_m_axi_awcache (),
-        .o_m_axi_awprot  (),
-        .o_m_axi_awqos   (),
-        .o_m_axi_awregion(),
-        .o_m_axi_awuser  (),
-        .o_m_axi_awvalid (),
-        .i_m_axi_awready (1'b1),
-        .o_m_axi_wdata   (),
-        .o_m_axi_wstrb   (),
-        .o_m_axi_wlast   (),
-        .o_m_axi_wvalid  (),
-        .i_m_axi_wready  (1'b1),
-        .i_m_axi_bid     ('0),
-        .i_m_axi_bresp   ('0),
-        .i_m_axi_bvalid  (1'b0),
-        .o_m_axi_bready  (),
-        .o_m_axi_arid    (),
-        .o_m_axi_araddr  (),
-        .o_m_axi_arlen   (),
-        .o_m_axi_arsize  (),
-        .o_m_axi_arburst (),
-        .o_m_axi_arlock  (),
-        .o_m_axi_arcache (),
-        .o_m_axi_arprot  (),
-        .o_m_axi_arqos   (),
-        .o_m_axi_arregion(),
-        .o_m_axi_aruser  (),
-        .o_m_axi_arvalid (),
-        .i_m_axi_arready (1'b1),
-        .i_m_axi_rid     ('0),
-        .i_m_axi_rdata   ('0),
-        .i_m_axi_rresp   ('0),
-        .i_m_axi_rlast   (1'b0),
-        .i_m_axi_rvalid  (1'b0),
-        .o_m_axi_rready  (),
-        .i_msg_tx_valid  (1'b0),
-        .i_msg_tx_class  ('0),
-        .i_msg_tx_data   ('0),
-        .o_msg_tx_credit (),
-        .o_msg_rx_valid  (),
-        .o_msg_rx_class  (),
-        .o_msg_rx_data   (),
-        .i_msg_rx_credit ('0),
-        .i_st_tx_tvalid  (1'b0),
-        .o_st_tx_tready  (),
-        .i_st_tx_tdata   ('0),
-        .i_st_tx_tkeep   ('0),
-        .i_st_tx_tlast   (1'b0),
-        .o_st_rx_tvalid  (),
-        .i_st_rx_tready  (1'b1),
-        .o_st_rx_tdata   (),
-        .o_st_rx_tkeep   (),
-        .o_st_rx_tlast   (),
-        .i_apb_psel      (apb_psel[d]),
-        .i_apb_penable   (apb_penable[d]),
-        .i_apb_pwrite    (apb_pwrite[d]),
-        .i_apb_paddr     (apb_paddr[d]),
-        .i_apb_pwdata    (apb_pwdata[d]),
-        .i_apb_pstrb     (4'hF),
-        .i_apb_pprot     ('0),
-        .o_apb_prdata    (apb_prdata[d]),
-        .o_apb_pready    (apb_pready[d]),
-        .o_apb_pslverr   (apb_pslverr[d]),
-        .o_link_up       (link_up[d]),
-        .o_irq           (irq[d])
+        .i_clk             (clk),
+        .i_rst_n           (rst_n[d]),
+        .o_phy_tx_word     (tx_word[d]),
+        .i_phy_rx_word     (rx_word[d]),
+        .i_phy_rx_valid    (rx_valid[d]),
+        .o_phy_data_code   (data_code[d]),
+        .o_phy_mon_code    (mon_code[d]),
+        .i_phy_mon_word    (mon_word[d]),
+        .i_phy_clk_good    (clk_good[d]),
+        .o_phy_tx_elec_idle(tx_idle[d]),
+        .o_phy_rx_low_power(rx_sleep[d]),
+        .i_phy_rx_elec_idle(rx_idle[d]),
+        .o_sb_clk          (sb_clk_out[d]),
+        .o_sb_data         (sb_data_out[d]),
+        .i_sb_clk          (sb_clk_in[d]),
+        .i_sb_data         (sb_data_in[d]),
+        .i_s_axi_awid      ('0),
+        .i_s_axi_awaddr    ('0),
+        .i_s_axi_awlen     ('0),
+        .i_s_axi_awsize    ('0),
+        .i_s_axi_awburst   ('0),
+        .i_s_axi_awlock    (1'b0),
+        .i_s_axi_awcache   ('0),
+        .i_s_axi_awprot    ('0),
+        .i_s_axi_awqos     ('0),
+        .i_s_axi_awregion  ('0),
+        .i_s_axi_awuser    ('0),
+        .i_s_axi_awvalid   (1'b0),
+        .o_s_axi_awready   (),
+        .i_s_axi_wdata     ('0),
+        .i_s_axi_wstrb     ('0),
+        .i_s_axi_wlast     (1'b0),
+        .i_s_axi_wvalid    (1'b0),
+        .o_s_axi_wready    (),
+        .o_s_axi_bid       (),
+        .o_s_axi_bresp     (),
+        .o_s_axi_bvalid    (),
+        .i_s_axi_bready    (1'b1),
+        .i_s_axi_arid      ('0),
+        .i_s_axi_araddr    ('0),
+        .i_s_axi_arlen     ('0),
+        .i_s_axi_arsize    ('0),
+        .i_s_axi_arburst   ('0),
+        .i_s_axi_arlock    (1'b0),
+        .i_s_axi_arcache   ('0),
+        .i_s_axi_arprot    ('0),
+        .i_s_axi_arqos     ('0),
+        .i_s_axi_arregion  ('0),
+        .i_s_axi_aruser    ('0),
+        .i_s_axi_arvalid   (1'b0),
+        .o_s_axi_arready   (),
+        .o_s_axi_rid       (),
+        .o_s_axi_rdata     (),
+        .o_s_axi_rresp     (),
+        .o_s_axi_rlast     (),
+        .o_s_axi_rvalid    (),
+        .i_s_axi_rready    (1'b1),
+        .o_m_axi_awid      (),
+        .o_m_axi_awaddr    (),
+        .o_m_axi_awlen     (),
+        .o_m_axi_awsize    (),
+        .o_m_axi_awburst   (),
+        .o_m_axi_awlock    (),
+        .o_m_axi_awcache   (),
+        .o_m_axi_awprot    (),
+        .o_m_axi_awqos     (),
+        .o_m_axi_awregion  (),
+        .o_m_axi_awuser    (),
+        .o_m_axi_awvalid   (),
+        .i_m_axi_awready   (1'b1),
+        .o_m_axi_wdata     (),
+        .o_m_axi_wstrb     (),
+        .o_m_axi_wlast     (),
+        .o_m_axi_wvalid    (),
+        .i_m_axi_wready    (1'b1),
+        .i_m_axi_bid       ('0),
+        .i_m_axi_bresp     ('0),
+        .i_m_axi_bvalid    (1'b0),
+        .o_m_axi_bready    (),
+        .o_m_axi_arid      (),
+        .o_m_axi_araddr    (),
+        .o_m_axi_arlen     (),
+        .o_m_axi_arsize    (),
+        .o_m_axi_arburst   (),
+        .o_m_axi_arlock    (),
+        .o_m_axi_arcache   (),
+        .o_m_axi_arprot    (),
+        .o_m_axi_arqos     (),
+        .o_m_axi_arregion  (),
+        .o_m_axi_aruser    (),
+        .o_m_axi_arvalid   (),
+        .i_m_axi_arready   (1'b1),
+        .i_m_axi_rid       ('0),
+        .i_m_axi_rdata     ('0),
+        .i_m_axi_rresp     ('0),
+        .i_m_axi_rlast     (1'b0),
+        .i_m_axi_rvalid    (1'b0),
+        .o_m_axi_rready    (),
+        .i_msg_tx_valid    (1'b0),
+        .i_msg_tx_class    ('0),
+        .i_msg_tx_data     ('0),
+        .o_msg_tx_credit   (),
+        .o_msg_rx_valid    (),
+        .o_msg_rx_class    (),
+        .o_msg_rx_data     (),
+        .i_msg_rx_credit   ('0),
+        .i_st_tx_tvalid    (1'b0),
+        .o_st_tx_tready    (),
+        .i_st_tx_tdata     ('0),
+        .i_st_tx_tkeep     ('0),
+        .i_st_tx_tlast     (1'b0),
+        .o_st_rx_tvalid    (),
+        .i_st_rx_tready    (1'b1),
+        .o_st_rx_tdata     (),
+        .o_st_rx_tkeep     (),
+        .o_st_rx_tlast     (),
+        .i_apb_psel        (apb_psel[d]),
+        .i_apb_penable     (apb_penable[d]),
+        .i_apb_pwrite      (apb_pwrite[d]),
+        .i_apb_paddr       (apb_paddr[d]),
+        .i_apb_pwdata      (apb_pwdata[d]),
+        .i_apb_pstrb       (4'hF),
+        .i_apb_pprot       ('0),
+        .o_apb_prdata      (apb_prdata[d]),
+        .o_apb_pready      (apb_pready[d]),
+        .o_apb_pslverr     (apb_pslverr[d]),
+        .o_link_up         (link_up[d]),
+        .o_irq             (irq[d])
     );
   end
 
   hsd_tb_channel u_channel (
-      .i_clk        (clk),
-      .i_a_tx_word  (tx_word[DIE_A]),
-      .o_a_rx_word  (rx_word[DIE_A]),
-      .o_a_rx_valid (rx_valid[DIE_A]),
-      .i_a_data_code(data_code[DIE_A]),
-      .i_a_mon_code (mon_code[DIE_A]),
-      .o_a_mon_word (mon_word[DIE_A]),
-      .o_a_clk_good (clk_good[DIE_A]),
-      .i_a_sb_clk   (sb_clk_out[DIE_A]),
-      .i_a_sb_data  (sb_data_out[DIE_A]),
-      .o_a_sb_clk   (sb_clk_in[DIE_A]),
-      .o_a_sb_data  (sb_data_in[DIE_A]),
-      .i_b_tx_word  (tx_word[DIE_B]),
-      .o_b_rx_word  (rx_word[DIE_B]),
-      .o_b_rx_valid (rx_valid[DIE_B]),
-      .i_b_data_code(data_code[DIE_B]),
-      .i_b_mon_code (mon_code[DIE_B]),
-      .o_b_mon_word (mon_word[DIE_B]),
-      .o_b_clk_good (clk_good[DIE_B]),
-      .i_b_sb_clk   (sb_clk_out[DIE_B]),
-      .i_b_sb_data  (sb_data_out[DIE_B]),
-      .o_b_sb_clk   (sb_clk_in[DIE_B]),
-      .o_b_sb_data  (sb_data_in[DIE_B])
+      .i_clk           (clk),
+      .i_a_tx_word     (tx_word[DIE_A]),
+      .o_a_rx_word     (rx_word[DIE_A]),
+      .o_a_rx_valid    (rx_valid[DIE_A]),
+      .i_a_data_code   (data_code[DIE_A]),
+      .i_a_mon_code    (mon_code[DIE_A]),
+      .o_a_mon_word    (mon_word[DIE_A]),
+      .o_a_clk_good    (clk_good[DIE_A]),
+      .i_a_tx_elec_idle(tx_idle[DIE_A]),
+      .i_a_rx_low_power(rx_sleep[DIE_A]),
+      .o_a_rx_elec_idle(rx_idle[DIE_A]),
+      .i_a_sb_clk      (sb_clk_out[DIE_A]),
+      .i_a_sb_data     (sb_data_out[DIE_A]),
+      .o_a_sb_clk      (sb_clk_in[DIE_A]),
+      .o_a_sb_data     (sb_data_in[DIE_A]),
+      .i_b_tx_word     (tx_word[DIE_B]),
+      .o_b_rx_word     (rx_word[DIE_B]),
+      .o_b_rx_valid    (rx_valid[DIE_B]),
+      .i_b_data_code   (data_code[DIE_B]),
+      .i_b_mon_code    (mon_code[DIE_B]),
+      .o_b_mon_word    (mon_word[DIE_B]),
+      .o_b_clk_good    (clk_good[DIE_B]),
+      .i_b_tx_elec_idle(tx_idle[DIE_B]),
+      .i_b_rx_low_power(rx_sleep[DIE_B]),
+      .o_b_rx_elec_idle(rx_idle[DIE_B]),
+      .i_b_sb_clk      (sb_clk_out[DIE_B]),
+      .i_b_sb_data     (sb_data_out[DIE_B]),
+      .o_b_sb_clk      (sb_clk_in[DIE_B]),
+      .o_b_sb_data     (sb_data_in[DIE_B])
   );
 
   // --------------------------------------------------------------------------
@@ -649,10 +671,13 @@ module tb_train;
     end
   endtask
 
-  // Idle link: stays up, flits flow, no monitor error and no lost stream
+  // Link without traffic: stays up, flits flow whenever the lanes carry them
+  // (each direction spends most of the time in low-power idle), no monitor
+  // error and no lost stream
   task automatic check_idle(int cycles, string what);
-    longint unsigned flits   [2];
-    longint unsigned ends    [2];
+    longint unsigned flits      [2];
+    longint unsigned ends       [2];
+    int              flit_cycles[2];
     int unsigned     errors;
     bit              dropped;
     for (int dir = 0; dir < 2; dir++) begin
@@ -665,19 +690,39 @@ module tb_train;
       read_counter(die, REG_CRC_ERR, unused);
       read_counter(die, REG_MARKER_MISS, unused);
     end
-    dropped = 1'b0;
+    dropped     = 1'b0;
+    flit_cycles = '{0, 0};
     repeat (cycles) begin
       @(posedge clk);
       if (link_up[DIE_A] !== 1'b1 || link_up[DIE_B] !== 1'b1) dropped = 1'b1;
+      for (int dir = 0; dir < 2; dir++) begin
+        if (u_channel.mon[dir].state == MONITOR_FLITS) flit_cycles[dir]++;
+      end
     end
     check(!dropped, $sformatf("%s: link dropped while idle", what));
     for (int dir = 0; dir < 2; dir++) begin
       longint unsigned seen;
       int              expect_flits;
-      seen         = u_channel.mon_flits[dir] - flits[dir];
-      expect_flits = cycles / ((u_channel.mon[dir].width == NUM_HALF_LANES) ? 8 : 4) * 9 / 10;
+      seen = u_channel.mon_flits[dir] - flits[dir];
+      check(flit_cycles[dir] > 0, $sformatf(
+            "%s: %s carried no flit in %0d cycles, longer than the refresh interval",
+            what,
+            u_channel.dir_name(
+                dir
+            ),
+            cycles
+            ));
+      expect_flits = flit_cycles[dir] / ((u_channel.mon[dir].width == NUM_HALF_LANES) ? 8 : 4) * 9 /
+          10;
       check(seen >= expect_flits, $sformatf(
-            "%s: %s carried %0d flits in %0d cycles", what, u_channel.dir_name(dir), seen, cycles));
+            "%s: %s carried %0d flits in %0d cycles of flits",
+            what,
+            u_channel.dir_name(
+                dir
+            ),
+            seen,
+            flit_cycles[dir]
+            ));
       check(u_channel.mon_stream_ends[dir] == ends[dir], $sformatf(
             "%s: %s flit stream lost", what, u_channel.dir_name(dir)));
     end
@@ -1016,10 +1061,11 @@ module tb_train;
     int              cycles;
     int              worst;
     int              lost;
-    longint unsigned ends   [2];
+    longint unsigned ends      [2];
     int unsigned     errors;
     longint unsigned moves;
     bit              was_up;
+    bit              long_stay;
 
     if (near_end) begin
       // Wide eyes whose chosen copy drifts toward code 0
@@ -1031,6 +1077,21 @@ module tb_train;
     wait_link_up(TRAIN_LIMIT * 2, "drift");
     report_training("drift");
     link_checks("before drift");
+
+    // A receiver moves lanes only while the partner's transmitter is awake,
+    // about one lane per idle round. Every lane reaches the range guard at
+    // once here, so the stay time is set to its longest, which lets all of
+    // them move in one round. With +default_timers the reset values stay.
+    long_stay = near_end && $test$plusargs("moves") && !$test$plusargs("sw_retrain");
+    if ($test$plusargs("default_timers")) long_stay = 1'b0;
+    if (long_stay) begin
+      for (int die = 0; die < NUM_DIES; die++) begin
+        logic [APB_DATA_W-1:0] unused;
+        bit                    error;
+        apb_access(die, 1'b1, REG_PM_TIMERS, PM_TIMERS_LONG_STAY, unused, error);
+        check(!error, "PM_TIMERS write ends in an error");
+      end
+    end
 
     cycles = $test$plusargs("long") ? 200_000 : 104_000;
     for (int dir = 0; dir < 2; dir++) begin
@@ -1303,6 +1364,20 @@ module tb_train;
       read_counter(die, REG_MARKER_MISS, unused);
       read_counter(die, REG_RETRAIN, unused);
     end
+
+    // Markers go only with flits, so both directions leave idle and stay
+    // awake through the hits, with an entry time longer than the phase
+    for (int die = 0; die < NUM_DIES; die++) begin
+      logic [APB_DATA_W-1:0] unused;
+      bit                    error;
+      apb_access(die, 1'b1, REG_PM_ENTRY, PM_ENTRY_LONGEST, unused, error);
+      check(!error, "PM_ENTRY write ends in an error");
+      apb_access(die, 1'b1, REG_PM_CTRL, PM_CTRL_EXIT, unused, error);
+      check(!error, "PM_CTRL write ends in an error");
+    end
+    while (tx_idle[DIE_A] != '0 || tx_idle[DIE_B] != '0) @(posedge clk);
+    repeat (MARKER_CYCLES) @(posedge clk);
+
     for (int dir = 0; dir < 2; dir++) ends[dir] = u_channel.mon_stream_ends[dir];
     errors  = u_channel.monitor_errors();
     dropped = 1'b0;
@@ -1339,6 +1414,15 @@ module tb_train;
             crc_errors,
             retrains
             ));
+    end
+    for (int die = 0; die < NUM_DIES; die++) begin
+      logic [APB_DATA_W-1:0] unused;
+      bit                    error;
+      apb_access(die, 1'b1, REG_PM_ENTRY, PM_ENTRY_RESET, unused, error);
+      check(!error, "PM_ENTRY write ends in an error");
+      // An exit request is not a quiet cycle, so the entry count starts again
+      apb_access(die, 1'b1, REG_PM_CTRL, PM_CTRL_EXIT, unused, error);
+      check(!error, "PM_CTRL write ends in an error");
     end
     link_checks("after marker errors");
   endtask

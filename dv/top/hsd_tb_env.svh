@@ -180,7 +180,7 @@ class hsd_tb_env;
     st[d].down_window = 1'b0;
     axi_model[p].flush(1'b1);
     msg_model[p].flush_dead();
-    st_model[p].flush_dead();
+    st_model[p].flush_dead(stream[d].rx_held, stream[d].rx_held_beat);
   endfunction
 
   function string reset_edge_name(int d);

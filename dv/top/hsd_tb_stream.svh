@@ -175,10 +175,24 @@ class hsd_tb_st_model;
     end
   endfunction
 
-  function void flush_dead();
-    hsd_tb_st_frame keep_q[$];
+  // A beat left on the receiving port at the clear is delivered later, so the
+  // frame it starts stays expected although its sender was reset
+  function void flush_dead(bit held, logic [576:0] held_beat);
+    hsd_tb_st_frame keep_q     [$];
+    int             open_frame;
+    open_frame = (rx_pos > 0) ? 0 : -1;
+    if (rx_pos == 0 && held) begin
+      foreach (exp_q[i]) begin
+        if (open_frame < 0 && beat_matches(
+                exp_q[i], 0, held_beat[576:65], held_beat[64:1], held_beat[0]
+            )) begin
+          open_frame = i;
+        end
+      end
+    end
+
     foreach (exp_q[i]) begin
-      if (!exp_q[i].dead || (i == 0 && rx_pos > 0)) begin
+      if (!exp_q[i].dead || i == open_frame) begin
         keep_q.push_back(exp_q[i]);
       end else begin
         lost++;

@@ -57,6 +57,9 @@ module tb_top;
   phy_codes_t a_phy_mon_code;
   phy_words_t a_phy_mon_word;
   phy_mask_t  a_phy_clk_good;
+  phy_mask_t  a_phy_tx_elec_idle;
+  phy_mask_t  a_phy_rx_low_power;
+  phy_mask_t  a_phy_rx_elec_idle;
   logic       a_out_sb_clk;
   logic       a_out_sb_data;
   logic       a_in_sb_clk;
@@ -69,6 +72,9 @@ module tb_top;
   phy_codes_t b_phy_mon_code;
   phy_words_t b_phy_mon_word;
   phy_mask_t  b_phy_clk_good;
+  phy_mask_t  b_phy_tx_elec_idle;
+  phy_mask_t  b_phy_rx_low_power;
+  phy_mask_t  b_phy_rx_elec_idle;
   logic       b_out_sb_clk;
   logic       b_out_sb_data;
   logic       b_in_sb_clk;
@@ -82,131 +88,134 @@ module tb_top;
       .AXI_ADDR_W(64),
       .AXI_USER_W(0)
   ) u_die_a (
-      .i_clk           (clk),
-      .i_rst_n         (die_a.rst_n),
-      .o_phy_tx_word   (a_phy_tx_word),
-      .i_phy_rx_word   (a_phy_rx_word),
-      .i_phy_rx_valid  (a_phy_rx_valid),
-      .o_phy_data_code (a_phy_data_code),
-      .o_phy_mon_code  (a_phy_mon_code),
-      .i_phy_mon_word  (a_phy_mon_word),
-      .i_phy_clk_good  (a_phy_clk_good),
-      .o_sb_clk        (a_out_sb_clk),
-      .o_sb_data       (a_out_sb_data),
-      .i_sb_clk        (a_in_sb_clk),
-      .i_sb_data       (a_in_sb_data),
-      .i_s_axi_awid    (sub_a.awid),
-      .i_s_axi_awaddr  (sub_a.awaddr),
-      .i_s_axi_awlen   (sub_a.awlen),
-      .i_s_axi_awsize  (sub_a.awsize),
-      .i_s_axi_awburst (sub_a.awburst),
-      .i_s_axi_awlock  (sub_a.awlock),
-      .i_s_axi_awcache (sub_a.awcache),
-      .i_s_axi_awprot  (sub_a.awprot),
-      .i_s_axi_awqos   (sub_a.awqos),
-      .i_s_axi_awregion(sub_a.awregion),
-      .i_s_axi_awuser  (1'b0),
-      .i_s_axi_awvalid (sub_a.awvalid),
-      .o_s_axi_awready (sub_a.awready),
-      .i_s_axi_wdata   (sub_a.wdata),
-      .i_s_axi_wstrb   (sub_a.wstrb),
-      .i_s_axi_wlast   (sub_a.wlast),
-      .i_s_axi_wvalid  (sub_a.wvalid),
-      .o_s_axi_wready  (sub_a.wready),
-      .o_s_axi_bid     (sub_a.bid),
-      .o_s_axi_bresp   (sub_a.bresp),
-      .o_s_axi_bvalid  (sub_a.bvalid),
-      .i_s_axi_bready  (sub_a.bready),
-      .i_s_axi_arid    (sub_a.arid),
-      .i_s_axi_araddr  (sub_a.araddr),
-      .i_s_axi_arlen   (sub_a.arlen),
-      .i_s_axi_arsize  (sub_a.arsize),
-      .i_s_axi_arburst (sub_a.arburst),
-      .i_s_axi_arlock  (sub_a.arlock),
-      .i_s_axi_arcache (sub_a.arcache),
-      .i_s_axi_arprot  (sub_a.arprot),
-      .i_s_axi_arqos   (sub_a.arqos),
-      .i_s_axi_arregion(sub_a.arregion),
-      .i_s_axi_aruser  (1'b0),
-      .i_s_axi_arvalid (sub_a.arvalid),
-      .o_s_axi_arready (sub_a.arready),
-      .o_s_axi_rid     (sub_a.rid),
-      .o_s_axi_rdata   (sub_a.rdata),
-      .o_s_axi_rresp   (sub_a.rresp),
-      .o_s_axi_rlast   (sub_a.rlast),
-      .o_s_axi_rvalid  (sub_a.rvalid),
-      .i_s_axi_rready  (sub_a.rready),
-      .o_m_axi_awid    (mgr_a.awid),
-      .o_m_axi_awaddr  (mgr_a.awaddr),
-      .o_m_axi_awlen   (mgr_a.awlen),
-      .o_m_axi_awsize  (mgr_a.awsize),
-      .o_m_axi_awburst (mgr_a.awburst),
-      .o_m_axi_awlock  (mgr_a.awlock),
-      .o_m_axi_awcache (mgr_a.awcache),
-      .o_m_axi_awprot  (mgr_a.awprot),
-      .o_m_axi_awqos   (mgr_a.awqos),
-      .o_m_axi_awregion(mgr_a.awregion),
-      .o_m_axi_awuser  (),
-      .o_m_axi_awvalid (mgr_a.awvalid),
-      .i_m_axi_awready (mgr_a.awready),
-      .o_m_axi_wdata   (mgr_a.wdata),
-      .o_m_axi_wstrb   (mgr_a.wstrb),
-      .o_m_axi_wlast   (mgr_a.wlast),
-      .o_m_axi_wvalid  (mgr_a.wvalid),
-      .i_m_axi_wready  (mgr_a.wready),
-      .i_m_axi_bid     (mgr_a.bid),
-      .i_m_axi_bresp   (mgr_a.bresp),
-      .i_m_axi_bvalid  (mgr_a.bvalid),
-      .o_m_axi_bready  (mgr_a.bready),
-      .o_m_axi_arid    (mgr_a.arid),
-      .o_m_axi_araddr  (mgr_a.araddr),
-      .o_m_axi_arlen   (mgr_a.arlen),
-      .o_m_axi_arsize  (mgr_a.arsize),
-      .o_m_axi_arburst (mgr_a.arburst),
-      .o_m_axi_arlock  (mgr_a.arlock),
-      .o_m_axi_arcache (mgr_a.arcache),
-      .o_m_axi_arprot  (mgr_a.arprot),
-      .o_m_axi_arqos   (mgr_a.arqos),
-      .o_m_axi_arregion(mgr_a.arregion),
-      .o_m_axi_aruser  (),
-      .o_m_axi_arvalid (mgr_a.arvalid),
-      .i_m_axi_arready (mgr_a.arready),
-      .i_m_axi_rid     (mgr_a.rid),
-      .i_m_axi_rdata   (mgr_a.rdata),
-      .i_m_axi_rresp   (mgr_a.rresp),
-      .i_m_axi_rlast   (mgr_a.rlast),
-      .i_m_axi_rvalid  (mgr_a.rvalid),
-      .o_m_axi_rready  (mgr_a.rready),
-      .i_msg_tx_valid  (msg_a.tx_valid),
-      .i_msg_tx_class  (msg_a.tx_class),
-      .i_msg_tx_data   (msg_a.tx_data),
-      .o_msg_tx_credit (msg_a.tx_credit),
-      .o_msg_rx_valid  (msg_a.rx_valid),
-      .o_msg_rx_class  (msg_a.rx_class),
-      .o_msg_rx_data   (msg_a.rx_data),
-      .i_msg_rx_credit (msg_a.rx_credit),
-      .i_st_tx_tvalid  (st_a.tx_tvalid),
-      .o_st_tx_tready  (st_a.tx_tready),
-      .i_st_tx_tdata   (st_a.tx_tdata),
-      .i_st_tx_tkeep   (st_a.tx_tkeep),
-      .i_st_tx_tlast   (st_a.tx_tlast),
-      .o_st_rx_tvalid  (st_a.rx_tvalid),
-      .i_st_rx_tready  (st_a.rx_tready),
-      .o_st_rx_tdata   (st_a.rx_tdata),
-      .o_st_rx_tkeep   (st_a.rx_tkeep),
-      .o_st_rx_tlast   (st_a.rx_tlast),
-      .i_apb_psel      (apb_a.psel),
-      .i_apb_penable   (apb_a.penable),
-      .i_apb_pwrite    (apb_a.pwrite),
-      .i_apb_paddr     (apb_a.paddr),
-      .i_apb_pwdata    (apb_a.pwdata),
-      .i_apb_pstrb     (apb_a.pstrb),
-      .i_apb_pprot     (apb_a.pprot),
-      .o_apb_prdata    (apb_a.prdata),
-      .o_apb_pready    (apb_a.pready),
-      .o_apb_pslverr   (apb_a.pslverr),
-      .o_link_up       (die_a.link_up),
-      .o_irq           (die_a.irq)
+      .i_clk             (clk),
+      .i_rst_n           (die_a.rst_n),
+      .o_phy_tx_word     (a_phy_tx_word),
+      .i_phy_rx_word     (a_phy_rx_word),
+      .i_phy_rx_valid    (a_phy_rx_valid),
+      .o_phy_data_code   (a_phy_data_code),
+      .o_phy_mon_code    (a_phy_mon_code),
+      .i_phy_mon_word    (a_phy_mon_word),
+      .i_phy_clk_good    (a_phy_clk_good),
+      .o_phy_tx_elec_idle(a_phy_tx_elec_idle),
+      .o_phy_rx_low_power(a_phy_rx_low_power),
+      .i_phy_rx_elec_idle(a_phy_rx_elec_idle),
+      .o_sb_clk          (a_out_sb_clk),
+      .o_sb_data         (a_out_sb_data),
+      .i_sb_clk          (a_in_sb_clk),
+      .i_sb_data         (a_in_sb_data),
+      .i_s_axi_awid      (sub_a.awid),
+      .i_s_axi_awaddr    (sub_a.awaddr),
+      .i_s_axi_awlen     (sub_a.awlen),
+      .i_s_axi_awsize    (sub_a.awsize),
+      .i_s_axi_awburst   (sub_a.awburst),
+      .i_s_axi_awlock    (sub_a.awlock),
+      .i_s_axi_awcache   (sub_a.awcache),
+      .i_s_axi_awprot    (sub_a.awprot),
+      .i_s_axi_awqos     (sub_a.awqos),
+      .i_s_axi_awregion  (sub_a.awregion),
+      .i_s_axi_awuser    (1'b0),
+      .i_s_axi_awvalid   (sub_a.awvalid),
+      .o_s_axi_awready   (sub_a.awready),
+      .i_s_axi_wdata     (sub_a.wdata),
+      .i_s_axi_wstrb     (sub_a.wstrb),
+      .i_s_axi_wlast     (sub_a.wlast),
+      .i_s_axi_wvalid    (sub_a.wvalid),
+      .o_s_axi_wready    (sub_a.wready),
+      .o_s_axi_bid       (sub_a.bid),
+      .o_s_axi_bresp     (sub_a.bresp),
+      .o_s_axi_bvalid    (sub_a.bvalid),
+      .i_s_axi_bready    (sub_a.bready),
+      .i_s_axi_arid      (sub_a.arid),
+      .i_s_axi_araddr    (sub_a.araddr),
+      .i_s_axi_arlen     (sub_a.arlen),
+      .i_s_axi_arsize    (sub_a.arsize),
+      .i_s_axi_arburst   (sub_a.arburst),
+      .i_s_axi_arlock    (sub_a.arlock),
+      .i_s_axi_arcache   (sub_a.arcache),
+      .i_s_axi_arprot    (sub_a.arprot),
+      .i_s_axi_arqos     (sub_a.arqos),
+      .i_s_axi_arregion  (sub_a.arregion),
+      .i_s_axi_aruser    (1'b0),
+      .i_s_axi_arvalid   (sub_a.arvalid),
+      .o_s_axi_arready   (sub_a.arready),
+      .o_s_axi_rid       (sub_a.rid),
+      .o_s_axi_rdata     (sub_a.rdata),
+      .o_s_axi_rresp     (sub_a.rresp),
+      .o_s_axi_rlast     (sub_a.rlast),
+      .o_s_axi_rvalid    (sub_a.rvalid),
+      .i_s_axi_rready    (sub_a.rready),
+      .o_m_axi_awid      (mgr_a.awid),
+      .o_m_axi_awaddr    (mgr_a.awaddr),
+      .o_m_axi_awlen     (mgr_a.awlen),
+      .o_m_axi_awsize    (mgr_a.awsize),
+      .o_m_axi_awburst   (mgr_a.awburst),
+      .o_m_axi_awlock    (mgr_a.awlock),
+      .o_m_axi_awcache   (mgr_a.awcache),
+      .o_m_axi_awprot    (mgr_a.awprot),
+      .o_m_axi_awqos     (mgr_a.awqos),
+      .o_m_axi_awregion  (mgr_a.awregion),
+      .o_m_axi_awuser    (),
+      .o_m_axi_awvalid   (mgr_a.awvalid),
+      .i_m_axi_awready   (mgr_a.awready),
+      .o_m_axi_wdata     (mgr_a.wdata),
+      .o_m_axi_wstrb     (mgr_a.wstrb),
+      .o_m_axi_wlast     (mgr_a.wlast),
+      .o_m_axi_wvalid    (mgr_a.wvalid),
+      .i_m_axi_wready    (mgr_a.wready),
+      .i_m_axi_bid       (mgr_a.bid),
+      .i_m_axi_bresp     (mgr_a.bresp),
+      .i_m_axi_bvalid    (mgr_a.bvalid),
+      .o_m_axi_bready    (mgr_a.bready),
+      .o_m_axi_arid      (mgr_a.arid),
+      .o_m_axi_araddr    (mgr_a.araddr),
+      .o_m_axi_arlen     (mgr_a.arlen),
+      .o_m_axi_arsize    (mgr_a.arsize),
+      .o_m_axi_arburst   (mgr_a.arburst),
+      .o_m_axi_arlock    (mgr_a.arlock),
+      .o_m_axi_arcache   (mgr_a.arcache),
+      .o_m_axi_arprot    (mgr_a.arprot),
+      .o_m_axi_arqos     (mgr_a.arqos),
+      .o_m_axi_arregion  (mgr_a.arregion),
+      .o_m_axi_aruser    (),
+      .o_m_axi_arvalid   (mgr_a.arvalid),
+      .i_m_axi_arready   (mgr_a.arready),
+      .i_m_axi_rid       (mgr_a.rid),
+      .i_m_axi_rdata     (mgr_a.rdata),
+      .i_m_axi_rresp     (mgr_a.rresp),
+      .i_m_axi_rlast     (mgr_a.rlast),
+      .i_m_axi_rvalid    (mgr_a.rvalid),
+      .o_m_axi_rready    (mgr_a.rready),
+      .i_msg_tx_valid    (msg_a.tx_valid),
+      .i_msg_tx_class    (msg_a.tx_class),
+      .i_msg_tx_data     (msg_a.tx_data),
+      .o_msg_tx_credit   (msg_a.tx_credit),
+      .o_msg_rx_valid    (msg_a.rx_valid),
+      .o_msg_rx_class    (msg_a.rx_class),
+      .o_msg_rx_data     (msg_a.rx_data),
+      .i_msg_rx_credit   (msg_a.rx_credit),
+      .i_st_tx_tvalid    (st_a.tx_tvalid),
+      .o_st_tx_tready    (st_a.tx_tready),
+      .i_st_tx_tdata     (st_a.tx_tdata),
+      .i_st_tx_tkeep     (st_a.tx_tkeep),
+      .i_st_tx_tlast     (st_a.tx_tlast),
+      .o_st_rx_tvalid    (st_a.rx_tvalid),
+      .i_st_rx_tready    (st_a.rx_tready),
+      .o_st_rx_tdata     (st_a.rx_tdata),
+      .o_st_rx_tkeep     (st_a.rx_tkeep),
+      .o_st_rx_tlast     (st_a.rx_tlast),
+      .i_apb_psel        (apb_a.psel),
+      .i_apb_penable     (apb_a.penable),
+      .i_apb_pwrite      (apb_a.pwrite),
+      .i_apb_paddr       (apb_a.paddr),
+      .i_apb_pwdata      (apb_a.pwdata),
+      .i_apb_pstrb       (apb_a.pstrb),
+      .i_apb_pprot       (apb_a.pprot),
+      .o_apb_prdata      (apb_a.prdata),
+      .o_apb_pready      (apb_a.pready),
+      .o_apb_pslverr     (apb_a.pslverr),
+      .o_link_up         (die_a.link_up),
+      .o_irq             (die_a.irq)
   );
 
   hsd_top #(
@@ -214,157 +223,166 @@ module tb_top;
       .AXI_ADDR_W(64),
       .AXI_USER_W(0)
   ) u_die_b (
-      .i_clk           (clk),
-      .i_rst_n         (die_b.rst_n),
-      .o_phy_tx_word   (b_phy_tx_word),
-      .i_phy_rx_word   (b_phy_rx_word),
-      .i_phy_rx_valid  (b_phy_rx_valid),
-      .o_phy_data_code (b_phy_data_code),
-      .o_phy_mon_code  (b_phy_mon_code),
-      .i_phy_mon_word  (b_phy_mon_word),
-      .i_phy_clk_good  (b_phy_clk_good),
-      .o_sb_clk        (b_out_sb_clk),
-      .o_sb_data       (b_out_sb_data),
-      .i_sb_clk        (b_in_sb_clk),
-      .i_sb_data       (b_in_sb_data),
-      .i_s_axi_awid    (sub_b.awid),
-      .i_s_axi_awaddr  (sub_b.awaddr),
-      .i_s_axi_awlen   (sub_b.awlen),
-      .i_s_axi_awsize  (sub_b.awsize),
-      .i_s_axi_awburst (sub_b.awburst),
-      .i_s_axi_awlock  (sub_b.awlock),
-      .i_s_axi_awcache (sub_b.awcache),
-      .i_s_axi_awprot  (sub_b.awprot),
-      .i_s_axi_awqos   (sub_b.awqos),
-      .i_s_axi_awregion(sub_b.awregion),
-      .i_s_axi_awuser  (1'b0),
-      .i_s_axi_awvalid (sub_b.awvalid),
-      .o_s_axi_awready (sub_b.awready),
-      .i_s_axi_wdata   (sub_b.wdata),
-      .i_s_axi_wstrb   (sub_b.wstrb),
-      .i_s_axi_wlast   (sub_b.wlast),
-      .i_s_axi_wvalid  (sub_b.wvalid),
-      .o_s_axi_wready  (sub_b.wready),
-      .o_s_axi_bid     (sub_b.bid),
-      .o_s_axi_bresp   (sub_b.bresp),
-      .o_s_axi_bvalid  (sub_b.bvalid),
-      .i_s_axi_bready  (sub_b.bready),
-      .i_s_axi_arid    (sub_b.arid),
-      .i_s_axi_araddr  (sub_b.araddr),
-      .i_s_axi_arlen   (sub_b.arlen),
-      .i_s_axi_arsize  (sub_b.arsize),
-      .i_s_axi_arburst (sub_b.arburst),
-      .i_s_axi_arlock  (sub_b.arlock),
-      .i_s_axi_arcache (sub_b.arcache),
-      .i_s_axi_arprot  (sub_b.arprot),
-      .i_s_axi_arqos   (sub_b.arqos),
-      .i_s_axi_arregion(sub_b.arregion),
-      .i_s_axi_aruser  (1'b0),
-      .i_s_axi_arvalid (sub_b.arvalid),
-      .o_s_axi_arready (sub_b.arready),
-      .o_s_axi_rid     (sub_b.rid),
-      .o_s_axi_rdata   (sub_b.rdata),
-      .o_s_axi_rresp   (sub_b.rresp),
-      .o_s_axi_rlast   (sub_b.rlast),
-      .o_s_axi_rvalid  (sub_b.rvalid),
-      .i_s_axi_rready  (sub_b.rready),
-      .o_m_axi_awid    (mgr_b.awid),
-      .o_m_axi_awaddr  (mgr_b.awaddr),
-      .o_m_axi_awlen   (mgr_b.awlen),
-      .o_m_axi_awsize  (mgr_b.awsize),
-      .o_m_axi_awburst (mgr_b.awburst),
-      .o_m_axi_awlock  (mgr_b.awlock),
-      .o_m_axi_awcache (mgr_b.awcache),
-      .o_m_axi_awprot  (mgr_b.awprot),
-      .o_m_axi_awqos   (mgr_b.awqos),
-      .o_m_axi_awregion(mgr_b.awregion),
-      .o_m_axi_awuser  (),
-      .o_m_axi_awvalid (mgr_b.awvalid),
-      .i_m_axi_awready (mgr_b.awready),
-      .o_m_axi_wdata   (mgr_b.wdata),
-      .o_m_axi_wstrb   (mgr_b.wstrb),
-      .o_m_axi_wlast   (mgr_b.wlast),
-      .o_m_axi_wvalid  (mgr_b.wvalid),
-      .i_m_axi_wready  (mgr_b.wready),
-      .i_m_axi_bid     (mgr_b.bid),
-      .i_m_axi_bresp   (mgr_b.bresp),
-      .i_m_axi_bvalid  (mgr_b.bvalid),
-      .o_m_axi_bready  (mgr_b.bready),
-      .o_m_axi_arid    (mgr_b.arid),
-      .o_m_axi_araddr  (mgr_b.araddr),
-      .o_m_axi_arlen   (mgr_b.arlen),
-      .o_m_axi_arsize  (mgr_b.arsize),
-      .o_m_axi_arburst (mgr_b.arburst),
-      .o_m_axi_arlock  (mgr_b.arlock),
-      .o_m_axi_arcache (mgr_b.arcache),
-      .o_m_axi_arprot  (mgr_b.arprot),
-      .o_m_axi_arqos   (mgr_b.arqos),
-      .o_m_axi_arregion(mgr_b.arregion),
-      .o_m_axi_aruser  (),
-      .o_m_axi_arvalid (mgr_b.arvalid),
-      .i_m_axi_arready (mgr_b.arready),
-      .i_m_axi_rid     (mgr_b.rid),
-      .i_m_axi_rdata   (mgr_b.rdata),
-      .i_m_axi_rresp   (mgr_b.rresp),
-      .i_m_axi_rlast   (mgr_b.rlast),
-      .i_m_axi_rvalid  (mgr_b.rvalid),
-      .o_m_axi_rready  (mgr_b.rready),
-      .i_msg_tx_valid  (msg_b.tx_valid),
-      .i_msg_tx_class  (msg_b.tx_class),
-      .i_msg_tx_data   (msg_b.tx_data),
-      .o_msg_tx_credit (msg_b.tx_credit),
-      .o_msg_rx_valid  (msg_b.rx_valid),
-      .o_msg_rx_class  (msg_b.rx_class),
-      .o_msg_rx_data   (msg_b.rx_data),
-      .i_msg_rx_credit (msg_b.rx_credit),
-      .i_st_tx_tvalid  (st_b.tx_tvalid),
-      .o_st_tx_tready  (st_b.tx_tready),
-      .i_st_tx_tdata   (st_b.tx_tdata),
-      .i_st_tx_tkeep   (st_b.tx_tkeep),
-      .i_st_tx_tlast   (st_b.tx_tlast),
-      .o_st_rx_tvalid  (st_b.rx_tvalid),
-      .i_st_rx_tready  (st_b.rx_tready),
-      .o_st_rx_tdata   (st_b.rx_tdata),
-      .o_st_rx_tkeep   (st_b.rx_tkeep),
-      .o_st_rx_tlast   (st_b.rx_tlast),
-      .i_apb_psel      (apb_b.psel),
-      .i_apb_penable   (apb_b.penable),
-      .i_apb_pwrite    (apb_b.pwrite),
-      .i_apb_paddr     (apb_b.paddr),
-      .i_apb_pwdata    (apb_b.pwdata),
-      .i_apb_pstrb     (apb_b.pstrb),
-      .i_apb_pprot     (apb_b.pprot),
-      .o_apb_prdata    (apb_b.prdata),
-      .o_apb_pready    (apb_b.pready),
-      .o_apb_pslverr   (apb_b.pslverr),
-      .o_link_up       (die_b.link_up),
-      .o_irq           (die_b.irq)
+      .i_clk             (clk),
+      .i_rst_n           (die_b.rst_n),
+      .o_phy_tx_word     (b_phy_tx_word),
+      .i_phy_rx_word     (b_phy_rx_word),
+      .i_phy_rx_valid    (b_phy_rx_valid),
+      .o_phy_data_code   (b_phy_data_code),
+      .o_phy_mon_code    (b_phy_mon_code),
+      .i_phy_mon_word    (b_phy_mon_word),
+      .i_phy_clk_good    (b_phy_clk_good),
+      .o_phy_tx_elec_idle(b_phy_tx_elec_idle),
+      .o_phy_rx_low_power(b_phy_rx_low_power),
+      .i_phy_rx_elec_idle(b_phy_rx_elec_idle),
+      .o_sb_clk          (b_out_sb_clk),
+      .o_sb_data         (b_out_sb_data),
+      .i_sb_clk          (b_in_sb_clk),
+      .i_sb_data         (b_in_sb_data),
+      .i_s_axi_awid      (sub_b.awid),
+      .i_s_axi_awaddr    (sub_b.awaddr),
+      .i_s_axi_awlen     (sub_b.awlen),
+      .i_s_axi_awsize    (sub_b.awsize),
+      .i_s_axi_awburst   (sub_b.awburst),
+      .i_s_axi_awlock    (sub_b.awlock),
+      .i_s_axi_awcache   (sub_b.awcache),
+      .i_s_axi_awprot    (sub_b.awprot),
+      .i_s_axi_awqos     (sub_b.awqos),
+      .i_s_axi_awregion  (sub_b.awregion),
+      .i_s_axi_awuser    (1'b0),
+      .i_s_axi_awvalid   (sub_b.awvalid),
+      .o_s_axi_awready   (sub_b.awready),
+      .i_s_axi_wdata     (sub_b.wdata),
+      .i_s_axi_wstrb     (sub_b.wstrb),
+      .i_s_axi_wlast     (sub_b.wlast),
+      .i_s_axi_wvalid    (sub_b.wvalid),
+      .o_s_axi_wready    (sub_b.wready),
+      .o_s_axi_bid       (sub_b.bid),
+      .o_s_axi_bresp     (sub_b.bresp),
+      .o_s_axi_bvalid    (sub_b.bvalid),
+      .i_s_axi_bready    (sub_b.bready),
+      .i_s_axi_arid      (sub_b.arid),
+      .i_s_axi_araddr    (sub_b.araddr),
+      .i_s_axi_arlen     (sub_b.arlen),
+      .i_s_axi_arsize    (sub_b.arsize),
+      .i_s_axi_arburst   (sub_b.arburst),
+      .i_s_axi_arlock    (sub_b.arlock),
+      .i_s_axi_arcache   (sub_b.arcache),
+      .i_s_axi_arprot    (sub_b.arprot),
+      .i_s_axi_arqos     (sub_b.arqos),
+      .i_s_axi_arregion  (sub_b.arregion),
+      .i_s_axi_aruser    (1'b0),
+      .i_s_axi_arvalid   (sub_b.arvalid),
+      .o_s_axi_arready   (sub_b.arready),
+      .o_s_axi_rid       (sub_b.rid),
+      .o_s_axi_rdata     (sub_b.rdata),
+      .o_s_axi_rresp     (sub_b.rresp),
+      .o_s_axi_rlast     (sub_b.rlast),
+      .o_s_axi_rvalid    (sub_b.rvalid),
+      .i_s_axi_rready    (sub_b.rready),
+      .o_m_axi_awid      (mgr_b.awid),
+      .o_m_axi_awaddr    (mgr_b.awaddr),
+      .o_m_axi_awlen     (mgr_b.awlen),
+      .o_m_axi_awsize    (mgr_b.awsize),
+      .o_m_axi_awburst   (mgr_b.awburst),
+      .o_m_axi_awlock    (mgr_b.awlock),
+      .o_m_axi_awcache   (mgr_b.awcache),
+      .o_m_axi_awprot    (mgr_b.awprot),
+      .o_m_axi_awqos     (mgr_b.awqos),
+      .o_m_axi_awregion  (mgr_b.awregion),
+      .o_m_axi_awuser    (),
+      .o_m_axi_awvalid   (mgr_b.awvalid),
+      .i_m_axi_awready   (mgr_b.awready),
+      .o_m_axi_wdata     (mgr_b.wdata),
+      .o_m_axi_wstrb     (mgr_b.wstrb),
+      .o_m_axi_wlast     (mgr_b.wlast),
+      .o_m_axi_wvalid    (mgr_b.wvalid),
+      .i_m_axi_wready    (mgr_b.wready),
+      .i_m_axi_bid       (mgr_b.bid),
+      .i_m_axi_bresp     (mgr_b.bresp),
+      .i_m_axi_bvalid    (mgr_b.bvalid),
+      .o_m_axi_bready    (mgr_b.bready),
+      .o_m_axi_arid      (mgr_b.arid),
+      .o_m_axi_araddr    (mgr_b.araddr),
+      .o_m_axi_arlen     (mgr_b.arlen),
+      .o_m_axi_arsize    (mgr_b.arsize),
+      .o_m_axi_arburst   (mgr_b.arburst),
+      .o_m_axi_arlock    (mgr_b.arlock),
+      .o_m_axi_arcache   (mgr_b.arcache),
+      .o_m_axi_arprot    (mgr_b.arprot),
+      .o_m_axi_arqos     (mgr_b.arqos),
+      .o_m_axi_arregion  (mgr_b.arregion),
+      .o_m_axi_aruser    (),
+      .o_m_axi_arvalid   (mgr_b.arvalid),
+      .i_m_axi_arready   (mgr_b.arready),
+      .i_m_axi_rid       (mgr_b.rid),
+      .i_m_axi_rdata     (mgr_b.rdata),
+      .i_m_axi_rresp     (mgr_b.rresp),
+      .i_m_axi_rlast     (mgr_b.rlast),
+      .i_m_axi_rvalid    (mgr_b.rvalid),
+      .o_m_axi_rready    (mgr_b.rready),
+      .i_msg_tx_valid    (msg_b.tx_valid),
+      .i_msg_tx_class    (msg_b.tx_class),
+      .i_msg_tx_data     (msg_b.tx_data),
+      .o_msg_tx_credit   (msg_b.tx_credit),
+      .o_msg_rx_valid    (msg_b.rx_valid),
+      .o_msg_rx_class    (msg_b.rx_class),
+      .o_msg_rx_data     (msg_b.rx_data),
+      .i_msg_rx_credit   (msg_b.rx_credit),
+      .i_st_tx_tvalid    (st_b.tx_tvalid),
+      .o_st_tx_tready    (st_b.tx_tready),
+      .i_st_tx_tdata     (st_b.tx_tdata),
+      .i_st_tx_tkeep     (st_b.tx_tkeep),
+      .i_st_tx_tlast     (st_b.tx_tlast),
+      .o_st_rx_tvalid    (st_b.rx_tvalid),
+      .i_st_rx_tready    (st_b.rx_tready),
+      .o_st_rx_tdata     (st_b.rx_tdata),
+      .o_st_rx_tkeep     (st_b.rx_tkeep),
+      .o_st_rx_tlast     (st_b.rx_tlast),
+      .i_apb_psel        (apb_b.psel),
+      .i_apb_penable     (apb_b.penable),
+      .i_apb_pwrite      (apb_b.pwrite),
+      .i_apb_paddr       (apb_b.paddr),
+      .i_apb_pwdata      (apb_b.pwdata),
+      .i_apb_pstrb       (apb_b.pstrb),
+      .i_apb_pprot       (apb_b.pprot),
+      .o_apb_prdata      (apb_b.prdata),
+      .o_apb_pready      (apb_b.pready),
+      .o_apb_pslverr     (apb_b.pslverr),
+      .o_link_up         (die_b.link_up),
+      .o_irq             (die_b.irq)
   );
 
   hsd_tb_channel u_channel (
-      .i_clk        (clk),
-      .i_a_tx_word  (a_phy_tx_word),
-      .o_a_rx_word  (a_phy_rx_word),
-      .o_a_rx_valid (a_phy_rx_valid),
-      .i_a_data_code(a_phy_data_code),
-      .i_a_mon_code (a_phy_mon_code),
-      .o_a_mon_word (a_phy_mon_word),
-      .o_a_clk_good (a_phy_clk_good),
-      .i_a_sb_clk   (a_out_sb_clk),
-      .i_a_sb_data  (a_out_sb_data),
-      .o_a_sb_clk   (a_in_sb_clk),
-      .o_a_sb_data  (a_in_sb_data),
-      .i_b_tx_word  (b_phy_tx_word),
-      .o_b_rx_word  (b_phy_rx_word),
-      .o_b_rx_valid (b_phy_rx_valid),
-      .i_b_data_code(b_phy_data_code),
-      .i_b_mon_code (b_phy_mon_code),
-      .o_b_mon_word (b_phy_mon_word),
-      .o_b_clk_good (b_phy_clk_good),
-      .i_b_sb_clk   (b_out_sb_clk),
-      .i_b_sb_data  (b_out_sb_data),
-      .o_b_sb_clk   (b_in_sb_clk),
-      .o_b_sb_data  (b_in_sb_data)
+      .i_clk           (clk),
+      .i_a_tx_word     (a_phy_tx_word),
+      .o_a_rx_word     (a_phy_rx_word),
+      .o_a_rx_valid    (a_phy_rx_valid),
+      .i_a_data_code   (a_phy_data_code),
+      .i_a_mon_code    (a_phy_mon_code),
+      .o_a_mon_word    (a_phy_mon_word),
+      .o_a_clk_good    (a_phy_clk_good),
+      .i_a_tx_elec_idle(a_phy_tx_elec_idle),
+      .i_a_rx_low_power(a_phy_rx_low_power),
+      .o_a_rx_elec_idle(a_phy_rx_elec_idle),
+      .i_a_sb_clk      (a_out_sb_clk),
+      .i_a_sb_data     (a_out_sb_data),
+      .o_a_sb_clk      (a_in_sb_clk),
+      .o_a_sb_data     (a_in_sb_data),
+      .i_b_tx_word     (b_phy_tx_word),
+      .o_b_rx_word     (b_phy_rx_word),
+      .o_b_rx_valid    (b_phy_rx_valid),
+      .i_b_data_code   (b_phy_data_code),
+      .i_b_mon_code    (b_phy_mon_code),
+      .o_b_mon_word    (b_phy_mon_word),
+      .o_b_clk_good    (b_phy_clk_good),
+      .i_b_tx_elec_idle(b_phy_tx_elec_idle),
+      .i_b_rx_low_power(b_phy_rx_low_power),
+      .o_b_rx_elec_idle(b_phy_rx_elec_idle),
+      .i_b_sb_clk      (b_out_sb_clk),
+      .i_b_sb_data     (b_out_sb_data),
+      .o_b_sb_clk      (b_in_sb_clk),
+      .o_b_sb_data     (b_in_sb_data)
   );
 
   // --------------------------------------------------------------------------
@@ -1150,6 +1168,7 @@ module tb_top;
   `include "hsd_tb_tests_edge.svh"
   `include "hsd_tb_tests_sel.svh"
   `include "hsd_tb_tests_goodput.svh"
+  `include "hsd_tb_tests_idle.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
@@ -1335,12 +1354,31 @@ module tb_top;
   localparam int CP_SB_RETRY = 57;
   localparam int CP_SB_CACHE_RESPONSE = 58;
   localparam int CP_CAUSE_MOVE_FAIL = 59;
-  localparam int CP_COUNT = 60;
+  localparam int CP_CAUSE_IDLE_EXIT = 60;
+  localparam int CP_IDLE_TX_ENTRY = 61;
+  localparam int CP_IDLE_RX_ENTRY_FLIT = 62;
+  localparam int CP_IDLE_RX_ENTRY_INVALID = 63;
+  localparam int CP_IDLE_EXIT_FIRST = 64;  // six PM_STATUS.EXIT_CAUSE values
+  localparam int CP_IDLE_REFRESH = 70;
+  localparam int CP_IDLE_FALSE_WAKE = 71;
+  localparam int CP_IDLE_FAIL_OFFSET = 72;
+  localparam int CP_IDLE_FAIL_TIMEOUT = 73;
+  localparam int CP_COUNT = 74;
 
   localparam int CP_BLOCKED_CYCLES = 1_000;
   localparam int CP_SB_QUIET_CYCLES = 32;
 
+  // A failed exit retrains within 16 x 15 + 64 cycles of the wake at the
+  // longest exit, plus the registers on the way to o_link_up
+  localparam int CP_EXIT_FAIL_WINDOW = 16 * 15 + PM_FRAME_MARGIN + 16;
+  localparam int CP_FAIL_NONE = 0;
+  localparam int CP_FAIL_TIMEOUT = 1;
+  localparam int CP_FAIL_OFFSET = 2;
+
   logic [CP_COUNT-1:0] cover_event;
+
+  // Comma offset of each lane at the start of its direction's flit stream
+  int cov_comma_offset[2][NUM_PHY_LANES];
 
   // ----------------------------------------------------------------------------
   // Cover properties, one per plan item
@@ -1471,6 +1509,35 @@ module tb_top;
   cover property (@(posedge clk) cover_event[CP_SB_CACHE_RESPONSE]);
   cp_cause_move_fail :
   cover property (@(posedge clk) cover_event[CP_CAUSE_MOVE_FAIL]);
+  cp_cause_idle_exit :
+  cover property (@(posedge clk) cover_event[CP_CAUSE_IDLE_EXIT]);
+
+  cp_idle_tx_entry :
+  cover property (@(posedge clk) cover_event[CP_IDLE_TX_ENTRY]);
+  cp_idle_rx_entry_flit :
+  cover property (@(posedge clk) cover_event[CP_IDLE_RX_ENTRY_FLIT]);
+  cp_idle_rx_entry_invalid :
+  cover property (@(posedge clk) cover_event[CP_IDLE_RX_ENTRY_INVALID]);
+  cp_idle_exit_chunk :
+  cover property (@(posedge clk) cover_event[CP_IDLE_EXIT_FIRST+0]);
+  cp_idle_exit_replay :
+  cover property (@(posedge clk) cover_event[CP_IDLE_EXIT_FIRST+1]);
+  cp_idle_exit_ack_nak :
+  cover property (@(posedge clk) cover_event[CP_IDLE_EXIT_FIRST+2]);
+  cp_idle_exit_credit :
+  cover property (@(posedge clk) cover_event[CP_IDLE_EXIT_FIRST+3]);
+  cp_idle_exit_refresh :
+  cover property (@(posedge clk) cover_event[CP_IDLE_EXIT_FIRST+4]);
+  cp_idle_exit_software :
+  cover property (@(posedge clk) cover_event[CP_IDLE_EXIT_FIRST+5]);
+  cp_idle_refresh :
+  cover property (@(posedge clk) cover_event[CP_IDLE_REFRESH]);
+  cp_idle_false_wake :
+  cover property (@(posedge clk) cover_event[CP_IDLE_FALSE_WAKE]);
+  cp_idle_fail_offset :
+  cover property (@(posedge clk) cover_event[CP_IDLE_FAIL_OFFSET]);
+  cp_idle_fail_timeout :
+  cover property (@(posedge clk) cover_event[CP_IDLE_FAIL_TIMEOUT]);
 
   // ----------------------------------------------------------------------------
   // Observer state
@@ -1503,6 +1570,15 @@ module tb_top;
   bit                     cov_sb_answered  [2] [2];
   bit                     cov_sb_cache_wait[2] [2];
 
+  // Low-power idle: transmit lanes and receive samplers per die, and the
+  // IDLE flits of the current entry per direction
+  bit                     cov_tx_idle      [2];
+  bit                     cov_rx_idle      [2];
+  longint                 cov_rx_wake      [2];
+  int                     cov_exit_fail    [2];
+  int                     cov_idle_intact  [2];
+  int                     cov_idle_broken  [2];
+
   initial begin
     cover_event = '0;
     for (int d = 0; d < 2; d++) begin
@@ -1523,6 +1599,13 @@ module tb_top;
       cov_sb_bits[d]      = 0;
       cov_sb_quiet[d]     = 0;
       for (int c = 0; c < 4; c++) cov_blocked_run[d][c] = 0;
+      cov_tx_idle[d]     = 1'b0;
+      cov_rx_idle[d]     = 1'b0;
+      cov_rx_wake[d]     = -1;
+      cov_exit_fail[d]   = CP_FAIL_NONE;
+      cov_idle_intact[d] = 0;
+      cov_idle_broken[d] = 0;
+      for (int l = 0; l < NUM_PHY_LANES; l++) cov_comma_offset[d][l] = 0;
       for (int k = 0; k < 2; k++) begin
         cov_sb_last_req[d][k]   = '0;
         cov_sb_req_valid[d][k]  = 1'b0;
@@ -1577,6 +1660,15 @@ module tb_top;
     hit  = u_channel.mon_last_hit[dir];
     seq  = int'(hdr.seq);
 
+    // IDLE flits of the entry under way
+    if (hdr.idle) begin
+      if (hit) cov_idle_broken[dir]++;
+      else cov_idle_intact[dir]++;
+    end else begin
+      cov_idle_intact[dir] = 0;
+      cov_idle_broken[dir] = 0;
+    end
+
     if (!cov_scoreboard_on()) begin
       cov_prev_resend[dir] = 1'b0;
       return;
@@ -1619,6 +1711,7 @@ module tb_top;
       if (lane >= NUM_DATA_LANES) spares++;
       if (lane <= 8) low++;
       else high++;
+      cov_comma_offset[dir][lane] = u_channel.lane_delay_ui(dir, lane) % WORD_W;
       if (u_channel.lane_delay_ui(dir, lane) % WORD_W == WORD_W - 1) begin
         cover_event[CP_COMMA_OFFSET_31] = 1'b1;
       end
@@ -1658,6 +1751,77 @@ module tb_top;
     if (cov_lane_loss[d]) cover_event[CP_RETRAIN_LANE_LOSS] = 1'b1;
     cov_lane_loss[d]  = 1'b0;
     cov_retraining[d] = 1'b1;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Low-power idle
+  // ----------------------------------------------------------------------------
+  // Entries at the die ports. A receiver that enters low power after an
+  // intact IDLE flit took the flit, and one whose IDLE flits were all broken
+  // on the wire took the invalid lanes.
+  function automatic void cov_idle(input int d, input phy_mask_t tx_mask, input phy_mask_t rx_mask);
+    int dir;
+    bit tx;
+    bit rx;
+    dir = cov_rx_dir(d);
+    tx  = env.st[d].rst_pre && tx_mask === '1;
+    rx  = env.st[d].rst_pre && rx_mask === '1;
+    if (tx && !cov_tx_idle[d] && env.st[d].link_up) cover_event[CP_IDLE_TX_ENTRY] = 1'b1;
+    if (rx && !cov_rx_idle[d] && env.st[d].link_up) begin
+      if (cov_idle_intact[dir] > 0) cover_event[CP_IDLE_RX_ENTRY_FLIT] = 1'b1;
+      else if (cov_idle_broken[dir] >= PM_IDLE_FLITS) cover_event[CP_IDLE_RX_ENTRY_INVALID] = 1'b1;
+      cov_idle_intact[dir] = 0;
+      cov_idle_broken[dir] = 0;
+    end
+    if (!rx && cov_rx_idle[d]) cov_rx_wake[d] = g_cycle;
+    cov_tx_idle[d] = tx;
+    cov_rx_idle[d] = rx;
+  endfunction
+
+  // A fall of o_link_up soon after the receiver woke is a failed exit if the
+  // die then reports IDLE_EXIT. A lane of the map whose comma has moved since
+  // the stream started fails on its offset, and any other failure is the
+  // exit timeout (a dead lane, or lanes that woke without exit blocks).
+  function automatic int cov_fail_kind(input int d);
+    int dir;
+    int lane;
+    dir = cov_rx_dir(d);
+    if (cov_rx_wake[d] < 0 || g_cycle - cov_rx_wake[d] > CP_EXIT_FAIL_WINDOW) return CP_FAIL_NONE;
+    for (int i = 0; i < u_channel.mon[dir].width; i++) begin
+      lane = u_channel.mon[dir].phys[i];
+      if (u_channel.lane_delay_ui(dir, lane) % WORD_W != cov_comma_offset[dir][lane]) begin
+        return CP_FAIL_OFFSET;
+      end
+    end
+    return CP_FAIL_TIMEOUT;
+  endfunction
+
+  // Register reads of die d, local or through the partner's window
+  function automatic void cov_idle_read(input int d, input logic [15:0] addr,
+                                        input logic [31:0] data);
+    int cause;
+    if ($isunknown(data)) return;
+    case (addr)
+      REG_LINK_STATUS: begin
+        if (data[11:8] == 4'(CAUSE_IDLE_EXIT)) begin
+          cover_event[CP_CAUSE_IDLE_EXIT] = 1'b1;
+          if (cov_exit_fail[d] == CP_FAIL_OFFSET) cover_event[CP_IDLE_FAIL_OFFSET] = 1'b1;
+          if (cov_exit_fail[d] == CP_FAIL_TIMEOUT) cover_event[CP_IDLE_FAIL_TIMEOUT] = 1'b1;
+        end
+        cov_exit_fail[d] = CP_FAIL_NONE;
+      end
+      IDLE_REG_STATUS: begin
+        cause = int'(data[IDLE_STATUS_CAUSE_LSB+:3]);
+        if (cause >= PX_CHUNK && cause <= PX_SOFTWARE) begin
+          cover_event[CP_IDLE_EXIT_FIRST+cause-PX_CHUNK] = 1'b1;
+        end
+      end
+      IDLE_COUNTER_ADDR[IDLE_CNT_REFRESHES]: if (data != 0) cover_event[CP_IDLE_REFRESH] = 1'b1;
+      IDLE_COUNTER_ADDR[IDLE_CNT_FALSE_WAKES]: begin
+        if (data != 0) cover_event[CP_IDLE_FALSE_WAKE] = 1'b1;
+      end
+      default: ;
+    endcase
   endfunction
 
   // ----------------------------------------------------------------------------
@@ -1740,10 +1904,11 @@ module tb_top;
 
   // A remote read returns the partner's LINK_STATUS, which counts for the
   // cause points but not for the training states of this die.
-  function automatic void cov_apb(input logic psel, input logic penable, input logic pwrite,
-                                  input logic [15:0] paddr, input logic [31:0] prdata,
-                                  input logic pready, input logic pslverr);
+  function automatic void cov_apb(
+      input int d, input logic psel, input logic penable, input logic pwrite,
+      input logic [15:0] paddr, input logic [31:0] prdata, input logic pready, input logic pslverr);
     if (!(psel && penable && pready) || pwrite || pslverr) return;
+    cov_idle_read(paddr[15] ? 1 - d : d, paddr & ~REMOTE_WINDOW, prdata);
     if ((paddr & ~REMOTE_WINDOW) != REG_LINK_STATUS) return;
     if (paddr == REG_LINK_STATUS) cov_state(int'(prdata[3:0]));
     if (!$isunknown(prdata[11:8]) && prdata[11:8] <= 4'(CAUSE_PARTNER)) begin
@@ -1765,7 +1930,10 @@ module tb_top;
       cov_state(0);
       cov_retraining[d] = 1'b0;
     end
-    if (!link && cov_link_prev[d]) cov_lane_loss[d] = !cov_retraining[1-d] && cov_lane_lost(rx);
+    if (!link && cov_link_prev[d]) begin
+      cov_lane_loss[d] = !cov_retraining[1-d] && cov_lane_lost(rx);
+      cov_exit_fail[d] = cov_fail_kind(d);
+    end
     if (link && !cov_link_prev[d]) begin
       cov_state(7);
       cov_retraining[d] = 1'b0;
@@ -1803,9 +1971,11 @@ module tb_top;
       cov_die(1);
       cov_sideband(0, a_out_sb_clk, a_out_sb_data);
       cov_sideband(1, b_out_sb_clk, b_out_sb_data);
-      cov_apb(apb_a.psel, apb_a.penable, apb_a.pwrite, apb_a.paddr, apb_a.prdata, apb_a.pready,
+      cov_idle(0, a_phy_tx_elec_idle, a_phy_rx_low_power);
+      cov_idle(1, b_phy_tx_elec_idle, b_phy_rx_low_power);
+      cov_apb(0, apb_a.psel, apb_a.penable, apb_a.pwrite, apb_a.paddr, apb_a.prdata, apb_a.pready,
               apb_a.pslverr);
-      cov_apb(apb_b.psel, apb_b.penable, apb_b.pwrite, apb_b.paddr, apb_b.prdata, apb_b.pready,
+      cov_apb(1, apb_b.psel, apb_b.penable, apb_b.pwrite, apb_b.paddr, apb_b.prdata, apb_b.pready,
               apb_b.pslverr);
       if (sub_a.awvalid && sub_a.awready) cov_axi(sub_a.awburst, sub_a.awsize, sub_a.awlen);
       if (sub_a.arvalid && sub_a.arready) cov_axi(sub_a.arburst, sub_a.arsize, sub_a.arlen);
@@ -1833,6 +2003,7 @@ module tb_top;
     wait_idle(100_000);
     if (loss_on) loss_check();
     if (sel_forced) sel_finish();
+    idle_finish();
     env.final_check();
     tb_check(env.st[0].link_up && env.st[1].link_up, "link not up at the end of the test");
     if (env.st[0].link_up && env.st[1].link_up) check_credits_at_rest();
@@ -1921,7 +2092,7 @@ module tb_top;
       "sel_wrap":           test_sel_wrap();
       "sel_retrain":        test_sel_retrain();
       "sel_mismatch":       test_sel_mismatch();
-      default:              $fatal(1, "unknown test %s", cfg.test_name);
+      default:              idle_dispatch(cfg.test_name);
     endcase
     finish_test();
   end
