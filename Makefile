@@ -17,6 +17,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 
 .PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
+        exit-latency idle-residency idle-drift \
         check-platform pnr equiv gate-basic gate-reset formal equiv-mutants
 
 all: ci
@@ -99,10 +100,19 @@ GOODPUT_LIST := dv/top/goodput.list
 goodput:
 	$(MAKE) test TEST_LISTS='dv/top/tests.list $(GOODPUT_LIST)' ONLY='^top_goodput(_sel|_gbn)?$$'
 
+exit-latency:
+	$(MAKE) test ONLY='^top_idle_exit_latency$$'
+
+idle-residency:
+	$(MAKE) test ONLY='^top_idle_residency$$'
+
+idle-drift:
+	$(MAKE) test ONLY='^top_idle_drift$$'
+
 # ----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
 # ----------------------------------------------------------------------------
-MUTANT_UNITS ?= hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr hsd_slot_queue
+MUTANT_UNITS ?= hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr hsd_slot_queue hsd_pm
 
 mutants: $(DPI_LIB)
 	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS) \
@@ -138,7 +148,7 @@ SLOW_LIBS    := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
                   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 UNITS        := hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx \
-                hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr
+                hsd_replay hsd_credit hsd_pm hsd_axi hsd_msg hsd_csr
 RAM_MACROS   := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
                 fakeregfile_32x46
 MACRO_LIBS   := $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -147,7 +157,7 @@ SYNTH_OUT    := $(BUILD)/syn
 # The RAM wrappers map arrays over 4,096 bits to the PDK macros, whose
 # libraries are read last because the first library sets the time unit.
 SYNTH_ENV    := SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
-                SYNTH_RESET=i_rst_n SYNTH_DEFINES=HSD_RAM_MACROS SYNTH_THREADS=$(JOBS) \
+                SYNTH_RESET=i_rst_n SYNTH_DEFINES="HSD_RAM_MACROS HSD_CLOCK_GATE_CELL" SYNTH_THREADS=$(JOBS) \
                 SYNTH_PATHS=20
 
 check-platform:
@@ -172,7 +182,7 @@ synth: check-platform
 # because the equivalence check pairs each macro of the RTL with one of the
 # netlist.
 PNR_UNITS     ?= hsd_lane_map hsd_replay hsd_ltsm hsd_sb hsd_tx hsd_rx hsd_align \
-                 hsd_dll_ctl hsd_credit hsd_csr hsd_axi hsd_msg
+                 hsd_dll_ctl hsd_credit hsd_pm hsd_csr hsd_axi hsd_msg
 PNR_MAX_CELLS := 40000
 PNR_CORES     ?= 3
 PNR_OUT       := $(CURDIR)/$(BUILD)/pnr
@@ -276,7 +286,7 @@ gate-reset: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
 # does any undecided proof. The unit tests then run again with
 # the same properties bound in as concurrent assertions.
 FORMAL_JOBS ?= hsd_slot_queue $(addprefix hsd_credit:class,0 1 2 3 4 5 6) hsd_credit:wrap \
-               hsd_replay hsd_rx
+               hsd_replay hsd_rx hsd_pm:small hsd_pm:full hsd_pm:cover
 FORMAL_OUT  := $(BUILD)/formal
 
 formal: $(DPI_LIB)
