@@ -14,9 +14,11 @@ SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 
 # Elaboration check: no latch, loop, undriven or multiply driven net, with
 # the RAM wrappers on flops and on the macros (their models stand in for the
-# macros and are not judged).
-ELAB_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches -f rtl/hsd.f
-ELAB_MACRO_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches -D HSD_RAM_MACROS \
+# macros and are not judged). The clock gate wrapper is a black box, because
+# its simulation model is the one intended latch.
+ELAB_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches --blackbox hsd_clk_gate -f rtl/hsd.f
+ELAB_MACRO_CMD ?= gatesyn lint --top hsd_top --rules chip --no-latches --blackbox hsd_clk_gate \
+                  -D HSD_RAM_MACROS \
                   $(addprefix --ours ,$(RAM_MODELS)) -f rtl/hsd.f
 
 # Warnings of the elaboration log that fail the check: an array read whose
