@@ -236,6 +236,86 @@ which the top-level tests found after the logic was written.
      - When E passes a NAKed hole, a further hole is NAKed at once only when a flit above it is held. A hole known only from a null flit waits for the NAK timer, which restarts whenever E advances. Found by the top-level tests, not by the reviewer, and checked again in the selective message model.
      - link_sel_gap_fallback, link_sel_gap_retrain, link_sel_gap_errors, link_sel_null_run_timer, top_sel_retrain
 
+Changes after Release 1.1
+=========================
+
+Low-power idle changed the architecture and the replay rules after release
+1.1. The change was reviewed in the same way, with the specification of the
+PHY power signals, and the go-back-N message model was extended before the
+logic was written. DR-22 to DR-26 are the reviewer's findings and DR-27 was
+found from the specification's own PHY timing. DR-28 to DR-31 were found by
+the top-level tests after the logic was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 9 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+
+   * - DR-22
+     - No traffic and drift at one code per 8,192 cycles. Each idle period of 8,192 cycles and about 1,350 cycles out of idle allows one tracking update of one step while the eye drifts 1.17 codes, so the error grows by 0.17 code per period and passes two codes after about 65,000 cycles.
+     - Serious
+     - The refresh timer ends every idle period after 6,144 cycles and the stay time keeps the link out of idle for 1,536 cycles. After every wake the receiver runs one update at once and one more for each further 4,096 cycles since its last, each one step.
+     - pm_refresh_stay, dll_idle_catch_up, dll_idle_stop_update, top_idle_drift (make idle-drift), top_idle_residency (make idle-residency)
+
+   * - DR-23
+     - A die decides to enter idle and then accepts a flit while its second IDLE flit is built. The partner entered idle on the first IDLE flit and drops the second, so the ack is never seen, the partner times out twice and retrains. A credit return or a NAK in that window is lost the same way.
+     - Serious
+     - Both IDLE flits carry the ack, NAK state and credit field latched at the entry decision, and anything newer is owed and ends the idle. A CRC-good duplicate data flit makes an ack owed.
+     - pm_exit_in_entry, tx_idle_entry_exit, tx_idle_entry_exit_half, link_dup_owed, link_sel_dup_owed, top_idle_entry_cause
+
+   * - DR-24
+     - Go-back-N on a quiet link. One corrupted null flit opens a NAK episode that only a data flit can close, so a NAK is owed every 256 cycles and both directions stay awake until the next data.
+     - Moderate
+     - Null flits carry the next sequence number in both modes. A CRC-good null flit naming E closes the episode, one naming a higher number is a gap, and a NAK with nothing outstanding starts no replay. The go-back-N message model was extended first.
+     - make model (message model with idle, cases I1 to I5), link_null_crc_closed, link_null_crc_defaults, link_idle_null_crc, link_null_gap, replay_nak_empty, replay_nak_idle, replay_sel_nak_idle, top_idle_gbn_null, top_idle_gbn_idle
+
+   * - DR-25
+     - One bit error during an exit, in the block count or the marker, would request a retrain, because the next marker is 256 flits away.
+     - Moderate
+     - Exit blocks carry the blocks left before the marker. The receiver frames on the first good block, drops the word at the marker position and reseeds whether or not it matched. Only a wrong comma offset on two blocks in a row or no good block in time retrains.
+     - align_idle_bit_errors, align_idle_offset, align_idle_counts, top_idle_exit_errors
+
+   * - DR-26
+     - A lane dies under traffic and its RX valid falls. If every flit with an invalid word were exempt from the CRC error count, the burst detector would never fire and the link would wait for timeouts or missed markers.
+     - Minor
+     - Only a flit invalid on every lane of the map is exempt. A flit with some invalid lanes counts as a CRC error.
+     - link_dead_flits, link_part_invalid, link_part_burst, link_sel_dead_part, top_idle_death_traffic
+
+   * - DR-27
+     - With the 4 exit blocks of the plan, the receiver sees electrical idle clear 16 cycles after the exit starts (the transmitter's wake time and the detection time) and its samplers deliver valid words 16 cycles after the wake, so only the last block can be framed on and one bit error in it requests a retrain.
+     - Moderate
+     - The default exit length is 5 blocks, which leaves two blocks to frame on. Found by the specification's own timing of the PHY power signals.
+     - align_idle_exit, chan_power, top_idle_exit_errors
+
+   * - DR-28
+     - Both IDLE flits of an entry are broken on the wire. The receiver counted its eight invalid cycles on the PHY valid, which runs ahead of the flit pipeline, so it entered idle before the second broken flit reached the CRC check and dropped it uncounted. A good second IDLE flit could be dropped the same way, with its ack and credit field.
+     - Moderate
+     - The invalid cycles are counted on the valid after the lane deskew, so every flit received ahead of the invalid words is judged before the entry.
+     - pm_rx_invalid, top_idle_flits_lost (CRC_ERR 2)
+
+   * - DR-29
+     - Electrical idle started in the cycle after the last word of the second IDLE flit. The aligner builds a word from two received words, so on every lane with a bit offset other than 0 that last word took bits of the first undriven word. An intact second IDLE flit was counted as a CRC error and the receiver entered idle by its invalid cycles.
+     - Moderate
+     - The transmitter drives one pad word after the second IDLE flit and then electrical idle. The receiver drops a flit whose last beat is invalid on every lane of the map without a CRC error.
+     - tx_idle_entry_exit, link_dead_flits, chan_monitor_idle, top_idle_gbn_idle (CRC_ERR 1), top_idle_exit_errors
+
+   * - DR-30
+     - An exit of two or three blocks can never be framed. The transmitter's wake and the detection take the first block, the samplers' wake the second, and a lane at a bit offset other than 0 loses the comma of the third.
+     - Moderate
+     - The shortest exit is 4 blocks. A smaller PM_CTRL.EXIT_BLOCKS is used and advertised as 4.
+     - csr_pm_regs, ltsm_pm_param, align_idle_exit
+
+   * - DR-31
+     - A quiet link with every lane drifting towards the end of the DLL range at one code per 8,192 cycles. A receiver moves lanes only while the partner's transmitter is awake, which with the default timers gives about one eye-copy move per direction in each idle round of 7,936 cycles. When most lanes fall due together, an edge reaches the range end before its move and the DLL requests a retrain (EYE_EDGE).
+     - Moderate
+     - Not fixed. A receiver with moves due has no way to keep the partner's transmitter awake without a new header bit and exit cause. The specification states the limit, and a longer stay time (PM_TIMERS.STAY) on the partner lets all lanes move. Listed in the known issues.
+     - train_drift_edge_move (long stay, passes), train_drift_edge_move_idle (default timers, fails)
+
 Budgets
 =======
 
@@ -256,3 +336,10 @@ fallback, a mode change at a retrain, the drift budget of the move (one move
 in about 29,000 cycles, a few hundred cycles each), the copy check for eyes up
 to about 55 codes with the monitor offset (wider eyes fall back to a retrain),
 the deskew range and the 400 MHz timing of the new paths.
+
+For low-power idle the reviewer recomputed and found sound the exit latency
+(about 90 cycles, about 145 when the cause arises during an entry, against
+256), the round trip of an ack through two exits (about 150 to 180 cycles,
+against the NAK timer of 256 and the replay timeout of 512) and the residency
+(about 79% with the refresh and stay times of DR-22, against 75%). With the
+five exit blocks of DR-27 an exit takes about 16 cycles more.

@@ -11,11 +11,26 @@ Known Issues
 Failing Tests
 =============
 
-No test is known to fail in ``make test`` or ``make coverage``, or outside
-continuous integration in ``make gate-basic`` and ``make gate-reset``. A
-test that fails is listed here with its reason. It stays in its list and is
-reported by its make target, but it does not fail that target or continuous
-integration.
+One test is known to fail. A test that fails is listed in the table below
+with its reason. It stays in its list and is reported by its make target,
+but it does not fail that target or continuous integration.
+
+=====================================  ======================================
+Test                                   Reason
+=====================================  ======================================
+``train_drift_edge_move_idle``         Every lane of both directions drifts
+                                       towards code 0 on a link with no
+                                       traffic and the default idle timers.
+                                       A receiver moves lanes only while the
+                                       partner's transmitter is awake, about
+                                       one lane per idle round, so each die
+                                       moves 8 to 10 of its 18 lanes and
+                                       then retrains once with cause
+                                       EYE_EDGE (seed 23). Nothing is lost.
+                                       The same test with the longest stay
+                                       time (``train_drift_edge_move``)
+                                       passes.
+=====================================  ======================================
 
 Open Items
 ==========
@@ -29,32 +44,30 @@ yet built. Each has a line and its reason.
 
    * - Item
      - Reason
-   * - Bonding of two modules, a low-power idle state, a lightweight FEC and
-       in-band lane-rate change are not built.
+   * - Bonding of two modules, a lightweight FEC and in-band lane-rate
+       change are not built.
      - The requirements list them as later hardware features. Selective
-       replay, the first of them, is built.
-   * - Routing of ``hsd_axi_sub_rd`` ends with 3 DRC violations
-       (``make pnr``).
-     - The part holds ``fakeregfile_128x64`` macros, whose signal pins end
-       0.024 um short of their M4 power pins. Where an M5 track crosses such
-       a pin, the router reaches it by a via that lands too near the power
-       pin. Columns with every pin edge between two M5 tracks
-       (``syn/macro_columns.tcl``) took the part from 1,570 violations to 3.
-       The same script now also blocks the M5 track over the pins, which
-       took ``hsd_msg_srx`` from 134 violations to none, but
-       ``hsd_axi_sub_rd`` has not been laid out again with it. The part has
-       no timing result.
-   * - ``hsd_msg_unpack`` misses setup at the slow corner by 18.9 ps
-       (``make pnr``).
-     - The path runs from the input port ``i_slots`` to the output port
-       ``o_first_hdr`` through logic alone, so in a layout of the part alone
-       it gets the input and output delays of both ports and the spread of
-       the clock tree between the corners. Two attempts were made: setup
-       repair with 80 ps in hand (-25.2 ps), and a clock tree of BUFx24
-       alone with the same margin (-18.9 ps, the row in the README). Both
-       settings are kept in ``syn/config.mk``. In the whole unit the path
-       ends in registers, and the full-size synthesis (``make synth``)
-       shows no negative slack in the unit (worst +301.1 ps).
+       replay and low-power idle, the first two, are built.
+   * - A quiet link cannot keep up with eye-copy moves when many lanes fall
+       due together (``train_drift_edge_move_idle``).
+     - A receiver with moves due has no means to keep the partner's
+       transmitter awake, so with the default timers it makes about one move
+       per idle round of 7,936 cycles. The specification states the limit in
+       Low-Power Idle, Drift Tracking Around Idle. A header bit that asks the
+       partner to stay awake, with an exit cause of its own, would remove it.
+       The link recovers by a retrain and loses nothing.
+   * - The exit latency target of 256 cycles holds at the default exit length
+       of 5 blocks, not at the longest.
+     - With PM_CTRL.EXIT_BLOCKS at 15 an exit took up to 317 cycles to the
+       first delivered flit in a run of ``top_idle_exit_latency``, because
+       each block adds 16 cycles. The default gives a worst case of 157.
+   * - After a retrain, a link-down or a reset of one die, a partner whose
+       receiver is in low-power idle records RETRAIN_CAUSE IDLE_EXIT and
+       counts a failed exit, not PARTNER.
+     - The departing die sends no exit blocks, so the partner's receiver
+       fails its exit about 320 cycles later, before the RETRAIN report
+       crosses the sideband. The specification gives this order of events,
+       and the link trains again as for any retrain.
    * - Hold at the fast corner is met by less than the 10 ps that hold
        repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_axi_mgr`` (8.5 ps),
        ``hsd_align`` (8.5 ps), ``hsd_dll_ctl_move`` (8.7 ps) and ``hsd_rx``
@@ -139,14 +152,14 @@ yet built. Each has a line and its reason.
        model``. The selective model does not count NAKs, so the rule that a
        go-back-N replay costs at most one selective NAK is checked only in
        simulation (``link_sel_gap_fallback``, ``link_sel_gap_retrain``).
-   * - Go-back-N replay loses 1.49% of goodput from die A to die B at a
+   * - Go-back-N replay loses 1.42% of goodput from die A to die B at a
        flit error rate of 1e-3, against the budget of about 1.4%
        (``make goodput``, ``top_goodput_gbn``).
-     - That is 14.8 flits per error, within the 12 to 16 flits per hole that
+     - That is 14.0 flits per error, within the 12 to 16 flits per hole that
        the budget gives for one round trip, so the round trip in that
-       direction is at the upper end. The other direction loses 1.22%. Both
+       direction is at the upper end. The other direction loses 1.25%. Both
        are far above the target of 95% of the error-free goodput, and
-       selective replay, the default, loses 0.16% to 0.25%.
+       selective replay, the default, loses 0.19% to 0.20%.
    * - A move that a retrain or a sweep cuts after the data code has jumped
        leaves the lane's aligned words wrong for about four cycles.
      - The aligner cannot tell which copy the data sampler is on until the
@@ -168,6 +181,14 @@ yet built. Each has a line and its reason.
        ordered the coverage jobs by simulator times, and ``dv/costs.tsv``
        has since been written again from its records, so the next run
        starts the longest Verilator builds and tests first.
+   * - The elaboration check warns that six registers clock a block whose
+       registers they read (``make elab``, warning SV-258).
+     - Each of them drives the enable of a clock gate, and the check takes
+       the gate wrapper as a black box, whose output may follow its enable
+       at once. The wrapper's latch holds the enable while the clock is high,
+       so the gated registers take the values of the edge before, as the
+       netlist with the PDK's gate cell does. The warnings do not fail the
+       check.
    * - ``top_irq`` runs in go-back-N mode only.
      - Its REPLAY interrupt check needs a go-back-N replay, which a single
        CRC error gives only in that mode. In selective mode the same error

@@ -8,7 +8,9 @@ Hallstatt-D2D is a die-to-die link adapter for one module of 16 data lanes and
 2 spare lanes, clock-forwarded and source-synchronous at 12.8 GT/s. It carries
 AXI4, a four-class message interface and an AXI4-Stream channel over
 256-byte CRC-protected flits with selective or go-back-N replay, at 192 Gb/s
-of payload per direction. The whole block runs in one 400 MHz clock. Two identical instances,
+of payload per direction. Each direction of the link enters a low-power idle
+state on its own when it has nothing to send and leaves it in about 100
+cycles. The whole block runs in one 400 MHz clock. Two identical instances,
 one on each die, form a link.
 
 ```
@@ -28,6 +30,7 @@ one on each die, form a link.
   |                           +------------+---------| hsd_rx |<-------+      |
   |                                                  +--------+               |
   |  APB4 ---> hsd_csr <---> hsd_sb <---> hsd_ltsm ---> hsd_dll_ctl ----------+--> DLL codes
+  |                            ^ v            hsd_pm (idle, clock gates) -----+--> power signals
   |                            ^ v                                            |
   +----------------------------+-+--------------------------------------------+
                         sideband wires
@@ -53,6 +56,12 @@ one on each die, form a link.
   leaves.
 - 512-bit messages in four independently credited classes, and a 512-bit
   AXI4-Stream channel.
+- Low-power idle of each direction, on after reset: two IDLE flits that
+  carry the latest ack, NAK state and credit field, lane drivers and
+  receive samplers off, clock gates on the lane stages, a refresh timer for
+  drift tracking, and an exit by a few training blocks that frame the next
+  flit without retraining. Sequence numbers, acks and credits carry on
+  across the idle period.
 - A 100 Mb/s sideband with CRC-32 frames, retries and response caches, for
   training and remote register access.
 - APB4 registers for lane status, eye codes, eye-copy moves, counters and
@@ -125,13 +134,12 @@ run.
 
 ## Release
 
-This is release 1.1, and the VERSION register reads 0x00010001. Every
+This is release 1.2, and the VERSION register reads 0x00010002. Every
 feature of the requirements is built and tested at the top level, with
-selective replay as the first of the later hardware features. Bonding of two
-modules, a low-power idle state, a lightweight FEC and in-band lane-rate
-change are not built. The
-open items, none of them a data corruption or a hang, are listed in
-`doc/known_issues.rst`.
+selective replay and low-power idle as the first two of the later hardware
+features. Bonding of two modules, a lightweight FEC and in-band lane-rate
+change are not built. The open items, none of them a data corruption or a
+hang, are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -142,12 +150,16 @@ target that measured it. The specification's target is given beside it.
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Training, reset to active, random skew up to 200 UI and random eyes | 29,370 cycles (both dies) | at most 60,000 cycles | `make training-time` |
-| Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.87% and 99.90% of slot capacity | at least 97% | `make throughput` |
-| User data in the same run | 162.4 and 161.5 Gb/s | reported only | `make throughput` |
-| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.75% and 99.84%, 2.51 and 1.84 flits lost per error (0.25% and 0.16%), 125 and 110 errors, 124 and 110 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
-| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`), same traffic and error positions as `top_goodput_sel` | 98.51% and 98.78%, 14.80 and 13.86 flits lost per error (1.49% and 1.22%), 126 and 110 errors, 123 and 110 replays, nothing lost or duplicated | at least 95% (budget about 1.4% lost) | `make goodput` |
-| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective) | 99.80% and 99.81%, 2.16 and 2.01 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make goodput` |
+| Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.90% and 99.87% of slot capacity | at least 97% | `make throughput` |
+| User data in the same run | 162.8 and 160.0 Gb/s | reported only | `make throughput` |
+| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.81% and 99.80%, 1.88 and 2.26 flits lost per error (0.19% and 0.20%), 126 and 110 errors, 126 and 109 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
+| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`), same traffic and error positions as `top_goodput_sel` | 98.58% and 98.75%, 14.03 and 14.21 flits lost per error (1.42% and 1.25%), 126 and 110 errors, 123 and 110 replays, nothing lost or duplicated | at least 95% (budget about 1.4% lost) | `make goodput` |
+| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.82% and 99.81%, 1.95 and 2.04 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst data code error 1, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | within 2 codes, no CRC error | `make drift` |
+| Exit latency from low-power idle, from the exit request at the transmitter to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
+| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh | at least 75% per direction | `make idle-residency` |
+| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 204,341 cycles (`top_idle_drift`) | worst data code error 1 whenever the lanes carry flits, no CRC error, no retrain, 52 and 51 idle periods, 18 eye-copy moves in each direction | within 2 codes, no CRC error, no retrain | `make idle-drift` |
+| All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make test ONLY=top_idle_saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 | Line and branch coverage of `rtl/`, all tests in Verilator | 99.4% of line points (1,794 of 1,804) and 98.9% of branches (1,492 of 1,509), 333 of 333 tests passing | at least 90% each | `make coverage` |
@@ -160,7 +172,7 @@ same items in the same order in a second run with errors, drawn from a random
 stream of their own, and compares the bytes delivered in the same window of
 500,000 cycles. Each direction must see at least 100 errors. With no errors
 the method gives 100.0% in both directions. Selective replay loses about a
-seventh of what go-back-N loses. Go-back-N loses 1.49% in one direction,
+seventh of what go-back-N loses. Go-back-N loses 1.42% in one direction,
 slightly over its budget of about 1.4%, as listed in `doc/known_issues.rst`.
 Repeated runs vary by one or two flits per error.
 
