@@ -773,7 +773,10 @@ module tb_hsd_replay;
           if (seq_dist(mb, a) < window_count()) begin
             mb = a + 1'b1;
             quiet_since = cyc;
-            quiet_wait = timeout_cycles + 1;
+            // The DUT counts a new flit only from the cycle after its end. An
+            // ack that frees every flit before it leaves the DUT window empty
+            // for one cycle, and the timer restarts again there.
+            quiet_wait = timeout_cycles + (mb == seq_t'(sent_before1) ? 2 : 1);
             consec_timeouts = 0;
           end
         end
