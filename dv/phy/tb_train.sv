@@ -1252,6 +1252,20 @@ module tb_train;
     moves = u_channel.drift_moves[DIR_AB] + u_channel.drift_moves[DIR_BA];
     check(moves >= 2 * LANES * (cycles / DRIFT_PERIOD - 1), "drift did not run");
     for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
+
+    // Wait for the link before the codes are checked, because a retrain late
+    // in the drift may still be sweeping
+    begin
+      int waited;
+      waited = 0;
+      while (!(link_up[DIE_A] === 1'b1 && link_up[DIE_B] === 1'b1) && waited < TRAIN_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited > 0) $display("cycle %0d: link active again after drift", cycle);
+      check(link_up[DIE_A] === 1'b1 && link_up[DIE_B] === 1'b1, $sformatf(
+            "link not active within %0d cycles after drift", TRAIN_LIMIT));
+    end
     link_checks("after drift", 1'b0);
   endtask
 
