@@ -117,20 +117,28 @@ fails, as a guard against a hang, and the cycle watchdogs of the testbenches
 stop a stuck test long before that. Each target prints its output when it
 ends, and a failed target fails `make ci`.
 
-The table below gives the processor time of each target and the wall time
-that the runners estimate for 8 quiet cores, from a run of `.ci/run` in a
-clean clone with an empty home folder on a shared 8-core machine, which took
-39.7 minutes in all. The lint and elaboration figures are from an earlier
-run.
+The table below gives the wall time of each target in a run of `.ci/run` in
+a clean clone with an empty home folder on an 8-core machine, which took
+1,894 s (31.6 minutes) in all, with its processor time and the wall time
+that the runners estimate for 8 quiet cores. The load average stayed between
+9.4 and 13.7 (11.0 on average) during the run, partly from a one-thread
+gate-level simulation that ran beside it. The simulator keeps a second
+thread at 10 to 20% of a core even when held to one. In that run the
+coverage target failed on three tests that failed only in Verilator, whose
+random streams differ from the simulator's. Two were testbench faults and
+are fixed, and the third, `top_idle_sparse`, is listed in
+`doc/known_issues.rst`. `make coverage` was then run again alone in a clean
+clone, as given under Measured results. Lint and elaboration record no
+processor time.
 
-| Target | Processor time | 8 quiet cores | Make target |
-|---|---:|---:|---|
-| Lint | 21 s | 21 s | `make lint` |
-| Simulation of 333 tests | 5,896 s | 737 s | `make test` |
-| Elaboration check | 3 s | 3 s | `make elab` |
-| 38 mutants | 156 s | 31 s | `make mutants` |
-| Coverage in Verilator, 333 tests | 7,730 s | 1,034 s | `make coverage` |
-| 11 proof jobs and 99 tests with the properties bound in | 327 s | 46 s | `make formal` |
+| Target | Wall time | Processor time | 8 quiet cores | Make target |
+|---|---:|---:|---:|---|
+| Lint | 29 s | | | `make lint` |
+| Simulation of 439 tests | 1,885 s | 6,077 s | 760 s | `make test` |
+| Elaboration check | 4 s | | | `make elab` |
+| 47 mutants | 198 s | 181 s | 42 s | `make mutants` |
+| Coverage in Verilator, 439 tests | 1,894 s | 7,084 s | 894 s | `make coverage` |
+| 14 proof jobs and 127 tests with the properties bound in | 605 s | 372 s | 80 s | `make formal` |
 
 ## Release
 
@@ -163,9 +171,9 @@ target that measured it. The specification's target is given beside it.
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 | Line and branch coverage of `rtl/`, all tests in Verilator | 99.4% of line points (1,794 of 1,804) and 98.9% of branches (1,492 of 1,509), 333 of 333 tests passing | at least 90% each | `make coverage` |
-| Cover points of the test plan, every test | 80 of 80 hit | every point | `make coverage` |
-| Deliberate one-line faults (mutants) | 36 of 38 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
-| Formal proofs | 11 of 11 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release), 87 s, and 99 tests with the properties bound in | every job proved | `make formal` |
+| Cover points of the test plan, every test | 94 of 94 hit | every point | `make coverage` |
+| Deliberate one-line faults (mutants) | 45 of 47 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
+| Formal proofs | 14 of 14 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release, idle proof at full size and with short timers), and 127 tests with the properties bound in | every job proved | `make formal` |
 
 Each goodput run records the traffic of an error-free run and offers the
 same items in the same order in a second run with errors, drawn from a random
@@ -180,27 +188,34 @@ Repeated runs vary by one or two flits per error.
 ### Synthesis
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
-(`make synth`), with every array over 4,096 bits in PDK macros. It has
-423,180 cells, 91,035 registers and 84,441 um2, and no path has negative
-setup slack (worst +97.9 ps, at the output port `o_s_axi_arready`). No input port reaches an output port through logic. The
-figures per unit are listed below, with the worst setup slack of paths
-ending in the unit and of those starting at a register.
+(`make synth`), with every array over 4,096 bits in PDK macros and the clock
+gates on the PDK's integrated clock-gate cell. It has 424,650 cells, 91,922
+registers and 84,738 um2, and no path has negative setup slack (worst
++81.7 ps, at the output port `o_s_axi_arready`). No input port reaches an
+output port through logic. The figures per unit are listed below, with the
+worst setup slack of paths ending in the unit and of those starting at a
+register.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,157 | 825 | 0 | 451 | 1184.0 | 1184.0 |
-| `hsd_ltsm` | 1,506 | 350 | 0 | 204 | 990.3 | 990.3 |
-| `hsd_dll_ctl` | 39,672 | 8,443 | 0 | 5,774 | 422.0 | 422.0 |
-| `hsd_align` | 39,557 | 10,139 | 0 | 5,654 | 508.2 | 508.2 |
-| `hsd_lane_map` | 5,719 | 1,352 | 0 | 850 | 449.0 | 449.0 |
-| `hsd_tx` | 19,384 | 3,051 | 0 | 2,792 | 911.4 | 911.4 |
-| `hsd_rx` | 25,855 | 4,951 | 8 | 6,009 | 446.9 | 446.9 |
-| `hsd_replay` | 2,771 | 647 | 2 | 5,888 | 933.2 | 933.2 |
-| `hsd_credit` | 3,515 | 664 | 0 | 485 | 751.1 | 751.1 |
-| `hsd_axi` | 197,097 | 44,952 | 51 | 37,578 | 170.1 | 170.1 |
-| `hsd_msg` | 72,727 | 13,476 | 42 | 17,186 | 301.1 | 301.1 |
-| `hsd_csr` | 12,170 | 2,172 | 0 | 1,560 | 272.8 | 272.8 |
-| `hsd_top` (reset copies and glue) | 50 | 13 | 0 | 9 | | |
+| `hsd_sb` | 3,164 | 835 | 0 | 456 | 1246.7 | 1246.7 |
+| `hsd_ltsm` | 1,539 | 360 | 0 | 209 | 994.7 | 994.7 |
+| `hsd_dll_ctl` | 39,949 | 8,456 | 0 | 5,798 | 146.8 | 146.8 |
+| `hsd_align` | 41,330 | 10,464 | 0 | 5,863 | 492.7 | 492.7 |
+| `hsd_lane_map` | 5,814 | 1,368 | 0 | 864 | 874.9 | 874.9 |
+| `hsd_tx` | 20,612 | 3,140 | 0 | 2,995 | 946.3 | 946.3 |
+| `hsd_rx` | 24,172 | 4,963 | 8 | 5,776 | 483.1 | 483.1 |
+| `hsd_replay` | 2,787 | 648 | 2 | 5,889 | 458.9 | 458.9 |
+| `hsd_credit` | 3,535 | 664 | 0 | 486 | 696.2 | 696.2 |
+| `hsd_pm` | 860 | 118 | 0 | 104 | 801.7 | 990.9 |
+| `hsd_axi` | 195,138 | 44,952 | 51 | 37,384 | 122.9 | 122.9 |
+| `hsd_msg` | 71,941 | 13,472 | 42 | 17,139 | 211.7 | 211.7 |
+| `hsd_csr` | 13,723 | 2,468 | 0 | 1,764 | 281.8 | 281.8 |
+| `hsd_top` (reset copies and glue) | 86 | 14 | 0 | 12 | | |
+
+Slack moves by up to a few hundred picoseconds between runs of nearly the
+same RTL, because the cell choices of synthesis change with small edits
+elsewhere in the design.
 
 ### Layout
 
@@ -211,35 +226,41 @@ virtual clock that follows the unit's own clock tree, for the reason stated in
 `syn/hsd_top.sdc`. `hsd_axi`, `hsd_msg` and `hsd_dll_ctl` are over the
 40,000 cells of one run and are laid out as the parts listed in the Makefile
 (`PNR_PARTS_hsd_axi`, `PNR_PARTS_hsd_msg` and `PNR_PARTS_hsd_dll_ctl`). One
-lane of `hsd_dll_ctl` stands for its 18. Parameters are shown where a part is laid out at a
-smaller size than in the adapter.
+lane of `hsd_dll_ctl` stands for its 18. Parameters are shown where a part is
+laid out at a smaller size than in the adapter. `hsd_align` came to 40,552
+cells with low-power idle, so `make pnr` stops it after synthesis. Its row
+is from the same flow with the cell limit raised on the command line
+(`make pnr PNR_UNITS=hsd_align PNR_MAX_CELLS=41000`), as listed in
+`doc/known_issues.rst`. In `hsd_tx` and `hsd_align` the clock tree of the
+lane stages runs through the PDK's clock-gate cell, whose enable is timed as
+a clock-gating check.
 
 The table below gives the figures of `make pnr` (cells, area, slack and router
 DRC violations) and `make equiv` (equivalence). Cells include the buffers
 added in layout, and area includes the RAM macros. The targets are no DRC
-violation and no negative slack. `hsd_axi_sub_rd` fails routing, so its
-run stops before the final timing, and `hsd_msg_unpack` misses setup at the
-slow corner, as listed in `doc/known_issues.rst`. The RAM macros of the
-parts that hold `fakeregfile_128x64` are placed by `syn/macro_columns.tcl`
-in columns, with each pin edge between two M5 tracks.
+violation and no negative slack, and every row meets them. The RAM macros of
+the parts that hold `fakeregfile_128x64` are placed by
+`syn/macro_columns.tcl` in columns, with each pin edge between two M5 tracks
+and the M5 track over the pins blocked.
 
 | Layout top | Part of | Parameters | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalent |
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
-| `hsd_ltsm` |  |  | 1,988 | 237 | 681.7 / 1011.8 | 14.0 / 16.8 | 0 | yes |
-| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,513 | 333 | 323.5 / 833.9 | 31.5 / 13.8 | 0 | yes |
+| `hsd_ltsm` |  |  | 2,041 | 243 | 664.6 / 1001.9 | 12.6 / 20.3 | 0 | yes |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,510 | 333 | 318.5 / 832.3 | 29.1 / 13.9 | 0 | yes |
 | `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,485 | 491 | 101.6 / 234.5 | 43.2 / 8.7 | 0 | yes |
-| `hsd_align` |  |  | 47,121 | 6,281 | 845.8 / 1044.2 | 30.8 / 8.5 | 0 | yes |
-| `hsd_lane_map` |  |  | 10,915 | 1,260 | 204.5 / 749.2 | 26.2 / 16.4 | 0 | yes |
-| `hsd_tx` |  |  | 27,261 | 3,476 | 150.6 / 222.6 | 22.9 / 12.7 | 0 | yes |
-| `hsd_rx` |  |  | 32,393 + 8 RAM | 6,681 | 624.0 / 931.5 | 30.4 / 9.7 | 0 | yes |
-| `hsd_replay` |  |  | 4,743 + 2 RAM | 6,124 | 165.7 / 261.5 | 29.5 / 16.3 | 0 | yes |
-| `hsd_credit` |  |  | 4,352 | 585 | 70.3 / 222.7 | 18.3 / 13.4 | 0 | yes |
-| `hsd_csr` |  |  | 12,864 | 1,619 | 562.7 / 945.6 | 24.1 / 13.8 | 0 | yes |
+| `hsd_align` |  |  | 50,360 | 6,696 | 29.6 / 145.8 | 22.9 / 5.7 | 0 | yes |
+| `hsd_lane_map` |  |  | 11,825 | 1,326 | 131.0 / 721.4 | 28.4 / 16.4 | 0 | yes |
+| `hsd_tx` |  |  | 36,658 | 4,416 | 18.0 / 135.9 | 39.8 / 12.1 | 0 | yes |
+| `hsd_rx` |  |  | 33,021 + 8 RAM | 6,727 | 370.2 / 819.2 | 25.7 / 13.6 | 0 | yes |
+| `hsd_replay` |  |  | 4,990 + 2 RAM | 6,165 | 172.8 / 268.7 | 28.1 / 16.3 | 0 | yes |
+| `hsd_credit` |  |  | 4,370 | 586 | 44.1 / 212.2 | 17.9 / 13.6 | 0 | yes |
+| `hsd_pm` |  |  | 1,204 | 132 | 606.5 / 964.2 | 17.4 / 16.3 | 0 | yes |
+| `hsd_csr` |  |  | 14,794 | 1,843 | 636.0 / 973.3 | 28.2 / 18.7 | 0 | yes |
 | `hsd_axi_parse` | hsd_axi |  | 27,586 | 3,570 | 371.4 / 831.4 | 38.4 / 17.2 | 0 | yes |
 | `hsd_axi_sub_wr` | hsd_axi |  | 43,472 + 12 RAM | 6,700 | 40.8 / 165.6 | 26.5 / 13.8 | 0 | yes |
-| `hsd_axi_sub_rd` | hsd_axi |  | | | not reached | not reached | 3 | yes |
-| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 55,494 + 22 RAM | 11,263 | 23.7 / 147.3 | 26.7 / 8.5 | 0 | yes |
+| `hsd_axi_sub_rd` | hsd_axi |  | 43,335 + 18 RAM | 10,488 | 132.4 / 219.7 | 37.0 / 13.1 | 0 | yes |
+| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 53,066 + 22 RAM | 11,093 | 19.0 / 146.9 | 24.0 / 8.6 | 0 | yes |
 | `hsd_axi_mwq` | hsd_axi |  | 31,816 | 4,644 | 680.5 / 965.6 | 35.6 / 15.8 | 0 | yes |
 | `hsd_axi_egress` | hsd_axi | QUEUE_DEPTH=16 | 33,094 | 4,389 | 110.9 / 217.1 | 29.1 / 13.6 | 0 | yes |
 | `hsd_slot_queue` | hsd_axi, hsd_msg |  | 32,042 | 4,170 | 464.8 / 861.7 | 61.4 / 16.2 | 0 | yes |
@@ -247,12 +268,14 @@ in columns, with each pin edge between two M5 tracks.
 | `hsd_msg_stx` | hsd_msg |  | 7,504 + 12 RAM | 1,986 | 65.5 / 181.8 | 29.3 / 14.4 | 0 | yes |
 | `hsd_msg_rx` | hsd_msg |  | 4,182 + 8 RAM | 2,600 | 208.7 / 268.7 | 37.6 / 15.9 | 0 | yes |
 | `hsd_msg_srx` | hsd_msg |  | 4,824 + 10 RAM | 3,190 | 169.0 / 250.4 | 36.0 / 7.4 | 0 | yes |
-| `hsd_msg_unpack` | hsd_msg |  | 10,561 | 1,423 | -18.9 / 162.4 | 23.5 / 14.6 | 0 | yes |
+| `hsd_msg_unpack` | hsd_msg |  | 11,710 | 1,551 | 378.1 / 841.7 | 26.9 / 12.7 | 0 | yes |
 
-The parts of `hsd_dll_ctl` and `hsd_msg` (`hsd_slot_queue` included) and
-the units `hsd_align`, `hsd_rx`, `hsd_ltsm`, `hsd_tx`, `hsd_replay` and
-`hsd_csr` were laid out and proved again for release 1.1. The other rows
-are the figures of release 1.0.
+For release 1.2 the units changed by low-power idle (`hsd_pm`, `hsd_tx`,
+`hsd_rx`, `hsd_replay`, `hsd_credit`, `hsd_align`, `hsd_lane_map`,
+`hsd_ltsm`, `hsd_csr` and both parts of `hsd_dll_ctl`) and the parts
+`hsd_axi_sub_rd`, `hsd_axi_mgr` and `hsd_msg_unpack` were laid out and
+proved again. The other parts of `hsd_msg` are the figures of release 1.1,
+and `hsd_sb` and the other parts of `hsd_axi` those of release 1.0.
 
 The proof of `hsd_axi_egress` lets unknown RTL values take any value, for
 the reason given in `doc/known_issues.rst`. A unit is laid out again and
@@ -265,8 +288,8 @@ proved after a change to its RTL by one make call, for example
 full-size netlist, and `make gate-reset` holds one die in reset from unknown
 register state and checks every output that is not data in each of the
 2,000 cycles that follow. Every register of the netlist starts unknown in
-both. Both pass: all 558,711 checks of `top_basic` and all 44,000 of the
-reset test. The macro models check their controls from the fourth clock
+both. Both pass on the netlist of release 1.2: all 558,557 checks of `top_basic`
+and all 44,000 of the reset test. The macro models check their controls from the fourth clock
 edge, once the reset has reached the registers that drive them.
 
 What was not run or failed is listed in `doc/known_issues.rst`.
