@@ -128,8 +128,11 @@ coverage target failed on three tests that failed only in Verilator, whose
 random streams differ from the simulator's. Two were testbench faults and
 are fixed, and the third, `top_idle_sparse`, is listed in
 `doc/known_issues.rst`. `make coverage` was then run again alone in a clean
-clone, as given under Measured results. Lint and elaboration record no
-processor time.
+clone. It took 1,204 s of wall time and 7,875 s of processor time, with
+the load average near 8, and every test passed but the two listed in
+`doc/known_issues.rst`. `top_idle_sparse` was not yet listed then, so that
+run still failed the target, and the whole `.ci/run` was not repeated after
+the list was changed. Lint and elaboration record no processor time.
 
 | Target | Wall time | Processor time | 8 quiet cores | Make target |
 |---|---:|---:|---:|---|
@@ -170,7 +173,7 @@ target that measured it. The specification's target is given beside it.
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make test ONLY=top_idle_saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
-| Line and branch coverage of `rtl/`, all tests in Verilator | 99.4% of line points (1,794 of 1,804) and 98.9% of branches (1,492 of 1,509), 333 of 333 tests passing | at least 90% each | `make coverage` |
+| Line and branch coverage of `rtl/`, all tests in Verilator | 99.5% of line points (1,946 of 1,956) and 99.0% of branches (1,652 of 1,669), 437 of 439 tests passing (the two failures are listed in `doc/known_issues.rst`) | at least 90% each | `make coverage` |
 | Cover points of the test plan, every test | 94 of 94 hit | every point | `make coverage` |
 | Deliberate one-line faults (mutants) | 45 of 47 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
 | Formal proofs | 14 of 14 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release, idle proof at full size and with short timers), and 127 tests with the properties bound in | every job proved | `make formal` |
