@@ -152,6 +152,11 @@ Port              Dir    Width   Description
                                  traffic
 ``o_irq``         out    1       Interrupt, level, high while any enabled
                                  interrupt status bit is set
+``i_test_mode``   in     1       Scan test mode, static. While high every
+                                 clock gate of the adapter passes the clock,
+                                 so the gated registers shift with the scan
+                                 chains. It must be low in functional
+                                 operation.
 ================  =====  ======  ============================================
 
 PHY Interface

@@ -169,7 +169,8 @@ package hsd_pkg;
   // Header, flit bytes 240 to 243
   typedef struct packed {
     flit_tags_t tags;
-    logic [2:0] reserved;
+    logic [1:0] reserved;
+    logic       hold;
     logic       idle;
     logic       sel;
     logic       is_data;
@@ -365,7 +366,8 @@ package hsd_pkg;
     PX_ACK_NAK  = 3'd3,
     PX_CREDIT   = 3'd4,
     PX_REFRESH  = 3'd5,
-    PX_SOFTWARE = 3'd6
+    PX_SOFTWARE = 3'd6,
+    PX_HOLD     = 3'd7
   } pm_exit_cause_e;
 
   // --------------------------------------------------------------------------

@@ -58,14 +58,19 @@ Bits     Field        Meaning
                       flit after ack. Set without nak it is a protocol error
 20       idle         IDLE flit: a null flit after which the sender's lanes
                       enter electrical idle
-23:21    reserved     0
+21       hold         The sender's receiver has an eye-copy move due or in
+                      progress and asks the partner's transmitter to stay
+                      out of idle
+23:22    reserved     0
 31:24    tags         Two bits per chunk, chunk *k* in bits 25 + 2\ *k* to
                       24 + 2\ *k*: 0 none, 1 AXI, 2 message, 3 stream
 =======  ===========  ========================================================
 
 A data flit has at least one tagged chunk, and a null flit has no tag. Every
-flit carries the latest ack, the NAK request and a credit field, whatever its
-type, except that both IDLE flits carry those of the entry decision. The
+flit carries the latest ack, the NAK request, the ``hold`` bit and a credit
+field, whatever its type, except that both IDLE flits carry those of the
+entry decision. The ``hold`` bit of an IDLE flit is always 0, because a
+transmitter never decides to enter idle while its own HOLD is set. The
 credit field is the 32-bit word from ``hsd_credit``, stored like the header.
 
 Slot Streams
@@ -234,6 +239,14 @@ Port                      Dir  Width  Description
 ``o_hdr_sent``            out  1      The ack and NAK request were sampled
                                       into a header (pulse)
 ``o_phy_tx_elec_idle``    out  18     Electrical idle of every physical lane
+``i_hold``                in   1      Own HOLD (``o_move_hold`` of
+                                      ``hsd_dll_ctl``), sent in the ``hold``
+                                      bit of every flit but the IDLE flits
+``o_pm_flit_busy``        out  1      A new flit has had a chunk taken and is
+                                      not yet counted as outstanding by
+                                      ``hsd_replay``
+``i_test_enable``         in   1      Scan test mode: the lane clock gate
+                                      passes the clock
 ========================  ===  =====  ========================================
 
 **Entry.** In the cycle of ``i_pm_idle_req`` the transmitter latches the ack,
@@ -246,6 +259,16 @@ Each is a null flit with the ``idle`` bit set, the sequence field
 says, and no chunk is taken for it. Its beat 3 gives no pulse on
 ``o_hdr_sent``, ``o_cred_field_taken`` or ``o_nak_sent``, and the finisher
 computes its CRCs as for any flit.
+
+No chunk is taken from the cycle after ``i_pm_idle_req`` until the two IDLE
+flits have started, so a new flit that started before them without a chunk
+goes out as a null flit, and a chunk that becomes ready after the decision
+stays in its egress queue, where it is an exit cause. ``o_pm_flit_busy`` rises
+in the cycle after the first chunk of a new flit is taken and stays high
+until ``o_pm_unacked`` of ``hsd_replay`` counts that flit, so the idle unit
+never sees a quiet cycle while a data flit is in progress. This holds for the
+entry rule only. The replay window still counts a new flit once its last
+beat is written (Reliability, Transmit Rules).
 
 **Idle.** No flit starts after the second IDLE flit, and a marker that falls
 due there is not sent. The lane stage runs for one more cycle without a beat,
@@ -308,7 +331,7 @@ Reliability chapter gives the selective rules. A flit is processed only when
 ``i_state`` is LT_ACTIVE. During LT_RETRAIN the expected sequence number and
 the ack are kept. A flit whose CRCs both match is CRC-good. A CRC-good flit
 is a protocol error (``o_evt_proto_err``) and is otherwise ignored when it
-has a nonzero reserved bit or SEL set with NAK clear, when it is a null flit
+has a nonzero reserved bit (bits 23:22) or SEL set with NAK clear, when it is a null flit
 with a tag or with a number that is not 0 to 64 above the expected one, or
 when it is a data flit with no tag or with the ``idle`` bit set. The outcomes
 for the other flits are given below.
@@ -407,7 +430,15 @@ Port                      Dir  Width  Description
                                       taken since the last header
 ``i_hdr_sent``            in   1      The ack was sampled into a header
                                       (``o_hdr_sent`` of ``hsd_tx``)
+``o_partner_hold``        out  1      The partner's HOLD, from the ``hold``
+                                      bit of the last CRC-good flit
 ========================  ===  =====  ========================================
+
+``o_partner_hold`` is a register. It takes the ``hold`` bit of every CRC-good
+flit of either type (IDLE flits and flits that are otherwise dropped
+included, but not a flit that is a protocol error) in the cycle after its
+header is judged, keeps it while no CRC-good flit arrives, and is cleared
+while ``i_state`` is not LT_ACTIVE and by ``i_link_clear``.
 
 Simultaneous Events
 -------------------

@@ -232,7 +232,9 @@ Eye-copy move
 ~~~~~~~~~~~~~
 
 When an edge of a lane's eye comes within 2 codes of a range end, the monitor
-can no longer see past it. The lane then moves its data sampler to the copy of
+can no longer see past it. A lane therefore falls due for a move when an edge
+comes within 5 codes of a range end, which leaves room for the drift while
+other lanes move first. The lane then moves its data sampler to the copy of
 the eye 64 codes away while traffic runs, instead of requesting a retrain. The
 aligner carries the lane's words on the monitor sampler while the data code
 jumps (Aligner during an eye-copy move), so no word is lost or changed. One
@@ -259,6 +261,8 @@ Port                    Dir    Width  Description
                                       changing copy
 ``o_retrain_move``      out    1      With ``o_retrain_req``: the request is
                                       for a move that could not be made
+``o_move_hold``         out    1      Level, registered: a lane is due or a
+                                      move is in progress (own HOLD)
 ======================  =====  =====  ========================================
 
 ``o_move_lane`` and ``o_move_down`` are stable while ``o_move_active`` is high.
@@ -273,10 +277,10 @@ Edges after the update                      Outcome
 ==========================================  ==================================
 A measured low edge above the high edge,    Retrain request, cause EYE_EDGE
 or any edge at code 0 or 127
-A low edge at code 2 or below and a high    Retrain request, cause EYE_EDGE
-edge at code 125 or above
-A high edge at code 125 or above            Move down due
-A low edge at code 2 or below               Move up due
+A low edge at code 5 or below and a high    Retrain request, cause EYE_EDGE
+edge at code 122 or above
+A high edge at code 122 or above            Move down due
+A low edge at code 5 or below               Move up due
 Otherwise                                   Not due
 ==========================================  ==================================
 
@@ -285,18 +289,23 @@ takes part. It is cleared when the lane's move starts, by ``i_sweep_start``
 and while ``i_track_en`` is low. A due lane that waits behind other moves
 keeps tracking, so an edge that reaches code 0 or 127 before its move starts
 ends in a retrain with cause EYE_EDGE. A queue of all 18 lanes takes about
-9,200 cycles, and at a drift of one code per 8,192 cycles an edge needs
-more than 8,192 cycles to go from code 125 to code 127 (or from 2 to 0), so
-this happens only when most lanes fall due in the same update or drift is
-faster.
+9,200 cycles, and at a drift of one code per 8,192 cycles an edge needs more
+than 40,000 cycles to go from code 122 to code 127 (or from 5 to 0), so this
+happens only when drift is far faster than the limit.
 
 **Order.** A move starts when ``i_track_en`` is high, no tracking update is
 running, no other move is in progress and at least one lane is due.
-``o_move_active`` then rises in the next cycle. The lane taken is the
-lowest-numbered due lane above the lane of the last move, wrapping to lane 0,
-and after reset lane 0 comes first. A lane that is moving when an update
+``o_move_active`` then rises in the next cycle. The lane taken is the due
+lane whose near edge is closest to its range end (the low edge for a move up,
+127 minus the high edge for a move down), as recorded at the end of its last
+update, and the lowest-numbered of those that tie. A lane that is moving when an update
 starts takes no part in that update, and every other lane tracks as usual.
 The moving lane's data code changes only by the jump and its return.
+
+``o_move_hold`` is high in the cycle after any lane's due flag is set or
+``o_move_active`` rises, and low in the cycle after no lane is due and no move
+is in progress. It therefore follows the due flags through an idle period, in
+which they are kept, and falls with them when ``i_track_en`` falls.
 
 **Sequence.** Cycles below are counted from the first cycle with
 ``o_move_active`` high (cycle 0). The steps of a completed move are given

@@ -101,24 +101,30 @@ The transmitter is quiet in a cycle in which every condition below holds:
 
 * no chunk is ready in any egress queue,
 * no replay or selective retransmission is requested or running,
-* every data flit sent has been acknowledged,
+* every data flit sent has been acknowledged, and no new flit is in progress
+  (a new flit counts as unacknowledged for this rule from the cycle its first
+  chunk is taken, although the replay window counts it only once its last
+  beat is written),
 * no ack is owed: the receiver has accepted no flit since the ack last sent,
   and has taken no CRC-good duplicate data flit since then,
 * no NAK is owed,
 * no credit return is waiting to be reported,
-* no software exit request is pending.
+* no software exit request is pending,
+* its own HOLD is clear and the partner's HOLD is clear (`Moves in Idle`_).
 
 In ACTIVE and STAY the entry count increments in every quiet cycle and returns
 to 0 in every other cycle. In ACTIVE, when the count reaches ``PM_ENTRY.TIME``
 in a quiet cycle, the entry decision is made. An entry time of 0 turns idle
-off, and times of 1 to 15 are taken as 16, because a new flit whose chunks
-have left the egress queues is counted as outstanding only at its end. At the
+off, and times of 1 to 15 are taken as 16. At the
 decision the ack, NAK and SEL state and the credit field are latched, they
 count as sent, and the next two flits to start are IDLE flits carrying them.
 One pad word follows the second IDLE flit on every lane, so that the partner's
 aligner receives its last word whole. From the next word on
 ``o_phy_tx_elec_idle`` is high on every physical lane and the state is IDLE. A
-replay, retransmission or new flit that falls due during ENTRY waits. The lane
+replay, retransmission or new flit that falls due during ENTRY waits, and no
+chunk is taken from the cycle after the decision until the exit. No flit is in
+progress at the decision, because the quiet cycles exclude it, so no data flit
+is left unacknowledged by the entry. The lane
 stage and the flit finisher run on a gated clock while the lanes are idle.
 
 Anything that arises after the decision, such as a newer ack, a NAK, a freed
@@ -137,6 +143,8 @@ Cause       Condition
 5 REFRESH   ``PM_TIMERS.REFRESH`` cycles (default 6,144) have passed since the
             state became IDLE
 6 SOFTWARE  ``PM_CTRL.EXIT`` was written with 1
+7 HOLD      Its own HOLD is set, or the partner's HOLD is set (`Moves in
+            Idle`_)
 ==========  ==================================================================
 
 Where several causes hold in the exit cycle, the lowest number is recorded
@@ -224,16 +232,30 @@ The refresh timer bounds every idle period at 6,144 cycles by default and the
 stay time keeps the link out of idle for 1,536 cycles after every exit, which
 covers the catch-up updates and one eye-copy move.
 
-A receiver can move lanes only while the partner's transmitter is awake, so a
-quiet link makes about one eye-copy move per direction in every idle round of
-the partner (refresh interval, stay time and entry time, 7,936 cycles with the
-defaults). The drift limit of the Physical Layer chapter (one code per 8,192
-cycles) therefore holds for an idle link only while few lanes fall due at a
-time. When more lanes fall due than the idle rounds can serve, an edge reaches
-the end of its range before its move and the DLL requests a retrain with cause
-EYE_EDGE, which calibrates every lane again. This is the intended outcome. A
-link that must follow such drift without a retrain needs idle turned off, or a
-shorter refresh interval and a longer stay time on the partner.
+Moves in Idle
+-------------
+
+A receiver measures its eye edges only while the partner's transmitter is
+awake, and drift from temperature moves every lane the same way, so many lanes
+can fall due for an eye-copy move together. A receiver with a move due or in
+progress therefore keeps the partner awake with HOLD. ``hsd_dll_ctl`` raises
+``o_move_hold`` while any lane is due or a move runs (Physical Layer, Eye-copy
+move), and the transmitter of the same die sets the ``hold`` bit in every flit
+it sends. A transmitter in IDLE leaves it to send that bit (exit cause HOLD),
+and one in ACTIVE or STAY does not enter while its own HOLD is set.
+
+The receiver of the partner keeps the ``hold`` bit of the last CRC-good flit
+(``o_partner_hold`` of ``hsd_rx``). While it is set, that die's transmitter
+does not enter idle, and one in IDLE leaves it (exit cause HOLD). A flit with
+the bit clear ends the hold, and the entry count then starts again from 0.
+Leaving the active state clears both holds. A corrupted flit changes nothing,
+because the bit is taken only from CRC-good flits, and every flit repeats it.
+
+With every lane of a direction due, the partner stays awake for about 18 moves
+of some 500 cycles each. A lane falls due when an edge comes within 5 codes of
+a range end and the lane nearest its range end moves first (Physical Layer,
+Eye-copy move), so every move of such a batch starts at least about 2.5 codes
+from the end at the drift limit of one code per 8,192 cycles.
 
 Order of Events
 ---------------
@@ -248,6 +270,18 @@ decision or later                         owed, and the exit follows the
                                           minimum hold.
 An exit cause in a cycle before the       The entry count returns to 0 and no
 decision                                  entry is made.
+A chunk taken in the cycle before the     Not quiet in that cycle, and the
+decision or earlier                       flit stays in progress until the
+                                          replay unit counts it, so no entry
+                                          is made before its ack.
+A chunk ready in the cycle of the         No chunk is taken. The chunk is an
+decision or later                         exit cause after the minimum hold.
+Own HOLD rises in the cycle of the        The entry goes ahead and both IDLE
+decision or later                         flits carry ``hold`` clear. HOLD is
+                                          an exit cause after the minimum
+                                          hold.
+A flit with ``hold`` set arrives while    The transmitter leaves IDLE after
+this transmitter is in ENTRY or IDLE      the minimum hold, exit cause HOLD.
 An IDLE flit and a CRC error in one       Each flit is processed in order. The
 receive sequence                          IDLE flit enters idle if it is
                                           CRC-good, and the error is counted.
@@ -291,6 +325,12 @@ Port                         Dir  Width  Meaning
 ``i_replay_busy``            in   1      A replay or retransmission is
                                          requested or running
 ``i_unacked``                in   1      A data flit is not acknowledged
+``i_flit_busy``              in   1      A new flit is in progress
+                                         (``o_pm_flit_busy`` of ``hsd_tx``)
+``i_own_hold``               in   1      Own HOLD (``o_move_hold`` of
+                                         ``hsd_dll_ctl``)
+``i_partner_hold``           in   1      Partner's HOLD (``o_partner_hold``
+                                         of ``hsd_rx``)
 ``i_ack_owed``               in   1      An ack is owed
 ``i_nak_owed``               in   1      A NAK is owed
 ``i_cred_owed``              in   1      A credit return is not reported
@@ -379,6 +419,10 @@ PM_STATUS     12       PARTNER_SUPPORT   0        The partner advertised idle
                                                   support
 PM_STATUS     19:16    PARTNER_BLOCKS    0        Exit blocks the partner
                                                   asked for
+PM_STATUS     20       HOLD              0        Own HOLD: a move of this
+                                                  receiver is due or running
+PM_STATUS     21       PARTNER_HOLD      0        The last CRC-good flit from
+                                                  the partner had ``hold`` set
 ============  =======  ================  =======  ============================
 
 PM_STATUS.PARTNER_SUPPORT and PARTNER_BLOCKS are set at every parameter

@@ -317,6 +317,8 @@ Port                      Width  Meaning
                                  PM_STATUS.EXIT_CAUSE
 ``i_pm_partner_support``  1      PM_STATUS.PARTNER_SUPPORT
 ``i_pm_partner_blocks``   4      PM_STATUS.PARTNER_BLOCKS
+``i_pm_hold``             1      PM_STATUS.HOLD
+``i_pm_partner_hold``     1      PM_STATUS.PARTNER_HOLD
 ========================  =====  ============================================
 
 An event pulse, like the ``i_unacked_valid`` pulse that carries the count of
