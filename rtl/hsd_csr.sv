@@ -58,7 +58,9 @@ module hsd_csr
     input  pm_rx_state_e                    i_pm_rx_state,
     input  pm_exit_cause_e                  i_pm_exit_cause,
     input  logic                            i_pm_partner_support,
-    input  pm_exit_t                        i_pm_partner_blocks
+    input  pm_exit_t                        i_pm_partner_blocks,
+    input  logic                            i_pm_hold,
+    input  logic                            i_pm_partner_hold
 );
 
   typedef logic [APB_DATA_W-1:0] data_t;
@@ -546,6 +548,8 @@ module hsd_csr
     pm_status[10:8]  = i_pm_exit_cause;
     pm_status[12]    = i_pm_partner_support;
     pm_status[19:16] = i_pm_partner_blocks;
+    pm_status[20]    = i_pm_hold;
+    pm_status[21]    = i_pm_partner_hold;
   end
 
   // Lane and class selects compare every index, so an index past the last

@@ -188,6 +188,8 @@
 #define HSD_PM_EXIT_CAUSE(v)       (((v) >> 8) & 0x7u)
 #define HSD_PM_PARTNER_SUPPORT     0x00001000u
 #define HSD_PM_PARTNER_BLOCKS(v)   (((v) >> 16) & 0xFu)
+#define HSD_PM_HOLD                0x00100000u
+#define HSD_PM_PARTNER_HOLD        0x00200000u
 
 #define HSD_PM_TX_ACTIVE           0u
 #define HSD_PM_TX_ENTRY            1u
@@ -207,6 +209,7 @@
 #define HSD_PM_EXIT_CREDIT         4u
 #define HSD_PM_EXIT_REFRESH        5u
 #define HSD_PM_EXIT_SOFTWARE       6u
+#define HSD_PM_EXIT_HOLD           7u
 
 /* ----------------------------------------------------------------------------
  * Interrupts

@@ -67,6 +67,8 @@ module tb_hsd_csr;
   pm_exit_cause_e        pm_exit_cause;
   logic                  partner_support;
   pm_exit_t              partner_blocks;
+  logic                  own_hold;
+  logic                  partner_hold;
 
   always #5 clk = !clk;
 
@@ -121,7 +123,9 @@ module tb_hsd_csr;
       .i_pm_rx_state       (pm_rx_state),
       .i_pm_exit_cause     (pm_exit_cause),
       .i_pm_partner_support(partner_support),
-      .i_pm_partner_blocks (partner_blocks)
+      .i_pm_partner_blocks (partner_blocks),
+      .i_pm_hold           (own_hold),
+      .i_pm_partner_hold   (partner_hold)
   );
 
   // ==========================================================================
@@ -348,6 +352,8 @@ module tb_hsd_csr;
       v[10:8]  = 3'(pm_exit_cause);
       v[12]    = partner_support;
       v[19:16] = partner_blocks;
+      v[20]    = own_hold;
+      v[21]    = partner_hold;
     end
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
@@ -403,6 +409,8 @@ module tb_hsd_csr;
     pm_exit_cause   = pm_exit_cause_e'(3'($urandom));
     partner_support = $urandom;
     partner_blocks  = 4'($urandom);
+    own_hold        = $urandom;
+    partner_hold    = $urandom;
   endfunction
 
   // ==========================================================================
@@ -1915,9 +1923,21 @@ module tb_hsd_csr;
     pm_exit_cause   = PX_SOFTWARE;
     partner_support = 1'b1;
     partner_blocks  = 4'd15;
+    own_hold        = 1'b0;
+    partner_hold    = 1'b0;
     rd(A_PM_STATUS, got, err);
     checks++;
     if (err || got !== 32'h000F_1634) fail($sformatf("PM_STATUS %h, expected 000F1634", got));
+    pm_exit_cause = PX_HOLD;
+    own_hold      = 1'b1;
+    rd(A_PM_STATUS, got, err);
+    checks++;
+    if (err || got !== 32'h001F_1734) fail($sformatf("PM_STATUS %h, expected 001F1734", got));
+    own_hold     = 1'b0;
+    partner_hold = 1'b1;
+    rd(A_PM_STATUS, got, err);
+    checks++;
+    if (err || got !== 32'h002F_1734) fail($sformatf("PM_STATUS %h, expected 002F1734", got));
     wr(A_PM_STATUS, 32'hFFFF_FFFF, 4'hF, err);
     if (!err) fail("write of PM_STATUS gave no PSLVERR");
     retrain_cause = RC_IDLE_EXIT;
