@@ -400,6 +400,7 @@ module hsd_align
   logic        [WAIT_W-1:0] marker_wait_r;
   logic                     framed_r;
   logic                     force_marker_r;
+  phy_mask_t                force_lanes_r;
 
   assign out_valid = lane_valid & ~{NUM_PHY_LANES{held_r}};
 
@@ -433,9 +434,11 @@ module hsd_align
       marker_wait_r  <= '0;
       framed_r       <= 1'b0;
       force_marker_r <= 1'b0;
+      force_lanes_r  <= '0;
     end else begin
       framed_r       <= 1'b0;
       force_marker_r <= 1'b0;
+      force_lanes_r  <= '0;
       case (exit_state_r)
         EX_WAKE: begin
           if (block_good) begin
@@ -449,6 +452,7 @@ module hsd_align
           if (marker_wait_r == '0) begin
             exit_state_r   <= EX_OFF;
             force_marker_r <= 1'b1;
+            force_lanes_r  <= i_pm_lanes;
           end
         end
         default: ;
@@ -506,13 +510,22 @@ module hsd_align
   // Outputs in idle
   // --------------------------------------------------------------------------
   // In idle the only marker is the one placed by the exit blocks, on every
-  // map lane whether or not its word matched.
+  // map lane whether or not its word matched. The idle mask is registered so
+  // that no input reaches o_marker through logic, and it therefore starts and
+  // ends one cycle after i_pm_idle.
+  logic      idle_r;
   phy_mask_t marker_kept;
-  phy_mask_t marker_exit;
 
-  assign marker_kept       = lane_marker & ~{NUM_PHY_LANES{held_r || i_pm_idle}};
-  assign marker_exit       = i_pm_lanes & {NUM_PHY_LANES{force_marker_r}};
-  assign o_marker          = marker_kept | marker_exit;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= i_pm_idle;
+    end
+  end
+
+  assign marker_kept       = lane_marker & ~{NUM_PHY_LANES{held_r || idle_r}};
+  assign o_marker          = marker_kept | force_lanes_r;
   assign o_valid           = out_valid;
   assign o_exit_comma      = exit_comma_r;
   assign o_exit_framed     = framed_r;
@@ -555,6 +568,9 @@ module hsd_align
   a_map_lanes_locked: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     exit_state_r != EX_OFF |-> (i_pm_lanes & ~o_lane_deskewed) == '0)
     else $error("hsd_align: exit check on a lane that is not deskewed");
+  a_lanes_stable_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_pm_idle && $past(i_pm_idle) |-> $stable(i_pm_lanes))
+    else $error("hsd_align: map lanes changed in idle");
   a_framed_once: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_exit_framed |=> !o_exit_framed)
     else $error("hsd_align: two good exit blocks in a row");

@@ -604,7 +604,8 @@ Port                     Dir    Width  Description
 =======================  =====  =====  =======================================
 
 ``i_pm_gate`` must be high only while ``i_pm_idle`` is high, and low in the
-cycle of ``i_pm_wake``. The lanes of ``i_pm_lanes`` must be deskewed.
+cycle of ``i_pm_wake``. The lanes of ``i_pm_lanes`` must be deskewed, and
+they must not change while ``i_pm_idle`` is high.
 
 **Lane clock.** While ``i_pm_gate`` is high the lane stages run on a gated
 clock (the clock-gate wrapper) and keep every register, including the words
@@ -614,9 +615,15 @@ the gate must be used only while the PHY delivers no valid word. The lane
 outputs repeat their last value meanwhile, and ``o_valid`` and ``o_marker``
 are low in every cycle that follows a cycle with ``i_pm_gate`` high.
 
-**Markers.** While ``i_pm_idle`` is high ``o_marker`` shows no marker word,
-only the marker position of an exit. The aligner counts no missed marker or
-lost lock at any time, because the receiver does.
+**Markers.** In every cycle that follows a cycle with ``i_pm_idle`` high,
+``o_marker`` shows no marker word, only the marker position of an exit. The
+mask is registered, so that no input reaches an output through logic alone. A
+marker word can therefore show in the cycle in which ``i_pm_idle`` rises, and
+none shows in the cycle in which it falls (after an exit, the cycle after the
+exit marker). On an entry by an IDLE flit, ``i_pm_idle`` rises 6 cycles after
+the last word of that flit is on ``o_word``, which is later than any marker
+that the transmitter sends next to the IDLE flits. The aligner counts no
+missed marker or lost lock at any time, because the receiver does.
 
 **Exit check.** The check starts in the cycle after an ``i_pm_wake`` pulse and
 ends when ``i_pm_idle`` falls. A block is good when every lane of

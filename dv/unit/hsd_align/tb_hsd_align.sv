@@ -279,6 +279,7 @@ module tb_hsd_align;
   int unsigned valid_checks;
   int unsigned lane_idx;
   bit          held;
+  bit          idle_before;
 
   // Received valid of sent word s: the received word that holds its first
   // bit, and the next one unless the lane's bit offset is 0
@@ -481,7 +482,7 @@ module tb_hsd_align;
                    ));
             end
           end
-          exp_marker = (!held && !pm_idle && marker_model(p, sent)) ||
+          exp_marker = (!held && !idle_before && marker_model(p, sent)) ||
               (pm_lanes[p] && xm_marker_now);
           marker_checks++;
           if (out_marker[p] !== exp_marker) begin
@@ -495,8 +496,10 @@ module tb_hsd_align;
     end
     hit_model_update();
 
-    // Lane stages take the word of this cycle unless the lane clock is gated
-    held = pm_gate && rst_n;
+    // Lane stages take the word of this cycle unless the lane clock is gated.
+    // The marker mask follows i_pm_idle one cycle later.
+    held        = pm_gate && rst_n;
+    idle_before = pm_idle && rst_n;
     if (!held) lane_idx = tx_cycle - 1;
   end
 
@@ -1240,6 +1243,7 @@ module tb_hsd_align;
     valid_checks      = 0;
     lane_idx          = 0;
     held              = 1'b0;
+    idle_before       = 1'b0;
     hm_cycle          = 0;
     foreach (drv_hist[i]) drv_hist[i] = 1'b1;
     foreach (count_seen[i]) count_seen[i] = 0;
