@@ -7,6 +7,7 @@ module hsd_align
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    input  logic       i_test_enable,
     input  phy_words_t i_rx_word,
     input  phy_mask_t  i_rx_valid,
     input  logic       i_search,
@@ -242,7 +243,7 @@ module hsd_align
   hsd_clk_gate u_lane_gate (
       .i_clk        (i_clk),
       .i_enable     (lane_clk_enable),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_enable),
       .o_clk        (lane_clk)
   );
 

@@ -519,6 +519,7 @@ module hsd_top
   hsd_align u_align (
       .i_clk            (i_clk),
       .i_rst_n          (unit_rst_n[RST_ALIGN]),
+      .i_test_enable    (1'b0),
       .i_rx_word        (i_phy_rx_word),
       .i_rx_valid       (i_phy_rx_valid),
       .i_search         (align_search),

@@ -427,6 +427,8 @@ Port                   Dir    Width  Description
                                      ``MARKER_WORD``
 ``o_valid``            out    18     ``o_word`` of a locked lane was received
                                      valid
+``i_test_enable``      in     1      Level: every clock gate of the unit
+                                     passes the clock (scan test)
 =====================  =====  =====  =========================================
 
 **Lock.** Each lane keeps its last two received words as a 64-bit window, the
@@ -613,7 +615,10 @@ in the pipeline and in the deskew buffer, which come out once the clock
 returns. A word presented in a cycle with ``i_pm_gate`` high is not taken, so
 the gate must be used only while the PHY delivers no valid word. The lane
 outputs repeat their last value meanwhile, and ``o_valid`` and ``o_marker``
-are low in every cycle that follows a cycle with ``i_pm_gate`` high.
+are low in every cycle that follows a cycle with ``i_pm_gate`` high. With
+``i_test_enable`` high the gate passes the clock whatever ``i_pm_gate`` is, so
+the lane stages take a word in every cycle, while ``o_valid`` and ``o_marker``
+still follow ``i_pm_gate`` as above.
 
 **Markers.** In every cycle that follows a cycle with ``i_pm_idle`` high,
 ``o_marker`` shows no marker word, only the marker position of an exit. The

@@ -19,6 +19,7 @@ module tb_hsd_align;
 
   logic       clk = 1'b0;
   logic       rst_n;
+  logic       test_enable;
   phy_words_t rx_word;
   phy_mask_t  rx_valid;
   logic       search;
@@ -52,6 +53,7 @@ module tb_hsd_align;
   hsd_align u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
+      .i_test_enable    (test_enable),
       .i_rx_word        (rx_word),
       .i_rx_valid       (rx_valid),
       .i_search         (search),
@@ -442,7 +444,7 @@ module tb_hsd_align;
     hm_offset_err_next = offset_err;
 
     // Lane stages take the words of this cycle unless the lane clock is gated
-    if (!pm_gate) begin
+    if (!pm_gate || test_enable) begin
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
         hm_hit[p] = (hm_cur_valid[p] && hm_prev_valid[p]) ? comma_offsets(hm_cur[p], hm_prev[p]) :
             '0;
@@ -500,7 +502,40 @@ module tb_hsd_align;
     // The marker mask follows i_pm_idle one cycle later.
     held        = pm_gate && rst_n;
     idle_before = pm_idle && rst_n;
-    if (!held) lane_idx = tx_cycle - 1;
+    if (!held || test_enable) lane_idx = tx_cycle - 1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Lane clock
+  // --------------------------------------------------------------------------
+  // Behind a closed gate every lane output holds. With the test enable high
+  // the gate passes the clock, so in idle, where every received word is
+  // noise, o_word of each live lane changes at every edge.
+  phy_words_t  word_before;
+  bit          edge_gated;
+  bit          edge_tested;
+  int unsigned hold_checks;
+  int unsigned run_checks;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (edge_gated) begin
+          hold_checks++;
+          if (out_word[p] !== word_before[p]) begin
+            fail($sformatf("lane %0d word changed behind the closed gate", p));
+          end
+        end else if (edge_tested && live[p]) begin
+          run_checks++;
+          if (out_word[p] === word_before[p]) begin
+            fail($sformatf("lane %0d word held with the test enable high", p));
+          end
+        end
+      end
+    end
+    word_before = out_word;
+    edge_gated  = rst_n && pm_gate && !test_enable;
+    edge_tested = rst_n && pm_gate && test_enable;
   end
 
   // A search drops every delay at once. With +search_in_traffic the skews
@@ -538,7 +573,7 @@ module tb_hsd_align;
   string       move_test = "";
   int unsigned move_count = 100;
   int unsigned marker_per_cent = 1;
-  int unsigned move_offsets          [4] = '{0, 1, WORD_W - 2, WORD_W - 1};
+  int unsigned move_offsets            [4] = '{0, 1, WORD_W - 2, WORD_W - 1};
   int unsigned offset_base = 0;
   int unsigned dead_lanes = 0;
   int unsigned silent_lanes = 0;
@@ -554,6 +589,8 @@ module tb_hsd_align;
   int unsigned min_counts = 0;
   int unsigned exits_made;
   int unsigned pauses_made;
+  bit          test_enable_idle = 1'b0;
+  int unsigned tests_made;
 
   task automatic choose_skews();
     int unsigned base;
@@ -1007,6 +1044,8 @@ module tb_hsd_align;
     int unsigned k_gate;
     int unsigned k_step;
     int unsigned k_end;
+    int unsigned t_test;
+    int unsigned test_cycles;
     int unsigned framed_before;
     int unsigned markers_before;
     int unsigned offset_before;
@@ -1026,6 +1065,10 @@ module tb_hsd_align;
     rx_back        = t_exit + TBLOCK_WORDS * first_block - 4;
     wake_at        = rx_back - PHY_RX_WAKE;
     t_end          = t_exit + TBLOCK_WORDS * c.n_blocks + latency + 40;
+
+    // Test enable, with the gate closed and no valid word received
+    t_test         = t_quiet + 56;
+    test_cycles    = $urandom_range(12, 4);
 
     // Pause, in loop cycles: the clock stops after k_gate cycles and the
     // channel waits until k_step
@@ -1065,6 +1108,10 @@ module tb_hsd_align;
         if (tx_cycle == t_quiet + 20) rx_on = 1'b0;
         if (tx_cycle == t_quiet + 50 && c.gate) pm_gate = 1'b1;
         if (tx_cycle + 2 == wake_at) pm_gate = 1'b0;
+        if (test_enable_idle && c.gate) begin
+          test_enable = (tx_cycle >= t_test) && (tx_cycle < t_test + test_cycles);
+          if (tx_cycle == t_test) tests_made++;
+        end
         pm_wake = (tx_cycle == wake_at);
         if (tx_cycle == rx_back) rx_on = 1'b1;
         if (tx_cycle == t_exit) begin
@@ -1118,7 +1165,7 @@ module tb_hsd_align;
     c.first_count   = first_count;
     c.err_word      = err_word;
     c.offset_blocks = offset_blocks;
-    c.gate          = 1'($urandom_range(1));
+    c.gate          = test_enable_idle || 1'($urandom_range(1));
     c.pause         = 1'b0;
     return c;
   endfunction
@@ -1194,6 +1241,7 @@ module tb_hsd_align;
     void'($value$plusargs("min_counts=%d", min_counts));
     void'($value$plusargs("valid_drop_per_cent=%d", valid_drop_per_cent));
     edge_drive        = $test$plusargs("edge_drive");
+    test_enable_idle  = $test$plusargs("test_enable_idle");
     search_in_traffic = $test$plusargs("search_in_traffic");
 
     errors            = 0;
@@ -1240,10 +1288,16 @@ module tb_hsd_align;
     offset_err_seen   = 0;
     exits_made        = 0;
     pauses_made       = 0;
+    tests_made        = 0;
     valid_checks      = 0;
     lane_idx          = 0;
     held              = 1'b0;
     idle_before       = 1'b0;
+    test_enable       = 1'b0;
+    edge_gated        = 1'b0;
+    edge_tested       = 1'b0;
+    hold_checks       = 0;
+    run_checks        = 0;
     hm_cycle          = 0;
     foreach (drv_hist[i]) drv_hist[i] = 1'b1;
     foreach (count_seen[i]) count_seen[i] = 0;
@@ -1304,14 +1358,19 @@ module tb_hsd_align;
       train_and_check(1'b1);
     end
 
-    checks += word_checks + marker_checks + room_checks + valid_checks;
+    checks += word_checks + marker_checks + room_checks + valid_checks + hold_checks + run_checks;
     if (word_checks == 0) fail("no words checked");
     if (idle_test != "") begin
       $display("idle: %0d exits, %0d pauses, %0d framed, %0d exit markers, %0d offset errors",
                exits_made, pauses_made, framed_seen, markers_seen, offset_err_seen);
+      $display("lane clock: %0d hold checks, %0d checks in %0d test enable periods", hold_checks,
+               run_checks, tests_made);
       $display("first good block by count: %p", count_seen);
       if (exits_made == 0 || framed_seen == 0) fail("no exit framed");
       if (idle_test == "pause" && pauses_made == 0) fail("no pause made");
+      if (test_enable_idle && (tests_made == 0 || run_checks == 0)) begin
+        fail("no idle period with the test enable high");
+      end
       for (int c = 0; c < min_counts; c++) begin
         if (count_seen[c] == 0) fail($sformatf("no exit framed on a block with count %0d", c));
       end
