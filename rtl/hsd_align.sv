@@ -4,7 +4,9 @@
 
 module hsd_align
   import hsd_pkg::*;
-(
+#(
+    parameter int unsigned MAX_DELAY = 8
+) (
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  logic       i_test_enable,
@@ -38,7 +40,6 @@ module hsd_align
 );
 
   localparam int unsigned TIME_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
-  localparam int unsigned MAX_DELAY = 8;
   localparam int unsigned DELAY_W = $clog2(MAX_DELAY + 1);
   localparam int unsigned SKEW_W = DELAY_W + 1;
   localparam int unsigned GROUPS = 3;
