@@ -203,6 +203,11 @@ PNR_PARTS_hsd_msg := hsd_msg_tx hsd_msg_stx hsd_msg_rx hsd_msg_srx hsd_msg_unpac
 # one lane, which stands for the 18, and the move sequencer.
 PNR_PARTS_hsd_dll_ctl := hsd_dll_ctl_lane hsd_dll_ctl_move
 
+# hsd_align came to 40,863 cells with low-power idle and the test enable. It
+# is laid out whole with a deskew depth of 7 words in place of 8, which
+# brings it to 38,698 cells.
+PNR_PARTS_hsd_align := hsd_align:MAX_DELAY=7
+
 # PNR_ONLY names the layout tops to run out of PNR_UNITS, for example
 # PNR_ONLY='hsd_axi_sub_rd hsd_axi_mgr'. Empty runs them all.
 PNR_ONLY          ?=

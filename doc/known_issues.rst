@@ -87,33 +87,32 @@ yet built. Each has a line and its reason.
        crosses the sideband. The specification gives this order of events,
        and the link trains again as for any retrain.
    * - Hold at the fast corner is met by less than the 10 ps that hold
-       repair aims at in ``hsd_align`` (5.7 ps), ``hsd_msg_srx`` (7.4 ps),
-       ``hsd_axi_mgr`` (8.6 ps) and ``hsd_dll_ctl_move`` (8.7 ps)
+       repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_axi_mgr`` (8.6 ps),
+       ``hsd_align`` (8.7 ps) and ``hsd_dll_ctl_move`` (8.7 ps)
        (``make pnr``).
      - The first hold repair stops at its buffer limit after some 10,000
        buffers, and the second pass closes the rest. A layout of the same
        part with one RAM macro fewer failed hold by 8.3 ps on the path from
        ``i_rvalid`` to ``o_evt_add[0]``, so the margin depends on placement.
        The other parts have no failing hold path.
-   * - ``make pnr`` stops ``hsd_align`` after synthesis, at 40,552 cells
-       against the limit of 40,000 for one layout run.
-     - Low-power idle added about 1,000 cells. The unit has no parameter that
-       reduces it and no part that holds its clock gate and exit checks, so
-       it is not split. The same flow with the limit raised on the command
-       line (``PNR_MAX_CELLS=41000``) laid it out whole at full size with no
-       DRC violation, positive slack at both corners and a proved
-       equivalence, which is the row in the README. Its worst setup path at
-       the slow corner (29.6 ps) runs from the input ``i_pm_idle`` to the
-       output ``o_marker`` through the marker mask alone.
    * - ``hsd_axi``, ``hsd_msg`` and ``hsd_dll_ctl`` are laid out as their
-       parts, not whole.
+       parts, not whole, and ``hsd_align`` at a reduced deskew depth.
      - Each is over the 40,000 cells of one layout run. The parts and their
        parameters are listed in the README. The manager of ``hsd_axi`` is
        laid out at reduced ID and address widths and the egress with queues
        of 16 slots, one lane of ``hsd_dll_ctl`` stands for its 18, and the
        glue logic of the units outside their parts (about 300 cells in
        ``hsd_axi`` and ``hsd_msg``, and the training sequencer of
-       ``hsd_dll_ctl``) is not laid out.
+       ``hsd_dll_ctl``) is not laid out. ``hsd_align`` (40,863 cells) is
+       laid out whole with delay lines of 7 words in place of 8, so each
+       lane has one word of delay line fewer, a delay of 3 bits in place of
+       4 and a word selection with one input fewer than in the adapter.
+   * - The test enable of the clock gate in ``hsd_align`` is tied low in
+       ``hsd_top``, as is the one in ``hsd_tx``.
+     - The adapter has no test-mode input yet, so the gated lane stages of
+       both units stay out of scan at the top level. The unit port
+       ``i_test_enable`` of ``hsd_align`` opens its gate and is tested in
+       ``align_idle_test_enable``.
    * - Unit layouts take the top-level clock tree to reach neighbouring
        units within the hold uncertainty of 20 ps.
      - Port delays are timed against a virtual clock that follows the

@@ -226,17 +226,16 @@ Each unit is placed and routed on its own by `make pnr` at 400 MHz, with the
 slow corner (WC) for setup and the fast corner (BC) for hold, and `make equiv`
 proves each routed netlist equal to its RTL. Port delays are given against a
 virtual clock that follows the unit's own clock tree, for the reason stated in
-`syn/hsd_top.sdc`. `hsd_axi`, `hsd_msg` and `hsd_dll_ctl` are over the
-40,000 cells of one run and are laid out as the parts listed in the Makefile
-(`PNR_PARTS_hsd_axi`, `PNR_PARTS_hsd_msg` and `PNR_PARTS_hsd_dll_ctl`). One
-lane of `hsd_dll_ctl` stands for its 18. Parameters are shown where a part is
-laid out at a smaller size than in the adapter. `hsd_align` came to 40,552
-cells with low-power idle, so `make pnr` stops it after synthesis. Its row
-is from the same flow with the cell limit raised on the command line
-(`make pnr PNR_UNITS=hsd_align PNR_MAX_CELLS=41000`), as listed in
-`doc/known_issues.rst`. In `hsd_tx` and `hsd_align` the clock tree of the
-lane stages runs through the PDK's clock-gate cell, whose enable is timed as
-a clock-gating check.
+`syn/hsd_top.sdc`. `hsd_axi`, `hsd_msg`, `hsd_dll_ctl` and `hsd_align` are
+over the 40,000 cells of one run and are laid out as the parts listed in the
+Makefile (`PNR_PARTS_hsd_axi`, `PNR_PARTS_hsd_msg`, `PNR_PARTS_hsd_dll_ctl` and
+`PNR_PARTS_hsd_align`). One lane of `hsd_dll_ctl` stands for its 18.
+Parameters are shown where a part is laid out at a smaller size than in the
+adapter. `hsd_align` has 40,863 cells at full size and is laid out whole with
+a deskew depth (`MAX_DELAY`) of 7 words in place of 8, which gives 38,698
+cells after synthesis. In `hsd_tx` and `hsd_align` the clock tree of the lane
+stages runs through the PDK's clock-gate cell, whose enable is timed as a
+clock-gating check.
 
 The table below gives the figures of `make pnr` (cells, area, slack and router
 DRC violations) and `make equiv` (equivalence). Cells include the buffers
@@ -252,7 +251,7 @@ and the M5 track over the pins blocked.
 | `hsd_ltsm` |  |  | 2,041 | 243 | 664.6 / 1001.9 | 12.6 / 20.3 | 0 | yes |
 | `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,510 | 333 | 318.5 / 832.3 | 29.1 / 13.9 | 0 | yes |
 | `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,485 | 491 | 101.6 / 234.5 | 43.2 / 8.7 | 0 | yes |
-| `hsd_align` |  |  | 50,360 | 6,696 | 29.6 / 145.8 | 22.9 / 5.7 | 0 | yes |
+| `hsd_align` |  | MAX_DELAY=7 | 48,565 | 6,356 | 720.2 / 945.2 | 26.6 / 8.7 | 0 | yes |
 | `hsd_lane_map` |  |  | 11,825 | 1,326 | 131.0 / 721.4 | 28.4 / 16.4 | 0 | yes |
 | `hsd_tx` |  |  | 36,658 | 4,416 | 18.0 / 135.9 | 39.8 / 12.1 | 0 | yes |
 | `hsd_rx` |  |  | 33,021 + 8 RAM | 6,727 | 370.2 / 819.2 | 25.7 / 13.6 | 0 | yes |
@@ -278,7 +277,9 @@ For release 1.2 the units changed by low-power idle (`hsd_pm`, `hsd_tx`,
 `hsd_ltsm`, `hsd_csr` and both parts of `hsd_dll_ctl`) and the parts
 `hsd_axi_sub_rd`, `hsd_axi_mgr` and `hsd_msg_unpack` were laid out and
 proved again. The other parts of `hsd_msg` are the figures of release 1.1,
-and `hsd_sb` and the other parts of `hsd_axi` those of release 1.0.
+and `hsd_sb` and the other parts of `hsd_axi` those of release 1.0. After
+release 1.2, `hsd_align` was laid out and proved again at the reduced deskew
+depth, with its marker mask registered and its test enable added.
 
 The proof of `hsd_axi_egress` lets unknown RTL values take any value, for
 the reason given in `doc/known_issues.rst`. A unit is laid out again and
