@@ -34,7 +34,8 @@ module hsd_dll_ctl
     input  phy_mask_t  i_move_room_down,
     input  phy_mask_t  i_move_room_up,
     input  logic       i_pm_idle,
-    input  logic       i_pm_catch_up
+    input  logic       i_pm_catch_up,
+    output logic       o_move_hold
 );
 
   // --------------------------------------------------------------------------
@@ -242,7 +243,7 @@ module hsd_dll_ctl
   assign ctl.finish     = (state_r == SQ_FINISH) && (aux_r == AUX_W'(0));
   assign ctl.settle     = (state_r == SQ_FINISH) && (aux_r == AUX_W'(1));
   assign ctl.apply      = (state_r == SQ_FINISH) && (aux_r == AUX_W'(2));
-  assign ctl.track_en   = i_track_en;
+  assign ctl.due_clear  = !i_track_en || i_sweep_start;
   assign ctl.track_stop = track_abort;
 
   // --------------------------------------------------------------------------
@@ -273,15 +274,16 @@ module hsd_dll_ctl
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  phy_mask_t lane_retrain;
-  phy_mask_t lane_due;
-  phy_mask_t lane_due_down;
-  phy_cal_t  lane_cal;
-  phy_mask_t move_sel;
-  move_cmd_t move_cmd;
-  logic      move_retrain;
-  logic      retrain_r;
-  logic      retrain_move_r;
+  phy_mask_t     lane_retrain;
+  phy_mask_t     lane_due;
+  phy_mask_t     lane_due_down;
+  phy_distance_t lane_distance;
+  phy_cal_t      lane_cal;
+  phy_mask_t     move_sel;
+  move_cmd_t     move_cmd;
+  logic          move_retrain;
+  logic          retrain_r;
+  logic          retrain_move_r;
 
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
     hsd_dll_ctl_lane #(
@@ -289,26 +291,27 @@ module hsd_dll_ctl
         .TRACK_SPAN(TRACK_SPAN),
         .EDGE_GUARD(EDGE_GUARD)
     ) u_lane (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_rx_word  (i_rx_word[p]),
-        .i_rx_valid (i_rx_valid[p]),
-        .i_mon_word (i_mon_word[p]),
-        .o_data_code(o_data_code[p]),
-        .o_mon_code (o_mon_code[p]),
-        .i_enable   (i_lane_enable[p]),
-        .i_min_width(i_min_width),
-        .i_ctl      (ctl),
-        .o_walk_last(walk_last[p]),
-        .o_pass     (o_lane_pass[p]),
-        .o_retrain  (lane_retrain[p]),
-        .o_eye_lo   (o_eye_lo[p]),
-        .o_eye_hi   (o_eye_hi[p]),
-        .i_move_sel (move_sel[p]),
-        .i_move     (move_cmd),
-        .o_due      (lane_due[p]),
-        .o_due_down (lane_due_down[p]),
-        .o_cal      (lane_cal[p])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_rx_word     (i_rx_word[p]),
+        .i_rx_valid    (i_rx_valid[p]),
+        .i_mon_word    (i_mon_word[p]),
+        .o_data_code   (o_data_code[p]),
+        .o_mon_code    (o_mon_code[p]),
+        .i_enable      (i_lane_enable[p]),
+        .i_min_width   (i_min_width),
+        .i_ctl         (ctl),
+        .o_walk_last   (walk_last[p]),
+        .o_pass        (o_lane_pass[p]),
+        .o_retrain     (lane_retrain[p]),
+        .o_eye_lo      (o_eye_lo[p]),
+        .o_eye_hi      (o_eye_hi[p]),
+        .i_move_sel    (move_sel[p]),
+        .i_move        (move_cmd),
+        .o_due         (lane_due[p]),
+        .o_due_down    (lane_due_down[p]),
+        .o_due_distance(lane_distance[p]),
+        .o_cal         (lane_cal[p])
     );
   end
 
@@ -342,6 +345,7 @@ module hsd_dll_ctl
       .i_idle       (move_idle),
       .i_due        (lane_due),
       .i_due_down   (lane_due_down),
+      .i_distance   (lane_distance),
       .i_cal        (lane_cal),
       .i_room_down  (i_move_room_down),
       .i_room_up    (i_move_room_up),
@@ -374,6 +378,20 @@ module hsd_dll_ctl
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Own HOLD
+  // --------------------------------------------------------------------------
+  logic hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= (lane_due != '0) || o_move_active;
+    end
+  end
+
+  assign o_move_hold    = hold_r;
   assign o_retrain_req  = retrain_r;
   assign o_retrain_move = retrain_move_r;
   assign o_sweep_done   = done_r;
@@ -403,6 +421,9 @@ module hsd_dll_ctl
   a_no_move_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_pm_idle && $past(i_pm_idle) |-> !o_move_active)
     else $error("hsd_dll_ctl: eye-copy move while idle");
+  a_hold_in_move: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_move_active |=> o_move_hold)
+    else $error("hsd_dll_ctl: own HOLD low during a move");
   // verilog_format: on
 `endif
 

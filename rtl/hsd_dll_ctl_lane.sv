@@ -29,6 +29,7 @@ module hsd_dll_ctl_lane
     input  hsd_dll_ctl_pkg::move_cmd_t i_move,
     output logic                       o_due,
     output logic                       o_due_down,
+    output hsd_dll_ctl_pkg::distance_t o_due_distance,
     output hsd_dll_ctl_pkg::lane_cal_t o_cal
 );
 
@@ -36,8 +37,9 @@ module hsd_dll_ctl_lane
 
   localparam code_t CODE_MAX = code_t'(NUM_CODES - 1);
   localparam code_t CODE_MID = code_t'(CODES_PER_UI);
-  localparam code_t GUARD_LO = code_t'(EDGE_GUARD);
-  localparam code_t GUARD_HI = code_t'(NUM_CODES - 1 - EDGE_GUARD);
+  localparam code_t DUE_LO = code_t'(DUE_DISTANCE);
+  localparam code_t DUE_HI = code_t'(NUM_CODES - 1 - DUE_DISTANCE);
+  localparam code_t DISTANCE_MAX = code_t'(distance_t'('1));
   localparam int unsigned WIDE_W = SUM_W + 2;
   localparam code_t CODE_UI = code_t'(CODES_PER_UI);
 
@@ -328,9 +330,21 @@ module hsd_dll_ctl_lane
   assign mon_centre = code_t'((SUM_W'(mon_lo_r) + SUM_W'(mon_hi_r)) >> 1);
 
   // Range ends and guards after an update
-  assign low_near = low_near_r || (eye_lo_r <= GUARD_LO);
-  assign high_near = high_near_r || (eye_hi_r >= GUARD_HI);
+  assign low_near = low_near_r || (eye_lo_r <= DUE_LO);
+  assign high_near = high_near_r || (eye_hi_r >= DUE_HI);
   assign at_end = at_end_r || (eye_lo_r == '0) || (eye_hi_r == CODE_MAX);
+
+  // Distance of the near edge to its range end, worse of the two samplers
+  distance_t distance_r;
+  distance_t near_clipped;
+  code_t     low_distance;
+  code_t     high_distance;
+  code_t     near_distance;
+
+  assign low_distance  = (mon_lo_r < eye_lo_r) ? mon_lo_r : eye_lo_r;
+  assign high_distance = CODE_MAX - ((mon_hi_r > eye_hi_r) ? mon_hi_r : eye_hi_r);
+  assign near_distance = high_near ? high_distance : low_distance;
+  assign near_clipped  = (near_distance > DISTANCE_MAX) ? '1 : distance_t'(near_distance);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -353,10 +367,9 @@ module hsd_dll_ctl_lane
       retrain_r     <= 1'b0;
       due_r         <= 1'b0;
       due_down_r    <= 1'b0;
+      distance_r    <= '0;
     end else begin
       retrain_r <= 1'b0;
-
-      if (i_move_sel || !i_ctl.track_en) due_r <= 1'b0;
 
       // Eye-copy move of this lane
       if (i_move_sel) begin
@@ -412,7 +425,6 @@ module hsd_dll_ctl_lane
         pass_r   <= 1'b0;
         eye_lo_r <= '0;
         eye_hi_r <= '0;
-        due_r    <= 1'b0;
       end
 
       // End of calibration
@@ -449,16 +461,17 @@ module hsd_dll_ctl_lane
           target2_r   <= wide_t'(cal_data_lo_r) + wide_t'(cal_data_hi_r) + drift_lo + drift_hi;
           lost_r      <= mon_lo_r > mon_hi_r;
           at_end_r    <= (mon_lo_r == '0) || (mon_hi_r == CODE_MAX);
-          low_near_r  <= mon_lo_r <= GUARD_LO;
-          high_near_r <= mon_hi_r >= GUARD_HI;
+          low_near_r  <= mon_lo_r <= DUE_LO;
+          high_near_r <= mon_hi_r >= DUE_HI;
           mon_code_r  <= mon_centre;
         end
         if (i_ctl.apply && i_ctl.phase == PH_TRACK_HI) begin
-          // An edge inside a guard asks for a move; an edge at the range end,
-          // a lost eye, or both guards at once can only be retrained.
-          retrain_r  <= lost_r || at_end || (low_near && high_near);
-          due_r      <= !(lost_r || at_end) && (low_near != high_near);
+          // An edge within the due distance asks for a move. An edge at the
+          // range end, a lost eye, or both sides due at once is retrained.
+          retrain_r <= lost_r || at_end || (low_near && high_near);
+          due_r <= !(lost_r || at_end) && (low_near != high_near);
           due_down_r <= high_near;
+          distance_r <= near_clipped;
           if (target2_r > twice_code + 1 && data_code_r != CODE_MAX) begin
             data_code_r <= data_code_r + 1'b1;
           end else if (target2_r < twice_code - 1 && data_code_r != '0) begin
@@ -466,6 +479,10 @@ module hsd_dll_ctl_lane
           end
         end
       end
+
+      // The clear wins over an update that ends in the same cycle, so the
+      // flag is never set while tracking is off.
+      if (i_move_sel || i_ctl.due_clear) due_r <= 1'b0;
     end
   end
 
@@ -477,6 +494,7 @@ module hsd_dll_ctl_lane
   assign o_eye_hi          = eye_hi_r;
   assign o_due             = due_r;
   assign o_due_down        = due_down_r;
+  assign o_due_distance    = distance_r;
 
   assign o_cal.data_code   = data_code_r;
   assign o_cal.mon_lo      = mon_lo_r;

@@ -12,31 +12,32 @@ module hsd_dll_ctl_move
     parameter int unsigned WALK_WORDS   = 16,
     parameter int unsigned CHECK_WORDS  = 64
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  phy_words_t i_rx_word,
-    input  phy_mask_t  i_rx_valid,
-    input  phy_words_t i_mon_word,
-    input  code_t      i_min_width,
-    input  logic       i_track_en,
-    input  logic       i_sweep_start,
-    input  logic       i_idle,
-    input  phy_mask_t  i_due,
-    input  phy_mask_t  i_due_down,
-    input  phy_cal_t   i_cal,
-    input  phy_mask_t  i_room_down,
-    input  phy_mask_t  i_room_up,
-    output phy_mask_t  o_sel,
-    output move_cmd_t  o_cmd,
-    output logic       o_retrain,
-    output phy_mask_t  o_done,
-    output phy_mask_t  o_fail,
-    output logic       o_active,
-    output lane_idx_t  o_lane,
-    output logic       o_down,
-    output logic       o_to_mon,
-    output logic       o_to_data,
-    output logic       o_commit
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  phy_words_t    i_rx_word,
+    input  phy_mask_t     i_rx_valid,
+    input  phy_words_t    i_mon_word,
+    input  code_t         i_min_width,
+    input  logic          i_track_en,
+    input  logic          i_sweep_start,
+    input  logic          i_idle,
+    input  phy_mask_t     i_due,
+    input  phy_mask_t     i_due_down,
+    input  phy_distance_t i_distance,
+    input  phy_cal_t      i_cal,
+    input  phy_mask_t     i_room_down,
+    input  phy_mask_t     i_room_up,
+    output phy_mask_t     o_sel,
+    output move_cmd_t     o_cmd,
+    output logic          o_retrain,
+    output phy_mask_t     o_done,
+    output phy_mask_t     o_fail,
+    output logic          o_active,
+    output lane_idx_t     o_lane,
+    output logic          o_down,
+    output logic          o_to_mon,
+    output logic          o_to_data,
+    output logic          o_commit
 );
 
   localparam int unsigned WALK_STEPS = 2 * TRACK_SPAN + 1;
@@ -147,26 +148,60 @@ module hsd_dll_ctl_move
   // --------------------------------------------------------------------------
   // Next lane
   // --------------------------------------------------------------------------
-  // Round-robin from the lane after the last one that moved
-  lane_idx_t last_r;
-  lane_idx_t pick;
-  phy_mask_t pick_mask;
-  phy_mask_t above;
-  phy_mask_t candidates;
+  // The due lane nearest its range end, lowest-numbered on a tie. A two-stage
+  // tree finds it: six lanes per group in the first stage and the three group
+  // winners in the second. A lane that is not due carries the largest key.
+  localparam int unsigned GROUPS = 3;
+  localparam int unsigned GROUP_LANES = NUM_PHY_LANES / GROUPS;
+  localparam int unsigned KEY_W = DISTANCE_W + 1;
+  // Cycles from stable due flags to a valid pick
+  localparam int unsigned PICK_LATENCY = 2;
+
+  typedef struct packed {
+    logic [KEY_W-1:0] key;
+    lane_idx_t        lane;
+  } candidate_t;
+
+  function automatic candidate_t nearer(input candidate_t low, input candidate_t high);
+    return (high.key < low.key) ? high : low;
+  endfunction
+
+  candidate_t                              lane_candidate[NUM_PHY_LANES];
+  candidate_t                              group_best    [       GROUPS];
+  candidate_t                              group_r       [       GROUPS];
+  candidate_t                              best;
+  candidate_t                              best_r;
+  logic       [$clog2(PICK_LATENCY+1)-1:0] settle_r;
+  logic                                    pick_ready;
+  lane_idx_t                               pick;
+  phy_mask_t                               pick_mask;
 
   always_comb begin
-    above = '0;
-    for (int p = 0; p < NUM_PHY_LANES; p++) above[p] = i_due[p] && (lane_idx_t'(p) > last_r);
-    candidates = (above != '0) ? above : i_due;
-    pick       = '0;
-    pick_mask  = '0;
-    for (int p = NUM_PHY_LANES - 1; p >= 0; p--) begin
-      if (candidates[p]) begin
-        pick      = lane_idx_t'(p);
-        pick_mask = phy_mask_t'(1) << p;
-      end
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      lane_candidate[p].key  = {!i_due[p], i_distance[p]};
+      lane_candidate[p].lane = lane_idx_t'(p);
     end
   end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      candidate_t pair_best[GROUP_LANES/2];
+      for (int k = 0; k < GROUP_LANES / 2; k++) begin
+        pair_best[k] =
+            nearer(lane_candidate[g*GROUP_LANES+2*k], lane_candidate[g*GROUP_LANES+2*k+1]);
+      end
+      group_best[g] = nearer(nearer(pair_best[0], pair_best[1]), pair_best[2]);
+    end
+    best = nearer(nearer(group_r[0], group_r[1]), group_r[2]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_r <= group_best;
+    best_r  <= best;
+  end
+
+  assign pick      = best_r.lane;
+  assign pick_mask = phy_mask_t'(1) << best_r.lane;
 
   // --------------------------------------------------------------------------
   // Sequence
@@ -207,6 +242,22 @@ module hsd_dll_ctl_move
   assign cut = !i_track_en || i_sweep_start;
   assign step_fail = failed_r || err_r;
 
+  // Due flags and distances change only in an update, at a move start or
+  // with tracking off, so after PICK_LATENCY cycles of a free unit the pick
+  // reflects the flags of the current cycle.
+  logic pick_free;
+
+  assign pick_free  = (state_r == MV_IDLE) && i_track_en && !i_sweep_start && i_idle;
+  assign pick_ready = pick_free && (settle_r == PICK_LATENCY[$bits(settle_r)-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !pick_free) begin
+      settle_r <= '0;
+    end else if (!pick_ready) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
   always_comb begin
     case (state_r)
       MV_WALK: check_end = (count_r == COUNT_W'(SETTLE_WORDS + WALK_WORDS - 1));
@@ -221,7 +272,7 @@ module hsd_dll_ctl_move
 
     case (state_r)
       MV_IDLE: begin
-        if (i_track_en && !i_sweep_start && i_idle && i_due != '0) state_nxt = MV_CAPTURE;
+        if (pick_ready && best_r.key[KEY_W-1] == 1'b0) state_nxt = MV_CAPTURE;
       end
       MV_CAPTURE: state_nxt = room_r ? MV_PREP : MV_FAIL;
       MV_PREP:    state_nxt = MV_LOAD;
@@ -267,7 +318,6 @@ module hsd_dll_ctl_move
       count_r  <= '0;
       step_r   <= '0;
       lane_r   <= '0;
-      last_r   <= lane_idx_t'(NUM_PHY_LANES - 1);
       down_r   <= 1'b0;
       room_r   <= 1'b0;
       same_r   <= 1'b0;
@@ -278,7 +328,6 @@ module hsd_dll_ctl_move
       count_r <= count_nxt;
       if (state_r == MV_IDLE && state_nxt == MV_CAPTURE) begin
         lane_r <= pick;
-        last_r <= pick;
         down_r <= |(i_due_down & pick_mask);
         // The aligner drops a lane's room while it moves, so room is taken
         // before the move starts.
@@ -450,7 +499,22 @@ module hsd_dll_ctl_move
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic pick_beaten;
+
+  always_comb begin
+    pick_beaten = 1'b0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (lane_candidate[p].key < best_r.key ||
+          (lane_candidate[p].key == best_r.key && lane_idx_t'(p) < best_r.lane)) begin
+        pick_beaten = 1'b1;
+      end
+    end
+  end
+
   // verilog_format: off
+  a_pick_nearest: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    pick_ready |-> !pick_beaten && lane_candidate[best_r.lane].key == best_r.key)
+    else $error("hsd_dll_ctl_move: picked lane is not the nearest due lane");
   a_to_mon_window: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_to_mon |-> o_active && $past(o_active) && $past(o_active, 2))
     else $error("hsd_dll_ctl_move: switch before the monitor window was filled");

@@ -6,6 +6,13 @@ package hsd_dll_ctl_pkg;
 
   import hsd_pkg::*;
 
+  // A move falls due when an edge is this close to a range end
+  localparam int unsigned DUE_DISTANCE = 5;
+  localparam int unsigned DISTANCE_W = $clog2(DUE_DISTANCE + 1);
+
+  typedef logic [DISTANCE_W-1:0] distance_t;
+  typedef distance_t [NUM_PHY_LANES-1:0] phy_distance_t;
+
   typedef enum logic [2:0] {
     PH_IDLE     = 3'd0,
     PH_SWEEP    = 3'd1,
@@ -26,7 +33,7 @@ package hsd_dll_ctl_pkg;
     logic   finish;
     logic   settle;
     logic   apply;
-    logic   track_en;
+    logic   due_clear;
     logic   track_stop;
   } ctl_t;
 
