@@ -209,6 +209,7 @@ module hsd_top
   logic                                                dll_retrain_move;
   phy_mask_t                                           dll_move_done;
   phy_mask_t                                           dll_move_fail;
+  logic                                                dll_move_hold;
 
   // Eye-copy move
   logic                                                move_active;
@@ -513,7 +514,8 @@ module hsd_top
       .i_move_room_down(move_room_down),
       .i_move_room_up  (move_room_up),
       .i_pm_idle       (pm_rx_idle),
-      .i_pm_catch_up   (pm_catch_up)
+      .i_pm_catch_up   (pm_catch_up),
+      .o_move_hold     (dll_move_hold)
   );
 
   hsd_align u_align (
