@@ -13,6 +13,7 @@ module tb_hsd_dll_ctl;
   localparam int unsigned TRACK_PERIOD = 4096;
   localparam int unsigned CENTRE_LIMIT = 2;
   localparam int unsigned EDGE_GUARD = 2;
+  localparam int unsigned DUE_DISTANCE = 5;
   localparam int unsigned EYE_TOLERANCE = 2;
   localparam int unsigned HIST = CODE_LATENCY + 1;
   localparam int unsigned MOVE_CYCLES = 520;
@@ -60,6 +61,7 @@ module tb_hsd_dll_ctl;
   phy_mask_t  room_up;
   logic       pm_idle;
   logic       pm_catch_up;
+  logic       move_hold;
 
   always #5 clk = !clk;
 
@@ -92,7 +94,8 @@ module tb_hsd_dll_ctl;
       .i_move_room_down(room_down),
       .i_move_room_up  (room_up),
       .i_pm_idle       (pm_idle),
-      .i_pm_catch_up   (pm_catch_up)
+      .i_pm_catch_up   (pm_catch_up),
+      .o_move_hold     (move_hold)
   );
 
   // ==========================================================================
@@ -511,6 +514,8 @@ module tb_hsd_dll_ctl;
   string             fault = "none";
   string             cut = "none";
   bit                fault_armed;
+  int unsigned       fault_count = 1;
+  int unsigned       fault_moves;
   bit                cut_armed;
   bit                cut_flag;
   phy_mask_t         corrupt_data;
@@ -606,7 +611,7 @@ module tb_hsd_dll_ctl;
              mv_code);
     checks++;
     if (!chosen[p].pass) fail($sformatf("move of lane %0d, which did not pass", p));
-    if (side_margin(p, mv_down) > int'(EDGE_GUARD) + 2) begin
+    if (side_margin(p, mv_down) > int'(DUE_DISTANCE) + 2) begin
       fail($sformatf(
            "move %s of lane %0d with its edge %0d codes from the end",
            mv_down ? "down" : "up",
@@ -692,8 +697,11 @@ module tb_hsd_dll_ctl;
       end
       $display("cycle %0d: move of lane %0d %s", cycle, mv_lane, committed ? "done" : "failed");
       if (fault_armed) begin
-        fault_armed = 1'b0;
-        for (int p = 0; p < NUM_PHY_LANES; p++) lanes[p].copy_dead = 1'b0;
+        fault_moves++;
+        if (fault_moves >= fault_count) begin
+          fault_armed = 1'b0;
+          for (int p = 0; p < NUM_PHY_LANES; p++) lanes[p].copy_dead = 1'b0;
+        end
       end
     end
     mv_open = 1'b0;
@@ -869,6 +877,7 @@ module tb_hsd_dll_ctl;
     end
     move_monitor();
     update_monitor();
+    hold_monitor();
   endtask
 
   // ==========================================================================
@@ -1176,6 +1185,443 @@ module tb_hsd_dll_ctl;
     align_check    = 1'b0;
   endtask
 
+  // ==========================================================================
+  // Due flags, move order and own HOLD
+  // ==========================================================================
+  // With static eyes the measured edges are the model's windows, so the due
+  // flags are predicted exactly. A lane's flag, direction and distance are
+  // decided at the end of every update it takes part in, one cycle after the
+  // monitor parks, and cleared at its move start, while tracking is off and
+  // by a sweep start. HOLD follows the flags and o_move_active one cycle
+  // later. A move starts three cycles after it is free to, and takes the due
+  // lane nearest its range end, the lowest-numbered on a tie.
+
+  localparam int unsigned DUE_CYCLE = 352;
+  localparam int unsigned UPDATE_LAST = 354;
+  localparam int unsigned START_DELAY = 3;
+  localparam int unsigned LANE_HIST = 1024;
+
+  string             due_set = "edge";
+  bit                model_on;
+  bit                latency_check;
+  bit                model_due          [NUM_PHY_LANES];
+  bit                model_down         [NUM_PHY_LANES];
+  int                model_distance     [NUM_PHY_LANES];
+  bit                hold_expect;
+  bit                active_seen;
+  bit                hold_seen;
+  bit                due_any_last;
+  int                active_lane_hist   [    LANE_HIST];
+  logic        [1:0] track_sampled = '0;
+  logic        [1:0] sweep_sampled = '0;
+  logic        [1:0] rst_sampled = '0;
+  int unsigned       due_since;
+  int unsigned       last_move_end;
+  int unsigned       hold_idle_cycles;
+  int unsigned       hold_falls_move;
+  int unsigned       hold_falls_track;
+  int unsigned       hold_falls_sweep;
+  int unsigned       order_checks;
+  int unsigned       latency_checks;
+
+  // Lane plan of the due modes: distance of the near edge (0 for an eye in
+  // the middle of the range) and its side
+  int                plan_distance      [NUM_PHY_LANES];
+  bit                plan_high          [NUM_PHY_LANES];
+
+  always @(posedge clk) begin
+    track_sampled <= {track_sampled[0], track_en};
+    sweep_sampled <= {sweep_sampled[0], sweep_start};
+    rst_sampled   <= {rst_sampled[0], rst_n};
+  end
+
+  // Outcome of an update for a lane whose eye stays where it is
+  function automatic void due_rule(input int p, output bit due, output bit down,
+                                   output int distance, output bit retrain);
+    int lo;
+    int hi;
+    int low_edge;
+    int high_edge;
+    lanes[p].window(chosen[p].copy, lo, hi);
+    low_edge = (lo - lanes[p].mon_offset < lo) ? lo - lanes[p].mon_offset : lo;
+    high_edge = (hi - lanes[p].mon_offset > hi) ? hi - lanes[p].mon_offset : hi;
+    retrain   = (lo > hi) || (low_edge <= 0) || (high_edge >= NUM_CODES - 1) ||
+        (low_edge <= int'(DUE_DISTANCE) && high_edge >= NUM_CODES - 1 - int'(DUE_DISTANCE));
+    down = high_edge >= NUM_CODES - 1 - int'(DUE_DISTANCE);
+    due = !retrain && (down || low_edge <= int'(DUE_DISTANCE));
+    distance = down ? NUM_CODES - 1 - high_edge : low_edge;
+  endfunction
+
+  function automatic int model_pick();
+    int best;
+    best = -1;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (model_due[p] && (best < 0 || model_distance[p] < model_distance[best])) best = p;
+    end
+    return best;
+  endfunction
+
+  function automatic bit model_any_due();
+    foreach (model_due[p]) if (model_due[p]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Once a cycle, after the words of the cycle are made
+  function automatic void hold_monitor();
+    bit settled;
+    active_lane_hist[cycle%LANE_HIST] = move_active ? int'(move_lane) : -1;
+    settled = (rst_sampled == 2'b11) && rst_n;
+
+    // Rules that hold in every test
+    if (settled) begin
+      checks++;
+      if (active_seen && move_hold !== 1'b1) fail("own HOLD low in the cycle after a move");
+      if ((!track_sampled[1] || sweep_sampled[1]) && move_hold !== 1'b0) begin
+        fail("own HOLD high two cycles after tracking stopped or a sweep started");
+      end
+      if (move_active && !active_seen && move_hold !== 1'b1) fail("move started without own HOLD");
+    end
+
+    if (model_on && settled) begin
+      checks++;
+      if (move_hold !== hold_expect) begin
+        fail($sformatf("own HOLD %b, expected %b", move_hold, hold_expect));
+      end
+
+      // Update ends, then clears, then the move start
+      if (update_starts[ref_lane].size() > 0 && cycle == last_start() + DUE_CYCLE) begin
+        int sitting;
+        sitting = active_lane_hist[(last_start()-1)%LANE_HIST];
+        for (int p = 0; p < NUM_PHY_LANES; p++) begin
+          if (chosen[p].pass && p != sitting) begin
+            bit retrain;
+            due_rule(p, model_due[p], model_down[p], model_distance[p], retrain);
+            if (retrain) fail($sformatf("lane %0d placed for a retrain", p));
+          end
+        end
+      end
+      if (!track_sampled[0] || sweep_sampled[0]) begin
+        foreach (model_due[p]) model_due[p] = 1'b0;
+      end
+      if (move_active && !active_seen) begin
+        int expected_lane;
+        expected_lane = model_pick();
+        order_checks++;
+        if (expected_lane < 0) begin
+          fail($sformatf("move of lane %0d with no lane due", move_lane));
+        end else if (int'(move_lane) != expected_lane ||
+                     move_down != model_down[expected_lane]) begin
+          fail($sformatf(
+               "move %s of lane %0d, expected %s of lane %0d (distance %0d)",
+               move_down ? "down" : "up",
+               move_lane,
+               model_down[expected_lane] ? "down" : "up",
+               expected_lane,
+               model_distance[expected_lane]
+               ));
+        end
+        if (latency_check) begin
+          int unsigned from;
+          int unsigned expected;
+          from     = (due_since > last_move_end) ? due_since : last_move_end;
+          expected = from + START_DELAY;
+          if (update_starts[ref_lane].size() > 0 && from + 4 >= last_start() &&
+              from <= last_start() + UPDATE_LAST) begin
+            expected = last_start() + UPDATE_LAST + 1 + START_DELAY;
+          end
+          latency_checks++;
+          if (cycle != expected) begin
+            fail($sformatf("move started in cycle %0d, expected %0d", cycle, expected));
+          end
+        end
+        if (expected_lane >= 0) model_due[move_lane] = 1'b0;
+      end
+      if (model_any_due() && !due_any_last) due_since = cycle;
+      due_any_last = model_any_due();
+      hold_expect  = due_any_last || move_active;
+    end
+
+    // Events that the scenarios must reach
+    if (!move_active && active_seen) last_move_end = cycle;
+    if (settled && hold_seen && !move_hold) begin
+      if (!track_sampled[1]) hold_falls_track++;
+      else if (sweep_sampled[1]) hold_falls_sweep++;
+      else if (last_move_end == cycle - 1) hold_falls_move++;
+    end
+    if (pm_idle && move_hold) hold_idle_cycles++;
+    active_seen = move_active;
+    hold_seen   = move_hold;
+  endfunction
+
+  // Eye whose near edge, the worse of the two samplers, lies the given
+  // distance from the low or high range end. Training sees only this copy.
+  function automatic void place_near_end(input int p, input int distance, input bit high);
+    lane_model l;
+    int        half;
+    int        frac;
+    int        target;
+    int        lo;
+    int        hi;
+    l            = lanes[p];
+    l.mon_offset = $urandom_range(8) - 4;
+    half         = $urandom_range(19, 11);
+    frac         = $urandom_range(SUB - 1);
+    l.width      = 2 * half + 2;
+    if (high) begin
+      target   = NUM_CODES - 1 - distance + ((l.mon_offset < 0) ? l.mon_offset : 0);
+      l.centre = (target - half) * SUB + frac;
+    end else begin
+      target   = distance + ((l.mon_offset > 0) ? l.mon_offset : 0);
+      l.centre = (target + half) * SUB - frac;
+    end
+    l.copy_dead = 1'b1;
+    l.live_copy = 0;
+    l.window(0, lo, hi);
+    if ((high ? hi : lo) != target)
+      $fatal(1, "lane %0d placed at %0d..%0d, not at %0d", p, lo, hi, target);
+  endfunction
+
+  function automatic void place_middle(input int p);
+    int half;
+    half                = $urandom_range(19, 11);
+    lanes[p].mon_offset = $urandom_range(8) - 4;
+    lanes[p].width      = 2 * half + 2;
+    lanes[p].centre     = $urandom_range(72, 56) * SUB + $urandom_range(SUB - 1);
+  endfunction
+
+  function automatic void plan_lanes();
+    int order[NUM_PHY_LANES];
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    foreach (order[i]) begin
+      int p;
+      p                = order[i];
+      plan_distance[p] = 0;
+      plan_high[p]     = $urandom_range(1);
+      case ((mode == "due") ? due_set : mode)
+        // Due at exactly the due distance and not one code further out
+        "edge": begin
+          if (i < 12) begin
+            plan_distance[p] = int'(DUE_DISTANCE) + ((i % 4) >= 2);
+            plan_high[p]     = (i % 2);
+          end
+        end
+        // Due lanes at every distance, with ties, and two lanes just outside
+        "order": begin
+          if (i < 12) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
+          else if (i < 14) plan_distance[p] = $urandom_range(DUE_DISTANCE + 3, DUE_DISTANCE + 1);
+        end
+        "hold": begin
+          if (i < 5) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
+        end
+        "edge_wait": plan_distance[p] = 1;
+        // Every lane at the due distance
+        default: plan_distance[p] = DUE_DISTANCE;
+      endcase
+    end
+    ref_lane = -1;
+    for (int p = NUM_PHY_LANES - 1; p >= 0; p--) begin
+      if (plan_distance[p] == 0) begin
+        place_middle(p);
+        ref_lane = p;
+      end else begin
+        place_near_end(p, plan_distance[p], plan_high[p]);
+      end
+    end
+    $display("lane  plan  centre  width  mon_off");
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      $display("%4d  %2d %s  %6.2f  %5d  %7d", p, plan_distance[p],
+               plan_distance[p] == 0 ? "-" : (plan_high[p] ? "H" : "L"),
+               real'(lanes[p].centre) / SUB, lanes[p].width, lanes[p].mon_offset);
+    end
+  endfunction
+
+  // Training saw only the planned copy. Both copies exist from then on.
+  function automatic void release_copies();
+    if (!(mode inside {"due", "batch", "edge_wait"})) return;
+    for (int p = 0; p < NUM_PHY_LANES; p++) lanes[p].copy_dead = 1'b0;
+  endfunction
+
+  // Training again on the planned copies
+  task automatic train_planned(input bit keep_track);
+    watch_updates = 1'b0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (plan_distance[p] != 0) begin
+        lanes[p].copy_dead = 1'b1;
+        lanes[p].live_copy = 0;
+      end
+    end
+    train(1'b1, keep_track);
+    release_copies();
+  endtask
+
+  task automatic wait_move_start(input int unsigned bound);
+    int unsigned waited;
+    waited = 0;
+    while (!(move_active && mv_open) && waited < bound) begin
+      run_cycles(1);
+      waited++;
+    end
+    if (!move_active) fail("no move started");
+  endtask
+
+  // Every planned due lane moves once, in the order of the model, and no
+  // other lane moves
+  task automatic run_due();
+    int unsigned limit;
+    int          moves [NUM_PHY_LANES];
+    start_tracking();
+    watch_start();
+    model_on      = 1'b1;
+    latency_check = 1'b1;
+    limit         = cycle + 3 * TRACK_PERIOD + NUM_PHY_LANES * MOVE_CYCLES;
+    while (cycle < limit) begin
+      run_cycles(1);
+      if (retrain_req) fail("retrain requested");
+    end
+    foreach (moves[p]) moves[p] = 0;
+    foreach (move_order[i]) moves[move_order[i]]++;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      int expected;
+      expected = (plan_distance[p] != 0 && plan_distance[p] <= int'(DUE_DISTANCE));
+      checks++;
+      if (moves[p] != expected) begin
+        fail($sformatf(
+             "lane %0d with its edge %0d codes from the end moved %0d times, %0d expected",
+             p,
+             plan_distance[p],
+             moves[p],
+             expected
+             ));
+      end
+    end
+    checks += 2;
+    if (order_checks == 0) fail("no move order checked");
+    if (move_hold !== 1'b0 || model_any_due()) fail("own HOLD or a due lane left after the moves");
+    $display("%0d moves in model order, %0d start times checked", order_checks, latency_checks);
+    tracking_check = 1'b0;
+    align_check    = 1'b0;
+  endtask
+
+  // HOLD through a move, through idle and after the last move, then cleared
+  // by tracking off and by a sweep start
+  task automatic run_hold();
+    int unsigned waited;
+    start_tracking();
+    watch_start();
+    model_on = 1'b1;
+
+    wait_move_start(3 * TRACK_PERIOD);
+    while (cycle < mv_start + 100) run_cycles(1);
+    cut_flag = 1'b1;
+    @(negedge clk);
+    idle_until(cycle + 3000, 1'b0);
+    run_cycles(UPDATE_GAP);
+    resume_checks();
+
+    waited = 0;
+    while ((move_hold || move_active || model_any_due() || waited < TRACK_PERIOD) &&
+           waited < 3 * TRACK_PERIOD + NUM_PHY_LANES * MOVE_CYCLES) begin
+      run_cycles(1);
+      waited++;
+      if (retrain_req) fail("retrain requested");
+    end
+
+    // Tracking off in a move
+    train_planned(1'b0);
+    start_tracking();
+    watch_start();
+    wait_move_start(2 * TRACK_PERIOD);
+    while (cycle < mv_start + 50) run_cycles(1);
+    @(negedge clk);
+    track_en       = 1'b0;
+    cut_flag       = 1'b1;
+    tracking_check = 1'b0;
+    align_check    = 1'b0;
+    phy_step();
+    run_cycles(4);
+
+    // Sweep start with lanes due, before their first move
+    train_planned(1'b0);
+    start_tracking();
+    watch_start();
+    waited = 0;
+    while (!move_hold && waited < 2 * TRACK_PERIOD) begin
+      run_cycles(1);
+      waited++;
+    end
+    watch_updates = 1'b0;
+    train(1'b1, 1'b1);
+    run_cycles(4);
+
+    checks += 4;
+    $display(
+        "own HOLD high in %0d idle cycles, falls after a move %0d, tracking off %0d, sweep %0d",
+        hold_idle_cycles, hold_falls_move, hold_falls_track, hold_falls_sweep);
+    if (hold_idle_cycles == 0) fail("own HOLD never high in idle");
+    if (hold_falls_move == 0) fail("own HOLD never fell after the last move");
+    if (hold_falls_track == 0) fail("own HOLD never cleared by tracking off");
+    if (hold_falls_sweep == 0) fail("own HOLD never cleared by a sweep start");
+    tracking_check = 1'b0;
+    align_check    = 1'b0;
+  endtask
+
+  // Every lane due at once while the drift goes on: every lane moves once,
+  // and no edge reaches its range end first
+  task automatic run_batch(input int unsigned n);
+    int          moves       [NUM_PHY_LANES];
+    int          worst;
+    int          worst_start;
+    int unsigned first_hold;
+    int unsigned batch_end;
+    int unsigned seen_moves;
+    start_tracking();
+    worst       = NUM_CODES;
+    worst_start = NUM_CODES;
+    first_hold  = 0;
+    batch_end   = 0;
+    seen_moves  = 0;
+    foreach (moves[p]) moves[p] = 0;
+    for (int c = 0; c < n; c++) begin
+      run_cycles(1);
+      if (retrain_req) fail("retrain requested");
+      if (move_hold && first_hold == 0) first_hold = cycle;
+      if (move_order.size() > seen_moves) begin
+        int p;
+        p = move_order[move_order.size()-1];
+        seen_moves++;
+        moves[p]++;
+        if (side_margin(p, move_down) < worst_start) worst_start = side_margin(p, move_down);
+      end
+      if (batch_end == 0 && moves_done == NUM_PHY_LANES && !move_active) batch_end = cycle;
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (chosen[p].pass && moves[p] == 0) begin
+          int margin;
+          margin = side_margin(p, plan_high[p]);
+          if (margin < worst) worst = margin;
+          checks++;
+          if (margin <= 0) fail($sformatf("lane %0d reached the range end before its move", p));
+        end
+      end
+      checks++;
+      if (first_hold != 0 && batch_end == 0 && !move_hold) fail("own HOLD fell inside the batch");
+      if (batch_end != 0 && cycle == batch_end + 1 && move_hold) begin
+        fail("own HOLD still high after the last move");
+      end
+    end
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      checks++;
+      if (chosen[p].pass && moves[p] != 1) fail($sformatf("lane %0d moved %0d times", p, moves[p]));
+    end
+    checks++;
+    if (batch_end == 0) fail("batch of moves not finished");
+    $display(
+        "batch: own HOLD from cycle %0d to %0d, worst edge %0d codes from the end, %0d at a move start",
+        first_hold, batch_end, worst, worst_start);
+    tracking_check = 1'b0;
+    align_check    = 1'b0;
+  endtask
+
   // A move cut by idle returns to its old copy and is made again after the
   // exit. Idle in the cycle of a committed return lets the move complete.
   task automatic idle_cut();
@@ -1252,7 +1698,7 @@ module tb_hsd_dll_ctl;
           l.centre = ($urandom_range(1) ? $urandom_range(6, 1) : $urandom_range(63, 58)) * SUB +
               $urandom_range(SUB - 1);
         end
-        "move_many", "edge_wait": begin
+        "move_many": begin
           l.width      = 46;
           l.centre     = 27 * SUB + 5;
           l.mon_offset = 0;
@@ -1297,8 +1743,10 @@ module tb_hsd_dll_ctl;
   // drifts toward the end nearest its chosen copy.
   task automatic set_drift();
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      if (mode == "static") begin
+      if (mode inside {"static", "due", "edge_wait"}) begin
         lanes[p].drift_dir = 0;
+      end else if (mode == "batch") begin
+        lanes[p].drift_dir = plan_high[p] ? 1 : -1;
       end else if (move_mode()) begin
         lanes[p].drift_dir = drifts_up(p) ? 1 : -1;
       end else if (mode == "wide" && chosen[p].pass) begin
@@ -1465,8 +1913,8 @@ module tb_hsd_dll_ctl;
   endtask
 
   // Traffic with drift. Every retrain request must be explained: a failed
-  // move in the cycle before, or an edge at a range end. An edge inside the
-  // guard must lead to a move or a retrain.
+  // move in the cycle before, or an edge at a range end. An edge closer to
+  // the range end than the due distance must lead to a move or a retrain.
   task automatic track(input int unsigned n);
     start_tracking();
     for (int c = 0; c < n; c++) begin
@@ -1477,8 +1925,11 @@ module tb_hsd_dll_ctl;
         if (!idle_cut_mode()) start_tracking();
         continue;
       end
+      // Every lane is due at one code from its range end. The last lane of
+      // the tie drifts off the end while the others move.
       if (mode == "edge_wait" && mv_open && !fast_started) begin
         fast_started                  = 1'b1;
+        lanes[fast_lane].drift_dir    = plan_high[fast_lane] ? 1 : -1;
         lanes[fast_lane].drift_period = FAST_DRIFT;
         unchecked[fast_lane]          = 1'b1;
         $display("cycle %0d: lane %0d drifts one code per %0d cycles", cycle, fast_lane,
@@ -1493,7 +1944,7 @@ module tb_hsd_dll_ctl;
           bit near;
           near = 1'b0;
           edge_retrains++;
-          // The fast lane is still queued behind the lanes that fell due with it
+          // The fast lane is still queued behind the lanes that tie with it
           if (fast_started && !(fast_lane inside {move_order})) edge_in_queue++;
           for (int p = 0; p < NUM_PHY_LANES; p++) begin
             if (chosen[p].pass && end_margin(p) <= 1) near = 1'b1;
@@ -1513,7 +1964,7 @@ module tb_hsd_dll_ctl;
         for (int p = 0; p < NUM_PHY_LANES; p++) begin
           if (chosen[p].pass && !unchecked[p] && end_margin(
                   p
-              ) < int'(EDGE_GUARD) && !(mv_open && mv_lane == p)) begin
+              ) < int'(DUE_DISTANCE) && !(mv_open && mv_lane == p)) begin
             need_cycles[p]++;
           end else begin
             need_cycles[p] = 0;
@@ -1539,8 +1990,10 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("min_width=%d", min_width_arg));
     void'($value$plusargs("idle_cycles=%d", idle_cycles));
     void'($value$plusargs("fault=%s", fault));
+    void'($value$plusargs("fault_count=%d", fault_count));
     void'($value$plusargs("cut=%s", cut));
     void'($value$plusargs("idle_case=%s", idle_case));
+    void'($value$plusargs("due_set=%s", due_set));
     void'($value$plusargs("min_moves=%d", min_moves));
     void'($value$plusargs("min_fails=%d", min_fails));
     no_retrain       = $test$plusargs("no_retrain");
@@ -1567,6 +2020,7 @@ module tb_hsd_dll_ctl;
       unchecked[p]  = 1'b0;
     end
     setup_lanes();
+    if (mode inside {"due", "batch", "edge_wait"}) plan_lanes();
 
     rst_n         = 1'b0;
     sweep_start   = 1'b0;
@@ -1586,6 +2040,7 @@ module tb_hsd_dll_ctl;
 
     // Static eyes give exact results
     train(1'b1);
+    release_copies();
     set_drift();
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       if (chosen[p].pass) order_lanes.push_back(p);
@@ -1595,6 +2050,9 @@ module tb_hsd_dll_ctl;
       end
     end
     if (errors == 0 && mode == "idle") run_idle_cases();
+    else if (errors == 0 && mode == "due" && due_set == "hold") run_hold();
+    else if (errors == 0 && mode == "due") run_due();
+    else if (errors == 0 && mode == "batch") run_batch(track_cycles);
     else if (errors == 0) track(track_cycles);
 
     // Reset under traffic, then a sweep in the first cycle after it
