@@ -183,6 +183,13 @@ failing code of the high walk. A walk with no failing code gives its end code.
 An update takes 356 cycles, and one started completes even if ``i_track_en``
 falls.
 
+Cycles of an update are counted from the first cycle in which
+``o_phy_mon_code`` shows the code of the first walk step (cycle 0). Walk step
+*s* (0 to 13) shows its code from cycle 25\ *s*, the monitor's park code
+appears in cycle 351, and the data code's step and the lane's due flag (below)
+take effect in cycle 352. The update occupies cycles −2 to 354, in which no
+eye-copy move starts.
+
 After the walks, the data target is the calibrated data centre moved by the
 monitor's drift since calibration, in half codes:
 
@@ -195,8 +202,8 @@ otherwise stays. It never moves by more than one code per update. The monitor
 then parks at its measured centre. ``o_eye_lo`` and ``o_eye_hi`` follow the
 calibrated data edges moved by the drift of the matching monitor edge.
 
-A measured monitor edge or a tracked data edge at code 2 or below, or at code
-125 or above, makes an eye-copy move of the lane due (below). A retrain is
+A measured monitor edge or a tracked data edge at code 5 or below, or at code
+122 or above, makes an eye-copy move of the lane due (below). A retrain is
 requested only for a move that cannot be made, an edge at the range end
 itself, or a lost eye.
 
@@ -269,8 +276,9 @@ Port                    Dir    Width  Description
 
 **When a move is due.** At the end of every tracking update, each lane that
 took part in it compares its measured monitor edges and its tracked data edges
-(``o_eye_lo``, ``o_eye_hi``) with the range. The outcomes are given below, in
-order of precedence.
+(``o_eye_lo``, ``o_eye_hi``) with the range. On each side the edge nearer the
+range end of the two is taken. The outcomes are given below, in order of
+precedence.
 
 ==========================================  ==================================
 Edges after the update                      Outcome
@@ -285,27 +293,37 @@ Otherwise                                   Not due
 ==========================================  ==================================
 
 The due flag is decided again at the end of every update in which the lane
-takes part. It is cleared when the lane's move starts, by ``i_sweep_start``
-and while ``i_track_en`` is low. A due lane that waits behind other moves
-keeps tracking, so an edge that reaches code 0 or 127 before its move starts
-ends in a retrain with cause EYE_EDGE. A queue of all 18 lanes takes about
-9,200 cycles, and at a drift of one code per 8,192 cycles an edge needs more
-than 40,000 cycles to go from code 122 to code 127 (or from 5 to 0), so this
-happens only when drift is far faster than the limit.
+takes part, in cycle 352 of the update. It is cleared when the lane's move
+starts, and it is 0 in every cycle after one in which ``i_sweep_start`` is
+high or ``i_track_en`` is low, so no update can set it then. A due lane that
+waits behind other moves keeps tracking, so an edge that reaches code 0 or 127
+before its move starts ends in a retrain with cause EYE_EDGE. A queue of all
+18 lanes takes about 9,200 cycles, and at a drift of one code per 8,192 cycles
+an edge needs more than 40,000 cycles to go from code 122 to code 127 (or from
+5 to 0), so this happens only when drift is far faster than the limit.
 
-**Order.** A move starts when ``i_track_en`` is high, no tracking update is
-running, no other move is in progress and at least one lane is due.
-``o_move_active`` then rises in the next cycle. The lane taken is the due
-lane whose near edge is closest to its range end (the low edge for a move up,
-127 minus the high edge for a move down), as recorded at the end of its last
-update, and the lowest-numbered of those that tie. A lane that is moving when an update
-starts takes no part in that update, and every other lane tracks as usual.
-The moving lane's data code changes only by the jump and its return.
+**Order.** A move can start when ``i_track_en`` is high, no tracking update
+occupies the cycle, no other move is in progress and at least one lane is due.
+Once these have held for three cycles in a row, ``o_move_active`` rises in the
+next cycle. Back-to-back moves therefore leave ``o_move_active`` low for three
+cycles, and the first move after an update that finds a lane due starts in
+cycle 358 of that update. The lane taken is the due lane whose near edge is
+closest to its range end, as recorded at the end of its last update. For a
+move up that distance is the near low edge, and for a move down it is 127
+minus the near high edge. Of lanes at the same distance the lowest-numbered is
+taken. A lane that is moving when an update starts takes no part in that
+update, and every other lane tracks as usual. The moving lane's data code
+changes only by the jump and its return.
 
-``o_move_hold`` is high in the cycle after any lane's due flag is set or
-``o_move_active`` rises, and low in the cycle after no lane is due and no move
-is in progress. It therefore follows the due flags through an idle period, in
-which they are kept, and falls with them when ``i_track_en`` falls.
+``o_move_hold`` is high in every cycle after one in which a lane is due or
+``o_move_active`` is high, and low in every other cycle. It rises in cycle 353
+of an update that finds a lane due and stays high through the queue of moves
+and through an idle period, in which the due flags are kept. It falls in the
+cycle after the first cycle with ``o_move_active`` low when no lane is due,
+and two cycles after a cycle in which ``i_track_en`` is low or
+``i_sweep_start`` is high. A move cut by idle leaves its lane not due until
+the first catch-up update decides the flag again, so ``o_move_hold`` falls in
+idle when no other lane is due.
 
 **Sequence.** Cycles below are counted from the first cycle with
 ``o_move_active`` high (cycle 0). The steps of a completed move are given
