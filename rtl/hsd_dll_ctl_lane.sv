@@ -39,7 +39,7 @@ module hsd_dll_ctl_lane
   localparam code_t CODE_MID = code_t'(CODES_PER_UI);
   localparam code_t DUE_LO = code_t'(DUE_DISTANCE);
   localparam code_t DUE_HI = code_t'(NUM_CODES - 1 - DUE_DISTANCE);
-  localparam code_t DISTANCE_MAX = code_t'(distance_t'('1));
+  localparam distance_t DISTANCE_MAX = '1;
   localparam int unsigned WIDE_W = SUM_W + 2;
   localparam code_t CODE_UI = code_t'(CODES_PER_UI);
 
@@ -334,17 +334,27 @@ module hsd_dll_ctl_lane
   assign high_near = high_near_r || (eye_hi_r >= DUE_HI);
   assign at_end = at_end_r || (eye_lo_r == '0) || (eye_hi_r == CODE_MAX);
 
-  // Distance of the near edge to its range end, worse of the two samplers
-  distance_t distance_r;
-  distance_t near_clipped;
-  code_t     low_distance;
-  code_t     high_distance;
-  code_t     near_distance;
+  // Distance of the near edge to its range end, the worse of the two
+  // samplers. Each edge is clipped to the distance width before the compare,
+  // which keeps the compares at three bits.
+  function automatic distance_t clip_distance(input code_t distance);
+    return (distance > code_t'(DISTANCE_MAX)) ? DISTANCE_MAX : distance_t'(distance);
+  endfunction
 
-  assign low_distance  = (mon_lo_r < eye_lo_r) ? mon_lo_r : eye_lo_r;
-  assign high_distance = CODE_MAX - ((mon_hi_r > eye_hi_r) ? mon_hi_r : eye_hi_r);
-  assign near_distance = high_near ? high_distance : low_distance;
-  assign near_clipped  = (near_distance > DISTANCE_MAX) ? '1 : distance_t'(near_distance);
+  distance_t distance_r;
+  distance_t mon_lo_distance;
+  distance_t eye_lo_distance;
+  distance_t mon_hi_distance;
+  distance_t eye_hi_distance;
+  distance_t low_distance;
+  distance_t high_distance;
+
+  assign mon_lo_distance = clip_distance(mon_lo_r);
+  assign eye_lo_distance = clip_distance(eye_lo_r);
+  assign mon_hi_distance = clip_distance(CODE_MAX - mon_hi_r);
+  assign eye_hi_distance = clip_distance(CODE_MAX - eye_hi_r);
+  assign low_distance = (mon_lo_distance < eye_lo_distance) ? mon_lo_distance : eye_lo_distance;
+  assign high_distance = (mon_hi_distance < eye_hi_distance) ? mon_hi_distance : eye_hi_distance;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -471,7 +481,7 @@ module hsd_dll_ctl_lane
           retrain_r <= lost_r || at_end || (low_near && high_near);
           due_r <= !(lost_r || at_end) && (low_near != high_near);
           due_down_r <= high_near;
-          distance_r <= near_clipped;
+          distance_r <= high_near ? high_distance : low_distance;
           if (target2_r > twice_code + 1 && data_code_r != CODE_MAX) begin
             data_code_r <= data_code_r + 1'b1;
           end else if (target2_r < twice_code - 1 && data_code_r != '0) begin
