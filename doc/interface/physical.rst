@@ -302,6 +302,12 @@ before its move starts ends in a retrain with cause EYE_EDGE. A queue of all
 an edge needs more than 40,000 cycles to go from code 122 to code 127 (or from
 5 to 0), so this happens only when drift is far faster than the limit.
 
+The copy check only asks for copy edges between codes 3 and 124, so a move can
+land on a copy that is itself due the other way. This happens when the edges
+of both samplers together span 54 codes or more and the copy still passes the
+check. Such a lane moves back and forth once per update, holding
+``o_move_hold`` high, until drift carries its eye clear or a move fails.
+
 **Order.** A move can start when ``i_track_en`` is high, no tracking update
 occupies the cycle, no other move is in progress and at least one lane is due.
 Once these have held for three cycles in a row, ``o_move_active`` rises in the
