@@ -46,7 +46,10 @@ module hsd_tx
     input  pm_exit_t                              i_pm_exit_blocks,
     output logic                                  o_pm_idle_start,
     output logic                                  o_pm_exit_done,
-    output phy_mask_t                             o_phy_tx_elec_idle
+    output phy_mask_t                             o_phy_tx_elec_idle,
+    input  logic                                  i_hold,
+    output logic                                  o_pm_flit_busy,
+    input  logic                                  i_test_enable
 );
 
   localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
@@ -282,8 +285,14 @@ module hsd_tx
   logic [NUM_PROTOCOLS-1:0] grant;
   logic                     arb_decide;
 
+  // No chunk is taken from the cycle after the entry decision until both
+  // IDLE flits have started. A new flit already under way then goes out as
+  // a null flit, and a chunk that became ready stays queued as an exit cause.
+  logic                     take_block;
+
+  assign take_block = idle_accept || (entry_left_r != '0);
   assign arb_ready  = i_egr_valid & ~(o_egr_take & ~i_egr_more);
-  assign arb_decide = o_beat_pre && (pre_mode == RP_NEW);
+  assign arb_decide = o_beat_pre && (pre_mode == RP_NEW) && !take_block;
 
   hsd_tx_arb u_arb (
       .i_clk   (i_clk),
@@ -347,6 +356,22 @@ module hsd_tx
   assign o_new_flit_data  = (new_tags != {BEATS_PER_FLIT{TAG_NONE}});
   assign o_new_flit_tags  = new_tags;
 
+  // A new flit with a chunk is busy for the idle unit until hsd_replay counts
+  // it, which o_pm_unacked shows in the cycle after beat 3.
+  logic flit_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_clear) begin
+      flit_busy_r <= 1'b0;
+    end else if (last_beat) begin
+      flit_busy_r <= 1'b0;
+    end else if (o_egr_take != '0) begin
+      flit_busy_r <= 1'b1;
+    end
+  end
+
+  assign o_pm_flit_busy = flit_busy_r;
+
   // ==========================================================================
   // Header and credit field
   // ==========================================================================
@@ -354,6 +379,7 @@ module hsd_tx
   // The ack, NAK and credit field of both IDLE flits are taken at the entry
   // decision and count as sent there.
   flit_hdr_t   live_hdr;
+  flit_hdr_t   decision_hdr;
   flit_hdr_t   idle_hdr_r;
   cred_field_t idle_cred_r;
   flit_hdr_t   hdr;
@@ -367,11 +393,18 @@ module hsd_tx
     live_hdr.ack       = i_ack_valid ? i_ack_seq : '0;
     live_hdr.nak       = i_nak_req;
     live_hdr.sel       = i_nak_req && i_nak_sel;
+    live_hdr.hold      = i_hold;
+  end
+
+  // The IDLE flits carry HOLD clear, even when it rose after the decision
+  always_comb begin
+    decision_hdr      = live_hdr;
+    decision_hdr.hold = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
     if (idle_accept) begin
-      idle_hdr_r  <= live_hdr;
+      idle_hdr_r  <= decision_hdr;
       idle_cred_r <= i_cred_field;
     end
   end
@@ -436,7 +469,7 @@ module hsd_tx
   hsd_clk_gate u_lane_gate (
       .i_clk        (i_clk),
       .i_enable     (lane_enable),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_enable),
       .o_clk        (lane_clk)
   );
 
@@ -610,6 +643,18 @@ module hsd_tx
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     idle_start |-> (i_rp_mode != RP_REPLAY))
   else $error("hsd_tx: IDLE flit in place of a replayed flit");
+  a_no_take_entry :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (entry_left_r != '0) |-> (o_egr_take == '0))
+  else $error("hsd_tx: chunk taken between the entry decision and the IDLE flits");
+  a_busy_new :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    flit_busy_r |-> (mode_r == RP_NEW) && (role_r inside {ROLE_BEAT, ROLE_UPPER}))
+  else $error("hsd_tx: flit busy outside a new flit");
+  a_idle_no_hold :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    last_beat && flit_idle_r |-> !hdr.hold)
+  else $error("hsd_tx: IDLE flit with HOLD set");
   a_finisher_clocked :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     beat_cycle || (role_d1_r == ROLE_BEAT) |-> lane_enable)

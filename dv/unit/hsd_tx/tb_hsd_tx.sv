@@ -59,6 +59,9 @@ module tb_hsd_tx;
   logic                             pm_idle_start;
   logic                             pm_exit_done;
   phy_mask_t                        elec_idle;
+  logic                             hold;
+  logic                             pm_flit_busy;
+  logic                             test_enable;
 
   hsd_tx u_dut (
       .i_clk             (clk),
@@ -102,7 +105,10 @@ module tb_hsd_tx;
       .i_pm_exit_blocks  (pm_exit_blocks),
       .o_pm_idle_start   (pm_idle_start),
       .o_pm_exit_done    (pm_exit_done),
-      .o_phy_tx_elec_idle(elec_idle)
+      .o_phy_tx_elec_idle(elec_idle),
+      .i_hold            (hold),
+      .o_pm_flit_busy    (pm_flit_busy),
+      .i_test_enable     (test_enable)
   );
 
   // ==========================================================================
@@ -544,6 +550,7 @@ module tb_hsd_tx;
         h.ack       = ack_valid ? ack_seq : '0;
         h.nak       = nak_req;
         h.sel       = nak_req && nak_sel;
+        h.hold      = hold;
         r.cred      = cred_field;
       end
       h.idle      = flit_idle;
@@ -555,6 +562,7 @@ module tb_hsd_tx;
       exp_q.push_back(r);
     end
     if (egr_take != '0 || new_beat_valid) fail("a null or IDLE flit took a chunk");
+    if (pm_flit_busy) fail("flit busy without a chunk taken");
 
     // At full width a flit starts in the cycle that closes the one before
     flit_start = beat_pre && beat_pre_idx == 2'd0;
@@ -718,7 +726,9 @@ module tb_hsd_tx;
       nak_req    = !nak_req;
       nak_sel    = !nak_sel;
       cred_field = cred_field ^ cred_field_t'(1 + $urandom % 32'hFFFF_FFFE);
+      hold       = !hold;
     end else begin
+      if ($urandom % 32 == 0) hold = !hold;
       if (cred_taken || $urandom % 7 == 0) cred_field = cred_field_t'($urandom);
       ack_valid = ($urandom % 4) != 0;
       ack_seq   = 8'($urandom);
@@ -820,6 +830,37 @@ module tb_hsd_tx;
     @(negedge clk);
   endtask
 
+  task automatic scan_check();
+    phy_words_t      seen;
+    int unsigned     moved;
+    longint unsigned timeout;
+    run_pattern(PAT_FLIT, 200);
+    running     = 1'b0;
+    pm_idle_req = 1'b1;
+    @(negedge clk);
+    pm_idle_req = 1'b0;
+    timeout     = cycle + 200;
+    while (!elec_idle[0] && cycle < timeout) @(negedge clk);
+    if (!elec_idle[0]) fail("no electrical idle before the scan check");
+    for (int unsigned phase = 0; phase < 3; phase++) begin
+      test_enable = (phase == 1);
+      @(negedge clk);
+      seen  = tx_pattern_word;
+      moved = 0;
+      repeat (8) begin
+        @(negedge clk);
+        checks++;
+        if (tx_pattern_word != seen) moved++;
+        seen = tx_pattern_word;
+      end
+      if (phase == 1 && moved != 8) fail("lane clock stopped in scan test mode");
+      if (phase != 1 && moved != 0) fail("lane clock ran in idle outside scan test mode");
+    end
+    link_active = 1'b0;
+    repeat (4) @(negedge clk);
+    if (elec_idle != '0) fail("electrical idle kept after the link left the active state");
+  endtask
+
   initial begin
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("idle_rounds=%d", idle_rounds));
@@ -846,6 +887,8 @@ module tb_hsd_tx;
     pm_idle_req    = 1'b0;
     pm_exit_req    = 1'b0;
     pm_exit_blocks = pm_exit_t'(PM_EXIT_DEFAULT);
+    hold           = 1'b0;
+    test_enable    = 1'b0;
     egr_valid      = (idle_rounds > 0) ? '1 : '0;
     repeat (8) @(negedge clk);
     rst_n   = 1'b1;
@@ -880,6 +923,9 @@ module tb_hsd_tx;
     rst_n = 1'b1;
     run_pattern(PAT_FLIT, 300);
     run_pattern(PAT_PRBS, 50);
+
+    // Scan test mode passes the lane clock in idle, so the PRBS lanes move
+    if (idle_rounds > 0) scan_check();
 
     $display("RESULT flits %0d markers %0d first marker %0d cycles after flit mode, checks %0d",
              flits, markers, first_marker_delay, checks);
