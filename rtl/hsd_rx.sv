@@ -45,7 +45,8 @@ module hsd_rx
     input  logic                             i_pm_idle,
     output logic                             o_idle_flit,
     output logic                             o_ack_owed,
-    input  logic                             i_hdr_sent
+    input  logic                             i_hdr_sent,
+    output logic                             o_partner_hold
 );
 
   localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
@@ -314,6 +315,16 @@ module hsd_rx
   end
 
   assign o_ack_owed = ack_owed_r;
+
+  // Partner HOLD, from every CRC-good flit that is well formed
+  logic partner_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !active) partner_hold_r <= 1'b0;
+    else if (good) partner_hold_r <= hdr.hold;
+  end
+
+  assign o_partner_hold = partner_hold_r;
 
   // ==========================================================================
   // Chunk dispatch
@@ -594,6 +605,13 @@ module hsd_rx
   a_idle_flit_null :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_idle_flit |-> o_hdr_valid)
   else $error("hsd_rx: IDLE flit without its header");
+  a_partner_hold_change :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $changed(
+      o_partner_hold
+  ) |-> o_hdr_valid || $past(
+      !active
+  ))
+  else $error("hsd_rx: partner HOLD changed without a good flit or a clear");
   a_no_accept_frozen :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) (i_state != LT_ACTIVE) |-> !accept)
   else $error("hsd_rx: flit accepted outside the active state");

@@ -115,6 +115,9 @@ module tb_hsd_link;
   int unsigned part_pm = 0;
   bit          idle_late = 1'b0;
   bit          idle_nak = 1'b0;
+  int unsigned hold_every = 0;
+  int unsigned sweep_retrains = 0;
+  int unsigned sweep_clears = 0;
 
   // ==========================================================================
   // Clock, reset and DUT signals
@@ -190,6 +193,9 @@ module tb_hsd_link;
   logic                                   rx_pm_idle;
   logic                                   idle_flit;
   logic                                   ack_owed;
+  logic                                   hold;
+  logic                                   pm_flit_busy;
+  logic                                   partner_hold;
 
   logic         [ NUM_PROTOCOLS-1:0]      wr_valid;
   logic         [ NUM_PROTOCOLS-1:0][2:0] wr_count;
@@ -264,7 +270,10 @@ module tb_hsd_link;
       .o_pm_idle_start   (pm_idle_start),
       .o_pm_exit_done    (pm_exit_done),
       .o_hdr_sent        (hdr_sent),
-      .o_phy_tx_elec_idle(elec_idle)
+      .o_phy_tx_elec_idle(elec_idle),
+      .i_hold            (hold),
+      .o_pm_flit_busy    (pm_flit_busy),
+      .i_test_enable     (1'b0)
   );
 
   assign link_active = (state == LT_ACTIVE);
@@ -314,7 +323,8 @@ module tb_hsd_link;
       .i_pm_idle         (rx_pm_idle),
       .o_idle_flit       (idle_flit),
       .o_ack_owed        (ack_owed),
-      .i_hdr_sent        (hdr_sent)
+      .i_hdr_sent        (hdr_sent),
+      .o_partner_hold    (partner_hold)
   );
 
   // ==========================================================================
@@ -598,6 +608,10 @@ module tb_hsd_link;
   bit                             cur_last_idle = 1'b0;
   longint unsigned                idle_flits_sent = 0;
 
+  bit                             m_flit_busy = 1'b0;
+  bit                             bc_take = 1'b0;
+  bit                             bc_end = 1'b0;
+
   task automatic tx_expect();
     beat_t      b;
     chunk_tag_e tag;
@@ -608,6 +622,8 @@ module tb_hsd_link;
 
     // The ack, NAK and credit field are taken in beat 3 of every flit but
     // an IDLE flit, and at the entry decision for both IDLE flits
+    bc_take   = bc_valid && egr_take != '0;
+    bc_end    = bc_valid && bc_idx == 2'd3;
     hdr_due   = bc_valid && bc_idx == 2'd3 && !cur_idle;
     idle_take = pm_idle_req && link_active;
     if (hdr_sent != (hdr_due || idle_take))
@@ -682,6 +698,7 @@ module tb_hsd_link;
       h.ack                  = ack_valid ? ack_seq : '0;
       h.nak                  = nak_req;
       h.sel                  = nak_req && nak_sel;
+      h.hold                 = hold;
       exp_flit[8*F_CRED+:32] = cred_field;
     end
     h.tags    = bc_tags;
@@ -970,7 +987,7 @@ module tb_hsd_link;
     unique case (variant)
       0: begin
         h.is_data  = 1'b1;
-        h.reserved = 3'(1 + $urandom % 7);
+        h.reserved = 2'(1 + $urandom % 3);
       end
       3: begin
         // A data flit marked as an IDLE flit, well formed otherwise
@@ -1236,11 +1253,28 @@ module tb_hsd_link;
   // Receiver model
   // ==========================================================================
 
+  // Partner HOLD: the bit of the last good flit, cleared outside the active
+  // state and by a link clear, one cycle after either
+  bit              m_partner_hold = 1'b0;
+  bit              hold_clear_prev = 1'b1;
+  longint unsigned hold_set_data = 0;
+  longint unsigned hold_set_null = 0;
+  longint unsigned hold_clr_data = 0;
+  longint unsigned hold_clr_null = 0;
+  longint unsigned hold_clr_idle = 0;
+  longint unsigned hold_kept_by_error = 0;
+  longint unsigned hold_clr_state = 0;
+  longint unsigned hold_clr_link = 0;
+  bit              hold_clear_by_link = 1'b0;
+
   typedef struct {
     logic        ack_valid;
     seq_t        ack;
     logic        nak;
     logic        sel;
+    logic        hold;
+    logic        is_data;
+    logic        idle;
     cred_field_t cred;
   } hdr_exp_t;
 
@@ -1554,6 +1588,7 @@ module tb_hsd_link;
 
     if (crc_bad) begin
       exp_crc_err++;
+      if (m_partner_hold) hold_kept_by_error++;
     end else if (forged) begin
       exp_proto_err++;
     end else begin
@@ -1562,6 +1597,9 @@ module tb_hsd_link;
       e.ack       = h.ack;
       e.nak       = h.nak;
       e.sel       = h.sel;
+      e.hold      = h.hold;
+      e.is_data   = h.is_data;
+      e.idle      = h.idle;
       e.cred      = flit[8*F_CRED+:32];
       exp_hdr_q.push_back(e);
       d = h.seq - model_expected;
@@ -1685,7 +1723,34 @@ module tb_hsd_link;
     if (nak_sent && !nak_sel) nak_raised = 1'b1;
   endtask
 
+  task automatic check_partner_hold();
+    bit exp;
+    exp = hold_clear_prev ? 1'b0 : m_partner_hold;
+    if (hold_clear_prev && m_partner_hold) begin
+      if (hold_clear_by_link) hold_clr_link++;
+      else hold_clr_state++;
+    end
+    if (hdr_valid && exp_hdr_q.size() != 0) begin
+      hdr_exp_t e;
+      e   = exp_hdr_q[0];
+      exp = e.hold;
+      if (e.hold && !m_partner_hold) begin
+        if (e.is_data) hold_set_data++;
+        else hold_set_null++;
+      end
+      if (!e.hold && m_partner_hold) begin
+        if (e.idle) hold_clr_idle++;
+        else if (e.is_data) hold_clr_data++;
+        else hold_clr_null++;
+      end
+    end
+    checks++;
+    if (partner_hold !== exp) fail($sformatf("partner HOLD %0b, expected %0b", partner_hold, exp));
+    m_partner_hold = exp;
+  endtask
+
   task automatic check_rx();
+    check_partner_hold();
     if (evt_proto_err) begin
       obs_proto_err++;
       if (obs_proto_err > exp_proto_err) fail("protocol error reported for a well-formed flit");
@@ -1967,6 +2032,7 @@ module tb_hsd_link;
     if (running && (!rst_n || link_clear)) begin
       check_rx();
       model_flush();
+      m_flit_busy = 1'b0;
       rx_word   <= '0;
       rx_marker <= '0;
       nak_hold_until = cycle + 20;
@@ -2093,10 +2159,20 @@ module tb_hsd_link;
       check_rx();
       monitor_tx();
       channel();
+
+      // A new flit is busy from the cycle after its first take to beat 3
+      checks++;
+      if (pm_flit_busy !== m_flit_busy)
+        fail($sformatf("flit busy %0b, expected %0b", pm_flit_busy, m_flit_busy));
+      if (bc_end) m_flit_busy = 1'b0;
+      else if (bc_take) m_flit_busy = 1'b1;
     end
+    hold_clear_prev    = !rst_n || link_clear || state != LT_ACTIVE;
+    hold_clear_by_link = link_clear;
   end
 
   always @(negedge clk) begin
+    if (running && hold_every != 0 && $urandom % hold_every == 0) hold = !hold;
     if (running) begin
       drive_writers();
       rp_decide();
@@ -2153,6 +2229,67 @@ module tb_hsd_link;
     writing = 1'b1;
     idle_kills_left = 0;
     idle_rounds_done++;
+  endtask
+
+  // ==========================================================================
+  // Disruptions at each beat offset of a flit
+  // ==========================================================================
+
+  int unsigned sweep_done = 0;
+  int unsigned retrain_hits[8];
+  int unsigned clear_hits[8];
+
+  // Retrain under traffic: training blocks, then flits again
+  task automatic retrain();
+    pattern = PAT_TBLOCK;
+    state   = LT_RETRAIN;
+    repeat (150) @(negedge clk);
+    state      = LT_PARAM;
+    pattern    = PAT_FLIT;
+    replay_on  = 1'b1;
+    replay_idx = 0;
+    gap_due    = gap_null;
+    repeat (30) @(negedge clk);
+    state       = LT_ACTIVE;
+    first_armed = kill_first;
+    disruptions++;
+  endtask
+
+  // Returns at the falling edge before the cycle at the given offset, so
+  // that a change made now is seen in that cycle
+  task automatic wait_offset(int unsigned offset, output bit found);
+    int unsigned idx;
+    int unsigned waited;
+    idx    = half ? offset / 2 : offset;
+    waited = 0;
+    found  = 1'b0;
+    while (!found && waited < 200) begin
+      @(posedge clk);
+      found = beat_pre && beat_pre_idx == beat_idx_t'(idx);
+      @(negedge clk);
+      waited++;
+    end
+    if (found && half && offset % 2 == 1) @(negedge clk);
+  endtask
+
+  task automatic sweep_step();
+    int unsigned offset;
+    bit          found;
+    offset = sweep_done % cycles_per_flit();
+    wait_offset(offset, found);
+    if (!found) begin
+      fail("no flit for a disruption at a beat offset");
+    end else if (sweep_done < sweep_retrains) begin
+      retrain_hits[offset]++;
+      retrain();
+    end else begin
+      clear_hits[offset]++;
+      link_clear = 1'b1;
+      @(negedge clk);
+      link_clear = 1'b0;
+      disruptions++;
+    end
+    sweep_done++;
   endtask
 
   // ==========================================================================
@@ -2230,6 +2367,9 @@ module tb_hsd_link;
     kill_quiet_null = $test$plusargs("kill_quiet_null");
     kill_drop       = $test$plusargs("kill_drop");
     kill_pre_idle   = $test$plusargs("kill_pre_idle");
+    void'($value$plusargs("hold_every=%d", hold_every));
+    void'($value$plusargs("sweep_retrains=%d", sweep_retrains));
+    void'($value$plusargs("sweep_clears=%d", sweep_clears));
     if (kill_drop && half)
       $fatal(1, "directed drops need the whole flit logged, at full width only");
 
@@ -2275,6 +2415,7 @@ module tb_hsd_link;
     rx_marker     = '0;
     rx_valid      = '1;
     rx_pm_idle    = 1'b0;
+    hold          = 1'b0;
     repeat (8) @(negedge clk);
     rst_n   = 1'b1;
 
@@ -2293,21 +2434,8 @@ module tb_hsd_link;
     for (int p = 0; p < NUM_PROTOCOLS; p++) window_chunks[p] = taken_chunks[p];
     for (int unsigned c = 0; c < cycles - cycles / 5; c++) begin
       @(negedge clk);
-      if (c == retrain_at) begin
-        // Retrain under traffic: training blocks, then flits again
-        pattern = PAT_TBLOCK;
-        state   = LT_RETRAIN;
-        repeat (150) @(negedge clk);
-        state      = LT_PARAM;
-        pattern    = PAT_FLIT;
-        replay_on  = 1'b1;
-        replay_idx = 0;
-        gap_due    = gap_null;
-        repeat (30) @(negedge clk);
-        state       = LT_ACTIVE;
-        first_armed = kill_first;
-        disruptions++;
-      end
+      if (c == retrain_at) retrain();
+      if (sweep_done < sweep_retrains + sweep_clears && c % 400 == 200) sweep_step();
       if (idle_every != 0) begin
         idle_now = (c % idle_every) >= idle_every - idle_len;
         writing  = !idle_now;
@@ -2521,6 +2649,32 @@ module tb_hsd_link;
       if ($value$plusargs("max_naks=%d", max_naks) && naks > longint'(max_naks))
         fail($sformatf("%0d NAKs sent, the rules allow %0d", naks, max_naks));
     end
+    if (sweep_done != sweep_retrains + sweep_clears)
+      fail($sformatf(
+           "%0d of %0d disruptions at beat offsets", sweep_done, sweep_retrains + sweep_clears));
+    for (int unsigned o = 0; o < cycles_per_flit(); o++) begin
+      if (sweep_retrains >= cycles_per_flit() && retrain_hits[o] == 0)
+        fail($sformatf("no retrain at beat offset %0d", o));
+      if (sweep_clears >= cycles_per_flit() && clear_hits[o] == 0)
+        fail($sformatf("no link clear at beat offset %0d", o));
+    end
+    if ($test$plusargs("expect_hold_flits")) begin
+      if (hold_set_data == 0 || hold_set_null == 0)
+        fail("partner HOLD not set by both a data and a null flit");
+      if (hold_clr_data == 0 || hold_clr_null == 0)
+        fail("partner HOLD not cleared by both a data and a null flit");
+      if (hold_kept_by_error == 0) fail("no corrupted flit with the partner HOLD set");
+    end
+    if ($test$plusargs("expect_hold_idle") && hold_clr_idle == 0)
+      fail("partner HOLD never cleared by an IDLE flit");
+    if ($test$plusargs("expect_hold_state") && hold_clr_state == 0)
+      fail("partner HOLD never cleared by leaving the active state");
+    if ($test$plusargs("expect_hold_clear") && hold_clr_link == 0)
+      fail("partner HOLD never cleared by a link clear");
+    $display(
+        "RESULT partner HOLD set by data %0d null %0d, cleared by data %0d null %0d IDLE %0d state %0d link clear %0d, kept over errors %0d",
+        hold_set_data, hold_set_null, hold_clr_data, hold_clr_null, hold_clr_idle, hold_clr_state,
+        hold_clr_link, hold_kept_by_error);
     if ((retrain_at != '1 || clear_at != '1 || reset_at != '1) && disruptions == 0) begin
       fail("disruption never happened");
     end
