@@ -24,6 +24,9 @@ module hsd_pm
     input  logic           [NUM_PROTOCOLS-1:0] i_egr_valid,
     input  logic                               i_replay_busy,
     input  logic                               i_unacked,
+    input  logic                               i_flit_busy,
+    input  logic                               i_own_hold,
+    input  logic                               i_partner_hold,
     input  logic                               i_ack_owed,
     input  logic                               i_nak_owed,
     input  logic                               i_cred_owed,
@@ -101,6 +104,7 @@ module hsd_pm
   logic           cause_credit;
   logic           cause_refresh;
   logic           cause_software;
+  logic           cause_hold;
   logic           cause_any;
 
   // Transmit outputs
@@ -158,12 +162,11 @@ module hsd_pm
   // Quiet cycles and entry count
   // --------------------------------------------------------------------------
   assign chunk_ready = |i_egr_valid;
-  assign quiet = !chunk_ready && !i_replay_busy && !i_unacked && !i_ack_owed && !i_nak_owed &&
-                 !i_cred_owed && !i_sw_exit && !sw_pending_r;
+  assign quiet = !chunk_ready && !i_replay_busy && !i_unacked && !i_flit_busy && !i_ack_owed &&
+                 !i_nak_owed && !i_cred_owed && !i_sw_exit && !sw_pending_r && !i_own_hold &&
+                 !i_partner_hold;
 
-  // A quiet run shorter than MIN_QUIET could follow a chunk whose flit
-  // is still being sent and not yet counted as outstanding, so shorter entry
-  // times are raised to it.
+  // Shortest entry time
   assign entry_due = ({1'b0, quiet_count_r} + (PM_TIME_W + 1)'(1)) >= {1'b0, entry_limit_r};
   assign entry_go = i_active && (tx_state_r == PM_TX_ACTIVE) && i_enable && i_partner_support &&
                     (i_entry_time != '0) && quiet && entry_due;
@@ -187,8 +190,9 @@ module hsd_pm
   assign cause_credit = i_cred_owed;
   assign cause_refresh = (tx_timer_r >= i_refresh);
   assign cause_software = sw_pending_r || i_sw_exit;
+  assign cause_hold = i_own_hold || i_partner_hold;
   assign cause_any = cause_chunk || cause_replay || cause_ack_nak || cause_credit ||
-                     cause_refresh || cause_software;
+                     cause_refresh || cause_software || cause_hold;
 
   always_comb begin
     if (cause_chunk) cause = PX_CHUNK;
@@ -196,11 +200,12 @@ module hsd_pm
     else if (cause_ack_nak) cause = PX_ACK_NAK;
     else if (cause_credit) cause = PX_CREDIT;
     else if (cause_refresh) cause = PX_REFRESH;
-    else cause = PX_SOFTWARE;
+    else if (cause_software) cause = PX_SOFTWARE;
+    else cause = PX_HOLD;
   end
 
   assign refresh_alone = cause_refresh && !cause_chunk && !cause_replay && !cause_ack_nak &&
-                         !cause_credit && !cause_software;
+                         !cause_credit && !cause_software && !cause_hold;
 
   // The timer counts from 0 in the first cycle of IDLE or STAY
   assign hold_done = (tx_timer_r >= PM_TIME_W'(HOLD_LAST));
@@ -471,6 +476,12 @@ module hsd_pm
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     retrain_r |-> (rx_state_r inside {PM_RX_WAKE, PM_RX_FRAME}))
   else $error("hsd_pm: retrain request outside a receive exit");
+
+  a_entry_no_hold :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) idle_req_r |-> $past(
+      !i_own_hold && !i_partner_hold && !i_flit_busy
+  ))
+  else $error("hsd_pm: entry decision with a HOLD set or a flit in progress");
 
   a_one_tx_request :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(idle_req_r && exit_req_r))

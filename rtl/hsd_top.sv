@@ -294,6 +294,8 @@ module hsd_top
   logic           [       UNACK_W-1:0]                 rp_unacked_count;
   logic                                                rp_pm_busy;
   logic                                                rp_pm_unacked;
+  logic                                                tx_pm_flit_busy;
+  logic                                                rx_partner_hold;
   logic                                                rx_ack_owed;
   logic                                                rx_idle_flit;
   logic                                                tx_hdr_sent;
@@ -618,7 +620,10 @@ module hsd_top
       .o_pm_idle_start   (pm_tx_idle_start),
       .o_pm_exit_done    (pm_tx_exit_done),
       .o_hdr_sent        (tx_hdr_sent),
-      .o_phy_tx_elec_idle(o_phy_tx_elec_idle)
+      .o_phy_tx_elec_idle(o_phy_tx_elec_idle),
+      .i_hold            (1'b0),
+      .o_pm_flit_busy    (tx_pm_flit_busy),
+      .i_test_enable     (1'b0)
   );
 
   hsd_rx u_rx (
@@ -662,7 +667,8 @@ module hsd_top
       .i_pm_idle         (pm_rx_idle),
       .o_idle_flit       (rx_idle_flit),
       .o_ack_owed        (rx_ack_owed),
-      .i_hdr_sent        (tx_hdr_sent)
+      .i_hdr_sent        (tx_hdr_sent),
+      .o_partner_hold    (rx_partner_hold)
   );
 
   hsd_replay u_replay (
@@ -742,6 +748,9 @@ module hsd_top
       .i_egr_valid          (egr_valid),
       .i_replay_busy        (rp_pm_busy),
       .i_unacked            (rp_pm_unacked),
+      .i_flit_busy          (tx_pm_flit_busy),
+      .i_own_hold           (1'b0),
+      .i_partner_hold       (rx_partner_hold),
       .i_ack_owed           (rx_ack_owed),
       .i_nak_owed           (rx_nak_req),
       .i_cred_owed          (cred_owed),

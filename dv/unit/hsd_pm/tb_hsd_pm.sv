@@ -16,7 +16,7 @@ module tb_hsd_pm;
   // --------------------------------------------------------------------------
   localparam int WATCHDOG = 3_000_000;
   localparam int HOLD = PM_MIN_HOLD;
-  localparam int NUM_CAUSES = 6;
+  localparam int NUM_CAUSES = 7;
   localparam lane_idx_t NO_LANE = '1;
 
   int unsigned                        error_count;
@@ -44,6 +44,9 @@ module tb_hsd_pm;
   logic           [NUM_PROTOCOLS-1:0] egr_valid;
   logic                               replay_busy;
   logic                               unacked;
+  logic                               flit_busy;
+  logic                               own_hold;
+  logic                               partner_hold;
   logic                               ack_owed;
   logic                               nak_owed;
   logic                               cred_owed;
@@ -95,6 +98,9 @@ module tb_hsd_pm;
       .i_egr_valid          (egr_valid),
       .i_replay_busy        (replay_busy),
       .i_unacked            (unacked),
+      .i_flit_busy          (flit_busy),
+      .i_own_hold           (own_hold),
+      .i_partner_hold       (partner_hold),
       .i_ack_owed           (ack_owed),
       .i_nak_owed           (nak_owed),
       .i_cred_owed          (cred_owed),
@@ -230,12 +236,12 @@ module tb_hsd_pm;
     bit                 counting;
     bit                 decide;
     bit                 leave;
-    bit           [6:0] causes;
+    bit           [7:0] causes;
     int                 in_state;
     pm_tx_state_e       next;
 
-    quiet = (egr_valid == '0) && !replay_busy && !unacked && !ack_owed && !nak_owed &&
-            !cred_owed && !sw_exit && !m_sw_owed;
+    quiet = (egr_valid == '0) && !replay_busy && !unacked && !flit_busy && !ack_owed &&
+            !nak_owed && !cred_owed && !sw_exit && !m_sw_owed && !own_hold && !partner_hold;
     counting = active && quiet && (m_tx == PM_TX_ACTIVE || m_tx == PM_TX_STAY);
     m_quiet_run = counting ? m_quiet_run + 1 : 0;
     decide = active && (m_tx == PM_TX_ACTIVE) && enable && partner_support &&
@@ -254,11 +260,12 @@ module tb_hsd_pm;
     causes[PX_CREDIT] = cred_owed;
     causes[PX_REFRESH] = (in_state - 1 >= int'(refresh));
     causes[PX_SOFTWARE] = sw_exit || m_sw_owed;
+    causes[PX_HOLD] = own_hold || partner_hold;
     leave = active && (m_tx == PM_TX_IDLE) && (in_state >= HOLD) && (causes != '0);
 
     e_idle_req = decide;
     e_exit_req = leave;
-    e_refresh = leave && (causes == 7'(1 << PX_REFRESH));
+    e_refresh = leave && (causes == 8'(1 << PX_REFRESH));
     if (leave) begin
       for (int c = NUM_CAUSES; c >= 1; c--) if (causes[c]) e_cause = pm_exit_cause_e'(c);
     end
@@ -506,32 +513,44 @@ module tb_hsd_pm;
   endfunction
 
   task automatic quiet_all();
-    egr_valid   = '0;
-    replay_busy = 0;
-    unacked     = 0;
-    ack_owed    = 0;
-    nak_owed    = 0;
-    cred_owed   = 0;
-    sw_exit     = 0;
+    egr_valid    = '0;
+    replay_busy  = 0;
+    unacked      = 0;
+    flit_busy    = 0;
+    own_hold     = 0;
+    partner_hold = 0;
+    ack_owed     = 0;
+    nak_owed     = 0;
+    cred_owed    = 0;
+    sw_exit      = 0;
   endtask
 
-  // Sets or clears one cause of the exit table (1 to 6, with 7 for the NAK
-  // half of ACK_NAK); software is a pulse
+  // Sets or clears one cause of the exit table (1 to 7, the own HOLD for 7),
+  // with 8 for the NAK half of ACK_NAK and 9 for the partner's HOLD;
+  // software is a pulse
+  localparam int NAK_CAUSE = 8;
+  localparam int PARTNER_CAUSE = 9;
+  localparam int NUM_KINDS = 9;
+
   task automatic set_cause(input int c, input bit on);
     case (c)
-      PX_CHUNK:    egr_valid[$urandom_range(NUM_PROTOCOLS-1)] = on;
-      PX_REPLAY:   replay_busy = on;
-      PX_ACK_NAK:  ack_owed = on;
-      PX_CREDIT:   cred_owed = on;
-      PX_SOFTWARE: sw_exit = on;
-      7:           nak_owed = on;
-      default:     ;
+      PX_CHUNK:      egr_valid[$urandom_range(NUM_PROTOCOLS-1)] = on;
+      PX_REPLAY:     replay_busy = on;
+      PX_ACK_NAK:    ack_owed = on;
+      PX_CREDIT:     cred_owed = on;
+      PX_SOFTWARE:   sw_exit = on;
+      PX_HOLD:       own_hold = on;
+      NAK_CAUSE:     nak_owed = on;
+      PARTNER_CAUSE: partner_hold = on;
+      default:       ;
     endcase
     if (c == PX_CHUNK && !on) egr_valid = '0;
   endtask
 
   function automatic pm_exit_cause_e cause_of(input int c);
-    return (c == 7) ? PX_ACK_NAK : pm_exit_cause_e'(c);
+    if (c == NAK_CAUSE) return PX_ACK_NAK;
+    if (c == PARTNER_CAUSE) return PX_HOLD;
+    return pm_exit_cause_e'(c);
   endfunction
 
   function automatic lane_map_t straight_map();
@@ -679,7 +698,7 @@ module tb_hsd_pm;
     longint expect_at;
     entry_time = 40;
     stay       = 0;
-    for (int cond = 0; cond < 16; cond++) begin
+    for (int cond = 0; cond < 19; cond++) begin
       quiet_all();
       unacked = 1;
       step(3);
@@ -697,10 +716,13 @@ module tb_hsd_pm;
         11:      entry_time = 0;
         12:      active = 0;
         14:      entry_time = 1;  // raised to PM_MIN_QUIET
+        16:      flit_busy = 1;
+        17:      own_hold = 1;
+        18:      partner_hold = 1;
         default: ;
       endcase
       n_entries = 0;
-      if (cond < 13) begin
+      if (cond < 13 || cond >= 16) begin
         // Software requests every 20 cycles, the last in the final cycle
         for (int k = 0; k < 150; k++) begin
           if (cond == 8) sw_exit = (k % 20 == 0) || (k == 149);
@@ -747,7 +769,7 @@ module tb_hsd_pm;
     entry_time = 20;
     refresh    = 5000;
     stay       = 10;
-    for (int c = 1; c <= 7; c++) begin
+    for (int c = 1; c <= NUM_KINDS; c++) begin
       tx_enter(first_idle);
       step(HOLD + 5);
       if (c == PX_REFRESH) refresh = 10;
@@ -762,17 +784,18 @@ module tb_hsd_pm;
     end
 
     // Several causes at once: the lowest number is recorded
-    for (int r = 0; r < 40; r++) begin
-      logic [7:1] set;
-      int         low;
-      set = 7'($urandom_range(1, 127));
+    for (int r = 0; r < 80; r++) begin
+      logic [NUM_KINDS:1] set;
+      int                 low;
+      set = NUM_KINDS'($urandom_range(1, (1 << NUM_KINDS) - 1));
+      if (r < 8) set = NUM_KINDS'((1 << (PX_HOLD - 1)) | (1 << r));
       low = NUM_CAUSES + 1;
-      for (int c = 1; c <= 7; c++) begin
+      for (int c = 1; c <= NUM_KINDS; c++) begin
         if (set[c] && int'(cause_of(c)) < low) low = int'(cause_of(c));
       end
       tx_enter(first_idle);
       step(HOLD);
-      for (int c = 1; c <= 7; c++) begin
+      for (int c = 1; c <= NUM_KINDS; c++) begin
         if (set[c] && c == PX_REFRESH) refresh = 0;
         else if (set[c]) set_cause(c, 1);
       end
@@ -781,7 +804,7 @@ module tb_hsd_pm;
       `CHECK(tx_exit_req && int'(exit_cause) == low,
              ("causes %b: exit %0b with cause %s, expected %0d", set, tx_exit_req,
               exit_cause.name(), low))
-      `CHECK(evt_refresh == (set == 7'(1 << (PX_REFRESH - 1))),
+      `CHECK(evt_refresh == (set == NUM_KINDS'(1 << (PX_REFRESH - 1))),
              ("causes %b: refresh event %0b", set, evt_refresh))
       refresh = 5000;
       tx_leave();
@@ -794,7 +817,7 @@ module tb_hsd_pm;
     entry_time = 30;
     refresh    = 5000;
     stay       = 0;
-    for (int c = 1; c <= 7; c++) begin
+    for (int c = 1; c <= NUM_KINDS; c++) begin
       if (c == PX_REFRESH) continue;
       for (int k = 0; k <= idle_delay; k++) begin
         quiet_all();
@@ -821,7 +844,7 @@ module tb_hsd_pm;
   task automatic run_min_hold();
     longint first_idle;
     longint expect_at;
-    int     kinds      [6] = '{1, 2, 3, 4, 6, 7};
+    int     kinds      [8] = '{1, 2, 3, 4, 6, 7, 8, 9};
     entry_time = 10;
     refresh    = 5000;
     stay       = 0;
@@ -829,13 +852,88 @@ module tb_hsd_pm;
       tx_enter(first_idle);
       step(k);
       expect_at = (k + 1 > HOLD) ? first_idle + k + 1 : first_idle + HOLD;
-      set_cause(kinds[k%6], 1);
+      set_cause(kinds[k%8], 1);
       step();
       sw_exit = 0;
       wait_tx_state(PM_TX_EXIT, HOLD + 4, "exit");
       `CHECK(t_exit_req == expect_at,
              ("cause in IDLE cycle %0d: exit request in cycle %0d, expected %0d", k, t_exit_req,
               expect_at))
+      tx_leave();
+    end
+  endtask
+
+  // HOLD of either side: no entry while set, the count restarting when it
+  // clears, an exit after the minimum hold, and both cleared with the link
+  task automatic run_hold();
+    longint first_idle;
+    longint start;
+    longint expect_at;
+    entry_time = 40;
+    refresh    = 5000;
+    stay       = 100;
+    for (int side = 0; side < 2; side++) begin
+      // Partner or own HOLD in each IDLE cycle around the minimum hold
+      for (int k = 0; k < HOLD + 4; k++) begin
+        tx_enter(first_idle);
+        step(k);
+        expect_at = (k + 1 > HOLD) ? first_idle + k + 1 : first_idle + HOLD;
+        if (side == 0) partner_hold = 1;
+        else own_hold = 1;
+        step();
+        wait_tx_state(PM_TX_EXIT, HOLD + 4, "exit on HOLD");
+        `CHECK(t_exit_req == expect_at && exit_cause == PX_HOLD,
+               ("HOLD %0d in IDLE cycle %0d: exit in cycle %0d with cause %s, expected %0d",
+                side, k, t_exit_req, exit_cause.name(), expect_at))
+
+        // Still set: STAY and ACTIVE without an entry
+        n_entries = 0;
+        step(int'(stay) + 3 * int'(entry_time));
+        `CHECK(n_entries == 0 && tx_state == PM_TX_ACTIVE,
+               ("HOLD %0d held: %0d entries, %s", side, n_entries, tx_state.name()))
+        start = now_cycle();
+        quiet_all();
+        wait_tx_state(PM_TX_ENTRY, 100, "entry after HOLD");
+        `CHECK(
+            t_idle_req == start + 40,
+            ("HOLD %0d cleared in cycle %0d: entry request in cycle %0d", side, start, t_idle_req))
+        tx_leave();
+      end
+
+      // A one-cycle HOLD just before the decision restarts the count
+      quiet_all();
+      unacked = 1;
+      step();
+      unacked = 0;
+      start   = now_cycle();
+      step(38);
+      if (side == 0) partner_hold = 1;
+      else own_hold = 1;
+      step();
+      quiet_all();
+      wait_tx_state(PM_TX_ENTRY, 100, "entry after a HOLD pulse");
+      `CHECK(t_idle_req == start + 79,
+             ("HOLD %0d pulse: entry request in cycle %0d, expected %0d", side, t_idle_req,
+              start + 79))
+      tx_leave();
+
+      // Leaving the active state in IDLE with HOLD set, then no entry until
+      // HOLD clears
+      tx_enter(first_idle);
+      step(5);
+      if (side == 0) partner_hold = 1;
+      else own_hold = 1;
+      active = 0;
+      step();
+      `CHECK(tx_state == PM_TX_ACTIVE && !tx_hold,
+             ("HOLD %0d: %s after the link left", side, tx_state.name()))
+      step(2);
+      active    = 1;
+      n_entries = 0;
+      step(200);
+      `CHECK(n_entries == 0, ("HOLD %0d: entry with HOLD set after the link returned", side))
+      quiet_all();
+      wait_tx_state(PM_TX_ENTRY, 100, "entry after the link returned");
       tx_leave();
     end
   endtask
@@ -1179,6 +1277,14 @@ module tb_hsd_pm;
       else level[i] = ($urandom_range(cause_rate - 1) == 0);
     end
     {egr_valid, replay_busy, unacked, ack_owed, nak_owed, cred_owed} = level;
+
+    // A flit in progress lasts a few cycles, a HOLD a few hundred
+    if (flit_busy) flit_busy = ($urandom_range(3) != 0);
+    else flit_busy = ($urandom_range(4 * cause_rate - 1) == 0);
+    if (own_hold) own_hold = ($urandom_range(255) != 0);
+    else own_hold = ($urandom_range(40 * cause_rate - 1) == 0);
+    if (partner_hold) partner_hold = ($urandom_range(255) != 0);
+    else partner_hold = ($urandom_range(40 * cause_rate - 1) == 0);
     sw_exit = ($urandom_range(cause_rate * 5) == 0);
     if ($urandom_range(4000) == 0) enable = !enable || ($urandom_range(3) != 0);
     if ($urandom_range(4000) == 0) partner_support = !partner_support || ($urandom_range(3) != 0);
@@ -1386,6 +1492,7 @@ module tb_hsd_pm;
       "rx_exit":          run_rx_exit();
       "leave_active":     run_leave_active();
       "limits":           run_limits();
+      "hold":             run_hold();
       "random":           run_random();
       default:            fail($sformatf("unknown scenario %s", scenario));
     endcase
@@ -1401,9 +1508,10 @@ module tb_hsd_pm;
     end
 
     $display(
-        "RESULT entries=%0d exits=%0d/%0d/%0d/%0d/%0d/%0d refreshes=%0d wakes=%0d false_wakes=%0d fails=%0d catch_ups=%0d tx_idle_cycles=%0d checks=%0d",
+        "RESULT entries=%0d exits=%0d/%0d/%0d/%0d/%0d/%0d/%0d refreshes=%0d wakes=%0d false_wakes=%0d fails=%0d catch_ups=%0d tx_idle_cycles=%0d checks=%0d",
         n_entries, n_exits[1], n_exits[2], n_exits[3], n_exits[4], n_exits[5], n_exits[6],
-        n_refresh, n_wakes, n_false_wakes, n_fails, n_catch_ups, n_tx_idle_cycles, check_count);
+        n_exits[7], n_refresh, n_wakes, n_false_wakes, n_fails, n_catch_ups, n_tx_idle_cycles,
+        check_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
     $finish;
