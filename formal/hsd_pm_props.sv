@@ -5,7 +5,8 @@
 module hsd_pm_props
   import hsd_pkg::*;
 #(
-    parameter int unsigned MIN_HOLD = PM_MIN_HOLD
+    parameter int unsigned MIN_HOLD  = PM_MIN_HOLD,
+    parameter int unsigned MIN_QUIET = PM_MIN_QUIET
 ) (
     input logic                             i_clk,
     input logic                             i_rst_n,
@@ -19,6 +20,9 @@ module hsd_pm_props
     input logic         [NUM_PROTOCOLS-1:0] i_egr_valid,
     input logic                             i_replay_busy,
     input logic                             i_unacked,
+    input logic                             i_flit_busy,
+    input logic                             i_own_hold,
+    input logic                             i_partner_hold,
     input logic                             i_ack_owed,
     input logic                             i_nak_owed,
     input logic                             i_cred_owed,
@@ -28,7 +32,9 @@ module hsd_pm_props
     input logic                             o_tx_hold,
     input pm_tx_state_e                     tx_state_r,
     input pm_time_t                         tx_timer_r,
-    input logic                             sw_pending_r
+    input logic                             sw_pending_r,
+    input pm_time_t                         quiet_count_r,
+    input pm_time_t                         entry_limit_r
 );
 
   logic clear;
@@ -44,12 +50,13 @@ module hsd_pm_props
   // ==========================================================================
 
   // A quiet cycle as the transmitter sees it: nothing to send, nothing
-  // unacknowledged and nothing owed to the partner
+  // unacknowledged or in progress, nothing owed to the partner and no HOLD
   logic quiet;
   logic entry_allowed;
 
-  assign quiet = (i_egr_valid == '0) && !i_replay_busy && !i_unacked && !i_ack_owed &&
-                 !i_nak_owed && !i_cred_owed && !i_sw_exit;
+  assign quiet = (i_egr_valid == '0) && !i_replay_busy && !i_unacked && !i_flit_busy &&
+                 !i_ack_owed && !i_nak_owed && !i_cred_owed && !i_sw_exit && !i_own_hold &&
+                 !i_partner_hold;
   assign entry_allowed = quiet && i_active && i_enable && i_partner_support &&
                          (i_entry_time != '0) && (tx_state_r == PM_TX_ACTIVE);
 
@@ -66,7 +73,8 @@ module hsd_pm_props
   logic         prompt_d1_r;
 
   assign cause = (i_egr_valid != '0) || i_replay_busy || i_ack_owed || i_nak_owed ||
-                 i_cred_owed || i_sw_exit || sw_owed_r || (idle_count_r >= i_refresh);
+                 i_cred_owed || i_sw_exit || sw_owed_r || (idle_count_r >= i_refresh) ||
+                 i_own_hold || i_partner_hold;
   assign prompt = in_idle && i_active && cause && (idle_count_r >= pm_time_t'(MIN_HOLD - 1));
 
   always_ff @(posedge i_clk) begin
@@ -90,6 +98,32 @@ module hsd_pm_props
     end
   end
 
+  // Entry limit as the design applies it, the runs of cycles with each HOLD
+  // clear, and the run of IDLE cycles with the partner's HOLD set
+  pm_time_t limit_r;
+  pm_time_t limit_d1_r;
+  pm_time_t own_clear_r;
+  pm_time_t partner_clear_r;
+  pm_time_t partner_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      limit_r         <= pm_time_t'(PM_ENTRY_DEFAULT);
+      limit_d1_r      <= pm_time_t'(PM_ENTRY_DEFAULT);
+      own_clear_r     <= '0;
+      partner_clear_r <= '0;
+      partner_run_r   <= '0;
+    end else begin
+      limit_r <= (i_entry_time < pm_time_t'(MIN_QUIET)) ? pm_time_t'(MIN_QUIET) : i_entry_time;
+      limit_d1_r <= limit_r;
+      own_clear_r <= i_own_hold ? '0 : (own_clear_r == '1) ? own_clear_r : own_clear_r + 1'b1;
+      partner_clear_r <= i_partner_hold ? '0 :
+                         (partner_clear_r == '1) ? partner_clear_r : partner_clear_r + 1'b1;
+      partner_run_r <= !(in_idle && i_active && i_partner_hold) ? '0 :
+                       (partner_run_r == '1) ? partner_run_r : partner_run_r + 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Checks
   // ==========================================================================
@@ -100,6 +134,9 @@ module hsd_pm_props
   logic bound_ok;
   logic prompt_ok;
   logic min_hold_ok;
+  logic own_hold_ok;
+  logic partner_entry_ok;
+  logic partner_exit_ok;
 
   // The entry decision is taken only in a quiet cycle, ENTRY starts only
   // with it, and IDLE follows only ENTRY and the idle start
@@ -116,6 +153,13 @@ module hsd_pm_props
   assign prompt_ok = !prompt_d1_r || (o_tx_exit_req && tx_state_r == PM_TX_EXIT);
   assign min_hold_ok = !o_tx_exit_req || (state_d1_r == PM_TX_IDLE &&
                                           idle_count_r >= pm_time_t'(MIN_HOLD));
+
+  // Either HOLD blocks the entry, and the entry time counts again from its
+  // fall. A partner HOLD ends IDLE within the minimum hold.
+  assign own_hold_ok = !o_tx_idle_req || (own_clear_r >= limit_d1_r);
+  assign partner_entry_ok = !o_tx_idle_req || (partner_clear_r >= limit_d1_r);
+  assign partner_exit_ok = !(in_idle && i_active && i_partner_hold) ||
+                           (partner_run_r < pm_time_t'(MIN_HOLD));
 
 `ifdef FORMAL
   // ==========================================================================
@@ -136,6 +180,41 @@ module hsd_pm_props
 `endif
   end
 
+  // A new flit in flight, as hsd_tx and hsd_replay report it. A chunk can be
+  // taken only when one was offered in the cycle before, because the arbiter
+  // grants a cycle ahead, and hsd_tx takes none from the cycle after the
+  // entry request to the exit. o_pm_flit_busy follows the flit from the
+  // cycle after its first take through its beat 3, and o_pm_unacked counts
+  // it from the next cycle until an ack covers it.
+  (* anyseq *)logic env_take;
+  (* anyseq *)logic env_end;
+  (* anyseq *)logic env_ack;
+  (* anyseq *)logic env_link_clear;
+  logic open_r;
+  logic counted_r;
+  logic offered_r;
+
+  always_ff @(posedge i_clk) begin
+    offered_r <= (i_egr_valid != '0);
+    if (env_link_clear) begin
+      open_r    <= 1'b0;
+      counted_r <= 1'b0;
+    end else begin
+      open_r    <= !env_end && (open_r || env_take);
+      counted_r <= (counted_r && !env_ack) || (env_end && (open_r || env_take));
+    end
+  end
+
+  always @(*) begin
+    if (started_r) begin
+      assume (i_flit_busy == open_r);
+      assume (!counted_r || i_unacked);
+      assume (!env_take || offered_r);
+      assume (!env_take || !((in_entry && !o_tx_idle_req) || in_idle ||
+                             (tx_state_r == PM_TX_EXIT)));
+    end
+  end
+
   // ==========================================================================
   // Properties for the proof
   // ==========================================================================
@@ -149,6 +228,10 @@ module hsd_pm_props
       p_exit_bound : assert (bound_ok);
       p_exit_prompt : assert (prompt_ok);
       p_min_hold : assert (min_hold_ok);
+      p_own_hold_entry : assert (own_hold_ok);
+      p_partner_hold_entry : assert (partner_entry_ok);
+      p_partner_hold_exit : assert (partner_exit_ok);
+      p_flit_acked : assert (!(in_entry || in_idle) || (!open_r && !counted_r));
     end
   end
 
@@ -161,6 +244,12 @@ module hsd_pm_props
       h_cause_run : assert (!in_idle || cause_run_r <= idle_count_r);
       h_entry_idle : assert (in_idle || idle_count_r == '0 || state_d1_r == PM_TX_IDLE);
       h_run_idle : assert (cause_run_r == '0 || state_d1_r == PM_TX_IDLE);
+      h_limit : assert (entry_limit_r == limit_r);
+      h_own_run : assert (quiet_count_r <= own_clear_r);
+      h_partner_run : assert (quiet_count_r <= partner_clear_r);
+      h_partner_idle : assert (partner_run_r <= idle_count_r);
+      h_quiet_offer : assert (quiet_count_r == '0 || !offered_r);
+      h_request_offer : assert (!o_tx_idle_req || !offered_r);
     end
   end
 
@@ -177,6 +266,8 @@ module hsd_pm_props
     if (started_r && !clear) begin
       c_bound : cover (in_idle && i_active && cause && cause_run_r == pm_time_t'(MIN_HOLD - 1));
       c_reentry : cover (o_tx_idle_req && exited_r);
+      c_partner_exit :
+      cover (in_idle && i_active && i_partner_hold && partner_run_r == pm_time_t'(MIN_HOLD - 1));
     end
   end
 `endif
@@ -206,8 +297,20 @@ module hsd_pm_props
   a_min_hold :
   assert property (@(posedge i_clk) disable iff (clear) min_hold_ok)
   else $error("hsd_pm_props: exit after %0d IDLE cycles", idle_count_r);
+  a_own_hold_entry :
+  assert property (@(posedge i_clk) disable iff (clear) own_hold_ok)
+  else $error("hsd_pm_props: entry %0d cycles after own HOLD", own_clear_r);
+  a_partner_hold_entry :
+  assert property (@(posedge i_clk) disable iff (clear) partner_entry_ok)
+  else $error("hsd_pm_props: entry %0d cycles after the partner's HOLD", partner_clear_r);
+  a_partner_hold_exit :
+  assert property (@(posedge i_clk) disable iff (clear) partner_exit_ok)
+  else $error("hsd_pm_props: partner HOLD held %0d cycles in IDLE", partner_run_r);
 `endif
 
 endmodule
 
-bind hsd_pm hsd_pm_props #(.MIN_HOLD(MIN_HOLD)) u_props (.*);
+bind hsd_pm hsd_pm_props #(
+    .MIN_HOLD (MIN_HOLD),
+    .MIN_QUIET(MIN_QUIET)
+) u_props (.*);

@@ -696,4 +696,15 @@ module tb_hsd_entry;
     $finish;
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // Simulation form of the proof's p_flit_acked: in ENTRY and IDLE no new
+  // flit is in progress and every data flit is acknowledged
+  a_flit_acked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    link_active && (tx_state inside {PM_TX_ENTRY, PM_TX_IDLE}) |-> !flit_busy && !pm_unacked)
+  else $error("tb_hsd_entry: data flit in progress or unacknowledged in %s", tx_state.name());
+
 endmodule
