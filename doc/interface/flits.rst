@@ -242,9 +242,9 @@ Port                      Dir  Width  Description
 ``i_hold``                in   1      Own HOLD (``o_move_hold`` of
                                       ``hsd_dll_ctl``), sent in the ``hold``
                                       bit of every flit but the IDLE flits
-``o_pm_flit_busy``        out  1      A new flit has had a chunk taken and is
-                                      not yet counted as outstanding by
-                                      ``hsd_replay``
+``o_pm_flit_busy``        out  1      Register: a new flit is in progress,
+                                      from the cycle after its first take
+                                      through its beat 3
 ``i_test_enable``         in   1      Scan test mode: the lane clock gate
                                       passes the clock
 ========================  ===  =====  ========================================
@@ -264,11 +264,15 @@ No chunk is taken from the cycle after ``i_pm_idle_req`` until the two IDLE
 flits have started, so a new flit that started before them without a chunk
 goes out as a null flit, and a chunk that becomes ready after the decision
 stays in its egress queue, where it is an exit cause. ``o_pm_flit_busy`` rises
-in the cycle after the first chunk of a new flit is taken and stays high
-until ``o_pm_unacked`` of ``hsd_replay`` counts that flit, so the idle unit
-never sees a quiet cycle while a data flit is in progress. This holds for the
-entry rule only. The replay window still counts a new flit once its last
-beat is written (Reliability, Transmit Rules).
+in the cycle after the first chunk of a new flit is taken and stays high up
+to and including the beat cycle of its beat 3 (``o_new_flit_end``). It is
+low from the next cycle, in which ``o_pm_unacked`` of ``hsd_replay`` counts
+the flit, so the idle unit never sees a quiet cycle while a data flit is in
+progress. A flit whose first chunk is chunk 3 does not raise it, because
+``o_pm_unacked`` rises in the cycle after that take. ``i_link_clear`` clears
+it with the flit. This holds for the entry rule only. The replay window still
+counts a new flit once its last beat is written (Reliability, Transmit
+Rules).
 
 **Idle.** No flit starts after the second IDLE flit, and a marker that falls
 due there is not sent. The lane stage runs for one more cycle without a beat,
