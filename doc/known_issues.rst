@@ -11,7 +11,7 @@ Known Issues
 Failing Tests
 =============
 
-Two tests are known to fail. A test that fails is listed in the table below
+One test is known to fail. A test that fails is listed in the table below
 with its reason. It stays in its list and is reported by its make target,
 but it does not fail that target or continuous integration.
 
@@ -30,24 +30,6 @@ Test                                   Reason
                                        The same test with the longest stay
                                        time (``train_drift_edge_move``)
                                        passes.
-``top_idle_sparse``                    Fails in ``make coverage`` only
-                                       (Verilator, seed 50), a design fault.
-                                       Die 1 started new data flit 91 four
-                                       cycles before its first IDLE flit
-                                       and so entered idle with a flit
-                                       unacknowledged (cycle 55,912),
-                                       against Low-Power Idle, Transmit
-                                       State Machine. A chunk that the
-                                       transmitter takes in the cycles
-                                       around the entry decision is not yet
-                                       counted as unacknowledged by the idle
-                                       unit, whose proof takes that input as
-                                       exact. The partner owes the ack of
-                                       the flit and wakes to send it, and a
-                                       corrupted flit is still recovered by
-                                       NAK or by the replay timer, so no
-                                       loss is expected. Not yet fixed. The
-                                       test passes in ``make test``.
 =====================================  ======================================
 
 Open Items
