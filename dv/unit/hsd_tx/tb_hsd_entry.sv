@@ -295,7 +295,6 @@ module tb_hsd_entry;
   chunk_t          cur_chunks            [BEATS_PER_FLIT];
   bit              cur_lost = 1'b0;
   bit              cur_taken = 1'b0;
-  bit              cur_marked = 1'b0;
   longint unsigned cur_start = 0;
   bit              bc_valid = 1'b0;
   beat_idx_t       bc_idx = '0;
