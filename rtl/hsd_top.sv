@@ -12,6 +12,7 @@ module hsd_top
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     // PHY
     output phy_words_t o_phy_tx_word,
@@ -523,7 +524,7 @@ module hsd_top
   hsd_align u_align (
       .i_clk            (i_clk),
       .i_rst_n          (unit_rst_n[RST_ALIGN]),
-      .i_test_enable    (1'b0),
+      .i_test_enable    (i_test_mode),
       .i_rx_word        (i_phy_rx_word),
       .i_rx_valid       (i_phy_rx_valid),
       .i_search         (align_search),
@@ -624,9 +625,9 @@ module hsd_top
       .o_pm_exit_done    (pm_tx_exit_done),
       .o_hdr_sent        (tx_hdr_sent),
       .o_phy_tx_elec_idle(o_phy_tx_elec_idle),
-      .i_hold            (1'b0),
+      .i_hold            (dll_move_hold),
       .o_pm_flit_busy    (tx_pm_flit_busy),
-      .i_test_enable     (1'b0)
+      .i_test_enable     (i_test_mode)
   );
 
   hsd_rx u_rx (
@@ -752,7 +753,7 @@ module hsd_top
       .i_replay_busy        (rp_pm_busy),
       .i_unacked            (rp_pm_unacked),
       .i_flit_busy          (tx_pm_flit_busy),
-      .i_own_hold           (1'b0),
+      .i_own_hold           (dll_move_hold),
       .i_partner_hold       (rx_partner_hold),
       .i_ack_owed           (rx_ack_owed),
       .i_nak_owed           (rx_nak_req),
@@ -1002,7 +1003,9 @@ module hsd_top
       .i_pm_rx_state       (pm_rx_state),
       .i_pm_exit_cause     (pm_exit_cause),
       .i_pm_partner_support(pm_partner_support),
-      .i_pm_partner_blocks (pm_partner_blocks)
+      .i_pm_partner_blocks (pm_partner_blocks),
+      .i_pm_hold           (dll_move_hold),
+      .i_pm_partner_hold   (rx_partner_hold)
   );
 
 endmodule

@@ -78,6 +78,7 @@ module tb_gate_reset;
   ) u_die (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_test_mode     (1'b0),
       .o_phy_tx_word   (phy_tx_word),
       .i_phy_rx_word   ('0),
       .i_phy_rx_valid  ('0),

@@ -124,6 +124,7 @@ module tb_train;
     hsd_top u_dut (
         .i_clk             (clk),
         .i_rst_n           (rst_n[d]),
+        .i_test_mode       (1'b0),
         .o_phy_tx_word     (tx_word[d]),
         .i_phy_rx_word     (rx_word[d]),
         .i_phy_rx_valid    (rx_valid[d]),

@@ -90,6 +90,7 @@ module tb_top;
   ) u_die_a (
       .i_clk             (clk),
       .i_rst_n           (die_a.rst_n),
+      .i_test_mode       (1'b0),
       .o_phy_tx_word     (a_phy_tx_word),
       .i_phy_rx_word     (a_phy_rx_word),
       .i_phy_rx_valid    (a_phy_rx_valid),
@@ -225,6 +226,7 @@ module tb_top;
   ) u_die_b (
       .i_clk             (clk),
       .i_rst_n           (die_b.rst_n),
+      .i_test_mode       (1'b0),
       .o_phy_tx_word     (b_phy_tx_word),
       .i_phy_rx_word     (b_phy_rx_word),
       .i_phy_rx_valid    (b_phy_rx_valid),
