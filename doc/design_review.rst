@@ -313,8 +313,51 @@ the top-level tests after the logic was written.
    * - DR-31
      - A quiet link with every lane drifting towards the end of the DLL range at one code per 8,192 cycles. A receiver moves lanes only while the partner's transmitter is awake, which with the default timers gives about one eye-copy move per direction in each idle round of 7,936 cycles. When most lanes fall due together, an edge reaches the range end before its move and the DLL requests a retrain (EYE_EDGE).
      - Moderate
-     - Not fixed. A receiver with moves due has no way to keep the partner's transmitter awake without a new header bit and exit cause. The specification states the limit, and a longer stay time (PM_TIMERS.STAY) on the partner lets all lanes move. Listed in the known issues.
-     - train_drift_edge_move (long stay, passes), train_drift_edge_move_idle (default timers, fails)
+     - Fixed after release 1.2 by HOLD (DR-35). A receiver with a move due or in progress sets the ``hold`` header bit, which keeps the partner's transmitter out of idle.
+     - train_drift_edge_move (long stay), train_drift_edge_move_idle (default timers), top_idle_hold_one_end, top_idle_hold_both_ends
+
+Changes after Release 1.2
+=========================
+
+Lane FEC, HOLD for eye-copy moves in idle and a corrected idle entry rule
+were reviewed in the same way, from the requirements and the plan with the
+three changes. DR-32 to DR-35 are the reviewer's findings. The lane FEC
+(DR-33 and DR-34) is specified in the plan but not yet built, so those two
+rows have no test yet and the feature is listed among the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 9 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+
+   * - DR-32
+     - The entry rule counts a new flit as unacknowledged from its first chunk. Read as a rule of the replay window, a retrain one beat into flit 40 would replay slot 40 with beats 1 to 3 left from flit 232, and the partner would deliver them twice.
+     - Serious
+     - The rule holds for the idle entry only (``o_pm_flit_busy`` of the transmitter). The replay window still counts a new flit once its last beat is written, and a flit in progress at a retrain completes or is dropped as before. No chunk is taken from the cycle after the entry decision until the IDLE flits have started.
+     - tx_entry_offsets, tx_entry_offsets_half, tx_entry_offsets_gbn, tx_entry_offsets_gbn_half, tx_entry_retrain, tx_entry_retrain_half, tx_entry_retrain_gbn, tx_entry_retrain_gbn_half, link_sweep_retrain, link_sweep_retrain_half, link_sweep_clear, link_sweep_clear_half, link_sel_sweep_retrain, link_sel_sweep_both_half, top_retrain_offsets, top_retrain_offsets_half, top_retrain_offsets_gbn, top_retrain_offsets_half_gbn, top_idle_sparse, hsd_pm proof (p_flit_acked)
+
+   * - DR-33
+     - A standard package at 1e-5 per bit with FEC requested. A retrain runs the sweep, whose code passes only with no mismatch in 128 words, so about 4% of codes inside the eye fail, windows split, about 1% of lanes fail per training and others start 1 to 3 codes off centre. Tests that inject errors only in the active state never see it.
+     - Serious
+     - The sweep, the tracking walks and the move compares pass with up to a programmable number of mismatched words (default 0, 4 with FEC). The FEC tests inject errors from reset on.
+     - Not yet covered. The lane FEC is not built (known issues).
+
+   * - DR-34
+     - FEC requested, lane 3 dies, then lane 12. Sixteen lanes are good and neither half has nine, so the rule fell back to full width without FEC, and the link would retrain on CRC bursts again and again.
+     - Moderate
+     - Half width with FEC uses the eight data lanes of half width and the parity lane on lane 8 or 17, whichever is good and carries no data.
+     - Not yet covered. The lane FEC is not built (known issues).
+
+   * - DR-35
+     - HOLD with all 18 lanes due at once. A lane found due at a wake may have drifted 1.25 codes since its last update and waits 17 moves of about 490 cycles (1.02 codes) for its turn, 2.27 codes in all against the 2-code guard, so its edge can reach the range end and retrain.
+     - Moderate
+     - A lane falls due at 5 codes from the range end and a batch moves the lane nearest its end first. A lane falls due only when the move leaves it farther from the range ends, so a wide eye does not move back and forth between its copies with HOLD set.
+     - dll_due_distance, dll_due_order, dll_due_batch, dll_move_hold, pm_hold, link_hold_flits, link_sel_hold_flits, link_hold_idle, top_idle_hold_one_end, top_idle_hold_both_ends (make idle-hold), top_idle_hold_entry, train_drift_edge_move_idle, hsd_pm proof (p_own_hold_entry, p_partner_hold_entry, p_partner_hold_exit)
 
 Budgets
 =======
@@ -343,3 +386,10 @@ For low-power idle the reviewer recomputed and found sound the exit latency
 against the NAK timer of 256 and the replay timeout of 512) and the residency
 (about 79% with the refresh and stay times of DR-22, against 75%). With the
 five exit blocks of DR-27 an exit takes about 16 cycles more.
+
+For the changes after release 1.2 the reviewer recomputed and found sound the
+round trip in FEC mode (about 56 cycles, within the replay and reorder
+buffers), the credit loop, the FEC error rates at 1e-5 per bit (about 3.7e-6
+uncorrectable per codeword and 3e-5 of flits replayed), the idle exit and the
+ack round trip over an idle link, and the idle residency with HOLD (about 77%,
+or about 72% when a batch of 18 moves falls within the 100,000-cycle window).
