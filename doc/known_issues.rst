@@ -11,26 +11,9 @@ Known Issues
 Failing Tests
 =============
 
-One test is known to fail. A test that fails is listed in the table below
-with its reason. It stays in its list and is reported by its make target,
-but it does not fail that target or continuous integration.
-
-=====================================  ======================================
-Test                                   Reason
-=====================================  ======================================
-``train_drift_edge_move_idle``         Every lane of both directions drifts
-                                       towards code 0 on a link with no
-                                       traffic and the default idle timers.
-                                       A receiver moves lanes only while the
-                                       partner's transmitter is awake, about
-                                       one lane per idle round, so each die
-                                       moves 8 to 10 of its 18 lanes and
-                                       then retrains once with cause
-                                       EYE_EDGE (seed 23). Nothing is lost.
-                                       The same test with the longest stay
-                                       time (``train_drift_edge_move``)
-                                       passes.
-=====================================  ======================================
+No test is known to fail. A test that fails is listed in a table here with
+its reason. It stays in its list and is reported by its make target, but it
+does not fail that target or continuous integration.
 
 Open Items
 ==========
@@ -48,14 +31,6 @@ yet built. Each has a line and its reason.
        change are not built.
      - The requirements list them as later hardware features. Selective
        replay and low-power idle, the first two, are built.
-   * - A quiet link cannot keep up with eye-copy moves when many lanes fall
-       due together (``train_drift_edge_move_idle``).
-     - A receiver with moves due has no means to keep the partner's
-       transmitter awake, so with the default timers it makes about one move
-       per idle round of 7,936 cycles. The specification states the limit in
-       Low-Power Idle, Drift Tracking Around Idle. A header bit that asks the
-       partner to stay awake, with an exit cause of its own, would remove it.
-       The link recovers by a retrain and loses nothing.
    * - The exit latency target of 256 cycles holds at the default exit length
        of 5 blocks, not at the longest.
      - With PM_CTRL.EXIT_BLOCKS at 15 an exit took up to 317 cycles to the
@@ -89,12 +64,6 @@ yet built. Each has a line and its reason.
        laid out whole with delay lines of 7 words in place of 8, so each
        lane has one word of delay line fewer, a delay of 3 bits in place of
        4 and a word selection with one input fewer than in the adapter.
-   * - The test enable of the clock gate in ``hsd_align`` is tied low in
-       ``hsd_top``, as is the one in ``hsd_tx``.
-     - The adapter has no test-mode input yet, so the gated lane stages of
-       both units stay out of scan at the top level. The unit port
-       ``i_test_enable`` of ``hsd_align`` opens its gate and is tested in
-       ``align_idle_test_enable``.
    * - Unit layouts take the top-level clock tree to reach neighbouring
        units within the hold uncertainty of 20 ps.
      - Port delays are timed against a virtual clock that follows the
