@@ -43,6 +43,13 @@ module hsd_dll_ctl_lane
   localparam int unsigned WIDE_W = SUM_W + 2;
   localparam code_t CODE_UI = code_t'(CODES_PER_UI);
 
+  // Bounds of a move that gains room, on the sum of the near edges and on the
+  // edge that lands near the other end
+  localparam logic [SUM_W-1:0] DOWN_SUM_LIMIT = SUM_W'(NUM_CODES - 1 + CODES_PER_UI);
+  localparam logic [SUM_W-1:0] UP_SUM_LIMIT = SUM_W'(NUM_CODES - 1 - CODES_PER_UI);
+  localparam code_t DOWN_LO_LIMIT = code_t'(CODES_PER_UI + EDGE_GUARD);
+  localparam code_t UP_HI_LIMIT = code_t'(NUM_CODES - 1 - CODES_PER_UI - EDGE_GUARD);
+
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   // Code plus a signed offset, held inside the DLL range
@@ -356,6 +363,21 @@ module hsd_dll_ctl_lane
   assign low_distance = (mon_lo_distance < eye_lo_distance) ? mon_lo_distance : eye_lo_distance;
   assign high_distance = (mon_hi_distance < eye_hi_distance) ? mon_hi_distance : eye_hi_distance;
 
+  // A move is made only when the copy's near edge lands farther from its
+  // range end than the near edge is now, and clear of the copy check's guard.
+  // Without this a wide eye moves back and forth between its copies.
+  code_t             near_lo;
+  code_t             near_hi;
+  logic  [SUM_W-1:0] near_sum;
+  logic              down_gains;
+  logic              up_gains;
+
+  assign near_lo = (mon_lo_r < eye_lo_r) ? mon_lo_r : eye_lo_r;
+  assign near_hi = (mon_hi_r > eye_hi_r) ? mon_hi_r : eye_hi_r;
+  assign near_sum = SUM_W'(near_lo) + SUM_W'(near_hi);
+  assign down_gains = (near_sum > DOWN_SUM_LIMIT) && (near_lo > DOWN_LO_LIMIT);
+  assign up_gains = (near_sum < UP_SUM_LIMIT) && (near_hi < UP_HI_LIMIT);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_r        <= 1'b0;
@@ -476,10 +498,12 @@ module hsd_dll_ctl_lane
           mon_code_r  <= mon_centre;
         end
         if (i_ctl.apply && i_ctl.phase == PH_TRACK_HI) begin
-          // An edge within the due distance asks for a move. An edge at the
-          // range end, a lost eye, or both sides due at once is retrained.
+          // An edge within the due distance asks for a move that gains room.
+          // An edge at the range end, a lost eye, or both sides due at once
+          // is retrained.
           retrain_r <= lost_r || at_end || (low_near && high_near);
-          due_r <= !(lost_r || at_end) && (low_near != high_near);
+          due_r <= !(lost_r || at_end) && (low_near != high_near) &&
+              (high_near ? down_gains : up_gains);
           due_down_r <= high_near;
           distance_r <= high_near ? high_distance : low_distance;
           if (target2_r > twice_code + 1 && data_code_r != CODE_MAX) begin
