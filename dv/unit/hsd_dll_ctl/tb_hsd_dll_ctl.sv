@@ -550,6 +550,7 @@ module tb_hsd_dll_ctl;
   int unsigned       edge_in_queue;
   int unsigned       last_fail_cycle;
   int                move_order         [            $];
+  int                lane_moves         [NUM_PHY_LANES];
   int                idle_cut_lane = -1;
   int unsigned       idle_cut_cycle;
   bit                idle_cut_redone;
@@ -611,6 +612,13 @@ module tb_hsd_dll_ctl;
              mv_code);
     checks++;
     if (!chosen[p].pass) fail($sformatf("move of lane %0d, which did not pass", p));
+    // A wide eye moves once, to a copy with more room
+    if (wide_mode()) begin
+      checks += 2;
+      if (lane_moves[p] != 0) fail($sformatf("lane %0d moves again", p));
+      if (!move_gains(p, mv_down)) fail($sformatf("lane %0d moves to a copy with less room", p));
+    end
+    lane_moves[p]++;
     if (side_margin(p, mv_down) > int'(DUE_DISTANCE) + 2) begin
       fail($sformatf(
            "move %s of lane %0d with its edge %0d codes from the end",
@@ -1218,6 +1226,7 @@ module tb_hsd_dll_ctl;
   int unsigned       due_since;
   int unsigned       last_move_end;
   int unsigned       hold_idle_cycles;
+  int unsigned       hold_run;
   int unsigned       hold_falls_move;
   int unsigned       hold_falls_track;
   int unsigned       hold_falls_sweep;
@@ -1228,12 +1237,40 @@ module tb_hsd_dll_ctl;
   // the middle of the range) and its side
   int                plan_distance      [NUM_PHY_LANES];
   bit                plan_high          [NUM_PHY_LANES];
+  int                plan_span          [NUM_PHY_LANES];
 
   always @(posedge clk) begin
     track_sampled <= {track_sampled[0], track_en};
     sweep_sampled <= {sweep_sampled[0], sweep_start};
     rst_sampled   <= {rst_sampled[0], rst_n};
   end
+
+  // Near edges of the chosen copy, the worse of the two samplers
+  function automatic void near_edges(input int p, output int low_edge, output int high_edge);
+    int lo;
+    int hi;
+    lanes[p].window(chosen[p].copy, lo, hi);
+    low_edge  = (lo - lanes[p].mon_offset < lo) ? lo - lanes[p].mon_offset : lo;
+    high_edge = (hi - lanes[p].mon_offset > hi) ? hi - lanes[p].mon_offset : hi;
+  endfunction
+
+  // A move gains room when the copy's near edge, one UI away, ends up farther
+  // from its range end than the near edge is now and clear of the guard
+  function automatic bit move_gains(input int p, input bit down);
+    int low_edge;
+    int high_edge;
+    int now;
+    int after;
+    near_edges(p, low_edge, high_edge);
+    if (down) begin
+      now   = NUM_CODES - 1 - high_edge;
+      after = low_edge - int'(CODES_PER_UI);
+    end else begin
+      now   = low_edge;
+      after = NUM_CODES - 1 - (high_edge + int'(CODES_PER_UI));
+    end
+    return (after > now) && (after > int'(EDGE_GUARD));
+  endfunction
 
   // Outcome of an update for a lane whose eye stays where it is
   function automatic void due_rule(input int p, output bit due, output bit down,
@@ -1243,12 +1280,11 @@ module tb_hsd_dll_ctl;
     int low_edge;
     int high_edge;
     lanes[p].window(chosen[p].copy, lo, hi);
-    low_edge = (lo - lanes[p].mon_offset < lo) ? lo - lanes[p].mon_offset : lo;
-    high_edge = (hi - lanes[p].mon_offset > hi) ? hi - lanes[p].mon_offset : hi;
-    retrain   = (lo > hi) || (low_edge <= 0) || (high_edge >= NUM_CODES - 1) ||
+    near_edges(p, low_edge, high_edge);
+    retrain = (lo > hi) || (low_edge <= 0) || (high_edge >= NUM_CODES - 1) ||
         (low_edge <= int'(DUE_DISTANCE) && high_edge >= NUM_CODES - 1 - int'(DUE_DISTANCE));
     down = high_edge >= NUM_CODES - 1 - int'(DUE_DISTANCE);
-    due = !retrain && (down || low_edge <= int'(DUE_DISTANCE));
+    due = !retrain && (down || low_edge <= int'(DUE_DISTANCE)) && move_gains(p, down);
     distance = down ? NUM_CODES - 1 - high_edge : low_edge;
   endfunction
 
@@ -1349,6 +1385,8 @@ module tb_hsd_dll_ctl;
       else if (last_move_end == cycle - 1) hold_falls_move++;
     end
     if (pm_idle && move_hold) hold_idle_cycles++;
+    hold_run = move_hold ? hold_run + 1 : 0;
+    if (wide_mode() && hold_run == MOVE_BOUND) fail("own HOLD high for a whole move bound");
     active_seen = move_active;
     hold_seen   = move_hold;
   endfunction
@@ -1381,6 +1419,38 @@ module tb_hsd_dll_ctl;
       $fatal(1, "lane %0d placed at %0d..%0d, not at %0d", p, lo, hi, target);
   endfunction
 
+  // Wide eye whose near edges, the worse of the two samplers, lie the given
+  // distance from one end and span codes apart (high minus low). Training sees only this copy.
+  function automatic void place_wide(input int p, input int distance, input bit high,
+                                     input int span);
+    lane_model l;
+    int        data_span;
+    int        half;
+    int        lo;
+    int        hi;
+    int        near_lo;
+    int        near_hi;
+    l = lanes[p];
+    // The data eye is kept to 60 codes, which training covers in its bound
+    l.mon_offset = $urandom_range(8) - 4;
+    if (span > 59 && l.mon_offset == 0) l.mon_offset = $urandom_range(1) ? 1 : -1;
+    data_span = span - ((l.mon_offset < 0) ? -l.mon_offset : l.mon_offset);
+    if (high) hi = NUM_CODES - 1 - distance + ((l.mon_offset < 0) ? l.mon_offset : 0);
+    else hi = distance + ((l.mon_offset > 0) ? l.mon_offset : 0) + data_span;
+    lo = hi - data_span;
+    // An even span needs a centre on a code, an odd one a centre between two
+    half = (data_span + 1) / 2;
+    l.width = 2 * half + 2;
+    if (data_span % 2 == 0) l.centre = (lo + half) * SUB;
+    else l.centre = (lo + half - 1) * SUB + $urandom_range(SUB - 1, 1);
+    l.copy_dead = 1'b1;
+    l.live_copy = 0;
+    l.window(0, near_lo, near_hi);
+    if (near_lo != lo || near_hi != hi) begin
+      $fatal(1, "lane %0d placed at %0d..%0d, not at %0d..%0d", p, near_lo, near_hi, lo, hi);
+    end
+  endfunction
+
   function automatic void place_middle(input int p);
     int half;
     half                = $urandom_range(19, 11);
@@ -1397,6 +1467,7 @@ module tb_hsd_dll_ctl;
       int p;
       p                = order[i];
       plan_distance[p] = 0;
+      plan_span[p]     = 0;
       plan_high[p]     = $urandom_range(1);
       case ((mode == "due") ? due_set : mode)
         // Due at exactly the due distance and not one code further out
@@ -1415,8 +1486,35 @@ module tb_hsd_dll_ctl;
           if (i < 5) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
         end
         "edge_wait": plan_distance[p] = 1;
+        // Wide eyes on both sides of the gain bounds and of the guard, in
+        // pairs on the two ends, then at random
+        "wide_ends": begin
+          int set_distance[13] = '{2, 2, 2, 2, 1, 1, 1, 1, 5, 4, 4, 3, 3};
+          int set_span[13] = '{58, 59, 58, 59, 59, 60, 59, 60, 0, 54, 55, 56, 57};
+          if (i < 13) begin
+            plan_distance[p] = set_distance[i];
+            plan_span[p]     = (set_span[i] == 0) ? $urandom_range(59, 53) : set_span[i];
+            if (i < 8) plan_high[p] = (i / 2) % 2;
+          end else if (i < 17) begin
+            plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
+            plan_span[p]     = $urandom_range(59, 53);
+          end
+        end
+        // Wide eyes drifting to their near end. Those that can gain room
+        // move within four codes of drift, and two whose move never gains
+        // room reach the end after five.
+        "wide_drift": begin
+          if (i < 2) begin
+            plan_distance[p] = DUE_DISTANCE;
+            plan_span[p]     = 60;
+            plan_high[p]     = i;
+          end else if (i < 17) begin
+            plan_distance[p] = $urandom_range(DUE_DISTANCE - 1, 3);
+            plan_span[p]     = $urandom_range(59, 53);
+          end
+        end
         // Every lane at the due distance
-        default: plan_distance[p] = DUE_DISTANCE;
+        default:     plan_distance[p] = DUE_DISTANCE;
       endcase
     end
     ref_lane = -1;
@@ -1424,21 +1522,23 @@ module tb_hsd_dll_ctl;
       if (plan_distance[p] == 0) begin
         place_middle(p);
         ref_lane = p;
+      end else if (plan_span[p] != 0) begin
+        place_wide(p, plan_distance[p], plan_high[p], plan_span[p]);
       end else begin
         place_near_end(p, plan_distance[p], plan_high[p]);
       end
     end
-    $display("lane  plan  centre  width  mon_off");
+    $display("lane  plan  span  centre  width  mon_off");
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      $display("%4d  %2d %s  %6.2f  %5d  %7d", p, plan_distance[p],
-               plan_distance[p] == 0 ? "-" : (plan_high[p] ? "H" : "L"),
+      $display("%4d  %2d %s  %4d  %6.2f  %5d  %7d", p, plan_distance[p],
+               plan_distance[p] == 0 ? "-" : (plan_high[p] ? "H" : "L"), plan_span[p],
                real'(lanes[p].centre) / SUB, lanes[p].width, lanes[p].mon_offset);
     end
   endfunction
 
   // Training saw only the planned copy. Both copies exist from then on.
   function automatic void release_copies();
-    if (!(mode inside {"due", "batch", "edge_wait"})) return;
+    if (!(mode inside {"due", "batch", "edge_wait", "wide_drift"})) return;
     for (int p = 0; p < NUM_PHY_LANES; p++) lanes[p].copy_dead = 1'b0;
   endfunction
 
@@ -1465,11 +1565,19 @@ module tb_hsd_dll_ctl;
     if (!move_active) fail("no move started");
   endtask
 
-  // Every planned due lane moves once, in the order of the model, and no
-  // other lane moves
+  // Every lane that the model finds due moves once, in the order of the
+  // model, and no other lane moves
   task automatic run_due();
     int unsigned limit;
-    int          moves [NUM_PHY_LANES];
+    int          moves   [NUM_PHY_LANES];
+    bit          expected[NUM_PHY_LANES];
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      bit down;
+      int distance;
+      bit retrain;
+      expected[p] = 1'b0;
+      if (chosen[p].pass) due_rule(p, expected[p], down, distance, retrain);
+    end
     start_tracking();
     watch_start();
     model_on      = 1'b1;
@@ -1482,16 +1590,14 @@ module tb_hsd_dll_ctl;
     foreach (moves[p]) moves[p] = 0;
     foreach (move_order[i]) moves[move_order[i]]++;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      int expected;
-      expected = (plan_distance[p] != 0 && plan_distance[p] <= int'(DUE_DISTANCE));
       checks++;
-      if (moves[p] != expected) begin
+      if (moves[p] != int'(expected[p])) begin
         fail($sformatf(
              "lane %0d with its edge %0d codes from the end moved %0d times, %0d expected",
              p,
              plan_distance[p],
              moves[p],
-             expected
+             expected[p]
              ));
       end
     end
@@ -1652,6 +1758,10 @@ module tb_hsd_dll_ctl;
     end
   endtask
 
+  function automatic bit wide_mode();
+    return (mode == "due" && due_set == "wide_ends") || mode == "wide_drift";
+  endfunction
+
   function automatic bit move_mode();
     return mode inside {"move_down", "move_up", "move_both", "move_wide", "move_many", "edge_wait"};
   endfunction
@@ -1747,6 +1857,8 @@ module tb_hsd_dll_ctl;
         lanes[p].drift_dir = 0;
       end else if (mode == "batch") begin
         lanes[p].drift_dir = plan_high[p] ? 1 : -1;
+      end else if (mode == "wide_drift") begin
+        lanes[p].drift_dir = (plan_distance[p] == 0) ? 0 : (plan_high[p] ? 1 : -1);
       end else if (move_mode()) begin
         lanes[p].drift_dir = drifts_up(p) ? 1 : -1;
       end else if (mode == "wide" && chosen[p].pass) begin
@@ -1939,6 +2051,7 @@ module tb_hsd_dll_ctl;
         checks++;
         if (retrain_move) begin
           move_retrains++;
+          if (mode == "wide_drift") fail("move-fail retrain of a wide eye drifting to its end");
           if (last_fail_cycle + 1 != cycle) fail("move-fail retrain without a failed move");
         end else begin
           bit near;
@@ -1961,8 +2074,11 @@ module tb_hsd_dll_ctl;
         unchecked[fast_lane] = 1'b0;
         start_tracking();
       end else begin
+        // Only a lane whose move gains room must move
         for (int p = 0; p < NUM_PHY_LANES; p++) begin
-          if (chosen[p].pass && !unchecked[p] && end_margin(
+          bit gains;
+          gains = chosen[p].pass && move_gains(p, side_margin(p, 1'b1) < side_margin(p, 1'b0));
+          if (gains && !unchecked[p] && end_margin(
                   p
               ) < int'(DUE_DISTANCE) && !(mv_open && mv_lane == p)) begin
             need_cycles[p]++;
@@ -2018,9 +2134,10 @@ module tb_hsd_dll_ctl;
       lanes[p]      = new(p);
       on_monitor[p] = 1'b0;
       unchecked[p]  = 1'b0;
+      lane_moves[p] = 0;
     end
     setup_lanes();
-    if (mode inside {"due", "batch", "edge_wait"}) plan_lanes();
+    if (mode inside {"due", "batch", "edge_wait", "wide_drift"}) plan_lanes();
 
     rst_n         = 1'b0;
     sweep_start   = 1'b0;
@@ -2096,6 +2213,15 @@ module tb_hsd_dll_ctl;
       end
     end
     if (expect_edge && edge_in_queue == 0) fail("no eye-edge retrain while lanes waited to move");
+    if (mode == "wide_drift") begin
+      checks += 2;
+      if (edge_retrains == 0) fail("no wide eye reached its range end");
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (plan_span[p] == 60 && lane_moves[p] != 0) begin
+          fail($sformatf("lane %0d moved although no move gains room", p));
+        end
+      end
+    end
     if (expect_order) begin
       checks++;
       if (move_order.size() < order_lanes.size()) begin
