@@ -102,7 +102,7 @@ module tb_hsd_dll_ctl;
   // PHY model
   // ==========================================================================
   // Positions are in 1/SUB of a code. A sampler at code k is inside copy n
-  // of the eye when |k - (centre + 64n)| <= width/2 - 1, and then takes bit
+  // of the eye when |k - (centre + n * pitch)| <= width/2 - 1, and then takes bit
   // (32t + i + n) of the lane's stream as bit i of word t: a code one UI
   // higher samples one bit later. Outside every copy it returns random bits.
 
@@ -126,6 +126,9 @@ module tb_hsd_dll_ctl;
     bit    copy_dead;
     int    live_copy;
 
+    // Copy spacing in SUB units, one UI unless the DLL has a gain error
+    int    pitch;
+
     // Applied codes by age, and the sent words from three cycles back to
     // the next one (stream[3] is the current word)
     code_t data_hist[HIST];
@@ -140,6 +143,7 @@ module tb_hsd_dll_ctl;
       drift_period = DRIFT_CYCLES;
       copy_dead    = 1'b0;
       live_copy    = 0;
+      pitch        = UI_SUB;
       for (int h = 0; h < HIST; h++) begin
         data_hist[h] = '0;
         mon_hist[h]  = '0;
@@ -151,8 +155,8 @@ module tb_hsd_dll_ctl;
     function automatic int nearest_copy(input int k_sub);
       int d;
       d = k_sub - centre;
-      if (d >= 0) return (d + UI_SUB / 2) / UI_SUB;
-      return -((-d + UI_SUB / 2 - 1) / UI_SUB);
+      if (d >= 0) return (d + pitch / 2) / pitch;
+      return -((-d + pitch / 2 - 1) / pitch);
     endfunction
 
     function automatic bit in_eye(input int code, output int copy);
@@ -162,7 +166,7 @@ module tb_hsd_dll_ctl;
       k_sub = code * SUB;
       copy  = nearest_copy(k_sub);
       if (copy_dead && copy != live_copy) return 1'b0;
-      d = k_sub - (centre + copy * UI_SUB);
+      d = k_sub - (centre + copy * pitch);
       if (d < 0) d = -d;
       return (2 * d <= SUB * width - 2 * SUB);
     endfunction
@@ -369,7 +373,7 @@ module tb_hsd_dll_ctl;
     int k_sub;
     int d;
     k_sub = lanes[p].data_applied() * SUB;
-    d     = k_sub - (lanes[p].centre + chosen[p].copy * int'(UI_SUB));
+    d     = k_sub - (lanes[p].centre + chosen[p].copy * lanes[p].pitch);
     return (d < 0) ? -d : d;
   endfunction
 
@@ -398,7 +402,7 @@ module tb_hsd_dll_ctl;
                  lanes[p].data_applied(),
                  off,
                  SUB,
-                 lanes[p].centre + chosen[p].copy * int'(UI_SUB),
+                 lanes[p].centre + chosen[p].copy * lanes[p].pitch,
                  SUB
                  ));
           end
@@ -900,6 +904,7 @@ module tb_hsd_dll_ctl;
   int unsigned resets = 0;
   int unsigned min_width_arg = 8;
   int unsigned idle_cycles = 0;
+  int          pitch_error = 0;
   int unsigned min_moves = 0;
   int unsigned min_fails = 0;
   bit          no_retrain = 1'b0;
@@ -1797,9 +1802,13 @@ module tb_hsd_dll_ctl;
               $urandom_range(SUB - 1);
         end
         "move_wide": begin
-          // Copy one UI lower reaches the low guard
-          l.width  = $urandom_range(61, 60);
-          l.centre = $urandom_range(25, 23) * SUB + $urandom_range(SUB - 1);
+          // Copy one UI lower reaches the low guard. The near edges span at
+          // most 59 codes, so every lane falls due before it reaches the end,
+          // and with a pitch error the copy lies lower than the due rule
+          // expects, so the copy check refuses it.
+          l.width      = 60;
+          l.mon_offset = $urandom_range(2) - 1;
+          l.centre     = $urandom_range(25, 23) * SUB + $urandom_range(SUB - 1);
         end
         "idle": begin
           // Chosen copy centred within 8 codes of code 64, so the edges stay
@@ -1834,6 +1843,7 @@ module tb_hsd_dll_ctl;
       lanes[p].mon_offset = $urandom_range(8) - 4;
       lanes[p].latency    = $urandom_range(CODE_LATENCY, 1);
       lanes[p].drift_dir  = 0;
+      lanes[p].pitch      = int'(UI_SUB) + pitch_error * int'(SUB);
       if (dead[p]) begin
         lanes[p].width  = 0;
         lanes[p].centre = 0;
@@ -2105,6 +2115,7 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("min_width=%d", min_width_arg));
     void'($value$plusargs("idle_cycles=%d", idle_cycles));
+    void'($value$plusargs("pitch_error=%d", pitch_error));
     void'($value$plusargs("fault=%s", fault));
     void'($value$plusargs("fault_count=%d", fault_count));
     void'($value$plusargs("cut=%s", cut));
