@@ -203,7 +203,7 @@ then parks at its measured centre. ``o_eye_lo`` and ``o_eye_hi`` follow the
 calibrated data edges moved by the drift of the matching monitor edge.
 
 A measured monitor edge or a tracked data edge at code 5 or below, or at code
-122 or above, makes an eye-copy move of the lane due (below). A retrain is
+122 or above, can make an eye-copy move of the lane due (below). A retrain is
 requested only for a move that cannot be made, an edge at the range end
 itself, or a lost eye.
 
@@ -240,8 +240,8 @@ Eye-copy move
 
 When an edge of a lane's eye comes within 2 codes of a range end, the monitor
 can no longer see past it. A lane therefore falls due for a move when an edge
-comes within 5 codes of a range end, which leaves room for the drift while
-other lanes move first. The lane then moves its data sampler to the copy of
+comes within 5 codes of a range end and the move gains room, which leaves room
+for the drift while other lanes move first. The lane then moves its data sampler to the copy of
 the eye 64 codes away while traffic runs, instead of requesting a retrain. The
 aligner carries the lane's words on the monitor sampler while the data code
 jumps (Aligner during an eye-copy move), so no word is lost or changed. One
@@ -277,18 +277,22 @@ Port                    Dir    Width  Description
 **When a move is due.** At the end of every tracking update, each lane that
 took part in it compares its measured monitor edges and its tracked data edges
 (``o_eye_lo``, ``o_eye_hi``) with the range. On each side the edge nearer the
-range end of the two is taken. The outcomes are given below, in order of
-precedence.
+range end of the two is taken, which gives the near low edge *L* and the near
+high edge *H*. A move gains room when the copy's near edge after the move
+(*L* − 64 for a move down, *H* + 64 for a move up) is farther from its range
+end than the near edge is now, and inside the copy check's limits of codes 3
+and 124. A move is due only when it gains room, because a copy no farther from
+its end than the eye is now would itself fall due for the move back. The
+outcomes are given below, in order of precedence.
 
 ==========================================  ==================================
 Edges after the update                      Outcome
 ==========================================  ==================================
 A measured low edge above the high edge,    Retrain request, cause EYE_EDGE
 or any edge at code 0 or 127
-A low edge at code 5 or below and a high    Retrain request, cause EYE_EDGE
-edge at code 122 or above
-A high edge at code 122 or above            Move down due
-A low edge at code 5 or below               Move up due
+*L* ≤ 5 and *H* ≥ 122                       Retrain request, cause EYE_EDGE
+*H* ≥ 122, *L* + *H* ≥ 192 and *L* ≥ 67     Move down due
+*L* ≤ 5, *L* + *H* ≤ 62 and *H* ≤ 60        Move up due
 Otherwise                                   Not due
 ==========================================  ==================================
 
@@ -302,11 +306,12 @@ before its move starts ends in a retrain with cause EYE_EDGE. A queue of all
 an edge needs more than 40,000 cycles to go from code 122 to code 127 (or from
 5 to 0), so this happens only when drift is far faster than the limit.
 
-The copy check only asks for copy edges between codes 3 and 124, so a move can
-land on a copy that is itself due the other way. This happens when the edges
-of both samplers together span 54 codes or more and the copy still passes the
-check. Such a lane moves back and forth once per update, holding
-``o_move_hold`` high, until drift carries its eye clear or a move fails.
+A lane with an edge within 5 codes of a range end whose move gains no room is
+not due. It keeps tracking without raising ``o_move_hold``, and either drift
+later makes its move gain room or its edge reaches the range end and a retrain
+with cause EYE_EDGE follows. This is always the case for an eye whose near
+edges span 61 codes or more (*H* − *L* ≥ 60). A completed move changes *L* +
+*H* by 128, so the lane is not due again in the other direction.
 
 **Order.** A move can start when ``i_track_en`` is high, no tracking update
 occupies the cycle, no other move is in progress and at least one lane is due.
