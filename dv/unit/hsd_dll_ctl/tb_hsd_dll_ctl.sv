@@ -620,7 +620,7 @@ module tb_hsd_dll_ctl;
     if (wide_mode()) begin
       checks += 2;
       if (lane_moves[p] != 0) fail($sformatf("lane %0d moves again", p));
-      if (!move_gains(p, mv_down)) fail($sformatf("lane %0d moves to a copy with less room", p));
+      if (!move_gains(p, mv_down)) fail($sformatf("lane %0d moves to a copy with no more room", p));
     end
     lane_moves[p]++;
     if (side_margin(p, mv_down) > int'(DUE_DISTANCE) + 2) begin
@@ -1491,15 +1491,15 @@ module tb_hsd_dll_ctl;
           if (i < 5) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
         end
         "edge_wait": plan_distance[p] = 1;
-        // Wide eyes on both sides of the gain bounds and of the guard, in
-        // pairs on the two ends, then at random
+        // Wide eyes on both sides of the sum bound and of the guard, each
+        // pair at both ends, then at random
         "wide_ends": begin
-          int set_distance[13] = '{2, 2, 2, 2, 1, 1, 1, 1, 5, 4, 4, 3, 3};
-          int set_span[13] = '{58, 59, 58, 59, 59, 60, 59, 60, 0, 54, 55, 56, 57};
+          int set_distance[13] = '{3, 3, 3, 3, 4, 4, 4, 4, 1, 1, 1, 1, 5};
+          int set_span[13] = '{56, 57, 56, 57, 54, 55, 54, 55, 59, 60, 59, 60, 0};
           if (i < 13) begin
             plan_distance[p] = set_distance[i];
             plan_span[p]     = (set_span[i] == 0) ? $urandom_range(59, 53) : set_span[i];
-            if (i < 8) plan_high[p] = (i / 2) % 2;
+            if (i < 12) plan_high[p] = (i / 2) % 2;
           end else if (i < 17) begin
             plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
             plan_span[p]     = $urandom_range(59, 53);
