@@ -240,12 +240,13 @@ Eye-copy move
 
 When an edge of a lane's eye comes within 2 codes of a range end, the monitor
 can no longer see past it. A lane therefore falls due for a move when an edge
-comes within 5 codes of a range end and the move gains room, which leaves room
-for the drift while other lanes move first. The lane then moves its data sampler to the copy of
-the eye 64 codes away while traffic runs, instead of requesting a retrain. The
-aligner carries the lane's words on the monitor sampler while the data code
-jumps (Aligner during an eye-copy move), so no word is lost or changed. One
-lane moves at a time. The move ports of ``hsd_dll_ctl`` are listed below.
+comes within 5 codes of a range end, which leaves margin for the drift while
+other lanes move first, provided that the move gains room (below). The lane
+then moves its data sampler to the copy of the eye 64 codes away while traffic
+runs, instead of requesting a retrain. The aligner carries the lane's words on
+the monitor sampler while the data code jumps (Aligner during an eye-copy
+move), so no word is lost or changed. One lane moves at a time. The move ports
+of ``hsd_dll_ctl`` are listed below.
 
 ======================  =====  =====  ========================================
 Port                    Dir    Width  Description
@@ -279,11 +280,12 @@ took part in it compares its measured monitor edges and its tracked data edges
 (``o_eye_lo``, ``o_eye_hi``) with the range. On each side the edge nearer the
 range end of the two is taken, which gives the near low edge *L* and the near
 high edge *H*. A move gains room when the copy's near edge after the move
-(*L* − 64 for a move down, *H* + 64 for a move up) is farther from its range
-end than the near edge is now, and inside the copy check's limits of codes 3
-and 124. A move is due only when it gains room, because a copy no farther from
-its end than the eye is now would itself fall due for the move back. The
-outcomes are given below, in order of precedence.
+(*L* − 64 from code 0 for a move down, *H* + 64 from code 127 for a move up)
+is farther from that end than the near edge is from its own end now, and
+inside the copy check's limits of codes 3 and 124. A move is due only when it
+gains room, because a copy no farther from its end than the eye is now would
+itself fall due for the move back. The outcomes are given below, in order of
+precedence.
 
 ==========================================  ==================================
 Edges after the update                      Outcome
@@ -309,9 +311,10 @@ an edge needs more than 40,000 cycles to go from code 122 to code 127 (or from
 A lane with an edge within 5 codes of a range end whose move gains no room is
 not due. It keeps tracking without raising ``o_move_hold``, and either drift
 later makes its move gain room or its edge reaches the range end and a retrain
-with cause EYE_EDGE follows. This is always the case for an eye whose near
-edges span 61 codes or more (*H* − *L* ≥ 60). A completed move changes *L* +
-*H* by 128, so the lane is not due again in the other direction.
+with cause EYE_EDGE follows. An eye whose near edges span 61 codes or more
+(*H* − *L* ≥ 60) never gains room from a move and always ends in that retrain.
+A move to a copy 64 codes away changes *L* + *H* by 128, so the lane is not due
+again in the other direction.
 
 **Order.** A move can start when ``i_track_en`` is high, no tracking update
 occupies the cycle, no other move is in progress and at least one lane is due.
