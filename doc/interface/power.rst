@@ -253,7 +253,8 @@ because the bit is taken only from CRC-good flits, and every flit repeats it.
 
 With every lane of a direction due, the partner stays awake for about 18 moves
 of some 500 cycles each. A lane falls due when an edge comes within 5 codes of
-a range end and the lane nearest its range end moves first (Physical Layer,
+a range end and the move gains room, and the lane nearest its range end moves
+first (Physical Layer,
 Eye-copy move), so every move of such a batch starts at least about 2.5 codes
 from the end at the drift limit of one code per 8,192 cycles.
 
