@@ -152,7 +152,8 @@ def main():
             break
     if options.since:
         with open(options.table) as handle:
-            first = len([line for line in handle if re.match(r'M\d+\t', line)])
+            first = max([int(m.group(1)) for m in
+                         (re.match(r'M(\d+)\t', line) for line in handle) if m] or [0])
         rows = [[f'M{first + i + 1:02d}'] + row for i, row in enumerate(rows)]
         with open(options.table, 'a', newline='') as handle:
             csv.writer(handle, delimiter='\t', lineterminator='\n').writerows(rows)
