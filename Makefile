@@ -304,7 +304,7 @@ formal: $(DPI_LIB)
 # ----------------------------------------------------------------------------
 # Equivalence of the waived mutants to the design (outside CI)
 # ----------------------------------------------------------------------------
-EQUIV_MUTANTS ?= M09 M20
+EQUIV_MUTANTS ?= M09 M20 M52
 
 equiv-mutants:
 	python3 formal/mutant_equiv.py --jobs $(JOBS) --out $(BUILD)/equiv $(EQUIV_MUTANTS)

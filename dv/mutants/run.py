@@ -19,6 +19,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--table', default='dv/mutants/mutants.tsv')
     parser.add_argument('--waivers', default='dv/mutants/waivers.tsv')
+    parser.add_argument('--equivalent', default='dv/mutants/equivalent.tsv')
     parser.add_argument('--units', nargs='+', required=True)
     parser.add_argument('--dpi', required=True)
     parser.add_argument('--out', default='build/mutants')
@@ -37,6 +38,18 @@ def main():
                     waived[row[0]] = row[1]
     if len(waived) > 2:
         sys.exit('more than two waived mutants')
+
+    # Survivors proved equal to the design, each by its own proof job under
+    # formal/equiv, which make equiv-mutants runs
+    equivalent = {}
+    with open(options.equivalent) as handle:
+        for row in csv.reader(handle, delimiter='\t'):
+            if row and not row[0].startswith('#'):
+                if not os.path.exists(os.path.join('formal', 'equiv', row[0] + '.eqy')):
+                    sys.exit(f'{row[0]}: listed as equivalent without a proof job')
+                equivalent[row[0]] = row[1]
+    if set(equivalent) & set(waived):
+        sys.exit('a mutant is both waived and listed as equivalent')
 
     with open(options.table) as handle:
         lines = [line for line in handle if not line.startswith('#')]
@@ -96,6 +109,8 @@ def main():
             return row, 'KILLED', cpu
         if row['id'] in waived:
             return row, 'WAIVED', cpu
+        if row['id'] in equivalent:
+            return row, 'EQUIVALENT', cpu
         return row, 'SURVIVED' if not timed_out else 'SURVIVED (wall-clock limit, no kill)', cpu
 
     # Longest first, by the last run of each mutant or else its test
@@ -127,13 +142,17 @@ def main():
     scheduler.run()
     wall = time.monotonic() - start
 
-    killed = survived = broken = 0
+    killed = survived = broken = proved = waived_count = 0
     for verdict in verdicts.values():
         if verdict == 'KILLED':
             killed += 1
         elif verdict.startswith('SURVIVED'):
             survived += 1
-        elif verdict != 'WAIVED':
+        elif verdict == 'EQUIVALENT':
+            proved += 1
+        elif verdict == 'WAIVED':
+            waived_count += 1
+        else:
             broken += 1
 
     quiet = run_tests.estimate_wall([(cost(row), (row['id'], 1, cpu[row['id']], []))
@@ -141,7 +160,8 @@ def main():
     print(f'mutant run: {len(rows)} mutants on {options.jobs} jobs in {wall:.0f} s wall time, '
           f'{sum(cpu.values()):.0f} s of processor time')
     print(f'estimated wall time on {run_tests.QUIET_CORES} quiet cores: {quiet:.0f} s')
-    print(f'mutants: {killed} killed, {survived} survived, {broken} not run')
+    print(f'mutants: {killed} killed, {proved} proved equivalent, {waived_count} waived, '
+          f'{survived} survived, {broken} not run')
     return 1 if survived or broken else 0
 
 
