@@ -43,7 +43,8 @@ one on each die, form a link.
 - Eye training of all 18 lanes in parallel by a sweep of 128 DLL codes,
   drift tracking with a monitor sampler during traffic, and a move of a lane
   to the eye copy 64 codes away, without a retrain or a lost word, when its
-  eye drifts to the end of the DLL range.
+  eye drifts within 5 codes of the end of the DLL range. Lanes due together
+  move nearest the range end first.
 - Comma alignment at any bit offset and deskew of up to 8 words per lane.
 - 256-byte flits with two CRC-32 fields, 8-bit sequence numbers, a 64-flit
   replay buffer and cumulative acks. Selective replay with a 32-flit reorder
@@ -61,7 +62,9 @@ one on each die, form a link.
   receive samplers off, clock gates on the lane stages, a refresh timer for
   drift tracking, and an exit by a few training blocks that frame the next
   flit without retraining. Sequence numbers, acks and credits carry on
-  across the idle period.
+  across the idle period. A receiver with an eye-copy move due sets the
+  HOLD header bit, which keeps the partner's transmitter awake until its
+  moves are done.
 - A 100 Mb/s sideband with CRC-32 frames, retries and response caches, for
   training and remote register access.
 - APB4 registers for lane status, eye codes, eye-copy moves, counters and
