@@ -44,9 +44,9 @@ yet built. Each has a line and its reason.
        crosses the sideband. The specification gives this order of events,
        and the link trains again as for any retrain.
    * - Hold at the fast corner is met by less than the 10 ps that hold
-       repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_axi_mgr`` (8.6 ps),
-       ``hsd_align`` (8.7 ps) and ``hsd_dll_ctl_move`` (8.7 ps)
-       (``make pnr``).
+       repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_rx`` (7.5 ps),
+       ``hsd_axi_mgr`` (8.6 ps), ``hsd_align`` (8.7 ps) and
+       ``hsd_dll_ctl_move`` (9.4 ps) (``make pnr``).
      - The first hold repair stops at its buffer limit after some 10,000
        buffers, and the second pass closes the rest. A layout of the same
        part with one RAM macro fewer failed hold by 8.3 ps on the path from
@@ -99,9 +99,12 @@ yet built. Each has a line and its reason.
        at full size. The other units have no formal properties.
    * - Mutant M09 is waived without a proof.
      - It is equivalent to the design by the argument in
-       ``dv/mutants/waivers.tsv``. ``make equiv-mutants`` proves M20
-       equivalent but leaves M09 undecided, because the sideband quiet
-       counter counts 2,048 cycles before it is read.
+       ``dv/mutants/waivers.tsv``. ``make equiv-mutants`` proves M20 and
+       M52 equivalent (``dv/mutants/equivalent.tsv``) but leaves M09
+       undecided, because the sideband quiet counter counts 2,048 cycles
+       before it is read. The proofs run outside continuous integration, so
+       ``make mutants`` accepts M20 and M52 from that table without proving
+       them again.
    * - In Verilator a test from random register state starts the whole model
        from random values.
      - Verilator has no random start for one module, so ``make coverage``

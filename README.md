@@ -195,29 +195,30 @@ Repeated runs vary by one or two flits per error.
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros and the clock
-gates on the PDK's integrated clock-gate cell. It has 424,650 cells, 91,922
-registers and 84,738 um2, and no path has negative setup slack (worst
-+81.7 ps, at the output port `o_s_axi_arready`). No input port reaches an
+gates on the PDK's integrated clock-gate cell. It has 425,934 cells, 92,022
+registers and 84,869 um2, and no path has negative setup slack (worst
++47.7 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
+`hsd_rx`). No input port reaches an
 output port through logic. The figures per unit are listed below, with the
 worst setup slack of paths ending in the unit and of those starting at a
 register.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,164 | 835 | 0 | 456 | 1246.7 | 1246.7 |
-| `hsd_ltsm` | 1,539 | 360 | 0 | 209 | 994.7 | 994.7 |
-| `hsd_dll_ctl` | 39,949 | 8,456 | 0 | 5,798 | 146.8 | 146.8 |
-| `hsd_align` | 41,330 | 10,464 | 0 | 5,863 | 492.7 | 492.7 |
-| `hsd_lane_map` | 5,814 | 1,368 | 0 | 864 | 874.9 | 874.9 |
-| `hsd_tx` | 20,612 | 3,140 | 0 | 2,995 | 946.3 | 946.3 |
-| `hsd_rx` | 24,172 | 4,963 | 8 | 5,776 | 483.1 | 483.1 |
-| `hsd_replay` | 2,787 | 648 | 2 | 5,889 | 458.9 | 458.9 |
-| `hsd_credit` | 3,535 | 664 | 0 | 486 | 696.2 | 696.2 |
-| `hsd_pm` | 860 | 118 | 0 | 104 | 801.7 | 990.9 |
-| `hsd_axi` | 195,138 | 44,952 | 51 | 37,384 | 122.9 | 122.9 |
-| `hsd_msg` | 71,941 | 13,472 | 42 | 17,139 | 211.7 | 211.7 |
-| `hsd_csr` | 13,723 | 2,468 | 0 | 1,764 | 281.8 | 281.8 |
-| `hsd_top` (reset copies and glue) | 86 | 14 | 0 | 12 | | |
+| `hsd_sb` | 3,155 | 835 | 0 | 455 | 1155.5 | 1155.5 |
+| `hsd_ltsm` | 1,541 | 360 | 0 | 209 | 1035.2 | 1035.2 |
+| `hsd_dll_ctl` | 41,654 | 8,535 | 0 | 5,955 | 340.3 | 340.3 |
+| `hsd_align` | 41,461 | 10,483 | 0 | 5,865 | 498.4 | 498.4 |
+| `hsd_lane_map` | 5,824 | 1,368 | 0 | 863 | 696.8 | 696.8 |
+| `hsd_tx` |  |  | 33,727 | 4,170 | 59.0 / 170.0 | 13.0 / 10.9 | 0 | yes |
+| `hsd_rx` |  |  | 33,485 + 8 RAM | 6,751 | 434.7 / 838.6 | 32.3 / 7.5 | 0 | yes |
+| `hsd_replay` | 2,769 | 648 | 2 | 5,889 | 335.1 | 335.1 |
+| `hsd_credit` | 3,529 | 664 | 0 | 485 | 932.8 | 932.8 |
+| `hsd_pm` |  |  | 1,216 | 133 | 701.8 / 1010.4 | 18.3 / 15.9 | 0 | yes |
+| `hsd_axi` | 194,463 | 44,952 | 51 | 37,371 | 201.9 | 302.8 |
+| `hsd_msg` | 71,918 | 13,472 | 42 | 17,128 | 106.3 | 106.3 |
+| `hsd_csr` |  |  | 14,651 | 1,837 | 604.3 / 959.5 | 10.7 / 17.7 | 0 | yes |
+| `hsd_top` (reset copies and glue) | 85 | 14 | 0 | 12 | | |
 
 Slack moves by up to a few hundred picoseconds between runs of nearly the
 same RTL, because the cell choices of synthesis change with small edits
@@ -252,8 +253,8 @@ and the M5 track over the pins blocked.
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
 | `hsd_ltsm` |  |  | 2,041 | 243 | 664.6 / 1001.9 | 12.6 / 20.3 | 0 | yes |
-| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,510 | 333 | 318.5 / 832.3 | 29.1 / 13.9 | 0 | yes |
-| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,485 | 491 | 101.6 / 234.5 | 43.2 / 8.7 | 0 | yes |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,624 | 343 | 328.4 / 835.8 | 27.3 / 16.0 | 0 | yes |
+| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,756 | 519 | 104.5 / 238.2 | 39.9 / 9.4 | 0 | yes |
 | `hsd_align` |  | MAX_DELAY=7 | 48,565 | 6,356 | 720.2 / 945.2 | 26.6 / 8.7 | 0 | yes |
 | `hsd_lane_map` |  |  | 11,825 | 1,326 | 131.0 / 721.4 | 28.4 / 16.4 | 0 | yes |
 | `hsd_tx` |  |  | 36,658 | 4,416 | 18.0 / 135.9 | 39.8 / 12.1 | 0 | yes |
@@ -281,8 +282,9 @@ For release 1.2 the units changed by low-power idle (`hsd_pm`, `hsd_tx`,
 `hsd_axi_sub_rd`, `hsd_axi_mgr` and `hsd_msg_unpack` were laid out and
 proved again. The other parts of `hsd_msg` are the figures of release 1.1,
 and `hsd_sb` and the other parts of `hsd_axi` those of release 1.0. After
-release 1.2, `hsd_align` was laid out and proved again at the reduced deskew
-depth, with its marker mask registered and its test enable added.
+release 1.2, the units changed by the idle fixes and HOLD (`hsd_tx`,
+`hsd_rx`, `hsd_pm`, `hsd_csr`, both parts of `hsd_dll_ctl` and `hsd_align`,
+the last at the reduced deskew depth) were laid out and proved again.
 
 The proof of `hsd_axi_egress` lets unknown RTL values take any value, for
 the reason given in `doc/known_issues.rst`. A unit is laid out again and
@@ -295,8 +297,8 @@ proved after a change to its RTL by one make call, for example
 full-size netlist, and `make gate-reset` holds one die in reset from unknown
 register state and checks every output that is not data in each of the
 2,000 cycles that follow. Every register of the netlist starts unknown in
-both. Both pass on the netlist of release 1.2: all 558,557 checks of `top_basic`
-and all 44,000 of the reset test. The macro models check their controls from the fourth clock
+both. Both pass on the netlist of the current design, with the idle fixes and
+HOLD: all 558,557 checks of `top_basic` and all 44,000 of the reset test. The macro models check their controls from the fourth clock
 edge, once the reset has reached the registers that drive them.
 
 What was not run or failed is listed in `doc/known_issues.rst`.
