@@ -328,7 +328,6 @@ class hsd_tb_axi_model;
     end
     t = is_write ? exp_aw[id].pop_front() : exp_ar[id].pop_front();
     entries -= found + 1;
-    tb_check(1, "request matched");
     delivered();
     if (is_write) delivered_aw++;
     else delivered_ar++;
@@ -1067,6 +1066,7 @@ class hsd_tb_axi_slave;
   int unsigned     reads;
   int unsigned     zero_beats;
   longint unsigned w_beats;
+  longint unsigned beats_matched;
 
   function new(int die, virtual hsd_tb_axi_if #(8, 64, 1'b0) vif, hsd_tb_cfg cfg,
                hsd_tb_die_state st, hsd_tb_axi_model model);
@@ -1127,7 +1127,7 @@ class hsd_tb_axi_slave;
               ) == byte_select(
                   a.t.wdata[n], w.strb[n]
               )) begin
-            tb_check(1, "write beat");
+            beats_matched++;
           end else if (zero_ok && w.strb[n] == '0) begin
             zero_beats++;
           end else begin

@@ -334,6 +334,14 @@ class hsd_tb_env;
           d, axi_model[d].delivered_aw, axi_model[d].delivered_ar, axi_model[d].lost,
           msg_model[d].lost, st_model[d].frames_done, st_model[d].aborts, st_model[d].lost);
     end
+    // A delivery that matches its expected item is counted here and not as a
+    // check, because only a mismatch can fail
+    for (int d = 0; d < 2; d++) begin
+      $display(
+          "dir %0d: matched at delivery, not in the checks: %0d requests, %0d write beats, %0d messages",
+          d, axi_model[d].delivered_aw + axi_model[d].delivered_ar, slave[1-d].beats_matched,
+          msg_model[d].matched());
+    end
     $display("checks %0d, failures %0d", g_checks, g_errors);
   endfunction
 endclass

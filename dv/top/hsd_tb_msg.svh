@@ -61,7 +61,6 @@ class hsd_tb_msg_model;
       void'(exp_q[cls].pop_front());
     end
     void'(exp_q[cls].pop_front());
-    tb_check(1, "message delivered");
     delivered[cls]++;
     bytes += 64;
     hsd_tb_top_pkg::delivered();
@@ -85,6 +84,10 @@ class hsd_tb_msg_model;
       lost_class[c] += exp_q[c].size() - keep.size();
       exp_q[c] = keep;
     end
+  endfunction
+
+  function int unsigned matched();
+    return delivered[0] + delivered[1] + delivered[2] + delivered[3];
   endfunction
 
   // Messages of a class taken from the fabric and not delivered, counting
