@@ -1169,6 +1169,7 @@ module tb_top;
   `include "hsd_tb_tests_sel.svh"
   `include "hsd_tb_tests_goodput.svh"
   `include "hsd_tb_tests_idle.svh"
+  `include "hsd_tb_tests_entry.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
@@ -2092,6 +2093,8 @@ module tb_top;
       "sel_wrap":           test_sel_wrap();
       "sel_retrain":        test_sel_retrain();
       "sel_mismatch":       test_sel_mismatch();
+      "retrain_offsets":    test_retrain_offsets();
+      "idle_entry_window":  test_idle_entry_window();
       default:              idle_dispatch(cfg.test_name);
     endcase
     finish_test();
