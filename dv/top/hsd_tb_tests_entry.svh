@@ -276,9 +276,8 @@ task automatic test_retrain_offsets();
     read_reg(d, REG_LINK_DOWN, data);
     tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d after the retrains", d, data));
     $display(
-        "RESULT retrain_offsets die %0d: %0d retrains requested, %0d matched deliveries", d,
-        rounds[d],
-        env.msg_model[d].matched() + env.axi_model[d].delivered_aw + env.axi_model[d].delivered_ar + env.st_model[d].frames_done);
+        "RESULT retrain_offsets die %0d: %0d retrains requested, %0d items delivered in dir %0d",
+        d, rounds[d], entry_matched(d), d);
   end
 endtask
 
