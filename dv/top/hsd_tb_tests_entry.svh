@@ -33,7 +33,7 @@ localparam int WINDOW_BEAT = 2;
 // Wire observer
 // --------------------------------------------------------------------------
 // Word positions count the cycles of a flit on the wire, 0 to 3 at full
-// width and 0 to 7 at half width. A marker due in the next word gives -1 and
+// width and 0 to 7 at half width, where a beat takes two words. A marker due in the next word gives -1 and
 // lanes outside a flit stream give -2.
 int entry_pos_prev[2];
 bit entry_up_prev[2];
@@ -65,10 +65,11 @@ function automatic int entry_next_pos(input int dir);
   return per_beat * u_channel.mon[dir].beat + u_channel.mon[dir].cycle_in_beat;
 endfunction
 
-function automatic string entry_pos_name(input int pos);
+function automatic string entry_pos_name(input int dir, input int pos);
   if (pos == -1) return "marker";
   if (pos < 0) return "no flit";
-  return $sformatf("word %0d", pos);
+  if (entry_flit_cycles(dir) == BEATS_PER_FLIT) return $sformatf("beat %0d", pos);
+  return $sformatf("beat %0d word %0d", pos / 2, pos % 2);
 endfunction
 
 // The link state and the monitor both move at the rising edge, so at the
@@ -197,9 +198,9 @@ task automatic offset_round(input int d, input int offset);
   offset_reached[d].push_back(entry_fall_tx_pos[d]);
   $display(
       "RESULT retrain_offsets die %0d offset %0d: left active at %s of its transmit flit %0d (%s), %s of the receive flit; die %0d followed at %s of its transmit flit",
-      d, offset, entry_pos_name(entry_fall_tx_pos[d]), entry_fall_flit_seq[d],
-      entry_fall_flit_data[d] ? "data" : "null", entry_pos_name(entry_fall_rx_pos[d]), partner,
-      entry_pos_name(entry_fall_tx_pos[partner]));
+      d, offset, entry_pos_name(d, entry_fall_tx_pos[d]), entry_fall_flit_seq[d],
+      entry_fall_flit_data[d] ? "data" : "null", entry_pos_name(partner, entry_fall_rx_pos[d]),
+      partner, entry_pos_name(partner, entry_fall_tx_pos[partner]));
 
   wait_link_up();
   check_retrain_cause(d, CAUSE_SOFTWARE, "after its software retrain");
