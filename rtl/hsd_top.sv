@@ -12,6 +12,7 @@ module hsd_top
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     // PHY
     output phy_words_t o_phy_tx_word,
@@ -209,6 +210,7 @@ module hsd_top
   logic                                                dll_retrain_move;
   phy_mask_t                                           dll_move_done;
   phy_mask_t                                           dll_move_fail;
+  logic                                                dll_move_hold;
 
   // Eye-copy move
   logic                                                move_active;
@@ -294,6 +296,8 @@ module hsd_top
   logic           [       UNACK_W-1:0]                 rp_unacked_count;
   logic                                                rp_pm_busy;
   logic                                                rp_pm_unacked;
+  logic                                                tx_pm_flit_busy;
+  logic                                                rx_partner_hold;
   logic                                                rx_ack_owed;
   logic                                                rx_idle_flit;
   logic                                                tx_hdr_sent;
@@ -513,12 +517,14 @@ module hsd_top
       .i_move_room_down(move_room_down),
       .i_move_room_up  (move_room_up),
       .i_pm_idle       (pm_rx_idle),
-      .i_pm_catch_up   (pm_catch_up)
+      .i_pm_catch_up   (pm_catch_up),
+      .o_move_hold     (dll_move_hold)
   );
 
   hsd_align u_align (
       .i_clk            (i_clk),
       .i_rst_n          (unit_rst_n[RST_ALIGN]),
+      .i_test_enable    (i_test_mode),
       .i_rx_word        (i_phy_rx_word),
       .i_rx_valid       (i_phy_rx_valid),
       .i_search         (align_search),
@@ -618,7 +624,10 @@ module hsd_top
       .o_pm_idle_start   (pm_tx_idle_start),
       .o_pm_exit_done    (pm_tx_exit_done),
       .o_hdr_sent        (tx_hdr_sent),
-      .o_phy_tx_elec_idle(o_phy_tx_elec_idle)
+      .o_phy_tx_elec_idle(o_phy_tx_elec_idle),
+      .i_hold            (dll_move_hold),
+      .o_pm_flit_busy    (tx_pm_flit_busy),
+      .i_test_enable     (i_test_mode)
   );
 
   hsd_rx u_rx (
@@ -662,7 +671,8 @@ module hsd_top
       .i_pm_idle         (pm_rx_idle),
       .o_idle_flit       (rx_idle_flit),
       .o_ack_owed        (rx_ack_owed),
-      .i_hdr_sent        (tx_hdr_sent)
+      .i_hdr_sent        (tx_hdr_sent),
+      .o_partner_hold    (rx_partner_hold)
   );
 
   hsd_replay u_replay (
@@ -742,6 +752,9 @@ module hsd_top
       .i_egr_valid          (egr_valid),
       .i_replay_busy        (rp_pm_busy),
       .i_unacked            (rp_pm_unacked),
+      .i_flit_busy          (tx_pm_flit_busy),
+      .i_own_hold           (dll_move_hold),
+      .i_partner_hold       (rx_partner_hold),
       .i_ack_owed           (rx_ack_owed),
       .i_nak_owed           (rx_nak_req),
       .i_cred_owed          (cred_owed),
@@ -990,7 +1003,9 @@ module hsd_top
       .i_pm_rx_state       (pm_rx_state),
       .i_pm_exit_cause     (pm_exit_cause),
       .i_pm_partner_support(pm_partner_support),
-      .i_pm_partner_blocks (pm_partner_blocks)
+      .i_pm_partner_blocks (pm_partner_blocks),
+      .i_pm_hold           (dll_move_hold),
+      .i_pm_partner_hold   (rx_partner_hold)
   );
 
 endmodule
