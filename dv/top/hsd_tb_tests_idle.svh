@@ -513,6 +513,7 @@ function automatic void idle_entry_seen(input int d);
   int        other;
   bit        quiet;
   longint    rx_due;
+  flit_hdr_t partner_hdr;
   other = 1 - d;
   start = u_channel.mon_entry_start[d] + idle_offset;
   hdr = u_channel.mon_entry_hdr[d];
@@ -544,6 +545,13 @@ function automatic void idle_entry_seen(input int d);
   // the flight time reached the receiver after the decision. It is owed, as
   // any cause after the decision, so it does not count against the entry.
   rx_due = idle_rx_settled[other];
+  partner_hdr = flit_hdr_t'(u_channel.mon_last_flit[other][8*240+:32]);
+  if (u_channel.mon_flits[other] != idle_flits_seen[other] && partner_hdr.is_data) begin
+    // A partner data flit that ends in this cycle is noted only by the step
+    // of its own direction, which can run after this one. It ended after
+    // the IDLE flit started, so it too reached the receiver after the decision.
+    quiet = 1'b0;
+  end
   foreach (idle_rx_recent[other][i]) begin
     if (start - idle_rx_recent[other][i].cycle >= IDLE_ACK_FLIGHT ||
         (hdr.ack_valid && u_channel.seq_diff(
