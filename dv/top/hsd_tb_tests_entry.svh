@@ -218,7 +218,7 @@ endtask
 function automatic bit offset_covered(input int d);
   bit seen[];
   seen = new[entry_flit_cycles(d)];
-  foreach (offset_reached[d][i]) begin
+  for (int i = 0; i < offset_reached[d].size(); i++) begin
     if (offset_reached[d][i] >= 0 && offset_reached[d][i] < seen.size()) begin
       seen[offset_reached[d][i]] = 1'b1;
     end
