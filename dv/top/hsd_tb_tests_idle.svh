@@ -541,9 +541,11 @@ function automatic void idle_entry_seen(input int d);
              ));
   end
 
-  // A data flit that is neither acknowledged in the IDLE flit nor older than
-  // the flight time reached the receiver after the decision. It is owed, as
-  // any cause after the decision, so it does not count against the entry.
+  // A data flit younger than the flight time reached the receiver at or
+  // after the decision. It is owed, as any cause after the decision, so it
+  // does not count against the entry. The IDLE flit can still acknowledge
+  // it, because the transmitter latches the ack a cycle after the decision,
+  // when a flit accepted in the decision cycle is already in it.
   rx_due = idle_rx_settled[other];
   partner_hdr = flit_hdr_t'(u_channel.mon_last_flit[other][8*240+:32]);
   if (u_channel.mon_flits[other] != idle_flits_seen[other] && partner_hdr.is_data) begin
@@ -553,12 +555,11 @@ function automatic void idle_entry_seen(input int d);
     quiet = 1'b0;
   end
   foreach (idle_rx_recent[other][i]) begin
-    if (start - idle_rx_recent[other][i].cycle >= IDLE_ACK_FLIGHT ||
-        (hdr.ack_valid && u_channel.seq_diff(
+    if (start - idle_rx_recent[other][i].cycle >= IDLE_ACK_FLIGHT) begin
+      rx_due = idle_rx_recent[other][i].cycle;
+    end else if (!(hdr.ack_valid && u_channel.seq_diff(
             int'(hdr.ack), idle_rx_recent[other][i].seq
         ) >= 0)) begin
-      rx_due = idle_rx_recent[other][i].cycle;
-    end else begin
       quiet = 1'b0;
     end
   end
