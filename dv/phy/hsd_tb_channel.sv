@@ -99,6 +99,10 @@ module hsd_tb_channel
   localparam int EXIT_LANE_LSB = 8;
   localparam int EXIT_TAG_LSB = 13;
 
+  // A partner flit with hold that ended on the wire this close before an
+  // IDLE flit may have reached the receiver after the entry decision
+  localparam int HOLD_PIPE_CYCLES = 64;
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
@@ -187,9 +191,18 @@ module hsd_tb_channel
     int          exit_cycle;
     int          exit_count;
     longint      flit_start;
+
+    // Ack of this transmitter's flits before the flit under way started, and
+    // the hold bit of the partner's clean flits: the last one that ended at
+    // least HOLD_PIPE_CYCLES ago and the ones since
+    int     start_acked;
+    bit     hold_settled;
+    longint hold_cycle[$];
+    bit     hold_value[$];
   } mon_t;
 
   mon_t                            mon             [NUM_DIRS];
+  int                              acked_before    [NUM_DIRS];
   phy_mask_t                       tx_on           [NUM_DIRS];
   word_t                           mon_prev_word   [NUM_DIRS] [LANES];
   bit              [FLIT_BITS-1:0] mon_last_flit   [NUM_DIRS];
@@ -224,6 +237,7 @@ module hsd_tb_channel
   longint unsigned                 mon_exits_done  [NUM_DIRS];
   longint unsigned                 mon_exit_breaks [NUM_DIRS];
   longint unsigned                 mon_idle_ends   [NUM_DIRS];
+  longint unsigned                 mon_hold_flits  [NUM_DIRS];
   longint                          mon_entry_start [NUM_DIRS];
   flit_hdr_t                       mon_entry_hdr   [NUM_DIRS];
   longint                          mon_idle_start  [NUM_DIRS];
@@ -311,7 +325,14 @@ module hsd_tb_channel
   // mon_exit_blocks blocks), mon_exit_breaks (exits cut short) and
   // mon_idle_ends (idle periods that ended in no exit), with
   // mon_break_cycle and mon_break_msg for the last two, exit_hits, and
-  // mon_flit_start, the first word of the last flit.
+  // mon_flit_start, the first word of the last flit. mon_hold_flits counts
+  // the flits with the hold bit.
+  //
+  // An IDLE flit must carry hold clear, must find every data flit of its
+  // sender covered by an ack in a clean partner flit that ended before it
+  // started, and must not follow a clean partner flit with hold, unless that
+  // flit ended within HOLD_PIPE_CYCLES of the IDLE flit or a later clean
+  // partner flit cleared the bit before that.
   bit                              configured;
 
   int                              skew_ui         [NUM_DIRS] [LANES];
@@ -1003,12 +1024,45 @@ module hsd_tb_channel
     mon[dir].new_known   = 1'b0;
     mon[dir].idle_run    = 0;
     mon[dir].idle_pad    = 1'b0;
+    hold_clear(dir);
     for (int c = 0; c < NUM_CLASSES; c++) mon[dir].cred_known[c] = 1'b0;
     for (int s = 0; s < SEQ_MOD; s++) begin
       mon[dir].stored[s]    = 1'b0;
       mon[dir].sel_named[s] = 1'b0;
       mon[dir].intact[s]    = 1'b0;
     end
+  endfunction
+
+  // A faulty lane breaks the flit at the receiver, whatever the monitor saw
+  function automatic bit map_lanes_good(int dir);
+    for (int i = 0; i < mon[dir].width; i++) begin
+      if (lane_mode[dir][mon[dir].phys[i]] != LANE_OK) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Hold state of the partner of direction dir, as its receiver keeps it
+  function automatic void hold_clear(int dir);
+    mon[dir].hold_settled = 1'b0;
+    mon[dir].hold_cycle.delete();
+    mon[dir].hold_value.delete();
+  endfunction
+
+  function automatic void hold_note(int dir, bit hold);
+    void'(hold_at(dir, longint'(cycle) - 2 * HOLD_PIPE_CYCLES));
+    mon[dir].hold_cycle.push_back(longint'(cycle));
+    mon[dir].hold_value.push_back(hold);
+  endfunction
+
+  // Hold bit of the last clean flit of direction dir that ended by cycle
+  // limit, with the flits after it kept for later queries
+  function automatic bit hold_at(int dir, longint limit);
+    while (mon[dir].hold_cycle.size() > 0 && mon[dir].hold_cycle[0] <= limit) begin
+      mon[dir].hold_settled = mon[dir].hold_value[0];
+      void'(mon[dir].hold_cycle.pop_front());
+      void'(mon[dir].hold_value.pop_front());
+    end
+    return mon[dir].hold_settled;
   endfunction
 
   function automatic void mon_init(int dir);
@@ -1038,6 +1092,7 @@ module hsd_tb_channel
     mon_exits_done[dir]  = 0;
     mon_exit_breaks[dir] = 0;
     mon_idle_ends[dir]   = 0;
+    mon_hold_flits[dir]  = 0;
     mon_entry_start[dir] = -1;
     mon_idle_start[dir]  = -1;
     mon_exit_start[dir]  = -1;
@@ -1128,7 +1183,10 @@ module hsd_tb_channel
     return (2 * commas >= mon[dir].width) || (zeros == mon[dir].width);
   endfunction
 
+  // Either die leaving the active state clears both receivers' hold
   function automatic void mon_end_stream(int dir);
+    hold_clear(DIR_AB);
+    hold_clear(DIR_BA);
     mon_stream_ends[dir]++;
     mon[dir].pending_bad = 1'b0;
     mon[dir].state       = MON_HUNT;
@@ -1424,7 +1482,10 @@ module hsd_tb_channel
     end
 
     // Descramble and unstripe
-    if (mon[dir].beat == 0 && mon[dir].cycle_in_beat == 0) mon[dir].flit_start = longint'(cycle);
+    if (mon[dir].beat == 0 && mon[dir].cycle_in_beat == 0) begin
+      mon[dir].flit_start  = longint'(cycle);
+      mon[dir].start_acked = acked_before[dir];
+    end
     for (int i = 0; i < mon[dir].width; i++) begin
       int    phys;
       int    byte_index;
@@ -1543,8 +1604,10 @@ module hsd_tb_channel
     if (!hdr.ack_valid && hdr.ack != '0)
       mon_fail(dir, $sformatf("ack %0d without ack_valid", hdr.ack));
     if (hdr.nak) mon_naks[dir]++;
+    if (hdr.hold) mon_hold_flits[dir]++;
     if (hdr.idle) mon_idle_flit(dir, hdr, cred);
     else mon[dir].idle_run = 0;
+    if (!hit && map_lanes_good(dir)) hold_note(dir, hdr.hold);
 
     // Credit field: counts are cumulative and never go back
     mon_check_credit(dir, cred.pending, hit);
@@ -1568,7 +1631,22 @@ module hsd_tb_channel
     mon_idle_flits[dir]++;
     if (hdr.is_data) mon_fail(dir, "IDLE flit marked as a data flit");
     if (hdr.nak || hdr.sel) mon_fail(dir, "IDLE flit with the NAK or SEL bit");
+    if (hdr.hold) mon_fail(dir, "IDLE flit with the hold bit");
     if (mon[dir].idle_run == 0) begin
+      if (mon[dir].seq_known && mon[dir].start_acked != ((mon[dir].next_new - 1) & (SEQ_MOD - 1)))
+      begin
+        mon_fail(dir, $sformatf(
+                 "IDLE flit with data flits %0d to %0d not acknowledged on the wire",
+                 (mon[dir].start_acked + 1) & (SEQ_MOD - 1),
+                 (mon[dir].next_new - 1) & (SEQ_MOD - 1)
+                 ));
+      end
+      if (hold_at(1 - dir, mon[dir].flit_start - HOLD_PIPE_CYCLES)) begin
+        mon_fail(dir, $sformatf(
+                 "IDLE flit after a clean partner flit with hold, %0d or more cycles before it",
+                 HOLD_PIPE_CYCLES
+                 ));
+      end
       mon[dir].idle_hdr    = hdr;
       mon[dir].idle_cred   = cred;
       mon_entry_start[dir] = mon[dir].flit_start;
@@ -1758,10 +1836,12 @@ module hsd_tb_channel
                bit_errors[d], markers_hit[d], drift_moves[d], sb_frames[d],
                $sformatf("flips %0d, drops %0d, corrupted frames %0d", sb_flips[d], sb_drops[d],
                          sb_corrupted[d]));
-      $display("  IDLE flits %0d, entries %0d, idle periods %0d (%0d cycles), exits %0d, %s",
-               mon_idle_flits[d], mon_entries[d], mon_idles[d], mon_idle_cycles[d], mon_exits[d],
-               $sformatf("done %0d, broken %0d, without exit %0d, exit errors %0d",
-                         mon_exits_done[d], mon_exit_breaks[d], mon_idle_ends[d], exit_hits[d]));
+      $display(
+          "  IDLE flits %0d, hold flits %0d, entries %0d, idle periods %0d (%0d cycles), exits %0d, %s",
+          mon_idle_flits[d], mon_hold_flits[d], mon_entries[d], mon_idles[d], mon_idle_cycles[d],
+          mon_exits[d], $sformatf("done %0d, broken %0d, without exit %0d, exit errors %0d",
+                                  mon_exits_done[d], mon_exit_breaks[d], mon_idle_ends[d],
+                                  exit_hits[d]));
     end
   endfunction
 
@@ -1774,6 +1854,7 @@ module hsd_tb_channel
     phy_mask_t  idle_ba;
 
     cycle++;
+    for (int d = 0; d < NUM_DIRS; d++) acked_before[d] = mon[d].acked;
     idle_ab = high_bits(i_a_tx_elec_idle);
     idle_ba = high_bits(i_b_tx_elec_idle);
 

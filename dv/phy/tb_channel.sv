@@ -622,6 +622,7 @@ module tb_channel;
   int          flits_since_marker[2];
   int          ack_to_send       [2];
   bit          ack_on            [2];
+  bit          hold_on           [2];
   int          cred_count        [2];
   int          a_phase;
 
@@ -649,6 +650,7 @@ module tb_channel;
     // A null flit names the next new data flit
     hdr.seq       = seq_t'(seq);
     hdr.ack_valid = ack_on[die];
+    hdr.hold      = hold_on[die];
     hdr.ack       = seq_t'(ack_to_send[die]);
     cred_count[die] += 3;
     cred.pending.cls   = 3'(CLS_MSG0);
@@ -733,6 +735,7 @@ module tb_channel;
         if (l != skip[0] && l != skip[1]) tx_phys[die][n++] = l;
       end
       ack_on[die]      = 1'b0;
+      hold_on[die]     = 1'b0;
       ack_to_send[die] = 0;
       cred_count[die]  = 0;
       flits_sent[die]  = 0;
@@ -888,23 +891,56 @@ module tb_channel;
     drive(0, words);
   endtask
 
+  // Die B acks die A's flits with null flits of its own
+  bit b_running;
+
+  task automatic b_null_flits();
+    send_training(1, 64);
+    send_marker(1);
+    while (b_running) send_flit(1, make_flit(1, 1'b0, 0, 0));
+    send_training(1, 64);
+  endtask
+
+  // Null flits of die A until the monitor has seen die B ack flit seq
+  task automatic a_wait_acked(int seq);
+    ack_to_send[1] = seq;
+    ack_on[1]      = 1'b1;
+    while (u_channel.mon[DIR_AB].acked != seq) send_flit(0, make_flit(0, 1'b0, (seq + 1) & 255, 0));
+    send_flit(0, make_flit(0, 1'b0, (seq + 1) & 255, 0));
+  endtask
+
+  task automatic a_idle_period(int seq, int cycles);
+    send_idle_flits(PM_IDLE_FLITS, seq);
+    send_pad();
+    send_elec_idle(cycles, '1);
+    send_exit(EXIT_BLOCKS, -1);
+  endtask
+
   task automatic test_monitor_idle();
     int              errors_before;
     longint unsigned breaks_before;
     tx_width = NUM_DATA_LANES;
-    for (int i = 0; i < NUM_DATA_LANES; i++) tx_phys[0][i] = i;
-    for (int l = 0; l < LANES; l++) idle_prbs[0][l] = 23'h3C3C3 + 23'(l * 71);
-    spoil_lane[0]  = -1;
-    ack_on[0]      = 1'b0;
-    ack_to_send[0] = 0;
-    cred_count[0]  = 0;
-    flits_sent[0]  = 0;
-    data_sent[0]   = 0;
+    for (int die = 0; die < 2; die++) begin
+      for (int i = 0; i < NUM_DATA_LANES; i++) tx_phys[die][i] = i;
+      for (int l = 0; l < LANES; l++) idle_prbs[die][l] = 23'h3C3C3 + 23'(l * 71 + die);
+      spoil_lane[die]  = -1;
+      ack_on[die]      = 1'b0;
+      hold_on[die]     = 1'b0;
+      ack_to_send[die] = 0;
+      cred_count[die]  = 0;
+      flits_sent[die]  = 0;
+      data_sent[die]   = 0;
+    end
+    b_running = 1'b1;
+    fork
+      b_null_flits();
+    join_none
 
     // Flits, entry, idle, exit and flits again
     send_training(0, 64);
     send_marker(0);
     send_data(0, 0, 9, 0);
+    a_wait_acked(9);
     send_idle_flits(PM_IDLE_FLITS, 10);
     send_pad();
     send_elec_idle(100, '1);
@@ -933,6 +969,17 @@ module tb_channel;
         ));
     check(u_channel.mon_data_flits[DIR_AB] == 30, $sformatf(
           "%0d data flits seen around an idle period", u_channel.mon_data_flits[DIR_AB]));
+
+    // A partner hold that ended less than the pipeline allowance before the
+    // IDLE flits, and one cleared long enough before them
+    a_wait_acked(29);
+    hold_on[1] = 1'b1;
+    repeat (8) send_flit(0, make_flit(0, 1'b0, 30, 0));
+    a_idle_period(30, 40);
+    hold_on[1] = 1'b0;
+    repeat (40) send_flit(0, make_flit(0, 1'b0, 30, 0));
+    a_idle_period(30, 40);
+    send_flit(0, make_flit(0, 1'b0, 30, 0));
     check(u_channel.monitor_errors() == 0, "monitor errors on a clean idle period");
 
     // Planted faults: a third IDLE flit, which stands where the pad belongs
@@ -966,8 +1013,38 @@ module tb_channel;
     check(u_channel.monitor_errors() - errors_before == 1, $sformatf(
           "%0d errors for idle inside a flit", u_channel.monitor_errors() - errors_before));
 
+    // IDLE flits with hold, with a data flit not acknowledged, and after a
+    // partner hold older than the pipeline allowance
+    a_wait_acked(33);
     errors_before = u_channel.monitor_errors();
-    send_idle_flits(PM_IDLE_FLITS, 34);
+    hold_on[0] = 1'b1;
+    a_idle_period(34, 40);
+    hold_on[0] = 1'b0;
+    check(u_channel.monitor_errors() - errors_before == PM_IDLE_FLITS, $sformatf(
+          "%0d errors for IDLE flits with hold", u_channel.monitor_errors() - errors_before));
+
+    errors_before = u_channel.monitor_errors();
+    send_data(0, 34, 35, 0);
+    a_idle_period(36, 40);
+    check(u_channel.monitor_errors() - errors_before == 1, $sformatf(
+          "%0d errors for an entry with flits not acknowledged",
+          u_channel.monitor_errors() - errors_before
+          ));
+
+    a_wait_acked(35);
+    errors_before = u_channel.monitor_errors();
+    hold_on[1] = 1'b1;
+    repeat (32) send_flit(0, make_flit(0, 1'b0, 36, 0));
+    a_idle_period(36, 40);
+    hold_on[1] = 1'b0;
+    check(u_channel.monitor_errors() - errors_before == 1, $sformatf(
+          "%0d errors for an entry with the partner's hold set",
+          u_channel.monitor_errors() - errors_before
+          ));
+
+    repeat (20) send_flit(0, make_flit(0, 1'b0, 36, 0));
+    errors_before = u_channel.monitor_errors();
+    send_idle_flits(PM_IDLE_FLITS, 36);
     send_pad();
     send_elec_idle(40, 18'h0_FFFE);
     send_exit(EXIT_BLOCKS, 2);
@@ -978,6 +1055,8 @@ module tb_channel;
           u_channel.mon_exit_breaks[DIR_AB]
           ));
     send_training(0, 64);
+    b_running = 1'b0;
+    repeat (80) @(posedge clk);
     u_channel.report();
   endtask
 
