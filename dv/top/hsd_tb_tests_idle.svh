@@ -150,6 +150,7 @@ longint idle_ingress_q[2][$];
 longint idle_cause[2];
 bit idle_window[2];
 bit idle_period_cause[2];
+bit idle_other_cause[2];
 longint idle_last_delivery[2];
 longint idle_last_activity[2];
 bit idle_late_reported[2];
@@ -335,7 +336,10 @@ function automatic void idle_snoop_write(input int d, input logic psel, input lo
         idle_blocks[target] = int'(pwdata[7:4]);
       end
       // A software exit is a cause, but brings no data to time
-      if (pstrb[1] && pwdata[8] && idle_window[target]) idle_period_cause[target] = 1'b1;
+      if (pstrb[1] && pwdata[8] && idle_window[target]) begin
+        idle_period_cause[target] = 1'b1;
+        idle_other_cause[target]  = 1'b1;
+      end
     end
     IDLE_REG_ENTRY: if (pstrb[1:0] == 2'b11) idle_entry_time[target] = int'(pwdata[15:0]);
     IDLE_REG_TIMERS: begin
@@ -373,6 +377,7 @@ function automatic void idle_tx_step(input int d);
     idle_tx_edge[d] = g_cycle;
     idle_seen[d][IDLE_CNT_ENTRIES]++;
     idle_period_cause[d] = 1'b0;
+    idle_other_cause[d]  = 1'b0;
     tb_check(env.st[d].link_up, $sformatf("die %0d: electrical idle outside the active state", d));
     tb_check(idle_allowed(d), $sformatf(
              "die %0d: transmit lanes idle with idle off (enable %0b, partner support %0b, %s %0d)",
@@ -749,12 +754,18 @@ function automatic void idle_monitor_step(input int d);
       if (!u_channel.mon_last_hit[d]) begin
         idle_last_rx_data[d] = g_cycle;
         idle_rx_note(d, int'(hdr.seq));
-        if (idle_window[other]) idle_period_cause[other] = 1'b1;
+        if (idle_window[other]) begin
+          idle_period_cause[other] = 1'b1;
+          idle_other_cause[other]  = 1'b1;
+        end
       end
       idle_timing_flit(d);
     end
     // A flit broken on the wire can leave its receiver owing a NAK
-    if (u_channel.mon_last_hit[d] && idle_window[other]) idle_period_cause[other] = 1'b1;
+    if (u_channel.mon_last_hit[d] && idle_window[other]) begin
+      idle_period_cause[other] = 1'b1;
+      idle_other_cause[other]  = 1'b1;
+    end
   end
   if (u_channel.mon[d].seq_known && u_channel.mon[d].acked != idle_acked_prev[d]) begin
     idle_acked_prev[d] = u_channel.mon[d].acked;
@@ -823,13 +834,17 @@ function automatic void idle_die_step(input int d);
     idle_last_activity[d] = g_cycle;
     if (idle_window[d]) begin
       idle_period_cause[d] = 1'b1;
+      idle_other_cause[d]  = 1'b1;
       if (idle_cause[d] < 0) idle_cause[d] = g_cycle;
     end
   end
   if (idle_delivery(d)) begin
     idle_last_delivery[d] = g_cycle;
     idle_last_activity[d] = g_cycle;
-    if (idle_window[d]) idle_period_cause[d] = 1'b1;
+    if (idle_window[d]) begin
+      idle_period_cause[d] = 1'b1;
+      idle_other_cause[d]  = 1'b1;
+    end
   end
 endfunction
 
@@ -845,6 +860,7 @@ task automatic idle_observer();
     for (int d = 0; d < 2; d++) idle_die_step(d);
     for (int d = 0; d < 2; d++) idle_tx_step(d);
     for (int d = 0; d < 2; d++) idle_rx_step(d);
+    for (int d = 0; d < 2; d++) hold_step(d);
     for (int d = 0; d < 2; d++) idle_monitor_step(d);
     for (int d = 0; d < 2; d++) idle_timing_step(d);
   end
@@ -2329,6 +2345,7 @@ endtask
 // --------------------------------------------------------------------------
 task automatic idle_dispatch(input string name);
   idle_init();
+  hold_init();
   idle_watch = 1'b1;
   fork
     idle_observer();
@@ -2361,6 +2378,6 @@ task automatic idle_dispatch(input string name);
     "idle_exit_latency":  test_idle_exit_latency();
     "idle_residency":     test_idle_residency();
     "idle_drift":         test_idle_drift();
-    default:              $fatal(1, "unknown test %s", name);
+    default:              hold_dispatch(name);
   endcase
 endtask

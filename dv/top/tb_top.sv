@@ -1172,6 +1172,7 @@ module tb_top;
   `include "hsd_tb_tests_goodput.svh"
   `include "hsd_tb_tests_idle.svh"
   `include "hsd_tb_tests_entry.svh"
+  `include "hsd_tb_tests_hold.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
