@@ -1367,7 +1367,10 @@ module tb_top;
   localparam int CP_IDLE_FALSE_WAKE = 71;
   localparam int CP_IDLE_FAIL_OFFSET = 72;
   localparam int CP_IDLE_FAIL_TIMEOUT = 73;
-  localparam int CP_COUNT = 74;
+  localparam int CP_IDLE_EXIT_HOLD_FIRST = 74;  // EXIT_CAUSE HOLD read from each die
+  localparam int CP_IDLE_PARTNER_HOLD = 76;
+  localparam int CP_IDLE_HOLD_BLOCKS = 77;
+  localparam int CP_COUNT = 78;
 
   localparam int CP_BLOCKED_CYCLES = 1_000;
   localparam int CP_SB_QUIET_CYCLES = 32;
@@ -1378,6 +1381,15 @@ module tb_top;
   localparam int CP_FAIL_NONE = 0;
   localparam int CP_FAIL_TIMEOUT = 1;
   localparam int CP_FAIL_OFFSET = 2;
+
+  // A flit on the wire reaches its receiver within the lane delay at the
+  // largest skew and a register, and electrical idle falls this many cycles
+  // after the power unit leaves IDLE. A hold that blocks an entry is counted
+  // once the quiet run has passed the entry time by the receive pipeline.
+  localparam int CP_HOLD_ARRIVAL = 10 + 7;
+  localparam int CP_HOLD_PIPE = 64;
+  localparam int CP_MON_FLIT = 1;
+  localparam int CP_MON_IDLE = 2;
 
   logic [CP_COUNT-1:0] cover_event;
 
@@ -1542,6 +1554,14 @@ module tb_top;
   cover property (@(posedge clk) cover_event[CP_IDLE_FAIL_OFFSET]);
   cp_idle_fail_timeout :
   cover property (@(posedge clk) cover_event[CP_IDLE_FAIL_TIMEOUT]);
+  cp_idle_exit_hold_a :
+  cover property (@(posedge clk) cover_event[CP_IDLE_EXIT_HOLD_FIRST+0]);
+  cp_idle_exit_hold_b :
+  cover property (@(posedge clk) cover_event[CP_IDLE_EXIT_HOLD_FIRST+1]);
+  cp_idle_partner_hold :
+  cover property (@(posedge clk) cover_event[CP_IDLE_PARTNER_HOLD]);
+  cp_idle_hold_blocks_entry :
+  cover property (@(posedge clk) cover_event[CP_IDLE_HOLD_BLOCKS]);
 
   // ----------------------------------------------------------------------------
   // Observer state
@@ -1583,6 +1603,19 @@ module tb_top;
   int                     cov_idle_intact  [2];
   int                     cov_idle_broken  [2];
 
+  // HOLD per direction: the hold bit of its last flit and of its last clean
+  // flit, the cycle by which a partner hold must find the transmitter still
+  // idle, and the run of quiet cycles with a hold set. Entry and stay times
+  // per die follow the APB writes.
+  bit                     cov_hold_own     [2];
+  bit                     cov_hold_partner [2];
+  longint                 cov_hold_arrival [2];
+  int                     cov_hold_run     [2];
+  longint                 cov_awake_since  [2];
+  int                     cov_entry_time   [2];
+  int                     cov_stay         [2];
+  int unsigned            cov_hold_resets  [2];
+
   initial begin
     cover_event = '0;
     for (int d = 0; d < 2; d++) begin
@@ -1603,12 +1636,20 @@ module tb_top;
       cov_sb_bits[d]      = 0;
       cov_sb_quiet[d]     = 0;
       for (int c = 0; c < 4; c++) cov_blocked_run[d][c] = 0;
-      cov_tx_idle[d]     = 1'b0;
-      cov_rx_idle[d]     = 1'b0;
-      cov_rx_wake[d]     = -1;
-      cov_exit_fail[d]   = CP_FAIL_NONE;
-      cov_idle_intact[d] = 0;
-      cov_idle_broken[d] = 0;
+      cov_tx_idle[d]      = 1'b0;
+      cov_rx_idle[d]      = 1'b0;
+      cov_rx_wake[d]      = -1;
+      cov_exit_fail[d]    = CP_FAIL_NONE;
+      cov_idle_intact[d]  = 0;
+      cov_idle_broken[d]  = 0;
+      cov_hold_own[d]     = 1'b0;
+      cov_hold_partner[d] = 1'b0;
+      cov_hold_arrival[d] = -1;
+      cov_hold_run[d]     = 0;
+      cov_awake_since[d]  = 0;
+      cov_entry_time[d]   = PM_ENTRY_DEFAULT;
+      cov_stay[d]         = PM_STAY_DEFAULT;
+      cov_hold_resets[d]  = 0;
       for (int l = 0; l < NUM_PHY_LANES; l++) cov_comma_offset[d][l] = 0;
       for (int k = 0; k < 2; k++) begin
         cov_sb_last_req[d][k]   = '0;
@@ -1663,6 +1704,8 @@ module tb_top;
     cred = cred_field_t'(u_channel.mon_last_flit[dir][8*244+:32]);
     hit  = u_channel.mon_last_hit[dir];
     seq  = int'(hdr.seq);
+
+    cov_hold_flit(dir, hdr, cred, hit);
 
     // IDLE flits of the entry under way
     if (hdr.idle) begin
@@ -1819,6 +1862,7 @@ module tb_top;
         if (cause >= PX_CHUNK && cause <= PX_SOFTWARE) begin
           cover_event[CP_IDLE_EXIT_FIRST+cause-PX_CHUNK] = 1'b1;
         end
+        if (cause == PX_HOLD) cover_event[CP_IDLE_EXIT_HOLD_FIRST+d] = 1'b1;
       end
       IDLE_COUNTER_ADDR[IDLE_CNT_REFRESHES]: if (data != 0) cover_event[CP_IDLE_REFRESH] = 1'b1;
       IDLE_COUNTER_ADDR[IDLE_CNT_FALSE_WAKES]: begin
@@ -1826,6 +1870,71 @@ module tb_top;
       end
       default: ;
     endcase
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // HOLD around idle
+  // ----------------------------------------------------------------------------
+  // Direction dir carries the own HOLD of die dir, and its clean flits the
+  // partner HOLD of die 1 - dir. Data, NAKs, broken flits and credit reports
+  // end every quiet run, and an IDLE flit ends its sender's.
+  function automatic void cov_hold_flit(input int dir, input flit_hdr_t hdr,
+                                        input cred_field_t cred, input bit hit);
+    int other;
+    bit entering;
+    other = 1 - dir;
+    cov_hold_own[dir] = hdr.hold;
+    if (!hit) cov_hold_partner[dir] = hdr.hold;
+    entering = u_channel.mon[other].idle_run > 0 || int'(u_channel.mon[other].state) == CP_MON_IDLE;
+    if (!hit && hdr.hold && entering && cov_hold_arrival[other] < 0) begin
+      cov_hold_arrival[other] = g_cycle + CP_HOLD_ARRIVAL;
+    end
+    if (hdr.is_data || hit || hdr.nak) begin
+      cov_hold_run[0] = 0;
+      cov_hold_run[1] = 0;
+    end
+    if (hdr.idle || cred.pending.cls != CLS_EMPTY) cov_hold_run[dir] = 0;
+  endfunction
+
+  // Transmitter x kept awake past its stay and its entry time by a hold
+  function automatic void cov_hold_cycle(input int x);
+    bit awake;
+    bit hold;
+    if (env.st[x].resets != cov_hold_resets[x]) begin
+      cov_hold_resets[x] = env.st[x].resets;
+      cov_entry_time[x]  = PM_ENTRY_DEFAULT;
+      cov_stay[x]        = PM_STAY_DEFAULT;
+    end
+    if (cov_hold_arrival[x] >= 0 && g_cycle >= cov_hold_arrival[x]) begin
+      if (cov_tx_idle[x]) cover_event[CP_IDLE_PARTNER_HOLD] = 1'b1;
+      cov_hold_arrival[x] = -1;
+    end
+    awake = env.st[0].link_up && env.st[1].link_up && !cov_tx_idle[x] &&
+        int'(u_channel.mon[x].state) == CP_MON_FLIT;
+    hold = cov_hold_own[x] || cov_hold_partner[1-x];
+    if (!awake) cov_awake_since[x] = g_cycle;
+    if (awake && hold && g_cycle - cov_awake_since[x] >= cov_stay[x]) cov_hold_run[x]++;
+    else cov_hold_run[x] = 0;
+    if (cov_entry_time[x] > 0 && cov_hold_run[x] == cov_entry_time[x] + CP_HOLD_PIPE) begin
+      cover_event[CP_IDLE_HOLD_BLOCKS] = 1'b1;
+    end
+  endfunction
+
+  // Entry and stay times written to die d, locally or through the window
+  function automatic void cov_apb_write(input int d, input logic psel, input logic penable,
+                                        input logic pwrite, input logic [15:0] paddr,
+                                        input logic [31:0] pwdata, input logic [3:0] pstrb,
+                                        input logic pready, input logic pslverr);
+    int          target;
+    logic [15:0] addr;
+    if (!(psel && penable && pwrite && pready === 1'b1 && pslverr === 1'b0)) return;
+    target = paddr[15] ? 1 - d : d;
+    addr   = paddr & ~REMOTE_WINDOW;
+    if (addr == IDLE_REG_ENTRY && pstrb[1:0] == 2'b11) begin
+      cov_entry_time[target] = (pwdata[15:0] != 0 && pwdata[15:0] < PM_MIN_QUIET) ? PM_MIN_QUIET :
+          int'(pwdata[15:0]);
+    end
+    if (addr == IDLE_REG_TIMERS && pstrb[3:2] == 2'b11) cov_stay[target] = int'(pwdata[31:16]);
   endfunction
 
   // ----------------------------------------------------------------------------
@@ -1977,6 +2086,12 @@ module tb_top;
       cov_sideband(1, b_out_sb_clk, b_out_sb_data);
       cov_idle(0, a_phy_tx_elec_idle, a_phy_rx_low_power);
       cov_idle(1, b_phy_tx_elec_idle, b_phy_rx_low_power);
+      cov_hold_cycle(0);
+      cov_hold_cycle(1);
+      cov_apb_write(0, apb_a.psel, apb_a.penable, apb_a.pwrite, apb_a.paddr, apb_a.pwdata,
+                    apb_a.pstrb, apb_a.pready, apb_a.pslverr);
+      cov_apb_write(1, apb_b.psel, apb_b.penable, apb_b.pwrite, apb_b.paddr, apb_b.pwdata,
+                    apb_b.pstrb, apb_b.pready, apb_b.pslverr);
       cov_apb(0, apb_a.psel, apb_a.penable, apb_a.pwrite, apb_a.paddr, apb_a.prdata, apb_a.pready,
               apb_a.pslverr);
       cov_apb(1, apb_b.psel, apb_b.penable, apb_b.pwrite, apb_b.paddr, apb_b.prdata, apb_b.pready,
