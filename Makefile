@@ -17,7 +17,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 
 .PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
-        exit-latency idle-residency idle-drift \
+        exit-latency idle-residency idle-drift idle-hold \
         check-platform pnr equiv gate-basic gate-reset formal equiv-mutants
 
 all: ci
@@ -108,6 +108,9 @@ idle-residency:
 
 idle-drift:
 	$(MAKE) test ONLY='^top_idle_drift$$'
+
+idle-hold:
+	$(MAKE) test ONLY='^top_idle_hold_(one_end|both_ends)$$'
 
 # ----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
