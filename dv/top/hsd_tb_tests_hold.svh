@@ -22,12 +22,32 @@ localparam int HOLD_OWN_FLITS = 4;
 // Flits of each direction kept for the checks at entries and register reads
 localparam int HOLD_HISTORY = 4_096;
 
+// Exit causes are predicted only this long after the last traffic, because
+// a credit return or an ack can follow its data by far more than the flight
+localparam int HOLD_TRAFFIC_QUIET = 8_192;
+
 // Eyes 54 codes wide whose nearest edge, of the data sampler or the monitor,
 // starts 6 to 8 codes from its range end, so that the first lanes fall due
 // after one code of drift and the rest within the two codes after
 localparam int HOLD_EYE_WIDTH = 54;
 localparam int HOLD_EDGE_START = 6;
 localparam int HOLD_EDGE_SPREAD = 2;
+
+// Runs: every lane toward one end, half toward each, and a sweep of the stay
+// time with the lanes falling due one at a time
+localparam int HOLD_ONE_END = 0;
+localparam int HOLD_BOTH_ENDS = 1;
+localparam int HOLD_AT_ENTRY = 2;
+
+// In the sweep each transmitter decides to enter about when the partner's
+// receiver ends its catch-up update after the wake, which is where a lane
+// that falls due there raises a hold during the entry: the exit takes about
+// 100 cycles to the first flit and the update 356. Each entry sets the stay
+// of the next round, and the lanes fall due over 18 codes of drift.
+localparam int HOLD_STAY_FIRST = 320;
+localparam int HOLD_STAY_STEP = 10;
+localparam int HOLD_STAY_COUNT = 13;
+localparam int HOLD_SPREAD_WIDE = 17;
 
 // Sparse traffic between long quiet stretches
 localparam int HOLD_GAP_MIN = 30_000;
@@ -62,6 +82,8 @@ bit hold_evidence[2];
 bit hold_exit_open[2];
 longint hold_exit_held[2];
 bit hold_exit_other[2];
+longint hold_entry_at[2];
+longint hold_traffic_at;
 
 // Exit causes predicted for the tests to read back, and what was seen
 bit hold_predict;
@@ -72,6 +94,7 @@ int hold_exits_checked[2];
 int hold_status_checked[2];
 
 function automatic void hold_init();
+  hold_traffic_at = -1;
   for (int d = 0; d < 2; d++) begin
     hold_sent[d].delete();
     hold_clean[d].delete();
@@ -84,6 +107,7 @@ function automatic void hold_init();
     hold_window[d]         = 1'b0;
     hold_evidence[d]       = 1'b0;
     hold_exit_open[d]      = 1'b0;
+    hold_entry_at[d]       = -1;
     hold_exits_by_hold[d]  = 0;
     hold_exits_checked[d]  = 0;
     hold_status_checked[d] = 0;
@@ -138,7 +162,9 @@ function automatic bit hold_value_at(input int dir, input int kind, input longin
 endfunction
 
 function automatic bit hold_last(input int dir, input int kind);
-  return hold_value_at(dir, kind, g_cycle);
+  if (hold_count(dir, kind) == 0)
+    return (kind == HOLD_SENT) ? hold_sent_before[dir] : hold_clean_before[dir];
+  return hold_entry(dir, kind, hold_count(dir, kind) - 1).hold;
 endfunction
 
 // Any flit that ended in the cycles from first to last with the hold bit
@@ -209,15 +235,17 @@ function automatic void hold_entry_check(input int d, input longint start);
              ));
   end
   hold_window[d]   = 1'b1;
+  hold_entry_at[d] = start;
   hold_evidence[d] = hold_any(other, HOLD_CLEAN, start - HOLD_PIPE, g_cycle);
 endfunction
 
 function automatic void hold_exit_seen(input int d);
   if (!hold_window[d]) return;
-  hold_window[d]     = 1'b0;
-  hold_exit_open[d]  = 1'b1;
-  hold_exit_held[d]  = idle_tx_fall[d] - idle_tx_rise[d];
-  hold_exit_other[d] = idle_other_cause[d];
+  hold_window[d] = 1'b0;
+  hold_exit_open[d] = 1'b1;
+  hold_exit_held[d] = idle_tx_fall[d] - idle_tx_rise[d];
+  hold_exit_other[d] = idle_other_cause[d] ||
+      (hold_traffic_at >= 0 && hold_traffic_at >= hold_entry_at[d] - HOLD_TRAFFIC_QUIET);
 endfunction
 
 // The first flit after the exit shows whether the own HOLD was set. The
@@ -260,6 +288,7 @@ function automatic void hold_flit(input int dir);
   was_own     = hold_last(dir, HOLD_SENT);
   was_partner = hold_last(dir, HOLD_CLEAN);
 
+  if (hdr.is_data) hold_traffic_at = g_cycle;
   hold_push(dir, HOLD_SENT, hdr.hold);
   if (hdr.hold || was_own) idle_last_activity[dir] = g_cycle;
   if (hold_exit_open[dir] && !hdr.idle) hold_exit_resolve(dir, hdr.hold);
@@ -278,6 +307,7 @@ function automatic void hold_step(input int dir);
   up = env.st[0].link_up && env.st[1].link_up;
   if (!up && hold_link_prev[dir]) hold_forget();
   hold_link_prev[dir] = up;
+  if (idle_ingress(dir) || idle_delivery(dir)) hold_traffic_at = g_cycle;
   if (u_channel.mon_flits[dir] != hold_flits_seen[dir]) begin
     hold_flits_seen[dir] = u_channel.mon_flits[dir];
     hold_flit(dir);
@@ -361,7 +391,7 @@ endtask
 // the one near the end.
 bit hold_drift_up[2][NUM_PHY_LANES];
 
-function automatic void hold_place_eyes(input bit both_ends, input bit up);
+function automatic void hold_place_eyes(input bit both_ends, input bit up, input int spread);
   int half;
   half = (HOLD_EYE_WIDTH - 2) / 2;
   for (int dir = 0; dir < 2; dir++) begin
@@ -376,7 +406,7 @@ function automatic void hold_place_eyes(input bit both_ends, input bit up);
       l = lanes[i];
       hold_drift_up[dir][l] = both_ends ? (i < NUM_PHY_LANES / 2) : up;
       offset = u_channel.mon_offset[dir][l];
-      edge_start = HOLD_EDGE_START + $urandom_range(HOLD_EDGE_SPREAD);
+      edge_start = HOLD_EDGE_START + $urandom_range(spread);
       if (hold_drift_up[dir][l]) begin
         centre = NUM_CODES - 1 - edge_start - half - ((offset < 0) ? -offset : 0) - CODES_PER_UI;
       end else begin
@@ -513,24 +543,38 @@ task automatic hold_watch(input longint cycles);
   hold_running = 1'b0;
 endtask
 
-task automatic test_idle_hold(input string label, input bit both_ends);
+// Stay of die d for its next round in the sweep
+task automatic hold_next_stay(input int d, inout int step);
+  int stay;
+  stay = HOLD_STAY_FIRST + HOLD_STAY_STEP * (step % HOLD_STAY_COUNT);
+  step++;
+  idle_write(d, IDLE_REG_TIMERS, {16'(stay), IDLE_TIMERS_RESET[15:0]});
+endtask
+
+task automatic test_idle_hold(input string label, input int mode);
   int                     cycles;
   bit                     up;
-  int                     moves     [NUM_PHY_LANES];
-  int                     fails     [NUM_PHY_LANES];
-  int unsigned            falls     [            2];
+  int                     moves      [NUM_PHY_LANES];
+  int                     fails      [NUM_PHY_LANES];
+  int unsigned            falls      [            2];
   logic            [31:0] data;
-  logic            [31:0] idle_count[            2];
-  longint                 port_start[            2];
+  logic            [31:0] idle_count [            2];
+  longint                 port_start [            2];
   longint                 start;
   longint                 elapsed;
-  longint unsigned        hold_flits[            2];
+  longint unsigned        hold_flits [            2];
   longint                 delivered;
+  longint unsigned        entries    [            2];
+  int                     stay_step  [            2];
+  bit                     both_ends;
+  bit                     traffic_on;
 
   cycles = link_plusarg("DRIFT_CYCLES", 400_000);
   up = ($urandom_range(1) != 0);
+  both_ends = (mode == HOLD_BOTH_ENDS);
+  traffic_on = (mode != HOLD_AT_ENTRY);
   wait_configured();
-  hold_place_eyes(both_ends, up);
+  hold_place_eyes(both_ends, up, (mode == HOLD_AT_ENTRY) ? HOLD_SPREAD_WIDE : HOLD_EDGE_SPREAD);
   wait_link_up();
   env.watch_stall = 1'b1;
   hold_predict = 1'b1;
@@ -573,19 +617,27 @@ task automatic test_idle_hold(input string label, input bit both_ends);
     idle_read[d][IDLE_CNT_TX_CYCLES] += longint'(data);
     port_start[d] = idle_seen[d][IDLE_CNT_TX_CYCLES];
   end
+  for (int d = 0; d < 2; d++) begin
+    entries[d]   = u_channel.mon_entries[d];
+    stay_step[d] = 0;
+  end
   delivered    = g_deliveries;
   start        = g_cycle;
 
   hold_running = 1'b1;
   fork
-    hold_sparse_traffic(0);
-    hold_sparse_traffic(1);
+    if (traffic_on) hold_sparse_traffic(0);
+    if (traffic_on) hold_sparse_traffic(1);
     hold_watch(cycles);
     begin
       while (hold_running) begin
         @(posedge clk);
         for (int d = 0; d < 2; d++) begin
           if (hold_expect_cause[d].size() > 0) hold_check_status(d);
+          if (mode == HOLD_AT_ENTRY && u_channel.mon_entries[d] != entries[d]) begin
+            entries[d] = u_channel.mon_entries[d];
+            hold_next_stay(d, stay_step[d]);
+          end
         end
       end
       gen_stop = 1'b1;
@@ -642,7 +694,7 @@ task automatic test_idle_hold(input string label, input bit both_ends);
            hold_off_centre,
            hold_worst_code
            ));
-  tb_check(g_deliveries > delivered, "no traffic delivered during the drift");
+  if (traffic_on) tb_check(g_deliveries > delivered, "no traffic delivered during the drift");
   for (int dir = 0; dir < 2; dir++) begin
     int rx;
     rx = link_rx_die(dir);
@@ -705,8 +757,9 @@ endtask
 // --------------------------------------------------------------------------
 task automatic hold_dispatch(input string name);
   case (name)
-    "idle_hold_one_end":   test_idle_hold("idle_hold_one_end", 1'b0);
-    "idle_hold_both_ends": test_idle_hold("idle_hold_both_ends", 1'b1);
+    "idle_hold_one_end":   test_idle_hold("idle_hold_one_end", HOLD_ONE_END);
+    "idle_hold_both_ends": test_idle_hold("idle_hold_both_ends", HOLD_BOTH_ENDS);
+    "idle_hold_entry":     test_idle_hold("idle_hold_entry", HOLD_AT_ENTRY);
     default:               $fatal(1, "unknown test %s", name);
   endcase
 endtask
