@@ -41,10 +41,11 @@ localparam int HOLD_AT_ENTRY = 2;
 
 // In the sweep each transmitter decides to enter about when the partner's
 // receiver ends its catch-up update after the wake, which is where a lane
-// that falls due there raises a hold during the entry: the exit takes about
-// 100 cycles to the first flit and the update 356. Each entry sets the stay
-// of the next round, and the lanes fall due over 18 codes of drift.
-localparam int HOLD_STAY_FIRST = 320;
+// that falls due there raises a hold during the entry. The update ends about
+// 366 cycles after the exit marker, and an entry that stops it before its
+// walks are done drops its measurements, so the stay starts at 360 to keep
+// the tracking of every round.
+localparam int HOLD_STAY_FIRST = 360;
 localparam int HOLD_STAY_STEP = 10;
 localparam int HOLD_STAY_COUNT = 13;
 localparam int HOLD_SPREAD_WIDE = 17;
