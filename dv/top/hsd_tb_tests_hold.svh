@@ -26,12 +26,12 @@ localparam int HOLD_HISTORY = 4_096;
 // a credit return or an ack can follow its data by far more than the flight
 localparam int HOLD_TRAFFIC_QUIET = 8_192;
 
-// Eyes 54 codes wide whose nearest edge, of the data sampler or the monitor,
-// starts 6 to 8 codes from its range end, so that the first lanes fall due
-// after one code of drift and the rest within the two codes after
+// Eyes 54 codes wide whose near edge starts 7 or 8 codes from its range end,
+// so that the first lanes fall due after two codes of drift and the rest one
+// code later
 localparam int HOLD_EYE_WIDTH = 54;
-localparam int HOLD_EDGE_START = 6;
-localparam int HOLD_EDGE_SPREAD = 2;
+localparam int HOLD_EDGE_START = 7;
+localparam int HOLD_EDGE_SPREAD = 1;
 
 // Runs: every lane toward one end, half toward each, and a sweep of the stay
 // time with the lanes falling due one at a time
@@ -386,10 +386,11 @@ endtask
 // Eyes
 // --------------------------------------------------------------------------
 // The chosen copy of a lane that drifts up has its high edge near code 127,
-// and one that drifts down its low edge near code 0. The monitor sees the
-// eye moved by its offset, so the nearer of the two samplers' edges is
-// placed. Training takes the copy nearest code 64, which for these eyes is
-// the one near the end.
+// and one that drifts down its low edge near code 0. Training takes the copy
+// nearest code 64, which for these eyes is the one near the end. The monitor
+// offsets are set to zero, because a move is due only when it gains room,
+// which for near edges 52 codes apart holds from 5 codes to the end, and an
+// offset would widen the span and delay the move toward the end.
 bit hold_drift_up[2][NUM_PHY_LANES];
 
 function automatic void hold_place_eyes(input bit both_ends, input bit up, input int spread);
@@ -401,18 +402,14 @@ function automatic void hold_place_eyes(input bit both_ends, input bit up, input
     lanes.shuffle();
     foreach (lanes[i]) begin
       int l;
-      int offset;
       int edge_start;
       int centre;
       l = lanes[i];
       hold_drift_up[dir][l] = both_ends ? (i < NUM_PHY_LANES / 2) : up;
-      offset = u_channel.mon_offset[dir][l];
       edge_start = HOLD_EDGE_START + $urandom_range(spread);
-      if (hold_drift_up[dir][l]) begin
-        centre = NUM_CODES - 1 - edge_start - half - ((offset < 0) ? -offset : 0) - CODES_PER_UI;
-      end else begin
-        centre = edge_start + half + ((offset > 0) ? offset : 0);
-      end
+      if (hold_drift_up[dir][l]) centre = NUM_CODES - 1 - edge_start - half - CODES_PER_UI;
+      else centre = edge_start + half;
+      u_channel.set_mon_offset(dir, l, 0);
       u_channel.set_eye(dir, l, centre, HOLD_EYE_WIDTH);
     end
   end
