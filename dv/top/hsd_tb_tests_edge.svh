@@ -7,19 +7,29 @@
 // --------------------------------------------------------------------------
 // Every lane gets the same eye, 44 codes wide with copies centred at codes 30
 // and 94, and drifts up in step with the others. Training takes the copy at
-// 94, and the upper edges then pass code 125 in the same tracking update, so
+// 94, and the upper edges then pass code 122 in the same tracking update, so
 // all 18 lanes fall due for a move down together. With +EDGE_LOW the copies
 // sit at codes 33 and 97, training takes 33, and the eyes drift down until
-// the lower edges pass code 2.
+// the lower edges pass code 5.
 localparam int EDGE_CENTRE_HIGH = 30;
 localparam int EDGE_CENTRE_LOW = 33;
 localparam int EDGE_WIDTH = 44;
 localparam int EDGE_HALF = (EDGE_WIDTH - 2) / 2;
 
-// The eye drifts one code per 2,048 cycles, four times the specified rate, so
-// that an edge goes from code 125 to 127 within two updates. Much faster drift
-// would carry the copy of a late move outside its copy walk.
+// The eye drifts one code per 2,048 cycles, four times the specified rate.
+// Much faster drift would carry the copy of a late move outside its copy
+// walk. The drift stops one code short of the due edge until an update has
+// measured it there, and the eyes then step over it, so that the next update
+// finds the lanes due with the edges about 2 codes past it. At that rate the
+// edges reach the range end two updates later, before the queue of 18 moves
+// is through.
 localparam int EDGE_DRIFT_PERIOD = 2_048;
+localparam int EDGE_DUE_GAP = 5;
+
+// An update starts with a monitor code change after this many quiet cycles,
+// and is over 360 cycles later
+localparam int EDGE_UPDATE_QUIET = 1_000;
+localparam int EDGE_UPDATE_END = 360;
 
 // A move down at offset 31 needs a deskew delay of at least one word. Lanes 0
 // to 16 arrive at least two words ahead of lane 17, which comes last in the
@@ -78,6 +88,26 @@ always @(negedge clk) begin
   end
 end
 
+// Distance of the eye edge of lane 0 to the range end it drifts toward
+function automatic int edge_gap();
+  if ($test$plusargs("EDGE_LOW")) return u_channel.eye_centre(0, 0) - EDGE_HALF;
+  return int'(NUM_CODES) - 1 - (u_channel.eye_centre(0, 0) + EDGE_HALF);
+endfunction
+
+// Waits for the first walk step of an update of die B's receiver
+task automatic edge_wait_update();
+  logic [6:0] code;
+  int         quiet;
+  code  = b_phy_mon_code[0];
+  quiet = 0;
+  forever begin
+    @(posedge clk);
+    if (b_phy_mon_code[0] != code && quiet >= EDGE_UPDATE_QUIET) break;
+    quiet = (b_phy_mon_code[0] != code) ? 0 : quiet + 1;
+    code  = b_phy_mon_code[0];
+  end
+endtask
+
 // ============================================================================
 // Eye edge at the range end behind a queue of moves
 // ============================================================================
@@ -131,11 +161,23 @@ task automatic test_eye_edge();
   fork
     traffic(1_000_000, 1_000_000, 1_000_000);
     begin
-      // Drift until die B leaves the active state
+      // Drift to one code short of the due edge, one update there, and the
+      // step over it
       wait_cycles(2_000);
       for (int l = 0; l < NUM_PHY_LANES; l++)
       u_channel.set_drift(0, l, EDGE_DRIFT_PERIOD, low ? -1 : 1);
       start = g_cycle;
+      while (edge_gap() > EDGE_DUE_GAP + 1 && g_cycle - start < EDGE_DRIFT_LIMIT) @(posedge clk);
+      for (int l = 0; l < NUM_PHY_LANES; l++) u_channel.set_drift(0, l, 0, 0);
+      edge_wait_update();
+      wait_cycles(EDGE_UPDATE_END);
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        u_channel.eye_pos[0][l] += low ? -1 : 1;
+        u_channel.set_drift(0, l, EDGE_DRIFT_PERIOD, low ? -1 : 1);
+      end
+      tb_note($sformatf("eye edges %0d codes from the range end after an update", edge_gap()));
+
+      // Drift until die B leaves the active state
       while (env.st[1].link_up && g_cycle - start < EDGE_DRIFT_LIMIT) @(posedge clk);
       fell       = !env.st[1].link_up;
       retrain_at = g_cycle;

@@ -83,6 +83,8 @@ bit hold_evidence[2];
 bit hold_exit_open[2];
 longint hold_exit_held[2];
 bit hold_exit_other[2];
+bit hold_exit_counted[2];
+int hold_exits_unseen[2];
 longint hold_entry_at[2];
 longint hold_traffic_at;
 
@@ -110,6 +112,7 @@ function automatic void hold_init();
     hold_exit_open[d]      = 1'b0;
     hold_entry_at[d]       = -1;
     hold_exits_by_hold[d]  = 0;
+    hold_exits_unseen[d]   = 0;
     hold_exits_checked[d]  = 0;
     hold_status_checked[d] = 0;
     hold_expect_cause[d].delete();
@@ -245,28 +248,29 @@ function automatic void hold_exit_seen(input int d);
   hold_window[d] = 1'b0;
   hold_exit_open[d] = 1'b1;
   hold_exit_held[d] = idle_tx_fall[d] - idle_tx_rise[d];
+  hold_exit_counted[d] = !idle_period_cause[d] &&
+      hold_exit_held[d] >= idle_refresh[d] - IDLE_PORT_SLACK;
   hold_exit_other[d] = idle_other_cause[d] ||
       (hold_traffic_at >= 0 && hold_traffic_at >= hold_entry_at[d] - HOLD_TRAFFIC_QUIET);
 endfunction
 
-// The first flit after the exit shows whether the own HOLD was set. The
-// lowest cause that holds is recorded, so a refresh exit with a hold
-// pending may read either.
+// With no traffic and no error, an exit before the refresh interval can only
+// be by HOLD. The first flit after the exit shows the own HOLD unless a move
+// cut by the partner's entry has cleared it meanwhile, so an exit with no
+// hold seen is still one by HOLD, and is counted apart. The lowest cause that
+// holds is recorded, so a refresh exit with a hold pending may read either,
+// and a refresh is counted only when no other cause holds.
 function automatic void hold_exit_resolve(input int d, input bit own);
   bit refresh;
   bit hold;
   hold_exit_open[d] = 1'b0;
   hold = hold_evidence[d] || own;
   refresh = hold_exit_held[d] >= idle_refresh[d] - IDLE_PORT_SLACK;
-  if (hold && !refresh) hold_exits_by_hold[d]++;
-  if (!hold_predict || hold_exit_other[d]) return;
-  if (!hold && !refresh) begin
-    tb_check(
-        1'b0, $sformatf(
-        "die %0d: exit after %0d cycles of electrical idle with no cause seen", d, hold_exit_held[d]
-        ));
-    return;
-  end
+  if (own && refresh && hold_exit_counted[d]) idle_refresh_unknown[d]++;
+  if (hold_exit_other[d]) return;
+  if (!refresh) hold_exits_by_hold[d]++;
+  if (!hold && !refresh) hold_exits_unseen[d]++;
+  if (!hold_predict) return;
   hold_expect_cause[d].push_back(refresh ? PX_REFRESH : PX_HOLD);
   hold_expect_alt[d].push_back(hold ? PX_HOLD : PX_REFRESH);
 endfunction
@@ -682,8 +686,9 @@ task automatic test_idle_hold(input string label, input int mode);
     end
     $display("RESULT %s dir %0d residency per %0d-cycle window:%s", label, dir, HOLD_WINDOW, list);
     $display(
-        "RESULT %s die %0d: %0d exits by HOLD, %0d exit causes read back, %0d hold bits read back",
-        label, dir, hold_exits_by_hold[dir], hold_exits_checked[dir], hold_status_checked[dir]);
+        "RESULT %s die %0d: %0d exits by HOLD (%0d with no hold bit seen), %0d exit causes read back, %0d hold bits read back",
+        label, dir, hold_exits_by_hold[dir], hold_exits_unseen[dir], hold_exits_checked[dir],
+        hold_status_checked[dir]);
   end
 
   // Checks

@@ -194,6 +194,11 @@ longint idle_read[2][IDLE_NUM_COUNTERS];
 int idle_expect_fails[2];
 longint idle_periods[2];
 
+// Exits by the refresh timer whose die had its own HOLD set at about the same
+// time. The HOLD of a transmitter in idle cannot be seen on the wire, so the
+// design may have counted each of them as a refresh or not.
+longint idle_refresh_unknown[2];
+
 function automatic string idle_counter_name(input int c);
   case (c)
     IDLE_CNT_ENTRIES:     return "PM_ENTRIES";
@@ -209,22 +214,23 @@ endfunction
 // reset is noted an edge before it reaches the die, whose lanes can still be
 // idle, and the steps clear them once the die is in reset.
 function automatic void idle_defaults(input int d);
-  idle_enable[d]       = 1'b1;
-  idle_blocks[d]       = int'(IDLE_CTRL_RESET[7:4]);
-  idle_entry_time[d]   = int'(IDLE_ENTRY_RESET[15:0]);
-  idle_refresh[d]      = int'(IDLE_TIMERS_RESET[15:0]);
-  idle_stay[d]         = int'(IDLE_TIMERS_RESET[31:16]);
-  idle_tx_partial[d]   = 1'b0;
-  idle_rx_partial[d]   = 1'b0;
-  idle_fall_pending[d] = 1'b0;
-  idle_rx_early[d]     = 1'b0;
-  idle_rx_check_at[d]  = -1;
-  idle_rx_awake_at[d]  = -1;
-  idle_window[d]       = 1'b0;
-  idle_cause[d]        = -1;
-  idle_timing_on[d]    = 1'b0;
-  idle_periods[d]      = 0;
-  idle_departures[d]   = 0;
+  idle_enable[d]          = 1'b1;
+  idle_blocks[d]          = int'(IDLE_CTRL_RESET[7:4]);
+  idle_entry_time[d]      = int'(IDLE_ENTRY_RESET[15:0]);
+  idle_refresh[d]         = int'(IDLE_TIMERS_RESET[15:0]);
+  idle_stay[d]            = int'(IDLE_TIMERS_RESET[31:16]);
+  idle_tx_partial[d]      = 1'b0;
+  idle_rx_partial[d]      = 1'b0;
+  idle_fall_pending[d]    = 1'b0;
+  idle_rx_early[d]        = 1'b0;
+  idle_rx_check_at[d]     = -1;
+  idle_rx_awake_at[d]     = -1;
+  idle_window[d]          = 1'b0;
+  idle_cause[d]           = -1;
+  idle_timing_on[d]       = 1'b0;
+  idle_periods[d]         = 0;
+  idle_departures[d]      = 0;
+  idle_refresh_unknown[d] = 0;
   for (int c = 0; c < IDLE_NUM_COUNTERS; c++) begin
     idle_seen[d][c] = 0;
     idle_read[d][c] = 0;
@@ -941,15 +947,18 @@ task automatic idle_read_counters(input int d);
       end
       default: begin
         slack = ((c == IDLE_CNT_FALSE_WAKES) ? rx_near : tx_near) ? 1 : 0;
-        tb_check(diff >= -slack && diff <= slack, $sformatf(
-                 "die %0d: %s sums to %0d, %0d seen at the ports",
-                 d,
-                 idle_counter_name(
-                     c
-                 ),
-                 idle_read[d][c],
-                 seen[c]
-                 ));
+        tb_check(
+            diff >= -slack - ((c == IDLE_CNT_REFRESHES) ? idle_refresh_unknown[d] : 0) &&
+                     diff <= slack,
+            $sformatf(
+            "die %0d: %s sums to %0d, %0d seen at the ports",
+            d,
+            idle_counter_name(
+                c
+            ),
+            idle_read[d][c],
+            seen[c]
+            ));
       end
     endcase
   end
