@@ -31,6 +31,15 @@ yet built. Each has a line and its reason.
        change are not built.
      - The requirements list them as later hardware features. Selective
        replay and low-power idle, the first two, are built.
+   * - A move cut by the partner's idle entry clears the due flag of its
+       lane, so HOLD can fall while the receiver is idle.
+     - The partner can decide to enter idle in the cycles before the first
+       flit with HOLD reaches it. The cut lane falls due again at the first
+       catch-up update after the next exit, so when it was the only lane
+       due its move waits one idle round of the partner (about 7,900 cycles,
+       one code of drift at the limit). In ``top_idle_hold_one_end`` and
+       ``top_idle_hold_both_ends`` the nearest edge stayed 4 codes from the
+       range end. Keeping the cut lane due would hold the partner awake.
    * - The exit latency target of 256 cycles holds at the default exit length
        of 5 blocks, not at the longest.
      - With PM_CTRL.EXIT_BLOCKS at 15 an exit took up to 317 cycles to the

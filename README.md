@@ -97,7 +97,8 @@ proofs of `formal/README.rst`, with the same properties run in simulation).
 Outside continuous integration, `make goodput` runs `top_goodput` and the
 two 500,000-cycle goodput runs that compare the replay modes
 (`top_goodput_sel` and `top_goodput_gbn`), which are listed on their own in
-`dv/top/goodput.list`. `make model` runs the Murphi models of the
+`dv/top/goodput.list`. `make idle-hold` runs the two HOLD drift tests and
+prints their figures. `make model` runs the Murphi models of the
 replay protocol (Debian package rumur), `make synth` synthesizes the whole design, `make pnr` and
 `make equiv` lay out each unit and prove the routed netlists, `make
 gate-basic` and `make gate-reset` run the synthesized netlist, and `make
@@ -151,7 +152,9 @@ the list was changed. Lint and elaboration record no processor time.
 This is release 1.2, and the VERSION register reads 0x00010002. Every
 feature of the requirements is built and tested at the top level, with
 selective replay and low-power idle as the first two of the later hardware
-features. Bonding of two modules, a lightweight FEC and in-band lane-rate
+features. Since the release, the idle entry waits for a flit in progress,
+HOLD keeps the partner awake for eye-copy moves, and a scan test-mode input
+reaches both clock gates. Bonding of two modules, a lightweight FEC and in-band lane-rate
 change are not built. The open items, none of them a data corruption or a
 hang, are listed in `doc/known_issues.rst`.
 
@@ -172,7 +175,9 @@ target that measured it. The specification's target is given beside it.
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst data code error 1, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | within 2 codes, no CRC error | `make drift` |
 | Exit latency from low-power idle, from the exit request at the transmitter to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
 | Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh | at least 75% per direction | `make idle-residency` |
-| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 204,341 cycles (`top_idle_drift`) | worst data code error 1 whenever the lanes carry flits, no CRC error, no retrain, 52 and 51 idle periods, 18 eye-copy moves in each direction | within 2 codes, no CRC error, no retrain | `make idle-drift` |
+| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 204,341 cycles (`top_idle_drift`) | worst data code error 1 whenever the lanes carry flits, no CRC error, no retrain, 51 and 50 idle periods, 18 eye-copy moves in each direction | within 2 codes, no CRC error, no retrain | `make idle-drift` |
+| HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst data code error 1, nearest edge 4 codes from the range end, residency 75.5% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | within 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst data code error 2, nearest edge 4 codes from the range end, residency 75.3% and 75.3% | within 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make test ONLY=top_idle_saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
