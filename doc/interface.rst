@@ -431,6 +431,8 @@ within 100 cycles.
 
 .. include:: interface/flits.rst
 
+.. include:: interface/fec.rst
+
 .. include:: interface/reliability.rst
 
 .. include:: interface/power.rst
