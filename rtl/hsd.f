@@ -27,6 +27,10 @@ rtl/hsd_align_lane.sv
 rtl/hsd_align.sv
 // hsd_lane_map
 rtl/hsd_lane_map.sv
+// lane FEC
+rtl/hsd_fec_pkg.sv
+rtl/hsd_fec_enc.sv
+rtl/hsd_fec_dec.sv
 // hsd_tx
 rtl/hsd_tx_crc.sv
 rtl/hsd_tx_arb.sv
