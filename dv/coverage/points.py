@@ -10,7 +10,7 @@ RTL_DIR = 'rtl/'
 # Units by file name prefix, longest first; the rest are shared wrappers
 UNITS = ['hsd_slot_queue', 'hsd_lane_map', 'hsd_dll_ctl', 'hsd_replay', 'hsd_credit',
          'hsd_align', 'hsd_ltsm', 'hsd_top', 'hsd_csr', 'hsd_axi', 'hsd_msg', 'hsd_pkg',
-         'hsd_sb', 'hsd_tx', 'hsd_rx', 'hsd_pm']
+         'hsd_sb', 'hsd_tx', 'hsd_rx', 'hsd_pm', 'hsd_fec']
 WRAPPERS = 'wrappers'
 
 LINE_RE = re.compile(r"^C '([^']*)' (\d+)$")
