@@ -607,6 +607,67 @@ module tb_hsd_fec;
     drain();
   endtask
 
+  // Check symbols of the examples in the specification
+  task automatic check_examples();
+    typedef struct {
+      int   kind;
+      logic half;
+      sym_t c0;
+      sym_t c1;
+    } example_t;
+    example_t examples[6];
+    examples = '{
+        '{0, 1'b0, 8'h02, 8'h03},
+        '{1, 1'b0, 8'h20, 8'h00},
+        '{1, 1'b1, 8'h61, 8'h71},
+        '{2, 1'b0, 8'hBF, 8'hBF},
+        '{2, 1'b1, 8'h98, 8'h98},
+        '{3, 1'b0, 8'hE8, 8'hE9}
+    };
+    foreach (examples[e]) begin
+      data_words_t lanes;
+      word_t       parity;
+      word_t       unused;
+      int          n;
+      lanes  = '0;
+      unused = '0;
+      n      = m_length(examples[e].half);
+      for (int w = 0; w < WORDS; w++) begin
+        for (int k = 0; k < n - 2; k++) begin
+          sym_t value;
+          case (examples[e].kind)
+            0: value = (k == 0) ? 8'h01 : 8'h00;
+            1: value = sym_t'(k + 1);
+            2: value = 8'hFF;
+            default: value = (k == n - 3) ? 8'h01 : 8'h00;
+          endcase
+          m_put(lanes, unused, w, k + 2, value);
+        end
+      end
+      parity = m_encode(lanes, examples[e].half);
+      for (int w = 0; w < WORDS; w++) begin
+        checks++;
+        if (m_get(
+                lanes, parity, w, 0
+            ) != examples[e].c0 || m_get(
+                lanes, parity, w, 1
+            ) != examples[e].c1) begin
+          fail($sformatf(
+               "example %0d, codeword %0d: check symbols %h %h",
+               e,
+               w,
+               m_get(
+                   lanes, parity, w, 0
+               ),
+               m_get(
+                   lanes, parity, w, 1
+               )
+               ));
+        end
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -662,6 +723,8 @@ module tb_hsd_fec;
     rst_n = 1'b1;
     @(negedge clk);
     checking = 1'b1;
+
+    check_examples();
 
     case (scenario)
       "single": begin
