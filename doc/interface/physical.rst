@@ -664,42 +664,87 @@ Lane Map
 --------
 
 ``hsd_lane_map`` computes one map per direction on ``i_load``, from
-``i_tx_good`` for the transmitter and ``i_rx_good`` for the receiver. A map
-changes only on ``i_load``. The rules are given below.
+``i_tx_good`` and ``i_tx_fec_request`` for the transmitter and from
+``i_rx_good`` and ``i_rx_fec_request`` for the receiver. The FEC request of a
+direction is the one that its receiver reported (`Training Steps`_), so both
+sides compute the same two maps. A map changes only on ``i_load``.
 
-===========================  ===================================================
-Good lanes                   Map
-===========================  ===================================================
-16 or more                   Full width: logical lane *i* on the *i*-th good
-                             physical lane
-Fewer than 16, and at least  Half width: logical lanes 0 to 7 on the good lanes
-8 of lanes 0 to 8 good       among physical lanes 0 to 8, in order
-Otherwise, at least 8 of     Half width: logical lanes 0 to 7 on the good lanes
-lanes 9 to 17 good           among physical lanes 9 to 17, in order
-Otherwise                    No map: ``o_*_ok`` low
-===========================  ===================================================
+Half width uses a group of physical lanes: lanes 0 to 8 when at least 8 of
+them are good, or else lanes 9 to 17 when at least 8 of those are good.
+Logical lanes 0 to 7 take the first eight good lanes of the group in order.
+The map is the first row of the table below that the good set allows. The
+two FEC rows are tried only when the request of the direction is set.
+
+=====  =======================  =================================  ===========================
+Order  Map                      Condition                          Parity lane
+=====  =======================  =================================  ===========================
+1      Full width with FEC      17 or more good lanes              17th good lane (16 or 17)
+2      Half width with FEC      A group exists, and lane 8 or 17   Lane 8 when it qualifies,
+                                is good and not among the eight    else lane 17
+                                data lanes of the group
+3      Full width               16 or more good lanes              None
+4      Half width               A group exists                     None
+5      No map                   Otherwise, ``o_*_ok`` low          None
+=====  =======================  =================================  ===========================
+
+At full width logical lane *i* sits on the *i*-th good physical lane, with or
+without FEC. The parity lane is logical lane 16 at full width and logical
+lane 8 at half width, and it is carried on its own ports below. Half width
+with FEC has the same data lanes as half width without it. One failed lane in
+each half (lanes 3 and 12, for example) therefore gives half width with FEC
+on lanes 0 to 2 and 4 to 8, with the parity lane on lane 17. With lane 17 and
+one of lanes 0 to 8 failed, no placement with FEC exists and the map is full
+width without FEC.
 
 Logical lane *i* therefore sits on physical lane *i*, *i* + 1, *i* + 2,
-9 + *i* or 10 + *i*. ``o_tx_map`` and ``o_rx_map`` give the physical lane of
-every logical lane, and 31 for a logical lane that is not mapped.
+9 + *i* or 10 + *i*, and the parity lane on lane 8, 16 or 17. ``o_tx_map`` and
+``o_rx_map`` give the physical lane of every logical data lane, and 31 for a
+logical lane that is not mapped. The ports of the parity lane and the FEC
+state are listed below.
+
+========================  ===  =====  ==========================================
+Port                      Dir  Width  Description
+========================  ===  =====  ==========================================
+``i_tx_fec_request``      in   1      FEC requested for the transmit direction
+                                      (the partner's request), taken on
+                                      ``i_load``
+``i_rx_fec_request``      in   1      FEC requested for the receive direction
+                                      (the own request), taken on ``i_load``
+``o_tx_fec``              out  1      FEC in effect in the transmit direction
+``o_rx_fec``              out  1      FEC in effect in the receive direction
+``o_tx_parity_lane``      out  5      Physical lane of the transmit parity lane,
+                                      31 without FEC
+``o_rx_parity_lane``      out  5      Physical lane of the receive parity lane,
+                                      31 without FEC
+``i_tx_parity``           in   32     Parity word to transmit
+``o_rx_parity``           out  32     Received parity word
+``o_rx_parity_marker``    out  1      Marker flag of the parity lane
+``o_rx_parity_valid``     out  1      Valid flag of the parity lane
+========================  ===  =====  ==========================================
 
 The datapath timing is given below.
 
 ==================  ==========  ===================================================
 Path                Latency     Function
 ==================  ==========  ===================================================
-Map outputs         1 cycle     Registered on the ``i_load`` edge
-Transmit            1 cycle     Physical lane *p* carries
-                                ``i_tx_logical[l]`` when ``i_tx_pattern`` is
-                                ``PAT_FLIT`` and logical lane *l* is mapped to it,
-                                else ``i_tx_pattern_word[p]``
+Map outputs         1 cycle     ``o_*_ok``, ``o_*_half``, ``o_*_fec``, ``o_*_map``
+                                and ``o_*_parity_lane`` are registered on the
+                                ``i_load`` edge
+Transmit            1 cycle     Physical lane *p* carries ``i_tx_logical[l]`` when
+                                ``i_tx_pattern`` is ``PAT_FLIT`` and logical lane
+                                *l* is mapped to it, ``i_tx_parity`` when
+                                ``i_tx_pattern`` is ``PAT_FLIT`` and *p* is the
+                                parity lane, else ``i_tx_pattern_word[p]``
 Receive             1 cycle     ``o_rx_logical[i]``, ``o_rx_marker[i]`` and
                                 ``o_rx_valid[i]`` are ``i_rx_word``,
                                 ``i_rx_marker`` and ``i_rx_valid`` of the
                                 physical lane of logical lane *i*, or zero if
                                 unmapped
+Receive parity      1 cycle     ``o_rx_parity``, ``o_rx_parity_marker`` and
+                                ``o_rx_parity_valid`` are those of the parity
+                                lane, or zero without FEC
 ==================  ==========  ===================================================
 
-After reset both maps are empty, ``o_*_ok`` and ``o_*_half`` are low, every
-physical lane carries its pattern word and every logical receive lane reads
-zero.
+After reset both maps are empty, ``o_*_ok``, ``o_*_half`` and ``o_*_fec`` are
+low, every physical lane carries its pattern word and every logical receive
+lane and the receive parity lane read zero.
