@@ -44,6 +44,9 @@ module hsd_ltsm
     output logic                 o_map_load,
     output phy_mask_t            o_map_tx_good,
     output phy_mask_t            o_map_rx_good,
+    input  logic                 i_fec_request,
+    output logic                 o_map_tx_fec_request,
+    output logic                 o_map_rx_fec_request,
     input  logic                 i_map_tx_ok,
     input  logic                 i_map_rx_ok,
     input  logic                 i_map_tx_half,
@@ -108,6 +111,15 @@ module hsd_ltsm
   } hello_t;
 
   localparam int unsigned HELLO_W = $bits(hello_t);
+
+  // Repair report, payload bits 22:4
+  typedef struct packed {
+    logic      fec_request;
+    phy_mask_t good;
+  } repair_t;
+
+  localparam int unsigned REPAIR_W = $bits(repair_t);
+  localparam int unsigned REPAIR_FEC_BIT = TCODE_W + REPAIR_W - 1;
 
   localparam int unsigned UNIT_SH = $clog2(POOL_UNIT);
 
@@ -183,6 +195,8 @@ module hsd_ltsm
   logic           [ NUM_CODE-1:0] rcvd_nxt;
   phy_mask_t                      partner_good_r;
   phy_mask_t                      partner_good_nxt;
+  logic                           partner_fec_r;
+  logic                           partner_fec_nxt;
   param_t                         partner_param_r;
   param_t                         partner_param_nxt;
   pm_param_t                      partner_pm_r;
@@ -208,6 +222,8 @@ module hsd_ltsm
   phy_mask_t                      pass_nxt;
   phy_mask_t                      rx_good_r;
   phy_mask_t                      rx_good_nxt;
+  logic                           fec_request_r;
+  logic                           fec_request_nxt;
   logic                           armed_r;
   logic                           armed_nxt;
   logic                           tx_half_r;
@@ -265,6 +281,7 @@ module hsd_ltsm
 
   logic           [  TCODE_W-1:0] tind_code;
   hello_t                         tind_hello_info;
+  repair_t                        own_repair;
   logic                           hello_in;
   logic                           hello_new;
   logic                           report_in;
@@ -298,6 +315,9 @@ module hsd_ltsm
   assign own_hello.session = session_r;
   assign own_hello.echo_valid = heard_r;
   assign own_hello.echo = last_hello_r.session;
+
+  assign own_repair.fec_request = i_fec_request;
+  assign own_repair.good = rx_good_r;
 
   assign handshake = o_treq_valid && i_treq_ready;
   assign step_done = acked_r && rcvd_r[code_r[2:0]];
@@ -394,6 +414,7 @@ module hsd_ltsm
     acked_nxt          = acked_r;
     rcvd_nxt           = rcvd_r;
     partner_good_nxt   = partner_good_r;
+    partner_fec_nxt    = partner_fec_r;
     partner_param_nxt  = partner_param_r;
     partner_pm_nxt     = partner_pm_r;
     session_nxt        = session_r;
@@ -403,6 +424,7 @@ module hsd_ltsm
     clk_set_nxt        = clk_set_r;
     pass_nxt           = pass_r;
     rx_good_nxt        = rx_good_r;
+    fec_request_nxt    = fec_request_r;
     armed_nxt          = armed_r;
     tx_half_nxt        = tx_half_r;
     rx_half_nxt        = rx_half_r;
@@ -436,6 +458,7 @@ module hsd_ltsm
     if (report_in && (int'(tind_code) < NUM_CODE)) begin
       rcvd_nxt[tind_code[2:0]] = 1'b1;
       if (tind_code == TC_REPAIR) partner_good_nxt = i_tind_payload[TCODE_W+:NUM_PHY_LANES];
+      if (tind_code == TC_REPAIR) partner_fec_nxt = i_tind_payload[REPAIR_FEC_BIT];
       if (tind_code == TC_PARAM) partner_param_nxt = i_tind_payload[TCODE_W+:PARAM_W];
     end
 
@@ -536,12 +559,13 @@ module hsd_ltsm
 
         LT_ALIGN: begin
           if (step_done) begin
-            enter_req   = 1'b1;
-            enter_state = LT_REPAIR;
-            step_req    = 1'b1;
-            step_code   = TC_REPAIR;
-            step_ready  = 1'b1;
-            step_data   = DATA_W'(rx_good_r);
+            enter_req       = 1'b1;
+            enter_state     = LT_REPAIR;
+            step_req        = 1'b1;
+            step_code       = TC_REPAIR;
+            step_ready      = 1'b1;
+            step_data       = DATA_W'(own_repair);
+            fec_request_nxt = i_fec_request;
           end else if (!pend_r && !sent_r) begin
             if (!i_align_done) armed_nxt = 1'b1;
             if (armed_r && i_align_done) begin
@@ -691,6 +715,7 @@ module hsd_ltsm
       acked_r         <= 1'b0;
       rcvd_r          <= '0;
       partner_good_r  <= '0;
+      partner_fec_r   <= 1'b0;
       partner_param_r <= '0;
       partner_pm_r    <= '0;
       session_r       <= '0;
@@ -700,6 +725,7 @@ module hsd_ltsm
       clk_set_r       <= '0;
       pass_r          <= '0;
       rx_good_r       <= '0;
+      fec_request_r   <= 1'b0;
       armed_r         <= 1'b0;
       tx_half_r       <= 1'b0;
       rx_half_r       <= 1'b0;
@@ -718,6 +744,7 @@ module hsd_ltsm
       acked_r         <= acked_nxt;
       rcvd_r          <= rcvd_nxt;
       partner_good_r  <= partner_good_nxt;
+      partner_fec_r   <= partner_fec_nxt;
       partner_param_r <= partner_param_nxt;
       partner_pm_r    <= partner_pm_nxt;
       session_r       <= session_nxt;
@@ -727,6 +754,7 @@ module hsd_ltsm
       clk_set_r       <= clk_set_nxt;
       pass_r          <= pass_nxt;
       rx_good_r       <= rx_good_nxt;
+      fec_request_r   <= fec_request_nxt;
       armed_r         <= armed_nxt;
       tx_half_r       <= tx_half_nxt;
       rx_half_r       <= rx_half_nxt;
@@ -826,6 +854,8 @@ module hsd_ltsm
   assign o_map_load = map_load_r;
   assign o_map_tx_good = partner_good_r;
   assign o_map_rx_good = rx_good_r;
+  assign o_map_tx_fec_request = partner_fec_r;
+  assign o_map_rx_fec_request = fec_request_r;
   assign o_tx_pattern = pattern_r;
   assign o_rp_replay_all = replay_all_r;
   assign o_pool_load = pool_load_r;
@@ -881,6 +911,9 @@ module hsd_ltsm
   a_one_request: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     $onehot0({sweep_start_r, align_search_r, map_load_r}))
     else $error("hsd_ltsm: two unit requests in one cycle");
+  a_fec_reported: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (code_r == TC_REPAIR) |-> (data_r[REPAIR_W-1] == fec_request_r))
+    else $error("hsd_ltsm: map request differs from the REPAIR report");
   a_partner_pm_down: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     $fell(link_up_r) |-> (partner_pm_r == '0))
     else $error("hsd_ltsm: partner idle parameters kept over a link-down");

@@ -221,7 +221,8 @@ Code   Step      Report
 3      SWEEP     Bits 21:4 lanes that passed the eye sweep
 4      ALIGN     None. Alignment and deskew are done.
 5      REPAIR    Bits 21:4 receive good set: lanes found, passed and
-                 deskewed
+                 deskewed. Bit 22 FEC request of the receiver
+                 (``i_fec_request``).
 6      PARAM     Bits 52:4 credit pool of class *c* in bits 4 + 7\ *c* + 6 to
                  4 + 7\ *c*, in units of ``POOL_UNIT`` = 16 slots; bit 53
                  transmit half width; bit 54 receive half width; bit 55
@@ -285,13 +286,20 @@ Alignment starts with a one-cycle pulse on ``o_align_search``, with
 ``i_align_done`` is high after having been low since the start. The receive
 good set is the lanes found, passed and reported in ``i_align_lane_ok``.
 
-Lane repair sends the receive good set as the REPAIR report. The partner's
-receive good set is this side's transmit good set. When the step is complete,
-``o_map_load`` pulses for one cycle with ``o_map_rx_good`` (own set) and
-``o_map_tx_good`` (partner's set). The lane map must drive ``i_map_tx_ok``,
-``i_map_rx_ok``, ``i_map_tx_half`` and ``i_map_rx_half`` from the cycle after
-the pulse until the next pulse. They are sampled in the second cycle after the
-pulse. Without a map in either direction the training fails.
+Lane repair sends the receive good set and ``i_fec_request`` (the FEC request
+of the own receiver, from ``FEC_CTRL.REQUEST``) as the REPAIR report. The
+request is sampled when the report is built, on entry to lane repair, and a
+later change takes effect at the next retrain or link-up. The partner's
+receive good set and request are this side's transmit good set and request.
+When the step is complete, ``o_map_load`` pulses for one cycle with
+``o_map_rx_good`` and ``o_map_rx_fec_request`` (own set and request, as
+reported) and with ``o_map_tx_good`` and ``o_map_tx_fec_request`` (the
+partner's). The lane map must drive ``i_map_tx_ok``, ``i_map_rx_ok``,
+``i_map_tx_half`` and ``i_map_rx_half`` from the cycle after the pulse until
+the next pulse. They are sampled in the second cycle after the pulse. Without
+a map in either direction the training fails. Flits are the same with and
+without FEC, so a retrain may change the FEC mode of either direction with
+flits outstanding, and it keeps the link state as any retrain does.
 
 Parameter exchange sends this side's pool sizes, both widths and
 ``i_sel_enable`` as sampled when the report is built. The step passes when

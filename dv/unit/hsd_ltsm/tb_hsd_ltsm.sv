@@ -77,6 +77,9 @@ module tb_hsd_ltsm;
   logic                 map_load         [SIDES];
   phy_mask_t            map_tx_good      [SIDES];
   phy_mask_t            map_rx_good      [SIDES];
+  logic                 fec_request      [SIDES];
+  logic                 map_tx_fec_req   [SIDES];
+  logic                 map_rx_fec_req   [SIDES];
   logic                 map_tx_ok        [SIDES];
   logic                 map_rx_ok        [SIDES];
   logic                 map_tx_half      [SIDES];
@@ -184,6 +187,9 @@ module tb_hsd_ltsm;
         .o_map_load          (map_load[s]),
         .o_map_tx_good       (map_tx_good[s]),
         .o_map_rx_good       (map_rx_good[s]),
+        .i_fec_request       (fec_request[s]),
+        .o_map_tx_fec_request(map_tx_fec_req[s]),
+        .o_map_rx_fec_request(map_rx_fec_req[s]),
         .i_map_tx_ok         (map_tx_ok[s]),
         .i_map_rx_ok         (map_rx_ok[s]),
         .i_map_tx_half       (map_tx_half[s]),
@@ -317,15 +323,43 @@ module tb_hsd_ltsm;
     return $countones(m);
   endfunction
 
-  // Map outcome from a good set: full, half or none
-  function automatic void map_outcome(input phy_mask_t good, output bit ok, output bit half);
-    ok   = 1'b1;
+  function automatic phy_mask_t failures_mask(input int lanes[$]);
+    phy_mask_t mask;
+    mask = '0;
+    foreach (lanes[k]) mask[lanes[k]] = 1'b1;
+    return mask;
+  endfunction
+
+  // Map outcome from a good set and an FEC request: full or half width,
+  // with or without FEC, or none. Half width uses lanes 0 to 8 if 8 of them
+  // are good, else lanes 9 to 17, and FEC there needs lane 8 or 17 good and
+  // outside the data lanes.
+  function automatic void map_outcome(input phy_mask_t good, input bit fec_request, output bit ok,
+                                      output bit half, output bit fec);
+    bit low;
+    bit up;
+    bit parity_free;
+    low = ones(good[8:0]) >= NUM_HALF_LANES;
+    up = !low && ones(good[17:9]) >= NUM_HALF_LANES;
+    parity_free = low ? ((good[8] && good[7:0] == '1) || good[17])
+                      : (good[8] || (good[17] && good[16:9] == '1));
+    ok = 1'b1;
     half = 1'b0;
+    fec = fec_request;
+    if (fec_request && ones(good) > NUM_DATA_LANES) return;
+    half = 1'b1;
+    if (fec_request && (low || up) && parity_free) return;
+    half = 1'b0;
+    fec  = 1'b0;
     if (ones(good) >= NUM_DATA_LANES) return;
     half = 1'b1;
-    if (ones(good[8:0]) >= NUM_HALF_LANES || ones(good[17:9]) >= NUM_HALF_LANES) return;
-    ok = 1'b0;
+    if (low || up) return;
+    half = 1'b0;
+    ok   = 1'b0;
   endfunction
+
+  bit map_tx_fec[SIDES];
+  bit map_rx_fec[SIDES];
 
   always @(posedge clk) begin
     for (int s = 0; s < SIDES; s++) begin
@@ -334,15 +368,20 @@ module tb_hsd_ltsm;
         map_rx_ok[s]   <= 1'b0;
         map_tx_half[s] <= 1'b0;
         map_rx_half[s] <= 1'b0;
+        map_tx_fec[s]  <= 1'b0;
+        map_rx_fec[s]  <= 1'b0;
       end else if (map_load[s]) begin
         bit ok;
         bit half;
-        map_outcome(map_tx_good[s], ok, half);
+        bit fec;
+        map_outcome(map_tx_good[s], map_tx_fec_req[s], ok, half, fec);
         map_tx_ok[s]   <= ok;
         map_tx_half[s] <= half ^ wrong_half[s];
-        map_outcome(map_rx_good[s], ok, half);
+        map_tx_fec[s]  <= fec;
+        map_outcome(map_rx_good[s], map_rx_fec_req[s], ok, half, fec);
         map_rx_ok[s]   <= ok;
         map_rx_half[s] <= half;
+        map_rx_fec[s]  <= fec;
       end
     end
   end
@@ -565,6 +604,56 @@ module tb_hsd_ltsm;
         param_sent[s] = 1'b1;
       end
       pm_up_prev[s] = link_up[s];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // FEC request in the REPAIR report and at the map load
+  // --------------------------------------------------------------------------
+  // The report carries the request as sampled when the report is built, on
+  // the edge that enters lane repair, and the map load gives the own and the
+  // partner's reported requests.
+  localparam logic [3:0] CODE_REPAIR = 4'd5;
+  localparam int REPAIR_FEC_BIT = 4 + NUM_PHY_LANES;
+
+  ltsm_state_e fec_state_prev[SIDES];
+  bit          fec_prev      [SIDES];
+  bit          fec_built     [SIDES];
+  bit          fec_sent      [SIDES];
+  int          n_repair_sent [SIDES];
+  int          n_fec_loads   [SIDES];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (!rst_n[s]) begin
+        fec_state_prev[s] = LT_RESET;
+        fec_prev[s]       = fec_request[s];
+        continue;
+      end
+      if (state[s] == LT_REPAIR && fec_state_prev[s] != LT_REPAIR) fec_built[s] = fec_prev[s];
+      if (treq_valid[s] && treq_ready[s] && treq_payload[s][3:0] == CODE_REPAIR) begin
+        `CHECK(
+            treq_payload[s][REPAIR_FEC_BIT] == fec_built[s]
+                 && treq_payload[s][SB_PAYLOAD_W-1:REPAIR_FEC_BIT+1] == '0,
+            $sformatf(
+            "side %0d: REPAIR report %h, expected FEC request %0b", s, treq_payload[s], fec_built[s]
+            ));
+        fec_sent[s] = treq_payload[s][REPAIR_FEC_BIT];
+        n_repair_sent[s]++;
+      end
+      if (map_load[s]) begin
+        `CHECK(map_rx_fec_req[s] == fec_sent[s] && map_tx_fec_req[s] == fec_sent[1-s], $sformatf(
+               "side %0d: map load with requests rx %0b tx %0b, reported %0b and %0b by the partner",
+               s,
+               map_rx_fec_req[s],
+               map_tx_fec_req[s],
+               fec_sent[s],
+               fec_sent[1-s]
+               ));
+        n_fec_loads[s]++;
+      end
+      fec_state_prev[s] = state[s];
+      fec_prev[s]       = fec_request[s];
     end
   end
 
@@ -1140,6 +1229,89 @@ module tb_hsd_ltsm;
     hold_active(1000);
   endtask
 
+  // --------------------------------------------------------------------------
+  // FEC requests at retrains and at link-up
+  // --------------------------------------------------------------------------
+  // Lanes 3 and 12 fail toward A, so A's request chooses between full width
+  // without FEC and half width with it. Lane 7 fails toward B, which keeps
+  // full width with or without FEC.
+  task automatic check_fec(input string phase, input bit request_a, input bit request_b);
+    for (int s = 0; s < SIDES; s++) begin
+      bit ok;
+      bit half;
+      bit fec;
+      map_outcome(~dead_lanes[1-s], s == 0 ? request_a : request_b, ok, half, fec);
+      `CHECK(map_rx_fec[s] == fec && map_rx_half[s] == half && map_rx_ok[s], $sformatf(
+             "%s: side %0d receive map FEC %0b half %0b, expected FEC %0b half %0b",
+             phase,
+             s,
+             map_rx_fec[s],
+             map_rx_half[s],
+             fec,
+             half
+             ));
+      `CHECK(map_tx_fec[1-s] == fec && map_tx_half[1-s] == half && map_tx_ok[1-s], $sformatf(
+             "%s: side %0d transmit map FEC %0b half %0b, expected FEC %0b half %0b",
+             phase,
+             1 - s,
+             map_tx_fec[1-s],
+             map_tx_half[1-s],
+             fec,
+             half
+             ));
+    end
+  endtask
+
+  task automatic run_fec();
+    int order[4] = '{2, 1, 3, 0};
+    int loads[SIDES];
+
+    dead_lanes[1] = failures_mask('{3, 12});
+    dead_lanes[0] = failures_mask('{7});
+
+    // Each combination of requests, set while active and taken at a retrain
+    foreach (order[k]) begin
+      string phase;
+      phase = $sformatf("requests A %0b B %0b", order[k][0], order[k][1]);
+      fec_request[0] <= order[k][0];
+      fec_request[1] <= order[k][1];
+      hold_active(500);
+      snapshot();
+      foreach (loads[s]) loads[s] = n_fec_loads[s];
+      `PULSE(sw_retrain[k%SIDES])
+      retrain_done(phase);
+      check_fec(phase, order[k][0], order[k][1]);
+      for (int s = 0; s < SIDES; s++) begin
+        `CHECK(n_fec_loads[s] - loads[s] == 1, $sformatf(
+               "%s: side %0d loaded its maps %0d times", phase, s, n_fec_loads[s] - loads[s]));
+      end
+    end
+
+    // A request changed after the report was built waits for the next one
+    fec_request[0] <= 1'b1;
+    hold_active(500);
+    snapshot();
+    `PULSE(sw_retrain[1])
+    wait_left("request changed in repair");
+    while (state[0] != LT_REPAIR) @(posedge clk);
+    fec_request[0] <= 1'b0;
+    wait_active(train_limit, "request changed in repair", taken);
+    for (int s = 0; s < SIDES; s++) expect_counts("request changed in repair", s, 1, 0, 1, 1, 0);
+    check_fec("request changed in repair", 1'b1, 1'b0);
+    hold_active(500);
+
+    // Training from reset with both requests set
+    fec_request[0] <= 1'b1;
+    fec_request[1] <= 1'b1;
+    snapshot();
+    reset_side(0);
+    wait_active(train_limit + 4000, "link-up with FEC requested", taken);
+    expect_counts("link-up with FEC requested", 0, 1, 0, 0, 0, 1);
+    expect_counts("link-up with FEC requested", 1, 1, 1, 0, 0, 1);
+    check_fec("link-up with FEC requested", 1'b1, 1'b1);
+    hold_active(1000);
+  endtask
+
   initial begin
     if (!$value$plusargs("per_mille=%d", per_mille)) per_mille = 0;
     debug = $test$plusargs("debug");
@@ -1173,6 +1345,7 @@ module tb_hsd_ltsm;
       pm_enable[s]        = 1'b1;
       pm_exit_blocks[s]   = 4'(PM_EXIT_DEFAULT);
       pm_retrain[s]       = 1'b0;
+      fec_request[s]      = 1'b0;
       wire_idle[s]        = 100;
     end
     for (int s = 0; s < SIDES; s++) begin
@@ -1212,10 +1385,14 @@ module tb_hsd_ltsm;
       "move": run_move_fail();
       "release": run_release_hold();
       "pm": run_pm();
+      "fec": run_fec();
       default: run_main();
     endcase
 
     $display("RESULT late PARAM answers A=%0d B=%0d", n_param_late[0], n_param_late[1]);
+    $display("RESULT REPAIR reports A=%0d B=%0d, map loads A=%0d B=%0d", n_repair_sent[0],
+             n_repair_sent[1], n_fec_loads[0], n_fec_loads[1]);
+    `CHECK(n_fec_loads[0] > 0 && n_fec_loads[1] > 0, "no map load checked");
     $display("RESULT checks=%0d", check_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
