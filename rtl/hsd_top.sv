@@ -237,12 +237,24 @@ module hsd_top
   logic                                                map_tx_half;
   logic                                                map_rx_ok;
   logic                                                map_rx_half;
+  logic                                                map_tx_fec_request;
+  logic                                                map_rx_fec_request;
   lane_map_t                                           map_tx_map;
   lane_map_t                                           map_rx_map;
   data_words_t                                         tx_logical_word;
   phy_words_t                                          tx_pattern_word;
   data_words_t                                         rx_logical_word;
   logic           [NUM_DATA_LANES-1:0]                 rx_logical_marker;
+
+  // Lane FEC, off until the encoder and decoder are connected
+  logic                                                map_tx_fec;
+  logic                                                map_rx_fec;
+  lane_idx_t                                           map_tx_parity_lane;
+  lane_idx_t                                           map_rx_parity_lane;
+  word_t                                               rx_parity_word;
+  logic                                                rx_parity_marker;
+  logic                                                rx_parity_valid;
+  logic                                                unused_fec;
 
   // Egress chunk ports, one per protocol stream
   logic           [ NUM_PROTOCOLS-1:0]                 egr_valid;
@@ -451,6 +463,9 @@ module hsd_top
       .o_map_load          (map_load),
       .o_map_tx_good       (map_tx_good),
       .o_map_rx_good       (map_rx_good),
+      .i_fec_request       (1'b0),
+      .o_map_tx_fec_request(map_tx_fec_request),
+      .o_map_rx_fec_request(map_rx_fec_request),
       .i_map_tx_ok         (map_tx_ok),
       .i_map_rx_ok         (map_rx_ok),
       .i_map_tx_half       (map_tx_half),
@@ -550,28 +565,48 @@ module hsd_top
   );
 
   hsd_lane_map u_lane_map (
-      .i_clk            (i_clk),
-      .i_rst_n          (unit_rst_n[RST_LANE_MAP]),
-      .i_load           (map_load),
-      .i_tx_good        (map_tx_good),
-      .i_rx_good        (map_rx_good),
-      .o_tx_ok          (map_tx_ok),
-      .o_tx_half        (map_tx_half),
-      .o_rx_ok          (map_rx_ok),
-      .o_rx_half        (map_rx_half),
-      .o_tx_map         (map_tx_map),
-      .o_rx_map         (map_rx_map),
-      .i_tx_pattern     (tx_pattern),
-      .i_tx_logical     (tx_logical_word),
-      .i_tx_pattern_word(tx_pattern_word),
-      .o_phy_tx_word    (o_phy_tx_word),
-      .i_rx_word        (align_word),
-      .i_rx_marker      (align_marker),
-      .o_rx_logical     (rx_logical_word),
-      .o_rx_marker      (rx_logical_marker),
-      .i_rx_valid       (align_valid),
-      .o_rx_valid       (rx_logical_valid)
+      .i_clk             (i_clk),
+      .i_rst_n           (unit_rst_n[RST_LANE_MAP]),
+      .i_load            (map_load),
+      .i_tx_good         (map_tx_good),
+      .i_rx_good         (map_rx_good),
+      .i_tx_fec_request  (map_tx_fec_request),
+      .i_rx_fec_request  (map_rx_fec_request),
+      .o_tx_ok           (map_tx_ok),
+      .o_tx_half         (map_tx_half),
+      .o_rx_ok           (map_rx_ok),
+      .o_rx_half         (map_rx_half),
+      .o_tx_map          (map_tx_map),
+      .o_rx_map          (map_rx_map),
+      .o_tx_fec          (map_tx_fec),
+      .o_rx_fec          (map_rx_fec),
+      .o_tx_parity_lane  (map_tx_parity_lane),
+      .o_rx_parity_lane  (map_rx_parity_lane),
+      .i_tx_pattern      (tx_pattern),
+      .i_tx_logical      (tx_logical_word),
+      .i_tx_parity       ('0),
+      .i_tx_pattern_word (tx_pattern_word),
+      .o_phy_tx_word     (o_phy_tx_word),
+      .i_rx_word         (align_word),
+      .i_rx_marker       (align_marker),
+      .o_rx_logical      (rx_logical_word),
+      .o_rx_marker       (rx_logical_marker),
+      .i_rx_valid        (align_valid),
+      .o_rx_valid        (rx_logical_valid),
+      .o_rx_parity       (rx_parity_word),
+      .o_rx_parity_marker(rx_parity_marker),
+      .o_rx_parity_valid (rx_parity_valid)
   );
+
+  assign unused_fec = ^{
+      map_tx_fec,
+      map_rx_fec,
+      map_tx_parity_lane,
+      map_rx_parity_lane,
+      rx_parity_word,
+      rx_parity_marker,
+      rx_parity_valid
+  };
 
   // ==========================================================================
   // Link layer
