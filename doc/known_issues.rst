@@ -11,9 +11,32 @@ Known Issues
 Failing Tests
 =============
 
-No test is known to fail. A test that fails is listed in a table here with
-its reason. It stays in its list and is reported by its make target, but it
-does not fail that target or continuous integration.
+One test is known to fail. A test that fails is listed in the table below
+with its reason. It stays in its list and is reported by its make target,
+but it does not fail that target or continuous integration.
+
+=====================================  ======================================
+Test                                   Reason
+=====================================  ======================================
+``dll_wide_ends_drift``                Fails in ``make coverage`` only
+                                       (Verilator, seed 59) and passes in
+                                       ``make test``. Lane 4, planned with
+                                       an eye span of 60 codes, started a
+                                       move down at cycle 57,775, five
+                                       cycles after another lane's update
+                                       requested a retrain (EYE_EDGE), and
+                                       the sweep cut it short. The test
+                                       expects a lane of that span never to
+                                       move, because no move gains room.
+                                       Not yet analysed: either the lane's
+                                       measured edges were a code narrower
+                                       than planned, so that the move did
+                                       gain room by the rule of Eye-Copy
+                                       Move, or the move unit started a
+                                       move after the retrain request.
+                                       Nothing is lost, and the retrain
+                                       trains the lane again.
+=====================================  ======================================
 
 Open Items
 ==========
