@@ -339,7 +339,7 @@ rows have no test yet and the feature is listed among the known issues.
      - The entry rule counts a new flit as unacknowledged from its first chunk. Read as a rule of the replay window, a retrain one beat into flit 40 would replay slot 40 with beats 1 to 3 left from flit 232, and the partner would deliver them twice.
      - Serious
      - The rule holds for the idle entry only (``o_pm_flit_busy`` of the transmitter). The replay window still counts a new flit once its last beat is written, and a flit in progress at a retrain completes or is dropped as before. No chunk is taken from the cycle after the entry decision until the IDLE flits have started.
-     - tx_entry_offsets, tx_entry_offsets_half, tx_entry_offsets_gbn, tx_entry_offsets_gbn_half, tx_entry_retrain, tx_entry_retrain_half, tx_entry_retrain_gbn, tx_entry_retrain_gbn_half, link_sweep_retrain, link_sweep_retrain_half, link_sweep_clear, link_sweep_clear_half, link_sel_sweep_retrain, link_sel_sweep_both_half, top_retrain_offsets, top_retrain_offsets_half, top_retrain_offsets_gbn, top_retrain_offsets_half_gbn, top_idle_sparse, hsd_pm proof (p_flit_acked)
+     - tx_entry_offsets, tx_entry_offsets_half, tx_entry_offsets_gbn, tx_entry_offsets_gbn_half, tx_entry_retrain, tx_entry_retrain_half, tx_entry_retrain_gbn, tx_entry_retrain_gbn_half, link_sweep_retrain, link_sweep_retrain_half, link_sweep_clear, link_sweep_clear_half, link_sel_sweep_retrain, link_sel_sweep_both_half, top_retrain_offsets, top_retrain_offsets_half, top_retrain_offsets_gbn, top_retrain_offsets_half_gbn, top_idle_entry_window, top_idle_entry_window_gbn, top_idle_entry_window_half, top_idle_entry_window_half_gbn, top_idle_sparse, hsd_pm proof (p_flit_acked)
 
    * - DR-33
      - A standard package at 1e-5 per bit with FEC requested. A retrain runs the sweep, whose code passes only with no mismatch in 128 words, so about 4% of codes inside the eye fail, windows split, about 1% of lanes fail per training and others start 1 to 3 codes off centre. Tests that inject errors only in the active state never see it.

@@ -122,30 +122,25 @@ stop a stuck test long before that. Each target prints its output when it
 ends, and a failed target fails `make ci`.
 
 The table below gives the wall time of each target in a run of `.ci/run` in
-a clean clone with an empty home folder on an 8-core machine, which took
-1,894 s (31.6 minutes) in all, with its processor time and the wall time
-that the runners estimate for 8 quiet cores. The load average stayed between
-9.4 and 13.7 (11.0 on average) during the run, partly from a one-thread
-gate-level simulation that ran beside it. The simulator keeps a second
-thread at 10 to 20% of a core even when held to one. In that run the
-coverage target failed on three tests that failed only in Verilator, whose
-random streams differ from the simulator's. Two were testbench faults and
-are fixed, and the third, `top_idle_sparse`, is listed in
-`doc/known_issues.rst`. `make coverage` was then run again alone in a clean
-clone. It took 1,204 s of wall time and 7,875 s of processor time, with
-the load average near 8, and every test passed but the two listed in
-`doc/known_issues.rst`. `top_idle_sparse` was not yet listed then, so that
-run still failed the target, and the whole `.ci/run` was not repeated after
-the list was changed. Lint and elaboration record no processor time.
+a clean clone with an empty home folder on an 8-core machine, which passed
+in 2,065 s (34.4 minutes) in all, with its processor time and the wall time
+that the runners estimate for 8 quiet cores. Nothing else ran on the machine,
+and the load average stayed between 3.9 and 11.0 (9.2 on average), because
+the simulator keeps a second thread at 10 to 20% of a core even when held to
+one. In that run `dll_wide_ends_drift` failed in Verilator only, as listed in
+`doc/known_issues.rst`, and every other test passed in both simulators. A
+run of the same commit before the listing took 1,986 s and failed only the
+coverage target, on that test. Lint and elaboration record no processor
+time.
 
 | Target | Wall time | Processor time | 8 quiet cores | Make target |
 |---|---:|---:|---:|---|
-| Lint | 29 s | | | `make lint` |
-| Simulation of 439 tests | 1,885 s | 6,077 s | 760 s | `make test` |
-| Elaboration check | 4 s | | | `make elab` |
-| 47 mutants | 198 s | 181 s | 42 s | `make mutants` |
-| Coverage in Verilator, 439 tests | 1,894 s | 7,084 s | 894 s | `make coverage` |
-| 14 proof jobs and 127 tests with the properties bound in | 605 s | 372 s | 80 s | `make formal` |
+| Lint | 20 s | | | `make lint` |
+| Simulation of 479 tests | 2,046 s | 6,003 s | 750 s | `make test` |
+| Elaboration check | 2 s | | | `make elab` |
+| 59 mutants | 136 s | 154 s | 34 s | `make mutants` |
+| Coverage in Verilator, 479 tests | 2,064 s | 9,491 s | 1,192 s | `make coverage` |
+| 14 proof jobs and 128 tests with the properties bound in | 1,034 s | 286 s | 61 s | `make formal` |
 
 ## Release
 
@@ -181,10 +176,10 @@ target that measured it. The specification's target is given beside it.
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make test ONLY=top_idle_saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
-| Line and branch coverage of `rtl/`, all tests in Verilator | 99.5% of line points (1,946 of 1,956) and 99.0% of branches (1,652 of 1,669), 437 of 439 tests passing (the two failures are listed in `doc/known_issues.rst`) | at least 90% each | `make coverage` |
-| Cover points of the test plan, every test | 94 of 94 hit | every point | `make coverage` |
-| Deliberate one-line faults (mutants) | 45 of 47 killed, 2 waived (M20 proved equivalent, M09 argued) | at most 2 waived | `make mutants` |
-| Formal proofs | 14 of 14 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release, idle proof at full size and with short timers), and 127 tests with the properties bound in | every job proved | `make formal` |
+| Line and branch coverage of `rtl/`, all tests in Verilator | 99.5% of line points (1,980 of 1,990) and 99.0% of branches (1,674 of 1,691), 478 of 479 tests passing (the failure is listed in `doc/known_issues.rst`) | at least 90% each | `make coverage` |
+| Cover points of the test plan, every test | 98 of 98 hit | every point | `make coverage` |
+| Deliberate one-line faults (mutants) | 56 of 59 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
+| Formal proofs | 14 of 14 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release, idle proof at full size and with short timers, with the flit in flight and both HOLDs), and 128 tests with the properties bound in | every job proved | `make formal` |
 
 Each goodput run records the traffic of an error-free run and offers the
 same items in the same order in a second run with errors, drawn from a random
