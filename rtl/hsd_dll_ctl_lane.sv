@@ -341,31 +341,10 @@ module hsd_dll_ctl_lane
   assign high_near = high_near_r || (eye_hi_r >= DUE_HI);
   assign at_end = at_end_r || (eye_lo_r == '0) || (eye_hi_r == CODE_MAX);
 
-  // Distance of the near edge to its range end, the worse of the two
-  // samplers. Each edge is clipped to the distance width before the compare,
-  // which keeps the compares at three bits.
-  function automatic distance_t clip_distance(input code_t distance);
-    return (distance > code_t'(DISTANCE_MAX)) ? DISTANCE_MAX : distance_t'(distance);
-  endfunction
-
-  distance_t distance_r;
-  distance_t mon_lo_distance;
-  distance_t eye_lo_distance;
-  distance_t mon_hi_distance;
-  distance_t eye_hi_distance;
-  distance_t low_distance;
-  distance_t high_distance;
-
-  assign mon_lo_distance = clip_distance(mon_lo_r);
-  assign eye_lo_distance = clip_distance(eye_lo_r);
-  assign mon_hi_distance = clip_distance(CODE_MAX - mon_hi_r);
-  assign eye_hi_distance = clip_distance(CODE_MAX - eye_hi_r);
-  assign low_distance = (mon_lo_distance < eye_lo_distance) ? mon_lo_distance : eye_lo_distance;
-  assign high_distance = (mon_hi_distance < eye_hi_distance) ? mon_hi_distance : eye_hi_distance;
-
-  // A move is made only when the copy's near edge lands farther from its
-  // range end than the near edge is now, and clear of the copy check's guard.
-  // Without this a wide eye moves back and forth between its copies.
+  // Near edges, the worse of the two samplers on each side. A move is made
+  // only when the copy's near edge lands farther from its range end than the
+  // near edge is now, and clear of the copy check's guard. Without this a
+  // wide eye moves back and forth between its copies.
   code_t             near_lo;
   code_t             near_hi;
   logic  [SUM_W-1:0] near_sum;
@@ -377,6 +356,19 @@ module hsd_dll_ctl_lane
   assign near_sum = SUM_W'(near_lo) + SUM_W'(near_hi);
   assign down_gains = (near_sum > DOWN_SUM_LIMIT) && (near_lo > DOWN_LO_LIMIT);
   assign up_gains = (near_sum < UP_SUM_LIMIT) && (near_hi < UP_HI_LIMIT);
+
+  // Distance of the near edge to its range end, clipped to the width that
+  // the move unit compares
+  function automatic distance_t clip_distance(input code_t distance);
+    return (distance > code_t'(DISTANCE_MAX)) ? DISTANCE_MAX : distance_t'(distance);
+  endfunction
+
+  distance_t distance_r;
+  distance_t low_distance;
+  distance_t high_distance;
+
+  assign low_distance  = clip_distance(near_lo);
+  assign high_distance = clip_distance(CODE_MAX - near_hi);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

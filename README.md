@@ -220,6 +220,10 @@ register.
 | `hsd_csr` |  |  | 14,651 | 1,837 | 604.3 / 959.5 | 10.7 / 17.7 | 0 | yes |
 | `hsd_top` (reset copies and glue) | 85 | 14 | 0 | 12 | | |
 
+The lane of `hsd_dll_ctl` was changed after this run, without a change of
+behaviour (its edge distance is taken from the near edges that the move rule
+already forms), and only its layout below was run again.
+
 Slack moves by up to a few hundred picoseconds between runs of nearly the
 same RTL, because the cell choices of synthesis change with small edits
 elsewhere in the design.
@@ -253,7 +257,7 @@ and the M5 track over the pins blocked.
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
 | `hsd_ltsm` |  |  | 2,041 | 243 | 664.6 / 1001.9 | 12.6 / 20.3 | 0 | yes |
-| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,624 | 343 | 328.4 / 835.8 | 27.3 / 16.0 | 0 | yes |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,601 | 341 | 300.7 / 822.8 | 29.0 / 12.3 | 0 | yes |
 | `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,756 | 519 | 104.5 / 238.2 | 39.9 / 9.4 | 0 | yes |
 | `hsd_align` |  | MAX_DELAY=7 | 48,565 | 6,356 | 720.2 / 945.2 | 26.6 / 8.7 | 0 | yes |
 | `hsd_lane_map` |  |  | 11,825 | 1,326 | 131.0 / 721.4 | 28.4 / 16.4 | 0 | yes |
