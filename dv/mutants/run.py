@@ -15,6 +15,13 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'
 import run_tests  # noqa: E402
 
 
+# Mutant id and reason of each row of a waiver or equivalence table
+def read_reasons(path):
+    with open(path) as handle:
+        return {row[0]: row[1] for row in csv.reader(handle, delimiter='\t')
+                if row and not row[0].startswith('#')}
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--table', default='dv/mutants/mutants.tsv')
@@ -30,24 +37,16 @@ def main():
     if not check_template:
         sys.exit('SIM_CHECK_CMD is not set')
     root = os.getcwd()
-    waived = {}
-    if os.path.exists(options.waivers):
-        with open(options.waivers) as handle:
-            for row in csv.reader(handle, delimiter='\t'):
-                if row and not row[0].startswith('#'):
-                    waived[row[0]] = row[1]
+    waived = read_reasons(options.waivers) if os.path.exists(options.waivers) else {}
     if len(waived) > 2:
         sys.exit('more than two waived mutants')
 
     # Survivors proved equal to the design, each by its own proof job under
     # formal/equiv, which make equiv-mutants runs
-    equivalent = {}
-    with open(options.equivalent) as handle:
-        for row in csv.reader(handle, delimiter='\t'):
-            if row and not row[0].startswith('#'):
-                if not os.path.exists(os.path.join('formal', 'equiv', row[0] + '.eqy')):
-                    sys.exit(f'{row[0]}: listed as equivalent without a proof job')
-                equivalent[row[0]] = row[1]
+    equivalent = read_reasons(options.equivalent)
+    for mutant in equivalent:
+        if not os.path.exists(os.path.join('formal', 'equiv', mutant + '.eqy')):
+            sys.exit(f'{mutant}: listed as equivalent without a proof job')
     if set(equivalent) & set(waived):
         sys.exit('a mutant is both waived and listed as equivalent')
 
