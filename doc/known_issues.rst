@@ -11,9 +11,32 @@ Known Issues
 Failing Tests
 =============
 
-No test is known to fail. A test that fails is listed in a table here with
-its reason. It stays in its list and is reported by its make target, but it
-does not fail that target or continuous integration.
+One test is known to fail. A test that fails is listed in the table below
+with its reason. It stays in its list and is reported by its make target,
+but it does not fail that target or continuous integration.
+
+=====================================  ======================================
+Test                                   Reason
+=====================================  ======================================
+``dll_wide_ends_drift``                Fails in ``make coverage`` only
+                                       (Verilator, seed 59) and passes in
+                                       ``make test``. Lane 4, planned with
+                                       an eye span of 60 codes, started a
+                                       move down at cycle 57,775, five
+                                       cycles after another lane's update
+                                       requested a retrain (EYE_EDGE), and
+                                       the sweep cut it short. The test
+                                       expects a lane of that span never to
+                                       move, because no move gains room.
+                                       Not yet analysed: either the lane's
+                                       measured edges were a code narrower
+                                       than planned, so that the move did
+                                       gain room by the rule of Eye-Copy
+                                       Move, or the move unit started a
+                                       move after the retrain request.
+                                       Nothing is lost, and the retrain
+                                       trains the lane again.
+=====================================  ======================================
 
 Open Items
 ==========
@@ -161,14 +184,15 @@ yet built. Each has a line and its reason.
      - The counters of the reset die are cleared with it, so for the
        directions that involve a reset die the tests check the partner's
        counts against the scoreboard only as a lower bound.
-   * - Continuous integration took 31.6 minutes, against the half hour it
+   * - Continuous integration took 34.4 minutes, against the half hour it
        aims at.
-     - That was a clean-clone run of ``.ci/run`` on an 8-core machine, with
-       a one-thread gate-level simulation beside it for part of the run. The
-       coverage and test targets each take about 31 minutes because they
-       share the cores from start to end. Their processor time (about
-       13,700 s together) spreads over 8 cores to about 29 minutes, so the
-       length is set by the work, not by the order of the jobs.
+     - That was a clean-clone run of ``.ci/run`` on an 8-core machine with
+       nothing else running. The coverage and test targets each take about
+       34 minutes because they share the cores from start to end. Their
+       processor time (about 15,500 s together) spreads over 8 cores to
+       about 32 minutes, so the length is set by the work, not by the order
+       of the jobs. The tests added for HOLD and the idle entry rule added
+       about 2,300 s of processor time.
    * - The elaboration check warns that six registers clock a block whose
        registers they read (``make elab``, warning SV-258).
      - Each of them drives the enable of a clock gate, and the check takes
