@@ -395,7 +395,16 @@ package hsd_pkg;
     logic [3:0]        sb_retry_limit;
     logic [CODE_W-1:0] eye_min_width;
     logic [2:0][3:0]   wrr_weight;
+    logic              fec_request;
+    logic [3:0]        mismatch_limit;
   } csr_cfg_t;
+
+  // Lane FEC counts of one receive cycle, each from 0 to 2
+  typedef struct packed {
+    logic [1:0]                    corrected;
+    logic [1:0]                    uncorrectable;
+    logic [NUM_PHY_LANES-1:0][1:0] lane;
+  } fec_cnt_t;
 
   typedef struct packed {
     logic link_up;

@@ -467,7 +467,7 @@ module hsd_top
       .o_map_load          (map_load),
       .o_map_tx_good       (map_tx_good),
       .o_map_rx_good       (map_rx_good),
-      .i_fec_request       (1'b0),
+      .i_fec_request       (cfg.fec_request),
       .o_map_tx_fec_request(map_tx_fec_request),
       .o_map_rx_fec_request(map_rx_fec_request),
       .i_map_tx_ok         (map_tx_ok),
@@ -604,6 +604,7 @@ module hsd_top
   );
 
   assign unused_fec = ^{
+      cfg.mismatch_limit,
       map_tx_fec,
       map_rx_fec,
       map_tx_parity_lane,

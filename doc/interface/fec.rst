@@ -147,30 +147,14 @@ the two requests, and agree on them. The mode changes only in lane repair,
 and because flits are unchanged it may change at any retrain with flits
 outstanding.
 
-Without a request the maps follow the rules of the lane map in the Physical
-Layer chapter. With a request the map is the first of the four below that the
-good set allows.
-
-=====  ===============  ==================================  =====================================
-Order  Map              Data lanes                          Parity lane
-=====  ===============  ==================================  =====================================
-1      Full width with  Logical lane *i* on the *i*-th      The 17th good physical lane (16 or
-       FEC              good physical lane                  17). Needs 17 good lanes.
-2      Half width with  The eight lanes that half width     Physical lane 8 when it is good and
-       FEC              would use: the first eight good     carries no data, else physical lane
-                        lanes of 0 to 8 when at least       17 when it is good and carries no
-                        eight of them are good, else of 9   data. Without either this map is
-                        to 17                               not allowed.
-3      Full width       As without a request                None
-4      Half width       As without a request                None
-=====  ===============  ==================================  =====================================
-
-FEC is in effect in a direction when its map is number 1 or 2. With lanes 3
-and 12 failed, for example, sixteen lanes are good and map 2 applies, with
-data on physical lanes 0 to 2 and 4 to 8 and the parity lane on 17. The
-parity lane sits on physical lane 16 or 17 at full width and on 8 or 17 at
-half width, so it uses the lane map's existing choices for logical lanes 16
-and 8.
+The map of each direction is the first of four that the good set allows:
+full width with FEC, half width with FEC, full width and half width, the two
+with FEC only while that direction's request is set. The Lane Map section of
+the Physical Layer chapter gives the conditions of each and the position of
+the parity lane, which is physical lane 16 or 17 at full width and 8 or 17 at
+half width. FEC is in effect in a direction when its map is one of the two
+with FEC. With lanes 3 and 12 failed, for example, sixteen lanes are good,
+too few for full width with FEC, and half width with FEC keeps it in effect.
 
 Eye Training with FEC
 ---------------------
@@ -261,6 +245,55 @@ its inputs. ``o_corrected`` and ``o_uncorrectable`` are never high together
 for one codeword, and ``o_fix_lanes`` has one bit set exactly when the
 codeword was corrected. ``o_fix_lanes`` names logical lanes, and the receive
 map gives the physical lane that is counted.
+
+Connections
+-----------
+
+The encoder, the decoder and the mismatch limit add the unit ports listed
+below. The chapters of the units list them with the rest of their ports.
+
+=================  =========================  ===  ===========  ===================================
+Unit               Port                       Dir  Width        Description
+=================  =========================  ===  ===========  ===================================
+``hsd_tx``         ``i_fec``                  in   1            FEC in effect in the transmit
+                                                                direction (from the lane map)
+``hsd_tx``         ``i_parity_lane``          in   5            Physical lane of the transmit
+                                                                parity lane
+``hsd_tx``         ``o_tx_parity``            out  32           Parity lane word, in step with
+                                                                ``o_tx_logical``
+``hsd_tx``         ``o_tx_pattern``           out  3            ``i_pattern`` delayed to match the
+                                                                lane words, to the lane map
+``hsd_rx``         ``i_fec``                  in   1            FEC in effect in the receive
+                                                                direction (from the lane map)
+``hsd_rx``         ``i_parity``               in   32           Word of the receive parity lane
+``hsd_rx``         ``i_parity_valid``         in   1            RX valid of the parity lane
+``hsd_rx``         ``i_map``                  in   16 x 5       Receive map, to name the physical
+                                                                lane of a corrected byte
+``hsd_rx``         ``i_parity_lane``          in   5            Physical lane of the receive
+                                                                parity lane
+``hsd_rx``         ``o_fec_cnt``              out  40           Register: codewords corrected and
+                                                                uncorrectable and bytes corrected
+                                                                per physical lane in a decoded
+                                                                cycle (``fec_cnt_t``)
+``hsd_pm``         ``i_rx_fec``               in   1            FEC in effect in the receive
+                                                                direction
+``hsd_pm``         ``i_rx_parity_lane``       in   5            Physical lane of the receive
+                                                                parity lane, one of the lanes of
+                                                                ``o_rx_lanes`` while FEC is in
+                                                                effect
+``hsd_dll_ctl``    ``i_mismatch_limit``       in   4            Mismatched words a step or compare
+                                                                may have (``FEC_CTRL``)
+``hsd_csr``        ``i_fec_cnt``              in   40           Counts of ``hsd_rx``
+``hsd_csr``        ``i_tx_fec``, ``i_rx_fec`` in   1 each       FEC in effect per direction
+``hsd_csr``        ``i_partner_fec_request``  in   1            The request of the partner's last
+                                                                REPAIR report
+``hsd_csr``        ``i_tx_parity_lane``,      in   5 each       Physical parity lane per direction
+                   ``i_rx_parity_lane``
+=================  =========================  ===  ===========  ===================================
+
+The configuration of ``hsd_csr`` carries ``fec_request`` (``FEC_CTRL.REQUEST``,
+to the training controller) and ``mismatch_limit`` (``FEC_CTRL.FEC_LIMIT``
+while the request is set, else ``FEC_CTRL.LIMIT``, to ``hsd_dll_ctl``).
 
 Registers
 ---------
