@@ -15,6 +15,10 @@ rtl/hsd_sb_req.sv
 rtl/hsd_sb_rsp.sv
 rtl/hsd_sb.sv
 // hsd_ltsm
+rtl/hsd_ltsm_pkg.sv
+rtl/hsd_ltsm_report.sv
+rtl/hsd_ltsm_lanes.sv
+rtl/hsd_ltsm_ctrl.sv
 rtl/hsd_ltsm.sv
 // hsd_dll_ctl
 rtl/hsd_dll_ctl_pkg.sv
