@@ -386,13 +386,23 @@ module tb_hsd_lane_map;
   endtask
 
   // Every set of up to two failed lanes in both directions, with each
-  // combination of the two requests
+  // combination of the two requests. The receive side takes the mirror image
+  // of the transmit set, so that the two maps differ and each direction
+  // still sees every set.
   int unsigned fec_sets;
   int unsigned fec_kept;
 
+  function automatic phy_mask_t mirror(input phy_mask_t good);
+    phy_mask_t mirrored;
+    for (int p = 0; p < NUM_PHY_LANES; p++) mirrored[p] = good[NUM_PHY_LANES-1-p];
+    return mirrored;
+  endfunction
+
   task automatic run_fec_set(input int lanes[$]);
+    phy_mask_t good;
+    good = failures_to_good(lanes);
     for (int requests = 0; requests < 4; requests++) begin
-      apply_case(failures_to_good(lanes), failures_to_good(lanes), requests[0], requests[1]);
+      apply_case(good, mirror(good), requests[0], requests[1]);
       if (requests[1] && rx_model.fec) fec_kept++;
     end
     fec_sets++;
