@@ -422,3 +422,27 @@ one sideband exchange of 900 cycles, and the sweep takes 17,408 cycles. With
 the 2,048-cycle sideband start delay and the 256-cycle hold-off, training
 reaches the active state in about 27,000 cycles, within the limit of 60,000.
 Every lost sideband frame adds up to one sideband timeout (4,096 cycles).
+
+Structure
+---------
+
+``hsd_ltsm`` contains three modules, which share the training codes and
+report layouts of ``hsd_ltsm_pkg``. Their functions are listed below.
+
+=====================  =======================================================
+Module                 Function
+=====================  =======================================================
+``hsd_ltsm_ctrl``      States, phases and timers, link state, retrain and
+                       link-down decisions, and the one-cycle outputs
+``hsd_ltsm_report``    Own report of the current step and its exchange over
+                       the sideband, partner reports, the hello handshake and
+                       the answers to the partner's requests
+``hsd_ltsm_lanes``     Clock check, the clock, pass and receive good sets, the
+                       FEC request of the REPAIR report and the widths loaded
+                       from the lane map
+=====================  =======================================================
+
+The state machine decides every transition and tells the report module when
+to send its report, start the next step or restart with a hello, and tells
+the lane set module when to load each set. Every output of ``hsd_ltsm`` is
+formed from registers alone, with no path from an input.
