@@ -37,6 +37,7 @@ rtl/hsd_tx_arb.sv
 rtl/hsd_tx_lane.sv
 rtl/hsd_tx.sv
 // hsd_rx
+rtl/hsd_rx_fec.sv
 rtl/hsd_rx_frame.sv
 rtl/hsd_rx_reorder.sv
 rtl/hsd_rx.sv

@@ -46,7 +46,13 @@ module hsd_rx
     output logic                             o_idle_flit,
     output logic                             o_ack_owed,
     input  logic                             i_hdr_sent,
-    output logic                             o_partner_hold
+    output logic                             o_partner_hold,
+    input  logic                             i_fec,
+    input  word_t                            i_parity,
+    input  logic                             i_parity_valid,
+    input  lane_map_t                        i_map,
+    input  lane_idx_t                        i_parity_lane,
+    output fec_cnt_t                         o_fec_cnt
 );
 
   localparam int unsigned CHUNK3_W = 8 * HDR_BYTE;
@@ -80,6 +86,12 @@ module hsd_rx
       .i_enable         (frame_enable),
       .i_active         (active && !i_pm_idle),
       .i_idle           (i_pm_idle),
+      .i_fec            (i_fec),
+      .i_parity         (i_parity),
+      .i_parity_valid   (i_parity_valid),
+      .i_map            (i_map),
+      .i_parity_lane    (i_parity_lane),
+      .o_fec_cnt        (o_fec_cnt),
       .o_framed         (o_framed),
       .o_seek           (seek),
       .o_beat_valid     (beat_valid),

@@ -14,6 +14,12 @@ module hsd_rx_frame
     input  logic                             i_enable,
     input  logic                             i_active,
     input  logic                             i_idle,
+    input  logic                             i_fec,
+    input  word_t                            i_parity,
+    input  logic                             i_parity_valid,
+    input  lane_map_t                        i_map,
+    input  lane_idx_t                        i_parity_lane,
+    output fec_cnt_t                         o_fec_cnt,
     output logic                             o_framed,
     output logic                             o_seek,
     output logic                             o_beat_valid,
@@ -93,6 +99,58 @@ module hsd_rx_frame
   assign o_seek   = seek_r;
 
   // ==========================================================================
+  // Lane FEC
+  // ==========================================================================
+
+  // The framing runs on the words as they arrive, and its controls travel
+  // through the decoder with them. Every cycle framed as flit data is then
+  // decoded, the first after a marker included.
+  typedef struct packed {
+    logic      data;
+    logic      reseed;
+    logic      first;
+    logic      upper;
+    beat_idx_t idx;
+  } ctrl_t;
+
+  ctrl_t                            ctrl_in;
+  ctrl_t                            ctrl;
+  data_words_t                      word;
+  logic        [NUM_DATA_LANES-1:0] valid;
+  logic                             uncorrectable;
+
+  assign ctrl_in = '{
+          data: data_cycle,
+          reseed: first_marker || at_marker,
+          first: first_marker,
+          upper: i_half && pos_r[0],
+          idx: i_half ? pos_r[2:1] : pos_r[1:0]
+      };
+
+  hsd_rx_fec #(
+      .CTRL_W($bits(ctrl_t))
+  ) u_fec (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_fec          (i_fec),
+      .i_half         (i_half),
+      .i_clear        (!i_enable),
+      .i_code         (data_cycle && i_enable),
+      .i_ctrl         (ctrl_in),
+      .i_word         (i_word),
+      .i_valid        (i_valid),
+      .i_parity       (i_parity),
+      .i_parity_valid (i_parity_valid),
+      .i_map          (i_map),
+      .i_parity_lane  (i_parity_lane),
+      .o_ctrl         (ctrl),
+      .o_word         (word),
+      .o_valid        (valid),
+      .o_uncorrectable(uncorrectable),
+      .o_fec_cnt      (o_fec_cnt)
+  );
+
+  // ==========================================================================
   // Descramblers
   // ==========================================================================
 
@@ -100,7 +158,7 @@ module hsd_rx_frame
   data_words_t                      plain;
 
   always_comb begin
-    for (int l = 0; l < NUM_DATA_LANES; l++) plain[l] = i_word[l] ^ lfsr_word(descramble_r[l]);
+    for (int l = 0; l < NUM_DATA_LANES; l++) plain[l] = word[l] ^ lfsr_word(descramble_r[l]);
   end
 
   // The word at every marker position is dropped and the lanes reseeded,
@@ -110,8 +168,8 @@ module hsd_rx_frame
       for (int l = 0; l < NUM_DATA_LANES; l++) descramble_r[l] <= lfsr_seed(lane_idx_t'(l));
     end else begin
       for (int l = 0; l < NUM_DATA_LANES; l++) begin
-        if (first_marker || at_marker) descramble_r[l] <= lfsr_seed(lane_idx_t'(l));
-        else if (data_cycle && lane_on[l]) descramble_r[l] <= lfsr_next(descramble_r[l]);
+        if (ctrl.reseed) descramble_r[l] <= lfsr_seed(lane_idx_t'(l));
+        else if (ctrl.data && lane_on[l]) descramble_r[l] <= lfsr_next(descramble_r[l]);
       end
     end
   end
@@ -133,18 +191,19 @@ module hsd_rx_frame
       plain_upper_r <= 1'b0;
       plain_idx_r   <= '0;
     end else begin
-      plain_valid_r <= data_cycle;
-      plain_upper_r <= i_half && pos_r[0];
-      plain_idx_r   <= i_half ? pos_r[2:1] : pos_r[1:0];
+      plain_valid_r <= ctrl.data;
+      plain_upper_r <= ctrl.upper;
+      plain_idx_r   <= ctrl.idx;
     end
   end
 
-  // RX valid of the lanes of the map: none valid, or some invalid
+  // RX valid of the lanes of the map: none valid, or some invalid. An
+  // uncorrectable codeword marks the cycle as an invalid word does.
   always_ff @(posedge i_clk) begin
-    if (data_cycle) begin
+    if (ctrl.data) begin
       plain_r      <= plain;
-      plain_none_r <= (i_valid & lane_on) == '0;
-      plain_some_r <= (~i_valid & lane_on) != '0;
+      plain_none_r <= (valid & lane_on) == '0;
+      plain_some_r <= ((~valid & lane_on) != '0) || uncorrectable;
     end
   end
 
@@ -184,7 +243,7 @@ module hsd_rx_frame
       beat_valid_r <= 1'b0;
       beat_idx_r   <= '0;
     end else begin
-      beat_valid_r <= plain_valid_r && (!i_half || plain_upper_r) && !first_marker;
+      beat_valid_r <= plain_valid_r && (!i_half || plain_upper_r) && !ctrl.first;
       beat_idx_r   <= plain_idx_r;
     end
   end
@@ -237,7 +296,7 @@ module hsd_rx_frame
   beat_idx_t beat_expect_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || first_marker) beat_expect_r <= '0;
+    if (!i_rst_n || !i_enable || ctrl.first) beat_expect_r <= '0;
     else if (o_beat_valid) beat_expect_r <= o_beat_idx + 1'b1;
   end
 

@@ -7,6 +7,9 @@ rtl/hsd_tx_arb.sv
 rtl/hsd_tx_lane.sv
 rtl/hsd_tx.sv
 rtl/hsd_ram_1r1w.sv
+rtl/hsd_fec_pkg.sv
+rtl/hsd_fec_dec.sv
+rtl/hsd_rx_fec.sv
 rtl/hsd_rx_frame.sv
 rtl/hsd_rx_reorder.sv
 rtl/hsd_rx.sv

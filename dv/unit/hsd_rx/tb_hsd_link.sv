@@ -24,6 +24,7 @@ module tb_hsd_link;
   localparam int unsigned F_CRC1 = LAST_BASE + CRC1_BYTE;
   localparam longint unsigned WATCHDOG = 400_000;
   localparam int unsigned RX_VERDICT = 4;
+  localparam int unsigned FEC_DELAY = 2;
   // The ack shows a new E one cycle after the advance, and a NAK timer
   // restarted by it raises the request the timeout plus two cycles later.
   localparam int unsigned TIMER_AFTER_ADVANCE = 3;
@@ -118,6 +119,7 @@ module tb_hsd_link;
   int unsigned hold_every = 0;
   int unsigned sweep_retrains = 0;
   int unsigned sweep_clears = 0;
+  bit          fec = 1'b0;
 
   // ==========================================================================
   // Clock, reset and DUT signals
@@ -196,6 +198,11 @@ module tb_hsd_link;
   logic                                   hold;
   logic                                   pm_flit_busy;
   logic                                   partner_hold;
+  word_t                                  rx_parity;
+  logic                                   rx_parity_valid;
+  lane_map_t                              rx_map;
+  lane_idx_t                              rx_parity_lane;
+  fec_cnt_t                               fec_cnt;
 
   logic         [ NUM_PROTOCOLS-1:0]      wr_valid;
   logic         [ NUM_PROTOCOLS-1:0][2:0] wr_count;
@@ -324,7 +331,13 @@ module tb_hsd_link;
       .o_idle_flit       (idle_flit),
       .o_ack_owed        (ack_owed),
       .i_hdr_sent        (hdr_sent),
-      .o_partner_hold    (partner_hold)
+      .o_partner_hold    (partner_hold),
+      .i_fec             (fec),
+      .i_parity          (rx_parity),
+      .i_parity_valid    (rx_parity_valid),
+      .i_map             (rx_map),
+      .i_parity_lane     (rx_parity_lane),
+      .o_fec_cnt         (fec_cnt)
   );
 
   // ==========================================================================
@@ -915,6 +928,7 @@ module tb_hsd_link;
   int unsigned                          ch_flit                [CH_DELAY];
   int unsigned                          ch_pos                 [CH_DELAY];
   fate_e                                fate                   [int];
+  bit                                   fec_bad                [int];
   int unsigned                          err_pos;
   int unsigned                          err_lane;
   int unsigned                          err_bit;
@@ -1098,6 +1112,9 @@ module tb_hsd_link;
     int unsigned                      pos;
     logic        [NUM_DATA_LANES-1:0] hit;
     logic        [NUM_DATA_LANES-1:0] valid_lanes;
+    bit                               ch_valid_out;
+    word_t                            parity;
+    logic                             parity_valid;
 
     w = ch_words[CH_DELAY-1];
     p = ch_plain[CH_DELAY-1];
@@ -1105,6 +1122,7 @@ module tb_hsd_link;
     f = ch_flit[CH_DELAY-1];
     pos = ch_pos[CH_DELAY-1];
     valid_lanes = ch_valid[CH_DELAY-1] ? '1 : '0;
+    ch_valid_out = ch_valid[CH_DELAY-1];
     for (int i = CH_DELAY - 1; i > 0; i--) begin
       ch_words[i] = ch_words[i-1];
       ch_plain[i] = ch_plain[i-1];
@@ -1123,6 +1141,7 @@ module tb_hsd_link;
     // Fate of a flit, decided at its first word
     if (k == KIND_DATA && pos == 0) begin
       fate[f] = FATE_CLEAN;
+      fec_bad.delete(f);
       if (($urandom % 1000) < err_pm) begin
         fate[f]  = FATE_BITERR;
         err_pos  = $urandom % cycles_per_flit();
@@ -1168,7 +1187,7 @@ module tb_hsd_link;
       err_lane = $urandom % active_lanes();
       err_bit  = $urandom % 32;
     end
-    if (k == KIND_DATA && fate[f] == FATE_BITERR && pos == err_pos) begin
+    if (k == KIND_DATA && fate[f] == FATE_BITERR && pos == err_pos && !fec) begin
       w[err_lane][err_bit] = !w[err_lane][err_bit];
     end
     if (k == KIND_DATA && fate[f] == FATE_DROP) begin
@@ -1180,14 +1199,24 @@ module tb_hsd_link;
     // No valid word on any lane, or one invalid word on one lane that
     // still carries its data
     if (k == KIND_DATA && fate[f] == FATE_DEAD) begin
-      valid_lanes = '0;
-      w           = '0;
+      valid_lanes  = '0;
+      w            = '0;
+      ch_valid_out = 1'b0;
     end
     if (k == KIND_DATA && fate[f] == FATE_PART && pos == part_pos) valid_lanes[part_lane] = 1'b0;
     if (k == KIND_DATA && fate[f] == FATE_FORGE) begin
       for (int l = 0; l < int'(active_lanes()); l++) begin
         w[l] = w[l] ^ p[l] ^ forge_flit[f][8*word_byte(pos, l)+:32];
       end
+    end
+
+    // With FEC a single bit error is corrected, so the flit is corrupted
+    // by an uncorrectable pattern instead
+    fec_channel(k, f, k == KIND_DATA && fate[f] == FATE_BITERR && pos == err_pos && fec,
+                ch_valid_out, valid_lanes, w, parity, parity_valid);
+    if (!fec) begin
+      parity       = '0;
+      parity_valid = 1'b1;
     end
 
     // The marker that frames the receiver loses up to half of its lanes.
@@ -1224,9 +1253,11 @@ module tb_hsd_link;
     end
 
     for (int l = 0; l < NUM_DATA_LANES; l++) hit[l] = (w[l] == MARKER_WORD);
-    rx_word   <= w;
-    rx_marker <= hit;
-    rx_valid  <= valid_lanes;
+    rx_word         <= w;
+    rx_marker       <= hit;
+    rx_valid        <= valid_lanes;
+    rx_parity       <= parity;
+    rx_parity_valid <= parity_valid;
 
     // The power unit ends receive idle in the cycle in which the exit marker
     // reaches the receiver, or a few cycles later
@@ -1244,9 +1275,392 @@ module tb_hsd_link;
       mark_hit.push_back(hit);
     end
     if (k == KIND_DATA && pos == cycles_per_flit() - 1) begin
-      pend_due.push_back(cycle + RX_VERDICT);
+      pend_due.push_back(cycle + RX_VERDICT + (fec ? FEC_DELAY : 0));
       pend_flit.push_back(int'(f));
     end
+  endtask
+
+  // ==========================================================================
+  // Lane FEC model
+  // ==========================================================================
+
+  typedef enum int {
+    FEC_NONE,
+    FEC_SINGLE,
+    FEC_BURST,
+    FEC_DOUBLE,
+    FEC_PARITY,
+    FEC_NO_PARITY,
+    FEC_FORCED
+  } fec_err_e;
+
+  typedef struct {
+    longint unsigned due;
+    fec_cnt_t        cnt;
+    bit              known;
+  } fec_expect_t;
+
+  int unsigned fec_single_pm = 0;
+  int unsigned fec_burst_pm = 0;
+  int unsigned fec_double_pm = 0;
+  int unsigned fec_parity_pm = 0;
+  int unsigned fec_no_parity_pm = 0;
+
+  // Cycle to counts: the channel cycle, decoder stages, the count register
+  // and the read one cycle after it
+  localparam int unsigned FEC_CNT_DUE = 4;
+
+  bit              [7:0] gf_exp                    [          512];
+  int unsigned           gf_log                    [          256];
+  logic            [4:0] fec_perm                  [NUM_PHY_LANES];
+  fec_expect_t           fec_exp_q                 [            $];
+  longint unsigned       fec_err_cycles            [ FEC_FORCED+1];
+  longint unsigned       fec_obs_corrected = 0;
+  longint unsigned       fec_obs_uncorrectable = 0;
+  longint unsigned       fec_obs_lane_bytes = 0;
+  longint unsigned       fec_miscorrected = 0;
+  longint unsigned       fec_unknown = 0;
+  longint unsigned       fec_cnt_checks = 0;
+  longint unsigned       fec_bad_flits = 0;
+
+  // Pattern of the cycle that left the channel, judged in the next cycle
+  bit                    fec_pend = 1'b0;
+  bit                    fec_pend_eligible;
+  bit                    fec_pend_valid;
+  int unsigned           fec_pend_flit;
+  data_words_t           fec_pend_words;
+  word_t                 fec_pend_parity;
+  longint unsigned       fec_pend_due;
+
+  function automatic void gf_tables();
+    int unsigned value;
+    value = 1;
+    for (int i = 0; i < 255; i++) begin
+      gf_exp[i] = 8'(value);
+      gf_exp[i+255] = 8'(value);
+      gf_log[value] = i;
+      value = value << 1;
+      if (value >= 256) value = value ^ 'h11D;
+    end
+    gf_exp[510] = gf_exp[0];
+    gf_exp[511] = gf_exp[1];
+    gf_log[0]   = 0;
+  endfunction
+
+  function automatic bit [7:0] gf_times(bit [7:0] a, bit [7:0] b);
+    if (a == 0 || b == 0) return 8'h00;
+    return gf_exp[gf_log[a]+gf_log[b]];
+  endfunction
+
+  function automatic int unsigned fec_symbols();
+    return half ? 18 : 34;
+  endfunction
+
+  // Byte of codeword w at position i: check bytes on the parity lane, data
+  // symbol k on lane k / 2
+  function automatic bit [7:0] fec_get(data_words_t words, word_t parity, int unsigned w,
+                                       int unsigned i);
+    int unsigned b;
+    b = 8 * (2 * (i % 2) + w);
+    if (i < 2) return parity[b+:8];
+    return words[i/2-1][b+:8];
+  endfunction
+
+  function automatic word_t fec_encode(data_words_t words);
+    word_t parity;
+    parity = '0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      bit [7:0] a;
+      bit [7:0] b;
+      bit [7:0] c1;
+      a = 0;
+      b = 0;
+      for (int unsigned i = 2; i < fec_symbols(); i++) begin
+        a = a ^ fec_get(words, '0, w, i);
+        b = b ^ gf_times(fec_get(words, '0, w, i), gf_exp[i]);
+      end
+      c1                 = gf_times(a ^ b, 8'hF4);
+      parity[8*w+:8]     = a ^ c1;
+      parity[8*(2+w)+:8] = c1;
+    end
+    return parity;
+  endfunction
+
+  // Check symbols of the examples in the specification
+  task automatic fec_self_check();
+    bit                 save_half;
+    data_words_t        words;
+    word_t              parity;
+    bit          [15:0] expect_checks[6];
+    save_half = half;
+    expect_checks = '{16'h0302, 16'h0020, 16'h7161, 16'hBFBF, 16'h9898, 16'hE9E8};
+    for (int row = 0; row < 6; row++) begin
+      half  = (row == 2 || row == 4);
+      words = '0;
+      for (int unsigned k = 0; k < fec_symbols() - 2; k++) begin
+        bit [7:0] symbol;
+        unique case (row)
+          0, 1:    symbol = (row == 0) ? 8'(k == 0) : 8'(k + 1);
+          2:       symbol = 8'(k + 1);
+          3, 4:    symbol = 8'hFF;
+          default: symbol = 8'(k == 31);
+        endcase
+        words[k/2][8*(2*(k%2))+:8] = symbol;
+      end
+      parity = fec_encode(words);
+      if ({parity[16+:8], parity[0+:8]} != expect_checks[row])
+        fail($sformatf(
+             "encoder example %0d: c1 c0 %h %h, expected %h",
+             row,
+             parity[16+:8],
+             parity[0+:8],
+             expect_checks[row]
+             ));
+      checks++;
+    end
+    half = save_half;
+  endtask
+
+  // Physical lane of codeword position i
+  function automatic int unsigned fec_phy_lane(int unsigned i);
+    if (i < 2) return rx_parity_lane;
+    return rx_map[i/2-1];
+  endfunction
+
+  // Counts of a decoded cycle from its error pattern alone. Sets bad when
+  // a data byte is still wrong after the decoder, or a codeword is
+  // uncorrectable.
+  function automatic fec_cnt_t fec_predict(data_words_t errs, word_t perr, output bit bad);
+    fec_cnt_t cnt;
+    cnt = '0;
+    bad = 1'b0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      bit          [7:0] s0;
+      bit          [7:0] s1;
+      int                at;
+      int unsigned       weight;
+      s0     = 0;
+      s1     = 0;
+      weight = 0;
+      for (int unsigned i = 0; i < fec_symbols(); i++) begin
+        bit [7:0] e;
+        e  = fec_get(errs, perr, w, i);
+        s0 = s0 ^ e;
+        s1 = s1 ^ gf_times(e, gf_exp[i]);
+        weight += (e != 0);
+      end
+      at = -1;
+      if (s0 != 0 && s1 != 0) begin
+        int unsigned j;
+        j = (gf_log[s1] + 255 - gf_log[s0]) % 255;
+        if (j < fec_symbols()) at = int'(j);
+      end
+      if ((s0 != 0 || s1 != 0) && at < 0) begin
+        cnt.uncorrectable++;
+        bad = 1'b1;
+      end else begin
+        if (at >= 0) begin
+          cnt.corrected++;
+          cnt.lane[fec_phy_lane(at)]++;
+          if (weight != 1 || fec_get(errs, perr, w, at) != s0) fec_miscorrected++;
+        end
+        for (int unsigned i = 2; i < fec_symbols(); i++) begin
+          bit [7:0] e;
+          e = fec_get(errs, perr, w, i);
+          if (int'(i) == at) e = e ^ s0;
+          if (e != 0) bad = 1'b1;
+        end
+      end
+    end
+    return cnt;
+  endfunction
+
+  // Random receive map, and a parity lane outside it
+  task automatic fec_pick_map();
+    for (int p = 0; p < NUM_PHY_LANES; p++) fec_perm[p] = 5'(p);
+    for (int p = NUM_PHY_LANES - 1; p > 0; p--) begin
+      int unsigned q;
+      logic [4:0] t;
+      q           = $urandom % (p + 1);
+      t           = fec_perm[p];
+      fec_perm[p] = fec_perm[q];
+      fec_perm[q] = t;
+    end
+    for (int l = 0; l < NUM_DATA_LANES; l++) rx_map[l] = fec_perm[l];
+    rx_parity_lane = half ? fec_perm[NUM_HALF_LANES] : fec_perm[NUM_DATA_LANES];
+  endtask
+
+  function automatic word_t random_byte_at(int unsigned b);
+    word_t e;
+    e         = '0;
+    e[8*b+:8] = 8'(1 + $urandom % 255);
+    return e;
+  endfunction
+
+  // Errors of one cycle, added to the words and the parity word
+  task automatic fec_inject(fec_err_e kind, inout data_words_t errs, inout word_t perr,
+                            output bit parity_valid);
+    int unsigned lane;
+    parity_valid = 1'b1;
+    lane         = $urandom % (active_lanes() + 1);
+    unique case (kind)
+      FEC_SINGLE, FEC_PARITY, FEC_NO_PARITY: begin
+        if (kind == FEC_PARITY || lane == active_lanes()) perr = random_byte_at($urandom % 4);
+        else errs[lane] = random_byte_at($urandom % 4);
+        if (kind == FEC_NO_PARITY) begin
+          parity_valid = 1'b0;
+          if ($urandom % 2 == 0) begin
+            errs = '0;
+            perr = '0;
+          end
+        end
+      end
+      FEC_BURST: begin
+        int unsigned length;
+        int unsigned start;
+        word_t       e;
+        length = 1 + $urandom % 9;
+        start  = $urandom % (33 - length);
+        e      = '0;
+        for (int unsigned i = 0; i < length; i++)
+        e[start+i] = (i == 0 || i == length - 1) || $urandom % 2;
+        if (lane == active_lanes()) perr = e;
+        else errs[lane] = e;
+      end
+      FEC_DOUBLE: begin
+        int unsigned w;
+        int unsigned i;
+        int unsigned j;
+        // One in four hits both check bytes, which leaves the data intact
+        // and fails the flit on the decoder's verdict alone
+        w = $urandom % 2;
+        i = $urandom % fec_symbols();
+        j = (i + 1 + $urandom % (fec_symbols() - 1)) % fec_symbols();
+        if ($urandom % 4 == 0) begin
+          i = 0;
+          j = 1;
+        end
+        for (int unsigned n = 0; n < 2; n++) begin
+          int unsigned pos;
+          int unsigned b;
+          bit [7:0] v;
+          pos = (n == 0) ? i : j;
+          b   = 8 * (2 * (pos % 2) + w);
+          v   = 8'(1 + $urandom % 255);
+          if (pos < 2) perr[b+:8] = v;
+          else errs[pos/2-1][b+:8] = v;
+        end
+      end
+      default: begin
+        // Equal bytes at two positions of one codeword give S0 = 0, which
+        // no decoder takes for a correctable error
+        int unsigned other;
+        int unsigned b;
+        bit [7:0] v;
+        other                = (err_lane + 1 + $urandom % (active_lanes() - 1)) % active_lanes();
+        b                    = 8 * (err_bit / 8);
+        v                    = 8'(1 << (err_bit % 8));
+        errs[err_lane][b+:8] = v;
+        errs[other][b+:8]    = v;
+      end
+    endcase
+  endtask
+
+  // The cycle of the previous channel call is sampled by the receiver in
+  // this cycle, with the state and clear now in force
+  task automatic fec_settle();
+    fec_expect_t x;
+    bit          bad;
+    if (!fec_pend) return;
+    fec_pend = 1'b0;
+    x.due    = fec_pend_due;
+    x.cnt    = '0;
+    x.known  = fec_pend_eligible || (fec_pend_words == '0 && fec_pend_parity == '0);
+    bad      = 1'b0;
+    if ((fec_pend_words != '0 || fec_pend_parity != '0) && fec_pend_eligible && fec_pend_valid &&
+        (state == LT_ACTIVE || state == LT_PARAM) && !link_clear && rst_n) begin
+      x.cnt = fec_predict(fec_pend_words, fec_pend_parity, bad);
+    end else if (fec_pend_words != '0) begin
+      bad = 1'b1;
+    end
+    if (!x.known) fec_unknown++;
+    if (verbose && bad)
+      $display(
+          "%0d: FEC flit %0d bad, eligible %0b valid %0b state %0d clear %0b counts %h",
+          cycle,
+          fec_pend_flit,
+          fec_pend_eligible,
+          fec_pend_valid,
+          state,
+          link_clear,
+          x.cnt
+      );
+    if (bad && !fec_bad.exists(fec_pend_flit)) begin
+      fec_bad[fec_pend_flit] = 1'b1;
+      fec_bad_flits++;
+    end
+    fec_exp_q.push_back(x);
+  endtask
+
+  task automatic fec_check();
+    fec_expect_t x;
+    x.known = 1'b1;
+    x.cnt   = '0;
+    while (fec_exp_q.size() != 0 && fec_exp_q[0].due < cycle) void'(fec_exp_q.pop_front());
+    if (fec_exp_q.size() != 0 && fec_exp_q[0].due == cycle) x = fec_exp_q.pop_front();
+    if (!x.known) return;
+    fec_cnt_checks++;
+    if (fec_cnt !== x.cnt) fail($sformatf("FEC counts %h, expected %h", fec_cnt, x.cnt));
+    fec_obs_corrected += fec_cnt.corrected;
+    fec_obs_uncorrectable += fec_cnt.uncorrectable;
+    for (int p = 0; p < NUM_PHY_LANES; p++) fec_obs_lane_bytes += fec_cnt.lane[p];
+  endtask
+
+  // Parity of the words as sent, then the errors of the cycle
+  task automatic fec_channel(kind_e k, int unsigned f, bit forced, bit sent_valid,
+                             logic [NUM_DATA_LANES-1:0] valid_lanes, inout data_words_t w,
+                             output word_t parity, output logic parity_valid);
+    data_words_t                      errs;
+    word_t                            perr;
+    fec_err_e                         kind;
+    bit                               eligible;
+    bit                               inject_valid;
+    logic        [NUM_DATA_LANES-1:0] map_lanes;
+    int unsigned                      draw;
+
+    errs         = '0;
+    perr         = '0;
+    kind         = FEC_NONE;
+    inject_valid = 1'b1;
+    map_lanes    = half ? 16'h00FF : 16'hFFFF;
+    if (k == KIND_DATA) parity = fec_encode(w);
+    else if (k == KIND_MARKER) parity = MARKER_WORD;
+    else parity = '0;
+    eligible = fec && k == KIND_DATA && model_framed && !rxm_seek && !rx_pm_idle &&
+        state == LT_ACTIVE && !link_clear && rst_n;
+
+    draw = (eligible && fate[f] == FATE_CLEAN) ? $urandom % 1000 : 1000;
+    if (forced) kind = FEC_FORCED;
+    else if (!eligible || fate[f] != FATE_CLEAN) kind = FEC_NONE;
+    else if (draw < fec_single_pm) kind = FEC_SINGLE;
+    else if (draw < fec_single_pm + fec_burst_pm) kind = FEC_BURST;
+    else if (draw < fec_single_pm + fec_burst_pm + fec_double_pm) kind = FEC_DOUBLE;
+    else if (draw < fec_single_pm + fec_burst_pm + fec_double_pm + fec_parity_pm) kind = FEC_PARITY;
+    else if (draw < fec_single_pm + fec_burst_pm + fec_double_pm + fec_parity_pm + fec_no_parity_pm)
+      kind = FEC_NO_PARITY;
+    if (kind != FEC_NONE) fec_inject(kind, errs, perr, inject_valid);
+    fec_err_cycles[kind]++;
+
+    for (int l = 0; l < NUM_DATA_LANES; l++) w[l] = w[l] ^ errs[l];
+    parity            = parity ^ perr;
+    parity_valid      = sent_valid && inject_valid;
+    fec_pend          = 1'b1;
+    fec_pend_eligible = eligible;
+    fec_pend_valid    = ((valid_lanes & map_lanes) == map_lanes) && parity_valid;
+    fec_pend_flit     = f;
+    fec_pend_words    = errs;
+    fec_pend_parity   = perr;
+    fec_pend_due      = cycle + FEC_CNT_DUE;
   endtask
 
   // ==========================================================================
@@ -1546,7 +1960,8 @@ module tb_hsd_link;
     int         errs;
     bit         forged;
 
-    crc_bad = (fate[f] == FATE_BITERR) || (fate[f] == FATE_PART);
+    crc_bad = (fate[f] == FATE_BITERR) || (fate[f] == FATE_PART) || fec_bad.exists(f);
+    fec_bad.delete(f);
 
     // No valid word at all: dropped without a trace
     if (fate[f] == FATE_DEAD) begin
@@ -2029,12 +2444,20 @@ module tb_hsd_link;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+    if (running && !rst_n) begin
+      fec_pend = 1'b0;
+      fec_exp_q.delete();
+    end else if (running) begin
+      fec_settle();
+      fec_check();
+    end
     if (running && (!rst_n || link_clear)) begin
       check_rx();
       model_flush();
       m_flit_busy = 1'b0;
       rx_word   <= '0;
       rx_marker <= '0;
+      rx_parity <= '0;
       nak_hold_until = cycle + 20;
     end else if (rst_n && running) begin
       if (state != LT_ACTIVE && state != LT_PARAM && model_framed) frame_loss();
@@ -2370,6 +2793,20 @@ module tb_hsd_link;
     void'($value$plusargs("hold_every=%d", hold_every));
     void'($value$plusargs("sweep_retrains=%d", sweep_retrains));
     void'($value$plusargs("sweep_clears=%d", sweep_clears));
+    fec = $test$plusargs("fec");
+    void'($value$plusargs("fec_single_per_mille=%d", fec_single_pm));
+    void'($value$plusargs("fec_burst_per_mille=%d", fec_burst_pm));
+    void'($value$plusargs("fec_double_per_mille=%d", fec_double_pm));
+    void'($value$plusargs("fec_parity_per_mille=%d", fec_parity_pm));
+    void'($value$plusargs("fec_no_parity_per_mille=%d", fec_no_parity_pm));
+    gf_tables();
+    fec_self_check();
+    rx_map         = '0;
+    rx_parity_lane = '1;
+    if (fec) fec_pick_map();
+    for (int i = 0; i <= FEC_FORCED; i++) fec_err_cycles[i] = 0;
+    rx_parity       = '0;
+    rx_parity_valid = 1'b0;
     if (kill_drop && half)
       $fatal(1, "directed drops need the whole flit logged, at full width only");
 
@@ -2705,6 +3142,17 @@ module tb_hsd_link;
       $display("RESULT selective NAKs owed by holes %0d, sent by the timer %0d", owed_naks,
                timer_naks);
     end
+    $display(
+        "RESULT FEC %0b: single %0d burst %0d double %0d parity lane %0d parity invalid %0d forced %0d, counted corrected %0d uncorrectable %0d lane bytes %0d, miscorrected %0d, bad flits %0d, count checks %0d (%0d cycles not predicted)",
+        fec, fec_err_cycles[FEC_SINGLE], fec_err_cycles[FEC_BURST], fec_err_cycles[FEC_DOUBLE],
+        fec_err_cycles[FEC_PARITY], fec_err_cycles[FEC_NO_PARITY], fec_err_cycles[FEC_FORCED],
+        fec_obs_corrected, fec_obs_uncorrectable, fec_obs_lane_bytes, fec_miscorrected,
+        fec_bad_flits, fec_cnt_checks, fec_unknown);
+    if ($test$plusargs("expect_fec_corrected") && fec_obs_corrected == 0)
+      fail("no corrected codeword counted");
+    if ($test$plusargs("expect_fec_uncorrectable") && fec_obs_uncorrectable == 0)
+      fail("no uncorrectable codeword counted");
+    if (fec && fec_cnt_checks == 0) fail("FEC counts never checked");
     if (errors == 0 && checks > 0 && accepted > 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
     $finish;
