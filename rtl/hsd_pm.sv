@@ -38,6 +38,8 @@ module hsd_pm
     input  logic                               i_rx_idle_flit,
     input  lane_map_t                          i_rx_map,
     input  logic                               i_rx_half,
+    input  logic                               i_rx_fec,
+    input  lane_idx_t                          i_rx_parity_lane,
     input  phy_mask_t                          i_rx_valid,
     input  phy_mask_t                          i_phy_rx_elec_idle,
     output phy_mask_t                          o_phy_rx_low_power,
@@ -291,6 +293,9 @@ module hsd_pm
           lanes_nxt[p] = 1'b1;
         end
       end
+    end
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (i_rx_fec && (i_rx_parity_lane == LANE_IDX_W'(p))) lanes_nxt[p] = 1'b1;
     end
   end
 

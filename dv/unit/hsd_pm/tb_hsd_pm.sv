@@ -58,6 +58,9 @@ module tb_hsd_pm;
   logic                               rx_idle_flit;
   lane_map_t                          rx_map;
   logic                               rx_half;
+  logic                               rx_fec = 1'b0;
+  lane_idx_t                          rx_parity_lane = NO_LANE;
+  int                                 fec_seed = 1;
   phy_mask_t                          rx_valid;
   phy_mask_t                          phy_rx_elec_idle;
   phy_mask_t                          phy_rx_low_power;
@@ -112,6 +115,8 @@ module tb_hsd_pm;
       .i_rx_idle_flit       (rx_idle_flit),
       .i_rx_map             (rx_map),
       .i_rx_half            (rx_half),
+      .i_rx_fec             (rx_fec),
+      .i_rx_parity_lane     (rx_parity_lane),
       .i_rx_valid           (rx_valid),
       .i_phy_rx_elec_idle   (phy_rx_elec_idle),
       .o_phy_rx_low_power   (phy_rx_low_power),
@@ -192,6 +197,7 @@ module tb_hsd_pm;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       for (int i = 0; i < used; i++) if (int'(map[i]) == p) mask[p] = 1'b1;
     end
+    if (rx_fec) mask[rx_parity_lane] = 1'b1;
     return mask;
   endfunction
 
@@ -585,6 +591,26 @@ module tb_hsd_pm;
       end
       default: map = straight_map();
     endcase
+
+    // Half of the maps carry FEC, with the parity lane on a lane outside
+    // them. The choice draws from a seed of its own, so the other draws of a
+    // test stay as they were before FEC.
+    rx_fec         = 1'b0;
+    rx_parity_lane = NO_LANE;
+    if ($random(fec_seed) & 1) begin
+      phy_mask_t used;
+      int        free;
+      used = '0;
+      for (int i = 0; i < (half ? NUM_HALF_LANES : NUM_DATA_LANES); i++) begin
+        if (map[i] != NO_LANE) used[map[i]] = 1'b1;
+      end
+      free = int'({$random(fec_seed)} % NUM_PHY_LANES);
+      for (int n = 0; n < NUM_PHY_LANES && used[free]; n++) free = (free + 1) % NUM_PHY_LANES;
+      if (!used[free]) begin
+        rx_fec         = 1'b1;
+        rx_parity_lane = lane_idx_t'(free);
+      end
+    end
     return map;
   endfunction
 
@@ -1045,6 +1071,7 @@ module tb_hsd_pm;
     int limit;
     rx_map  = straight_map();
     rx_half = 0;
+    rx_fec  = 1'b0;
     link_down(3);
     step(2);
 
@@ -1458,6 +1485,7 @@ module tb_hsd_pm;
     rx_idle_flit     = 0;
     rx_map           = straight_map();
     rx_half          = 0;
+    rx_fec           = 1'b0;
     rx_valid         = '1;
     phy_rx_elec_idle = '0;
     exit_comma       = 0;
