@@ -186,7 +186,9 @@ Receive lane words              2 cycles          0
 On the transmit side every latency of the Flits and Slot Streams chapter that
 ends on the lane outputs or on ``o_phy_tx_elec_idle`` grows by one cycle, for
 markers, exit blocks and PRBS lanes as well as flit data. On the receive side
-every latency that starts at ``i_word`` of ``hsd_rx`` grows by two cycles.
+every latency that starts at ``i_word`` of ``hsd_rx`` grows by two cycles,
+except those of the framing and the marker checks, which work on the words
+before the decoder.
 Without FEC the encoder and the decoder are bypassed and the latencies are
 as given there.
 

@@ -327,6 +327,42 @@ Low-power idle stops the flit count and frames again at the marker after the
 exit blocks (`Receiver in Low-Power Idle`_), and ``o_framed`` stays high
 meanwhile.
 
+With ``i_fec`` high the lane FEC decoder is placed between the framing and
+the descramblers. The framing works on the words as they arrive on
+``i_word``, and its controls (flit data, marker position, beat index) are
+delayed through the decoder together with the words. The cycles decoded are
+therefore exactly the cycles framed as flit data, the first after a marker
+included, while ``i_state`` is LT_PARAM or LT_ACTIVE and ``i_link_clear`` is
+low. Markers, exit blocks and the words before framing are passed on
+undecoded. The framing, the marker checks, ``o_framed`` and ``o_lost_lock``
+keep their timing, and everything after the descramblers is two cycles
+later. ``i_link_clear`` and leaving LT_PARAM or LT_ACTIVE empty the delay as
+they clear the framing. With ``i_fec`` low the decoder is bypassed.
+``i_fec`` may change only while the framing is cleared, which holds because
+the receive map changes only in lane repair.
+
+The FEC ports of ``hsd_rx`` are listed below.
+
+=====================  ===  =======  ==========================================
+Port                   Dir  Width    Description
+=====================  ===  =======  ==========================================
+``i_fec``              in   1        FEC in effect in the receive direction
+``i_parity``           in   32       Word of the receive parity lane, aligned
+                                     with ``i_word``
+``i_parity_valid``     in   1        RX valid of the parity lane
+``i_map``              in   16 x 5   Receive map, the physical lane of each
+                                     logical lane
+``i_parity_lane``      in   5        Physical lane of the receive parity lane
+``o_fec_cnt``          out  40       Counts of one decoded cycle
+                                     (``fec_cnt_t``), zero in every other
+                                     cycle
+=====================  ===  =======  ==========================================
+
+``o_fec_cnt`` is a register. It holds the codewords corrected and
+uncorrectable in the cycle and the bytes corrected on each physical lane.
+A byte of logical lane *l* counts on lane ``i_map[l]`` and a check byte on
+``i_parity_lane``.
+
 Receive Rules
 -------------
 
@@ -401,7 +437,9 @@ last beat was invalid on every lane of the map is dropped without a CRC error
 and is not a processed flit for the burst window, because the partner's lanes
 went idle in it. Any other flit with an invalid word counts as a CRC error
 whatever its CRCs, so a lane that dies under traffic still trips the burst
-detector.
+detector. With FEC, a flit with an uncorrectable codeword counts as a CRC
+error in the same way. ``i_parity_valid`` only decides whether a cycle is
+decoded, and an invalid parity word alone does not make a flit a CRC error.
 
 Receiver in Low-Power Idle
 --------------------------
@@ -482,8 +520,10 @@ First PAT_FLIT cycle to the marker on            5
 beat, ``i_rp_beat``)
 Beat cycle to the beat's words on                3 (second half at half
 ``o_tx_logical``                                 width: 4)
-Last word of a flit on ``i_word`` to its         4
+Last word of a flit on ``i_word`` to its         4 (with ``i_fec``: 6)
 header, ack, NAK request and chunk 0
+Word of a decoded cycle on ``i_word`` to its     3
+counts on ``o_fec_cnt``
 Last word of the second IDLE flit on             3
 ``o_tx_logical`` to ``o_phy_tx_elec_idle`` high
 ``i_pm_exit_req`` to the first exit word on      5

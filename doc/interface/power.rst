@@ -207,6 +207,11 @@ A receiver in WAKE that sees ``i_phy_rx_elec_idle`` high on every lane of its
 map again before any lane has shown a comma goes back to IDLE and counts a
 false wake.
 
+While FEC is in effect in the receive direction, the lanes of the map
+include the parity lane ``i_rx_parity_lane``, so it is woken, shown on
+``o_rx_lanes`` and checked for electrical idle, RX valid, commas and the
+marker like every data lane.
+
 A receiver that takes a CRC-good data flit below E (a duplicate) owes an ack,
 so a replay that reaches a partner about to enter idle always draws a fresh
 ack. A flit whose last beat had ``i_phy_rx_valid`` low on every lane of the
@@ -343,6 +348,10 @@ Port                         Dir  Width  Meaning
 ``i_rx_idle_flit``           in   1      CRC-good IDLE flit received
 ``i_rx_map``                 in   80     Receive lane map
 ``i_rx_half``                in   1      Receive half width
+``i_rx_fec``                 in   1      FEC in effect in the receive
+                                         direction
+``i_rx_parity_lane``         in   5      Physical lane of the receive
+                                         parity lane
 ``i_rx_valid``               in   18     Valid of each physical lane after
                                          deskew
 ``i_phy_rx_elec_idle``       in   18     From the PHY
