@@ -256,6 +256,7 @@ module hsd_top
   word_t                                               rx_parity_word;
   logic                                                rx_parity_marker;
   logic                                                rx_parity_valid;
+  fec_cnt_t                                            rx_fec_cnt;
   logic                                                unused_fec;
 
   // Egress chunk ports, one per protocol stream
@@ -603,16 +604,7 @@ module hsd_top
       .o_rx_parity_valid (rx_parity_valid)
   );
 
-  assign unused_fec = ^{
-      cfg.mismatch_limit,
-      map_tx_fec,
-      map_rx_fec,
-      map_tx_parity_lane,
-      map_rx_parity_lane,
-      rx_parity_word,
-      rx_parity_marker,
-      rx_parity_valid
-  };
+  assign unused_fec = ^{cfg.mismatch_limit, map_tx_fec, map_tx_parity_lane, rx_parity_marker, rx_fec_cnt};
 
   // ==========================================================================
   // Link layer
@@ -708,7 +700,13 @@ module hsd_top
       .o_idle_flit       (rx_idle_flit),
       .o_ack_owed        (rx_ack_owed),
       .i_hdr_sent        (tx_hdr_sent),
-      .o_partner_hold    (rx_partner_hold)
+      .o_partner_hold    (rx_partner_hold),
+      .i_fec             (map_rx_fec),
+      .i_parity          (rx_parity_word),
+      .i_parity_valid    (rx_parity_valid),
+      .i_map             (map_rx_map),
+      .i_parity_lane     (map_rx_parity_lane),
+      .o_fec_cnt         (rx_fec_cnt)
   );
 
   hsd_replay u_replay (
@@ -802,6 +800,8 @@ module hsd_top
       .i_rx_idle_flit       (rx_idle_flit),
       .i_rx_map             (map_rx_map),
       .i_rx_half            (map_rx_half),
+      .i_rx_fec             (map_rx_fec),
+      .i_rx_parity_lane     (map_rx_parity_lane),
       .i_rx_valid           (align_valid),
       .i_phy_rx_elec_idle   (i_phy_rx_elec_idle),
       .o_phy_rx_low_power   (o_phy_rx_low_power),
