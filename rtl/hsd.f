@@ -65,7 +65,12 @@ rtl/hsd_msg_stx.sv
 rtl/hsd_msg_srx.sv
 rtl/hsd_msg.sv
 // hsd_csr
+rtl/hsd_csr_pkg.sv
+rtl/hsd_csr_access.sv
+rtl/hsd_csr_ctrl.sv
 rtl/hsd_csr_counters.sv
+rtl/hsd_csr_status.sv
+rtl/hsd_csr_remote.sv
 rtl/hsd_csr.sv
 // top
 rtl/hsd_top.sv

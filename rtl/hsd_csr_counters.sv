@@ -4,21 +4,21 @@
 
 module hsd_csr_counters
   import hsd_pkg::*;
-#(
-    parameter int unsigned NUM_COUNTERS = 37
-) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  csr_evt_t                                      i_evt,
-    input  logic                                          i_unacked_valid,
-    input  logic      [      UNACK_W-1:0]                 i_unacked_count,
-    input  phy_mask_t                                     i_move_done,
-    input  phy_mask_t                                     i_move_fail,
-    input  logic      [ NUM_COUNTERS-1:0]                 i_count_clear,
-    input  phy_mask_t                                     i_move_clear,
-    output csr_evt_t                                      o_evt,
-    output logic      [ NUM_COUNTERS-1:0][APB_DATA_W-1:0] o_count,
-    output logic      [NUM_PHY_LANES-1:0][APB_DATA_W-1:0] o_move
+  import hsd_csr_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  csr_evt_t                i_evt,
+    input  logic                    i_unacked_valid,
+    input  logic      [UNACK_W-1:0] i_unacked_count,
+    input  phy_mask_t               i_move_done,
+    input  phy_mask_t               i_move_fail,
+    // Only the kind, the index and the read strobe are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csr_req_t                i_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output csr_evt_t                o_evt,
+    output data_t                   o_rdata
 );
 
   localparam int unsigned INC_W = UNACK_W;
@@ -28,6 +28,23 @@ module hsd_csr_counters
   typedef logic [INC_W-1:0] inc_t;
   typedef logic [APB_DATA_W-1:0] count_t;
   typedef logic [MOVE_W-1:0] move_t;
+
+  // ==========================================================================
+  // Clear on read
+  // ==========================================================================
+
+  logic      [NUM_COUNTERS-1:0] count_clear;
+  phy_mask_t                    move_clear;
+
+  // A read clears its counter at the end of the execute cycle
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      count_clear[i] = i_req.exec_read && (i_req.kind == R_COUNTER) && (int'(i_req.index) == i);
+    end
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      move_clear[l] = i_req.exec_read && (i_req.kind == R_LANE_MOVE) && (int'(i_req.index) == l);
+    end
+  end
 
   // ==========================================================================
   // Event capture
@@ -139,7 +156,7 @@ module hsd_csr_counters
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       logic [APB_DATA_W:0] sum;
       sum = {1'b0, cnt_r[i]} + (APB_DATA_W + 1)'(cnt_inc[i]);
-      if (i_count_clear[i]) cnt_nxt[i] = count_t'(cnt_inc[i]);
+      if (count_clear[i]) cnt_nxt[i] = count_t'(cnt_inc[i]);
       else if (sum[APB_DATA_W]) cnt_nxt[i] = '1;
       else cnt_nxt[i] = sum[APB_DATA_W-1:0];
     end
@@ -150,7 +167,6 @@ module hsd_csr_counters
     else cnt_r <= cnt_nxt;
   end
 
-  assign o_count = cnt_r;
 
   // ==========================================================================
   // Eye-copy move counters
@@ -165,7 +181,7 @@ module hsd_csr_counters
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
       moves_nxt[l] = moves_r[l];
       fails_nxt[l] = fails_r[l];
-      if (i_move_clear[l]) begin
+      if (move_clear[l]) begin
         moves_nxt[l] = move_t'(move_done_r[l]);
         fails_nxt[l] = move_t'(move_fail_r[l]);
       end else begin
@@ -185,8 +201,33 @@ module hsd_csr_counters
     end
   end
 
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  logic  [4:0] lane;
+  data_t       count_word;
+  data_t       move_word;
+
+  assign lane = i_req.index[4:0];
+
   always_comb begin
-    for (int l = 0; l < NUM_PHY_LANES; l++) o_move[l] = {fails_r[l], moves_r[l]};
+    count_word = '0;
+    move_word  = '0;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (i_req.index == index_t'(i)) count_word = cnt_r[i];
+    end
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      if (lane == 5'(l)) move_word = {fails_r[l], moves_r[l]};
+    end
+  end
+
+  always_comb begin
+    unique case (i_req.kind)
+      R_COUNTER:   o_rdata = count_word;
+      R_LANE_MOVE: o_rdata = move_word;
+      default:     o_rdata = '0;
+    endcase
   end
 
   // ==========================================================================
@@ -200,14 +241,14 @@ module hsd_csr_counters
   else $error("hsd_csr_counters: unacknowledged count above the replay window");
   a_one_clear :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(
-      {i_count_clear, i_move_clear}
+      {count_clear, move_clear}
   ))
   else $error("hsd_csr_counters: more than one register cleared in a cycle");
 
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_count_check
     a_count_grows :
     assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      !i_count_clear[i] |=> (cnt_r[i] >= $past(
+      !count_clear[i] |=> (cnt_r[i] >= $past(
         cnt_r[i]
     )))
     else $error("hsd_csr_counters: counter %0d fell without a read", i);
