@@ -13,6 +13,7 @@ module hsd_csr_counters
     input  logic      [UNACK_W-1:0] i_unacked_count,
     input  phy_mask_t               i_move_done,
     input  phy_mask_t               i_move_fail,
+    input  fec_cnt_t                i_fec_cnt,
     // Only the kind, the index and the read strobe are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_req_t                i_req,
@@ -64,6 +65,7 @@ module hsd_csr_counters
   phy_mask_t               move_fail_r;
   inc_t                    msg_total_r;
   inc_t                    stream_total_r;
+  fec_cnt_t                fec_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -73,6 +75,7 @@ module hsd_csr_counters
       move_fail_r     <= '0;
       msg_total_r     <= '0;
       stream_total_r  <= '0;
+      fec_cnt_r       <= '0;
     end else begin
       evt_r           <= i_evt;
       unacked_valid_r <= i_unacked_valid;
@@ -80,6 +83,7 @@ module hsd_csr_counters
       move_fail_r     <= i_move_fail;
       msg_total_r     <= count_ones({i_evt.msg_rx_discard, i_evt.msg_tx_discard});
       stream_total_r  <= inc_t'(i_evt.stream_tx_discard) + inc_t'(i_evt.stream_rx_discard);
+      fec_cnt_r       <= i_fec_cnt;
     end
   end
 
@@ -142,6 +146,13 @@ module hsd_csr_counters
     cnt_inc[34] = inc_t'(evt_r.pm_false_wake);
     cnt_inc[35] = inc_t'(evt_r.pm_exit_fail);
     cnt_inc[36] = inc_t'(evt_r.pm_tx_idle);
+
+    // Lane FEC
+    cnt_inc[FEC_COUNTER_BASE] = inc_t'(fec_cnt_r.corrected);
+    cnt_inc[FEC_COUNTER_BASE+1] = inc_t'(fec_cnt_r.uncorrectable);
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      cnt_inc[FEC_COUNTER_BASE+2+p] = inc_t'(fec_cnt_r.lane[p]);
+    end
   end
 
   // ==========================================================================

@@ -53,6 +53,7 @@ module hsd_csr_ctrl
   data_t    pm_ctrl_r;
   data_t    pm_entry_r;
   data_t    pm_timers_r;
+  data_t    fec_ctrl_r;
   logic     pm_sw_exit_r;
   logic     pm_sw_exit_nxt;
   pm_exit_t pm_exit_blocks;
@@ -66,10 +67,12 @@ module hsd_csr_ctrl
   localparam data_t PM_CTRL_MASK = 32'h0000_00F1;
   localparam data_t PM_ENTRY_MASK = 32'h0000_FFFF;
   localparam data_t PM_TIMERS_MASK = 32'hFFFF_FFFF;
+  localparam data_t FEC_CTRL_MASK = 32'h0000_FF01;
 
   localparam data_t PM_CTRL_RESET = data_t'({pm_exit_t'(PM_EXIT_DEFAULT), 3'b000, 1'b1});
   localparam data_t PM_ENTRY_RESET = data_t'(PM_ENTRY_DEFAULT);
   localparam data_t PM_TIMERS_RESET = {pm_time_t'(PM_STAY_DEFAULT), pm_time_t'(PM_REFRESH_DEFAULT)};
+  localparam data_t FEC_CTRL_RESET = 32'h0000_4000;
   localparam int unsigned PM_EXIT_BIT = 8;
 
   // A write of 1 to PM_CTRL.EXIT is a request, never stored
@@ -88,6 +91,7 @@ module hsd_csr_ctrl
       pm_ctrl_r    <= PM_CTRL_RESET;
       pm_entry_r   <= PM_ENTRY_RESET;
       pm_timers_r  <= PM_TIMERS_RESET;
+      fec_ctrl_r   <= FEC_CTRL_RESET;
       pm_sw_exit_r <= 1'b0;
     end else begin
       sw_retrain_r <= 1'b0;
@@ -106,6 +110,7 @@ module hsd_csr_ctrl
           R_PM_CTRL:   pm_ctrl_r <= merge(pm_ctrl_r, i_req.wdata, wmask & PM_CTRL_MASK);
           R_PM_ENTRY:  pm_entry_r <= merge(pm_entry_r, i_req.wdata, wmask & PM_ENTRY_MASK);
           R_PM_TIMERS: pm_timers_r <= merge(pm_timers_r, i_req.wdata, wmask & PM_TIMERS_MASK);
+          R_FEC_CTRL:  fec_ctrl_r <= merge(fec_ctrl_r, i_req.wdata, wmask & FEC_CTRL_MASK);
           default:     ;
         endcase
       end
@@ -135,6 +140,8 @@ module hsd_csr_ctrl
     o_cfg.pm_refresh       = pm_timers_r[15:0];
     o_cfg.pm_stay          = pm_timers_r[31:16];
     o_cfg.pm_sw_exit       = pm_sw_exit_r;
+    o_cfg.fec_request      = fec_ctrl_r[0];
+    o_cfg.mismatch_limit   = fec_ctrl_r[0] ? fec_ctrl_r[15:12] : fec_ctrl_r[11:8];
     for (int p = 0; p < NUM_PROTOCOLS; p++) o_cfg.wrr_weight[p] = wrr_r[4*p+:4];
   end
 
@@ -199,6 +206,7 @@ module hsd_csr_ctrl
       R_PM_CTRL:    o_rdata = pm_ctrl_r;
       R_PM_ENTRY:   o_rdata = pm_entry_r;
       R_PM_TIMERS:  o_rdata = pm_timers_r;
+      R_FEC_CTRL:   o_rdata = fec_ctrl_r;
       default:      o_rdata = '0;
     endcase
   end

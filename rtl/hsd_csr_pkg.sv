@@ -16,7 +16,7 @@ package hsd_csr_pkg;
   // ==========================================================================
 
   localparam data_t ID_VALUE = 32'h4853_4432;
-  localparam data_t VERSION_VALUE = 32'h0001_0002;
+  localparam data_t VERSION_VALUE = 32'h0001_0003;
 
   localparam addr_t A_ID = 16'h0000;
   localparam addr_t A_VERSION = 16'h0004;
@@ -40,11 +40,16 @@ package hsd_csr_pkg;
   localparam addr_t A_PM_TIMERS = 16'h01E8;
   localparam addr_t A_PM_STATUS = 16'h01EC;
   localparam addr_t A_PM_COUNTER = 16'h01F0;
+  localparam addr_t A_FEC_CTRL = 16'h0208;
+  localparam addr_t A_FEC_STATUS = 16'h020C;
+  localparam addr_t A_FEC_COUNTER = 16'h0210;
 
   localparam int unsigned NUM_MAP_WORDS = NUM_DATA_LANES / 4;
   localparam int unsigned NUM_LINK_COUNTERS = 31;
   localparam int unsigned NUM_PM_COUNTERS = 6;
-  localparam int unsigned NUM_COUNTERS = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
+  localparam int unsigned NUM_FEC_COUNTERS = 2 + NUM_PHY_LANES;
+  localparam int unsigned FEC_COUNTER_BASE = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
+  localparam int unsigned NUM_COUNTERS = FEC_COUNTER_BASE + NUM_FEC_COUNTERS;
   localparam int unsigned INDEX_W = 6;
 
   localparam addr_t A_TX_MAP_END = A_TX_MAP + addr_t'(4 * NUM_MAP_WORDS);
@@ -52,6 +57,7 @@ package hsd_csr_pkg;
   localparam addr_t A_CRED_END = A_CRED + addr_t'(4 * NUM_CLASSES);
   localparam addr_t A_COUNTER_END = A_COUNTER + addr_t'(4 * NUM_LINK_COUNTERS);
   localparam addr_t A_PM_COUNTER_END = A_PM_COUNTER + addr_t'(4 * NUM_PM_COUNTERS);
+  localparam addr_t A_FEC_COUNTER_END = A_FEC_COUNTER + addr_t'(4 * NUM_FEC_COUNTERS);
   localparam addr_t A_LANE_END = A_LANE + addr_t'(8 * NUM_PHY_LANES);
   localparam addr_t A_LANE_MOVE_END = A_LANE_MOVE + addr_t'(4 * NUM_PHY_LANES);
 
@@ -78,7 +84,9 @@ package hsd_csr_pkg;
     R_PM_CTRL,
     R_PM_ENTRY,
     R_PM_TIMERS,
-    R_PM_STATUS
+    R_PM_STATUS,
+    R_FEC_CTRL,
+    R_FEC_STATUS
   } reg_e;
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -112,6 +120,8 @@ package hsd_csr_pkg;
       A_PM_ENTRY:   d = '{kind: R_PM_ENTRY, index: '0, writable: 1'b1};
       A_PM_TIMERS:  d = '{kind: R_PM_TIMERS, index: '0, writable: 1'b1};
       A_PM_STATUS:  d.kind = R_PM_STATUS;
+      A_FEC_CTRL:   d = '{kind: R_FEC_CTRL, index: '0, writable: 1'b1};
+      A_FEC_STATUS: d.kind = R_FEC_STATUS;
       default: begin
         if (addr[1:0] == 2'b00) begin
           if (addr >= A_TX_MAP && addr < A_TX_MAP_END) begin
@@ -137,6 +147,9 @@ package hsd_csr_pkg;
             // word offset is taken from bits 5:2 alone, which wrap at 0x0200.
             d.kind  = R_COUNTER;
             d.index = index_t'(NUM_LINK_COUNTERS) + index_t'(4'(addr[5:2] - A_PM_COUNTER[5:2]));
+          end else if (addr >= A_FEC_COUNTER && addr < A_FEC_COUNTER_END) begin
+            d.kind  = R_COUNTER;
+            d.index = index_t'(FEC_COUNTER_BASE) + index_t'(5'(addr[6:2] - A_FEC_COUNTER[6:2]));
           end
         end
       end

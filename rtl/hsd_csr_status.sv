@@ -6,6 +6,8 @@ module hsd_csr_status
   import hsd_pkg::*;
   import hsd_csr_pkg::*;
 (
+    input  logic           i_clk,
+    input  logic           i_rst_n,
     // Only the kind and the index are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_req_t       i_req,
@@ -34,6 +36,12 @@ module hsd_csr_status
     input  pm_exit_t       i_pm_partner_blocks,
     input  logic           i_pm_hold,
     input  logic           i_pm_partner_hold,
+    input  logic           i_link_down,
+    input  logic           i_tx_fec,
+    input  logic           i_rx_fec,
+    input  logic           i_partner_fec_request,
+    input  lane_idx_t      i_tx_parity_lane,
+    input  lane_idx_t      i_rx_parity_lane,
     output data_t          o_rdata
 );
 
@@ -90,6 +98,43 @@ module hsd_csr_status
   end
 
   // ==========================================================================
+  // FEC status
+  // ==========================================================================
+
+  // Reset values are shown from a link-down until lane repair passes on to
+  // parameter exchange, because the lane map keeps its FEC outputs through a
+  // link-down and loads new ones only in lane repair.
+  localparam data_t FEC_STATUS_RESET = 32'h001F_1F00;
+
+  logic  fec_hidden_r;
+  logic  repair_r;
+  logic  repair_done;
+  data_t fec_status;
+
+  assign repair_done = repair_r && (i_state == LT_PARAM);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fec_hidden_r <= 1'b1;
+      repair_r     <= 1'b0;
+    end else begin
+      repair_r <= (i_state == LT_REPAIR);
+      if (i_link_down) fec_hidden_r <= 1'b1;
+      else if (repair_done) fec_hidden_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    fec_status        = '0;
+    fec_status[0]     = i_tx_fec;
+    fec_status[1]     = i_rx_fec;
+    fec_status[2]     = i_partner_fec_request;
+    fec_status[12:8]  = i_tx_parity_lane;
+    fec_status[20:16] = i_rx_parity_lane;
+    if (fec_hidden_r || i_link_down) fec_status = FEC_STATUS_RESET;
+  end
+
+  // ==========================================================================
   // Read data
   // ==========================================================================
 
@@ -112,6 +157,7 @@ module hsd_csr_status
       R_LANE_STATUS: o_rdata = lane_status;
       R_LANE_EYE: o_rdata = lane_eye;
       R_PM_STATUS: o_rdata = pm_status;
+      R_FEC_STATUS: o_rdata = fec_status;
       default: o_rdata = '0;
     endcase
   end

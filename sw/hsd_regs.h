@@ -37,6 +37,8 @@
 #define HSD_PM_ENTRY               0x01E4u
 #define HSD_PM_TIMERS              0x01E8u
 #define HSD_PM_STATUS              0x01ECu
+#define HSD_FEC_CTRL               0x0208u
+#define HSD_FEC_STATUS             0x020Cu
 
 /* Counters, cleared by a read */
 #define HSD_CNT_CRC_ERR            0x0080u
@@ -70,12 +72,16 @@
 #define HSD_CNT_PM_FALSE_WAKES     0x01FCu
 #define HSD_CNT_PM_EXIT_FAILS      0x0200u
 #define HSD_CNT_PM_TX_IDLE_CYCLES  0x0204u
+#define HSD_CNT_FEC_CORRECTED      0x0210u
+#define HSD_CNT_FEC_UNCORRECTABLE  0x0214u
+#define HSD_CNT_FEC_LANE(lane)     (0x0218u + 4u * (lane))
 
 /* ----------------------------------------------------------------------------
  * Identification
  * ----------------------------------------------------------------------------
  */
 #define HSD_ID_VALUE               0x48534432u
+#define HSD_VERSION_VALUE          0x00010003u
 #define HSD_VERSION_MAJOR(v)       (((v) >> 16) & 0xFFFFu)
 #define HSD_VERSION_MINOR(v)       ((v) & 0xFFFFu)
 
@@ -125,6 +131,13 @@
 #define HSD_PM_TIMERS_REFRESH_MSK  0x0000FFFFu
 #define HSD_PM_TIMERS_STAY_SH      16
 #define HSD_PM_TIMERS_STAY_MSK     0xFFFF0000u
+
+/* Lane FEC; the mismatch limit in use is FEC_LIMIT while REQUEST is set */
+#define HSD_FEC_CTRL_REQUEST       0x00000001u
+#define HSD_FEC_CTRL_LIMIT_SH      8
+#define HSD_FEC_CTRL_LIMIT_MSK     0x00000F00u
+#define HSD_FEC_CTRL_FEC_LIMIT_SH  12
+#define HSD_FEC_CTRL_FEC_LIMIT_MSK 0x0000F000u
 
 /* ----------------------------------------------------------------------------
  * Status fields
@@ -210,6 +223,13 @@
 #define HSD_PM_EXIT_REFRESH        5u
 #define HSD_PM_EXIT_SOFTWARE       6u
 #define HSD_PM_EXIT_HOLD           7u
+
+/* Lane FEC status; a parity lane of 31 means no FEC in that direction */
+#define HSD_FEC_TX_ON              0x00000001u
+#define HSD_FEC_RX_ON              0x00000002u
+#define HSD_FEC_PARTNER_REQUEST    0x00000004u
+#define HSD_FEC_TX_PARITY(v)       (((v) >> 8) & 0x1Fu)
+#define HSD_FEC_RX_PARITY(v)       (((v) >> 16) & 0x1Fu)
 
 /* ----------------------------------------------------------------------------
  * Interrupts

@@ -69,63 +69,75 @@ module tb_hsd_csr;
   pm_exit_t              partner_blocks;
   logic                  own_hold;
   logic                  partner_hold;
+  fec_cnt_t              fec_cnt;
+  logic                  tx_fec;
+  logic                  rx_fec;
+  logic                  partner_fec_request;
+  lane_idx_t             tx_parity_lane;
+  lane_idx_t             rx_parity_lane;
 
   always #5 clk = !clk;
 
   hsd_csr u_dut (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
-      .i_apb_psel          (psel),
-      .i_apb_penable       (penable),
-      .i_apb_pwrite        (pwrite),
-      .i_apb_paddr         (paddr),
-      .i_apb_pwdata        (pwdata),
-      .i_apb_pstrb         (pstrb),
-      .i_apb_pprot         (pprot),
-      .o_apb_prdata        (prdata),
-      .o_apb_pready        (pready),
-      .o_apb_pslverr       (pslverr),
-      .o_irq               (irq),
-      .o_cfg               (cfg),
-      .i_evt               (evt),
-      .i_state             (state),
-      .i_retrain_cause     (retrain_cause),
-      .i_link_up           (link_up),
-      .i_tx_half           (tx_half),
-      .i_rx_half           (rx_half),
-      .i_tx_map            (tx_map),
-      .i_rx_map            (rx_map),
-      .i_clk_good          (clk_good),
-      .i_lane_pass         (lane_pass),
-      .i_lane_locked       (lane_locked),
-      .i_lane_deskewed     (lane_deskewed),
-      .i_data_code         (data_code),
-      .i_mon_code          (mon_code),
-      .i_eye_lo            (eye_lo),
-      .i_eye_hi            (eye_hi),
-      .i_cred_avail        (cred_avail),
-      .o_rreq_valid        (rreq_valid),
-      .o_rreq_payload      (rreq_payload),
-      .i_rreq_ready        (rreq_ready),
-      .i_rrsp_valid        (rrsp_valid),
-      .i_rrsp_payload      (rrsp_payload),
-      .i_rreq_fail         (rreq_fail),
-      .i_rind_valid        (rind_valid),
-      .i_rind_payload      (rind_payload),
-      .o_rind_rsp_valid    (rind_rsp_valid),
-      .o_rind_rsp_payload  (rind_rsp_payload),
-      .i_sel_mode          (sel_mode),
-      .i_unacked_valid     (unacked_valid),
-      .i_unacked_count     (unacked_count),
-      .i_move_done         (move_done),
-      .i_move_fail         (move_fail),
-      .i_pm_tx_state       (pm_tx_state),
-      .i_pm_rx_state       (pm_rx_state),
-      .i_pm_exit_cause     (pm_exit_cause),
-      .i_pm_partner_support(partner_support),
-      .i_pm_partner_blocks (partner_blocks),
-      .i_pm_hold           (own_hold),
-      .i_pm_partner_hold   (partner_hold)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_apb_psel           (psel),
+      .i_apb_penable        (penable),
+      .i_apb_pwrite         (pwrite),
+      .i_apb_paddr          (paddr),
+      .i_apb_pwdata         (pwdata),
+      .i_apb_pstrb          (pstrb),
+      .i_apb_pprot          (pprot),
+      .o_apb_prdata         (prdata),
+      .o_apb_pready         (pready),
+      .o_apb_pslverr        (pslverr),
+      .o_irq                (irq),
+      .o_cfg                (cfg),
+      .i_evt                (evt),
+      .i_state              (state),
+      .i_retrain_cause      (retrain_cause),
+      .i_link_up            (link_up),
+      .i_tx_half            (tx_half),
+      .i_rx_half            (rx_half),
+      .i_tx_map             (tx_map),
+      .i_rx_map             (rx_map),
+      .i_clk_good           (clk_good),
+      .i_lane_pass          (lane_pass),
+      .i_lane_locked        (lane_locked),
+      .i_lane_deskewed      (lane_deskewed),
+      .i_data_code          (data_code),
+      .i_mon_code           (mon_code),
+      .i_eye_lo             (eye_lo),
+      .i_eye_hi             (eye_hi),
+      .i_cred_avail         (cred_avail),
+      .o_rreq_valid         (rreq_valid),
+      .o_rreq_payload       (rreq_payload),
+      .i_rreq_ready         (rreq_ready),
+      .i_rrsp_valid         (rrsp_valid),
+      .i_rrsp_payload       (rrsp_payload),
+      .i_rreq_fail          (rreq_fail),
+      .i_rind_valid         (rind_valid),
+      .i_rind_payload       (rind_payload),
+      .o_rind_rsp_valid     (rind_rsp_valid),
+      .o_rind_rsp_payload   (rind_rsp_payload),
+      .i_sel_mode           (sel_mode),
+      .i_unacked_valid      (unacked_valid),
+      .i_unacked_count      (unacked_count),
+      .i_move_done          (move_done),
+      .i_move_fail          (move_fail),
+      .i_pm_tx_state        (pm_tx_state),
+      .i_pm_rx_state        (pm_rx_state),
+      .i_pm_exit_cause      (pm_exit_cause),
+      .i_pm_partner_support (partner_support),
+      .i_pm_partner_blocks  (partner_blocks),
+      .i_pm_hold            (own_hold),
+      .i_pm_partner_hold    (partner_hold),
+      .i_fec_cnt            (fec_cnt),
+      .i_tx_fec             (tx_fec),
+      .i_rx_fec             (rx_fec),
+      .i_partner_fec_request(partner_fec_request),
+      .i_tx_parity_lane     (tx_parity_lane),
+      .i_rx_parity_lane     (rx_parity_lane)
   );
 
   // ==========================================================================
@@ -164,8 +176,10 @@ module tb_hsd_csr;
   localparam logic [15:0] A_PM_COUNTER = 16'h01F0;
   localparam int unsigned NUM_LINK_COUNTERS = 31;
   localparam int unsigned NUM_PM_COUNTERS = 6;
-  localparam int unsigned NUM_COUNTERS = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  localparam int unsigned NUM_FEC_COUNTERS = 20;
+  localparam int unsigned NUM_BASE_COUNTERS = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
+  localparam int unsigned NUM_COUNTERS = NUM_BASE_COUNTERS + NUM_FEC_COUNTERS;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
   localparam logic [31:0] CTRL_RESET = 32'h0000_0131;
   localparam int unsigned MOVE_MAX = 16'hFFFF;
 
@@ -178,6 +192,16 @@ module tb_hsd_csr;
   localparam logic [31:0] PM_TIMERS_MASK = 32'hFFFF_FFFF;
   localparam logic [31:0] PM_CTRL_EXIT = 32'h0000_0100;
   localparam int unsigned PM_EXIT_LEAST = 4;
+
+  // Lane FEC registers as specified
+  localparam logic [15:0] A_FEC_CTRL = 16'h0208;
+  localparam logic [15:0] A_FEC_STATUS = 16'h020C;
+  localparam logic [15:0] A_FEC_COUNTER = 16'h0210;
+  localparam logic [15:0] A_UNMAPPED_FIRST = 16'h0260;
+  localparam logic [15:0] A_UNMAPPED_LAST = 16'h7FFC;
+  localparam logic [31:0] FEC_CTRL_RESET = 32'h0000_4000;
+  localparam logic [31:0] FEC_CTRL_MASK = 32'h0000_FF01;
+  localparam logic [31:0] FEC_STATUS_RESET = 32'h001F_1F00;
 
   // Counter indices used by directed tests
   localparam int unsigned C_NAK_SENT = 3;
@@ -194,10 +218,15 @@ module tb_hsd_csr;
   localparam int unsigned C_STREAM_RX_DISCARD = 30;
   localparam int unsigned C_PM_ENTRIES = 31;
   localparam int unsigned C_PM_TX_IDLE_CYCLES = 36;
+  localparam int unsigned C_FEC_CORRECTED = 37;
+  localparam int unsigned C_FEC_UNCORRECTABLE = 38;
+  localparam int unsigned C_FEC_LANE = 39;
   localparam int unsigned NUM_IRQ = 8;
   localparam logic [31:0] IRQ_ALL = 32'h0000_00FF;
 
-  string counter_names[NUM_COUNTERS] = '{
+  string counter_names[NUM_COUNTERS];
+
+  string base_names[NUM_BASE_COUNTERS] = '{
       "CRC_ERR",
       "PROTO_ERR",
       "MARKER_MISS",
@@ -237,13 +266,16 @@ module tb_hsd_csr;
       "PM_TX_IDLE_CYCLES"
   };
 
-  // The link counters start at 0x0080 and the idle counters at 0x01F0
+  // The link counters start at 0x0080, the idle counters at 0x01F0 and the
+  // FEC counters at 0x0210
   function automatic logic [15:0] counter_addr(int unsigned i);
     if (i < NUM_LINK_COUNTERS) return A_COUNTER + 16'(4 * i);
-    return A_PM_COUNTER + 16'(4 * (i - NUM_LINK_COUNTERS));
+    if (i < NUM_BASE_COUNTERS) return A_PM_COUNTER + 16'(4 * (i - NUM_LINK_COUNTERS));
+    return A_FEC_COUNTER + 16'(4 * (i - NUM_BASE_COUNTERS));
   endfunction
 
   function automatic int unsigned counter_index(logic [15:0] addr);
+    if (addr >= A_FEC_COUNTER) return NUM_BASE_COUNTERS + (addr - A_FEC_COUNTER) / 4;
     if (addr >= A_PM_COUNTER) return NUM_LINK_COUNTERS + (addr - A_PM_COUNTER) / 4;
     return (addr - A_COUNTER) / 4;
   endfunction
@@ -260,6 +292,11 @@ module tb_hsd_csr;
   endfunction
 
   function automatic void build_map();
+    foreach (base_names[i]) counter_names[i] = base_names[i];
+    counter_names[C_FEC_CORRECTED]     = "FEC_CORRECTED";
+    counter_names[C_FEC_UNCORRECTABLE] = "FEC_UNCORRECTABLE";
+    for (int p = 0; p < NUM_PHY_LANES; p++)
+    counter_names[C_FEC_LANE+p] = $sformatf("FEC_LANE%0d", p);
     add_reg("ID", 16'h0000, K_RO, 32'h4853_4432, 32'h0);
     add_reg("VERSION", 16'h0004, K_RO, VERSION_VALUE, 32'h0);
     add_reg("CTRL", 16'h0008, K_RW, CTRL_RESET, 32'h0000_01F1);
@@ -289,6 +326,8 @@ module tb_hsd_csr;
     add_reg("PM_ENTRY", A_PM_ENTRY, K_RW, PM_ENTRY_RESET, PM_ENTRY_MASK);
     add_reg("PM_TIMERS", A_PM_TIMERS, K_RW, PM_TIMERS_RESET, PM_TIMERS_MASK);
     add_reg("PM_STATUS", A_PM_STATUS, K_RO, 32'h0, 32'h0);
+    add_reg("FEC_CTRL", A_FEC_CTRL, K_RW, FEC_CTRL_RESET, FEC_CTRL_MASK);
+    add_reg("FEC_STATUS", A_FEC_STATUS, K_RO, FEC_STATUS_RESET, 32'h0);
   endfunction
 
   function automatic int find_reg(logic [15:0] addr);
@@ -300,15 +339,17 @@ module tb_hsd_csr;
   // Model state
   // ==========================================================================
 
-  logic            [       31:0] rw_value          [logic           [15:0]];
-  longint unsigned               cnt_model         [ NUM_COUNTERS];
-  longint unsigned               move_model        [NUM_PHY_LANES];
-  longint unsigned               fail_model        [NUM_PHY_LANES];
+  logic            [       31:0] rw_value                 [logic           [15:0]];
+  longint unsigned               cnt_model                [ NUM_COUNTERS];
+  longint unsigned               move_model               [NUM_PHY_LANES];
+  longint unsigned               fail_model               [NUM_PHY_LANES];
   logic            [NUM_IRQ-1:0] irq_model;
   int unsigned                   errors = 0;
   int unsigned                   checks = 0;
   longint unsigned               cycle = 0;
   string                         test_name = "all";
+  bit                            fec_status_hidden = 1'b1;
+  ltsm_state_e                   last_state = LT_RESET;
 
   function automatic void fail(string text);
     errors++;
@@ -354,6 +395,14 @@ module tb_hsd_csr;
       v[19:16] = partner_blocks;
       v[20]    = own_hold;
       v[21]    = partner_hold;
+    end
+    if (addr == A_FEC_STATUS) begin
+      v[0]     = tx_fec;
+      v[1]     = rx_fec;
+      v[2]     = partner_fec_request;
+      v[12:8]  = tx_parity_lane;
+      v[20:16] = rx_parity_lane;
+      if (fec_status_hidden || evt.link_down) v = FEC_STATUS_RESET;
     end
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
@@ -411,6 +460,16 @@ module tb_hsd_csr;
     partner_blocks  = 4'($urandom);
     own_hold        = $urandom;
     partner_hold    = $urandom;
+    randomize_fec_status();
+  endfunction
+
+  // FEC in effect goes with a parity lane, and 31 stands for none
+  function automatic void randomize_fec_status();
+    tx_fec              = $urandom;
+    rx_fec              = $urandom;
+    partner_fec_request = $urandom;
+    tx_parity_lane      = tx_fec ? 5'(($urandom % 2) ? 16 + $urandom % 2 : 8) : 5'd31;
+    rx_parity_lane      = rx_fec ? 5'(($urandom % 2) ? 16 + $urandom % 2 : 8) : 5'd31;
   endfunction
 
   // ==========================================================================
@@ -538,6 +597,11 @@ module tb_hsd_csr;
     if (cfg.pm_refresh !== rw_value[A_PM_TIMERS][15:0]) fail("o_cfg.pm_refresh differs");
     if (cfg.pm_stay !== rw_value[A_PM_TIMERS][31:16]) fail("o_cfg.pm_stay differs");
     if (cfg.pm_sw_exit !== 1'b0) fail("o_cfg.pm_sw_exit high outside a write");
+    if (cfg.fec_request !== rw_value[A_FEC_CTRL][0]) fail("o_cfg.fec_request differs");
+    if (cfg.mismatch_limit !== (rw_value[A_FEC_CTRL][0] ? rw_value[A_FEC_CTRL][15:12]
+                                                        : rw_value[A_FEC_CTRL][11:8]))
+      fail($sformatf(
+           "o_cfg.mismatch_limit %0d with FEC_CTRL %h", cfg.mismatch_limit, rw_value[A_FEC_CTRL]));
   endtask
 
   // ==========================================================================
@@ -560,7 +624,8 @@ module tb_hsd_csr;
   endfunction
 
   // What each counter adds for one cycle of inputs
-  function automatic count_vec_t evt_increments(csr_evt_t e, logic valid, logic [6:0] unacked);
+  function automatic count_vec_t evt_increments(csr_evt_t e, logic valid, logic [6:0] unacked,
+                                                fec_cnt_t fec);
     count_vec_t inc;
     inc[0]  = e.crc_err;
     inc[1]  = e.proto_err;
@@ -595,6 +660,9 @@ module tb_hsd_csr;
     inc[34] = e.pm_false_wake;
     inc[35] = e.pm_exit_fail;
     inc[36] = e.pm_tx_idle;
+    inc[C_FEC_CORRECTED] = fec.corrected;
+    inc[C_FEC_UNCORRECTABLE] = fec.uncorrectable;
+    for (int p = 0; p < NUM_PHY_LANES; p++) inc[C_FEC_LANE+p] = fec.lane[p];
     return inc;
   endfunction
 
@@ -777,9 +845,10 @@ module tb_hsd_csr;
           16'h01D8,
           16'h01DC,
           16'h0192,
-          16'h0208,
-          16'h020C,
           16'h0206,
+          16'h020A,
+          16'h0260,
+          16'h0264,
           16'h7FFC,
           16'h0001,
           16'h0002,
@@ -854,6 +923,7 @@ module tb_hsd_csr;
     unacked_count = '0;
     move_done     = '0;
     move_fail     = '0;
+    fec_cnt       = '0;
     repeat (cycles) @(posedge clk);
     #1;
   endtask
@@ -1150,7 +1220,7 @@ module tb_hsd_csr;
           evt.stream_tx_discard = 1'b1;
           unacked_valid         = 1'b1;
           unacked_count         = 7'd9;
-          inc                   = evt_increments(evt, unacked_valid, unacked_count);
+          inc                   = evt_increments(evt, unacked_valid, unacked_count, fec_cnt);
           pre += inc[i];
         end
         idle_events(3);
@@ -1166,7 +1236,7 @@ module tb_hsd_csr;
             evt.stream_rx_discard = 1'b1;
             unacked_valid         = 1'b1;
             unacked_count         = 7'd50;
-            inc                   = evt_increments(evt, unacked_valid, unacked_count);
+            inc                   = evt_increments(evt, unacked_valid, unacked_count, fec_cnt);
             added                 = inc[i];
             @(posedge clk);
             #1;
@@ -1522,7 +1592,7 @@ module tb_hsd_csr;
     partner(1'b0, 16'h8000, 32'h0, 4'h0, rsp, latency);
     checks++;
     if (!rsp.error) fail("partner request into the partner window not refused");
-    partner(1'b0, 16'h0208, 32'h0, 4'h0, rsp, latency);
+    partner(1'b0, 16'h0260, 32'h0, 4'h0, rsp, latency);
     if (!rsp.error) fail("partner read of an unmapped address not refused");
     partner(1'b1, 16'h0000, 32'h1, 4'hF, rsp, latency);
     if (!rsp.error) fail("partner write of a read-only register not refused");
@@ -1979,7 +2049,7 @@ module tb_hsd_csr;
     check_all_rc();
 
     // Each event reaches its own counter only
-    for (int i = C_PM_ENTRIES; i < NUM_COUNTERS; i++) begin
+    for (int i = C_PM_ENTRIES; i < NUM_BASE_COUNTERS; i++) begin
       int unsigned pulses;
       pulses = 3 + i - C_PM_ENTRIES;
       for (int n = 0; n < pulses; n++) begin
@@ -2001,7 +2071,7 @@ module tb_hsd_csr;
         end
       end
       idle_events(3);
-      for (int k = C_PM_ENTRIES; k < NUM_COUNTERS; k++) begin
+      for (int k = C_PM_ENTRIES; k < NUM_BASE_COUNTERS; k++) begin
         rd(counter_addr(k), got, err);
         checks++;
         if (err || got !== ((k == i) ? pulses : 0))
@@ -2031,7 +2101,7 @@ module tb_hsd_csr;
     events.pm_exit_fail            = 1'b1;
     events.pm_tx_idle              = 1'b1;
     hold_events(events, 50);
-    for (int i = C_PM_ENTRIES; i < NUM_COUNTERS; i++) begin
+    for (int i = C_PM_ENTRIES; i < NUM_BASE_COUNTERS; i++) begin
       checks++;
       if (cnt_model[i] != 50) fail("testbench count of simultaneous events is wrong");
     end
@@ -2148,7 +2218,7 @@ module tb_hsd_csr;
       evt.pm_tx_idle   = 1'b1;
     end
     idle_events(3);
-    for (int i = C_PM_ENTRIES; i < NUM_COUNTERS; i++) begin
+    for (int i = C_PM_ENTRIES; i < NUM_BASE_COUNTERS; i++) begin
       logic [31:0] exp;
       partner(1'b0, counter_addr(i), 32'h0, 4'h0, rsp, latency);
       exp = expect_read(find_reg(counter_addr(i)));
@@ -2161,8 +2231,8 @@ module tb_hsd_csr;
     end
     partner(1'b1, A_PM_STATUS, 32'h0, 4'hF, rsp, latency);
     if (!rsp.error) fail("partner write of PM_STATUS not refused");
-    partner(1'b0, 16'h0208, 32'h0, 4'h0, rsp, latency);
-    if (!rsp.error) fail("partner read of 0x0208 not refused");
+    partner(1'b0, 16'h0260, 32'h0, 4'h0, rsp, latency);
+    if (!rsp.error) fail("partner read of 0x0260 not refused");
     partner(1'b0, 16'h01DC, 32'h0, 4'h0, rsp, latency);
     if (!rsp.error) fail("partner read of 0x01DC not refused");
 
@@ -2180,6 +2250,417 @@ module tb_hsd_csr;
   endtask
 
   // ==========================================================================
+  // Lane FEC
+  // ==========================================================================
+
+  function automatic fec_cnt_t random_fec_cnt();
+    fec_cnt_t f;
+    f.corrected     = 2'($urandom % 3);
+    f.uncorrectable = 2'($urandom % 3);
+    for (int p = 0; p < NUM_PHY_LANES; p++) f.lane[p] = 2'($urandom % 3);
+    return f;
+  endfunction
+
+  // Sets every FEC count of one cycle by the counter index
+  function automatic fec_cnt_t fec_cnt_of(int unsigned cycle_index);
+    fec_cnt_t f;
+    f.corrected     = 2'(cycle_index % 3);
+    f.uncorrectable = 2'((cycle_index + 1) % 3);
+    for (int p = 0; p < NUM_PHY_LANES; p++) f.lane[p] = 2'((cycle_index + 2 + p) % 3);
+    return f;
+  endfunction
+
+  function automatic logic [3:0] limit_in_use(logic [31:0] fec_ctrl);
+    return fec_ctrl[0] ? fec_ctrl[15:12] : fec_ctrl[11:8];
+  endfunction
+
+  // Every combination of REQUEST, LIMIT and FEC_LIMIT, and the byte strobes
+  task automatic test_fec_ctrl();
+    logic [31:0] got;
+    bit err;
+    check_read(find_reg(A_FEC_CTRL));
+    check_cfg();
+    checks++;
+    if (cfg.fec_request !== 1'b0 || cfg.mismatch_limit !== 4'd0)
+      fail("FEC configuration after reset is not REQUEST 0 and limit 0");
+    for (int request = 0; request < 2; request++) begin
+      for (int limit = 0; limit < 16; limit++) begin
+        for (int fec_limit = 0; fec_limit < 16; fec_limit++) begin
+          logic [31:0] data;
+          data = ($urandom & ~FEC_CTRL_MASK) | 32'(request) | 32'(limit << 8) |
+              32'(fec_limit << 12);
+          wr(A_FEC_CTRL, data, 4'hF, err);
+          if (err) fail("write of FEC_CTRL gave PSLVERR");
+          rw_value[A_FEC_CTRL] = data & FEC_CTRL_MASK;
+          checks++;
+          if (cfg.fec_request !== 1'(request) ||
+              cfg.mismatch_limit !== 4'(request ? fec_limit : limit))
+            fail($sformatf(
+                 "FEC_CTRL %h gave fec_request %0d and mismatch_limit %0d",
+                 data,
+                 cfg.fec_request,
+                 cfg.mismatch_limit
+                 ));
+        end
+      end
+      check_read(find_reg(A_FEC_CTRL));
+    end
+
+    // A write of byte 0 alone keeps both limits, a write of byte 1 keeps REQUEST
+    wr(A_FEC_CTRL, 32'h0000_7300, 4'hF, err);
+    wr(A_FEC_CTRL, 32'h0000_FF01, 4'h1, err);
+    rd(A_FEC_CTRL, got, err);
+    checks++;
+    if (got !== 32'h0000_7301 || cfg.mismatch_limit !== 4'd7)
+      fail($sformatf("FEC_CTRL after a byte 0 write: %h, limit %0d", got, cfg.mismatch_limit));
+    wr(A_FEC_CTRL, 32'h0000_A500, 4'h2, err);
+    rd(A_FEC_CTRL, got, err);
+    checks++;
+    if (got !== 32'h0000_A501 || cfg.mismatch_limit !== 4'hA)
+      fail($sformatf("FEC_CTRL after a byte 1 write: %h, limit %0d", got, cfg.mismatch_limit));
+    wr(A_FEC_CTRL, 32'hFFFF_00FE, 4'hD, err);
+    rd(A_FEC_CTRL, got, err);
+    checks++;
+    if (got !== 32'h0000_A500 || cfg.fec_request !== 1'b0 || cfg.mismatch_limit !== 4'h5)
+      fail($sformatf("FEC_CTRL after clearing REQUEST: %h, limit %0d", got, cfg.mismatch_limit));
+    rw_value[A_FEC_CTRL] = 32'h0000_A500;
+    check_cfg();
+  endtask
+
+  task automatic expect_fec_status(input logic [31:0] expected, input string when);
+    logic [31:0] got;
+    bit err;
+    rd(A_FEC_STATUS, got, err);
+    checks++;
+    if (err || got !== expected)
+      fail($sformatf("FEC_STATUS %s: %h, expected %h", when, got, expected));
+  endtask
+
+  task automatic set_state(input ltsm_state_e next, input int unsigned cycles);
+    @(posedge clk);
+    #1;
+    state = next;
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic pulse_link_down();
+    @(posedge clk);
+    #1;
+    evt.link_down = 1'b1;
+    @(posedge clk);
+    #1;
+    evt.link_down = 1'b0;
+  endtask
+
+  // Loaded values show after lane repair and return to reset at a link-down
+  task automatic test_fec_status();
+    logic [31:0] loaded;
+    do_reset(4);
+    tx_fec              = 1'b1;
+    rx_fec              = 1'b1;
+    partner_fec_request = 1'b1;
+    tx_parity_lane      = 5'd16;
+    rx_parity_lane      = 5'd8;
+    loaded              = 32'h0008_1007;
+    set_state(LT_ACTIVE, 3);
+    expect_fec_status(FEC_STATUS_RESET, "after reset");
+    set_state(LT_REPAIR, 4);
+    expect_fec_status(FEC_STATUS_RESET, "in lane repair");
+    set_state(LT_PARAM, 2);
+    expect_fec_status(loaded, "after lane repair");
+    set_state(LT_ACTIVE, 2);
+    expect_fec_status(loaded, "in the active state");
+
+    // The fields follow their inputs while shown
+    tx_fec         = 1'b0;
+    tx_parity_lane = 5'd31;
+    expect_fec_status(32'h0008_1F06, "without transmit FEC");
+    rx_parity_lane      = 5'd17;
+    partner_fec_request = 1'b0;
+    expect_fec_status(32'h0011_1F02, "with receive parity lane 17");
+
+    // Link-down, then a failed repair that does not reach parameter exchange
+    pulse_link_down();
+    expect_fec_status(FEC_STATUS_RESET, "after a link-down");
+    set_state(LT_RESET, 2);
+    set_state(LT_REPAIR, 3);
+    set_state(LT_RESET, 2);
+    expect_fec_status(FEC_STATUS_RESET, "after a failed lane repair");
+    set_state(LT_REPAIR, 3);
+    set_state(LT_PARAM, 1);
+    expect_fec_status(32'h0011_1F02, "after the next lane repair");
+
+    // A link-down during a read is seen by that read
+    fork
+      expect_fec_status(FEC_STATUS_RESET, "in the cycle of a link-down");
+      begin
+        repeat (2 + LOCAL_ARRIVAL) @(posedge clk);
+        #1;
+        evt.link_down = 1'b1;
+        @(posedge clk);
+        #1;
+        evt.link_down = 1'b0;
+      end
+    join
+    expect_fec_status(FEC_STATUS_RESET, "after a link-down in a read");
+
+    // A write is refused and changes nothing
+    begin
+      bit err;
+      wr(A_FEC_STATUS, 32'hFFFF_FFFF, 4'hF, err);
+      checks++;
+      if (!err) fail("write of FEC_STATUS gave no PSLVERR");
+    end
+    set_state(LT_REPAIR, 1);
+    set_state(LT_PARAM, 1);
+    expect_fec_status(32'h0011_1F02, "after a refused write");
+
+    // Reset hides the loaded values again
+    do_reset(4);
+    expect_fec_status(FEC_STATUS_RESET, "after a reset");
+  endtask
+
+  // Increments of 0, 1 and 2 on every FEC counter, saturation and reads
+  // that meet an increment
+  task automatic test_fec_counters();
+    int unsigned expected[NUM_FEC_COUNTERS];
+    check_all_rc();
+    expected = '{default: 0};
+    for (int k = 0; k < 12; k++) begin
+      fec_cnt_t f;
+      f = fec_cnt_of(k);
+      @(posedge clk);
+      #1;
+      fec_cnt = f;
+      expected[0] += f.corrected;
+      expected[1] += f.uncorrectable;
+      for (int p = 0; p < NUM_PHY_LANES; p++) expected[2+p] += f.lane[p];
+    end
+    idle_events(3);
+    for (int i = 0; i < NUM_FEC_COUNTERS; i++) begin
+      logic [31:0] got;
+      bit err;
+      rd(counter_addr(C_FEC_CORRECTED + i), got, err);
+      checks++;
+      if (err || got != expected[i] || expected[i] != 12)
+        fail($sformatf(
+             "%s read %0d after 12 cycles of 0, 1 and 2, expected %0d",
+             counter_names[C_FEC_CORRECTED+i],
+             got,
+             expected[i]
+             ));
+      cnt_model[C_FEC_CORRECTED+i] = 0;
+    end
+
+    // A single 1 or 2 reaches only its own counter
+    for (int i = 0; i < NUM_FEC_COUNTERS; i++) begin
+      fec_cnt_t f;
+      f = '0;
+      if (i == 0) f.corrected = 2'd2;
+      else if (i == 1) f.uncorrectable = 2'd1;
+      else f.lane[i-2] = 2'(1 + i % 2);
+      @(posedge clk);
+      #1;
+      fec_cnt = f;
+      idle_events(3);
+      check_all_rc();
+    end
+
+    // Random counts, then saturation from near the top
+    repeat (200) begin
+      @(posedge clk);
+      #1;
+      fec_cnt = random_fec_cnt();
+    end
+    idle_events(3);
+    check_all_rc();
+    for (int i = 0; i < NUM_FEC_COUNTERS; i++) begin
+      preset_counter(C_FEC_CORRECTED + i, 32'hFFFF_FFFC + 32'(i % 3));
+    end
+    @(posedge clk);
+    #1;
+    fec_cnt = fec_cnt_of(0);
+    @(posedge clk);
+    #1;
+    fec_cnt = '1;
+    for (int p = 0; p < NUM_PHY_LANES; p++) fec_cnt.lane[p] = 2'd2;
+    fec_cnt.corrected     = 2'd2;
+    fec_cnt.uncorrectable = 2'd2;
+    @(posedge clk);
+    #1;
+    fec_cnt = fec_cnt_of(1);
+    idle_events(3);
+    for (int i = 0; i < NUM_FEC_COUNTERS; i++) begin
+      checks++;
+      if (cnt_model[C_FEC_CORRECTED+i] < 64'hFFFF_FFFF)
+        fail($sformatf("%s preset did not reach the top", counter_names[C_FEC_CORRECTED+i]));
+    end
+    check_all_rc();
+
+    // Exactly onto the top
+    preset_counter(C_FEC_LANE + 17, 32'hFFFF_FFFD);
+    @(posedge clk);
+    #1;
+    fec_cnt.lane[17] = 2'd2;
+    idle_events(3);
+    check_all_rc();
+
+    // An increment before, in and after the cycle of the clearing read
+    for (int offset = -1; offset <= 1; offset++) begin
+      for (int i = 0; i < NUM_FEC_COUNTERS; i += 7) begin
+        logic [31:0] got;
+        logic [31:0] next;
+        bit err;
+        fec_cnt_t f;
+        f = '0;
+        f.corrected = 2'd2;
+        f.uncorrectable = 2'd2;
+        f.lane = '{default: 2'd2};
+        @(posedge clk);
+        #1;
+        fec_cnt = fec_cnt_of(2);
+        idle_events(3);
+        fork
+          rd(counter_addr(C_FEC_CORRECTED + i), got, err);
+          begin
+            repeat (1 + LOCAL_ARRIVAL + offset) @(posedge clk);
+            #1;
+            fec_cnt = f;
+            @(posedge clk);
+            #1;
+            fec_cnt = '0;
+          end
+        join
+        idle_events(3);
+        rd(counter_addr(C_FEC_CORRECTED + i), next, err);
+        checks++;
+        begin
+          int unsigned earlier;
+          fec_cnt_t g;
+          g = fec_cnt_of(2);
+          earlier = (i == 0) ? g.corrected : (i == 1) ? g.uncorrectable : g.lane[i-2];
+          if (offset < 0 && (got != earlier + 2 || next != 0))
+            fail($sformatf(
+                 "%s with 2 before its clear: %0d then %0d, expected %0d then 0",
+                 counter_names[C_FEC_CORRECTED+i],
+                 got,
+                 next,
+                 earlier + 2
+                 ));
+          if (offset >= 0 && (got != earlier || next != 2))
+            fail($sformatf(
+                 "%s with 2 at %0d cycles into its clear: %0d then %0d, expected %0d then 2",
+                 counter_names[C_FEC_CORRECTED+i],
+                 offset,
+                 got,
+                 next,
+                 earlier
+                 ));
+        end
+        cnt_model[C_FEC_CORRECTED+i] = 0;
+        check_all_rc();
+      end
+    end
+  endtask
+
+  // Every word from 0x0260 to 0x7FFC, local and from the partner
+  task automatic test_fec_unmapped();
+    logic [31:0] got;
+    bit err;
+    int unsigned count;
+    sb_rrsp_t rsp;
+    int latency;
+    count = 0;
+    for (int a = A_UNMAPPED_FIRST; a <= A_UNMAPPED_LAST; a += 4) begin
+      rd(16'(a), got, err);
+      checks++;
+      if (!err || got !== 32'h0)
+        fail($sformatf("read of unmapped %h: %h, PSLVERR %0d", a, got, err));
+      wr(16'(a), $urandom, 4'hF, err);
+      if (!err) fail($sformatf("write of unmapped %h gave no PSLVERR", a));
+      if (a % 256 == 96) begin
+        partner(1'b0, 16'(a), 32'h0, 4'h0, rsp, latency);
+        if (!rsp.error) fail($sformatf("partner read of unmapped %h not refused", a));
+      end
+      count++;
+    end
+    checks++;
+    if (count != 8040) fail($sformatf("%0d unmapped words tried, expected 8040", count));
+
+    // Misaligned addresses inside the FEC registers
+    begin
+      logic [15:0] misaligned[4] = '{16'h0209, 16'h020E, 16'h0213, 16'h025F};
+      foreach (misaligned[k]) begin
+        rd(misaligned[k], got, err);
+        checks++;
+        if (!err) fail($sformatf("read of misaligned %h gave no PSLVERR", misaligned[k]));
+      end
+    end
+    foreach (regs[i]) if (regs[i].access == K_RW) check_read(i);
+    check_all_rc();
+  endtask
+
+  // The C header against the register map of the specification
+  import "DPI-C" function int tb_hsd_regs_value(
+    input string name,
+    input int unsigned arg,
+    output int unsigned value
+  );
+
+  task automatic expect_header(input string name, input int unsigned arg,
+                               input logic [31:0] expected);
+    int unsigned value;
+    checks++;
+    if (tb_hsd_regs_value(name, arg, value) == 0) begin
+      fail($sformatf("%s is not in the header table", name));
+    end else if (value !== expected) begin
+      fail($sformatf("%s(%0d) is %h in the header, expected %h", name, arg, value, expected));
+    end
+  endtask
+
+  task automatic test_fec_header();
+    logic [31:0] got;
+    bit err;
+    expect_header("HSD_ID", 0, 32'h0000_0000);
+    expect_header("HSD_VERSION", 0, 32'h0000_0004);
+    expect_header("HSD_ID_VALUE", 0, 32'h4853_4432);
+    expect_header("HSD_VERSION_VALUE", 0, VERSION_VALUE);
+    expect_header("HSD_VERSION_MAJOR", VERSION_VALUE, 32'd1);
+    expect_header("HSD_VERSION_MINOR", VERSION_VALUE, 32'd3);
+    expect_header("HSD_FEC_CTRL", 0, 32'h0000_0208);
+    expect_header("HSD_FEC_STATUS", 0, 32'h0000_020C);
+    expect_header("HSD_CNT_FEC_CORRECTED", 0, 32'h0000_0210);
+    expect_header("HSD_CNT_FEC_UNCORRECTABLE", 0, 32'h0000_0214);
+    for (int p = 0; p < NUM_PHY_LANES; p++)
+      expect_header("HSD_CNT_FEC_LANE", p, 32'h0000_0218 + 32'(4 * p));
+    expect_header("HSD_FEC_CTRL_REQUEST", 0, 32'h0000_0001);
+    expect_header("HSD_FEC_CTRL_LIMIT_SH", 0, 32'd8);
+    expect_header("HSD_FEC_CTRL_LIMIT_MSK", 0, 32'h0000_0F00);
+    expect_header("HSD_FEC_CTRL_FEC_LIMIT_SH", 0, 32'd12);
+    expect_header("HSD_FEC_CTRL_FEC_LIMIT_MSK", 0, 32'h0000_F000);
+    expect_header("HSD_FEC_TX_ON", 0, 32'h0000_0001);
+    expect_header("HSD_FEC_RX_ON", 0, 32'h0000_0002);
+    expect_header("HSD_FEC_PARTNER_REQUEST", 0, 32'h0000_0004);
+    expect_header("HSD_CNT_PM_TX_IDLE_CYCLES", 0, 32'h0000_0204);
+    repeat (20) begin
+      logic [31:0] v;
+      v = $urandom;
+      expect_header("HSD_FEC_TX_PARITY", v, 32'(v[12:8]));
+      expect_header("HSD_FEC_RX_PARITY", v, 32'(v[20:16]));
+    end
+    expect_header("HSD_FEC_TX_PARITY", FEC_STATUS_RESET, 32'd31);
+    expect_header("HSD_FEC_RX_PARITY", FEC_STATUS_RESET, 32'd31);
+
+    // The hardware at the header's offsets
+    rd(16'h0004, got, err);
+    checks++;
+    if (got !== VERSION_VALUE) fail($sformatf("VERSION read %h", got));
+    check_read(find_reg(A_FEC_CTRL));
+    check_read(find_reg(A_FEC_STATUS));
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -2188,11 +2669,19 @@ module tb_hsd_csr;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
   end
 
+  // FEC_STATUS shows reset values from reset or a link-down event until the
+  // training state passes from lane repair to parameter exchange
+  always @(posedge clk) begin
+    if (!rst_n || evt.link_down) fec_status_hidden = 1'b1;
+    else if (last_state == LT_REPAIR && state == LT_PARAM) fec_status_hidden = 1'b0;
+    last_state = rst_n ? state : LT_RESET;
+  end
+
   // Random events, counted when the DUT samples them
   always @(posedge clk) begin
     if (rst_n) begin
       count_vec_t inc;
-      inc = evt_increments(evt, unacked_valid, unacked_count);
+      inc = evt_increments(evt, unacked_valid, unacked_count, fec_cnt);
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         evt_pulses[i] += inc[i];
         cnt_model[i] += inc[i];
@@ -2213,6 +2702,7 @@ module tb_hsd_csr;
       unacked_count = 7'($urandom % 65);
       move_done     = 18'($urandom & $urandom);
       move_fail     = 18'($urandom & $urandom);
+      fec_cnt       = random_fec_cnt();
     end
   end
 
@@ -2231,6 +2721,7 @@ module tb_hsd_csr;
     unacked_count = '0;
     move_done     = '0;
     move_fail     = '0;
+    fec_cnt       = '0;
     rind_valid    = 1'b0;
     rind_payload  = '0;
     randomize_status();
@@ -2258,6 +2749,11 @@ module tb_hsd_csr;
     if (test_name == "pm_regs" || test_name == "all") test_pm_regs();
     if (test_name == "pm_counters" || test_name == "all") test_pm_counters();
     if (test_name == "pm_remote" || test_name == "all") test_pm_remote();
+    if (test_name == "fec_ctrl" || test_name == "all") test_fec_ctrl();
+    if (test_name == "fec_status" || test_name == "all") test_fec_status();
+    if (test_name == "fec_counters" || test_name == "all") test_fec_counters();
+    if (test_name == "fec_header" || test_name == "all") test_fec_header();
+    if (test_name == "fec_unmapped") test_fec_unmapped();
 
     repeat (5) @(posedge clk);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
