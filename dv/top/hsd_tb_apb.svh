@@ -26,7 +26,7 @@ localparam logic [15:0] REG_ST_DISCARD = 16'h00BC;
 localparam logic [15:0] REG_UNMAPPED = 16'h01D8;
 localparam logic [15:0] REMOTE_WINDOW = 16'h8000;
 localparam logic [31:0] ID_VALUE = 32'h4853_4432;
-localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
 localparam logic [31:0] CTRL_RESET = 32'h0000_0131;
 localparam logic [31:0] CTRL_SW_RETRAIN = 32'h0000_0002;
 

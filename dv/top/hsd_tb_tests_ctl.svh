@@ -219,9 +219,9 @@ function automatic logic [31:0] strobe_merge(input logic [31:0] old, input logic
   return merged;
 endfunction
 
-// Idle registers, PM_CTRL to PM_TX_IDLE_CYCLES
-localparam logic [15:0] CTL_IDLE_FIRST = 16'h01E0;
-localparam logic [15:0] CTL_IDLE_LAST = 16'h0204;
+// Idle and FEC registers, PM_CTRL to FEC_LANE17
+localparam logic [15:0] CTL_BLOCK_FIRST = 16'h01E0;
+localparam logic [15:0] CTL_BLOCK_LAST = 16'h025C;
 
 // Partner registers through the window
 task automatic remote_accesses(input int d, input int unsigned count);
@@ -266,9 +266,9 @@ task automatic remote_accesses(input int d, input int unsigned count);
       end
       4: begin
         addr = REG_UNMAPPED + 16'(4 * $urandom_range(100));
-        // Step over the idle registers, which sit inside this range
-        if (addr >= CTL_IDLE_FIRST && addr <= CTL_IDLE_LAST)
-          addr += CTL_IDLE_LAST - CTL_IDLE_FIRST + 4;
+        // Step over the idle and FEC registers, which sit inside this range
+        if (addr >= CTL_BLOCK_FIRST && addr <= CTL_BLOCK_LAST)
+          addr += CTL_BLOCK_LAST - CTL_BLOCK_FIRST + 4;
         env.apb[d].read(REMOTE_WINDOW | addr, data, error);
         tb_check(error && data == '0, $sformatf(
                  "die %0d: partner read of unmapped %h gave error %b data %h", d, addr, error, data
