@@ -54,7 +54,7 @@ to clear). Reset values are given for the whole register.
 Offset   Name                 Access  Reset        Content
 =======  ===================  ======  ===========  ==========================
 0x0000   ID                   RO      0x48534432   Identification, "HSD2"
-0x0004   VERSION              RO      0x00010002   Major version in bits
+0x0004   VERSION              RO      0x00010003   Major version in bits
                                                    31:16, minor in 15:0
 0x0008   CTRL                 RW      0x00000131   Training and replay control
 0x000C   CRC_BURST            RW      0x00004004   Retrain trigger on CRC
@@ -94,16 +94,23 @@ Offset   Name                 Access  Reset        Content
 0x01F0   Idle counters (6)    RC      0x00000000   Idle event counters at
                                                    0x01F0 to 0x0204, see
                                                    `Counters`_
+0x0208   FEC_CTRL             RW      0x00004000   FEC request and mismatch
+                                                   limits
+0x020C   FEC_STATUS           RO      see fields   FEC in effect and parity
+                                                   lanes
+0x0210   FEC counters (20)    RC      0x00000000   Lane FEC counters at
+                                                   0x0210 to 0x025C, see
+                                                   `Counters`_
 =======  ===================  ======  ===========  ==========================
 
 Register arrays are placed at consecutive words: TX_MAPn at 0x0030 + 4 x n,
 RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. The addresses
-0x00FC, 0x01D8 and 0x01DC and every address from 0x0208 up to 0x7FFC are
+0x00FC, 0x01D8 and 0x01DC and every address from 0x0260 up to 0x7FFC are
 unmapped.
 
 The fields of the four idle registers are given in the Low-Power Idle
-chapter, section Registers, and they follow the access rules of this
-chapter.
+chapter, section Registers, and those of FEC_CTRL and FEC_STATUS in the Lane
+FEC chapter, section Registers. They follow the access rules of this chapter.
 
 Control Fields
 --------------
@@ -221,10 +228,10 @@ Counters
 
 Each counter is 32 bits wide, saturates at 0xFFFFFFFF and is cleared by a
 read. It adds the number of its events in each cycle. This is one for most
-counters, up to 8 for MSG_DISCARD, up to 2 for STREAM_DISCARD and up to 64
-for UNACK_FLITS. The counters are listed below. The discard counters count
-items (AXI transactions, messages and stream beats) rather than link-down
-events.
+counters, up to 8 for MSG_DISCARD, up to 2 for STREAM_DISCARD and each FEC
+counter, and up to 64 for UNACK_FLITS. The counters are listed below. The
+discard counters count items (AXI transactions, messages and stream beats)
+rather than link-down events.
 
 =======  ==================  =================================================
 Offset   Name                Counts
@@ -276,6 +283,11 @@ Offset   Name                Counts
 0x0200   PM_EXIT_FAILS       Failed exits of the idle receiver
 0x0204   PM_TX_IDLE_CYCLES   Cycles with the transmit lanes in electrical
                              idle
+0x0210   FEC_CORRECTED       Corrected codewords (``i_fec_cnt.corrected``)
+0x0214   FEC_UNCORRECTABLE   Uncorrectable codewords
+                             (``i_fec_cnt.uncorrectable``)
+0x0218   FEC_LANE0 to        Bytes corrected on physical lane p, at
+         FEC_LANE17          0x0218 + 4 x p (``i_fec_cnt.lane[p]``)
 =======  ==================  =================================================
 
 At 400 MHz PM_TX_IDLE_CYCLES saturates after about 10.7 s of continuous
@@ -289,44 +301,51 @@ MSG_DISCARD and STREAM_DISCARD are read and cleared apart from their parts.
 Between reads, and below saturation, each advances by the sum of the advances
 of its parts.
 
-The inputs of ``hsd_csr`` that carry events, replay status and idle status
-are listed below. Every event input is a pulse per event and may be high in
-consecutive cycles.
+The inputs of ``hsd_csr`` that carry events, replay status, idle status and
+lane FEC status are listed below. Every event input is a pulse per event and
+may be high in consecutive cycles.
 
-========================  =====  ============================================
-Port                      Width  Meaning
-========================  =====  ============================================
-``i_evt``                 36     One bit per counted event and interrupt
-                                 source. The message discard fields have one
-                                 bit per class and direction, and every
-                                 discard bit pulses once per item. The
-                                 transmit idle bit is high in every cycle of
-                                 electrical idle.
-``i_unacked_valid``       1      A link clear happened, ``i_unacked_count``
-                                 is valid
-``i_unacked_count``       7      Data flits sent and not acknowledged at the
-                                 link clear, 0 to 64
-``i_move_done``           18     An eye-copy move of the lane completed
-``i_move_fail``           18     An eye-copy move of the lane ended without
-                                 changing copy
-``i_sel_mode``            1      Selective replay in effect, shown in
-                                 LINK_STATUS.SEL_MODE
-``i_pm_tx_state``         3      Transmit idle state, PM_STATUS.TX_STATE
-``i_pm_rx_state``         3      Receive idle state, PM_STATUS.RX_STATE
-``i_pm_exit_cause``       3      Cause of the last transmit exit,
-                                 PM_STATUS.EXIT_CAUSE
-``i_pm_partner_support``  1      PM_STATUS.PARTNER_SUPPORT
-``i_pm_partner_blocks``   4      PM_STATUS.PARTNER_BLOCKS
-``i_pm_hold``             1      PM_STATUS.HOLD
-``i_pm_partner_hold``     1      PM_STATUS.PARTNER_HOLD
-========================  =====  ============================================
+==========================  =====  ============================================
+Port                        Width  Meaning
+==========================  =====  ============================================
+``i_evt``                   36     One bit per counted event and interrupt
+                                   source. The message discard fields have one
+                                   bit per class and direction, and every
+                                   discard bit pulses once per item. The
+                                   transmit idle bit is high in every cycle of
+                                   electrical idle.
+``i_unacked_valid``         1      A link clear happened, ``i_unacked_count``
+                                   is valid
+``i_unacked_count``         7      Data flits sent and not acknowledged at the
+                                   link clear, 0 to 64
+``i_move_done``             18     An eye-copy move of the lane completed
+``i_move_fail``             18     An eye-copy move of the lane ended without
+                                   changing copy
+``i_sel_mode``              1      Selective replay in effect, shown in
+                                   LINK_STATUS.SEL_MODE
+``i_pm_tx_state``           3      Transmit idle state, PM_STATUS.TX_STATE
+``i_pm_rx_state``           3      Receive idle state, PM_STATUS.RX_STATE
+``i_pm_exit_cause``         3      Cause of the last transmit exit,
+                                   PM_STATUS.EXIT_CAUSE
+``i_pm_partner_support``    1      PM_STATUS.PARTNER_SUPPORT
+``i_pm_partner_blocks``     4      PM_STATUS.PARTNER_BLOCKS
+``i_pm_hold``               1      PM_STATUS.HOLD
+``i_pm_partner_hold``       1      PM_STATUS.PARTNER_HOLD
+``i_fec_cnt``               40     Lane FEC counts of one receive cycle, each
+                                   field 0 to 2 (``fec_cnt_t``)
+``i_tx_fec``                1      FEC_STATUS.TX_ON
+``i_rx_fec``                1      FEC_STATUS.RX_ON
+``i_partner_fec_request``   1      FEC_STATUS.PARTNER_REQUEST
+``i_tx_parity_lane``        5      FEC_STATUS.TX_PARITY
+``i_rx_parity_lane``        5      FEC_STATUS.RX_PARITY
+==========================  =====  ============================================
 
 An event pulse, like the ``i_unacked_valid`` pulse that carries the count of
-UNACK_FLITS, is registered on entry, so it reaches its counter and its
-interrupt status bit at the end of the cycle after the pulse. A read clears
-its counter at the end of the second cycle of its access phase. Events that
-reach the counter in that same cycle are not lost, and the counter holds
-their number afterwards.
+UNACK_FLITS or the counts of ``i_fec_cnt``, is registered on entry, so it
+reaches its counter and its interrupt status bit at the end of the cycle
+after the pulse. A read clears its counter at the end of the second cycle of
+its access phase. Events that reach the counter in that same cycle are not
+lost, and the counter holds their number afterwards.
 
 Eye-Copy Moves
 --------------
