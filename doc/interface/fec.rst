@@ -298,8 +298,8 @@ The configuration of ``hsd_csr`` carries ``fec_request`` (``FEC_CTRL.REQUEST``,
 to the training controller) and ``mismatch_limit`` (``FEC_CTRL.FEC_LIMIT``
 while the request is set, else ``FEC_CTRL.LIMIT``, to ``hsd_dll_ctl``).
 
-Registers
----------
+FEC Registers
+-------------
 
 The FEC registers follow the idle counters. They are listed below, and the
 register map gives their access rules.

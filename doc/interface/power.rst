@@ -376,8 +376,8 @@ Port                         Dir  Width  Meaning
 ``o_evt_exit_fail``          out  1      Failed exit (pulse)
 ===========================  ===  =====  =====================================
 
-Registers
----------
+Idle Registers
+--------------
 
 The idle registers follow the eye-copy move registers. They are listed below,
 and the register map gives their access rules.

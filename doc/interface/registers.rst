@@ -109,8 +109,8 @@ RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. The addresses
 unmapped.
 
 The fields of the four idle registers are given in the Low-Power Idle
-chapter, section Registers, and those of FEC_CTRL and FEC_STATUS in the Lane
-FEC chapter, section Registers. They follow the access rules of this chapter.
+chapter, section Idle Registers, and those of FEC_CTRL and FEC_STATUS in the
+Lane FEC chapter, section FEC Registers. They follow the access rules of this chapter.
 
 Control Fields
 --------------
