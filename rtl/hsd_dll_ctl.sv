@@ -14,6 +14,7 @@ module hsd_dll_ctl
     output phy_codes_t o_data_code,
     output phy_codes_t o_mon_code,
     input  code_t      i_min_width,
+    input  limit_t     i_mismatch_limit,
     input  phy_mask_t  i_lane_enable,
     input  logic       i_sweep_start,
     output logic       o_sweep_done,
@@ -233,6 +234,18 @@ module hsd_dll_ctl
   // --------------------------------------------------------------------------
   // Lane controls
   // --------------------------------------------------------------------------
+  // The mismatch limit is registered once here for the lanes and the move
+  // unit, which each take it as a step starts.
+  limit_t limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_r <= '0;
+    end else begin
+      limit_r <= i_mismatch_limit;
+    end
+  end
+
   assign ctl.phase      = phase_r;
   assign ctl.start      = start_r && (state_r == SQ_LOAD);
   assign ctl.latch      = (state_r == SQ_LATCH);
@@ -245,6 +258,7 @@ module hsd_dll_ctl
   assign ctl.apply      = (state_r == SQ_FINISH) && (aux_r == AUX_W'(2));
   assign ctl.due_clear  = !i_track_en || i_sweep_start;
   assign ctl.track_stop = track_abort;
+  assign ctl.limit      = limit_r;
 
   // --------------------------------------------------------------------------
   // Catch-up after idle
@@ -340,6 +354,7 @@ module hsd_dll_ctl
       .i_rx_valid   (i_rx_valid),
       .i_mon_word   (i_mon_word),
       .i_min_width  (i_min_width),
+      .i_limit      (limit_r),
       .i_track_en   (move_track_en),
       .i_sweep_start(i_sweep_start),
       .i_idle       (move_idle),

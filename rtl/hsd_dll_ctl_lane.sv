@@ -62,7 +62,7 @@ module hsd_dll_ctl_lane
   endfunction
 
   // --------------------------------------------------------------------------
-  // Error flags
+  // Word flags
   // --------------------------------------------------------------------------
   word_t rx_r;
   word_t rx_prev_r;
@@ -70,8 +70,9 @@ module hsd_dll_ctl_lane
   word_t mon_prev_r;
   logic  valid_r;
   logic  valid_prev_r;
-  logic  data_err_r;
-  logic  mon_err_r;
+  logic  data_miss_r;
+  logic  mon_miss_r;
+  logic  invalid_r;
   logic  track_phase;
 
   assign track_phase = (i_ctl.phase == PH_TRACK_LO) || (i_ctl.phase == PH_TRACK_HI);
@@ -87,39 +88,64 @@ module hsd_dll_ctl_lane
     if (!i_rst_n) begin
       valid_r      <= 1'b0;
       valid_prev_r <= 1'b0;
-      data_err_r   <= 1'b1;
-      mon_err_r    <= 1'b1;
+      data_miss_r  <= 1'b1;
+      mon_miss_r   <= 1'b1;
+      invalid_r    <= 1'b1;
     end else begin
       valid_r      <= i_rx_valid;
       valid_prev_r <= valid_r;
-      data_err_r   <= (prbs_errors(rx_r, rx_prev_r) != '0) || !valid_r || !valid_prev_r;
+      data_miss_r  <= (prbs_errors(rx_r, rx_prev_r) != '0);
       // While tracking, traffic is not PRBS, so the monitor is checked
       // against the data sampler instead of the recurrence.
-      if (track_phase) mon_err_r <= (mon_r != rx_r) || !valid_r;
-      else mon_err_r <= (prbs_errors(mon_r, mon_prev_r) != '0) || !valid_r || !valid_prev_r;
+      if (track_phase) begin
+        mon_miss_r <= (mon_r != rx_r);
+        invalid_r  <= !valid_r;
+      end else begin
+        mon_miss_r <= (prbs_errors(mon_r, mon_prev_r) != '0);
+        invalid_r  <= !valid_r || !valid_prev_r;
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Step results
   // --------------------------------------------------------------------------
-  logic data_fail_r;
-  logic mon_fail_r;
-  logic data_pass;
-  logic mon_pass;
+  // Each sampler counts down the mismatched words it may still have in the
+  // step, from the limit taken at the step's load. Counting down keeps the
+  // pass terms a zero detect instead of a compare.
+  limit_t data_spare_r;
+  limit_t mon_spare_r;
+  logic   data_fail_r;
+  logic   mon_fail_r;
+  logic   data_over;
+  logic   mon_over;
+  logic   data_pass;
+  logic   mon_pass;
+
+  assign data_over = data_miss_r && (data_spare_r == '0);
+  assign mon_over  = mon_miss_r && (mon_spare_r == '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_ctl.load) begin
-      data_fail_r <= 1'b0;
-      mon_fail_r  <= 1'b0;
+    if (!i_rst_n) begin
+      data_fail_r  <= 1'b0;
+      mon_fail_r   <= 1'b0;
+      data_spare_r <= '0;
+      mon_spare_r  <= '0;
+    end else if (i_ctl.load) begin
+      data_fail_r  <= 1'b0;
+      mon_fail_r   <= 1'b0;
+      data_spare_r <= i_ctl.limit;
+      mon_spare_r  <= i_ctl.limit;
     end else if (i_ctl.accumulate) begin
-      data_fail_r <= data_fail_r || data_err_r;
-      mon_fail_r  <= mon_fail_r || mon_err_r;
+      data_fail_r <= data_fail_r || data_over || invalid_r;
+      mon_fail_r  <= mon_fail_r || mon_over || invalid_r;
+      if (data_miss_r && !data_over) data_spare_r <= data_spare_r - 1'b1;
+      if (mon_miss_r && !mon_over) mon_spare_r <= mon_spare_r - 1'b1;
     end
   end
 
-  assign data_pass = !(data_fail_r || data_err_r);
-  assign mon_pass  = !(mon_fail_r || mon_err_r);
+  assign data_pass = !(data_fail_r || data_over || invalid_r);
+  assign mon_pass  = !(mon_fail_r || mon_over || invalid_r);
 
   // --------------------------------------------------------------------------
   // Window search

@@ -18,6 +18,7 @@ module hsd_dll_ctl_move
     input  phy_mask_t     i_rx_valid,
     input  phy_words_t    i_mon_word,
     input  code_t         i_min_width,
+    input  limit_t        i_limit,
     input  logic          i_track_en,
     input  logic          i_sweep_start,
     input  logic          i_idle,
@@ -43,7 +44,7 @@ module hsd_dll_ctl_move
   localparam int unsigned WALK_STEPS = 2 * TRACK_SPAN + 1;
   localparam int unsigned STEPS = 2 * WALK_STEPS;
   localparam int unsigned STEP_W = $clog2(STEPS);
-  // Cycles from a word at the PHY to its compare result in err_r
+  // Cycles from a word at the PHY to its compare flags
   localparam int unsigned ERR_DELAY = 3;
   localparam int unsigned RESTORE_CYCLES = CODE_LATENCY + SETTLE_WORDS;
   localparam int unsigned VERIFY_SETTLE = RESTORE_CYCLES + ERR_DELAY;
@@ -93,7 +94,8 @@ module hsd_dll_ctl_move
   logic      valid_prev2_r;
   word_t     expect_word;
   logic      expect_valid;
-  logic      err_r;
+  logic      miss_r;
+  logic      invalid_r;
 
   phy_mask_t sel_r;
   word_t     rx_sel;
@@ -136,12 +138,14 @@ module hsd_dll_ctl_move
       valid_r       <= 1'b0;
       valid_prev_r  <= 1'b0;
       valid_prev2_r <= 1'b0;
-      err_r         <= 1'b1;
+      miss_r        <= 1'b1;
+      invalid_r     <= 1'b1;
     end else begin
       valid_r       <= |(i_rx_valid & sel_r);
       valid_prev_r  <= valid_r;
       valid_prev2_r <= valid_prev_r;
-      err_r         <= (mon_prev_r != expect_word) || !expect_valid;
+      miss_r        <= (mon_prev_r != expect_word);
+      invalid_r     <= !expect_valid;
     end
   end
 
@@ -212,6 +216,9 @@ module hsd_dll_ctl_move
   logic        [COUNT_W-1:0] count_nxt;
   logic        [ STEP_W-1:0] step_r;
   logic                      failed_r;
+  limit_t                    spare_r;
+  logic                      over;
+  logic                      judged;
   logic                      step_fail;
   logic                      jumped_r;
   logic                      room_r;
@@ -240,7 +247,8 @@ module hsd_dll_ctl_move
   phy_mask_t                 fail_r;
 
   assign cut = !i_track_en || i_sweep_start;
-  assign step_fail = failed_r || err_r;
+  assign over = miss_r && (spare_r == '0);
+  assign step_fail = failed_r || over || invalid_r;
 
   // Due flags and distances change only in an update, at a move start or
   // with tracking off, so after PICK_LATENCY cycles of a free unit the pick
@@ -344,15 +352,21 @@ module hsd_dll_ctl_move
     end
   end
 
-  // Step results
+  // Step results, with the limit taken as each step starts
+  assign judged = ((state_r == MV_WALK || state_r == MV_PARK) &&
+                   count_r >= COUNT_W'(SETTLE_WORDS)) ||
+      (state_r == MV_VERIFY && count_r >= COUNT_W'(VERIFY_SETTLE));
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || count_r == '0) begin
+    if (!i_rst_n) begin
       failed_r <= 1'b0;
-    end else if ((state_r == MV_WALK || state_r == MV_PARK) &&
-                 count_r >= COUNT_W'(SETTLE_WORDS)) begin
-      failed_r <= failed_r || err_r;
-    end else if (state_r == MV_VERIFY && count_r >= COUNT_W'(VERIFY_SETTLE)) begin
-      failed_r <= failed_r || err_r;
+      spare_r  <= '0;
+    end else if (count_r == '0) begin
+      failed_r <= 1'b0;
+      spare_r  <= i_limit;
+    end else if (judged) begin
+      failed_r <= failed_r || over || invalid_r;
+      if (miss_r && !over) spare_r <= spare_r - 1'b1;
     end
   end
 

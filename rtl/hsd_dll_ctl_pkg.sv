@@ -13,6 +13,11 @@ package hsd_dll_ctl_pkg;
   typedef logic [DISTANCE_W-1:0] distance_t;
   typedef distance_t [NUM_PHY_LANES-1:0] phy_distance_t;
 
+  // Mismatched words a step or compare may have
+  localparam int unsigned LIMIT_W = 4;
+
+  typedef logic [LIMIT_W-1:0] limit_t;
+
   typedef enum logic [2:0] {
     PH_IDLE     = 3'd0,
     PH_SWEEP    = 3'd1,
@@ -35,6 +40,7 @@ package hsd_dll_ctl_pkg;
     logic   apply;
     logic   due_clear;
     logic   track_stop;
+    limit_t limit;
   } ctl_t;
 
   // Commands to the moving lane

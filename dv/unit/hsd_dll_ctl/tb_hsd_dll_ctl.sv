@@ -4,6 +4,7 @@
 
 module tb_hsd_dll_ctl;
   import hsd_pkg::*;
+  import hsd_dll_ctl_pkg::limit_t;
 
   localparam int unsigned WATCHDOG = 2_000_000;
   localparam int unsigned SUB = 16;
@@ -40,6 +41,7 @@ module tb_hsd_dll_ctl;
   phy_codes_t data_code;
   phy_codes_t mon_code;
   code_t      min_width;
+  limit_t     mismatch_limit;
   phy_mask_t  lane_enable;
   logic       sweep_start;
   logic       sweep_done;
@@ -74,6 +76,7 @@ module tb_hsd_dll_ctl;
       .o_data_code     (data_code),
       .o_mon_code      (mon_code),
       .i_min_width     (min_width),
+      .i_mismatch_limit(mismatch_limit),
       .i_lane_enable   (lane_enable),
       .i_sweep_start   (sweep_start),
       .o_sweep_done    (sweep_done),
@@ -238,10 +241,47 @@ module tb_hsd_dll_ctl;
   bit        prbs_mode;
   bit        low_power;
   phy_mask_t silent;
+  phy_mask_t gapped;
 
   // Loop bound of the lane loops run in every cycle. As a variable it keeps
   // the coverage build from unrolling them in every place it copies them to.
   int        lane_count = NUM_PHY_LANES;
+
+  // ==========================================================================
+  // Bit errors and RX valid gaps
+  // ==========================================================================
+  // Every bit of both samplers flips with probability ber, inside the eye as
+  // well as outside, from reset on, and with track_ber from the start of
+  // traffic when that is set. bit_gap holds the clean bits left before the
+  // next flip of each sampler, drawn from the geometric distribution. The
+  // reference aligner takes the words before the flips.
+
+  localparam int unsigned VALID_GAP_PERIOD = 20;
+
+  real         ber = 0.0;
+  real         track_ber = 0.0;
+  int          bit_gap              [NUM_PHY_LANES][2];
+  longint      bit_flips;
+  phy_words_t  clean_rx;
+  phy_words_t  clean_mon;
+  int          valid_drop_lane = -1;
+  int unsigned valid_drop_cycle;
+
+  function automatic int error_gap();
+    real uniform;
+    uniform = (real'($urandom()) + 1.0) / 4294967296.0;
+    return int'($floor($ln(uniform) / $ln(1.0 - ber)));
+  endfunction
+
+  function automatic word_t add_bit_errors(input word_t word, inout int gap);
+    while (gap < int'(WORD_W)) begin
+      word[gap] = !word[gap];
+      bit_flips++;
+      gap += 1 + error_gap();
+    end
+    gap -= int'(WORD_W);
+    return word;
+  endfunction
 
   // ==========================================================================
   // Training model
@@ -272,7 +312,7 @@ module tb_hsd_dll_ctl;
     best.copy     = 0;
     best_distance = 1000;
     best_clear    = 1'b0;
-    if (!lane_enable[p] || silent[p]) return best;
+    if (!lane_enable[p] || silent[p] || gapped[p]) return best;
     for (int k = 0; k < NUM_CODES; k++) begin
       int copy;
       int m;
@@ -638,7 +678,7 @@ module tb_hsd_dll_ctl;
     // so the next lane in the queue can still find no room.
     if (!(mv_down ? room_down_last[p] : room_up_last[p])) begin
       mv_expect = EXPECT_NO_ROOM;
-    end else if (fault_armed && (fault == "no_eye" || fault == "park")) begin
+    end else if (fault_armed && (fault inside {"no_eye", "park", "park_valid"})) begin
       mv_expect = EXPECT_FAIL_EARLY;
     end else if (fault_armed && fault == "verify") begin
       mv_expect = EXPECT_FAIL_LATE;
@@ -726,8 +766,8 @@ module tb_hsd_dll_ctl;
         data_win[p][w] = data_win[p][w-1];
         mon_win[p][w]  = mon_win[p][w-1];
       end
-      data_win[p][0] = rx_word[p];
-      mon_win[p][0]  = mon_word[p];
+      data_win[p][0] = clean_rx[p];
+      mon_win[p][0]  = clean_mon[p];
       if (win_fill[p] < 3) win_fill[p]++;
     end
 
@@ -858,6 +898,10 @@ module tb_hsd_dll_ctl;
           cycle <= mv_start + PARK_LAST - 10) begin
         corrupt_mon[mv_lane] = 1'b1;
       end
+      if (fault == "park_valid" && cycle == mv_start + (PARK_FIRST + PARK_LAST) / 2) begin
+        valid_drop_lane  = mv_lane;
+        valid_drop_cycle = cycle;
+      end
       if (fault == "verify" && mv_switched && cycle >= mv_switch + VERIFY_FIRST + 10 &&
           cycle <= mv_switch + VERIFY_LAST - 10) begin
         corrupt_data[mv_lane] = 1'b1;
@@ -877,14 +921,21 @@ module tb_hsd_dll_ctl;
       lanes[p].step(data_code[p], mon_code[p], prbs_mode, d, m);
       if (corrupt_data[p]) d[p] = !d[p];
       if (corrupt_mon[p]) m[p+7] = !m[p+7];
-      rx_word[p]  = d;
+      rx_word[p] = d;
       mon_word[p] = m;
-      rx_valid[p] = !silent[p];
+      rx_valid[p] = !silent[p] && !(gapped[p] && cycle % VALID_GAP_PERIOD == 0) &&
+          !(valid_drop_lane == p && cycle == valid_drop_cycle);
       // Receiver in low power: no valid word
       if (low_power) begin
         rx_word[p]  = $urandom();
         mon_word[p] = $urandom();
         rx_valid[p] = 1'b0;
+      end
+      clean_rx[p]  = rx_word[p];
+      clean_mon[p] = mon_word[p];
+      if (ber > 0.0 && !low_power) begin
+        rx_word[p]  = add_bit_errors(rx_word[p], bit_gap[p][0]);
+        mon_word[p] = add_bit_errors(mon_word[p], bit_gap[p][1]);
       end
     end
     move_monitor();
@@ -903,6 +954,8 @@ module tb_hsd_dll_ctl;
   int unsigned disabled_lanes = 1;
   int unsigned resets = 0;
   int unsigned min_width_arg = 8;
+  int unsigned mismatch_limit_arg = 0;
+  int unsigned valid_gaps = 0;
   int unsigned idle_cycles = 0;
   int          pitch_error = 0;
   int unsigned min_moves = 0;
@@ -1810,7 +1863,7 @@ module tb_hsd_dll_ctl;
           l.mon_offset = $urandom_range(2) - 1;
           l.centre     = $urandom_range(25, 23) * SUB + $urandom_range(SUB - 1);
         end
-        "idle": begin
+        "idle", "track": begin
           // Chosen copy centred within 8 codes of code 64, so the edges stay
           // clear of the guards through the drift of the whole test
           l.width = $urandom_range(40, 16);
@@ -1852,6 +1905,19 @@ module tb_hsd_dll_ctl;
       end
     end
     if (dead_lanes > 1) silent[$urandom_range(NUM_PHY_LANES-1)] = 1'b1;
+    gapped = '0;
+    for (int tries = 0, count = 0; count < valid_gaps; tries++) begin
+      int      p;
+      choice_t choice;
+      if (tries == 1000) $fatal(1, "too few passing lanes for %0d with gaps", valid_gaps);
+      p      = $urandom_range(NUM_PHY_LANES - 1);
+      choice = model_choice(p);
+      if (!gapped[p] && choice.pass) begin
+        gapped[p] = 1'b1;
+        count++;
+        $display("lane %0d: RX valid low one cycle in %0d", p, VALID_GAP_PERIOD);
+      end
+    end
     $display("lane  centre  width  mon_off  latency  enabled");
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       $display("%4d  %6.2f  %5d  %7d  %7d  %7b", p, real'(lanes[p].centre) / SUB, lanes[p].width,
@@ -1886,6 +1952,107 @@ module tb_hsd_dll_ctl;
     end
   endtask
 
+  // Training of static eyes under bit errors. A lane is whole when it passes
+  // as the model does, on the model's copy, with both eyes as the model finds
+  // them. A damaged lane failed, trained on another copy or has a split data
+  // or monitor eye. With expect_damage at least one lane must be damaged,
+  // else none may be, and every passing lane must hold its data code within
+  // one code of the modelled centre. No lane may report a data eye wider than
+  // the one it sits in.
+  bit          expect_damage;
+  int unsigned damaged_lanes;
+
+  function automatic void check_training_with_errors();
+    int lanes_failed;
+    int lanes_moved;
+    int lanes_split;
+    int lanes_off;
+    lanes_failed = 0;
+    lanes_moved  = 0;
+    lanes_split  = 0;
+    lanes_off    = 0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      int    copy;
+      int    lo;
+      int    hi;
+      int    offset;
+      int    exp_mon;
+      string damage;
+      checks++;
+      if (lane_pass[p] && !chosen[p].pass) begin
+        fail($sformatf("lane %0d passed without an eye in the model", p));
+        continue;
+      end
+      if (!chosen[p].pass) continue;
+      damage  = "";
+      exp_mon = (chosen[p].mon_lo + chosen[p].mon_hi) / 2;
+
+      // Failed, or trained outside the model's copy
+      if (!lane_pass[p]) begin
+        lanes_failed++;
+        damage = "failed";
+      end else if (!lanes[p].in_eye(int'(data_code[p]), copy)) begin
+        lanes_moved++;
+        damage = $sformatf("data code %0d outside every eye", data_code[p]);
+      end else if (copy != chosen[p].copy) begin
+        lanes_moved++;
+        damage = $sformatf("trained on copy %0d, model copy %0d", copy, chosen[p].copy);
+      end
+
+      // Whole eyes
+      if (lane_pass[p] && lanes[p].in_eye(int'(data_code[p]), copy)) begin
+        lanes[p].window(copy, lo, hi);
+        checks++;
+        if (int'(eye_lo[p]) < lo || int'(eye_hi[p]) > hi) begin
+          fail($sformatf(
+               "lane %0d eye %0d..%0d wider than its copy's %0d..%0d",
+               p,
+               eye_lo[p],
+               eye_hi[p],
+               lo,
+               hi
+               ));
+        end else if (damage == "" && (int'(eye_lo[p]) != lo || int'(eye_hi[p]) != hi)) begin
+          lanes_split++;
+          damage = $sformatf("data eye %0d..%0d of %0d..%0d", eye_lo[p], eye_hi[p], lo, hi);
+        end else if (damage == "" && int'(mon_code[p]) != exp_mon) begin
+          lanes_split++;
+          damage = $sformatf("monitor code %0d, eye centre %0d", mon_code[p], exp_mon);
+        end
+      end
+
+      // Data code near the centre of the model's copy
+      if (lane_pass[p]) begin
+        offset = int'(data_code[p]) * int'(SUB) -
+            (lanes[p].centre + chosen[p].copy * lanes[p].pitch);
+        checks++;
+        if (offset > int'(SUB) || offset < -int'(SUB)) begin
+          lanes_off++;
+          if (damage == "") damage = "eyes whole";
+          damage = $sformatf(
+              "%s, data code %0d is %0d/%0d codes from the centre",
+              damage,
+              data_code[p],
+              offset,
+              SUB
+          );
+        end
+      end
+
+      if (damage != "") begin
+        $display("cycle %0d: lane %0d %s", cycle, p, damage);
+        if (!expect_damage) fail($sformatf("lane %0d damaged by bit errors: %s", p, damage));
+      end
+    end
+    damaged_lanes += lanes_failed + lanes_moved + lanes_split;
+    $display("cycle %0d: %0d lanes failed, %0d on another copy, %0d split, %0d off centre", cycle,
+             lanes_failed, lanes_moved, lanes_split, lanes_off);
+    checks++;
+    if (expect_damage && lanes_failed + lanes_moved + lanes_split == 0) begin
+      fail($sformatf("no lane failed or split at a mismatch limit of %0d", mismatch_limit));
+    end
+  endfunction
+
   // Sweep, then compare the result with the training model. With
   // keep_track the sweep starts while tracking is still enabled.
   task automatic train(input bit exact, input bit keep_track = 1'b0);
@@ -1917,6 +2084,10 @@ module tb_hsd_dll_ctl;
       return;
     end
     $display("cycle %0d: sweep done after %0d cycles", cycle, waited);
+    if (exact && ber > 0.0) begin
+      check_training_with_errors();
+      return;
+    end
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       checks++;
       // After drift the eye may sit where the choice is open; follow the DUT
@@ -1981,6 +2152,13 @@ module tb_hsd_dll_ctl;
 
   task automatic start_tracking();
     prbs_mode = 1'b0;
+    if (track_ber > 0.0 && ber != track_ber) begin
+      ber = track_ber;
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        bit_gap[p][0] = error_gap();
+        bit_gap[p][1] = error_gap();
+      end
+    end
     @(negedge clk);
     track_en = 1'b1;
     start_tracking_reference();
@@ -2123,6 +2301,11 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("due_set=%s", due_set));
     void'($value$plusargs("min_moves=%d", min_moves));
     void'($value$plusargs("min_fails=%d", min_fails));
+    void'($value$plusargs("ber=%f", ber));
+    void'($value$plusargs("track_ber=%f", track_ber));
+    void'($value$plusargs("mismatch_limit=%d", mismatch_limit_arg));
+    void'($value$plusargs("valid_gaps=%d", valid_gaps));
+    expect_damage    = $test$plusargs("expect_damage");
     no_retrain       = $test$plusargs("no_retrain");
     expect_order     = $test$plusargs("expect_order");
     expect_edge      = $test$plusargs("expect_edge");
@@ -2141,6 +2324,13 @@ module tb_hsd_dll_ctl;
     mv_open          = 1'b0;
     active_hist      = '0;
     min_width        = code_t'(min_width_arg);
+    mismatch_limit   = limit_t'(mismatch_limit_arg);
+    damaged_lanes    = 0;
+    bit_flips        = 0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      bit_gap[p][0] = (ber > 0.0) ? error_gap() : 0;
+      bit_gap[p][1] = (ber > 0.0) ? error_gap() : 0;
+    end
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       lanes[p]      = new(p);
       on_monitor[p] = 1'b0;
@@ -2181,7 +2371,7 @@ module tb_hsd_dll_ctl;
     else if (errors == 0 && mode == "due" && due_set == "hold") run_hold();
     else if (errors == 0 && mode == "due") run_due();
     else if (errors == 0 && mode == "batch") run_batch(track_cycles);
-    else if (errors == 0) track(track_cycles);
+    else if (errors == 0 && !expect_damage) track(track_cycles);
 
     // Reset under traffic, then a sweep in the first cycle after it
     for (int r = 0; r < resets && errors == 0; r++) begin
@@ -2251,6 +2441,10 @@ module tb_hsd_dll_ctl;
              moves_done, moves_failed, moves_cut, move_retrains, edge_retrains);
     $display("worst data code offset %0d/%0d codes, %0d retrains", worst_offset_sub, SUB,
              retrains_seen);
+    if (ber > 0.0) begin
+      $display("bit errors at %g per bit: %0d flips, %0d damaged lanes at limit %0d", ber,
+               bit_flips, damaged_lanes, mismatch_limit);
+    end
     if (checks == 0) fail("no checks made");
     if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors)", errors);
