@@ -512,6 +512,7 @@ module hsd_top
       .o_data_code     (o_phy_data_code),
       .o_mon_code      (o_phy_mon_code),
       .i_min_width     (cfg.eye_min_width),
+      .i_mismatch_limit(cfg.mismatch_limit),
       .i_lane_enable   (dll_lane_enable),
       .i_sweep_start   (dll_sweep_start),
       .o_sweep_done    (dll_sweep_done),
@@ -604,7 +605,6 @@ module hsd_top
   );
 
   assign unused_fec = ^{
-      cfg.mismatch_limit,
       map_tx_fec,
       map_rx_fec,
       map_tx_parity_lane,
