@@ -162,13 +162,13 @@ Eye Training with FEC
 Random bit errors also occur inside the eye during training, where a step
 that passes only without any mismatch splits the window. Every step of the
 sweep, calibration and tracking walks, and every compare of an eye-copy move,
-therefore passes with up to a set number of mismatched words. The number is
-``FEC_CTRL.FEC_LIMIT`` (default 4) while ``FEC_CTRL.REQUEST`` is set, and
-``FEC_CTRL.LIMIT`` (default 0) otherwise, as sampled at the start of each
-step. One bit error causes up to two mismatched words in the PRBS check, so
-the default passes a step with two bit errors, while a step at an eye edge
-fails on dozens of words. A word with RX valid low fails its step whatever
-the limit.
+therefore passes with up to a set number of mismatched words
+(``i_mismatch_limit`` of ``hsd_dll_ctl``, whose rule the Eye Training section
+of the Physical Layer chapter gives). The number is ``FEC_CTRL.FEC_LIMIT``
+(default 4) while ``FEC_CTRL.REQUEST`` is set, and ``FEC_CTRL.LIMIT`` (default
+0) otherwise. One bit error causes up to two mismatched words in the PRBS
+check, so the default passes a step with two bit errors, while a step at an
+eye edge fails on dozens of words.
 
 Latency
 -------

@@ -99,6 +99,8 @@ Port                   Dir    Width  Description
                                      ``i_sweep_start``
 ``i_min_width``        in     7      Minimum data eye width in codes (register
                                      default 8)
+``i_mismatch_limit``   in     4      Mismatched words a step or compare may
+                                     have (``FEC_CTRL``, default 0)
 ``o_sweep_done``       out    1      Level: training finished and the final
                                      codes are in effect; cleared by
                                      ``i_sweep_start`` and by reset
@@ -116,9 +118,14 @@ Port                   Dir    Width  Description
 =====================  =====  =====  =========================================
 
 Training runs in steps. In each step the codes are set in one cycle, the next
-8 words are discarded, and then a fixed number of words is checked. A step
-fails when any checked word has an error or a cycle with ``i_phy_rx_valid``
-low. The step lengths are given below.
+8 words are discarded, and then a fixed number of words is checked. Each
+sampler of a lane counts its mismatched words in the step, and the sampler
+fails the step when the count exceeds ``i_mismatch_limit``. A checked word
+received with ``i_phy_rx_valid`` low, or whose check uses such a word, fails
+the step whatever the limit. The limit is taken from ``i_mismatch_limit`` in
+the cycle before the step's codes are set, so a change never affects a step in
+progress. With the limit at 0 a step fails on any mismatch. The step lengths
+are given below.
 
 ===================  ===============  =============  =================
 Phase                Checked words    Step length    Codes per lane
@@ -381,8 +388,12 @@ walk and the park compare, a monitor word of a move down is compared with
 bits 30 to 0 of the data word of the same cycle in bits 31 to 1 and bit 31 of
 the data word before it in bit 0. For a move up it is compared with bits 31 to
 1 of the data word of the same cycle in bits 30 to 0 and bit 0 of the next
-data word in bit 31. In every compare of the move, a word fails when any bit
-differs or when ``i_phy_rx_valid`` was low for any word used.
+data word in bit 31. In every compare of the move, a word is mismatched when
+any bit differs. A walk step, the park compare and the compare after the jump
+each fail when more words are mismatched than ``i_mismatch_limit`` allows, or
+when ``i_phy_rx_valid`` was low for any word used, as in a training step.
+Walk step *s* takes the limit from ``i_mismatch_limit`` in cycle 2 + 25\ *s*,
+the park compare in cycle 353 and the compare after the jump in cycle 426.
 
 The copy check computes the new calibrated data edges as the calibrated data
 edge plus the copy's edge minus the calibrated monitor edge, for each side.
