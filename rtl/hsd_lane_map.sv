@@ -34,7 +34,6 @@ module hsd_lane_map
     output logic        [NUM_DATA_LANES-1:0] o_rx_marker,
     output logic        [NUM_DATA_LANES-1:0] o_rx_valid,
     output word_t                            o_rx_parity,
-    output logic                             o_rx_parity_marker,
     output logic                             o_rx_parity_valid
 );
 
@@ -351,19 +350,15 @@ module hsd_lane_map
   // Receive parity lane
   // --------------------------------------------------------------------------
   word_t rx_parity_nxt;
-  logic  rx_parity_marker_nxt;
   logic  rx_parity_valid_nxt;
   word_t rx_parity_r;
-  logic  rx_parity_marker_r;
   logic  rx_parity_valid_r;
 
   always_comb begin
     rx_parity_nxt        = '0;
-    rx_parity_marker_nxt = 1'b0;
     rx_parity_valid_nxt  = 1'b0;
     for (int k = 0; k < NUM_PARITY_SRC; k++) begin
       rx_parity_nxt |= i_rx_word[PARITY_LANE[k]] & {WORD_W{rx_parity_sel_r[k]}};
-      rx_parity_marker_nxt |= i_rx_marker[PARITY_LANE[k]] & rx_parity_sel_r[k];
       rx_parity_valid_nxt |= i_rx_valid[PARITY_LANE[k]] & rx_parity_sel_r[k];
     end
   end
@@ -371,17 +366,14 @@ module hsd_lane_map
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rx_parity_r        <= '0;
-      rx_parity_marker_r <= 1'b0;
       rx_parity_valid_r  <= 1'b0;
     end else begin
       rx_parity_r        <= rx_parity_nxt;
-      rx_parity_marker_r <= rx_parity_marker_nxt;
       rx_parity_valid_r  <= rx_parity_valid_nxt;
     end
   end
 
   assign o_rx_parity        = rx_parity_r;
-  assign o_rx_parity_marker = rx_parity_marker_r;
   assign o_rx_parity_valid  = rx_parity_valid_r;
 
   // --------------------------------------------------------------------------

@@ -254,10 +254,8 @@ module hsd_top
   lane_idx_t                                           map_tx_parity_lane;
   lane_idx_t                                           map_rx_parity_lane;
   word_t                                               rx_parity_word;
-  logic                                                rx_parity_marker;
   logic                                                rx_parity_valid;
   fec_cnt_t                                            rx_fec_cnt;
-  logic                                                unused_fec;
 
   // Egress chunk ports, one per protocol stream
   logic           [ NUM_PROTOCOLS-1:0]                 egr_valid;
@@ -601,11 +599,8 @@ module hsd_top
       .i_rx_valid        (align_valid),
       .o_rx_valid        (rx_logical_valid),
       .o_rx_parity       (rx_parity_word),
-      .o_rx_parity_marker(rx_parity_marker),
       .o_rx_parity_valid (rx_parity_valid)
   );
-
-  assign unused_fec = rx_parity_marker;
 
   // ==========================================================================
   // Link layer

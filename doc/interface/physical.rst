@@ -761,7 +761,6 @@ Port                      Dir  Width  Description
                                       31 without FEC
 ``i_tx_parity``           in   32     Parity word to transmit
 ``o_rx_parity``           out  32     Received parity word
-``o_rx_parity_marker``    out  1      Marker flag of the parity lane
 ``o_rx_parity_valid``     out  1      Valid flag of the parity lane
 ========================  ===  =====  ==========================================
 
@@ -783,9 +782,9 @@ Receive             1 cycle     ``o_rx_logical[i]``, ``o_rx_marker[i]`` and
                                 ``i_rx_marker`` and ``i_rx_valid`` of the
                                 physical lane of logical lane *i*, or zero if
                                 unmapped
-Receive parity      1 cycle     ``o_rx_parity``, ``o_rx_parity_marker`` and
-                                ``o_rx_parity_valid`` are those of the parity
-                                lane, or zero without FEC
+Receive parity      1 cycle     ``o_rx_parity`` and ``o_rx_parity_valid``
+                                are those of the parity lane, or zero
+                                without FEC
 ==================  ==========  ===================================================
 
 After reset both maps are empty, ``o_*_ok``, ``o_*_half`` and ``o_*_fec`` are

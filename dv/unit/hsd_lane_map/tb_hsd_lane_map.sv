@@ -41,7 +41,6 @@ module tb_hsd_lane_map;
   logic        [NUM_DATA_LANES-1:0] rx_logical_marker;
   logic        [NUM_DATA_LANES-1:0] rx_logical_valid;
   word_t                            rx_parity;
-  logic                             rx_parity_marker;
   logic                             rx_parity_valid;
 
   always #5 clk = !clk;
@@ -76,7 +75,6 @@ module tb_hsd_lane_map;
       .o_rx_marker       (rx_logical_marker),
       .o_rx_valid        (rx_logical_valid),
       .o_rx_parity       (rx_parity),
-      .o_rx_parity_marker(rx_parity_marker),
       .o_rx_parity_valid (rx_parity_valid)
   );
 
@@ -190,7 +188,6 @@ module tb_hsd_lane_map;
   logic        [NUM_DATA_LANES-1:0] exp_rx_marker;
   logic        [NUM_DATA_LANES-1:0] exp_rx_valid;
   word_t                            exp_rx_parity;
-  logic                             exp_rx_parity_marker;
   logic                             exp_rx_parity_valid;
   int unsigned                      valid_checks_full;
   int unsigned                      valid_checks_half;
@@ -224,7 +221,6 @@ module tb_hsd_lane_map;
       check_eq("tx_parity_lane", 64'(tx_parity_lane), 64'(tx_model.parity));
       check_eq("rx_parity_lane", 64'(rx_parity_lane), 64'(rx_model.parity));
       check_eq("rx_parity", 64'(rx_parity), 64'(exp_rx_parity));
-      check_eq("rx_parity_marker", 64'(rx_parity_marker), 64'(exp_rx_parity_marker));
       check_eq("rx_parity_valid", 64'(rx_parity_valid), 64'(exp_rx_parity_valid));
       for (int i = 0; i < NUM_DATA_LANES; i++) begin
         check_eq($sformatf("tx_map[%0d]", i), 64'(tx_map[i]), 64'(tx_model.map[i]));
@@ -255,7 +251,6 @@ module tb_hsd_lane_map;
       exp_rx_marker        = '0;
       exp_rx_valid         = '0;
       exp_rx_parity        = '0;
-      exp_rx_parity_marker = 1'b0;
       exp_rx_parity_valid  = 1'b0;
       tx_model             = model_reset();
       rx_model             = model_reset();
@@ -284,11 +279,9 @@ module tb_hsd_lane_map;
       end
       if (rx_model.parity != NO_LANE) begin
         exp_rx_parity        = rx_word[rx_model.parity];
-        exp_rx_parity_marker = rx_marker[rx_model.parity];
         exp_rx_parity_valid  = rx_valid[rx_model.parity];
       end else begin
         exp_rx_parity        = '0;
-        exp_rx_parity_marker = 1'b0;
         exp_rx_parity_valid  = 1'b0;
       end
       if (load) begin
