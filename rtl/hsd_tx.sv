@@ -37,10 +37,14 @@ module hsd_tx
     output logic                                  o_cred_field_taken,
     output logic                                  o_hdr_sent,
     output data_words_t                           o_tx_logical,
+    output word_t                                 o_tx_parity,
     output phy_words_t                            o_tx_pattern_word,
+    output tx_pattern_e                           o_tx_pattern,
     input  logic                                  i_nak_sel,
     input  logic                                  i_link_active,
     input  lane_map_t                             i_tx_map,
+    input  logic                                  i_fec,
+    input  lane_idx_t                             i_parity_lane,
     input  logic                                  i_pm_idle_req,
     input  logic                                  i_pm_exit_req,
     input  pm_exit_t                              i_pm_exit_blocks,
@@ -458,8 +462,12 @@ module hsd_tx
   // o_phy_tx_word, one register behind the lane stage in the lane map.
   logic lane_clk;
   logic lane_enable;
+  logic fec_clk;
+  logic fec_enable;
   logic sleep_d_r;
+  logic sleep_d2_r;
   logic lane_sleep_r;
+  logic lane_sleep_d_r;
   logic elec_idle_r;
   logic idle_start_r;
 
@@ -473,17 +481,33 @@ module hsd_tx
       .o_clk        (lane_clk)
   );
 
+  // The FEC stage behind the lane registers runs for one cycle more, so that
+  // the pad reaches its outputs, and electrical idle follows one cycle later.
+  // The stage stops while FEC is off, but runs in reset to clear.
+  assign fec_enable = !i_rst_n || (i_fec && (lane_enable || !sleep_d2_r));
+
+  hsd_clk_gate u_fec_gate (
+      .i_clk        (i_clk),
+      .i_enable     (fec_enable),
+      .i_test_enable(i_test_enable),
+      .o_clk        (fec_clk)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sleep_d_r    <= 1'b0;
-      lane_sleep_r <= 1'b0;
-      elec_idle_r  <= 1'b0;
-      idle_start_r <= 1'b0;
+      sleep_d_r      <= 1'b0;
+      sleep_d2_r     <= 1'b0;
+      lane_sleep_r   <= 1'b0;
+      lane_sleep_d_r <= 1'b0;
+      elec_idle_r    <= 1'b0;
+      idle_start_r   <= 1'b0;
     end else begin
-      sleep_d_r    <= (role_d2_r == ROLE_SLEEP);
-      lane_sleep_r <= !lane_enable;
-      elec_idle_r  <= lane_sleep_r;
-      idle_start_r <= lane_sleep_r && !elec_idle_r;
+      sleep_d_r      <= (role_d2_r == ROLE_SLEEP);
+      sleep_d2_r     <= sleep_d_r;
+      lane_sleep_r   <= !lane_enable;
+      lane_sleep_d_r <= lane_sleep_r;
+      elec_idle_r    <= i_fec ? lane_sleep_d_r : lane_sleep_r;
+      idle_start_r   <= (i_fec ? lane_sleep_d_r : lane_sleep_r) && !elec_idle_r;
     end
   end
 
@@ -566,6 +590,7 @@ module hsd_tx
 
   hsd_tx_lane u_lane (
       .i_clk            (lane_clk),
+      .i_fec_clk        (fec_clk),
       .i_rst_n          (i_rst_n),
       .i_pattern        (i_pattern),
       .i_half           (i_half),
@@ -577,8 +602,12 @@ module hsd_tx
       .i_block          (role_d2_r == ROLE_BLOCK && !idle_cancel),
       .i_block_word     (~exit_cnt_d2_r[BLOCK_IDX_W-1:0]),
       .i_block_left     (exit_cnt_d2_r[EXIT_CNT_W-1:BLOCK_IDX_W]),
+      .i_fec            (i_fec),
+      .i_parity_lane    (i_parity_lane),
       .o_tx_logical     (o_tx_logical),
-      .o_tx_pattern_word(o_tx_pattern_word)
+      .o_tx_parity      (o_tx_parity),
+      .o_tx_pattern_word(o_tx_pattern_word),
+      .o_tx_pattern     (o_tx_pattern)
   );
 
   // ==========================================================================

@@ -8,6 +8,7 @@ module hsd_tx_lane
     localparam int unsigned TBLOCK_IDX_W = $clog2(TBLOCK_WORDS)
 ) (
     input  logic                           i_clk,
+    input  logic                           i_fec_clk,
     input  logic                           i_rst_n,
     input  tx_pattern_e                    i_pattern,
     input  logic                           i_half,
@@ -19,8 +20,12 @@ module hsd_tx_lane
     input  logic                           i_block,
     input  logic        [TBLOCK_IDX_W-1:0] i_block_word,
     input  pm_exit_t                       i_block_left,
+    input  logic                           i_fec,
+    input  lane_idx_t                      i_parity_lane,
     output data_words_t                    o_tx_logical,
-    output phy_words_t                     o_tx_pattern_word
+    output word_t                          o_tx_parity,
+    output phy_words_t                     o_tx_pattern_word,
+    output tx_pattern_e                    o_tx_pattern
 );
 
   // ==========================================================================
@@ -72,8 +77,14 @@ module hsd_tx_lane
     return physical >= logical && (distance <= 2 || distance == 9 || distance == 10);
   endfunction
 
+  // The parity lane is only ever placed on physical lane 8, 16 or 17
+  function automatic logic parity_option(int unsigned physical);
+    return physical == NUM_HALF_LANES || physical >= NUM_DATA_LANES;
+  endfunction
+
   phy_words_t  block_word;
   data_words_t block_logical;
+  word_t       block_parity;
 
   always_comb begin
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
@@ -87,6 +98,10 @@ module hsd_tx_lane
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
         if (map_option(l, p) && i_tx_map[l] == lane_idx_t'(p)) block_logical[l] = block_word[p];
       end
+    end
+    block_parity = '0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (parity_option(p) && i_parity_lane == lane_idx_t'(p)) block_parity = block_word[p];
     end
   end
 
@@ -117,8 +132,6 @@ module hsd_tx_lane
     end
   end
 
-  assign o_tx_pattern_word = pattern_word_r;
-
   // ==========================================================================
   // Scrambled flit lanes
   // ==========================================================================
@@ -130,6 +143,8 @@ module hsd_tx_lane
   logic        [NUM_DATA_LANES-1:0] lane_on;
   logic        [NUM_DATA_LANES-1:0] lane_busy;
   data_words_t                      logical_r;
+  logic                             code_r;
+  word_t                            pass_r;
 
   always_comb begin
     for (int l = 0; l < NUM_DATA_LANES; l++) begin
@@ -148,7 +163,16 @@ module hsd_tx_lane
     if (!i_rst_n) begin
       for (int l = 0; l < NUM_DATA_LANES; l++) scramble_r[l] <= lfsr_seed(lane_idx_t'(l));
       logical_r <= '0;
+      code_r    <= 1'b0;
+      pass_r    <= '0;
     end else begin
+      // FEC control, in step with the words
+      code_r <= (i_pattern == PAT_FLIT) && !i_marker && !i_block && i_beat_valid;
+      if (i_pattern != PAT_FLIT) pass_r <= '0;
+      else if (i_marker) pass_r <= MARKER_WORD;
+      else if (i_block) pass_r <= block_parity;
+      else pass_r <= '0;
+
       for (int l = 0; l < NUM_DATA_LANES; l++) begin
         if (i_pattern != PAT_FLIT) begin
           logical_r[l] <= '0;
@@ -167,7 +191,43 @@ module hsd_tx_lane
     end
   end
 
-  assign o_tx_logical = logical_r;
+  // ==========================================================================
+  // FEC encoder and lane delay
+  // ==========================================================================
+
+  // The encoder register is the only stage added, and every other lane output
+  // is delayed beside it. Without FEC the outputs are taken before it, and
+  // the stage has its own clock, which stops.
+  data_words_t fec_word;
+  word_t       fec_parity;
+  phy_words_t  pattern_word_d_r;
+  tx_pattern_e pattern_d_r;
+
+  hsd_fec_enc u_fec_enc (
+      .i_clk   (i_fec_clk),
+      .i_rst_n (i_rst_n),
+      .i_half  (i_half),
+      .i_code  (code_r),
+      .i_word  (logical_r),
+      .i_pass  (pass_r),
+      .o_word  (fec_word),
+      .o_parity(fec_parity)
+  );
+
+  always_ff @(posedge i_fec_clk) begin
+    if (!i_rst_n) begin
+      pattern_word_d_r <= '0;
+      pattern_d_r      <= PAT_OFF;
+    end else begin
+      pattern_word_d_r <= pattern_word_r;
+      pattern_d_r      <= i_pattern;
+    end
+  end
+
+  assign o_tx_logical      = i_fec ? fec_word : logical_r;
+  assign o_tx_parity       = fec_parity;
+  assign o_tx_pattern_word = i_fec ? pattern_word_d_r : pattern_word_r;
+  assign o_tx_pattern      = i_fec ? pattern_d_r : i_pattern;
 
   // ==========================================================================
   // Assertions

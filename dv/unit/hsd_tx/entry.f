@@ -6,6 +6,8 @@ rtl/hsd_slot_queue.sv
 rtl/hsd_clk_gate.sv
 rtl/hsd_ram_1p.sv
 rtl/hsd_ram_1r1w.sv
+rtl/hsd_fec_pkg.sv
+rtl/hsd_fec_enc.sv
 rtl/hsd_tx_crc.sv
 rtl/hsd_tx_arb.sv
 rtl/hsd_tx_lane.sv

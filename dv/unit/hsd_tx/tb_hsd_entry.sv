@@ -26,6 +26,7 @@ module tb_hsd_entry;
 
   bit                                      half;
   bit                                      sel_mode;
+  bit                                      fec;
   tx_pattern_e                             pattern;
   logic                                    link_active;
   logic                                    replay_all;
@@ -120,10 +121,14 @@ module tb_hsd_entry;
       .o_cred_field_taken(),
       .o_hdr_sent        (),
       .o_tx_logical      (),
+      .o_tx_parity       (),
       .o_tx_pattern_word (),
+      .o_tx_pattern      (),
       .i_nak_sel         (1'b0),
       .i_link_active     (link_active),
       .i_tx_map          (tx_map),
+      .i_fec             (fec),
+      .i_parity_lane     (lane_idx_t'(NUM_PHY_LANES - 1)),
       .i_pm_idle_req     (idle_req),
       .i_pm_exit_req     (exit_req),
       .i_pm_exit_blocks  (pm_exit_t'(EXIT_BLOCKS)),
@@ -664,6 +669,7 @@ module tb_hsd_entry;
     int unsigned rounds;
     half     = $test$plusargs("half");
     sel_mode = $test$plusargs("sel");
+    fec      = $test$plusargs("fec");
     rounds   = 0;
     void'($value$plusargs("retrains=%d", rounds));
     wr_count = '0;

@@ -62,6 +62,7 @@ module tb_hsd_tx;
   logic                             hold;
   logic                             pm_flit_busy;
   logic                             test_enable;
+  tx_pattern_e                      tx_pattern;
 
   hsd_tx u_dut (
       .i_clk             (clk),
@@ -96,10 +97,14 @@ module tb_hsd_tx;
       .o_cred_field_taken(cred_taken),
       .o_hdr_sent        (hdr_sent),
       .o_tx_logical      (tx_logical),
+      .o_tx_parity       (),
       .o_tx_pattern_word (tx_pattern_word),
+      .o_tx_pattern      (tx_pattern),
       .i_nak_sel         (nak_sel),
       .i_link_active     (link_active),
       .i_tx_map          (tx_map),
+      .i_fec             (1'b0),
+      .i_parity_lane     ('1),
       .i_pm_idle_req     (pm_idle_req),
       .i_pm_exit_req     (pm_exit_req),
       .i_pm_exit_blocks  (pm_exit_blocks),
@@ -108,6 +113,89 @@ module tb_hsd_tx;
       .o_phy_tx_elec_idle(elec_idle),
       .i_hold            (hold),
       .o_pm_flit_busy    (pm_flit_busy),
+      .i_test_enable     (test_enable)
+  );
+
+  // ==========================================================================
+  // FEC twin
+  // ==========================================================================
+
+  // A second transmitter with FEC in effect takes the same inputs. Its lane
+  // outputs must repeat those of the first one cycle later, its parity lane
+  // is checked with the code written out below, and the rest of its outputs
+  // must match the first in the same cycle.
+  bit                              fec_on;
+  bit                              fec_toggle;
+  logic                            fec_now;
+  lane_idx_t                       parity_lane;
+  data_words_t                     fec_logical;
+  word_t                           fec_parity;
+  phy_words_t                      fec_pattern_word;
+  tx_pattern_e                     fec_pattern;
+  phy_mask_t                       fec_elec_idle;
+  logic                            fec_idle_start;
+  logic        [NUM_PROTOCOLS-1:0] fec_egr_take;
+  logic                            fec_egr_short;
+  logic                            fec_beat_pre;
+  beat_idx_t                       fec_beat_pre_idx;
+  logic                            fec_new_beat_valid;
+  beat_t                           fec_new_beat;
+  logic                            fec_new_flit_end;
+  logic                            fec_cred_taken;
+  logic                            fec_hdr_sent;
+  logic                            fec_nak_sent;
+  logic                            fec_exit_done;
+  logic                            fec_flit_busy;
+
+  hsd_tx u_fec (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_wrr_weight      ('0),
+      .i_pattern         (pattern),
+      .i_half            (half),
+      .i_link_clear      (link_clear),
+      .i_egr_valid       (egr_valid),
+      .i_egr_more        ('1),
+      .i_egr_count       ({NUM_PROTOCOLS{3'd4}}),
+      .i_egr_slots       ('1),
+      .o_egr_take        (fec_egr_take),
+      .o_egr_short       (fec_egr_short),
+      .i_rp_mode         (rp_mode),
+      .i_rp_seq          (rp_seq),
+      .i_rp_beat         ('1),
+      .i_rp_tags         ('1),
+      .o_beat_pre        (fec_beat_pre),
+      .o_beat_pre_idx    (fec_beat_pre_idx),
+      .o_new_beat_valid  (fec_new_beat_valid),
+      .o_new_beat_idx    (),
+      .o_new_beat        (fec_new_beat),
+      .o_new_flit_end    (fec_new_flit_end),
+      .o_new_flit_data   (),
+      .o_new_flit_tags   (),
+      .i_ack_valid       (ack_valid),
+      .i_ack_seq         (ack_seq),
+      .i_nak_req         (nak_req),
+      .o_nak_sent        (fec_nak_sent),
+      .i_cred_field      (cred_field),
+      .o_cred_field_taken(fec_cred_taken),
+      .o_hdr_sent        (fec_hdr_sent),
+      .o_tx_logical      (fec_logical),
+      .o_tx_parity       (fec_parity),
+      .o_tx_pattern_word (fec_pattern_word),
+      .o_tx_pattern      (fec_pattern),
+      .i_nak_sel         (nak_sel),
+      .i_link_active     (link_active),
+      .i_tx_map          (tx_map),
+      .i_fec             (fec_now),
+      .i_parity_lane     (parity_lane),
+      .i_pm_idle_req     (pm_idle_req),
+      .i_pm_exit_req     (pm_exit_req),
+      .i_pm_exit_blocks  (pm_exit_blocks),
+      .o_pm_idle_start   (fec_idle_start),
+      .o_pm_exit_done    (fec_exit_done),
+      .o_phy_tx_elec_idle(fec_elec_idle),
+      .i_hold            (hold),
+      .o_pm_flit_busy    (fec_flit_busy),
       .i_test_enable     (test_enable)
   );
 
@@ -148,7 +236,8 @@ module tb_hsd_tx;
     int n;
     for (int p = 0; p < NUM_PHY_LANES; p++) good[p] = 1'b1;
     if (!half) begin
-      repeat ($urandom % 3) good[$urandom%NUM_PHY_LANES] = 1'b0;
+      // A full-width map with FEC needs 17 good lanes
+      repeat ($urandom % (fec_on ? 2 : 3)) good[$urandom%NUM_PHY_LANES] = 1'b0;
       n = 0;
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
         if (good[p] && n < NUM_DATA_LANES) begin
@@ -170,6 +259,19 @@ module tb_hsd_tx;
       for (int l = NUM_HALF_LANES; l < NUM_DATA_LANES; l++) phy_of_logical[l] = 31;
     end
     for (int l = 0; l < NUM_DATA_LANES; l++) tx_map[l] = lane_idx_t'(phy_of_logical[l]);
+
+    // Parity lane on the first good lane free of data, 16 or 17 at full width
+    // and 8 or 17 at half width
+    parity_lane = '1;
+    for (int k = 1; k >= 0; k--) begin
+      int candidate;
+      bit used;
+      candidate = (k == 1) ? NUM_PHY_LANES - 1 : (half ? NUM_HALF_LANES : NUM_DATA_LANES);
+      used      = 1'b0;
+      for (int l = 0; l < NUM_DATA_LANES; l++) if (phy_of_logical[l] == candidate) used = 1'b1;
+      if (good[candidate] && !used) parity_lane = lane_idx_t'(candidate);
+    end
+    if (fec_on && parity_lane == '1) fail("no lane left for the parity lane");
   endtask
 
   // ==========================================================================
@@ -660,6 +762,186 @@ module tb_hsd_tx;
     else slot_next = SLOT_NORMAL;
   endtask
 
+
+  // ==========================================================================
+  // Lane FEC reference
+  // ==========================================================================
+
+  // Reed-Solomon code over GF(2^8) with p(x) = x^8 + x^4 + x^3 + x^2 + 1 and
+  // g(x) = (x + 1)(x + alpha). Data symbol k sits at position k + 2.
+  function automatic logic [7:0] gf_times(logic [7:0] a, logic [7:0] b);
+    logic [7:0] product;
+    product = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (b[i]) product ^= a;
+      a = {a[6:0], 1'b0} ^ (a[7] ? 8'h1D : 8'h00);
+    end
+    return product;
+  endfunction
+
+  // Check symbols c0 (low byte) and c1 of one codeword
+  function automatic logic [15:0] rs_checks(logic [31:0][7:0] data, int unsigned count);
+    logic [7:0] sum;
+    logic [7:0] weighted;
+    logic [7:0] power;
+    logic [7:0] check0;
+    logic [7:0] check1;
+    sum      = '0;
+    weighted = '0;
+    power    = 8'h04;
+    for (int unsigned k = 0; k < count; k++) begin
+      sum ^= data[k];
+      weighted ^= gf_times(data[k], power);
+      power = gf_times(power, 8'h02);
+    end
+    check1 = gf_times(sum ^ weighted, 8'hF4);
+    check0 = sum ^ check1;
+    return {check1, check0};
+  endfunction
+
+  // Codeword w takes byte 2 (k % 2) + w of lane k / 2 as data symbol k, and
+  // its checks go to bytes w and 2 + w of the parity word.
+  function automatic word_t rs_parity(data_words_t words, bit half_width);
+    word_t parity;
+    for (int w = 0; w < 2; w++) begin
+      logic [31:0][7:0] data;
+      logic [15:0]      checks;
+      for (int k = 0; k < 32; k++) data[k] = words[k/2][8*(2*(k%2)+w)+:8];
+      checks             = rs_checks(data, half_width ? 16 : 32);
+      parity[8*w+:8]     = checks[7:0];
+      parity[8*(2+w)+:8] = checks[15:8];
+    end
+    return parity;
+  endfunction
+
+  // The examples of the code's definition
+  task automatic rs_self_check();
+    logic [31:0][7:0] data;
+    data    = '0;
+    data[0] = 8'h01;
+    if (rs_checks(data, 32) != 16'h0302 || rs_checks(data, 16) != 16'h0302)
+      fail("reference code: symbol 0 example");
+    for (int k = 0; k < 32; k++) data[k] = 8'(k + 1);
+    if (rs_checks(data, 32) != 16'h0020) fail("reference code: ramp example, 34 symbols");
+    if (rs_checks(data, 16) != 16'h7161) fail("reference code: ramp example, 18 symbols");
+    data = '1;
+    if (rs_checks(data, 32) != 16'hBFBF) fail("reference code: all-ones example, 34 symbols");
+    if (rs_checks(data, 16) != 16'h9898) fail("reference code: all-ones example, 18 symbols");
+    data     = '0;
+    data[31] = 8'h01;
+    if (rs_checks(data, 32) != 16'hE9E8) fail("reference code: last symbol example");
+    checks++;
+  endtask
+
+  // ==========================================================================
+  // FEC twin checks
+  // ==========================================================================
+
+  // Cycles whose words on tx_logical carry a beat, from the beat pre pulses:
+  // three cycles after the beat cycle, and one more for the upper half.
+  bit              data_due               [longint unsigned];
+  bit              fec_prev = 1'b0;
+  int unsigned     fec_steady = 0;
+  bit              rst_prev = 1'b0;
+  word_t           parity_due;
+  bit              parity_known = 1'b0;
+  data_words_t     off_logical_prev;
+  phy_words_t      off_pattern_word_prev;
+  tx_pattern_e     pattern_prev = PAT_OFF;
+  bit              off_elec_prev = 1'b0;
+  bit              off_start_prev = 1'b0;
+  longint unsigned fec_compares = 0;
+  longint unsigned coded_cycles = 0;
+  longint unsigned parity_markers = 0;
+  longint unsigned parity_blocks = 0;
+  longint unsigned fec_held = 0;
+  longint unsigned fec_switches = 0;
+
+  task automatic fec_check();
+    bit all_marker;
+    bit coded;
+
+    // Outputs away from the lanes are those of the first transmitter
+    checks++;
+    if ({fec_egr_take, fec_egr_short, fec_beat_pre, fec_beat_pre_idx, fec_new_beat_valid,
+         fec_new_beat, fec_new_flit_end, fec_cred_taken, fec_hdr_sent, fec_nak_sent, fec_exit_done,
+         fec_flit_busy} != {egr_take, egr_short, beat_pre, beat_pre_idx, new_beat_valid, new_beat,
+         new_flit_end, cred_taken, hdr_sent, nak_sent, pm_exit_done, pm_flit_busy}) begin
+      fail("FEC twin differs from the first transmitter away from the lanes");
+    end
+    if (tx_pattern != pattern) fail("pattern to the lane map not i_pattern without FEC");
+
+    // Lane outputs, one cycle late with FEC. The cycle in which FEC changes
+    // is not checked, nor the scan check, after which the FEC stage holds the
+    // word before the one the lane stage holds.
+    if (fec_now != fec_prev) begin
+      fec_steady = 0;
+      fec_switches++;
+    end else if (fec_steady < 2) begin
+      fec_steady++;
+    end
+    if (running && rst_prev && fec_steady >= 2) begin
+      fec_compares++;
+      if (fec_now) begin
+        if (fec_logical != off_logical_prev) fail("FEC lane words not the plain words delayed");
+        if (fec_pattern_word != off_pattern_word_prev) fail("FEC pattern words not delayed");
+        if (fec_pattern != pattern_prev) fail("FEC pattern to the lane map not delayed");
+        if (fec_elec_idle[0] != off_elec_prev || fec_elec_idle != {NUM_PHY_LANES{fec_elec_idle[0]}})
+          fail($sformatf("FEC electrical idle %0b, expected %0b", fec_elec_idle[0], off_elec_prev));
+        if (fec_idle_start != off_start_prev) fail("FEC idle start not delayed");
+        if (fec_elec_idle[0]) fec_held++;
+        if (parity_known && fec_parity != parity_due) begin
+          fail($sformatf("parity word %h, expected %h", fec_parity, parity_due));
+        end
+      end else begin
+        if (fec_logical != tx_logical || fec_pattern_word != tx_pattern_word ||
+            fec_pattern != tx_pattern || fec_elec_idle != elec_idle)
+          fail("lane outputs differ with FEC off");
+      end
+    end
+
+    // Parity due one cycle after the plain words of this cycle
+    all_marker = 1'b1;
+    for (int l = 0; l < int'(lanes_on()); l++) if (tx_logical[l] != MARKER_WORD) all_marker = 1'b0;
+    coded = data_due.exists(cycle);
+    if (coded) data_due.delete(cycle);
+    parity_known = rst_n && rst_prev;
+    if (pattern_d != PAT_FLIT) begin
+      parity_due = '0;
+    end else if (coded) begin
+      parity_due = rs_parity(tx_logical, half);
+      coded_cycles++;
+    end else if (all_marker) begin
+      parity_due = MARKER_WORD;
+      parity_markers++;
+    end else if (slot_now == SLOT_BLOCK) begin
+      parity_due = exp_pattern[parity_lane];
+      parity_blocks++;
+    end else begin
+      parity_due = '0;
+    end
+
+    // Beats under way, cut by a link clear or a reset
+    if (!rst_n) data_due.delete();
+    if (link_clear) begin
+      longint unsigned cut[$];
+      foreach (data_due[c]) if (c >= cycle + 2) cut.push_back(c);
+      foreach (cut[i]) data_due.delete(cut[i]);
+    end
+    if (rst_n && beat_pre && !link_clear) begin
+      data_due[cycle+4] = 1'b1;
+      if (half) data_due[cycle+5] = 1'b1;
+    end
+
+    fec_prev              = fec_now;
+    rst_prev              = rst_n;
+    off_logical_prev      = tx_logical;
+    off_pattern_word_prev = tx_pattern_word;
+    pattern_prev          = pattern;
+    off_elec_prev         = elec_idle[0];
+    off_start_prev        = pm_idle_start;
+  endtask
+
   // ==========================================================================
   // Clocked processes
   // ==========================================================================
@@ -667,6 +949,7 @@ module tb_hsd_tx;
   always @(posedge clk) begin
     cycle++;
     if (cycle > watchdog) $fatal(1, "watchdog: no end after %0d cycles", watchdog);
+    if (fec_on) fec_check();
     if (!rst_n) begin
       for (int p = 0; p < NUM_PHY_LANES; p++) prbs[p] = ref_seed(p);
       exp_pattern        = '0;
@@ -832,7 +1115,9 @@ module tb_hsd_tx;
 
   task automatic scan_check();
     phy_words_t      seen;
+    phy_words_t      fec_seen;
     int unsigned     moved;
+    int unsigned     fec_moved;
     longint unsigned timeout;
     run_pattern(PAT_FLIT, 200);
     running     = 1'b0;
@@ -845,16 +1130,23 @@ module tb_hsd_tx;
     for (int unsigned phase = 0; phase < 3; phase++) begin
       test_enable = (phase == 1);
       @(negedge clk);
-      seen  = tx_pattern_word;
-      moved = 0;
+      seen      = tx_pattern_word;
+      fec_seen  = fec_pattern_word;
+      moved     = 0;
+      fec_moved = 0;
       repeat (8) begin
         @(negedge clk);
         checks++;
         if (tx_pattern_word != seen) moved++;
-        seen = tx_pattern_word;
+        if (fec_pattern_word != fec_seen) fec_moved++;
+        seen     = tx_pattern_word;
+        fec_seen = fec_pattern_word;
       end
       if (phase == 1 && moved != 8) fail("lane clock stopped in scan test mode");
       if (phase != 1 && moved != 0) fail("lane clock ran in idle outside scan test mode");
+      if (fec_on && phase == 1 && fec_moved != 8) fail("FEC stage stopped in scan test mode");
+      if (fec_on && phase != 1 && fec_moved != 0)
+        fail("FEC stage ran in idle outside scan test mode");
     end
     link_active = 1'b0;
     repeat (4) @(negedge clk);
@@ -867,6 +1159,10 @@ module tb_hsd_tx;
     void'($value$plusargs("exit_blocks=%d", fixed_blocks));
     void'($value$plusargs("long_idle=%d", long_idle));
     half       = $test$plusargs("half");
+    fec_on     = $test$plusargs("fec");
+    fec_toggle = $test$plusargs("fec_toggle");
+    fec_now    = fec_on;
+    fec_prev   = fec_on;
     drop_entry = $test$plusargs("drop_entry");
     drop_idle  = $test$plusargs("drop_idle");
     drop_exit  = $test$plusargs("drop_exit");
@@ -893,6 +1189,7 @@ module tb_hsd_tx;
     repeat (8) @(negedge clk);
     rst_n   = 1'b1;
     running = 1'b1;
+    if (fec_on) rs_self_check();
 
     run_pattern(PAT_OFF, 20);
     run_pattern(PAT_PRBS, 100);
@@ -902,7 +1199,14 @@ module tb_hsd_tx;
     for (int unsigned round = 0; round < idle_rounds; round++) idle_round(round);
     if (idle_rounds > 0) repeat (100) @(negedge clk);
 
-    // Training blocks in the middle of a flit, then flits again
+    // Training blocks in the middle of a flit, then flits again. FEC may
+    // change during training, as in lane repair.
+    if (fec_toggle) begin
+      run_pattern(PAT_TBLOCK, 20);
+      fec_now = 1'b0;
+      repeat (30) @(negedge clk);
+      fec_now = 1'b1;
+    end
     run_pattern(PAT_TBLOCK, 37 + $urandom % 8);
     run_pattern(PAT_FLIT, 400 + $urandom % 8);
 
@@ -930,6 +1234,18 @@ module tb_hsd_tx;
     $display("RESULT flits %0d markers %0d first marker %0d cycles after flit mode, checks %0d",
              flits, markers, first_marker_delay, checks);
     if (markers < 4 || flits < 100) fail("too few flits or markers");
+    if (fec_on) begin
+      $display(
+          "RESULT FEC compares %0d, coded cycles %0d, parity markers %0d, parity block words %0d",
+          fec_compares, coded_cycles, parity_markers, parity_blocks);
+      $display("RESULT FEC held cycles %0d, FEC switches %0d, parity lane %0d", fec_held,
+               fec_switches, parity_lane);
+      if (coded_cycles < 400 || parity_markers < 4)
+        fail("too few coded cycles or markers with FEC");
+      if (idle_rounds > 0 && (parity_blocks == 0 || fec_held == 0))
+        fail("no exit block or idle period with FEC");
+      if (fec_toggle && fec_switches != 2) fail("FEC did not change twice");
+    end
     if (idle_rounds > 0) begin
       $display("RESULT idle requests %0d, IDLE flits %0d, idle periods %0d, held cycles %0d",
                idle_reqs, idle_flits, sleeps, held_cycles);
