@@ -184,7 +184,8 @@ Receive lane words              2 cycles          0
 ==============================  ================  ================
 
 On the transmit side every latency of the Flits and Slot Streams chapter that
-ends on the lane outputs or on ``o_phy_tx_elec_idle`` grows by one cycle, for
+starts at an input of ``hsd_tx`` and ends on the lane outputs or on
+``o_phy_tx_elec_idle`` grows by one cycle, as that chapter lists, for
 markers, exit blocks and PRBS lanes as well as flit data. On the receive side
 every latency that starts at ``i_word`` of ``hsd_rx`` grows by two cycles.
 Without FEC the encoder and the decoder are bypassed and the latencies are
@@ -261,7 +262,7 @@ Unit               Port                       Dir  Width        Description
                                                                 parity lane
 ``hsd_tx``         ``o_tx_parity``            out  32           Parity lane word, in step with
                                                                 ``o_tx_logical``
-``hsd_tx``         ``o_tx_pattern``           out  3            ``i_pattern`` delayed to match the
+``hsd_tx``         ``o_tx_pattern``           out  2            ``i_pattern`` delayed to match the
                                                                 lane words, to the lane map
 ``hsd_rx``         ``i_fec``                  in   1            FEC in effect in the receive
                                                                 direction (from the lane map)

@@ -214,6 +214,54 @@ PAT_FLIT        PRBS of the physical lane, for lanes without a logical lane,
                 and exit blocks during an exit from idle
 ==============  =============================================================
 
+Lane FEC in the Transmitter
+---------------------------
+
+The encoder of the lane FEC (Lane FEC chapter) sits behind the scramblers in
+the lane stage. While ``i_fec`` is high it codes every cycle in which the lane
+stage sends a beat, both cycles of a beat at half width, and its register
+delays ``o_tx_logical`` by one cycle, with the check bytes on ``o_tx_parity``
+in the same cycle. ``o_tx_pattern_word``, ``o_phy_tx_elec_idle`` and
+``o_tx_pattern`` are delayed with it, so that all lanes of a cycle still leave
+together and the lane map switches between flit and pattern words in step
+with the words. In a cycle that is not coded, ``o_tx_parity`` carries the
+word that the section Coded Cycles of the Lane FEC chapter gives, and an exit
+block there is that of physical lane ``i_parity_lane``. While ``i_fec`` is
+low, the FEC stage is bypassed and its clock is stopped, and every output and
+latency is as without the encoder. The FEC ports of ``hsd_tx`` are listed
+below.
+
+====================  ===  =====  ============================================
+Port                  Dir  Width  Description
+====================  ===  =====  ============================================
+``i_fec``             in   1      FEC in effect in the transmit direction
+                                  (``o_tx_fec`` of ``hsd_lane_map``)
+``i_parity_lane``     in   5      Physical lane of the parity lane
+                                  (``o_tx_parity_lane`` of ``hsd_lane_map``),
+                                  which must be 8, 16 or 17 while FEC is in
+                                  effect
+``o_tx_parity``       out  32     Parity lane word, in step with
+                                  ``o_tx_logical``, used only while ``i_fec``
+                                  is high
+``o_tx_pattern``      out  2      ``i_pattern``, delayed by one cycle while
+                                  ``i_fec`` is high, for the transmit
+                                  multiplexers of ``hsd_lane_map``
+====================  ===  =====  ============================================
+
+``i_fec`` must change only outside flit mode, which holds because the lane
+map is loaded in lane repair. The lane outputs of the cycle in which it
+changes carry no word that the partner needs. When it rises they show what
+the FEC stage held when FEC was last in effect (zeros after reset), and when
+it falls one word of the lane stage is never sent. Training blocks are on the
+lanes at that time, and the partner, whose aligners are already locked, needs
+no word of that cycle.
+
+In low-power idle the FEC stage runs for one cycle after the lane clock
+stops, so that the pad reaches its outputs, and then stops as well. The PRBS
+generators do not advance in that cycle, so the words driven on each lane
+still continue its sequence without a gap, and ``o_phy_tx_elec_idle`` and
+``o_pm_idle_start`` follow the delayed words.
+
 Transmitter in Low-Power Idle
 -----------------------------
 
@@ -245,8 +293,9 @@ Port                      Dir  Width  Description
 ``o_pm_flit_busy``        out  1      Register: a new flit is in progress,
                                       from the cycle after its first take
                                       through its beat 3
-``i_test_enable``         in   1      Scan test mode: the lane clock gate
-                                      passes the clock
+``i_test_enable``         in   1      Scan test mode: the clock gates of
+                                      the lane stage and the FEC stage pass
+                                      the clock
 ========================  ===  =====  ========================================
 
 **Entry.** In the cycle of ``i_pm_idle_req`` the transmitter latches the ack,
@@ -470,29 +519,33 @@ duplicate
 Latency
 -------
 
-The fixed latencies are given below, counted from the cycle of the event.
+The fixed latencies are given below, counted from the cycle of the event,
+without and with FEC in effect in the direction concerned.
 
-===============================================  ============================
-Event                                            Cycles
-===============================================  ============================
-``i_pattern`` to ``o_tx_pattern_word``           1
-First PAT_FLIT cycle to the marker on            5
+===============================================  ==================  ==================
+Event                                            Cycles              Cycles with FEC
+===============================================  ==================  ==================
+``i_pattern`` to ``o_tx_pattern_word``           1                   2
+``i_pattern`` to ``o_tx_pattern``                0                   1
+First PAT_FLIT cycle to the marker on            5                   6
 ``o_tx_logical``
-``o_beat_pre`` to its beat cycle (take, new      1
+``o_beat_pre`` to its beat cycle (take, new      1                   1
 beat, ``i_rp_beat``)
-Beat cycle to the beat's words on                3 (second half at half
-``o_tx_logical``                                 width: 4)
-Last word of a flit on ``i_word`` to its         4
+Beat cycle to the beat's words on                3 (second half at   4 (second half at
+``o_tx_logical``, and to their check bytes on    half width: 4)      half width: 5)
+``o_tx_parity`` with FEC
+Last word of a flit on ``i_word`` to its         4                   6
 header, ack, NAK request and chunk 0
-Last word of the second IDLE flit on             3
+Last word of the second IDLE flit on             3                   3
 ``o_tx_logical`` to ``o_phy_tx_elec_idle`` high
-``i_pm_exit_req`` to the first exit word on      5
+``i_pm_exit_req`` to the first exit word on      5                   6
 ``o_tx_logical`` and ``o_tx_pattern_word``
-``i_pm_exit_req`` to ``o_phy_tx_elec_idle`` low  6
-``i_link_active`` low to ``o_phy_tx_elec_idle``  2 (at most)
+``i_pm_exit_req`` to ``o_phy_tx_elec_idle`` low  6                   7
+``i_link_active`` low to ``o_phy_tx_elec_idle``  2 (at most)         3 (at most)
 low
-===============================================  ============================
+===============================================  ==================  ==================
 
 A chunk offered in the cycle of ``o_beat_pre`` is on the lanes four cycles
-later. An ack that ``hsd_rx`` updates reaches the lanes of the next beat 3, at
-most 4 cycles later at full width, plus 3 cycles.
+later (five with FEC). An ack that ``hsd_rx`` updates reaches the lanes of the
+next beat 3, at most 4 cycles later at full width, plus 3 cycles (4 with
+FEC).
