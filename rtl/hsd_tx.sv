@@ -464,6 +464,7 @@ module hsd_tx
   logic lane_enable;
   logic fec_clk;
   logic fec_enable;
+  logic fec_r;
   logic sleep_d_r;
   logic sleep_d2_r;
   logic lane_sleep_r;
@@ -483,8 +484,10 @@ module hsd_tx
 
   // The FEC stage behind the lane registers runs for one cycle more, so that
   // the pad reaches its outputs, and electrical idle follows one cycle later.
-  // The stage stops while FEC is off, but runs in reset to clear.
-  assign fec_enable = !i_rst_n || (i_fec && (lane_enable || !sleep_d2_r));
+  // The stage stops while FEC is off, but runs in reset to clear. i_fec is
+  // registered first, so that no input reaches the lane outputs through the
+  // bypass multiplexers.
+  assign fec_enable = !i_rst_n || (fec_r && (lane_enable || !sleep_d2_r));
 
   hsd_clk_gate u_fec_gate (
       .i_clk        (i_clk),
@@ -495,6 +498,7 @@ module hsd_tx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      fec_r          <= 1'b0;
       sleep_d_r      <= 1'b0;
       sleep_d2_r     <= 1'b0;
       lane_sleep_r   <= 1'b0;
@@ -502,12 +506,13 @@ module hsd_tx
       elec_idle_r    <= 1'b0;
       idle_start_r   <= 1'b0;
     end else begin
+      fec_r          <= i_fec;
       sleep_d_r      <= (role_d2_r == ROLE_SLEEP);
       sleep_d2_r     <= sleep_d_r;
       lane_sleep_r   <= !lane_enable;
       lane_sleep_d_r <= lane_sleep_r;
-      elec_idle_r    <= i_fec ? lane_sleep_d_r : lane_sleep_r;
-      idle_start_r   <= (i_fec ? lane_sleep_d_r : lane_sleep_r) && !elec_idle_r;
+      elec_idle_r    <= fec_r ? lane_sleep_d_r : lane_sleep_r;
+      idle_start_r   <= (fec_r ? lane_sleep_d_r : lane_sleep_r) && !elec_idle_r;
     end
   end
 
@@ -602,7 +607,7 @@ module hsd_tx
       .i_block          (role_d2_r == ROLE_BLOCK && !idle_cancel),
       .i_block_word     (~exit_cnt_d2_r[BLOCK_IDX_W-1:0]),
       .i_block_left     (exit_cnt_d2_r[EXIT_CNT_W-1:BLOCK_IDX_W]),
-      .i_fec            (i_fec),
+      .i_fec            (fec_r),
       .i_parity_lane    (i_parity_lane),
       .o_tx_logical     (o_tx_logical),
       .o_tx_parity      (o_tx_parity),

@@ -248,11 +248,12 @@ Port                  Dir  Width  Description
                                   multiplexers of ``hsd_lane_map``
 ====================  ===  =====  ============================================
 
-``i_fec`` must change only outside flit mode, which holds because the lane
-map is loaded in lane repair. The lane outputs of the cycle in which it
-changes carry no word that the partner needs. When it rises they show what
-the FEC stage held when FEC was last in effect (zeros after reset), and when
-it falls one word of the lane stage is never sent. Training blocks are on the
+``i_fec`` is registered and takes effect in the next cycle. It must change
+only outside flit mode, which holds because the lane map is loaded in lane
+repair. The lane outputs of the first cycle with the new setting carry no
+word that the partner needs. After a rise they show what the FEC stage held
+when FEC was last in effect (zeros after reset), and after a fall one word of
+the lane stage is never sent. Training blocks are on the
 lanes at that time, and the partner, whose aligners are already locked, needs
 no word of that cycle.
 

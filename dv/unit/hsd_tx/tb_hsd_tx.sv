@@ -871,15 +871,14 @@ module tb_hsd_tx;
     end
     if (tx_pattern != pattern) fail("pattern to the lane map not i_pattern without FEC");
 
-    // Lane outputs, one cycle late with FEC. The cycle in which FEC changes
-    // is not checked, nor the scan check, after which the FEC stage holds the
-    // word before the one the lane stage holds.
-    if (fec_now != fec_prev) begin
-      fec_steady = 0;
-      fec_switches++;
-    end else if (fec_steady < 2) begin
-      fec_steady++;
-    end
+    // Lane outputs, one cycle late with FEC. The first cycle after a change
+    // of FEC is not checked, and the end of a reset counts as a change
+    // because the registered FEC flag is clear in reset. Nor is the scan
+    // check, after which the FEC stage holds the word before the one that
+    // the lane stage holds.
+    if (fec_now != fec_prev) fec_switches++;
+    if (fec_now != fec_prev || !rst_n || !rst_prev) fec_steady = 0;
+    else if (fec_steady < 2) fec_steady++;
     if (running && rst_prev && fec_steady >= 2) begin
       fec_compares++;
       if (fec_now) begin
