@@ -464,6 +464,7 @@ module hsd_tx
   logic lane_enable;
   logic fec_clk;
   logic fec_enable;
+  logic fec_rst_n_r;
   logic fec_r;
   logic sleep_d_r;
   logic sleep_d2_r;
@@ -487,7 +488,13 @@ module hsd_tx
   // The stage stops while FEC is off, but runs in reset to clear. i_fec is
   // registered first, so that no input reaches the lane outputs through the
   // bypass multiplexers.
-  assign fec_enable = !i_rst_n || (fec_r && (lane_enable || !sleep_d2_r));
+  //
+  // The stage is reset from a register one cycle behind i_rst_n, which keeps
+  // its 550 registers off the tree of the reset input. That input had the
+  // latest path of the unit in synthesis.
+  always_ff @(posedge i_clk) fec_rst_n_r <= i_rst_n;
+
+  assign fec_enable = !fec_rst_n_r || (fec_r && (lane_enable || !sleep_d2_r));
 
   hsd_clk_gate u_fec_gate (
       .i_clk        (i_clk),
@@ -596,6 +603,7 @@ module hsd_tx
   hsd_tx_lane u_lane (
       .i_clk            (lane_clk),
       .i_fec_clk        (fec_clk),
+      .i_fec_rst_n      (fec_rst_n_r),
       .i_rst_n          (i_rst_n),
       .i_pattern        (i_pattern),
       .i_half           (i_half),

@@ -9,6 +9,7 @@ module hsd_tx_lane
 ) (
     input  logic                           i_clk,
     input  logic                           i_fec_clk,
+    input  logic                           i_fec_rst_n,
     input  logic                           i_rst_n,
     input  tx_pattern_e                    i_pattern,
     input  logic                           i_half,
@@ -167,7 +168,7 @@ module hsd_tx_lane
       pass_r    <= '0;
     end else begin
       // FEC control, in step with the words
-      code_r <= (i_pattern == PAT_FLIT) && !i_marker && !i_block && i_beat_valid;
+      code_r <= (i_pattern == PAT_FLIT) && i_beat_valid;
       if (i_pattern != PAT_FLIT) pass_r <= '0;
       else if (i_marker) pass_r <= MARKER_WORD;
       else if (i_block) pass_r <= block_parity;
@@ -198,6 +199,10 @@ module hsd_tx_lane
   // The encoder register is the only stage added, and every other lane output
   // is delayed beside it. Without FEC the outputs are taken before it, and
   // the stage has its own clock, which stops.
+  //
+  // The encoder always codes at full width. Lanes 8 to 15 are zero at half
+  // width, which gives the shortened code, and the width select stays out of
+  // the check tree, where it was the latest path of the unit in synthesis.
   data_words_t fec_word;
   word_t       fec_parity;
   phy_words_t  pattern_word_d_r;
@@ -205,8 +210,8 @@ module hsd_tx_lane
 
   hsd_fec_enc u_fec_enc (
       .i_clk   (i_fec_clk),
-      .i_rst_n (i_rst_n),
-      .i_half  (i_half),
+      .i_rst_n (i_fec_rst_n),
+      .i_half  (1'b0),
       .i_code  (code_r),
       .i_word  (logical_r),
       .i_pass  (pass_r),
@@ -214,14 +219,12 @@ module hsd_tx_lane
       .o_parity(fec_parity)
   );
 
+  // The pattern words need no reset of their own, because the stage runs in
+  // reset and takes the cleared words of the lane stage.
   always_ff @(posedge i_fec_clk) begin
-    if (!i_rst_n) begin
-      pattern_word_d_r <= '0;
-      pattern_d_r      <= PAT_OFF;
-    end else begin
-      pattern_word_d_r <= pattern_word_r;
-      pattern_d_r      <= i_pattern;
-    end
+    if (!i_fec_rst_n) pattern_d_r <= PAT_OFF;
+    else pattern_d_r <= i_pattern;
+    pattern_word_d_r <= pattern_word_r;
   end
 
   assign o_tx_logical      = i_fec ? fec_word : logical_r;
@@ -241,6 +244,10 @@ module hsd_tx_lane
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_block |-> !i_marker && !i_beat_valid && (i_pattern == PAT_FLIT))
   else $error("hsd_tx_lane: exit block with a marker, a beat or outside flit mode");
+  a_half_unused_zero :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_half |=> logical_r[NUM_DATA_LANES-1:NUM_HALF_LANES] == '0)
+  else $error("hsd_tx_lane: lane above the half width not zero, which the FEC checks need");
   a_upper_half :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_beat_upper |-> i_half && i_beat_valid)
   else $error("hsd_tx_lane: upper half outside half width");
