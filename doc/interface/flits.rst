@@ -253,9 +253,9 @@ only outside flit mode, which holds because the lane map is loaded in lane
 repair. The lane outputs of the first cycle with the new setting carry no
 word that the partner needs. After a rise they show what the FEC stage held
 when FEC was last in effect (zeros after reset), and after a fall one word of
-the lane stage is never sent. Training blocks are on the
-lanes at that time, and the partner, whose aligners are already locked, needs
-no word of that cycle.
+the lane stage is never sent. Training blocks are on the lanes at that time,
+and the partner, whose aligners are already locked, needs no word of that
+cycle.
 
 In low-power idle the FEC stage runs for one cycle after the lane clock
 stops, so that the pad reaches its outputs, and then stops as well. The PRBS
