@@ -8,6 +8,8 @@ module hsd_tx_lane
     localparam int unsigned TBLOCK_IDX_W = $clog2(TBLOCK_WORDS)
 ) (
     input  logic                           i_clk,
+    input  logic                           i_fec_clk,
+    input  logic                           i_fec_rst_n,
     input  logic                           i_rst_n,
     input  tx_pattern_e                    i_pattern,
     input  logic                           i_half,
@@ -19,8 +21,12 @@ module hsd_tx_lane
     input  logic                           i_block,
     input  logic        [TBLOCK_IDX_W-1:0] i_block_word,
     input  pm_exit_t                       i_block_left,
+    input  logic                           i_fec,
+    input  lane_idx_t                      i_parity_lane,
     output data_words_t                    o_tx_logical,
-    output phy_words_t                     o_tx_pattern_word
+    output word_t                          o_tx_parity,
+    output phy_words_t                     o_tx_pattern_word,
+    output tx_pattern_e                    o_tx_pattern
 );
 
   // ==========================================================================
@@ -72,8 +78,14 @@ module hsd_tx_lane
     return physical >= logical && (distance <= 2 || distance == 9 || distance == 10);
   endfunction
 
+  // The parity lane is only ever placed on physical lane 8, 16 or 17
+  function automatic logic parity_option(int unsigned physical);
+    return physical == NUM_HALF_LANES || physical >= NUM_DATA_LANES;
+  endfunction
+
   phy_words_t  block_word;
   data_words_t block_logical;
+  word_t       block_parity;
 
   always_comb begin
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
@@ -87,6 +99,10 @@ module hsd_tx_lane
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
         if (map_option(l, p) && i_tx_map[l] == lane_idx_t'(p)) block_logical[l] = block_word[p];
       end
+    end
+    block_parity = '0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      if (parity_option(p) && i_parity_lane == lane_idx_t'(p)) block_parity = block_word[p];
     end
   end
 
@@ -117,8 +133,6 @@ module hsd_tx_lane
     end
   end
 
-  assign o_tx_pattern_word = pattern_word_r;
-
   // ==========================================================================
   // Scrambled flit lanes
   // ==========================================================================
@@ -130,6 +144,8 @@ module hsd_tx_lane
   logic        [NUM_DATA_LANES-1:0] lane_on;
   logic        [NUM_DATA_LANES-1:0] lane_busy;
   data_words_t                      logical_r;
+  logic                             code_r;
+  word_t                            pass_r;
 
   always_comb begin
     for (int l = 0; l < NUM_DATA_LANES; l++) begin
@@ -148,7 +164,16 @@ module hsd_tx_lane
     if (!i_rst_n) begin
       for (int l = 0; l < NUM_DATA_LANES; l++) scramble_r[l] <= lfsr_seed(lane_idx_t'(l));
       logical_r <= '0;
+      code_r    <= 1'b0;
+      pass_r    <= '0;
     end else begin
+      // FEC control, in step with the words
+      code_r <= (i_pattern == PAT_FLIT) && i_beat_valid;
+      if (i_pattern != PAT_FLIT) pass_r <= '0;
+      else if (i_marker) pass_r <= MARKER_WORD;
+      else if (i_block) pass_r <= block_parity;
+      else pass_r <= '0;
+
       for (int l = 0; l < NUM_DATA_LANES; l++) begin
         if (i_pattern != PAT_FLIT) begin
           logical_r[l] <= '0;
@@ -167,7 +192,45 @@ module hsd_tx_lane
     end
   end
 
-  assign o_tx_logical = logical_r;
+  // ==========================================================================
+  // FEC encoder and lane delay
+  // ==========================================================================
+
+  // The encoder register is the only stage added, and every other lane output
+  // is delayed beside it. Without FEC the outputs are taken before it, and
+  // the stage has its own clock, which stops.
+  //
+  // The encoder always codes at full width. Lanes 8 to 15 are zero at half
+  // width, which gives the shortened code, and the width select stays out of
+  // the check tree, where it was the latest path of the unit in synthesis.
+  data_words_t fec_word;
+  word_t       fec_parity;
+  phy_words_t  pattern_word_d_r;
+  tx_pattern_e pattern_d_r;
+
+  hsd_fec_enc u_fec_enc (
+      .i_clk   (i_fec_clk),
+      .i_rst_n (i_fec_rst_n),
+      .i_half  (1'b0),
+      .i_code  (code_r),
+      .i_word  (logical_r),
+      .i_pass  (pass_r),
+      .o_word  (fec_word),
+      .o_parity(fec_parity)
+  );
+
+  // The pattern words need no reset of their own, because the stage runs in
+  // reset and takes the cleared words of the lane stage.
+  always_ff @(posedge i_fec_clk) begin
+    if (!i_fec_rst_n) pattern_d_r <= PAT_OFF;
+    else pattern_d_r <= i_pattern;
+    pattern_word_d_r <= pattern_word_r;
+  end
+
+  assign o_tx_logical      = i_fec ? fec_word : logical_r;
+  assign o_tx_parity       = fec_parity;
+  assign o_tx_pattern_word = i_fec ? pattern_word_d_r : pattern_word_r;
+  assign o_tx_pattern      = i_fec ? pattern_d_r : i_pattern;
 
   // ==========================================================================
   // Assertions
@@ -181,6 +244,10 @@ module hsd_tx_lane
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_block |-> !i_marker && !i_beat_valid && (i_pattern == PAT_FLIT))
   else $error("hsd_tx_lane: exit block with a marker, a beat or outside flit mode");
+  a_half_unused_zero :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_half |=> logical_r[NUM_DATA_LANES-1:NUM_HALF_LANES] == '0)
+  else $error("hsd_tx_lane: lane above the half width not zero, which the FEC checks need");
   a_upper_half :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_beat_upper |-> i_half && i_beat_valid)
   else $error("hsd_tx_lane: upper half outside half width");
