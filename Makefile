@@ -115,7 +115,7 @@ idle-hold:
 # ----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
 # ----------------------------------------------------------------------------
-MUTANT_UNITS ?= hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr hsd_slot_queue hsd_pm
+MUTANT_UNITS ?= hsd_sb hsd_ltsm hsd_dll_ctl hsd_align hsd_lane_map hsd_tx hsd_rx hsd_replay hsd_credit hsd_axi hsd_msg hsd_csr hsd_slot_queue hsd_pm hsd_fec
 
 mutants: $(DPI_LIB)
 	$(if $(strip $(MUTANT_UNITS)),python3 dv/mutants/run.py --units $(MUTANT_UNITS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS) \
