@@ -135,6 +135,21 @@ module hsd_csr_status
   end
 
   // ==========================================================================
+  // Maps
+  // ==========================================================================
+
+  // At half width with FEC the parity lane is logical lane 8
+  lane_map_t tx_map_shown;
+  lane_map_t rx_map_shown;
+
+  always_comb begin
+    tx_map_shown = i_tx_map;
+    rx_map_shown = i_rx_map;
+    if (i_tx_half && i_tx_fec) tx_map_shown[NUM_HALF_LANES] = i_tx_parity_lane;
+    if (i_rx_half && i_rx_fec) rx_map_shown[NUM_HALF_LANES] = i_rx_parity_lane;
+  end
+
+  // ==========================================================================
   // Read data
   // ==========================================================================
 
@@ -148,10 +163,10 @@ module hsd_csr_status
         o_rdata[LINK_SEL_MODE_BIT] = i_sel_mode;
       end
       R_TX_MAP: begin
-        for (int k = 0; k < 4; k++) o_rdata[8*k+:8] = 8'(i_tx_map[4*i_req.index[1:0]+k]);
+        for (int k = 0; k < 4; k++) o_rdata[8*k+:8] = 8'(tx_map_shown[4*i_req.index[1:0]+k]);
       end
       R_RX_MAP: begin
-        for (int k = 0; k < 4; k++) o_rdata[8*k+:8] = 8'(i_rx_map[4*i_req.index[1:0]+k]);
+        for (int k = 0; k < 4; k++) o_rdata[8*k+:8] = 8'(rx_map_shown[4*i_req.index[1:0]+k]);
       end
       R_CRED: o_rdata = cred_word;
       R_LANE_STATUS: o_rdata = lane_status;

@@ -407,10 +407,12 @@ module tb_hsd_csr;
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
       for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(tx_map[4*i+k]);
+      if (i == 2 && tx_half && tx_fec) v[7:0] = 8'(tx_parity_lane);
     end
     if (addr >= 16'h0040 && addr < 16'h0050) begin
       i = (addr - 16'h0040) / 4;
       for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(rx_map[4*i+k]);
+      if (i == 2 && rx_half && rx_fec) v[7:0] = 8'(rx_parity_lane);
     end
     if (addr >= 16'h0060 && addr < 16'h007C) v = 32'(cred_avail[(addr-16'h0060)/4]);
     if (addr >= A_LANE && addr < A_LANE + 16'(8 * NUM_PHY_LANES)) begin
