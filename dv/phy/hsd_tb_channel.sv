@@ -142,6 +142,8 @@ module hsd_tb_channel
     mon_state_e         state;
     int                 width;
     int                 phys[NUM_DATA_LANES];
+    bit                 fec;
+    int                 parity;
     word_t              scram[NUM_DATA_LANES];
     int                 cycle_in_beat;
     int                 beat;
@@ -300,6 +302,30 @@ module hsd_tb_channel
   //                                           default) or go-back-N
   //   monitor_errors()                        errors found by the monitor
   //   report()                                prints the counters
+  //
+  //   error_log_start(dir) / error_log_stop(dir)
+  //                                           record the wire errors of dir
+  //   error_log_clear(dir)                    forget the records of dir
+  //   error_log(dir, cycles, lanes, bits)     records since the last clear
+  //   fec_predict(dir, corrected, uncorrectable, lanes)
+  //                                           FEC counters that the receiver
+  //                                           of dir must show for them
+  //   fec_encode(words, half)                 parity lane word of a cycle
+  //   fec_aim(dir, lane_a, mask_a, lane_b, mask_b)
+  //                                           flip these bits of one or two
+  //                                           lane words (logical, -1 the
+  //                                           parity lane, lane_b -2 for
+  //                                           none) in beat 1 of the next
+  //                                           coded flit; fec_aim_hits counts
+  //
+  // The error log holds one record per flipped bit on a lane that was
+  // driven and in use by the channel: transmit cycle (the channel's cycle
+  // count), physical lane and bit of the 32-bit word. The monitor keeps,
+  // for every cycle with a record, whether that cycle was coded and the map
+  // in effect. With FEC the monitor locks on 17 or 9 marker lanes, and it
+  // checks every parity lane word against its own encoder: check bytes in
+  // the coded cycles, the marker and the pad word elsewhere.
+  // mon_parity_words counts the words checked.
   //
   // mon_last_flit[dir] holds the last CRC-good flit, descrambled, from the
   // cycle mon_flits[dir] counts it until the next one, and mon_last_hit[dir]
@@ -971,6 +997,318 @@ module hsd_tb_channel
   endtask
 
   // --------------------------------------------------------------------------
+  // Lane FEC
+  // --------------------------------------------------------------------------
+  localparam int FEC_CHECKS = 2;
+  localparam int FEC_FULL_SYMBOLS = 2 * NUM_DATA_LANES + FEC_CHECKS;
+  localparam int FEC_HALF_SYMBOLS = 2 * NUM_HALF_LANES + FEC_CHECKS;
+  localparam logic [7:0] FEC_POLY_LOW = 8'h1D;
+  localparam logic [7:0] FEC_CHECK_SCALE = 8'hF4;
+
+  localparam int FEC_CLEAN = 0;
+  localparam int FEC_CORRECTED = 1;
+  localparam int FEC_UNCORRECTABLE = 2;
+
+  // Map of one logged cycle as the monitor saw it
+  typedef struct packed {
+    logic      coded;
+    logic      half;
+    lane_idx_t parity;
+    lane_map_t phys;
+  } fec_view_t;
+
+  bit              fec_log_on      [NUM_DIRS];
+  longint          fec_log_cycle   [NUM_DIRS] [$];
+  int              fec_log_lane    [NUM_DIRS] [$];
+  int              fec_log_bit     [NUM_DIRS] [$];
+  fec_view_t       fec_view        [NUM_DIRS] [longint];
+  bit              mon_coded       [NUM_DIRS];
+  longint unsigned mon_parity_words[NUM_DIRS];
+
+  function automatic logic [7:0] gf_mul(logic [7:0] a, logic [7:0] b);
+    logic [7:0] product;
+    product = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (b[i]) product ^= a;
+      a = {a[6:0], 1'b0} ^ (a[7] ? FEC_POLY_LOW : 8'h00);
+    end
+    return product;
+  endfunction
+
+  // Powers of alpha, filled at the first use so that time-zero checks can run
+  logic [7:0] fec_alpha       [FEC_FULL_SYMBOLS];
+  bit         fec_alpha_ready;
+
+  function automatic logic [7:0] gf_alpha_pow(int power);
+    if (!fec_alpha_ready) begin
+      fec_alpha[0] = 8'h01;
+      for (int i = 1; i < FEC_FULL_SYMBOLS; i++) fec_alpha[i] = gf_mul(fec_alpha[i-1], 8'h02);
+      fec_alpha_ready = 1'b1;
+    end
+    return fec_alpha[power];
+  endfunction
+
+  // Data symbol k of codeword w is byte 2 (k mod 2) + w of logical lane k / 2
+  function automatic word_t fec_encode(data_words_t words, bit half);
+    logic [7:0] sum_a        [2];
+    logic [7:0] sum_b        [2];
+    logic [7:0] check0       [2];
+    logic [7:0] check1       [2];
+    logic [7:0] symbol;
+    int         data_symbols;
+    data_symbols = half ? 2 * NUM_HALF_LANES : 2 * NUM_DATA_LANES;
+    for (int w = 0; w < 2; w++) begin
+      sum_a[w] = '0;
+      sum_b[w] = '0;
+      for (int k = 0; k < data_symbols; k++) begin
+        symbol = words[k/2][8*(2*(k%2)+w)+:8];
+        sum_a[w] ^= symbol;
+        sum_b[w] ^= gf_mul(symbol, gf_alpha_pow(k + FEC_CHECKS));
+      end
+      check1[w] = gf_mul(sum_a[w] ^ sum_b[w], FEC_CHECK_SCALE);
+      check0[w] = sum_a[w] ^ check1[w];
+    end
+    return {check1[1], check1[0], check0[1], check0[0]};
+  endfunction
+
+  // Decoder outcome of one codeword from its error pattern alone
+  function automatic int fec_outcome(logic [7:0] errors[FEC_FULL_SYMBOLS], int symbols,
+                                     output int position);
+    logic [7:0] s0;
+    logic [7:0] s1;
+    s0 = '0;
+    s1 = '0;
+    position = -1;
+    for (int i = 0; i < symbols; i++) begin
+      s0 ^= errors[i];
+      s1 ^= gf_mul(errors[i], gf_alpha_pow(i));
+    end
+    if (s0 == '0 && s1 == '0) return FEC_CLEAN;
+    if (s0 == '0) return FEC_UNCORRECTABLE;
+    for (int j = 0; j < symbols; j++) begin
+      if (gf_mul(s0, gf_alpha_pow(j)) == s1) begin
+        position = j;
+        return FEC_CORRECTED;
+      end
+    end
+    return FEC_UNCORRECTABLE;
+  endfunction
+
+  function automatic void error_log_start(int dir);
+    fec_log_on[dir] = 1'b1;
+  endfunction
+
+  function automatic void error_log_stop(int dir);
+    fec_log_on[dir] = 1'b0;
+  endfunction
+
+  function automatic void error_log_clear(int dir);
+    fec_log_cycle[dir].delete();
+    fec_log_lane[dir].delete();
+    fec_log_bit[dir].delete();
+    fec_view[dir].delete();
+  endfunction
+
+  function automatic void error_log(int dir, output longint cycles[$], output int lanes[$],
+                                    output int bits[$]);
+    cycles = fec_log_cycle[dir];
+    lanes  = fec_log_lane[dir];
+    bits   = fec_log_bit[dir];
+  endfunction
+
+  // A cycle is decoded when the monitor framed it as flit data with FEC and
+  // every lane of the map, the parity lane included, was driven and sound
+  function automatic fec_view_t fec_view_now(int dir);
+    fec_view_t view;
+    view.half   = (mon[dir].width == NUM_HALF_LANES);
+    view.parity = mon[dir].fec ? lane_idx_t'(mon[dir].parity) : '1;
+    view.coded  = mon[dir].fec && mon_coded[dir];
+    view.phys   = '1;
+    for (int i = 0; i < mon[dir].width; i++) view.phys[i] = lane_idx_t'(mon[dir].phys[i]);
+    if (view.coded) begin
+      if (!tx_on[dir][mon[dir].parity] || lane_mode[dir][mon[dir].parity] != LANE_OK) begin
+        view.coded = 1'b0;
+      end
+      for (int i = 0; i < mon[dir].width; i++) begin
+        if (!tx_on[dir][mon[dir].phys[i]] || lane_mode[dir][mon[dir].phys[i]] != LANE_OK) begin
+          view.coded = 1'b0;
+        end
+      end
+    end
+    return view;
+  endfunction
+
+  function automatic void error_log_step(int dir, phy_words_t flips);
+    bit any;
+    if (!fec_log_on[dir]) return;
+    any = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (flips[l] == '0 || !tx_on[dir][l] || lane_mode[dir][l] != LANE_OK) continue;
+      for (int b = 0; b < WORD_W; b++) begin
+        if (!flips[l][b]) continue;
+        fec_log_cycle[dir].push_back(longint'(cycle));
+        fec_log_lane[dir].push_back(l);
+        fec_log_bit[dir].push_back(b);
+        any = 1'b1;
+      end
+    end
+    if (any) fec_view[dir][longint'(cycle)] = fec_view_now(dir);
+  endfunction
+
+  // Counters of the receiver of dir for the logged errors
+  function automatic void fec_predict(int dir, output longint unsigned corrected,
+                                      output longint unsigned uncorrectable,
+                                      output longint unsigned lanes[NUM_PHY_LANES]);
+    logic      [7:0] errors     [2][FEC_FULL_SYMBOLS];
+    fec_view_t       view;
+    longint          now;
+    int              first;
+    int              logical;
+    int              byte_index;
+    int              symbols;
+    int              position;
+    int              lane;
+    corrected     = 0;
+    uncorrectable = 0;
+    foreach (lanes[p]) lanes[p] = 0;
+    first = 0;
+    while (first < fec_log_cycle[dir].size()) begin
+      now = fec_log_cycle[dir][first];
+      for (int w = 0; w < 2; w++) for (int i = 0; i < FEC_FULL_SYMBOLS; i++) errors[w][i] = '0;
+      view    = fec_view[dir][now];
+      symbols = view.half ? FEC_HALF_SYMBOLS : FEC_FULL_SYMBOLS;
+      while (first < fec_log_cycle[dir].size() && fec_log_cycle[dir][first] == now) begin
+        lane       = fec_log_lane[dir][first];
+        byte_index = fec_log_bit[dir][first] / 8;
+        logical    = -2;
+        if (lane == int'(view.parity)) logical = -1;
+        for (int i = 0; i < symbols / 2 - 1; i++) if (int'(view.phys[i]) == lane) logical = i;
+        if (logical > -2) begin
+          errors[byte_index%2][2*(logical+1)+byte_index/2] ^= 8'(1 << (fec_log_bit[dir][first] % 8));
+        end
+        first++;
+      end
+      if (!view.coded) continue;
+      for (int w = 0; w < 2; w++) begin
+        case (fec_outcome(
+            errors[w], symbols, position
+        ))
+          FEC_CORRECTED: begin
+            corrected++;
+            lane = (position < FEC_CHECKS) ? int'(view.parity) : int'(view.phys[position/2-1]);
+            lanes[lane]++;
+          end
+          FEC_UNCORRECTABLE: uncorrectable++;
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  // Error pattern of a cycle on the data lanes and the parity lane
+  function automatic void fec_errors_of(int dir, phy_words_t flips,
+                                        output logic [7:0] errors[2][FEC_FULL_SYMBOLS]);
+    word_t word;
+    for (int w = 0; w < 2; w++) for (int i = 0; i < FEC_FULL_SYMBOLS; i++) errors[w][i] = '0;
+    for (int logical = -1; logical < mon[dir].width; logical++) begin
+      word = flips[(logical<0)?mon[dir].parity : mon[dir].phys[logical]];
+      for (int b = 0; b < 4; b++) errors[b%2][2*(logical+1)+b/2] = word[8*b+:8];
+    end
+  endfunction
+
+  // A coded cycle breaks its flit when a codeword is left wrong after decoding
+  function automatic bit fec_cycle_hit(int dir, phy_words_t flips);
+    logic [7:0] errors   [2][FEC_FULL_SYMBOLS];
+    logic [7:0] syndrome;
+    int         symbols;
+    int         position;
+    bit         hit;
+    symbols = (mon[dir].width == NUM_HALF_LANES) ? FEC_HALF_SYMBOLS : FEC_FULL_SYMBOLS;
+    hit     = 1'b0;
+    fec_errors_of(dir, flips, errors);
+    for (int w = 0; w < 2; w++) begin
+      case (fec_outcome(
+          errors[w], symbols, position
+      ))
+        FEC_CORRECTED: begin
+          syndrome = '0;
+          for (int i = 0; i < symbols; i++) syndrome ^= errors[w][i];
+          errors[w][position] ^= syndrome;
+          for (int i = 0; i < symbols; i++) if (errors[w][i] != '0) hit = 1'b1;
+        end
+        FEC_UNCORRECTABLE: hit = 1'b1;
+        default: ;
+      endcase
+    end
+    return hit;
+  endfunction
+
+  // Aimed errors: up to two lane words of one coded cycle, in beat 1 of the
+  // next flit, lanes named by logical lane and -1 for the parity lane
+  typedef struct {
+    int    lane_a;
+    word_t mask_a;
+    int    lane_b;
+    word_t mask_b;
+  } fec_aim_t;
+
+  fec_aim_t        fec_aim_q   [NUM_DIRS] [$];
+  longint unsigned fec_aim_hits[NUM_DIRS];
+
+  function automatic void fec_aim(int dir, int lane_a, word_t mask_a, int lane_b, word_t mask_b);
+    fec_aim_t aim;
+    aim.lane_a = lane_a;
+    aim.mask_a = mask_a;
+    aim.lane_b = lane_b;
+    aim.mask_b = mask_b;
+    fec_aim_q[dir].push_back(aim);
+  endfunction
+
+  function automatic int fec_phys_of(int dir, int logical);
+    return (logical < 0) ? mon[dir].parity : mon[dir].phys[logical];
+  endfunction
+
+  function automatic phy_words_t fec_aim_errors(int dir, phy_words_t tx);
+    phy_words_t flips;
+    fec_aim_t   aim;
+    flips = '0;
+    if (fec_aim_q[dir].size() == 0 || !mon[dir].enabled || !mon[dir].fec ||
+        mon[dir].state != MON_FLIT || mon[dir].beat != 1 || mon[dir].cycle_in_beat != 0 ||
+        mon[dir].flit_break || mon[dir].idle_pad || is_pattern_break(
+            dir, tx
+        )) begin
+      return flips;
+    end
+    aim = fec_aim_q[dir].pop_front();
+    flips[fec_phys_of(dir, aim.lane_a)] = aim.mask_a;
+    if (aim.lane_b >= -1) flips[fec_phys_of(dir, aim.lane_b)] ^= aim.mask_b;
+    fec_aim_hits[dir]++;
+    return flips;
+  endfunction
+
+  // Parity lane word against the own encoder, or against what the data lanes
+  // carry in a cycle that is not coded
+  function automatic void fec_check_parity(int dir, phy_words_t tx, bit coded, word_t expected);
+    data_words_t words;
+    if (!mon[dir].fec) return;
+    if (coded) begin
+      words = '0;
+      for (int i = 0; i < mon[dir].width; i++) words[i] = tx[mon[dir].phys[i]];
+      expected = fec_encode(words, mon[dir].width == NUM_HALF_LANES);
+    end
+    mon_parity_words[dir]++;
+    if (tx[mon[dir].parity] !== expected) begin
+      mon_fail(dir, $sformatf(
+               "parity lane %0d carries %08h in a %s cycle, expected %08h",
+               mon[dir].parity,
+               tx[mon[dir].parity],
+               coded ? "coded" : "marker or pad",
+               expected
+               ));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Flit monitor
   // --------------------------------------------------------------------------
   // Decodes each transmitter's lanes before the wire: markers, descrambling,
@@ -1103,6 +1441,13 @@ module hsd_tb_channel
     mon[dir].width       = 0;
     mon[dir].sel         = 1'b1;
     monitor_clear(dir);
+
+    mon[dir].fec          = 1'b0;
+    mon[dir].parity       = -1;
+    mon_coded[dir]        = 1'b0;
+    mon_parity_words[dir] = 0;
+    fec_aim_hits[dir]     = 0;
+    fec_log_on[dir]       = 1'b0;
   endfunction
 
   // Scrambler: output bit n is o[n-18] ^ o[n-23], 32 bits per word
@@ -1146,12 +1491,40 @@ module hsd_tb_channel
         mon[dir].phys[i] = int'(forced_map[dir][i]);
         if (tx[mon[dir].phys[i]] != MARKER_WORD) return 1'b0;
       end
+      mon_find_parity(dir, tx);
     end else begin
-      if (count != NUM_DATA_LANES && count != NUM_HALF_LANES) return 1'b0;
-      mon[dir].width = count;
-      for (int i = 0; i < count; i++) mon[dir].phys[i] = lanes[i];
+      if (count != NUM_DATA_LANES && count != NUM_HALF_LANES && count != NUM_DATA_LANES + 1 &&
+          count != NUM_HALF_LANES + 1) begin
+        return 1'b0;
+      end
+      mon[dir].fec    = (count == NUM_DATA_LANES + 1 || count == NUM_HALF_LANES + 1);
+      mon[dir].width  = mon[dir].fec ? count - 1 : count;
+      mon[dir].parity = -1;
+
+      // Lane 8 is the parity lane only when the data lanes lie in 9 to 17
+      if (count == NUM_HALF_LANES + 1 && lanes[0] == 8 && lanes[1] > 8) begin
+        mon[dir].parity = 8;
+        void'(lanes.pop_front());
+      end
+      for (int i = 0; i < mon[dir].width; i++) mon[dir].phys[i] = lanes[i];
+      if (mon[dir].fec && mon[dir].parity < 0) mon[dir].parity = lanes[mon[dir].width];
     end
     return 1'b1;
+  endfunction
+
+  // A lane outside a forced map that carries the marker is the parity lane
+  function automatic void mon_find_parity(int dir, phy_words_t tx);
+    bit used;
+    mon[dir].fec    = 1'b0;
+    mon[dir].parity = -1;
+    for (int l = 0; l < LANES; l++) begin
+      used = 1'b0;
+      for (int i = 0; i < mon[dir].width; i++) if (mon[dir].phys[i] == l) used = 1'b1;
+      if (!used && tx[l] == MARKER_WORD) begin
+        mon[dir].fec    = 1'b1;
+        mon[dir].parity = l;
+      end
+    end
   endfunction
 
   function automatic void mon_reseed(int dir);
@@ -1201,6 +1574,7 @@ module hsd_tb_channel
       bit active;
       active = 1'b0;
       for (int i = 0; i < mon[dir].width; i++) if (mon[dir].phys[i] == l) active = 1'b1;
+      if (mon[dir].fec && mon[dir].parity == l) active = 1'b1;
       if (active || mon[dir].cycles_locked < 2) continue;
       window = {tx[l], mon_prev_word[dir][l]};
       errors = tx[l] ^ window[45:14] ^ window[40:9];
@@ -1209,6 +1583,7 @@ module hsd_tb_channel
   endfunction
 
   task automatic step_monitor(int dir, phy_words_t tx, phy_words_t flips, phy_mask_t idle_mask);
+    mon_coded[dir] = 1'b0;
     if (!mon[dir].enabled) return;
     if (mon[dir].state == MON_FLIT && idle_mask == '0) begin
       mon[dir].cycles_locked++;
@@ -1366,6 +1741,7 @@ module hsd_tb_channel
         mon_exit_break(dir, "no marker after the exit blocks");
         return;
       end
+      fec_check_parity(dir, tx, 1'b0, MARKER_WORD);
       mon_exits_done[dir]++;
       mon_exit_marker[dir] = longint'(cycle);
       mon_exit_blocks[dir] = mon[dir].exit_count;
@@ -1447,6 +1823,7 @@ module hsd_tb_channel
           return;
         end
       end
+      fec_check_parity(dir, tx, 1'b0, '0);
       mon[dir].idle_pad = 1'b1;
       return;
     end
@@ -1455,6 +1832,7 @@ module hsd_tb_channel
     if (mon[dir].beat == 0 && mon[dir].cycle_in_beat == 0 &&
         mon[dir].flits_since_marker == MARKER_INTERVAL) begin
       if (is_marker_cycle(dir, tx)) begin
+        fec_check_parity(dir, tx, 1'b0, MARKER_WORD);
         mon_markers[dir]++;
         mon_reseed(dir);
       end else if (is_pattern_break(dir, tx)) begin
@@ -1486,6 +1864,10 @@ module hsd_tb_channel
       mon[dir].flit_start  = longint'(cycle);
       mon[dir].start_acked = acked_before[dir];
     end
+    if (!is_pattern_break(dir, tx)) begin
+      mon_coded[dir] = 1'b1;
+      fec_check_parity(dir, tx, 1'b1, '0);
+    end
     for (int i = 0; i < mon[dir].width; i++) begin
       int    phys;
       int    byte_index;
@@ -1496,8 +1878,9 @@ module hsd_tb_channel
       // At half width the second cycle carries bytes 32 to 63 of the beat
       byte_index = BEAT_BYTES * mon[dir].beat + 4 * i + 4 * NUM_HALF_LANES * mon[dir].cycle_in_beat;
       mon[dir].flit[8*byte_index+:WORD_W] = data;
-      if (flips[phys] != '0) mon[dir].flit_hit = 1'b1;
+      if (flips[phys] != '0 && !(mon[dir].fec && mon_coded[dir])) mon[dir].flit_hit = 1'b1;
     end
+    if (mon[dir].fec && mon_coded[dir] && fec_cycle_hit(dir, flips)) mon[dir].flit_hit = 1'b1;
 
     if (mon[dir].width == NUM_HALF_LANES && mon[dir].cycle_in_beat == 0) begin
       mon[dir].cycle_in_beat = 1;
@@ -1859,16 +2242,20 @@ module hsd_tb_channel
     idle_ba = high_bits(i_b_tx_elec_idle);
 
     flips = draw_errors(DIR_AB) | marker_errors(DIR_AB, i_a_tx_word) |
-        aim_errors(DIR_AB, i_a_tx_word) | exit_errors(DIR_AB, i_a_tx_word, idle_ab);
+        aim_errors(DIR_AB, i_a_tx_word) | exit_errors(DIR_AB, i_a_tx_word, idle_ab) |
+        fec_aim_errors(DIR_AB, i_a_tx_word);
     step_lanes(DIR_AB, i_a_tx_word, flips, idle_ab, high_bits(i_b_rx_low_power), i_b_data_code,
                i_b_mon_code);
     step_monitor(DIR_AB, i_a_tx_word, flips, idle_ab);
+    error_log_step(DIR_AB, flips);
 
     flips = draw_errors(DIR_BA) | marker_errors(DIR_BA, i_b_tx_word) |
-        aim_errors(DIR_BA, i_b_tx_word) | exit_errors(DIR_BA, i_b_tx_word, idle_ba);
+        aim_errors(DIR_BA, i_b_tx_word) | exit_errors(DIR_BA, i_b_tx_word, idle_ba) |
+        fec_aim_errors(DIR_BA, i_b_tx_word);
     step_lanes(DIR_BA, i_b_tx_word, flips, idle_ba, high_bits(i_a_rx_low_power), i_a_data_code,
                i_a_mon_code);
     step_monitor(DIR_BA, i_b_tx_word, flips, idle_ba);
+    error_log_step(DIR_BA, flips);
 
     step_sideband(DIR_AB, i_a_sb_clk, i_a_sb_data);
     step_sideband(DIR_BA, i_b_sb_clk, i_b_sb_data);
