@@ -1173,6 +1173,7 @@ module tb_top;
   `include "hsd_tb_tests_idle.svh"
   `include "hsd_tb_tests_entry.svh"
   `include "hsd_tb_tests_hold.svh"
+  `include "hsd_tb_tests_fec.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
@@ -1370,7 +1371,15 @@ module tb_top;
   localparam int CP_IDLE_EXIT_HOLD_FIRST = 74;  // EXIT_CAUSE HOLD read from each die
   localparam int CP_IDLE_PARTNER_HOLD = 76;
   localparam int CP_IDLE_HOLD_BLOCKS = 77;
-  localparam int CP_COUNT = 78;
+  localparam int CP_FEC_CORRECTED = 78;
+  localparam int CP_FEC_UNCORRECTABLE = 79;
+  localparam int CP_FEC_MAP_FULL_FEC = 80;
+  localparam int CP_FEC_MAP_HALF_FEC_8 = 81;
+  localparam int CP_FEC_MAP_HALF_FEC_17 = 82;
+  localparam int CP_FEC_MAP_FULL = 83;
+  localparam int CP_FEC_MAP_HALF = 84;
+  localparam int CP_FEC_MODE_CHANGE = 85;
+  localparam int CP_COUNT = 86;
 
   localparam int CP_BLOCKED_CYCLES = 1_000;
   localparam int CP_SB_QUIET_CYCLES = 32;
@@ -1563,6 +1572,23 @@ module tb_top;
   cp_idle_hold_blocks_entry :
   cover property (@(posedge clk) cover_event[CP_IDLE_HOLD_BLOCKS]);
 
+  cp_fec_corrected :
+  cover property (@(posedge clk) cover_event[CP_FEC_CORRECTED]);
+  cp_fec_uncorrectable :
+  cover property (@(posedge clk) cover_event[CP_FEC_UNCORRECTABLE]);
+  cp_fec_map_full_fec :
+  cover property (@(posedge clk) cover_event[CP_FEC_MAP_FULL_FEC]);
+  cp_fec_map_half_fec_8 :
+  cover property (@(posedge clk) cover_event[CP_FEC_MAP_HALF_FEC_8]);
+  cp_fec_map_half_fec_17 :
+  cover property (@(posedge clk) cover_event[CP_FEC_MAP_HALF_FEC_17]);
+  cp_fec_map_full :
+  cover property (@(posedge clk) cover_event[CP_FEC_MAP_FULL]);
+  cp_fec_map_half :
+  cover property (@(posedge clk) cover_event[CP_FEC_MAP_HALF]);
+  cp_fec_mode_change :
+  cover property (@(posedge clk) cover_event[CP_FEC_MODE_CHANGE]);
+
   // ----------------------------------------------------------------------------
   // Observer state
   // ----------------------------------------------------------------------------
@@ -1616,6 +1642,10 @@ module tb_top;
   int                     cov_stay         [2];
   int unsigned            cov_hold_resets  [2];
 
+  // FEC mode of the last flit stream per direction, -1 before the first
+  int                     cov_fec_mode     [2];
+  int unsigned            cov_fec_resets   [2];
+
   initial begin
     cover_event = '0;
     for (int d = 0; d < 2; d++) begin
@@ -1650,6 +1680,8 @@ module tb_top;
       cov_entry_time[d]   = PM_ENTRY_DEFAULT;
       cov_stay[d]         = PM_STAY_DEFAULT;
       cov_hold_resets[d]  = 0;
+      cov_fec_mode[d]     = -1;
+      cov_fec_resets[d]   = 0;
       for (int l = 0; l < NUM_PHY_LANES; l++) cov_comma_offset[d][l] = 0;
       for (int k = 0; k < 2; k++) begin
         cov_sb_last_req[d][k]   = '0;
@@ -1683,6 +1715,9 @@ module tb_top;
   function automatic bit cov_lane_lost(input int dir);
     for (int i = 0; i < u_channel.mon[dir].width; i++) begin
       if (u_channel.lane_mode[dir][u_channel.mon[dir].phys[i]] != 0) return 1'b1;
+    end
+    if (u_channel.mon[dir].fec && u_channel.lane_mode[dir][u_channel.mon[dir].parity] != 0) begin
+      return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1776,6 +1811,22 @@ module tb_top;
       if (high == 0) cover_event[CP_MAP_LOWER_HALF] = 1'b1;
       if (low == 0) cover_event[CP_MAP_UPPER_HALF] = 1'b1;
     end
+
+    // Map choice with and without FEC, and a change of mode without a reset
+    if (u_channel.mon[dir].fec) begin
+      if (width == NUM_DATA_LANES) cover_event[CP_FEC_MAP_FULL_FEC] = 1'b1;
+      else if (u_channel.mon[dir].parity == 8) cover_event[CP_FEC_MAP_HALF_FEC_8] = 1'b1;
+      else cover_event[CP_FEC_MAP_HALF_FEC_17] = 1'b1;
+    end else begin
+      if (width == NUM_DATA_LANES) cover_event[CP_FEC_MAP_FULL] = 1'b1;
+      else cover_event[CP_FEC_MAP_HALF] = 1'b1;
+    end
+    if (cov_fec_mode[dir] >= 0 && cov_fec_mode[dir] != int'(u_channel.mon[dir].fec) &&
+        cov_fec_resets[dir] == env.st[0].resets + env.st[1].resets) begin
+      cover_event[CP_FEC_MODE_CHANGE] = 1'b1;
+    end
+    cov_fec_mode[dir]   = int'(u_channel.mon[dir].fec);
+    cov_fec_resets[dir] = env.st[0].resets + env.st[1].resets;
 
     // Repaired at full width after a lane died under traffic, with nothing lost
     if (cov_death_seen[dir] && width == NUM_DATA_LANES && spares > 0 && !cov_lane_lost(dir)) begin
@@ -2088,6 +2139,10 @@ module tb_top;
       cov_idle(1, b_phy_tx_elec_idle, b_phy_rx_low_power);
       cov_hold_cycle(0);
       cov_hold_cycle(1);
+      if (cov_fec_corrected) cover_event[CP_FEC_CORRECTED] = 1'b1;
+      if (cov_fec_uncorrectable) cover_event[CP_FEC_UNCORRECTABLE] = 1'b1;
+      cov_fec_corrected     = 1'b0;
+      cov_fec_uncorrectable = 1'b0;
       cov_apb_write(0, apb_a.psel, apb_a.penable, apb_a.pwrite, apb_a.paddr, apb_a.pwdata,
                     apb_a.pstrb, apb_a.pready, apb_a.pslverr);
       cov_apb_write(1, apb_b.psel, apb_b.penable, apb_b.pwrite, apb_b.paddr, apb_b.pwdata,
@@ -2140,8 +2195,10 @@ module tb_top;
   endtask
 
   initial begin
+    bit known;
     cfg = new();
     cfg.read_plusargs();
+    fec_check_examples();
     env =
         new(cfg, die_a, die_b, sub_a, sub_b, mgr_a, mgr_b, msg_a, msg_b, st_a, st_b, apb_a, apb_b);
 
@@ -2213,7 +2270,10 @@ module tb_top;
       "sel_mismatch":       test_sel_mismatch();
       "retrain_offsets":    test_retrain_offsets();
       "idle_entry_window":  test_idle_entry_window();
-      default:              idle_dispatch(cfg.test_name);
+      default: begin
+        fec_dispatch(cfg.test_name, known);
+        if (!known) idle_dispatch(cfg.test_name);
+      end
     endcase
     finish_test();
   end
