@@ -15,6 +15,10 @@ rtl/hsd_sb_req.sv
 rtl/hsd_sb_rsp.sv
 rtl/hsd_sb.sv
 // hsd_ltsm
+rtl/hsd_ltsm_pkg.sv
+rtl/hsd_ltsm_report.sv
+rtl/hsd_ltsm_lanes.sv
+rtl/hsd_ltsm_ctrl.sv
 rtl/hsd_ltsm.sv
 // hsd_dll_ctl
 rtl/hsd_dll_ctl_pkg.sv
@@ -37,6 +41,7 @@ rtl/hsd_tx_arb.sv
 rtl/hsd_tx_lane.sv
 rtl/hsd_tx.sv
 // hsd_rx
+rtl/hsd_rx_fec.sv
 rtl/hsd_rx_frame.sv
 rtl/hsd_rx_reorder.sv
 rtl/hsd_rx.sv
