@@ -663,22 +663,33 @@ endtask
 // Requests set under saturated traffic and a software retrain turns FEC
 // on with flits outstanding, and clearing them and a second retrain turns
 // it off again, with no link-down and nothing lost
-task automatic fec_retrain(input int d);
+// Data flits of dir sent and not yet acknowledged on the wire
+function automatic int fec_outstanding(input int dir);
+  if (!u_channel.mon[dir].seq_known) return 0;
+  return (u_channel.mon[dir].next_new - 1 - u_channel.mon[dir].acked) & 255;
+endfunction
+
+task automatic fec_retrain(input int d, input string what);
   int unsigned falls;
   bit          error;
+  int          outstanding[2];
   falls = env.st[d].link_falls;
   env.apb[d].write(REG_CTRL, sel_ctrl(d) | CTRL_SW_RETRAIN, error);
   tb_check(!error, "CTRL write refused");
   while (env.st[d].link_falls == falls && g_cycle < cfg.max_cycles) @(posedge clk);
+  for (int dir = 0; dir < 2; dir++) outstanding[dir] = fec_outstanding(dir);
+  tb_check(outstanding[0] + outstanding[1] > 0, $sformatf(
+           "no flit outstanding at the retrain that turns FEC %s", what));
+  $display("RESULT fec_mode_change: FEC %s with %0d and %0d flits outstanding", what,
+           outstanding[0], outstanding[1]);
   wait_link_up();
   wait_cycles(500);
 endtask
 
 task automatic test_fec_mode_change();
-  phy_mask_t              good    [2];
-  fec_map_t               expected[2];
-  longint unsigned        unacked [2];
-  logic            [31:0] data;
+  phy_mask_t        good    [2];
+  fec_map_t         expected[2];
+  logic      [31:0] data;
   good = '{default: '1};
   saturate();
   cfg.max_len = 63;
@@ -693,22 +704,16 @@ task automatic test_fec_mode_change();
       wait_cycles(3_000);
       fec_request(0, 1'b1);
       fec_request(1, 1'b1);
-      for (int d = 0; d < 2; d++) begin
-        read_reg(d, LOSS_REG_UNACK_FLITS, data);
-        unacked[d] = data;
-      end
-      fec_retrain(0);
+      fec_retrain(0, "on");
       fec_maps_now(good, expected);
       for (int dir = 0; dir < 2; dir++) begin
         tb_check(expected[dir].fec, $sformatf("dir %0d: FEC not expected after the retrain", dir));
       end
-      $display("RESULT fec_mode_change: %0d and %0d flits unacked before turning FEC on",
-               unacked[0], unacked[1]);
       wait_cycles(3_000);
 
       fec_request(0, 1'b0);
       fec_request(1, 1'b0);
-      fec_retrain(1);
+      fec_retrain(1, "off");
       fec_maps_now(good, expected);
       for (int d = 0; d < 2; d++) begin
         read_reg(d, REG_RETRAIN, data);
