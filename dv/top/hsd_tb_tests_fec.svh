@@ -387,12 +387,11 @@ endtask
 // Random bit errors under traffic: every count read back equals the
 // prediction, and the scoreboard sees everything delivered once
 task automatic test_fec_ber(input bit request_a, input bit request_b, input bit half);
-  int                     dead          [2] [3];
-  phy_mask_t              good          [2];
-  fec_map_t               expected      [2];
-  longint unsigned        corrected;
-  longint unsigned        uncorrectable;
-  logic            [31:0] data;
+  int              dead          [2] [3];
+  phy_mask_t       good          [2];
+  fec_map_t        expected      [2];
+  longint unsigned corrected;
+  longint unsigned uncorrectable;
   good = '{default: '1};
   dead = '{'{2, 9, 15}, '{0, 3, 5}};
   wait_configured();
