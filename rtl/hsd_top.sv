@@ -254,10 +254,8 @@ module hsd_top
   lane_idx_t                                           map_tx_parity_lane;
   lane_idx_t                                           map_rx_parity_lane;
   word_t                                               rx_parity_word;
-  logic                                                rx_parity_marker;
   logic                                                rx_parity_valid;
   fec_cnt_t                                            rx_fec_cnt;
-  logic                                                unused_fec;
 
   // Egress chunk ports, one per protocol stream
   logic           [ NUM_PROTOCOLS-1:0]                 egr_valid;
@@ -513,6 +511,7 @@ module hsd_top
       .o_data_code     (o_phy_data_code),
       .o_mon_code      (o_phy_mon_code),
       .i_min_width     (cfg.eye_min_width),
+      .i_mismatch_limit(cfg.mismatch_limit),
       .i_lane_enable   (dll_lane_enable),
       .i_sweep_start   (dll_sweep_start),
       .o_sweep_done    (dll_sweep_done),
@@ -600,11 +599,8 @@ module hsd_top
       .i_rx_valid        (align_valid),
       .o_rx_valid        (rx_logical_valid),
       .o_rx_parity       (rx_parity_word),
-      .o_rx_parity_marker(rx_parity_marker),
       .o_rx_parity_valid (rx_parity_valid)
   );
-
-  assign unused_fec = ^{cfg.mismatch_limit, rx_parity_marker};
 
   // ==========================================================================
   // Link layer
