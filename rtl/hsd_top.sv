@@ -248,11 +248,13 @@ module hsd_top
   data_words_t                                         rx_logical_word;
   logic           [NUM_DATA_LANES-1:0]                 rx_logical_marker;
 
-  // Lane FEC, off until the encoder and decoder are connected
+  // Lane FEC
   logic                                                map_tx_fec;
   logic                                                map_rx_fec;
   lane_idx_t                                           map_tx_parity_lane;
   lane_idx_t                                           map_rx_parity_lane;
+  tx_pattern_e                                         tx_lane_pattern;
+  word_t                                               tx_parity_word;
   word_t                                               rx_parity_word;
   logic                                                rx_parity_valid;
   fec_cnt_t                                            rx_fec_cnt;
@@ -587,9 +589,9 @@ module hsd_top
       .o_rx_fec          (map_rx_fec),
       .o_tx_parity_lane  (map_tx_parity_lane),
       .o_rx_parity_lane  (map_rx_parity_lane),
-      .i_tx_pattern      (tx_pattern),
+      .i_tx_pattern      (tx_lane_pattern),
       .i_tx_logical      (tx_logical_word),
-      .i_tx_parity       ('0),
+      .i_tx_parity       (tx_parity_word),
       .i_tx_pattern_word (tx_pattern_word),
       .o_phy_tx_word     (o_phy_tx_word),
       .i_rx_word         (align_word),
@@ -639,6 +641,10 @@ module hsd_top
       .o_cred_field_taken(cred_tx_field_taken),
       .o_tx_logical      (tx_logical_word),
       .o_tx_pattern_word (tx_pattern_word),
+      .o_tx_parity       (tx_parity_word),
+      .o_tx_pattern      (tx_lane_pattern),
+      .i_fec             (map_tx_fec),
+      .i_parity_lane     (map_tx_parity_lane),
       .i_nak_sel         (rx_nak_sel),
       .i_link_active     (link_active),
       .i_tx_map          (map_tx_map),
