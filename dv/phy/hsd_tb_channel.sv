@@ -144,6 +144,7 @@ module hsd_tb_channel
     int                 phys[NUM_DATA_LANES];
     bit                 fec;
     int                 parity;
+    string              parity_msg;
     word_t              scram[NUM_DATA_LANES];
     int                 cycle_in_beat;
     int                 beat;
@@ -1297,14 +1298,24 @@ module hsd_tb_channel
       expected = fec_encode(words, mon[dir].width == NUM_HALF_LANES);
     end
     mon_parity_words[dir]++;
-    if (tx[mon[dir].parity] !== expected) begin
-      mon_fail(dir, $sformatf(
-               "parity lane %0d carries %08h in a %s cycle, expected %08h",
-               mon[dir].parity,
-               tx[mon[dir].parity],
-               coded ? "coded" : "marker or pad",
-               expected
-               ));
+    if (tx[mon[dir].parity] !== expected && mon[dir].parity_msg == "") begin
+      // A coded cycle is judged with its flit, because the cycles after the
+      // transmitter leaves flit mode look like flit data until the CRC fails
+      if (!coded) begin
+        mon_fail(dir, $sformatf(
+                 "parity lane %0d carries %08h in a marker or pad cycle, expected %08h",
+                 mon[dir].parity,
+                 tx[mon[dir].parity],
+                 expected
+                 ));
+        return;
+      end
+      mon[dir].parity_msg = $sformatf(
+          "parity lane %0d carries %08h in a coded cycle, expected %08h",
+          mon[dir].parity,
+          tx[mon[dir].parity],
+          expected
+      );
     end
   endfunction
 
@@ -1534,6 +1545,7 @@ module hsd_tb_channel
     mon[dir].flits_since_marker = 0;
     mon[dir].flit_hit           = 1'b0;
     mon[dir].flit_break         = 1'b0;
+    mon[dir].parity_msg         = "";
   endfunction
 
   function automatic bit is_marker_cycle(int dir, phy_words_t tx);
@@ -1896,6 +1908,7 @@ module hsd_tb_channel
     mon_flit_done(dir);
     mon[dir].flit_hit   = 1'b0;
     mon[dir].flit_break = 1'b0;
+    mon[dir].parity_msg = "";
   endtask
 
   function automatic void mon_flit_done(int dir);
@@ -1935,6 +1948,7 @@ module hsd_tb_channel
       mon_fail(dir, {"transmitted flit with bad ", mon[dir].pending_msg});
       mon[dir].pending_bad = 1'b0;
     end
+    if (mon[dir].parity_msg != "") mon_fail(dir, mon[dir].parity_msg);
 
     // Judged only on good flits, because lanes change pattern as a stream ends
     if (mon[dir].prbs_bad_lane >= 0 && !mon[dir].prbs_reported) begin
