@@ -18,6 +18,7 @@ ONLY       ?=
 
 .PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
         exit-latency idle-residency idle-drift idle-hold \
+        fec-throughput fec-round-trip fec-goodput fec-training \
         check-platform pnr equiv gate-basic gate-reset formal equiv-mutants
 
 all: ci
@@ -99,6 +100,21 @@ GOODPUT_LIST := dv/top/goodput.list
 
 goodput:
 	$(MAKE) test TEST_LISTS='dv/top/tests.list $(GOODPUT_LIST)' ONLY='^top_goodput(_sel|_gbn)?$$'
+
+# The lane FEC targets have a list of their own as well
+FEC_TARGETS_LIST := dv/top/fec_targets.list
+
+fec-throughput:
+	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_throughput$$'
+
+fec-round-trip:
+	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_round_trip$$'
+
+fec-goodput:
+	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput(_off)?$$'
+
+fec-training:
+	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_training$$'
 
 exit-latency:
 	$(MAKE) test ONLY='^top_idle_exit_latency$$'

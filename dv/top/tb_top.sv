@@ -1173,6 +1173,7 @@ module tb_top;
   `include "hsd_tb_tests_idle.svh"
   `include "hsd_tb_tests_entry.svh"
   `include "hsd_tb_tests_hold.svh"
+  `include "hsd_tb_tests_fec_targets.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
@@ -2213,6 +2214,10 @@ module tb_top;
       "sel_mismatch":       test_sel_mismatch();
       "retrain_offsets":    test_retrain_offsets();
       "idle_entry_window":  test_idle_entry_window();
+      "fec_throughput":     test_fec_throughput();
+      "fec_round_trip":     test_fec_round_trip();
+      "fec_goodput":        test_fec_goodput();
+      "fec_training":       test_fec_training();
       default:              idle_dispatch(cfg.test_name);
     endcase
     finish_test();
