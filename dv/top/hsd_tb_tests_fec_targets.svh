@@ -3,17 +3,8 @@
 // ============================================================================
 
 // --------------------------------------------------------------------------
-// Registers and targets
+// Targets
 // --------------------------------------------------------------------------
-localparam logic [15:0] FEC_REG_CTRL = 16'h0208;
-localparam logic [15:0] FEC_REG_STATUS = 16'h020C;
-localparam logic [15:0] FEC_REG_CORRECTED = 16'h0210;
-localparam logic [15:0] FEC_REG_UNCORRECTABLE = 16'h0214;
-localparam logic [15:0] FEC_REG_LANE0 = 16'h0218;
-
-localparam logic [31:0] FEC_CTRL_RESET = 32'h0000_4000;
-localparam logic [31:0] FEC_CTRL_REQUEST = 32'h0000_0001;
-localparam int FEC_PARITY_NONE = 31;
 localparam int FEC_PARITY_FULL = 16;
 
 localparam real FEC_SLOT_TARGET = 0.97;
@@ -31,38 +22,23 @@ localparam int FEC_MIN_BIT_ERRORS = 500;
 
 localparam int FEC_IDLE_ROUNDS = 6;
 localparam int FEC_IDLE_LIMIT = 20_000;
-localparam int FEC_MOVE_LANE = 3;
-localparam int FEC_MOVE_DRIFT = 2_048;
-localparam int FEC_MOVE_LIMIT = 80_000;
+localparam int FEC_DRIFT_LANE = 3;
+localparam int FEC_DRIFT_PERIOD = 2_048;
+localparam int FEC_DRIFT_LIMIT = 80_000;
 
-typedef struct {
-  longint unsigned corrected;
-  longint unsigned uncorrectable;
-  longint unsigned lane[NUM_PHY_LANES];
-} fec_counts_t;
-
-real         fec_bit_error_rate;
-bit          fec_requested;
-fec_counts_t fec_read_total     [2];
+real fec_bit_error_rate;
 
 // --------------------------------------------------------------------------
 // Request and status
 // --------------------------------------------------------------------------
-task automatic fec_write_ctrl(input int d, input logic [31:0] value);
-  bit error;
-  env.apb[d].write(FEC_REG_CTRL, value, error);
-  tb_check(!error, $sformatf("die %0d: FEC_CTRL write of %h refused", d, value));
-endtask
-
 // The request must reach both dies before eye training, whose steps take
 // the mismatch limit of the request, and before lane repair reports it
 task automatic fec_request_at_reset(input bit on);
   logic [31:0] data;
-  fec_requested = on;
   wait_configured();
   for (int d = 0; d < 2; d++) begin
     while (!env.st[d].rst_pre) @(posedge clk);
-    fec_write_ctrl(d, on ? (FEC_CTRL_RESET | FEC_CTRL_REQUEST) : FEC_CTRL_RESET);
+    fec_request(d, on);
     read_reg(d, FEC_REG_CTRL, data);
     tb_check(data == (on ? (FEC_CTRL_RESET | FEC_CTRL_REQUEST) : FEC_CTRL_RESET), $sformatf(
              "die %0d: FEC_CTRL reads %h after the write", d, data));
@@ -79,7 +55,7 @@ endtask
 task automatic fec_check_status(input bit on, input string when);
   logic [31:0] data;
   int          parity;
-  parity = on ? FEC_PARITY_FULL : FEC_PARITY_NONE;
+  parity = on ? FEC_PARITY_FULL : FEC_NO_LANE;
   for (int d = 0; d < 2; d++) begin
     read_reg(d, FEC_REG_STATUS, data);
     $display("RESULT fec_status die %0d %s: TX_ON %0b RX_ON %0b PARTNER_REQUEST %0b parity %0d/%0d",
@@ -103,45 +79,16 @@ task automatic fec_check_status(input bit on, input string when);
 endtask
 
 // --------------------------------------------------------------------------
-// Counters
+// Counters against the prediction
 // --------------------------------------------------------------------------
-// Reads clear the counters, so every read of a run goes through here
-task automatic fec_counters_read(input int d, output fec_counts_t count);
-  logic [31:0] data;
-  read_reg(d, FEC_REG_CORRECTED, data);
-  count.corrected = data;
-  read_reg(d, FEC_REG_UNCORRECTABLE, data);
-  count.uncorrectable = data;
-  for (int p = 0; p < NUM_PHY_LANES; p++) begin
-    read_reg(d, FEC_REG_LANE0 + 16'(4 * p), data);
-    count.lane[p] = data;
-  end
-  fec_read_total[d].corrected += count.corrected;
-  fec_read_total[d].uncorrectable += count.uncorrectable;
-  for (int p = 0; p < NUM_PHY_LANES; p++) fec_read_total[d].lane[p] += count.lane[p];
+task automatic fec_windows_start();
+  for (int dir = 0; dir < 2; dir++) fec_window_start(dir);
 endtask
 
-function automatic longint unsigned fec_lane_sum(input fec_counts_t count);
-  longint unsigned sum = 0;
-  for (int p = 0; p < NUM_PHY_LANES; p++) sum += count.lane[p];
-  return sum;
-endfunction
-
-function automatic string fec_describe(input fec_counts_t count);
-  string text;
-  text = $sformatf("corrected %0d, uncorrectable %0d, lanes", count.corrected, count.uncorrectable);
-  for (int p = 0; p < NUM_PHY_LANES; p++) text = {text, $sformatf(" %0d", count.lane[p])};
-  return text;
-endfunction
-
-task automatic fec_check_quiet(input string when);
-  fec_counts_t count;
-  for (int d = 0; d < 2; d++) begin
-    fec_counters_read(d, count);
-    tb_check(
-        count.corrected == 0 && count.uncorrectable == 0 && fec_lane_sum(count) == 0, $sformatf(
-        "die %0d: FEC counters %s on an error-free channel: %s", d, when, fec_describe(count)));
-  end
+// The wire must be free of errors for the settling time before this
+task automatic fec_windows_check(input string label, output longint unsigned corrected[2],
+                                 output longint unsigned uncorrectable[2]);
+  for (int dir = 0; dir < 2; dir++) fec_check(dir, label, corrected[dir], uncorrectable[dir]);
 endtask
 
 // --------------------------------------------------------------------------
@@ -167,9 +114,11 @@ endfunction
 // The measure of the throughput test, with FEC requested before training.
 // Slot capacity is the 192 Gb/s of payload.
 task automatic test_fec_throughput();
-  longint unsigned bytes     [2];
-  longint unsigned used      [2];
-  longint unsigned flits     [2];
+  longint unsigned bytes        [2];
+  longint unsigned used         [2];
+  longint unsigned flits        [2];
+  longint unsigned corrected    [2];
+  longint unsigned uncorrectable[2];
   real             slot_rate;
   real             user_rate;
   saturate();
@@ -179,7 +128,7 @@ task automatic test_fec_throughput();
   wait_link_up();
   env.watch_stall = 1'b1;
   fec_check_status(1'b1, "after link-up");
-  fec_check_quiet("at link-up");
+  fec_windows_start();
   fork
     saturate_traffic();
     begin
@@ -201,7 +150,7 @@ task automatic test_fec_throughput();
     end
   join
   fec_check_status(1'b1, "after the window");
-  fec_check_quiet("after the window");
+  fec_windows_check("fec_throughput", corrected, uncorrectable);
 endtask
 
 // ==========================================================================
@@ -227,15 +176,16 @@ endtask
 // Goodput under random bit errors
 // ==========================================================================
 // The goodput test's generators and window, with bit errors on every lane
-// instead of flit errors. The FEC counters are cleared as the window opens
-// and read once the link is quiet, so they cover every injected error.
-task automatic fec_goodput_run(input int run, input real rate, output goodput_count_t window[2],
-                               output longint unsigned bit_errors[2], output fec_counts_t fec[2]);
+// instead of flit errors. The FEC counters and the error log start with
+// the run and are compared once the link is quiet.
+task automatic fec_goodput_run(
+    input int run, input real rate, input string label, output goodput_count_t window[2],
+    output longint unsigned bit_errors[2], output longint unsigned corrected[2],
+    output longint unsigned uncorrectable[2]);
   longint          start;
   goodput_count_t  opening     [2];
   goodput_count_t  closing     [2];
   longint unsigned bits_opening[2];
-  fec_counts_t     cleared;
   gen_stop = 1'b0;
   start    = g_cycle;
   fork
@@ -243,7 +193,7 @@ task automatic fec_goodput_run(input int run, input real rate, output goodput_co
     goodput_die_traffic(run, 1);
     begin
       sel_counters_start();
-      for (int d = 0; d < 2; d++) fec_counters_read(d, cleared);
+      fec_windows_start();
       while (g_cycle < start + GOODPUT_WARMUP_CYCLES) @(posedge clk);
       for (int d = 0; d < 2; d++) begin
         opening[d]      = goodput_sample(d);
@@ -265,7 +215,7 @@ task automatic fec_goodput_run(input int run, input real rate, output goodput_co
   join
   sel_wait_quiet();
   sel_counters_read();
-  for (int d = 0; d < 2; d++) fec_counters_read(d, fec[d]);
+  fec_windows_check(label, corrected, uncorrectable);
 
   for (int d = 0; d < 2; d++) begin
     window[d].bytes   = closing[d].bytes - opening[d].bytes;
@@ -279,12 +229,12 @@ endtask
 // both dies unless +FEC_OFF. Counts of direction d come from die d as
 // transmitter and from its partner as receiver.
 task automatic test_fec_goodput();
-  goodput_count_t         clean     [2];
-  goodput_count_t         noisy     [2];
-  longint unsigned        clean_bits[2];
-  longint unsigned        noisy_bits[2];
-  fec_counts_t            clean_fec [2];
-  fec_counts_t            noisy_fec [2];
+  goodput_count_t         clean        [2];
+  goodput_count_t         noisy        [2];
+  longint unsigned        clean_bits   [2];
+  longint unsigned        noisy_bits   [2];
+  longint unsigned        corrected    [2];
+  longint unsigned        uncorrectable[2];
   logic            [31:0] data;
   real                    ratio;
   int                     partner;
@@ -303,7 +253,7 @@ task automatic test_fec_goodput();
   for (int d = 0; d < 2; d++) link_clear_counters(d);
 
   // Error-free reference
-  fec_goodput_run(0, 0.0, clean, clean_bits, clean_fec);
+  fec_goodput_run(0, 0.0, {label, "_clean"}, clean, clean_bits, corrected, uncorrectable);
   for (int d = 0; d < 2; d++) begin
     tb_check(clean_bits[d] == 0 && clean[d].errors == 0 && sel_count[1-d][SEL_CNT_CRC_ERR] == 0,
              $sformatf(
@@ -312,14 +262,16 @@ task automatic test_fec_goodput();
              clean_bits[d],
              sel_count[1-d][SEL_CNT_CRC_ERR]
              ));
-    tb_check(clean_fec[1-d].corrected == 0 && clean_fec[1-d].uncorrectable == 0 && fec_lane_sum(
-             clean_fec[1-d]) == 0, $sformatf(
-             "die %0d: FEC counters in the error-free run: %s", 1 - d, fec_describe(clean_fec[1-d])
+    tb_check(corrected[d] == 0 && uncorrectable[d] == 0, $sformatf(
+             "dir %0d: FEC_CORRECTED %0d and FEC_UNCORRECTABLE %0d in the error-free run",
+             d,
+             corrected[d],
+             uncorrectable[d]
              ));
   end
 
   // Same traffic with bit errors
-  fec_goodput_run(1, fec_bit_error_rate, noisy, noisy_bits, noisy_fec);
+  fec_goodput_run(1, fec_bit_error_rate, label, noisy, noisy_bits, corrected, uncorrectable);
   tb_check(goodput_replayed > 0 && goodput_fresh == 0, $sformatf(
            "%0d items offered again, %0d made anew in the window of the run with errors",
            goodput_replayed,
@@ -335,13 +287,13 @@ task automatic test_fec_goodput();
         label, d, ratio, noisy[d].bytes, clean[d].bytes, cfg.measure_cycles, fec_bit_error_rate,
         FEC_GOODPUT_TARGET);
     $display(
-        "RESULT fec_goodput %s dir %0d %0d bit errors, %0d flits hit, CRC_ERR %0d, REPLAY %0d, RETRANSMIT %0d, RETRAIN %0d and %0d, LINK_DOWN %0d and %0d",
+        "RESULT fec_goodput %s dir %0d %0d bit errors, %0d flits broken, CRC_ERR %0d, REPLAY %0d, RETRANSMIT %0d, RETRAIN %0d and %0d, LINK_DOWN %0d and %0d",
         label, d, noisy_bits[d], noisy[d].errors, sel_count[partner][SEL_CNT_CRC_ERR],
         sel_count[d][SEL_CNT_REPLAY], sel_count[d][SEL_CNT_RETRANSMIT],
         sel_count[d][SEL_CNT_RETRAIN], sel_count[partner][SEL_CNT_RETRAIN],
         sel_count[d][SEL_CNT_LINK_DOWN], sel_count[partner][SEL_CNT_LINK_DOWN]);
-    $display("RESULT fec_goodput %s dir %0d FEC counters of die %0d: %s", label, d, partner,
-             fec_describe(noisy_fec[partner]));
+    $display("RESULT fec_goodput %s dir %0d FEC_CORRECTED %0d, FEC_UNCORRECTABLE %0d", label, d,
+             corrected[d], uncorrectable[d]);
     tb_check(noisy_bits[d] >= FEC_MIN_BIT_ERRORS, $sformatf(
              "dir %0d: %0d bit errors in the window, at least %0d expected",
              d,
@@ -359,8 +311,8 @@ task automatic test_fec_goodput();
              sel_count[d][SEL_CNT_LINK_DOWN],
              fec_bit_error_rate
              ));
-    tb_check(noisy_fec[partner].corrected > 0, $sformatf(
-             "die %0d: no codeword corrected under %0d bit errors", partner, noisy_bits[d]));
+    tb_check(corrected[d] > 0, $sformatf(
+             "dir %0d: no codeword corrected under %0d bit errors", d, noisy_bits[d]));
   end
 
   if (fec_on) fec_check_status(1'b1, "after the run with errors");
@@ -419,23 +371,24 @@ endtask
 // Lane 3 of direction A to B gets the eye of the drift retrain test, so a
 // later drift forces it to move.
 task automatic test_fec_training();
-  longint             released[            2];
-  longint             trained [            2];
-  int unsigned        entries [            2];
-  int unsigned        exits   [            2];
-  int unsigned        falls   [            2];
-  int                 moves   [NUM_PHY_LANES];
-  int                 fails   [NUM_PHY_LANES];
-  phy_mask_t          good    [            2];
-  fec_counts_t        count;
-  logic        [31:0] data;
-  longint             start;
-  bit                 ok;
+  longint                 released     [            2];
+  longint                 trained      [            2];
+  int unsigned            entries      [            2];
+  int unsigned            exits        [            2];
+  int unsigned            falls        [            2];
+  int                     moves        [NUM_PHY_LANES];
+  int                     fails        [NUM_PHY_LANES];
+  phy_mask_t              good         [            2];
+  longint unsigned        corrected    [            2];
+  longint unsigned        uncorrectable[            2];
+  logic            [31:0] data;
+  longint                 start;
+  bit                     ok;
   fec_read_plusargs();
   goodput_seeds();
   wait_configured();
   fec_set_errors(fec_bit_error_rate, goodput_error_seed);
-  u_channel.set_eye(0, FEC_MOVE_LANE, 30, 40);
+  u_channel.set_eye(0, FEC_DRIFT_LANE, 30, 40);
   good = '{default: '1};
   fec_request_at_reset(1'b1);
 
@@ -472,10 +425,10 @@ task automatic test_fec_training();
     $display("RESULT fec_training die %0d TRAIN_FAIL %0d, bit errors on the wire %0d", d, data,
              u_channel.bit_errors[1-d]);
     link_clear_counters(d);
-    fec_counters_read(d, count);
     move_read(d, moves, fails);
     falls[d] = env.st[d].link_falls;
   end
+  fec_windows_start();
 
   // Idle entries and exits
   for (int d = 0; d < 2; d++) begin
@@ -509,28 +462,28 @@ task automatic test_fec_training();
     traffic(1_000_000, 1_000_000, 1_000_000);
     begin
       wait_cycles(2_000);
-      u_channel.set_drift(0, FEC_MOVE_LANE, FEC_MOVE_DRIFT, 1);
+      u_channel.set_drift(0, FEC_DRIFT_LANE, FEC_DRIFT_PERIOD, 1);
       start = g_cycle;
-      while (move_down[0][FEC_MOVE_LANE] == 0 && env.st[1].link_up &&
-             g_cycle - start < FEC_MOVE_LIMIT) begin
+      while (move_down[0][FEC_DRIFT_LANE] == 0 && env.st[1].link_up &&
+             g_cycle - start < FEC_DRIFT_LIMIT) begin
         @(posedge clk);
       end
-      u_channel.set_drift(0, FEC_MOVE_LANE, 0, 0);
+      u_channel.set_drift(0, FEC_DRIFT_LANE, 0, 0);
       $display("RESULT fec_move lane %0d moved %0d cycles after the drift started (%0d moves)",
-               FEC_MOVE_LANE, g_cycle - start, move_down[0][FEC_MOVE_LANE]);
-      tb_check(move_down[0][FEC_MOVE_LANE] == 1, $sformatf(
-               "lane %0d did not move with its eye drifting to the range end", FEC_MOVE_LANE));
+               FEC_DRIFT_LANE, g_cycle - start, move_down[0][FEC_DRIFT_LANE]);
+      tb_check(move_down[0][FEC_DRIFT_LANE] == 1, $sformatf(
+               "lane %0d did not move with its eye drifting to the range end", FEC_DRIFT_LANE));
       wait_cycles(4_000);
       gen_stop = 1'b1;
     end
   join
   move_watch = 1'b0;
   move_read(1, moves, fails);
-  tb_check(moves[FEC_MOVE_LANE] == 1 && fails[FEC_MOVE_LANE] == 0, $sformatf(
+  tb_check(moves[FEC_DRIFT_LANE] == 1 && fails[FEC_DRIFT_LANE] == 0, $sformatf(
            "die 1 lane %0d: LANE_MOVE reads %0d moves and %0d failed",
-           FEC_MOVE_LANE,
-           moves[FEC_MOVE_LANE],
-           fails[FEC_MOVE_LANE]
+           FEC_DRIFT_LANE,
+           moves[FEC_DRIFT_LANE],
+           fails[FEC_DRIFT_LANE]
            ));
 
   // Link kept throughout, with the errors still on
@@ -542,9 +495,13 @@ task automatic test_fec_training();
     read_reg(d, REG_RETRAIN, data);
     tb_check(data == 0, $sformatf("die %0d: RETRAIN reads %0d after training", d, data));
     read_reg(d, REG_CRC_ERR, data);
-    fec_counters_read(d, count);
-    $display("RESULT fec_training die %0d after training: CRC_ERR %0d, FEC %s", d, data,
-             fec_describe(count));
+    $display("RESULT fec_training die %0d CRC_ERR %0d after training", d, data);
   end
+
+  // Counters of the whole run after training
   fec_set_errors(0.0, 0);
+  fec_windows_check("fec_training", corrected, uncorrectable);
+  for (int dir = 0; dir < 2; dir++) begin
+    tb_check(corrected[dir] > 0, $sformatf("dir %0d: no codeword corrected after training", dir));
+  end
 endtask
