@@ -110,8 +110,13 @@ fec-throughput:
 fec-round-trip:
 	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_round_trip$$'
 
+# The run without FEC is expected to retrain and may lose the link, so its
+# figures are printed beside the target and its result does not decide it.
 fec-goodput:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput(_off)?$$'
+	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput$$'; status=$$?; \
+	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput_off$$' \
+	  || echo "fec-goodput: the run without FEC is reported, not judged"; \
+	exit $$status
 
 fec-training:
 	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_training$$'

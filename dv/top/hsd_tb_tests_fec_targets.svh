@@ -28,6 +28,10 @@ localparam int FEC_DRIFT_LIMIT = 80_000;
 
 real fec_bit_error_rate;
 
+// Window of the error-free run, and the link falls of the run with errors
+goodput_count_t fec_clean_window[2];
+int unsigned fec_window_falls[2];
+
 // --------------------------------------------------------------------------
 // Request and status
 // --------------------------------------------------------------------------
@@ -175,6 +179,28 @@ endtask
 // ==========================================================================
 // Goodput under random bit errors
 // ==========================================================================
+// Figures of the window, printed as it closes, because a run without FEC
+// may not reach the end of its drain
+function automatic void fec_goodput_window(input string label, input goodput_count_t opening[2],
+                                           input goodput_count_t closing[2],
+                                           input longint unsigned bit_errors[2]);
+  longint unsigned bytes;
+  real             ratio;
+  for (int d = 0; d < 2; d++) begin
+    bytes = closing[d].bytes - opening[d].bytes;
+    ratio = real'(bytes) / real'((fec_clean_window[d].bytes > 0) ? fec_clean_window[d].bytes : 1);
+    $display(
+        "RESULT fec_goodput %s dir %0d %0.4f of the error-free run (%0d and %0d bytes in %0d cycles, bit error rate %g, target %0.2f)",
+        label, d, ratio, bytes, fec_clean_window[d].bytes, cfg.measure_cycles, fec_bit_error_rate,
+        FEC_GOODPUT_TARGET);
+    $display(
+        "RESULT fec_goodput %s dir %0d %0d bit errors, %0d flits broken, %0d wire replays, o_link_up of die %0d fell %0d times, link %s at the window's end",
+        label, d, bit_errors[d], closing[d].errors - opening[d].errors,
+        closing[d].replays - opening[d].replays, 1 - d, fec_window_falls[1-d],
+        env.st[1-d].link_up ? "up" : "down");
+  end
+endfunction
+
 // The goodput test's generators and window, with bit errors on every lane
 // instead of flit errors. The FEC counters and the error log start with
 // the run and are compared once the link is quiet.
@@ -186,6 +212,7 @@ task automatic fec_goodput_run(
   goodput_count_t  opening     [2];
   goodput_count_t  closing     [2];
   longint unsigned bits_opening[2];
+  int unsigned     falls       [2];
   gen_stop = 1'b0;
   start    = g_cycle;
   fork
@@ -198,6 +225,7 @@ task automatic fec_goodput_run(
       for (int d = 0; d < 2; d++) begin
         opening[d]      = goodput_sample(d);
         bits_opening[d] = u_channel.bit_errors[d];
+        falls[d]        = env.st[d].link_falls;
       end
       goodput_window_open = 1'b1;
       if (rate > 0.0) fec_set_errors(rate, goodput_error_seed);
@@ -206,7 +234,9 @@ task automatic fec_goodput_run(
       for (int d = 0; d < 2; d++) begin
         closing[d]    = goodput_sample(d);
         bit_errors[d] = u_channel.bit_errors[d] - bits_opening[d];
+        fec_window_falls[d] = env.st[d].link_falls - falls[d];
       end
+      if (run == 1) fec_goodput_window(label, opening, closing, bit_errors);
       goodput_window_open = 1'b0;
       if (run == 1) goodput_spare = goodput_fewest_spare();
       wait_cycles(GOODPUT_TAIL_CYCLES);
@@ -254,6 +284,7 @@ task automatic test_fec_goodput();
 
   // Error-free reference
   fec_goodput_run(0, 0.0, {label, "_clean"}, clean, clean_bits, corrected, uncorrectable);
+  fec_clean_window = clean;
   for (int d = 0; d < 2; d++) begin
     tb_check(clean_bits[d] == 0 && clean[d].errors == 0 && sel_count[1-d][SEL_CNT_CRC_ERR] == 0,
              $sformatf(
@@ -283,15 +314,11 @@ task automatic test_fec_goodput();
     partner = 1 - d;
     ratio   = real'(noisy[d].bytes) / real'((clean[d].bytes > 0) ? clean[d].bytes : 1);
     $display(
-        "RESULT fec_goodput %s dir %0d %0.4f of the error-free run (%0d and %0d bytes in %0d cycles, bit error rate %g, target %0.2f)",
-        label, d, ratio, noisy[d].bytes, clean[d].bytes, cfg.measure_cycles, fec_bit_error_rate,
-        FEC_GOODPUT_TARGET);
-    $display(
-        "RESULT fec_goodput %s dir %0d %0d bit errors, %0d flits broken, CRC_ERR %0d, REPLAY %0d, RETRANSMIT %0d, RETRAIN %0d and %0d, LINK_DOWN %0d and %0d",
-        label, d, noisy_bits[d], noisy[d].errors, sel_count[partner][SEL_CNT_CRC_ERR],
-        sel_count[d][SEL_CNT_REPLAY], sel_count[d][SEL_CNT_RETRANSMIT],
-        sel_count[d][SEL_CNT_RETRAIN], sel_count[partner][SEL_CNT_RETRAIN],
-        sel_count[d][SEL_CNT_LINK_DOWN], sel_count[partner][SEL_CNT_LINK_DOWN]);
+        "RESULT fec_goodput %s dir %0d CRC_ERR %0d, REPLAY %0d, RETRANSMIT %0d, RETRAIN %0d and %0d, LINK_DOWN %0d and %0d",
+        label, d, sel_count[partner][SEL_CNT_CRC_ERR], sel_count[d][SEL_CNT_REPLAY],
+        sel_count[d][SEL_CNT_RETRANSMIT], sel_count[d][SEL_CNT_RETRAIN],
+        sel_count[partner][SEL_CNT_RETRAIN], sel_count[d][SEL_CNT_LINK_DOWN],
+        sel_count[partner][SEL_CNT_LINK_DOWN]);
     $display("RESULT fec_goodput %s dir %0d FEC_CORRECTED %0d, FEC_UNCORRECTABLE %0d", label, d,
              corrected[d], uncorrectable[d]);
     tb_check(noisy_bits[d] >= FEC_MIN_BIT_ERRORS, $sformatf(
