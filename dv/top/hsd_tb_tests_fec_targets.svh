@@ -358,15 +358,20 @@ int unsigned fec_idle_entries[2];
 int unsigned fec_idle_exits  [2];
 bit          fec_idle_prev   [2];
 
-always @(negedge clk) begin
+// Started by the test that uses it, so that no other test gains a static
+// process and every test keeps the random seeds of its own processes
+task automatic fec_idle_watch();
   bit idle;
-  for (int d = 0; d < 2; d++) begin
-    idle = ((d == 0) ? a_phy_tx_elec_idle : b_phy_tx_elec_idle) === '1;
-    if (idle && !fec_idle_prev[d]) fec_idle_entries[d]++;
-    if (!idle && fec_idle_prev[d]) fec_idle_exits[d]++;
-    fec_idle_prev[d] = idle;
+  forever begin
+    @(negedge clk);
+    for (int d = 0; d < 2; d++) begin
+      idle = ((d == 0) ? a_phy_tx_elec_idle : b_phy_tx_elec_idle) === '1;
+      if (idle && !fec_idle_prev[d]) fec_idle_entries[d]++;
+      if (!idle && fec_idle_prev[d]) fec_idle_exits[d]++;
+      fec_idle_prev[d] = idle;
+    end
   end
-end
+endtask
 
 // Waits for both transmitters to idle, then wakes the link with one item
 // from die `from`
@@ -411,6 +416,9 @@ task automatic test_fec_training();
   logic            [31:0] data;
   longint                 start;
   bit                     ok;
+  fork
+    fec_idle_watch();
+  join_none
   fec_read_plusargs();
   goodput_seeds();
   wait_configured();
