@@ -19,7 +19,7 @@ ONLY       ?=
 .PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
         exit-latency idle-residency idle-drift idle-hold \
         fec-throughput fec-round-trip fec-goodput fec-training \
-        check-platform pnr equiv gate-basic gate-reset formal equiv-mutants
+        check-platform pnr equiv gate-basic gate-reset gate-fec formal equiv-mutants
 
 all: ci
 
@@ -305,6 +305,10 @@ gate-basic: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
 gate-reset: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
 	python3 dv/run_tests.py --lists dv/gate/tests.list --dpi $(DPI_LIB:.so=) --jobs 1 \
 	  --out $(GATE_OUT)/tests --timeout $(GATE_TIMEOUT) --only '^gate_reset$$'
+
+gate-fec: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
+	python3 dv/run_tests.py --lists dv/gate/tests.list --dpi $(DPI_LIB:.so=) --jobs 1 \
+	  --out $(GATE_OUT)/tests --timeout $(GATE_TIMEOUT) --only '^gate_top_fec$$'
 
 # ----------------------------------------------------------------------------
 # Formal proofs
