@@ -321,9 +321,8 @@ Changes after Release 1.2
 
 Lane FEC, HOLD for eye-copy moves in idle and a corrected idle entry rule
 were reviewed in the same way, from the requirements and the plan with the
-three changes. DR-32 to DR-35 are the reviewer's findings. The lane FEC
-(DR-33 and DR-34) is specified in the plan but not yet built, so those two
-rows have no test yet and the feature is listed among the known issues.
+three changes. DR-32 to DR-35 are the reviewer's findings. The lane FEC of
+DR-33 and DR-34 was built after HOLD and the entry rule.
 
 .. list-table::
    :header-rows: 1
@@ -345,13 +344,13 @@ rows have no test yet and the feature is listed among the known issues.
      - A standard package at 1e-5 per bit with FEC requested. A retrain runs the sweep, whose code passes only with no mismatch in 128 words, so about 4% of codes inside the eye fail, windows split, about 1% of lanes fail per training and others start 1 to 3 codes off centre. Tests that inject errors only in the active state never see it.
      - Serious
      - The sweep, the tracking walks and the move compares pass with up to a programmable number of mismatched words (default 0, 4 with FEC). The FEC tests inject errors from reset on.
-     - Not yet covered. The lane FEC is not built (known issues).
+     - dll_ber_train, dll_ber_train_harsh, dll_ber_train_no_limit, dll_ber_train_no_limit_harsh, dll_ber_track, dll_ber_move, dll_valid_gap_limit, dll_move_valid_gap_limit, top_fec_training (make fec-training), top_fec_goodput (make fec-goodput)
 
    * - DR-34
      - FEC requested, lane 3 dies, then lane 12. Sixteen lanes are good and neither half has nine, so the rule fell back to full width without FEC, and the link would retrain on CRC bursts again and again.
      - Moderate
      - Half width with FEC uses the eight data lanes of half width and the parity lane on lane 8 or 17, whichever is good and carries no data.
-     - Not yet covered. The lane FEC is not built (known issues).
+     - lane_map_all_sets (every set of up to two failed lanes with each pair of requests), ltsm_fec, top_fec_two_dead, top_fec_half
 
    * - DR-35
      - HOLD with all 18 lanes due at once. A lane found due at a wake may have drifted 1.25 codes since its last update and waits 17 moves of about 490 cycles (1.02 codes) for its turn, 2.27 codes in all against the 2-code guard, so its edge can reach the range end and retrain.

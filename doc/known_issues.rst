@@ -50,10 +50,35 @@ yet built. Each has a line and its reason.
 
    * - Item
      - Reason
-   * - Bonding of two modules, a lightweight FEC and in-band lane-rate
-       change are not built.
+   * - Bonding of two modules and in-band lane-rate change are not built.
      - The requirements list them as later hardware features. Selective
-       replay and low-power idle, the first two, are built.
+       replay, low-power idle and the lane FEC, the first three, are built.
+   * - The run without FEC of ``make fec-goodput`` (``top_fec_goodput_off``)
+       is reported, not judged, and it fails.
+     - At 1e-5 per bit without FEC the CRC burst detector retrains the link
+       again and again, as the Lane FEC chapter expects. In the run the link
+       went down about 5,600 cycles into the window and stayed down while the
+       errors were on, so the testbench reports the link-down and its
+       watchdog ends the run. Its goodput figures are printed when the window
+       closes (66.3% and 67.7% of the error-free run). The target applies to
+       the run with FEC, which passes.
+   * - At 1e-4 per bit from reset, a limit of 4 mismatched words can still
+       lose a lane in training.
+     - One bit error can cost two words of the PRBS check, so three errors in
+       one 32-word step of the calibration walk exceed the limit. In a run of
+       ``dll_ber_track`` at 1e-4 from reset (seed 65), both samplers of lane
+       12 failed sweep code 66 and the calibration dropped the lane. That is
+       about one training in ten at 1e-4. At 1e-5, the rate of the
+       specification, the risk is negligible (``make fec-training``), and the
+       tests train at 1e-5 and raise the rate to 1e-4 once traffic runs.
+   * - The runs at 1e-5 per bit with FEC see more uncorrectable codewords
+       than independent errors give.
+     - ``top_fec_goodput`` counted 5 and 4 uncorrectable codewords in
+       200,000 cycles, where independent bit errors at 1e-5 give about 1.4
+       per direction. The counters equal the testbench's prediction from the
+       errors that the channel model logged, so the decoder does what the
+       specification says, and the excess lies in the pattern of the
+       injected errors. It is not analysed. Goodput stays at 99.98%.
    * - A move cut by the partner's idle entry clears the due flag of its
        lane, so HOLD can fall while the receiver is idle.
      - The partner can decide to enter idle in the cycles before the first

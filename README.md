@@ -40,6 +40,15 @@ one on each die, form a link.
 
 - 16 data lanes and 2 spares, repair of up to two failed lanes by remapping,
   half-width operation beyond that.
+- Lane FEC for standard-package reach, chosen by each receiver at training:
+  a Reed-Solomon code over GF(2^8) with two check symbols per codeword,
+  carried on a parity lane in place of one spare, which corrects one byte
+  error in each of the two codewords of a cycle. It adds one cycle to the
+  transmit lanes and two to the receive lanes and costs no slot bandwidth.
+  With FEC a full-width link repairs one failed lane, and one failed lane in
+  each half leaves it at half width with FEC. Eye training passes a step
+  with up to a set number of mismatched words, so random bit errors inside
+  the eye do not split it.
 - Eye training of all 18 lanes in parallel by a sweep of 128 DLL codes,
   drift tracking with a monitor sampler during traffic, and a move of a lane
   to the eye copy 64 codes away, without a retrain or a lost word, when its
@@ -98,7 +107,9 @@ Outside continuous integration, `make goodput` runs `top_goodput` and the
 two 500,000-cycle goodput runs that compare the replay modes
 (`top_goodput_sel` and `top_goodput_gbn`), which are listed on their own in
 `dv/top/goodput.list`. `make idle-hold` runs the two HOLD drift tests and
-prints their figures. `make model` runs the Murphi models of the
+prints their figures. `make fec-throughput`, `make fec-goodput`, `make
+fec-training` and `make fec-round-trip` run the lane FEC targets of
+`dv/top/fec_targets.list`. `make model` runs the Murphi models of the
 replay protocol (Debian package rumur), `make synth` synthesizes the whole design, `make pnr` and
 `make equiv` lay out each unit and prove the routed netlists, `make
 gate-basic` and `make gate-reset` run the synthesized netlist, and `make
@@ -144,12 +155,13 @@ time.
 
 ## Release
 
-This is release 1.2, and the VERSION register reads 0x00010002. Every
+This is release 1.3, and the VERSION register reads 0x00010003. Every
 feature of the requirements is built and tested at the top level, with
-selective replay and low-power idle as the first two of the later hardware
-features. Since the release, the idle entry waits for a flit in progress,
+selective replay, low-power idle and the lane FEC as the first three of the
+later hardware features. Release 1.3 adds the lane FEC and the fixes to
+idle made after release 1.2: the idle entry waits for a flit in progress,
 HOLD keeps the partner awake for eye-copy moves, and a scan test-mode input
-reaches both clock gates. Bonding of two modules, a lightweight FEC and in-band lane-rate
+reaches both clock gates. Bonding of two modules and in-band lane-rate
 change are not built. The open items, none of them a data corruption or a
 hang, are listed in `doc/known_issues.rst`.
 
