@@ -284,6 +284,53 @@ module tb_hsd_dll_ctl;
   endfunction
 
   // ==========================================================================
+  // Pass rule of a step
+  // ==========================================================================
+  // Directed errors land on the first checked words of one step of a lane,
+  // and the rest of that step is clean. Each error is a flip of bit 0, which
+  // the PRBS check reads only in its own word and the tracking compare sees
+  // once, so every flip is exactly one mismatched word.
+
+  typedef enum int {
+    RULE_NONE,
+    RULE_OVER,
+    RULE_AT_LIMIT,
+    RULE_INVALID
+  } rule_case_e;
+
+  // Cycles from a sweep start pulse to the first code, and from the first
+  // cycle that shows a step's code to the step's first checked word
+  localparam int unsigned SWEEP_START_DELAY = 2;
+  localparam int unsigned SWEEP_STEP_CYCLES = 137;
+  localparam int unsigned CHECK_OFFSET = 6;
+
+  string       rule_phase = "sweep";
+  int unsigned fault_words = 0;
+  int unsigned fault_words_sent;
+  rule_case_e  rule_case            [NUM_PHY_LANES];
+  bit          rule_on_mon          [NUM_PHY_LANES];
+  bit          rule_high            [NUM_PHY_LANES];
+  int          rule_code            [NUM_PHY_LANES];
+  int          rule_words_sent      [NUM_PHY_LANES];
+  int          rule_invalid_sent    [NUM_PHY_LANES];
+  int          sweep_fail_data      [NUM_PHY_LANES];
+  int          sweep_fail_mon       [NUM_PHY_LANES];
+  int unsigned sweep_origin;
+  bit          rule_armed;
+
+  function automatic bit rule_pass(input int mismatches, input bit invalid);
+    return !invalid && mismatches <= int'(mismatch_limit);
+  endfunction
+
+  function automatic int rule_words(input rule_case_e c);
+    case (c)
+      RULE_OVER:     return int'(mismatch_limit) + 1;
+      RULE_AT_LIMIT: return int'(mismatch_limit);
+      default:       return 0;
+    endcase
+  endfunction
+
+  // ==========================================================================
   // Training model
   // ==========================================================================
   // A code is open when either sampler set to it passes. Each run of open
@@ -316,9 +363,10 @@ module tb_hsd_dll_ctl;
     for (int k = 0; k < NUM_CODES; k++) begin
       int copy;
       int m;
-      m       = k + lanes[p].mon_offset;
-      data[k] = lanes[p].in_eye(k, copy);
-      open[k] = data[k] || (m >= 0 && m < NUM_CODES && lanes[p].in_eye(m, copy));
+      m = k + lanes[p].mon_offset;
+      data[k] = lanes[p].in_eye(k, copy) && k != sweep_fail_data[p];
+      open[k] = data[k] ||
+          (m >= 0 && m < NUM_CODES && lanes[p].in_eye(m, copy) && k != sweep_fail_mon[p]);
     end
     run_lo = -1;
     for (int k = 0; k <= NUM_CODES; k++) begin
@@ -682,6 +730,16 @@ module tb_hsd_dll_ctl;
       mv_expect = EXPECT_FAIL_EARLY;
     end else if (fault_armed && fault == "verify") begin
       mv_expect = EXPECT_FAIL_LATE;
+    end else if (fault_armed && fault inside {"park_words", "park_valid_early", "verify_words"}) begin
+      fault_words_sent = 0;
+      if (rule_pass(fault_words, fault == "park_valid_early")) begin
+        mv_expect = copy_outcome(p, mv_down);
+        if (mv_expect != EXPECT_DONE) begin
+          fail($sformatf("lane %0d copy too marginal to judge the compare", p));
+        end
+      end else begin
+        mv_expect = (fault == "verify_words") ? EXPECT_FAIL_LATE : EXPECT_FAIL_EARLY;
+      end
     end else begin
       mv_expect = copy_outcome(p, mv_down);
     end
@@ -748,6 +806,14 @@ module tb_hsd_dll_ctl;
         end
       end
       $display("cycle %0d: move of lane %0d %s", cycle, mv_lane, committed ? "done" : "failed");
+      if (fault_armed && fault inside {"park_words", "park_valid_early", "verify_words"}) begin
+        int unsigned planned;
+        planned = (fault == "park_valid_early") ? 1 : fault_words;
+        checks++;
+        if (fault_words_sent != planned) begin
+          fail($sformatf("%0d of %0d faulty words reached the compare", fault_words_sent, planned));
+        end
+      end
       if (fault_armed) begin
         fault_moves++;
         if (fault_moves >= fault_count) begin
@@ -906,6 +972,23 @@ module tb_hsd_dll_ctl;
           cycle <= mv_switch + VERIFY_LAST - 10) begin
         corrupt_data[mv_lane] = 1'b1;
       end
+
+      // Mismatched or invalid words at the start of a compare
+      if (fault == "park_words" && cycle >= mv_start + PARK_FIRST &&
+          cycle < mv_start + PARK_FIRST + fault_words) begin
+        corrupt_mon[mv_lane] = 1'b1;
+        fault_words_sent++;
+      end
+      if (fault == "verify_words" && mv_switched && cycle >= mv_switch + VERIFY_FIRST &&
+          cycle < mv_switch + VERIFY_FIRST + fault_words) begin
+        corrupt_data[mv_lane] = 1'b1;
+        fault_words_sent++;
+      end
+      if (fault == "park_valid_early" && cycle == mv_start + PARK_FIRST) begin
+        valid_drop_lane  = mv_lane;
+        valid_drop_cycle = cycle;
+        fault_words_sent++;
+      end
     end
     room_down = '1;
     room_up   = '1;
@@ -938,6 +1021,7 @@ module tb_hsd_dll_ctl;
         mon_word[p] = add_bit_errors(mon_word[p], bit_gap[p][1]);
       end
     end
+    if (rule_armed) rule_inject();
     move_monitor();
     update_monitor();
     hold_monitor();
@@ -1929,7 +2013,7 @@ module tb_hsd_dll_ctl;
   // drifts toward the end nearest its chosen copy.
   task automatic set_drift();
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      if (mode inside {"static", "due", "edge_wait"}) begin
+      if (mode inside {"static", "due", "edge_wait", "rule"}) begin
         lanes[p].drift_dir = 0;
       end else if (mode == "batch") begin
         lanes[p].drift_dir = plan_high[p] ? 1 : -1;
@@ -2067,7 +2151,8 @@ module tb_hsd_dll_ctl;
       open_choice[p] = !exact && lane_enable[p] && !silent[p] && lanes[p].width > 0 && marginal(p);
     end
     @(negedge clk);
-    sweep_start = 1'b1;
+    sweep_start  = 1'b1;
+    sweep_origin = cycle;
     phy_step();
     @(negedge clk);
     sweep_start = 1'b0;
@@ -2285,6 +2370,233 @@ module tb_hsd_dll_ctl;
     align_check    = 1'b0;
   endtask
 
+  // ==========================================================================
+  // Directed steps of the pass rule
+  // ==========================================================================
+
+  // Walk steps that take the errors in a tracking update, each inside the
+  // monitor eye: step 5 is two codes above the low edge and step 8 two codes
+  // below the high edge
+  localparam int unsigned TRACK_SPAN = 3;
+  localparam int unsigned WALK_STEPS = 2 * TRACK_SPAN + 1;
+  localparam int unsigned RULE_LOW_STEP = 5;
+  localparam int unsigned RULE_HIGH_STEP = 8;
+  localparam int unsigned SETTLE_CYCLE = 360;
+
+  function automatic int rule_step(input int p);
+    if (rule_phase == "sweep") return rule_code[p];
+    return rule_high[p] ? int'(RULE_HIGH_STEP) : int'(RULE_LOW_STEP);
+  endfunction
+
+  function automatic bit rule_case_passes(input int p);
+    return rule_pass(rule_words(rule_case[p]), rule_case[p] == RULE_INVALID);
+  endfunction
+
+  // Code of the lane's step that takes the errors
+  function automatic int rule_step_code(input int p);
+    if (rule_phase == "sweep") return rule_code[p];
+    if (rule_high[p])
+      return chosen[p].mon_hi + int'(RULE_HIGH_STEP) - int'(WALK_STEPS) - int'(TRACK_SPAN);
+    return chosen[p].mon_lo + int'(RULE_LOW_STEP) - int'(TRACK_SPAN);
+  endfunction
+
+  // Sweep cases on three lanes each. Tracking cases, with each walk, on one
+  // lane each, and the last six lanes clean.
+  function automatic void plan_rule_cases();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      rule_case[p]         = RULE_NONE;
+      rule_on_mon[p]       = (p % 6) >= 3;
+      rule_high[p]         = (rule_phase == "sweep") ? ((p / 6) % 2 == 1) : (p >= 6);
+      rule_code[p]         = -1;
+      rule_words_sent[p]   = 0;
+      rule_invalid_sent[p] = 0;
+      if (rule_phase == "sweep" || p < 12) rule_case[p] = rule_case_e'(1 + p % 3);
+    end
+  endfunction
+
+  // Sweep, data sampler: one copy with the monitor on the same codes, as
+  // wide as min_width, so a failed step at its low or high edge code drops
+  // it. Sweep, monitor: copies at 6..59 and 70..123, monitor offset 4. The
+  // lower copy's run starts at code 2, where only the monitor passes, so the
+  // upper copy, clear of the ends, is chosen unless the monitor step at code
+  // 2 fails. The lower copy is nearer code 64 and wins once its run starts
+  // at code 3.
+  task automatic place_rule_lanes();
+    lane_enable = '1;
+    silent      = '0;
+    gapped      = '0;
+    plan_rule_cases();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      lane_model l;
+      int        lo;
+      int        hi;
+      l           = lanes[p];
+      l.drift_dir = 0;
+      if (rule_phase != "sweep") begin
+        do place_middle(p); while (marginal(p));
+        continue;
+      end
+      if (!rule_on_mon[p]) begin
+        l.mon_offset = 0;
+        l.width      = 23;
+        l.centre     = 64 * SUB;
+        l.copy_dead  = 1'b1;
+        l.live_copy  = 0;
+        l.window(0, lo, hi);
+        rule_code[p] = rule_high[p] ? hi : lo;
+        min_width    = code_t'(hi - lo + 1);
+      end else begin
+        l.mon_offset = 4;
+        l.width      = 55;
+        l.centre     = 32 * SUB + SUB / 2;
+        rule_code[p] = 2;
+        l.window(0, lo, hi);
+        if (lo != 6 || hi != 59) $fatal(1, "lane %0d placed at %0d..%0d, not at 6..59", p, lo, hi);
+      end
+    end
+
+    // The model takes a failed step as a closed code of its sampler
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      bit invalid;
+      invalid            = (rule_case[p] == RULE_INVALID);
+      sweep_fail_data[p] = -1;
+      sweep_fail_mon[p]  = -1;
+      if (rule_phase == "sweep" && !rule_case_passes(p)) begin
+        if (invalid || !rule_on_mon[p]) sweep_fail_data[p] = rule_code[p];
+        if (invalid || rule_on_mon[p]) sweep_fail_mon[p] = rule_code[p];
+      end
+    end
+    $display("lane  centre  width  mon_off  case           sampler  step  mismatches  passes");
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      $display("%4d  %6.2f  %5d  %7d  %-13s  %7s  %4d  %10d  %6b", p, real'(lanes[p].centre) / SUB,
+               lanes[p].width, lanes[p].mon_offset, rule_case[p].name(),
+               rule_on_mon[p] ? "monitor" : "data", rule_step(p), rule_words(rule_case[p]),
+               rule_case_passes(p));
+    end
+  endtask
+
+  // Once a cycle, on the words of the cycle. The step's code is checked at
+  // both ends of the step, so a slip of the timing fails instead of moving
+  // the errors.
+  function automatic void rule_inject();
+    for (int p = 0; p < lane_count; p++) begin
+      int unsigned first;
+      int          word;
+      int          code;
+      if (rule_case[p] == RULE_NONE) continue;
+      if (rule_phase == "sweep") begin
+        first = sweep_origin + SWEEP_START_DELAY + rule_code[p] * SWEEP_STEP_CYCLES;
+        code  = int'(data_code[p]);
+        if (cycle == first || cycle == first + SWEEP_STEP_CYCLES - 1) begin
+          checks++;
+          if (code != rule_code[p] || int'(mon_code[p]) != rule_code[p]) begin
+            fail($sformatf(
+                 "lane %0d at codes %0d and %0d in sweep step %0d",
+                 p,
+                 code,
+                 mon_code[p],
+                 rule_code[p]
+                 ));
+          end
+        end
+      end else begin
+        if (!chosen[p].pass || update_starts[p].size() != 1) continue;
+        first = update_starts[p][0] + STEP_CYCLES * rule_step(p);
+        code  = rule_step_code(p);
+        if (cycle == first || cycle == first + STEP_CYCLES - 1) begin
+          checks++;
+          if (int'(mon_code[p]) != code) begin
+            fail($sformatf("lane %0d monitor at %0d in a walk step at %0d", p, mon_code[p], code));
+          end
+        end
+      end
+      word = int'(cycle) - int'(first + CHECK_OFFSET);
+      if (word >= 0 && word < rule_words(rule_case[p])) begin
+        if (rule_on_mon[p]) mon_word[p][0] = !mon_word[p][0];
+        else rx_word[p][0] = !rx_word[p][0];
+        rule_words_sent[p]++;
+      end
+      if (rule_case[p] == RULE_INVALID && word == 0) begin
+        rx_valid[p] = 1'b0;
+        rule_invalid_sent[p]++;
+      end
+    end
+  endfunction
+
+  function automatic void check_rule_sent();
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      int words;
+      int invalid;
+      words   = rule_words(rule_case[p]);
+      invalid = int'(rule_case[p] == RULE_INVALID);
+      checks++;
+      if (rule_words_sent[p] != words || rule_invalid_sent[p] != invalid) begin
+        fail($sformatf(
+             "lane %0d sent %0d mismatched and %0d invalid words, not %0d and %0d",
+             p,
+             rule_words_sent[p],
+             rule_invalid_sent[p],
+             words,
+             invalid
+             ));
+      end
+    end
+  endfunction
+
+  // A failed walk step inside the monitor eye moves the measured edge past
+  // it, and the reported data edge by the same amount
+  task automatic check_rule_edges(input int unsigned start, input bit errors_in);
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      int lo;
+      int hi;
+      if (!chosen[p].pass) continue;
+      lo = chosen[p].lo;
+      hi = chosen[p].hi;
+      if (errors_in && !rule_case_passes(p)) begin
+        if (rule_high[p]) hi = rule_step_code(p) - 1 + lanes[p].mon_offset;
+        else lo = rule_step_code(p) + 1 + lanes[p].mon_offset;
+      end
+      checks++;
+      if (int'(eye_lo[p]) != lo || int'(eye_hi[p]) != hi) begin
+        fail($sformatf(
+             "lane %0d eye %0d..%0d after the update of cycle %0d, not %0d..%0d",
+             p,
+             eye_lo[p],
+             eye_hi[p],
+             start,
+             lo,
+             hi
+             ));
+      end
+    end
+  endtask
+
+  // Errors in the first tracking update, then a clean one that must find
+  // the eyes again
+  task automatic run_rule_track();
+    int unsigned start;
+    start_tracking();
+    tracking_check = 1'b0;
+    watch_start();
+    ref_lane = -1;
+    for (int p = NUM_PHY_LANES - 1; p >= 0; p--) if (chosen[p].pass) ref_lane = p;
+    if (ref_lane < 0) begin
+      fail("no lane passed");
+      return;
+    end
+    rule_armed = 1'b1;
+    for (int u = 0; u < 2; u++) begin
+      next_update(last_start(), start);
+      while (cycle < start + SETTLE_CYCLE) begin
+        run_cycles(1);
+        if (retrain_req) fail("retrain requested");
+      end
+      check_rule_edges(start, u == 0);
+    end
+    rule_armed  = 1'b0;
+    align_check = 1'b0;
+  endtask
+
   initial begin
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("track_cycles=%d", track_cycles));
@@ -2305,6 +2617,8 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("track_ber=%f", track_ber));
     void'($value$plusargs("mismatch_limit=%d", mismatch_limit_arg));
     void'($value$plusargs("valid_gaps=%d", valid_gaps));
+    void'($value$plusargs("rule_phase=%s", rule_phase));
+    void'($value$plusargs("fault_words=%d", fault_words));
     expect_damage    = $test$plusargs("expect_damage");
     no_retrain       = $test$plusargs("no_retrain");
     expect_order     = $test$plusargs("expect_order");
@@ -2331,6 +2645,12 @@ module tb_hsd_dll_ctl;
       bit_gap[p][0] = (ber > 0.0) ? error_gap() : 0;
       bit_gap[p][1] = (ber > 0.0) ? error_gap() : 0;
     end
+    rule_armed = 1'b0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      rule_case[p]       = RULE_NONE;
+      sweep_fail_data[p] = -1;
+      sweep_fail_mon[p]  = -1;
+    end
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       lanes[p]      = new(p);
       on_monitor[p] = 1'b0;
@@ -2339,6 +2659,7 @@ module tb_hsd_dll_ctl;
     end
     setup_lanes();
     if (mode inside {"due", "batch", "edge_wait", "wide_drift"}) plan_lanes();
+    if (mode == "rule") place_rule_lanes();
 
     rst_n         = 1'b0;
     sweep_start   = 1'b0;
@@ -2357,7 +2678,10 @@ module tb_hsd_dll_ctl;
     check_idle(idle_cycles);
 
     // Static eyes give exact results
+    rule_armed = (mode == "rule" && rule_phase == "sweep");
     train(1'b1);
+    if (rule_armed) check_rule_sent();
+    rule_armed = 1'b0;
     release_copies();
     set_drift();
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
@@ -2367,7 +2691,12 @@ module tb_hsd_dll_ctl;
         lanes[p].live_copy = chosen[p].copy;
       end
     end
-    if (errors == 0 && mode == "idle") run_idle_cases();
+    if (mode == "rule") begin
+      if (errors == 0 && rule_phase == "track") begin
+        run_rule_track();
+        check_rule_sent();
+      end
+    end else if (errors == 0 && mode == "idle") run_idle_cases();
     else if (errors == 0 && mode == "due" && due_set == "hold") run_hold();
     else if (errors == 0 && mode == "due") run_due();
     else if (errors == 0 && mode == "batch") run_batch(track_cycles);
