@@ -344,7 +344,7 @@ DR-33 and DR-34 was built after HOLD and the entry rule.
      - A standard package at 1e-5 per bit with FEC requested. A retrain runs the sweep, whose code passes only with no mismatch in 128 words, so about 4% of codes inside the eye fail, windows split, about 1% of lanes fail per training and others start 1 to 3 codes off centre. Tests that inject errors only in the active state never see it.
      - Serious
      - The sweep, the tracking walks and the move compares pass with up to a programmable number of mismatched words (default 0, 4 with FEC). The FEC tests inject errors from reset on.
-     - dll_ber_train, dll_ber_train_harsh, dll_ber_train_no_limit, dll_ber_train_no_limit_harsh, dll_ber_track, dll_ber_move, dll_valid_gap_limit, dll_move_valid_gap_limit, top_fec_training (make fec-training), top_fec_goodput (make fec-goodput)
+     - dll_ber_train, dll_ber_train_harsh, dll_ber_train_no_limit, dll_ber_train_no_limit_harsh, dll_ber_track, dll_ber_move, dll_valid_gap_limit, dll_move_valid_gap_limit, dll_rule_sweep_l0, dll_rule_sweep_l4, dll_rule_track_l0, dll_rule_track_l4, dll_move_park_words_l4, dll_move_verify_words_l4, top_fec_training (make fec-training), top_fec_goodput (make fec-goodput)
 
    * - DR-34
      - FEC requested, lane 3 dies, then lane 12. Sixteen lanes are good and neither half has nine, so the rule fell back to full width without FEC, and the link would retrain on CRC bursts again and again.
