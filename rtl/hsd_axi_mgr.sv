@@ -429,27 +429,32 @@ module hsd_axi_mgr
   logic                         rsegq_full;
   logic                         rsegq_empty;
   logic   [SEGB_CNT_W-1:0]      rbuf_count;
-  logic                         seg_open;
+  logic                         seg_open_r;
+  logic                         id_differs_r;
   logic                         id_switch;
   logic                         seg_room;
+  logic                         stage_load;
   logic                         stage_take;
   logic                         seg_close;
   r_seg_t                       seg_desc;
   logic   [           4:0]      beats_after;
 
-  assign seg_open = (seg_beats_r != '0);
-  assign id_switch = seg_open && (stage_id_r != seg_id_r);
+  // seg_open_r equals (seg_beats_r != 0), and while it is set id_differs_r
+  // equals (stage_id_r != seg_id_r). Both are registered because the push
+  // of the segment queue missed timing when it was decoded from them.
+  assign id_switch = seg_open_r && id_differs_r;
   assign seg_room = !rsegq_full && (int'(rbuf_count) < SEG_BUF_BEATS);
   assign stage_take = stage_valid_r && !id_switch && seg_room;
 
   assign o_rready = port_en_r && !i_link_clear
                     && (rd_drain_r || (i_link_active && (!stage_valid_r || stage_take)));
   assign r_hs = i_rvalid && o_rready;
+  assign stage_load = r_hs && !rd_drain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
       stage_valid_r <= 1'b0;
-    end else if (r_hs && !rd_drain_r) begin
+    end else if (stage_load) begin
       stage_valid_r <= 1'b1;
     end else if (stage_take) begin
       stage_valid_r <= 1'b0;
@@ -457,7 +462,7 @@ module hsd_axi_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    if (r_hs && !rd_drain_r) begin
+    if (stage_load) begin
       stage_id_r   <= id_t'(i_rid);
       stage_data_r <= i_rdata;
       stage_resp_r <= i_rresp;
@@ -472,20 +477,31 @@ module hsd_axi_mgr
     seg_desc.id       = stage_take ? stage_id_r : seg_id_r;
     seg_desc.last     = stage_take && stage_last_r;
     seg_desc.beats_m1 = 4'(beats_after - 5'd1);
-    if (stage_take) seg_close = (beats_after == 5'(SEG_BEATS)) || stage_last_r;
-    else seg_close = seg_open && !rsegq_full && (!stage_valid_r || id_switch);
+    if (stage_take) seg_close = (seg_beats_r == 5'(SEG_BEATS - 1)) || stage_last_r;
+    else seg_close = seg_open_r && !rsegq_full && (!stage_valid_r || id_switch);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear || seg_close) begin
       seg_beats_r <= '0;
+      seg_open_r  <= 1'b0;
     end else begin
       seg_beats_r <= beats_after;
+      if (stage_take) seg_open_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (stage_take) seg_id_r <= stage_id_r;
+  end
+
+  // ID comparison one cycle early
+  always_ff @(posedge i_clk) begin
+    if (stage_load) begin
+      id_differs_r <= stage_take ? (id_t'(i_rid) != stage_id_r) : (id_t'(i_rid) != seg_id_r);
+    end else if (stage_take) begin
+      id_differs_r <= 1'b0;
+    end
   end
 
   // Beats past the end of a segment send RESP zero
@@ -588,6 +604,13 @@ module hsd_axi_mgr
   a_drain_no_new :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) wr_drain_r |-> !awq_pop)
   else $error("hsd_axi_mgr: AW issued during a drain");
+  a_seg_open :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) seg_open_r == (seg_beats_r != '0))
+  else $error("hsd_axi_mgr: open segment flag differs from the beat count");
+  a_id_differs :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    seg_open_r |-> (id_differs_r == (stage_id_r != seg_id_r)))
+  else $error("hsd_axi_mgr: registered ID comparison differs from the IDs");
   // The fabric enters reset up to two edges before the unit and keeps no
   // protocol from then on, so an unexpected response is an error only when
   // no unit reset follows it.
