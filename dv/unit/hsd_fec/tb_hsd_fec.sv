@@ -608,13 +608,14 @@ module tb_hsd_fec;
   endtask
 
   // Check symbols of the examples in the specification
+  typedef struct {
+    int   kind;
+    logic half;
+    sym_t c0;
+    sym_t c1;
+  } example_t;
+
   task automatic check_examples();
-    typedef struct {
-      int   kind;
-      logic half;
-      sym_t c0;
-      sym_t c1;
-    } example_t;
     example_t examples[6];
     examples = '{
         '{0, 1'b0, 8'h02, 8'h03},
