@@ -355,8 +355,8 @@ module hsd_lane_map
   logic  rx_parity_valid_r;
 
   always_comb begin
-    rx_parity_nxt        = '0;
-    rx_parity_valid_nxt  = 1'b0;
+    rx_parity_nxt       = '0;
+    rx_parity_valid_nxt = 1'b0;
     for (int k = 0; k < NUM_PARITY_SRC; k++) begin
       rx_parity_nxt |= i_rx_word[PARITY_LANE[k]] & {WORD_W{rx_parity_sel_r[k]}};
       rx_parity_valid_nxt |= i_rx_valid[PARITY_LANE[k]] & rx_parity_sel_r[k];
@@ -365,16 +365,16 @@ module hsd_lane_map
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_parity_r        <= '0;
-      rx_parity_valid_r  <= 1'b0;
+      rx_parity_r       <= '0;
+      rx_parity_valid_r <= 1'b0;
     end else begin
-      rx_parity_r        <= rx_parity_nxt;
-      rx_parity_valid_r  <= rx_parity_valid_nxt;
+      rx_parity_r       <= rx_parity_nxt;
+      rx_parity_valid_r <= rx_parity_valid_nxt;
     end
   end
 
-  assign o_rx_parity        = rx_parity_r;
-  assign o_rx_parity_valid  = rx_parity_valid_r;
+  assign o_rx_parity       = rx_parity_r;
+  assign o_rx_parity_valid = rx_parity_valid_r;
 
   // --------------------------------------------------------------------------
   // Assertions

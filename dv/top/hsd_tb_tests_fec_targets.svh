@@ -355,8 +355,8 @@ endtask
 // ==========================================================================
 // Idle entries and exits of each transmitter, seen at its lane outputs
 int unsigned fec_idle_entries[2];
-int unsigned fec_idle_exits  [2];
-bit          fec_idle_prev   [2];
+int unsigned fec_idle_exits[2];
+bit fec_idle_prev[2];
 
 // Started by the test that uses it, so that no other test gains a static
 // process and every test keeps the random seeds of its own processes

@@ -46,36 +46,36 @@ module tb_hsd_lane_map;
   always #5 clk = !clk;
 
   hsd_lane_map u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_load            (load),
-      .i_tx_good         (tx_good),
-      .i_rx_good         (rx_good),
-      .i_tx_fec_request  (tx_fec_request),
-      .i_rx_fec_request  (rx_fec_request),
-      .o_tx_ok           (tx_ok),
-      .o_tx_half         (tx_half),
-      .o_rx_ok           (rx_ok),
-      .o_rx_half         (rx_half),
-      .o_tx_map          (tx_map),
-      .o_rx_map          (rx_map),
-      .o_tx_fec          (tx_fec),
-      .o_rx_fec          (rx_fec),
-      .o_tx_parity_lane  (tx_parity_lane),
-      .o_rx_parity_lane  (rx_parity_lane),
-      .i_tx_pattern      (tx_pattern),
-      .i_tx_logical      (tx_logical),
-      .i_tx_parity       (tx_parity),
-      .i_tx_pattern_word (tx_pattern_word),
-      .o_phy_tx_word     (phy_tx_word),
-      .i_rx_word         (rx_word),
-      .i_rx_marker       (rx_marker),
-      .i_rx_valid        (rx_valid),
-      .o_rx_logical      (rx_logical),
-      .o_rx_marker       (rx_logical_marker),
-      .o_rx_valid        (rx_logical_valid),
-      .o_rx_parity       (rx_parity),
-      .o_rx_parity_valid (rx_parity_valid)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_load           (load),
+      .i_tx_good        (tx_good),
+      .i_rx_good        (rx_good),
+      .i_tx_fec_request (tx_fec_request),
+      .i_rx_fec_request (rx_fec_request),
+      .o_tx_ok          (tx_ok),
+      .o_tx_half        (tx_half),
+      .o_rx_ok          (rx_ok),
+      .o_rx_half        (rx_half),
+      .o_tx_map         (tx_map),
+      .o_rx_map         (rx_map),
+      .o_tx_fec         (tx_fec),
+      .o_rx_fec         (rx_fec),
+      .o_tx_parity_lane (tx_parity_lane),
+      .o_rx_parity_lane (rx_parity_lane),
+      .i_tx_pattern     (tx_pattern),
+      .i_tx_logical     (tx_logical),
+      .i_tx_parity      (tx_parity),
+      .i_tx_pattern_word(tx_pattern_word),
+      .o_phy_tx_word    (phy_tx_word),
+      .i_rx_word        (rx_word),
+      .i_rx_marker      (rx_marker),
+      .i_rx_valid       (rx_valid),
+      .o_rx_logical     (rx_logical),
+      .o_rx_marker      (rx_logical_marker),
+      .o_rx_valid       (rx_logical_valid),
+      .o_rx_parity      (rx_parity),
+      .o_rx_parity_valid(rx_parity_valid)
   );
 
   // ==========================================================================
@@ -197,7 +197,7 @@ module tb_hsd_lane_map;
   int unsigned                      errors;
   int unsigned                      cycle;
   bit                               checking;
-  int unsigned                      outcomes             [outcome_e];
+  int unsigned                      outcomes            [outcome_e];
 
   task automatic check_eq(input string what, input logic [63:0] seen, input logic [63:0] expected);
     checks++;
@@ -246,14 +246,14 @@ module tb_hsd_lane_map;
 
     // Expected results of this edge, from the map before any load
     if (!rst_n) begin
-      exp_tx_word          = '0;
-      exp_rx_word          = '0;
-      exp_rx_marker        = '0;
-      exp_rx_valid         = '0;
-      exp_rx_parity        = '0;
-      exp_rx_parity_valid  = 1'b0;
-      tx_model             = model_reset();
-      rx_model             = model_reset();
+      exp_tx_word         = '0;
+      exp_rx_word         = '0;
+      exp_rx_marker       = '0;
+      exp_rx_valid        = '0;
+      exp_rx_parity       = '0;
+      exp_rx_parity_valid = 1'b0;
+      tx_model            = model_reset();
+      rx_model            = model_reset();
     end else begin
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
         int logical;
@@ -278,11 +278,11 @@ module tb_hsd_lane_map;
         end
       end
       if (rx_model.parity != NO_LANE) begin
-        exp_rx_parity        = rx_word[rx_model.parity];
-        exp_rx_parity_valid  = rx_valid[rx_model.parity];
+        exp_rx_parity       = rx_word[rx_model.parity];
+        exp_rx_parity_valid = rx_valid[rx_model.parity];
       end else begin
-        exp_rx_parity        = '0;
-        exp_rx_parity_valid  = 1'b0;
+        exp_rx_parity       = '0;
+        exp_rx_parity_valid = 1'b0;
       end
       if (load) begin
         tx_model = model_compute(tx_good, tx_fec_request);
