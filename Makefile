@@ -223,8 +223,9 @@ PNR_PARTS_hsd_axi := hsd_axi_parse hsd_axi_sub_wr hsd_axi_sub_rd \
 PNR_PARTS_hsd_msg := hsd_msg_tx hsd_msg_stx hsd_msg_rx hsd_msg_srx hsd_msg_unpack \
                      hsd_slot_queue
 
-# hsd_dll_ctl came to 40,043 cells with the eye-copy move. It is laid out as
-# one lane, which stands for the 18, and the move sequencer.
+# hsd_dll_ctl came to 40,043 cells with the eye-copy move and to 42,053 with
+# the mismatch limit of the lane FEC. It is laid out as one lane, which
+# stands for the 18, and the move sequencer.
 PNR_PARTS_hsd_dll_ctl := hsd_dll_ctl_lane hsd_dll_ctl_move
 
 # hsd_align came to 40,863 cells with low-power idle and the test enable. It

@@ -71,6 +71,16 @@ yet built. Each has a line and its reason.
        about one training in ten at 1e-4. At 1e-5, the rate of the
        specification, the risk is negligible (``make fec-training``), and the
        tests train at 1e-5 and raise the rate to 1e-4 once traffic runs.
+   * - One run of ``top_idle_drift`` with other random streams counted a
+       refresh that the port observer did not see.
+     - A testbench build that gave the test new random streams (a static
+       process added elsewhere, since removed) ran a different sequence, in
+       which die 1 read PM_REFRESHES 7 where the observer had counted 6
+       refresh exits at the ports (cycle 232,708). The same test passes on
+       its own seed and on seeds 101 to 106. Whether the design or the
+       observer's reading of that exit is wrong is not analysed. The
+       observer already allows one count of slack where a die's HOLD hides
+       the cause of an exit.
    * - The runs at 1e-5 per bit with FEC see more uncorrectable codewords
        than independent errors give.
      - ``top_fec_goodput`` counted 5 and 4 uncorrectable codewords in
@@ -101,9 +111,8 @@ yet built. Each has a line and its reason.
        crosses the sideband. The specification gives this order of events,
        and the link trains again as for any retrain.
    * - Hold at the fast corner is met by less than the 10 ps that hold
-       repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_rx`` (7.5 ps),
-       ``hsd_axi_mgr`` (8.6 ps), ``hsd_align`` (8.7 ps) and
-       ``hsd_dll_ctl_move`` (9.4 ps) (``make pnr``).
+       repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_align`` (8.7 ps)
+       and ``hsd_dll_ctl_move`` (8.3 ps) (``make pnr``).
      - The first hold repair stops at its buffer limit after some 10,000
        buffers, and the second pass closes the rest. A layout of the same
        part with one RAM macro fewer failed hold by 8.3 ps on the path from

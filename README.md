@@ -112,7 +112,7 @@ fec-training` and `make fec-round-trip` run the lane FEC targets of
 `dv/top/fec_targets.list`. `make model` runs the Murphi models of the
 replay protocol (Debian package rumur), `make synth` synthesizes the whole design, `make pnr` and
 `make equiv` lay out each unit and prove the routed netlists, `make
-gate-basic` and `make gate-reset` run the synthesized netlist, and `make
+gate-basic`, `make gate-fec` and `make gate-reset` run the synthesized netlist, and `make
 format` reports every SystemVerilog file that the formatter would change.
 
 ### Continuous integration
@@ -188,6 +188,11 @@ target that measured it. The specification's target is given beside it.
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make test ONLY=top_idle_saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
+| Slot use with FEC in both directions, all protocols saturated, 100,000 cycles (`top_fec_throughput`) | 99.90% and 99.90% of slot capacity (191.8 of 192 Gb/s), user data 162.0 and 161.9 Gb/s, FEC counters zero as predicted | at least 97% | `make fec-throughput` |
+| Goodput with FEC at 1e-5 per bit on all 18 lanes, all protocols saturated, 200,000 cycles, against an error-free run of the same traffic (`top_fec_goodput`) | 99.98% and 99.98%, 1,122 and 1,149 bit errors, FEC_CORRECTED 1,036 and 1,060, FEC_UNCORRECTABLE 5 and 4, both equal to the prediction, 5 and 5 CRC errors recovered by selective retransmission, no retrain, nothing lost or duplicated | at least 99%, no retrain, counters equal to the prediction | `make fec-goodput` |
+| The same run without FEC (`top_fec_goodput_off`), reported beside it | 66.3% and 67.7%, the link retrained on CRC bursts and went down about 5,600 cycles into the window, the run fails on the link-down (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
+| Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 29,340 and 29,344 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
+| Round trip with FEC in both directions, data flit to covering ack (`top_fec_round_trip`) | 30.9 and 27.0 cycles mean, worst 32 and 28 | about 56 (budget) | `make fec-round-trip` |
 | Line and branch coverage of `rtl/`, all tests in Verilator | 99.5% of line points (1,980 of 1,990) and 99.0% of branches (1,674 of 1,691), 478 of 479 tests passing (the failure is listed in `doc/known_issues.rst`) | at least 90% each | `make coverage` |
 | Cover points of the test plan, every test | 98 of 98 hit | every point | `make coverage` |
 | Deliberate one-line faults (mutants) | 56 of 59 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
@@ -207,34 +212,34 @@ Repeated runs vary by one or two flits per error.
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros and the clock
-gates on the PDK's integrated clock-gate cell. It has 425,934 cells, 92,022
-registers and 84,869 um2, and no path has negative setup slack (worst
-+47.7 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
-`hsd_rx`). No input port reaches an
-output port through logic. The figures per unit are listed below, with the
-worst setup slack of paths ending in the unit and of those starting at a
-register.
+gates on the PDK's integrated clock-gate cell. It has 443,978 cells, 95,301
+registers and 87,343 um2, and no path has negative setup slack (worst
++81.0 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
+`hsd_rx`). No input port reaches an output port through logic. The figures
+per unit are listed below, with the worst setup slack of paths ending in the
+unit and of those starting at a register.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,155 | 835 | 0 | 455 | 1155.5 | 1155.5 |
-| `hsd_ltsm` | 1,541 | 360 | 0 | 209 | 1035.2 | 1035.2 |
-| `hsd_dll_ctl` | 41,654 | 8,535 | 0 | 5,955 | 340.3 | 340.3 |
-| `hsd_align` | 41,461 | 10,483 | 0 | 5,865 | 498.4 | 498.4 |
-| `hsd_lane_map` | 5,824 | 1,368 | 0 | 863 | 696.8 | 696.8 |
-| `hsd_tx` |  |  | 33,727 | 4,170 | 59.0 / 170.0 | 13.0 / 10.9 | 0 | yes |
-| `hsd_rx` |  |  | 33,485 + 8 RAM | 6,751 | 434.7 / 838.6 | 32.3 / 7.5 | 0 | yes |
-| `hsd_replay` | 2,769 | 648 | 2 | 5,889 | 335.1 | 335.1 |
-| `hsd_credit` | 3,529 | 664 | 0 | 485 | 932.8 | 932.8 |
-| `hsd_pm` |  |  | 1,216 | 133 | 701.8 / 1010.4 | 18.3 / 15.9 | 0 | yes |
-| `hsd_axi` | 194,463 | 44,952 | 51 | 37,371 | 201.9 | 302.8 |
-| `hsd_msg` | 71,918 | 13,472 | 42 | 17,128 | 106.3 | 106.3 |
-| `hsd_csr` |  |  | 14,651 | 1,837 | 604.3 / 959.5 | 10.7 / 17.7 | 0 | yes |
-| `hsd_top` (reset copies and glue) | 85 | 14 | 0 | 12 | | |
+| `hsd_sb` | 3,223 | 836 | 0 | 459 | 1087.3 | 1087.3 |
+| `hsd_ltsm` | 1,538 | 363 | 0 | 209 | 1049.1 | 1049.1 |
+| `hsd_dll_ctl` | 42,053 | 8,706 | 0 | 6,028 | 344.5 | 344.5 |
+| `hsd_align` | 41,366 | 10,483 | 0 | 5,871 | 514.6 | 514.6 |
+| `hsd_lane_map` | 6,071 | 1,417 | 0 | 900 | 644.4 | 644.4 |
+| `hsd_tx` | 25,796 | 4,300 | 0 | 3,763 | 930.8 | 930.8 |
+| `hsd_rx` | 32,400 | 6,144 | 8 | 6,825 | 81.0 | 81.0 |
+| `hsd_replay` | 2,781 | 648 | 2 | 5,889 | 465.5 | 465.5 |
+| `hsd_credit` | 3,527 | 664 | 0 | 485 | 611.6 | 611.6 |
+| `hsd_pm` | 894 | 118 | 0 | 106 | 829.6 | 1027.3 |
+| `hsd_axi` | 195,315 | 44,954 | 51 | 37,424 | 209.0 | 247.7 |
+| `hsd_msg` | 72,050 | 13,472 | 42 | 17,150 | 278.3 | 278.3 |
+| `hsd_csr` | 16,878 | 3,182 | 0 | 2,220 | 301.6 | 301.6 |
+| `hsd_top` (reset copies and glue) | 86 | 14 | 0 | 12 | | |
 
-The lane of `hsd_dll_ctl` was changed after this run, without a change of
-behaviour (its edge distance is taken from the near edges that the move rule
-already forms), and only its layout below was run again.
+A run of the design before the R-segment logic of the AXI manager was made
+shallower failed at -129.0 ps, on the path from `seg_beats_r` of that
+manager to its segment queue, whose RTL had not changed since a run at
++47.7 ps.
 
 Slack moves by up to a few hundred picoseconds between runs of nearly the
 same RTL, because the cell choices of synthesis change with small edits
@@ -268,17 +273,17 @@ and the M5 track over the pins blocked.
 | Layout top | Part of | Parameters | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalent |
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
-| `hsd_ltsm` |  |  | 2,041 | 243 | 664.6 / 1001.9 | 12.6 / 20.3 | 0 | yes |
-| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,601 | 341 | 300.7 / 822.8 | 29.0 / 12.3 | 0 | yes |
-| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,756 | 519 | 104.5 / 238.2 | 39.9 / 9.4 | 0 | yes |
+| `hsd_ltsm` |  |  | 2,088 | 249 | 676.1 / 1008.6 | 13.0 / 17.8 | 0 | yes |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,658 | 350 | 337.4 / 831.6 | 29.4 / 14.1 | 0 | yes |
+| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,778 | 523 | 78.5 / 224.5 | 40.0 / 8.3 | 0 | yes |
 | `hsd_align` |  | MAX_DELAY=7 | 48,565 | 6,356 | 720.2 / 945.2 | 26.6 / 8.7 | 0 | yes |
-| `hsd_lane_map` |  |  | 11,825 | 1,326 | 131.0 / 721.4 | 28.4 / 16.4 | 0 | yes |
-| `hsd_tx` |  |  | 36,658 | 4,416 | 18.0 / 135.9 | 39.8 / 12.1 | 0 | yes |
-| `hsd_rx` |  |  | 33,021 + 8 RAM | 6,727 | 370.2 / 819.2 | 25.7 / 13.6 | 0 | yes |
+| `hsd_lane_map` |  |  | 11,515 | 1,330 | 166.7 / 735.7 | 27.2 / 14.7 | 0 | yes |
+| `hsd_tx` |  |  | 40,465 | 5,063 | 22.3 / 150.4 | 22.5 / 12.2 | 0 | yes |
+| `hsd_rx` |  |  | 42,471 + 8 RAM | 7,902 | 461.0 / 858.0 | 35.3 / 11.3 | 0 | yes |
 | `hsd_replay` |  |  | 4,990 + 2 RAM | 6,165 | 172.8 / 268.7 | 28.1 / 16.3 | 0 | yes |
 | `hsd_credit` |  |  | 4,370 | 586 | 44.1 / 212.2 | 17.9 / 13.6 | 0 | yes |
-| `hsd_pm` |  |  | 1,204 | 132 | 606.5 / 964.2 | 17.4 / 16.3 | 0 | yes |
-| `hsd_csr` |  |  | 14,794 | 1,843 | 636.0 / 973.3 | 28.2 / 18.7 | 0 | yes |
+| `hsd_pm` |  |  | 1,213 | 133 | 613.3 / 989.0 | 14.9 / 17.3 | 0 | yes |
+| `hsd_csr` |  |  | 18,373 | 2,322 | 608.0 / 956.0 | 30.1 / 14.0 | 0 | yes |
 | `hsd_axi_parse` | hsd_axi |  | 27,586 | 3,570 | 371.4 / 831.4 | 38.4 / 17.2 | 0 | yes |
 | `hsd_axi_sub_wr` | hsd_axi |  | 43,472 + 12 RAM | 6,700 | 40.8 / 165.6 | 26.5 / 13.8 | 0 | yes |
 | `hsd_axi_sub_rd` | hsd_axi |  | 43,335 + 18 RAM | 10,488 | 132.4 / 219.7 | 37.0 / 13.1 | 0 | yes |
@@ -300,7 +305,11 @@ proved again. The other parts of `hsd_msg` are the figures of release 1.1,
 and `hsd_sb` and the other parts of `hsd_axi` those of release 1.0. After
 release 1.2, the units changed by the idle fixes and HOLD (`hsd_tx`,
 `hsd_rx`, `hsd_pm`, `hsd_csr`, both parts of `hsd_dll_ctl` and `hsd_align`,
-the last at the reduced deskew depth) were laid out and proved again.
+the last at the reduced deskew depth) were laid out and proved again. For
+release 1.3 the units changed by the lane FEC (`hsd_tx`, `hsd_rx`, `hsd_pm`,
+`hsd_csr`, `hsd_lane_map`, `hsd_ltsm` and both parts of `hsd_dll_ctl`) were
+laid out and proved again. The `hsd_axi_mgr` row is that of release 1.2
+(`doc/known_issues.rst` gives the layout of its shallower R-segment logic).
 
 The proof of `hsd_axi_egress` lets unknown RTL values take any value, for
 the reason given in `doc/known_issues.rst`. A unit is laid out again and
@@ -310,11 +319,15 @@ proved after a change to its RTL by one make call, for example
 ### Gate level
 
 `make gate-basic` runs `top_basic` with both dies on the synthesized
-full-size netlist, and `make gate-reset` holds one die in reset from unknown
-register state and checks every output that is not data in each of the
-2,000 cycles that follow. Every register of the netlist starts unknown in
-both. Both pass on the netlist of the current design, with the idle fixes and
-HOLD: all 558,557 checks of `top_basic` and all 44,000 of the reset test. The macro models check their controls from the fourth clock
-edge, once the reset has reached the registers that drive them.
+full-size netlist, `make gate-fec` runs `top_fec_both` (FEC in both
+directions with random bit errors) on the same netlist, and `make
+gate-reset` holds one die in reset from unknown register state and checks
+every output that is not data in each of the 2,000 cycles that follow.
+Every register of the netlist starts unknown in all three. All pass on the
+netlist of release 1.3: 557,142 checks of `top_basic`, 768,841 of
+`top_fec_both` (15,389 and 15,390 parity words checked, 51 and 75
+corrected codewords equal to the prediction) and all 44,000 of the reset
+test. The macro models check their controls from the fourth clock edge,
+once the reset has reached the registers that drive them.
 
 What was not run or failed is listed in `doc/known_issues.rst`.
