@@ -118,6 +118,18 @@ yet built. Each has a line and its reason.
        part with one RAM macro fewer failed hold by 8.3 ps on the path from
        ``i_rvalid`` to ``o_evt_add[0]``, so the margin depends on placement.
        The other parts have no failing hold path.
+   * - The layout of ``hsd_axi_mgr`` with its shallower R-segment logic
+       misses hold at the fast corner by 50.2 ps (``make pnr``).
+     - The failing path runs from the input ``i_link_clear`` straight to the
+       output ``o_wr_ret[2]``, whose logic did not change. In that layout the
+       clock tree came out about 90 ps longer than in the layout of release
+       1.2 (8.6 ps of hold slack), and hold repair stopped short after some
+       26,000 buffers (70,836 cells). Setup is met (+25.3 ps), there is no
+       DRC violation, and the routed netlist is proved equal to the RTL. A
+       second run with another detailed-routing seed ended in an error of the
+       clock-tree step. Whole-design synthesis meets setup with the new logic
+       (+81.0 ps worst, +209.0 ps in ``hsd_axi``), where the old logic had
+       failed at -129.0 ps.
    * - ``hsd_axi``, ``hsd_msg`` and ``hsd_dll_ctl`` are laid out as their
        parts, not whole, and ``hsd_align`` at a reduced deskew depth.
      - Each is over the 40,000 cells of one layout run. The parts and their
