@@ -134,24 +134,23 @@ ends, and a failed target fails `make ci`.
 
 The table below gives the wall time of each target in a run of `.ci/run` in
 a clean clone with an empty home folder on an 8-core machine, which passed
-in 2,065 s (34.4 minutes) in all, with its processor time and the wall time
-that the runners estimate for 8 quiet cores. Nothing else ran on the machine,
-and the load average stayed between 3.9 and 11.0 (9.2 on average), because
-the simulator keeps a second thread at 10 to 20% of a core even when held to
-one. In that run `dll_wide_ends_drift` failed in Verilator only, as listed in
-`doc/known_issues.rst`, and every other test passed in both simulators. A
-run of the same commit before the listing took 1,986 s and failed only the
-coverage target, on that test. Lint and elaboration record no processor
-time.
+in about 2,420 s (40.3 minutes) in all, with its processor time and the wall
+time that the runners estimate for 8 quiet cores. For its first 17 minutes a
+layout run on 3 cores and a gate-level simulation ran beside it, and the
+load average stayed between 7.2 and 10.6, partly because the simulator keeps
+a second thread at 10 to 20% of a core even when held to one. In that run
+`dll_wide_ends_drift` failed in Verilator only, as listed in
+`doc/known_issues.rst`, and every other test passed in both simulators. Lint
+and elaboration record no processor time.
 
 | Target | Wall time | Processor time | 8 quiet cores | Make target |
 |---|---:|---:|---:|---|
-| Lint | 20 s | | | `make lint` |
-| Simulation of 479 tests | 2,046 s | 6,003 s | 750 s | `make test` |
-| Elaboration check | 2 s | | | `make elab` |
-| 59 mutants | 136 s | 154 s | 34 s | `make mutants` |
-| Coverage in Verilator, 479 tests | 2,064 s | 9,491 s | 1,192 s | `make coverage` |
-| 14 proof jobs and 128 tests with the properties bound in | 1,034 s | 286 s | 61 s | `make formal` |
+| Lint | 27 s | | | `make lint` |
+| Simulation of 565 tests | 2,401 s | 5,985 s | 748 s | `make test` |
+| Elaboration check | 5 s | | | `make elab` |
+| 76 mutants | 217 s | 184 s | | `make mutants` |
+| Coverage in Verilator, 565 tests | 2,421 s | 11,282 s | 1,413 s | `make coverage` |
+| 21 proof jobs and 139 tests with the properties bound in | 1,499 s | | | `make formal` |
 
 ## Release
 
@@ -193,10 +192,10 @@ target that measured it. The specification's target is given beside it.
 | The same run without FEC (`top_fec_goodput_off`), reported beside it | 66.3% and 67.7%, the link retrained on CRC bursts and went down about 5,600 cycles into the window, the run fails on the link-down (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
 | Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 29,340 and 29,344 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
 | Round trip with FEC in both directions, data flit to covering ack (`top_fec_round_trip`) | 30.9 and 27.0 cycles mean, worst 32 and 28 | about 56 (budget) | `make fec-round-trip` |
-| Line and branch coverage of `rtl/`, all tests in Verilator | 99.5% of line points (1,980 of 1,990) and 99.0% of branches (1,674 of 1,691), 478 of 479 tests passing (the failure is listed in `doc/known_issues.rst`) | at least 90% each | `make coverage` |
-| Cover points of the test plan, every test | 98 of 98 hit | every point | `make coverage` |
-| Deliberate one-line faults (mutants) | 56 of 59 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
-| Formal proofs | 14 of 14 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release, idle proof at full size and with short timers, with the flit in flight and both HOLDs), and 128 tests with the properties bound in | every job proved | `make formal` |
+| Line and branch coverage of `rtl/`, all tests in Verilator | 99.5% of line points (2,101 of 2,112) and 99.0% of branches (1,750 of 1,768), 564 of 565 tests passing (the failure is listed in `doc/known_issues.rst`) | at least 90% each | `make coverage` |
+| Cover points of the test plan, every test | 106 of 106 hit | every point | `make coverage` |
+| Deliberate one-line faults (mutants) | 73 of 76 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
+| Formal proofs | 21 of 21 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release with the FEC decoder in front, idle proof at full size and with short timers, with the flit in flight and both HOLDs, and the FEC decoder's correction of every single-symbol error and its bound to the codeword at both widths), and 139 tests with the properties bound in | every job proved | `make formal` |
 
 Each goodput run records the traffic of an error-free run and offers the
 same items in the same order in a second run with errors, drawn from a random
