@@ -8,6 +8,10 @@
 # never compared directly. Each is synthesized, and each netlist is proved
 # against the reference of the other version, which checks both directions
 # of mode replace.
+# EQUIV_UNREAD_INPUTS names inputs that one version has and never reads.
+# eqcheck refuses a port that the other design lacks (unmatched-top-ports),
+# so they are taken off the copies of both files, and the run stops if
+# anything but their declarations names them.
 
 set -euo pipefail
 
@@ -18,6 +22,28 @@ new_list=$(realpath "$4")
 shift 4
 libs=("$@")
 tools=$(dirname "$(realpath "$0")")
+
+drop_unread_inputs() {
+  python3 - "$1" ${EQUIV_UNREAD_INPUTS:-} << 'EOF'
+import re
+import sys
+
+path, names = sys.argv[1], sys.argv[2:]
+text = open(path).read()
+for name in names:
+    word = re.compile(r'\b' + re.escape(name) + r'\b')
+    if not word.search(text):
+        continue
+    head_end = text.index(';', text.index('module ')) + 1
+    head = re.sub(r',\s*' + re.escape(name) + r'\b', '', text[:head_end])
+    body = re.sub(r'^\s*(input|wire)\s+' + re.escape(name) + r'\s*;\n', '',
+                  text[head_end:], flags=re.M)
+    text = head + body
+    if word.search(text):
+        sys.exit(f'{path}: {name} is read, not only declared')
+open(path, 'w').write(text)
+EOF
+}
 
 rm -rf "$work"
 mkdir -p "$work"
@@ -41,6 +67,8 @@ for pair in new:old old:new; do
   cp "$work/$golden/ref/$top.ref.v" "$eq/in/ref.v"
   cp "$work/$netlist/$top.v" "$eq/in/net.v"
   cp -r "$work/$netlist/stages" "$eq/in/st"
+  drop_unread_inputs "$eq/in/ref.v"
+  drop_unread_inputs "$eq/in/net.v"
   {
     echo "input_paths: ['in/ref.v', 'in/net.v']"
     echo "verilog_design1_top: '$top'"
