@@ -320,10 +320,12 @@ module hsd_lane_map
   // --------------------------------------------------------------------------
   map_result_t                     tx_result;
   map_result_t                     rx_result;
+  logic                            tx_ok_r;
   module_mask_t                    tx_in_use_r;
   logic                            tx_half_r;
   logic                            tx_fec_r;
   logic                            tx_fold_r;
+  logic                            rx_ok_r;
   module_mask_t                    rx_in_use_r;
   logic                            rx_half_r;
   logic                            rx_fec_r;
@@ -342,10 +344,12 @@ module hsd_lane_map
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tx_ok_r          <= 1'b0;
       tx_in_use_r      <= '0;
       tx_half_r        <= 1'b0;
       tx_fec_r         <= 1'b0;
       tx_fold_r        <= 1'b0;
+      rx_ok_r          <= 1'b0;
       rx_in_use_r      <= '0;
       rx_half_r        <= 1'b0;
       rx_fec_r         <= 1'b0;
@@ -359,14 +363,16 @@ module hsd_lane_map
       tx_parity_lane_r <= {NUM_MODULES{NO_LANE}};
       rx_parity_lane_r <= {NUM_MODULES{NO_LANE}};
     end else if (i_load) begin
+      tx_ok_r     <= (tx_result.in_use != '0);
       tx_in_use_r <= tx_result.in_use;
-      tx_half_r <= tx_result.half;
-      tx_fec_r <= tx_result.fec;
-      tx_fold_r <= tx_result.fold;
+      tx_half_r   <= tx_result.half;
+      tx_fec_r    <= tx_result.fec;
+      tx_fold_r   <= tx_result.fold;
+      rx_ok_r     <= (rx_result.in_use != '0);
       rx_in_use_r <= rx_result.in_use;
-      rx_half_r <= rx_result.half;
-      rx_fec_r <= rx_result.fec;
-      rx_fold_r <= rx_result.fold;
+      rx_half_r   <= rx_result.half;
+      rx_fec_r    <= rx_result.fec;
+      rx_fold_r   <= rx_result.fold;
       for (int m = 0; m < NUM_MODULES; m++) begin
         tx_sel_r[m]         <= invert_map(tx_result.sel[m]);
         rx_sel_r[m]         <= rx_result.sel[m];
@@ -380,10 +386,10 @@ module hsd_lane_map
     end
   end
 
-  assign o_tx_ok          = (tx_in_use_r != '0);
+  assign o_tx_ok          = tx_ok_r;
   assign o_tx_half        = tx_half_r;
   assign o_tx_fec         = tx_fec_r;
-  assign o_rx_ok          = (rx_in_use_r != '0);
+  assign o_rx_ok          = rx_ok_r;
   assign o_rx_half        = rx_half_r;
   assign o_rx_fec         = rx_fec_r;
   assign o_tx_map         = tx_map_r;
@@ -578,6 +584,13 @@ module hsd_lane_map
     !$past(i_load) && $past(i_rst_n) |-> $stable(rx_sel_r) && $stable(tx_sel_r)
       && $stable(rx_parity_sel_r) && $stable(tx_parity_sel_r))
     else $error("hsd_lane_map: map changed without a load");
+
+  a_tx_ok: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    tx_ok_r == (tx_in_use_r != '0))
+    else $error("hsd_lane_map: transmit map flag does not match the modules in use");
+  a_rx_ok: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    rx_ok_r == (rx_in_use_r != '0))
+    else $error("hsd_lane_map: receive map flag does not match the modules in use");
 
   // Half width and a folded link each sit on one module alone
   a_tx_one_module: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
