@@ -16,8 +16,8 @@ module hsd_lane_map
     input  logic                                         i_rx_fec_request,
     // One-module builds never read these two
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                         i_tx_modules_in_range = 1'b0,
-    input  logic                                         i_rx_modules_in_range = 1'b0,
+    input  logic                                         i_tx_modules_in_range,
+    input  logic                                         i_rx_modules_in_range,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                         o_tx_ok,
     output logic                                         o_tx_half,
