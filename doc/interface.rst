@@ -37,6 +37,14 @@ framing comes from a training comma, and lane-to-lane skew of up to 8 words is
 removed by per-lane elastic buffers. Up to two failed lanes are repaired by
 remapping, and with more failures the link runs at half width.
 
+A bonded build (parameter ``NUM_MODULES`` = 2) drives two such modules, 36
+lanes in all, as one link of 32 data lanes with 384 Gb/s of payload per
+direction. It keeps one sideband and one set of protocol and APB ports, and
+its link layer moves one flit half per cycle. Its differences from one
+module are given in the chapter `Bonded Link`_. Every figure of this
+specification is that of the single-module build unless it names the bonded
+build.
+
 Clock and Reset
 ===============
 
@@ -122,14 +130,16 @@ Parameters
 
 The parameters of ``hsd_top`` are listed below. All other sizes are fixed.
 
-==============  =======  ====================================================
-Parameter       Default  Meaning
-==============  =======  ====================================================
-``AXI_ID_W``    8        AXI ID width of both AXI ports (1 to 8)
-``AXI_ADDR_W``  64       AXI address width of both AXI ports (12 to 64)
-``AXI_USER_W``  0        AW and AR user width (0 to 8); with 0 the user ports
-                         are one bit wide, ignored on input and driven low
-==============  =======  ====================================================
+===============  =======  ===================================================
+Parameter        Default  Meaning
+===============  =======  ===================================================
+``AXI_ID_W``     8        AXI ID width of both AXI ports (1 to 8)
+``AXI_ADDR_W``   64       AXI address width of both AXI ports (12 to 64)
+``AXI_USER_W``   0        AW and AR user width (0 to 8); with 0 the user ports
+                          are one bit wide, ignored on input and driven low
+``NUM_MODULES``  1        PHY modules of the link: 1, or 2 for the bonded
+                          build (`Bonded Link`_)
+===============  =======  ===================================================
 
 Ports
 =====
@@ -162,9 +172,9 @@ Port              Dir    Width   Description
 PHY Interface
 -------------
 
-The PHY interface has one set of signals per physical lane (18 lanes). The
-exact timing and sampling behaviour of the PHY is given in
-`PHY Contract`_.
+The PHY interface has one set of signals per physical lane (18 lanes, or 36
+in the bonded build as given in `Build Parameter and Ports`_). The exact
+timing and sampling behaviour of the PHY is given in `PHY Contract`_.
 
 ===================  =====  ========  =======================================
 Port                 Dir    Width     Description
@@ -441,6 +451,8 @@ within 100 cycles.
 .. include:: interface/reliability.rst
 
 .. include:: interface/power.rst
+
+.. include:: interface/bonding.rst
 
 .. include:: interface/axi.rst
 
