@@ -19,7 +19,9 @@ direction decides whether FEC is used in that direction.
 
 The parity lane takes one of the two spare lanes, so with FEC a full-width
 link repairs one failed lane instead of two. It is logical lane 16 at full
-width and logical lane 8 at half width.
+width and logical lane 8 at half width. In the bonded build each module of
+the map has its own parity lane and codes its own lanes (`Bonded Widths and
+Lane Repair`_).
 
 Code
 ----
@@ -319,8 +321,8 @@ Offset   Name                    Access  Reset        Content
                                                       at 0x0218 + 4 x *p*
 =======  ======================  ======  ===========  ========================
 
-Every address from 0x0260 up to 0x7FFC is unmapped. The fields are listed
-below. Bits not listed read as zero and ignore writes.
+The registers from 0x0260 on are listed in the Registers chapter. The fields
+are listed below. Bits not listed read as zero and ignore writes.
 
 ============  =======  ================  =======  ============================
 Register      Bits     Field             Reset    Description
@@ -353,14 +355,16 @@ their reset values at a link-down. ``hsd_csr`` shows them from the cycle
 after the training state passes from lane repair to parameter exchange, and
 reads the reset values after reset and from the cycle of a link-down event
 until then. After a link-down, a lane repair that fails leaves the reset
-values in place. At half width with FEC, logical lane 8 is the parity lane,
+values in place. In the bonded build TX_PARITY and RX_PARITY give the parity
+lanes of module 0 as lanes of that module, and FEC_PARITY1 gives those of
+module 1 (Registers). At half width with FEC, logical lane 8 is the parity lane,
 so TX_MAP2 and RX_MAP2 show it in their lowest field as well.
 
 The three kinds of counter are 32 bits wide, saturate at 0xFFFFFFFF, are
 cleared by a read and follow the timing of the other counters, given in the
 register map, section Counters. They count only decoded cycles in the
 receive direction. FEC_CORRECTED and FEC_UNCORRECTABLE add up to two
-codewords per cycle, and FEC_LANE\ *p* adds the bytes corrected on physical
+codewords per cycle (four at 32 lanes in the bonded build), and FEC_LANE\ *p* adds the bytes corrected on physical
 lane *p* in the cycle, also up to two. Miscorrected codewords count as
 corrected. The counters are the per-lane error rate from which software
 chooses the mode.

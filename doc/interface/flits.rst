@@ -138,7 +138,8 @@ only when its ``o_chunk_more`` is high.
 
 Under saturation the chunk shares equal the weight ratios, and a protocol with
 a single slot waits at most for the turns of the two others, which is 30 beats
-with the largest weights.
+with the largest weights. The bonded build grants two beats per cycle to two
+different protocols by the rule of `Two-Beat Arbitration`_.
 
 Transmit Sequence
 -----------------
@@ -146,7 +147,8 @@ Transmit Sequence
 In flit mode the transmitter first sends one marker, then flits back to back
 with a marker after every 256 flits, until it enters low-power idle
 (`Transmitter in Low-Power Idle`_). At full width one beat is sent per cycle,
-and at half width one beat every second cycle. A flit once started is always
+and at half width one beat every second cycle. The bonded build sends a beat
+pair per cycle at 32 lanes (`Lanes and Beats`_). A flit once started is always
 finished, so a change of pattern or a retrain takes effect at a flit boundary
 for ``hsd_replay`` and the egress queues, although the lanes switch to the new
 pattern at once. ``i_link_clear`` abandons the flit in progress and restarts
@@ -190,7 +192,8 @@ Lanes and Scrambling
 At full width logical lane *l* carries bytes 4\ *l* to 4\ *l* + 3 of each beat.
 At half width logical lanes 0 to 7 carry bytes 4\ *l* to 4\ *l* + 3 in the
 first cycle of a beat and bytes 32 + 4\ *l* to 35 + 4\ *l* in the second, and
-logical lanes 8 to 15 send zeros. Byte 4\ *l* is in word bits 7:0.
+logical lanes 8 to 15 send zeros. Byte 4\ *l* is in word bits 7:0. The
+placement of the bonded build is given in `Lanes and Beats`_.
 
 Each logical lane has its own LFSR of the kind described in `Lane Patterns`_.
 Every flit word on the lane is XORed with the LFSR word, and the state then
@@ -268,7 +271,7 @@ Transmitter in Low-Power Idle
 
 ``hsd_pm`` decides when the transmit direction enters and leaves low-power
 idle (`Low-Power Idle`_), and ``hsd_tx`` carries it out. On an entry request
-it sends two IDLE flits, then turns the drivers of all 18 physical lanes off
+it sends two IDLE flits, then turns the drivers of all physical lanes off
 and stops the clock of its finisher and lane stage. On an exit request it
 turns the drivers on, sends the exit blocks and a marker, and resumes flits.
 The idle ports of ``hsd_tx`` are listed below.
@@ -366,7 +369,8 @@ Receive Framing
 ``hsd_rx`` frames on the first cycle in which at least half of the active
 logical lanes (16, or 8 at half width) flag a marker on ``i_marker``, while
 ``i_state`` is LT_PARAM or LT_ACTIVE. From then on it counts: 1,024 data
-cycles per lane between markers at full width and 2,048 at half width. The
+cycles per lane between markers at full width and 2,048 at half width (the
+bonded counts are in `Lanes and Beats`_). The
 word at every expected marker position is dropped and the descramblers are
 reseeded whether or not it matched. In LT_ACTIVE an active lane without a
 marker there counts as a missed marker (``o_evt_marker_miss`` pulses once per
@@ -423,8 +427,10 @@ the ack are kept. A flit whose CRCs both match is CRC-good. A CRC-good flit
 is a protocol error (``o_evt_proto_err``) and is otherwise ignored when it
 has a nonzero reserved bit (bits 23:22) or SEL set with NAK clear, when it is a null flit
 with a tag or with a number that is not 0 to 64 above the expected one, or
-when it is a data flit with no tag or with the ``idle`` bit set. The outcomes
-for the other flits are given below.
+when it is a data flit with no tag or with the ``idle`` bit set. The bonded
+build adds the rule of `Two-Beat Receive Rules`_, and its null flit ranges
+are those of `Bonded Replay and Reorder Buffers`_. The outcomes for the other
+flits are given below.
 
 ==============================  ==============================================
 Flit                            Outcome
@@ -456,7 +462,8 @@ credit field on ``o_cred_valid`` and ``o_cred_field``, for one cycle.
 
 The chunks of an accepted flit leave on ``o_chunk_valid``, ``o_chunk_tag`` and
 ``o_chunk`` in four consecutive cycles, one per chunk position, with
-``o_chunk_valid`` low for untagged chunks. Chunk 3 has ``o_chunk_short`` high
+``o_chunk_valid`` low for untagged chunks. The bonded build delivers a pair
+of chunks per cycle. Chunk 3 has ``o_chunk_short`` high
 and slot 3 zero. The chunk bus is never back-pressured.
 
 A CRC error or a sequence gap starts an error episode when none is open. The
@@ -587,6 +594,7 @@ low
 ===============================================  ==================  ==================
 
 A chunk offered in the cycle of ``o_beat_pre`` is on the lanes four cycles
-later (five with FEC). An ack that ``hsd_rx`` updates reaches the lanes of the
+later (five with FEC). The latency of the bonded build is given in `Bonded
+Latency`_. An ack that ``hsd_rx`` updates reaches the lanes of the
 next beat 3, at most 4 cycles later at full width, plus 3 cycles (4 with
 FEC).

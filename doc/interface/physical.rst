@@ -12,7 +12,9 @@ parallel: it sweeps the data code against a PRBS pattern, centres the data
 sampler in the eye, calibrates the monitor sampler on the same eye, and then
 tracks drift. Word framing comes from a comma in a training block, and the
 same block lets the receiver remove lane-to-lane skew. A lane map then places
-the 16 logical lanes on the good physical lanes in each direction.
+the 16 logical lanes on the good physical lanes in each direction. The bonded
+build applies each of these steps to the 36 lanes of two modules, as given in
+`Bonded Link`_.
 
 PHY Contract
 ------------
@@ -61,7 +63,8 @@ Lane Patterns
 -------------
 
 Every lane has a 23-bit LFSR (x\ :sup:`23` + x\ :sup:`18` + 1) that advances
-32 bits per cycle, seeded from the lane number. Its output obeys
+32 bits per cycle, seeded from the lane number (the lane within its module in
+the bonded build). Its output obeys
 *b*\ [*n*] = *b*\ [*n* − 18] ⊕ *b*\ [*n* − 23], which the receiver checks over
 the last two received words without any word alignment.
 
@@ -73,8 +76,8 @@ Word     Content
 =======  =====================================================================
 0        ``COMMA_WORD`` = 0xE19A_6762
 1        Bits 31:13 ``TBLOCK_TAG`` = 0x6A5C3, bits 12:8 the physical lane
-         number, bits 7:0 the block count, which increments by one per block
-         and wraps at 256
+         number (within its module in the bonded build), bits 7:0 the block
+         count, which increments by one per block and wraps at 256
 2 to 15  PRBS words of the lane's LFSR
 =======  =====================================================================
 
@@ -252,8 +255,9 @@ other lanes move first, provided that the move gains room (below). The lane
 then moves its data sampler to the copy of the eye 64 codes away while traffic
 runs, instead of requesting a retrain. The aligner carries the lane's words on
 the monitor sampler while the data code jumps (Aligner during an eye-copy
-move), so no word is lost or changed. One lane moves at a time. The move ports
-of ``hsd_dll_ctl`` are listed below.
+move), so no word is lost or changed. One lane moves at a time, and one lane
+of each module in the bonded build. The move ports of ``hsd_dll_ctl`` are
+listed below.
 
 ======================  =====  =====  ========================================
 Port                    Dir    Width  Description
@@ -494,7 +498,9 @@ missing from its expected place restarts the count. Words from a cycle with
 the lane's enable falling; lost lock in the active state is detected from
 missing markers by the receiver.
 
-**Deskew.** After lock, every training block word 1 seen on a lane (the word
+**Deskew.** In the bonded build the deskew below runs within each module,
+and a module delay line then aligns the two modules (`Cross-Module Deskew`_).
+After lock, every training block word 1 seen on a lane (the word
 after a comma, with ``TBLOCK_TAG`` in bits 31:13) gives the lane's arrival
 time minus 16 times its block count, modulo 4,096. That value is the same for
 lanes with the same skew, whatever block they saw, so a skew of exactly 8
@@ -521,7 +527,9 @@ Aligner during an eye-copy move
 
 During an eye-copy move the aligner of the moving lane takes its words from
 the monitor sampler while the data sampler jumps to the copy of the eye 64
-codes away. One lane moves at a time. The move ports are listed below.
+codes away. One lane moves at a time, or one of each module in the bonded
+build, whose aligner has these ports once per module. The move ports are
+listed below.
 
 =====================  =====  =====  =========================================
 Port                   Dir    Width  Description
@@ -790,3 +798,7 @@ Receive parity      1 cycle     ``o_rx_parity`` and ``o_rx_parity_valid``
 After reset both maps are empty, ``o_*_ok``, ``o_*_half`` and ``o_*_fec`` are
 low, every physical lane carries its pattern word and every logical receive
 lane and the receive parity lane read zero.
+
+In the bonded build each module has a map of this kind, and the rule of
+`Bonded Widths and Lane Repair`_ chooses the width and the modules of each
+direction.

@@ -15,6 +15,10 @@ A replay timer covers lost NAKs and lost acks. Credits
 (``hsd_credit``) keep the partner's receive queues from overflowing, so the
 receiver never back-pressures the link.
 
+The bonded build doubles the replay window and the reorder buffer. The
+figures of this chapter that differ in that build are listed in `Bonded
+Replay and Reorder Buffers`_, and every other rule holds as written.
+
 Sequence Numbers and Replay Buffer
 ----------------------------------
 
@@ -492,7 +496,8 @@ Model Checking
 --------------
 
 The replay protocol was checked in Murphi before the logic was written, in two
-models kept with the design. Both check that every flit is delivered exactly
+models kept with the design. The runs at the rate and window sizes of the
+bonded build are reported with it (`Model Results`_). Both check that every flit is delivered exactly
 once and in order, that no flit is freed before the receiver has it, that the
 window never overflows, and that delivery stays possible from every reachable
 state. The models are listed below.

@@ -230,6 +230,10 @@ Code   Step      Report
 7      RETRAIN   None. The sender is retraining.
 =====  ========  =============================================================
 
+The bonded build adds the lanes of its second module to the CLOCK, SWEEP and
+REPAIR reports and its modules in use to the PARAM report, as given in
+`Bonded Sideband Reports`_.
+
 A training response has the request's code in bits 3:0 and the responder's
 state in bits 7:4. A response to a PARAM request also carries the
 responder's ``i_pm_enable`` in bit 8 and its ``i_pm_exit_blocks`` in bits
@@ -304,7 +308,7 @@ flits outstanding, and it keeps the link state as any retrain does.
 Parameter exchange sends this side's pool sizes, both widths and
 ``i_sel_enable`` as sampled when the report is built. The step passes when
 the partner's transmit width equals this side's receive width and the
-reverse. On a retrain the partner's pools must also equal the pools loaded at
+reverse, where the width of the bonded build includes its modules in use. On a retrain the partner's pools must also equal the pools loaded at
 the first link-up. A failed check fails the training.
 
 ``o_sel_mode`` is set on each entry to the active state from parameter
@@ -363,7 +367,8 @@ parameter confirmation, and returns to the active state.
 A lane that slips by a bit or a word in the active state corrupts every flit
 that it carries from then on, so the CRC burst detector starts the retrain
 within a few flits. Lost lock needs four missed markers in a row, about 3,000
-cycles at full width, and is the backstop for a slip that the CRC burst
+cycles at full width (`Lanes and Beats`_ gives the bonded figures), and is
+the backstop for a slip that the CRC burst
 detector does not see (for example with ``CRC_BURST.COUNT`` set to zero). The
 trigger of the last retrain is shown in ``LINK_STATUS.RETRAIN_CAUSE``, in the
 order of precedence of the Registers chapter. A ``i_dll_retrain_req`` with
