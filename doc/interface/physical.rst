@@ -282,6 +282,8 @@ Port                    Dir    Width  Description
                                       for a move that could not be made
 ``o_move_hold``         out    1      Level, registered: a lane is due or a
                                       move is in progress (own HOLD)
+``o_move_urgent``       out    1      Level, registered: the own HOLD is
+                                      urgent (Low-Power Idle, Moves in Idle)
 ======================  =====  =====  ========================================
 
 ``o_move_lane`` and ``o_move_down`` are stable while ``o_move_active`` is high.
@@ -349,6 +351,13 @@ and two cycles after a cycle in which ``i_track_en`` is low or
 ``i_sweep_start`` is high. A move cut by idle leaves its lane not due until
 the first catch-up update decides the flag again, so ``o_move_hold`` falls in
 idle when no other lane is due.
+
+``o_move_urgent`` is high in every cycle after one in which the due lanes
+meet the urgency rule of Moves in Idle, and low in every other cycle. It is
+decided on the due flags and the near edges of the same cycle, so it rises
+with ``o_move_hold`` when an update makes two lanes due at once, and it
+falls when a move starts and leaves fewer than two lanes of its module due
+with none within 3 codes of its range end.
 
 **Sequence.** Cycles below are counted from the first cycle with
 ``o_move_active`` high (cycle 0). The steps of a completed move are given

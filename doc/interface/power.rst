@@ -143,8 +143,8 @@ Cause       Condition
 5 REFRESH   ``PM_TIMERS.REFRESH`` cycles (default 6,144) have passed since the
             state became IDLE
 6 SOFTWARE  ``PM_CTRL.EXIT`` was written with 1
-7 HOLD      Its own HOLD is set, or the partner's HOLD is set (`Moves in
-            Idle`_)
+7 HOLD      Its own HOLD is urgent, or the partner's HOLD is set (`Moves
+            in Idle`_)
 ==========  ==================================================================
 
 Where several causes hold in the exit cycle, the lowest number is recorded
@@ -246,8 +246,19 @@ can fall due for an eye-copy move together. A receiver with a move due or in
 progress therefore keeps the partner awake with HOLD. ``hsd_dll_ctl`` raises
 ``o_move_hold`` while any lane is due or a move runs (Physical Layer, Eye-copy
 move), and the transmitter of the same die sets the ``hold`` bit in every flit
-it sends. A transmitter in IDLE leaves it to send that bit (exit cause HOLD),
-and one in ACTIVE or STAY does not enter while its own HOLD is set.
+it sends. A transmitter in ACTIVE or STAY does not enter idle while its own
+HOLD is set.
+
+A transmitter in IDLE leaves it for its own HOLD (exit cause HOLD) only when
+the HOLD is urgent, because each such exit costs its direction an exit and a
+stay. The HOLD is urgent while two or more lanes of one module are due, or
+while a due lane's near edge is within 3 codes of its range end (*L* ≤ 3 for
+a move up, *H* ≥ 124 for a move down, with *L* and *H* as recorded at the
+end of the lane's last update). ``hsd_dll_ctl`` shows it on
+``o_move_urgent``. Otherwise the transmitter stays in IDLE, and the move
+waits for the partner's next exit or refresh, which wakes this receiver. The
+``hold`` bit then goes out in the flits that the own transmitter next sends.
+The rule is the same in both builds.
 
 The receiver of the partner keeps the ``hold`` bit of the last CRC-good flit
 (``o_partner_hold`` of ``hsd_rx``). While it is set, that die's transmitter
@@ -257,7 +268,8 @@ Leaving the active state clears both holds. A corrupted flit changes nothing,
 because the bit is taken only from CRC-good flits, and every flit repeats it.
 
 With every lane of a direction due, the partner stays awake for about 18 moves
-of some 500 cycles each. A lane falls due when an edge comes within 5 codes of
+of some 500 cycles each, in the bonded build as well, where the two modules
+move at once. A lane falls due when an edge comes within 5 codes of
 a range end and the move gains room, and the lane nearest its range end moves
 first (Physical Layer,
 Eye-copy move), so every move of such a batch starts at least about 2.5 codes
@@ -285,7 +297,7 @@ decision or later                         exit cause after the minimum hold.
 Own HOLD rises in the cycle of the        The entry goes ahead and both IDLE
 decision or later                         flits carry ``hold`` clear. HOLD is
                                           an exit cause after the minimum
-                                          hold.
+                                          hold once it is urgent.
 A flit with ``hold`` set arrives while    The transmitter leaves IDLE after
 this transmitter is in ENTRY or IDLE      the minimum hold, exit cause HOLD.
 An IDLE flit and a CRC error in one       Each flit is processed in order. The
@@ -334,6 +346,9 @@ Port                         Dir  Width  Meaning
 ``i_flit_busy``              in   1      A new flit is in progress
                                          (``o_pm_flit_busy`` of ``hsd_tx``)
 ``i_own_hold``               in   1      Own HOLD (``o_move_hold`` of
+                                         ``hsd_dll_ctl``)
+``i_own_urgent``             in   1      Own HOLD is urgent
+                                         (``o_move_urgent`` of
                                          ``hsd_dll_ctl``)
 ``i_partner_hold``           in   1      Partner's HOLD (``o_partner_hold``
                                          of ``hsd_rx``)
@@ -433,6 +448,9 @@ PM_STATUS     20       HOLD              0        Own HOLD: a move of this
                                                   receiver is due or running
 PM_STATUS     21       PARTNER_HOLD      0        The last CRC-good flit from
                                                   the partner had ``hold`` set
+PM_STATUS     22       HOLD_URGENT       0        Own HOLD is urgent and
+                                                  takes an idle transmitter
+                                                  out of idle
 ============  =======  ================  =======  ============================
 
 PM_STATUS.PARTNER_SUPPORT and PARTNER_BLOCKS are set at every parameter
