@@ -417,8 +417,7 @@ module skew, in both builds.
 
 In release 1.3 the addresses from 0x0260 on completed with
 ``o_apb_pslverr``. They are now decoded in both builds, so that software and
-the C header serve both, and in the single-module build every one of them
-but LINK_WIDTH reads as zero.
+the C header serve both.
 
 Bonded Latency
 --------------

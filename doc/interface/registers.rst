@@ -101,12 +101,68 @@ Offset   Name                 Access  Reset        Content
 0x0210   FEC counters (20)    RC      0x00000000   Lane FEC counters at
                                                    0x0210 to 0x025C, see
                                                    `Counters`_
+0x0260   LINK_WIDTH           RO      see fields   Width and modules of each
+                                                   direction
+0x0264   MODULE_SKEW          RO      see fields   Measured module skew
+0x0268   FEC_PARITY1          RO      see fields   Parity lanes of module 1
+0x0270   TX_MAP4 to TX_MAP7   RO      see fields   Transmit lane map of
+                                                   logical lanes 16 to 31
+0x0280   RX_MAP4 to RX_MAP7   RO      see fields   Receive lane map of
+                                                   logical lanes 16 to 31
+0x0300   LANE_STATUS18 to     RO      see fields   Per-lane status, lane l at
+         LANE_STATUS35                             0x0300 + 8 x (l - 18)
+0x0304   LANE_EYE18 to        RO      see fields   Per-lane eye, lane l at
+         LANE_EYE35                                0x0304 + 8 x (l - 18)
+0x0390   LANE_MOVE18 to       RC      0x00000000   Eye-copy moves, lane l at
+         LANE_MOVE35                               0x0390 + 4 x (l - 18)
+0x0400   FEC counters (18)    RC      0x00000000   FEC_LANE18 to FEC_LANE35 at
+                                                   0x0400 to 0x0444, see
+                                                   `Counters`_
 =======  ===================  ======  ===========  ==========================
 
-Register arrays are placed at consecutive words: TX_MAPn at 0x0030 + 4 x n,
-RX_MAPn at 0x0040 + 4 x n and CRED_AVAILn at 0x0060 + 4 x n. The addresses
-0x00FC, 0x01D8 and 0x01DC and every address from 0x0260 up to 0x7FFC are
-unmapped.
+Register arrays are placed at consecutive words: TX_MAPn at 0x0030 + 4 x n
+for n up to 3 and at 0x0260 + 4 x n above, RX_MAPn at 0x0040 + 4 x n and
+0x0270 + 4 x n, and CRED_AVAILn at 0x0060 + 4 x n. The addresses 0x00FC,
+0x01D8, 0x01DC, 0x026C, 0x0290 to 0x02FC and 0x03D8 to 0x03FC, and every
+address from 0x0448 up to 0x7FFC, are unmapped.
+
+The registers from 0x0260 on are those of the bonded link (`Registers of the
+Bonded Link`_) and are decoded in both builds. In the single-module build
+they read as zero, except LINK_WIDTH, which shows the single module.
+
+The C header gives these registers the names below. Its lane macros cover
+lanes 0 to 35 and map registers 0 to 7 in both builds, and FEC_PARITY1 uses
+the field macros of FEC_STATUS, whose fields it repeats for module 1.
+
+===============================  ==============================================
+Name                             Value
+===============================  ==============================================
+``HSD_LINK_WIDTH``               0x0260
+``HSD_MODULE_SKEW``              0x0264
+``HSD_FEC_PARITY1``              0x0268
+``HSD_TX_MAP(n)``                0x0030 + 4 x n for n up to 3, else
+                                 0x0260 + 4 x n
+``HSD_RX_MAP(n)``                0x0040 + 4 x n for n up to 3, else
+                                 0x0270 + 4 x n
+``HSD_LANE_STATUS(lane)``        0x0100 + 8 x lane up to lane 17, else
+                                 0x0270 + 8 x lane
+``HSD_LANE_EYE(lane)``           0x0104 + 8 x lane up to lane 17, else
+                                 0x0274 + 8 x lane
+``HSD_LANE_MOVE(lane)``          0x0190 + 4 x lane up to lane 17, else
+                                 0x0348 + 4 x lane
+``HSD_CNT_FEC_LANE(lane)``       0x0218 + 4 x lane up to lane 17, else
+                                 0x03B8 + 4 x lane
+``HSD_MAP_MODULE(v, k)``         ((v) >> (8 x k + 5)) & 0x1
+``HSD_WIDTH_TX_LANES(v)``        (v) & 0x3F
+``HSD_WIDTH_RX_LANES(v)``        ((v) >> 8) & 0x3F
+``HSD_WIDTH_TX_MODULES(v)``      ((v) >> 16) & 0x3
+``HSD_WIDTH_RX_MODULES(v)``      ((v) >> 20) & 0x3
+``HSD_WIDTH_BUILD_MODULES(v)``   ((v) >> 24) & 0x3
+``HSD_SKEW_WORDS(v)``            Bits 11:0 as a signed number of words
+``HSD_SKEW_VALID``               0x00010000
+``HSD_SKEW_APART``               0x00020000
+``HSD_PM_HOLD_URGENT``           0x00400000
+===============================  ==============================================
 
 The fields of the four idle registers are given in the Low-Power Idle
 chapter, section Idle Registers, and those of FEC_CTRL and FEC_STATUS in the
@@ -171,8 +227,10 @@ LINK_STATUS    3:0      STATE           Training state (0 reset, 1 sideband
                                         8 retrain)
 LINK_STATUS    4        LINK_UP         Link up (from the first active state
                                         to a link-down)
-LINK_STATUS    5        TX_HALF         Transmit direction at half width
-LINK_STATUS    6        RX_HALF         Receive direction at half width
+LINK_STATUS    5        TX_HALF         Transmit direction at half width (at
+                                        8 lanes in the bonded build)
+LINK_STATUS    6        RX_HALF         Receive direction at half width (at
+                                        8 lanes in the bonded build)
 LINK_STATUS    11:8     RETRAIN_CAUSE   Cause of the last entry to the retrain
                                         state, 0 until the first (see below)
 LINK_STATUS    12       SEL_MODE        Selective replay in effect. Set at a
@@ -180,8 +238,12 @@ LINK_STATUS    12       SEL_MODE        Selective replay in effect. Set at a
                                         offer it, and 0 at reset and after a
                                         link-down.
 TX_MAPn        8k+4:8k  LANE            Physical lane of logical lane 4n+k,
-                                        k = 0 to 3
-RX_MAPn        8k+4:8k  LANE            As TX_MAPn for the receive direction
+                                        k = 0 to 3, or 31 when unmapped. In
+                                        the bonded build the lane within its
+                                        module.
+TX_MAPn        8k+5     MODULE          Module of that lane, 0 in the
+                                        single-module build
+RX_MAPn        8k+5:8k  LANE, MODULE    As TX_MAPn for the receive direction
 CRED_AVAILn    12:0     SLOTS           Transmit credits held for class n
                                         (0 AXI write, 1 AXI read, 2 to 5
                                         message classes 0 to 3, 6 stream)
@@ -195,7 +257,37 @@ LANE_EYEl      6:0      EYE_LO          Low edge of the eye, in codes
 LANE_EYEl      14:8     EYE_HI          High edge of the eye, in codes
 LANE_EYEl      22:16    WIDTH           EYE_HI - EYE_LO + 1, or 0 when EYE_HI
                                         is below EYE_LO
+LINK_WIDTH     5:0      TX_LANES        Data lanes of the transmit map: 32,
+                                        16, 8, or 0 without a map
+LINK_WIDTH     13:8     RX_LANES        Data lanes of the receive map
+LINK_WIDTH     17:16    TX_MODULES      Modules of the transmit map, bit m
+                                        for module m
+LINK_WIDTH     21:20    RX_MODULES      Modules of the receive map
+LINK_WIDTH     25:24    BUILD_MODULES   ``NUM_MODULES`` of the build, 1 or 2
+MODULE_SKEW    11:0     SKEW            Module skew of the last alignment in
+                                        words, two's complement, positive
+                                        when module 1's latest lane is later
+MODULE_SKEW    16       VALID           Both modules had a deskewed lane, so
+                                        the skew was measured
+MODULE_SKEW    17       APART           The skew was beyond 16 words, and
+                                        the receive map uses one module
+FEC_PARITY1    0        TX_ON           Module 1 carries a transmit parity
+                                        lane
+FEC_PARITY1    1        RX_ON           Module 1 carries a receive parity lane
+FEC_PARITY1    12:8     TX_PARITY       Lane within module 1 of the transmit
+                                        parity lane, 0 when TX_ON is 0
+FEC_PARITY1    20:16    RX_PARITY       Lane within module 1 of the receive
+                                        parity lane, 0 when RX_ON is 0
 =============  =======  ==============  =======================================
+
+TX_MAP4 to TX_MAP7 and RX_MAP4 to RX_MAP7 show 31 in every LANE field of the
+bonded build when the direction does not run at 32 lanes. The width, module
+and parity fields of LINK_WIDTH and FEC_PARITY1 are loaded and cleared with
+the fields of FEC_STATUS (Lane FEC, FEC Registers), so LINK_WIDTH reads
+0x01000000 in the single-module build and 0x02000000 in the bonded build
+until the first lane repair. The fields of MODULE_SKEW are cleared when an
+alignment starts and set when ``hsd_align`` is done, and they are 0 in the
+single-module build.
 
 RETRAIN_CAUSE holds the trigger of the last retrain, as listed below. When
 several triggers meet in one cycle, the one listed first is recorded.
@@ -229,7 +321,8 @@ Counters
 Each counter is 32 bits wide, saturates at 0xFFFFFFFF and is cleared by a
 read. It adds the number of its events in each cycle. This is one for most
 counters, up to 8 for MSG_DISCARD, up to 2 for STREAM_DISCARD and each FEC
-counter, and up to 64 for UNACK_FLITS. The counters are listed below. The
+counter of one module, and up to 64 for UNACK_FLITS (128 in the bonded
+build). The counters are listed below. The
 discard counters count items (AXI transactions, messages and stream beats)
 rather than link-down events.
 
@@ -238,7 +331,8 @@ Offset   Name                Counts
 =======  ==================  =================================================
 0x0080   CRC_ERR             Received flits with a CRC error
 0x0084   PROTO_ERR           CRC-good flits with a reserved bit or invalid
-                             tag
+                             tag, or in the bonded build with one tag on both
+                             chunks of a pair
 0x0088   MARKER_MISS         Expected markers that did not match
 0x008C   NAK_SENT            Flits sent with the NAK bit, selective or not
 0x0090   NAK_RCVD            NAKs received
@@ -288,6 +382,8 @@ Offset   Name                Counts
                              (``i_fec_cnt.uncorrectable``)
 0x0218   FEC_LANE0 to        Bytes corrected on physical lane p, at
          FEC_LANE17          0x0218 + 4 x p (``i_fec_cnt.lane[p]``)
+0x0400   FEC_LANE18 to       Bytes corrected on physical lane p of the bonded
+         FEC_LANE35          build, at 0x0400 + 4 x (p - 18)
 =======  ==================  =================================================
 
 At 400 MHz PM_TX_IDLE_CYCLES saturates after about 10.7 s of continuous
@@ -317,7 +413,8 @@ Port                        Width  Meaning
 ``i_unacked_valid``         1      A link clear happened, ``i_unacked_count``
                                    is valid
 ``i_unacked_count``         7      Data flits sent and not acknowledged at the
-                                   link clear, 0 to 64
+                                   link clear, 0 to 64 (8 bits wide in the
+                                   bonded build)
 ``i_move_done``             18     An eye-copy move of the lane completed
 ``i_move_fail``             18     An eye-copy move of the lane ended without
                                    changing copy
@@ -331,6 +428,7 @@ Port                        Width  Meaning
 ``i_pm_partner_blocks``     4      PM_STATUS.PARTNER_BLOCKS
 ``i_pm_hold``               1      PM_STATUS.HOLD
 ``i_pm_partner_hold``       1      PM_STATUS.PARTNER_HOLD
+``i_pm_hold_urgent``        1      PM_STATUS.HOLD_URGENT
 ``i_fec_cnt``               40     Lane FEC counts of one receive cycle, each
                                    field 0 to 2 (``fec_cnt_t``)
 ``i_tx_fec``                1      FEC_STATUS.TX_ON
@@ -339,6 +437,9 @@ Port                        Width  Meaning
 ``i_tx_parity_lane``        5      FEC_STATUS.TX_PARITY
 ``i_rx_parity_lane``        5      FEC_STATUS.RX_PARITY
 ==========================  =====  ============================================
+
+In the bonded build the status inputs also carry the widths and modules of
+LINK_WIDTH, the measurement of MODULE_SKEW and the parity lanes of module 1.
 
 An event pulse, like the ``i_unacked_valid`` pulse that carries the count of
 UNACK_FLITS or the counts of ``i_fec_cnt``, is registered on entry, so it
@@ -389,8 +490,9 @@ Bit    Name            Set by
 5      SB_GIVE_UP      A sideband request given up after its retries
 6      REPLAY          A replay start, as counted by REPLAY
 7      LANE_FAIL       A lane map load that leaves out one or more of the
-                       18 physical lanes of either direction, so that a
-                       repair or half width is in effect or a spare is lost
+                       physical lanes (18, or 36 in the bonded build) of
+                       either direction, so that a repair or a narrower
+                       width is in effect or a spare is lost
 =====  ==============  ======================================================
 
 Remote Window
