@@ -307,8 +307,8 @@ A gap of exactly 16 words is covered. The measurement is made when every
 enabled lane is deskewed, and ``o_done`` of ``hsd_align`` rises once the
 module delay is set. Every enabled lane is deskewed and the module delay set
 within 216 cycles of ``i_search``. The lanes of a module that is apart stay
-locked and deskewed within their module and are shown so in LANE_STATUS. The measured skew and the apart flag are shown in
-MODULE_SKEW.
+locked and deskewed within their module and are shown so in LANE_STATUS. The
+measured skew and the apart flag are shown in MODULE_SKEW.
 
 Markers, exit blocks and lost lock are seen after both deskew stages. Every
 rule of Alignment and Deskew, Aligner in low-power idle, Receive Framing and
@@ -347,8 +347,8 @@ as in one module.
 
 Without a FEC request, two failed lanes in each module keep 32 lanes, three
 failed lanes in one module give 16 lanes on the other, and three in each give
-8 lanes on module 0. With module 0 half, module 1 full and the modules apart, the map is 16
-lanes on module 1.
+8 lanes on module 0. With module 0 half, module 1 full and the modules apart,
+the map is 16 lanes on module 1.
 
 The REPAIR report carries the 36-lane good set and the apart flag, and both
 sides compute both maps from the two good sets, the two requests and the two

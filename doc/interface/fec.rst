@@ -350,24 +350,24 @@ FEC_STATUS    20:16    RX_PARITY         31       Physical lane of the
                                                   without FEC
 ============  =======  ================  =======  ============================
 
-The status fields are loaded with the maps in lane repair and return to
-their reset values at a link-down. ``hsd_csr`` shows them from the cycle
-after the training state passes from lane repair to parameter exchange, and
-reads the reset values after reset and from the cycle of a link-down event
-until then. After a link-down, a lane repair that fails leaves the reset
-values in place. In the bonded build TX_PARITY and RX_PARITY give the parity
-lanes of module 0 as lanes of that module, and FEC_PARITY1 gives those of
-module 1 (Registers). At half width with FEC, logical lane 8 is the parity lane,
-so TX_MAP2 and RX_MAP2 show it in their lowest field as well.
+The status fields are loaded with the maps in lane repair and return to their
+reset values at a link-down. ``hsd_csr`` shows them from the cycle after the
+training state passes from lane repair to parameter exchange, and reads the
+reset values after reset and from the cycle of a link-down event until then.
+After a link-down, a lane repair that fails leaves the reset values in place.
+In the bonded build TX_PARITY and RX_PARITY give the parity lanes of module 0
+as lanes of that module, and FEC_PARITY1 gives those of module 1 (Registers).
+At half width with FEC, logical lane 8 is the parity lane, so TX_MAP2 and
+RX_MAP2 show it in their lowest field as well.
 
 The three kinds of counter are 32 bits wide, saturate at 0xFFFFFFFF, are
 cleared by a read and follow the timing of the other counters, given in the
-register map, section Counters. They count only decoded cycles in the
-receive direction. FEC_CORRECTED and FEC_UNCORRECTABLE add up to two
-codewords per cycle (four at 32 lanes in the bonded build), and FEC_LANE\ *p* adds the bytes corrected on physical
-lane *p* in the cycle, also up to two. Miscorrected codewords count as
-corrected. The counters are the per-lane error rate from which software
-chooses the mode.
+register map, section Counters. They count only decoded cycles in the receive
+direction. FEC_CORRECTED and FEC_UNCORRECTABLE add up to two codewords per
+cycle (four at 32 lanes in the bonded build), and FEC_LANE\ *p* adds the bytes
+corrected on physical lane *p* in the cycle, also up to two. Miscorrected
+codewords count as corrected. The counters are the per-lane error rate from
+which software chooses the mode.
 
 The C header gives software the names below.
 

@@ -370,16 +370,15 @@ Receive Framing
 logical lanes (16, or 8 at half width) flag a marker on ``i_marker``, while
 ``i_state`` is LT_PARAM or LT_ACTIVE. From then on it counts: 1,024 data
 cycles per lane between markers at full width and 2,048 at half width (the
-bonded counts are in `Lanes and Beats`_). The
-word at every expected marker position is dropped and the descramblers are
-reseeded whether or not it matched. In LT_ACTIVE an active lane without a
-marker there counts as a missed marker (``o_evt_marker_miss`` pulses once per
-position), and a lane that misses four expected markers in a row raises
-``o_lost_lock``. Framing, the miss counts and ``o_lost_lock`` are cleared in
-any other state and by ``i_link_clear``, and ``o_framed`` shows the framing.
-Low-power idle stops the flit count and frames again at the marker after the
-exit blocks (`Receiver in Low-Power Idle`_), and ``o_framed`` stays high
-meanwhile.
+bonded counts are in `Lanes and Beats`_). The word at every expected marker
+position is dropped and the descramblers are reseeded whether or not it
+matched. In LT_ACTIVE an active lane without a marker there counts as a missed
+marker (``o_evt_marker_miss`` pulses once per position), and a lane that
+misses four expected markers in a row raises ``o_lost_lock``. Framing, the
+miss counts and ``o_lost_lock`` are cleared in any other state and by
+``i_link_clear``, and ``o_framed`` shows the framing. Low-power idle stops the
+flit count and frames again at the marker after the exit blocks (`Receiver in
+Low-Power Idle`_), and ``o_framed`` stays high meanwhile.
 
 With ``i_fec`` high the lane FEC decoder is placed between the framing and
 the descramblers. The framing works on the words as they arrive on
@@ -462,9 +461,9 @@ credit field on ``o_cred_valid`` and ``o_cred_field``, for one cycle.
 
 The chunks of an accepted flit leave on ``o_chunk_valid``, ``o_chunk_tag`` and
 ``o_chunk`` in four consecutive cycles, one per chunk position, with
-``o_chunk_valid`` low for untagged chunks. The bonded build delivers a pair
-of chunks per cycle. Chunk 3 has ``o_chunk_short`` high
-and slot 3 zero. The chunk bus is never back-pressured.
+``o_chunk_valid`` low for untagged chunks. The bonded build delivers a pair of
+chunks per cycle. Chunk 3 has ``o_chunk_short`` high and slot 3 zero. The
+chunk bus is never back-pressured.
 
 A CRC error or a sequence gap starts an error episode when none is open. The
 receiver then raises ``o_nak_req`` until ``i_nak_sent`` and starts the NAK
@@ -595,6 +594,5 @@ low
 
 A chunk offered in the cycle of ``o_beat_pre`` is on the lanes four cycles
 later (five with FEC). The latency of the bonded build is given in `Bonded
-Latency`_. An ack that ``hsd_rx`` updates reaches the lanes of the
-next beat 3, at most 4 cycles later at full width, plus 3 cycles (4 with
-FEC).
+Latency`_. An ack that ``hsd_rx`` updates reaches the lanes of the next
+beat 3, at most 4 cycles later at full width, plus 3 cycles (4 with FEC).

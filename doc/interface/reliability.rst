@@ -496,11 +496,11 @@ Model Checking
 --------------
 
 The replay protocol was checked in Murphi before the logic was written, in two
-models kept with the design. The runs at the rate and window sizes of the
-bonded build are reported with it (`Model Results`_). Both check that every flit is delivered exactly
+models kept with the design. Both check that every flit is delivered exactly
 once and in order, that no flit is freed before the receiver has it, that the
 window never overflows, and that delivery stays possible from every reachable
-state. The models are listed below.
+state. The models are listed below. The runs at the rate and window sizes of
+the bonded build are given with that build (`Model Results`_).
 
 ===============  ========================================  ====================
 Model            Contents                                  Size and states

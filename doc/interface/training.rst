@@ -306,10 +306,11 @@ without FEC, so a retrain may change the FEC mode of either direction with
 flits outstanding, and it keeps the link state as any retrain does.
 
 Parameter exchange sends this side's pool sizes, both widths and
-``i_sel_enable`` as sampled when the report is built. The step passes when
-the partner's transmit width equals this side's receive width and the
-reverse, where the width of the bonded build includes its modules in use. On a retrain the partner's pools must also equal the pools loaded at
-the first link-up. A failed check fails the training.
+``i_sel_enable`` as sampled when the report is built. The step passes when the
+partner's transmit width equals this side's receive width and the reverse,
+where the width of the bonded build includes its modules in use. On a retrain
+the partner's pools must also equal the pools loaded at the first link-up. A
+failed check fails the training.
 
 ``o_sel_mode`` is set on each entry to the active state from parameter
 exchange, to the AND of the two enable bits of that exchange. A mismatch
@@ -367,13 +368,13 @@ parameter confirmation, and returns to the active state.
 A lane that slips by a bit or a word in the active state corrupts every flit
 that it carries from then on, so the CRC burst detector starts the retrain
 within a few flits. Lost lock needs four missed markers in a row, about 3,000
-cycles at full width (`Lanes and Beats`_ gives the bonded figures), and is
-the backstop for a slip that the CRC burst
-detector does not see (for example with ``CRC_BURST.COUNT`` set to zero). The
-trigger of the last retrain is shown in ``LINK_STATUS.RETRAIN_CAUSE``, in the
-order of precedence of the Registers chapter. A ``i_dll_retrain_req`` with
-``i_dll_retrain_move`` high is an eye-copy move that could not be made, and
-is recorded as MOVE_FAIL in place of EYE_EDGE.
+cycles at full width (`Lanes and Beats`_ gives the bonded figures), and is the
+backstop for a slip that the CRC burst detector does not see (for example with
+``CRC_BURST.COUNT`` set to zero). The trigger of the last retrain is shown in
+``LINK_STATUS.RETRAIN_CAUSE``, in the order of precedence of the Registers
+chapter. A ``i_dll_retrain_req`` with ``i_dll_retrain_move`` high is an
+eye-copy move that could not be made, and is recorded as MOVE_FAIL in place of
+EYE_EDGE.
 
 Timeouts and Link-Down
 ----------------------
