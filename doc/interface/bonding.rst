@@ -98,8 +98,8 @@ lanes it starts a pair every second or fourth cycle, and the gearbox of the
 lane stage, the one that serves half width in one module, spreads the pair
 over the cycles.
 
-Each logical lane's scrambler is seeded with its logical lane number (0 to
-31) by the seed function of Lane Patterns, whose 5-bit lane number holds
+Each logical lane's scrambler is seeded with its logical lane number, 0 to
+31, by the seed function of Lane Patterns, whose 5-bit lane number holds
 every logical lane. The PRBS of the lane patterns has one generator per
 physical lane, seeded with the lane's number within its module (0 to 17),
 so lane *l* of both modules sends the same PRBS. Training blocks and exit
@@ -145,8 +145,8 @@ follows:
    message, stream.
 2. Each granted protocol whose allowance is above 0 loses one chunk of it.
 3. When fewer than two of the protocols that offer have an allowance above
-   0 after the grant, every allowance is refilled: it becomes its weight
-   plus what was left, at most twice its weight.
+   0 after the grant, every allowance is refilled to its weight plus what
+   was left, limited to twice its weight.
 
 Of the two grants, the protocol that comes first in the order takes beat
 2\ *k*. When only one protocol offers a chunk it takes beat 2\ *k*, and beat
