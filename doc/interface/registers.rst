@@ -153,7 +153,7 @@ Name                             Value
 ``HSD_CNT_FEC_LANE(lane)``       0x0218 + 4 x lane up to lane 17, else
                                  0x03B8 + 4 x lane
 ``HSD_MAP_MODULE(v, k)``         ((v) >> (8 x k + 5)) & 0x1
-``HSD_WIDTH_TX_LANES(v)``        (v) & 0x3F
+``HSD_WIDTH_TX_LANES(v)``        ``(v) & 0x3F``
 ``HSD_WIDTH_RX_LANES(v)``        ((v) >> 8) & 0x3F
 ``HSD_WIDTH_TX_MODULES(v)``      ((v) >> 16) & 0x3
 ``HSD_WIDTH_RX_MODULES(v)``      ((v) >> 20) & 0x3
