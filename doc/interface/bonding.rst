@@ -355,6 +355,46 @@ sides compute both maps from the two good sets, the two requests and the two
 apart flags, as in one module. The map of a direction uses the apart flag of
 that direction's receiver.
 
+``hsd_lane_map`` takes ``NUM_MODULES`` and keeps every port of Lane Map,
+with the widths scaled as listed below. Its map outputs stay registered on
+the ``i_load`` edge, and its datapath keeps the latency of one cycle in each
+direction. The lanes of a link on one module are always presented in slot 0
+of the logical ports, whichever module carries them, so ``hsd_tx`` and
+``hsd_rx`` need only the width.
+
+==========================  ===  ============  ===============================================
+Port                        Dir  Bonded width  Description
+==========================  ===  ============  ===============================================
+``i_tx_modules_in_range``   in   1             The partner's receiver found the modules within
+                                               the cross-module deskew range (REPAIR bit 41
+                                               clear), taken on ``i_load``. Not read in the
+                                               single-module build.
+``i_rx_modules_in_range``   in   1             The own receiver found the modules within the
+                                               range (from ``hsd_align``), taken on
+                                               ``i_load``. Not read in the single-module build.
+``i_tx_good``,              in   36            Good lanes, bit 18\ *m* + *l* for lane *l* of
+``i_rx_good``                                  module *m*
+``o_tx_map``, ``o_rx_map``  out  32 x 5        Entry 16\ *m* + *i* is the lane (0 to 17) of
+                                               module *m* that carries its data lane *i*, or
+                                               31. A module is in use when its entry
+                                               16\ *m* is mapped. The link runs at 32 lanes
+                                               when both are in use, else at 8 with
+                                               ``o_*_half`` and at 16 without it.
+``o_tx_parity_lane``,       out  2 x 5         Parity lane (8, 16 or 17) of each module, or 31
+``o_rx_parity_lane``                           without FEC or when the module is not in use
+``i_tx_logical``,           in,  32 x 32       Logical lane 16\ *s* + *i* of slot *s*. At 32
+``o_rx_logical``            out                lanes slot *s* is module *s*, and at 16 and 8
+                                               lanes slot 0 is the module in use.
+``i_tx_parity``,            in,  2 x 32        Parity word of each slot
+``o_rx_parity``             out
+``o_rx_marker``,            out  32 each       Marker and valid flag of each logical lane
+``o_rx_valid``
+``o_rx_parity_valid``       out  1             RX valid of the parity lane of every module in
+                                               use
+==========================  ===  ============  ===============================================
+
+The ok, half and FEC outputs keep one bit each in both builds.
+
 Bonded Sideband Reports
 -----------------------
 
