@@ -1061,6 +1061,142 @@ module tb_channel;
   endtask
 
   // --------------------------------------------------------------------------
+  // Wire error statistics
+  // --------------------------------------------------------------------------
+  // Full-width FEC map with logical lane l on physical lane l and the parity
+  // lane on physical lane 16
+  localparam int CODED_LANES = NUM_DATA_LANES + 1;
+  localparam int CODED_SYMBOLS = 2 * CODED_LANES;
+  localparam int COUNT_MAX = 4;
+
+  function automatic real binomial_pmf(int n, int k, real p);
+    real value;
+    value = 1.0;
+    for (int i = 0; i < k; i++) value = value * real'(n - i) / real'(i + 1) * p;
+    return value * ((1.0 - p) ** (n - k));
+  endfunction
+
+  function automatic int capped(int count);
+    return (count > COUNT_MAX) ? COUNT_MAX : count;
+  endfunction
+
+  // Observed count against a binomial expectation, within 5 standard
+  // deviations and one count so that rare outcomes may still occur once
+  function automatic void check_count(string what, longint unsigned seen, real trials, real p);
+    real mean;
+    real sigma;
+    mean  = trials * p;
+    sigma = $sqrt(trials * p * (1.0 - p));
+    $display("RESULT channel %s: %0d, expected %0.1f (sigma %0.1f)", what, seen, mean, sigma);
+    check(real'(seen) >= mean - 5.0 * sigma - 1.0 && real'(seen) <= mean + 5.0 * sigma + 1.0,
+          $sformatf("%s: %0d where %0.1f is expected", what, seen, mean));
+  endfunction
+
+  // Draws the errors of many cycles straight from the injector, between
+  // two clock edges so that the channel's own step takes none of them
+  task automatic test_ber_statistics();
+    real             rate;
+    longint          cycles;
+    longint unsigned seed;
+    phy_words_t      flips;
+    phy_words_t      last_flips;
+    longint unsigned symbol_counts   [COUNT_MAX+1];
+    longint unsigned cycle_counts    [COUNT_MAX+1];
+    longint unsigned lane_errors     [      LANES];
+    longint unsigned bit_errors;
+    longint unsigned follow_pairs;
+    longint unsigned same_lane_pairs;
+    longint unsigned injected;
+    int              symbols;
+    int              per_cycle;
+    real             q;
+    real             p_bit;
+    real             p_cycle;
+    real             tail;
+
+    rate   = 1.0e-3;
+    cycles = 200_000;
+    seed   = 64'd1;
+    void'($value$plusargs("rate=%f", rate));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("error_seed=%d", seed));
+    foreach (symbol_counts[i]) symbol_counts[i] = 0;
+    foreach (cycle_counts[i]) cycle_counts[i] = 0;
+    foreach (lane_errors[l]) lane_errors[l] = 0;
+    bit_errors      = 0;
+    follow_pairs    = 0;
+    same_lane_pairs = 0;
+    last_flips      = '0;
+
+    @(posedge clk);
+    injected = u_channel.bit_errors[DIR_AB];
+    u_channel.set_error_seed(DIR_AB, seed);
+    u_channel.set_ber(DIR_AB, rate);
+    for (longint c = 0; c < cycles; c++) begin
+      flips = u_channel.draw_errors(DIR_AB);
+
+      // Symbol errors of the two codewords
+      for (int w = 0; w < 2; w++) begin
+        symbols = 0;
+        for (int l = 0; l < CODED_LANES; l++) begin
+          if (flips[l][8*w+:8] != '0) symbols++;
+          if (flips[l][8*(w+2)+:8] != '0) symbols++;
+        end
+        symbol_counts[capped(symbols)]++;
+      end
+
+      // Bits of the cycle, by lane, and pairs across cycles
+      per_cycle = 0;
+      for (int l = 0; l < LANES; l++) begin
+        lane_errors[l] += $countones(flips[l]);
+        per_cycle += $countones(flips[l]);
+        if (flips[l] != '0 && last_flips[l] != '0) same_lane_pairs++;
+      end
+      bit_errors += per_cycle;
+      cycle_counts[capped(per_cycle)]++;
+      if (flips != '0 && last_flips != '0) follow_pairs++;
+      last_flips = flips;
+    end
+    u_channel.set_ber(DIR_AB, 0.0);
+    injected = u_channel.bit_errors[DIR_AB] - injected;
+    check(injected == bit_errors, $sformatf(
+          "%0d bit errors counted by the channel, %0d in the drawn words", injected, bit_errors));
+
+    // Independent bits at the rate: binomial counts per codeword and cycle
+    p_bit = 1.0 - $exp(-rate);
+    q     = 1.0 - (1.0 - p_bit) ** 8;
+    $display("RESULT channel %0d cycles at %g per bit, seed %0d", cycles, rate, seed);
+    check_count("bit errors", bit_errors, real'(cycles) * LANES * WORD_W, p_bit);
+    for (int l = 0; l < LANES; l++) begin
+      check_count($sformatf("bit errors of lane %0d", l), lane_errors[l], real'(cycles) * WORD_W,
+                  p_bit);
+    end
+    tail = 1.0;
+    for (int k = 0; k < COUNT_MAX; k++) begin
+      check_count($sformatf("codewords with %0d wrong symbols", k), symbol_counts[k],
+                  2.0 * real'(cycles), binomial_pmf(CODED_SYMBOLS, k, q));
+      tail -= binomial_pmf(CODED_SYMBOLS, k, q);
+    end
+    check_count($sformatf("codewords with %0d or more wrong symbols", COUNT_MAX),
+                symbol_counts[COUNT_MAX], 2.0 * real'(cycles), tail);
+    tail = 1.0;
+    for (int k = 0; k < COUNT_MAX; k++) begin
+      check_count($sformatf("cycles with %0d bit errors", k), cycle_counts[k], real'(cycles),
+                  binomial_pmf(LANES * WORD_W, k, p_bit));
+      tail -= binomial_pmf(LANES * WORD_W, k, p_bit);
+    end
+    check_count($sformatf("cycles with %0d or more bit errors", COUNT_MAX), cycle_counts[COUNT_MAX],
+                real'(cycles), tail);
+
+    // Two cycles in a row with errors, anywhere and on one lane
+    p_cycle = 1.0 - (1.0 - p_bit) ** (LANES * WORD_W);
+    check_count("cycle pairs with errors in both", follow_pairs, real'(cycles - 1),
+                p_cycle * p_cycle);
+    check_count("lane word pairs with errors in both", same_lane_pairs, real'(cycles - 1) * LANES,
+                (1.0 - (1.0 - p_bit) ** WORD_W) ** 2);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   initial begin
@@ -1090,6 +1226,7 @@ module tb_channel;
     if ($test$plusargs("phy")) test_phy();
     if ($test$plusargs("power")) test_power();
     if ($test$plusargs("sideband")) test_sideband();
+    if ($test$plusargs("ber_statistics")) test_ber_statistics();
     if ($test$plusargs("monitor")) begin
       // The flits below follow the go-back-N rules
       u_channel.set_monitor_sel(DIR_AB, 1'b0);
