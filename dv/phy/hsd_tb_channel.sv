@@ -1156,6 +1156,17 @@ module hsd_tb_channel
     if (any) fec_view[dir][longint'(cycle)] = fec_view_now(dir);
   endfunction
 
+  // Lanes and bits of the records of cycle now that end before index last
+  function automatic string fec_log_text(int dir, longint now, int last);
+    string text;
+    text = "";
+    for (int i = last - 1; i >= 0 && fec_log_cycle[dir][i] == now; i--) begin
+      if (text != "") text = {", ", text};
+      text = $sformatf("lane %0d bit %0d%s", fec_log_lane[dir][i], fec_log_bit[dir][i], text);
+    end
+    return text;
+  endfunction
+
   // Counters of the receiver of dir for the logged errors
   function automatic void fec_predict(int dir, output longint unsigned corrected,
                                       output longint unsigned uncorrectable,
@@ -1169,6 +1180,7 @@ module hsd_tb_channel
     int              symbols;
     int              position;
     int              lane;
+    string           text;
     corrected     = 0;
     uncorrectable = 0;
     foreach (lanes[p]) lanes[p] = 0;
@@ -1189,7 +1201,11 @@ module hsd_tb_channel
         end
         first++;
       end
-      if (!view.coded) continue;
+      if (!view.coded) begin
+        text = fec_log_text(dir, now, first);
+        $display("channel: dir %0d cycle %0d not decoded, %s", dir, now, text);
+        continue;
+      end
       for (int w = 0; w < 2; w++) begin
         case (fec_outcome(
             errors[w], symbols, position
@@ -1199,7 +1215,12 @@ module hsd_tb_channel
             lane = (position < FEC_CHECKS) ? int'(view.parity) : int'(view.phys[position/2-1]);
             lanes[lane]++;
           end
-          FEC_UNCORRECTABLE: uncorrectable++;
+          FEC_UNCORRECTABLE: begin
+            uncorrectable++;
+            text = fec_log_text(dir, now, first);
+            $display("channel: dir %0d cycle %0d codeword %0d uncorrectable, %s", dir, now, w,
+                     text);
+          end
           default: ;
         endcase
       end
