@@ -187,9 +187,9 @@ target that measured it. The specification's target is given beside it.
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make test ONLY=top_idle_saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
-| Slot use with FEC in both directions, all protocols saturated, 100,000 cycles (`top_fec_throughput`) | 99.90% and 99.90% of slot capacity (191.8 of 192 Gb/s), user data 162.0 and 161.9 Gb/s, FEC counters zero as predicted | at least 97% | `make fec-throughput` |
-| Goodput with FEC at 1e-5 per bit on all 18 lanes, all protocols saturated, 200,000 cycles, against an error-free run of the same traffic (`top_fec_goodput`) | 99.98% and 99.98%, 1,122 and 1,149 bit errors, FEC_CORRECTED 1,036 and 1,060, FEC_UNCORRECTABLE 5 and 4, both equal to the prediction, 5 and 5 CRC errors recovered by selective retransmission, no retrain, nothing lost or duplicated | at least 99%, no retrain, counters equal to the prediction | `make fec-goodput` |
-| The same run without FEC (`top_fec_goodput_off`), reported beside it | 66.3% and 67.7%, the link retrained on CRC bursts and went down about 5,600 cycles into the window, the run fails on the link-down (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
+| Slot use with FEC in both directions, all protocols saturated, 100,000 cycles (`top_fec_throughput`) | 99.90% and 99.84% of slot capacity, user data 163.9 and 159.8 Gb/s, FEC counters zero as predicted | at least 97% | `make fec-throughput` |
+| Goodput with FEC at 1e-5 per bit on all 18 lanes, all protocols saturated, 200,000 cycles, against an error-free run of the same traffic (`top_fec_goodput`) | 99.97% and 99.98%, 1,122 and 1,149 bit errors, FEC_CORRECTED 1,036 and 1,060, FEC_UNCORRECTABLE 5 and 4 (1.27 expected per run from independent bit errors), both equal to the prediction, 5 and 5 CRC errors recovered by selective retransmission, no retrain, nothing lost or duplicated. Over the same run with 12 error seeds, 34 uncorrectable codewords in 24 directions against 30.5 expected (Poisson range 20 to 42) | at least 99%, no retrain, counters equal to the prediction | `make fec-goodput` |
+| The same run without FEC (`top_fec_goodput_off`), reported beside it | 66.1% and 67.6%, the link retrained on CRC bursts and went down about 600 cycles into the window, the run fails on the link-down (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
 | Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 29,340 and 29,344 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
 | Round trip with FEC in both directions, data flit to covering ack (`top_fec_round_trip`) | 30.9 and 27.0 cycles mean, worst 32 and 28 | about 56 (budget) | `make fec-round-trip` |
 | Line and branch coverage of `rtl/`, all tests in Verilator | 99.5% of line points (2,101 of 2,112) and 99.0% of branches (1,750 of 1,768), 564 of 565 tests passing (the failure is listed in `doc/known_issues.rst`) | at least 90% each | `make coverage` |
