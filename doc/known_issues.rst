@@ -92,8 +92,8 @@ yet built. Each has a line and its reason.
      - Direction *d* of a run with seed *s* draws its errors from a stream
        seeded by *s* XOR *d*, so direction 1 of seed *s* has the errors of
        direction 0 of seed *s* XOR 1. A sweep over neighbouring seeds
-       therefore repeats streams, and the seed runs behind the FEC figures
-       used even seeds only. Changing the seeding would move every goodput
+       therefore repeats streams, so a sweep of seeds must skip the partner
+       of every seed it uses. Changing the seeding would move every goodput
        figure of the README, so it is left as it is.
    * - A move cut by the partner's idle entry clears the due flag of its
        lane, so HOLD can fall while the receiver is idle.
