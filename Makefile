@@ -343,17 +343,23 @@ equiv-mutants:
 # ----------------------------------------------------------------------------
 # Murphi models (outside CI)
 # ----------------------------------------------------------------------------
-MODELS := $(wildcard model/*.m)
+# Each line of model/runs.list names a run, its model and the constants that
+# the run overrides. The checker takes JOBS threads, and a run that passes
+# five minutes fails.
+MODEL_RUNS := model/runs.list
 
 model:
 	mkdir -p $(BUILD)/model
 	command -v rumur > /dev/null || { echo "model: rumur is not installed"; exit 1; }
-	set -e -o pipefail; for m in $(MODELS); do \
-	  name=$$(basename $$m .m); \
-	  rumur $$m --output $(BUILD)/model/$$name.c; \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  timeout 300 $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log; \
-	done
+	set -e -o pipefail; runs=$$(grep -v -e '^#' -e '^ *$$' $(MODEL_RUNS) | grep -E -- '$(or $(ONLY),.)'); \
+	while read -r -u 3 run source constants; do \
+	  out=$(BUILD)/model/$$run; \
+	  python3 model/configure.py model/$$source.m $$out.m $$constants; \
+	  rumur --threads $(JOBS) $$out.m --output $$out.c; \
+	  cc -O2 -mcx16 -o $$out $$out.c -lpthread; \
+	  TIMEFORMAT="model: $$run took %R s wall, %U s user and %S s system"; \
+	  time { timeout 300 $$out | tee $$out.log; }; \
+	done 3<<< "$$runs"
 
 clean:
 	rm -rf $(BUILD)
