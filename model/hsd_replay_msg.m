@@ -464,9 +464,11 @@ begin
         rx_nak_owed := false;
         delivered := true;
       elsif ahead < SEQ_N / 2 then
+        assert f.id = (rx_expect + ahead) % ID_N "flit number aliased";
         rx_error();
       else
         -- a duplicate owes a fresh ack
+        assert id_dist(f.id, rx_expect) <= SEQ_N / 2 "duplicate number aliased";
         rx_ack_owed := true;
       end;
     else

@@ -610,7 +610,10 @@ begin
       rx_ack_valid := true;
       rx_episode := false;
     elsif ahead < SEQ_N / 2 then
+      assert ch_id = (rx_expect + ahead) % ID_N "flit number aliased";
       rx_error();
+    else
+      assert idist(ch_id, rx_expect) <= SEQ_N / 2 "duplicate number aliased";
     end;
   end;
   ch_valid := false;

@@ -468,6 +468,7 @@ begin
       end;
     elsif ahead >= SEQ_N / 2 then
       -- below E, a duplicate
+      assert id_dist(f.id, rx_expect) <= SEQ_N / 2 "duplicate number aliased";
     elsif room >= RWIN then
       -- does not fit: discard held flits, fall back to go-back-N
       assert f.id = id_add(rx_expect, ahead) "flit number aliased";
