@@ -4,14 +4,18 @@
 
 -- Scaled from the design: 4 sequence numbers for 256, a window of 2 for 64,
 -- 2 buffer slots indexed by the low sequence bit for 64 by seq[5:0], and
--- 2 beats per flit for 4.
+-- 2 beats per flit for 4. In the bonded build a beat here is a beat pair,
+-- one beat in each bank. BEAT_GAPS at 1 lets the transmitter pause between
+-- the beats of a flit as well, as at half width and on a bonded link of 16
+-- or 8 lanes.
 
 const
-  SEQ_N : 4;
-  WIN   : 2;
-  SLOTS : 2;
-  BEATS : 2;
-  ID_N  : 8;
+  SEQ_N     : 4;
+  WIN       : 2;
+  SLOTS     : 2;
+  BEATS     : 2;
+  ID_N      : 8;
+  BEAT_GAPS : 0;
 
 type
   seq_t  : 0..SEQ_N-1;
@@ -235,13 +239,13 @@ end;
 -- One clock cycle of hsd_replay and the transmitter
 -- ----------------------------------------------------------------------------
 
--- The transmitter may pause only between flits. The replay timer and the
--- replay after a retrain have the same effect, so one input stands for both
--- and may fire whenever flits are outstanding.
+-- The transmitter pauses between flits, and with BEAT_GAPS between beats.
+-- The replay timer and the replay after a retrain have the same effect, so
+-- one input stands for both and may fire whenever flits are outstanding.
 ruleset do_pre : boolean; do_hdr : boolean; is_data : boolean;
         do_timeout : boolean do
   rule "cycle"
-    (!do_pre -> pre_idx = 0) &
+    (!do_pre -> (pre_idx = 0 | BEAT_GAPS = 1)) &
     (do_hdr -> hdr_full) &
     (is_data -> (nb_valid & nb_idx = BEATS - 1)) &
     (do_timeout -> sdist(base_r, next_r) > 0)
