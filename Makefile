@@ -344,8 +344,8 @@ equiv-mutants:
 # Murphi models (outside CI)
 # ----------------------------------------------------------------------------
 # Each line of model/runs.list names a run, its model and the constants that
-# the run overrides. The checker takes JOBS threads, and a run that passes
-# five minutes fails.
+# the run overrides. ONLY selects runs by a regular expression, the checker
+# takes JOBS threads, and a run that passes five minutes fails.
 MODEL_RUNS := model/runs.list
 
 model:
