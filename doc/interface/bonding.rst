@@ -265,8 +265,37 @@ flit.
 Model Results
 ~~~~~~~~~~~~~
 
-The models of the replay protocol at the bonded rate are given in the
-document Replay Models.
+The replay models were run at the bonded ratios before the bonded replay
+logic is written (Replay Models, section on the bonded build). The go-back-N
+message model already has a window of half the number space. The selective
+message model was run at 8 numbers with a sender window of 4 and a reorder
+window of 2, the smallest size at which a held flit above a hole, a fallback
+and both ends of the number split meet. The pipeline model already takes a
+flit every second cycle, one model beat being a beat pair, and a second run
+lets the transmitter pause between the pairs of a flit as at 16 and 8 lanes.
+The runs and their results are given below.
+
+=====================  ========================  ===========  ========
+Run                    Sizes                     States       Result
+=====================  ========================  ===========  ========
+Go-back-N messages     4 numbers, window 2       5,086,368    No error
+Selective, bonded      8 numbers, windows 4, 2   13,672,719   No error
+Pipeline               4 numbers, window 2       1,788,096    No error
+Pipeline, beat gaps    4 numbers, window 2       2,010,294    No error
+=====================  ========================  ===========  ========
+
+The runs fix the following for the bonded RTL. A data flit is a duplicate
+when *s* - E is 128 to 255. A null flit is a gap when *n* - E is 1 to 128,
+and 129 to 255 is a protocol error. The null flit bound is the replay window
+of 128 and not the top bit of the difference, because a null flit names
+E + 128 when a full window has been lost, so the 8-bit numbers have no spare
+value. Every beat pair reads or writes both banks in one cycle at the same
+address and is written in the cycle after its request. The gap null flit
+before a replay and the null flit between a new flit and a retransmission
+therefore stay, at two cycles each at 32 lanes, and the decision register and
+the ack stages keep their timing in cycles. The NAK raised on an advance of E
+is not reached at the bonded ratio and is checked at the single-module ratio
+only.
 
 Cross-Module Deskew
 -------------------
