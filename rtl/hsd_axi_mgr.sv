@@ -99,12 +99,19 @@ module hsd_axi_mgr
   // ==========================================================================
 
   // Every ready output is qualified by this register, so no output is a
-  // function of the reset input.
+  // function of the reset input. The link state is registered for the two
+  // ready outputs, so that neither follows an input in the same cycle.
   logic port_en_r;
+  logic link_active_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) port_en_r <= 1'b0;
-    else port_en_r <= 1'b1;
+    if (!i_rst_n) begin
+      port_en_r     <= 1'b0;
+      link_active_r <= 1'b0;
+    end else begin
+      port_en_r     <= 1'b1;
+      link_active_r <= i_link_active && !i_link_clear;
+    end
   end
 
   // ==========================================================================
@@ -327,14 +334,18 @@ module hsd_axi_mgr
   // B responses
   // ==========================================================================
 
+  // A response taken in the cycle of a link clear belongs to the drain that
+  // follows, so it is discarded and counted like one taken during the drain.
   logic   bfifo_full;
   logic   bfifo_empty;
   axi_b_t b_in;
+  logic   b_discard;
 
-  assign b_in     = '{resp: i_bresp, id: id_t'(i_bid)};
+  assign b_in      = '{resp: i_bresp, id: id_t'(i_bid)};
 
-  assign o_bready = port_en_r && !i_link_clear && (wr_drain_r || (i_link_active && !bfifo_full));
-  assign b_hs     = i_bvalid && o_bready;
+  assign o_bready  = port_en_r && (wr_drain_r || (link_active_r && !bfifo_full));
+  assign b_hs      = i_bvalid && o_bready;
+  assign b_discard = b_hs && (wr_drain_r || i_link_clear);
 
   hsd_fifo #(
       .DEPTH(4),
@@ -343,7 +354,7 @@ module hsd_axi_mgr
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_link_clear),
-      .i_push (b_hs && !wr_drain_r),
+      .i_push (b_hs && !b_discard),
       .i_data (b_in),
       .o_full (bfifo_full),
       .i_pop  (i_b_pop),
@@ -446,10 +457,9 @@ module hsd_axi_mgr
   assign seg_room = !rsegq_full && (int'(rbuf_count) < SEG_BUF_BEATS);
   assign stage_take = stage_valid_r && !id_switch && seg_room;
 
-  assign o_rready = port_en_r && !i_link_clear
-                    && (rd_drain_r || (i_link_active && (!stage_valid_r || stage_take)));
+  assign o_rready = port_en_r && (rd_drain_r || (link_active_r && (!stage_valid_r || stage_take)));
   assign r_hs = i_rvalid && o_rready;
-  assign stage_load = r_hs && !rd_drain_r;
+  assign stage_load = r_hs && !rd_drain_r && !i_link_clear;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_clear) begin
@@ -559,9 +569,28 @@ module hsd_axi_mgr
   // Credit returns and events
   // ==========================================================================
 
-  assign o_wr_ret  = 3'(awq_pop) + (wdq_pop ? 3'(SLOTS_PER_BEAT) : 3'd0);
-  assign o_rd_ret  = arq_pop;
-  assign o_evt_add = 2'(b_hs && wr_drain_r) + 2'(r_hs && i_rlast && rd_drain_r);
+  // No queue pops in the cycle of a link clear, so the last return registered
+  // before a clear reaches hsd_axi during the clear and is dropped there with
+  // the other pending returns.
+  logic [2:0] wr_ret_r;
+  logic       rd_ret_r;
+  logic [1:0] evt_add_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ret_r  <= '0;
+      rd_ret_r  <= 1'b0;
+      evt_add_r <= '0;
+    end else begin
+      wr_ret_r  <= 3'(awq_pop) + (wdq_pop ? 3'(SLOTS_PER_BEAT) : 3'd0);
+      rd_ret_r  <= arq_pop;
+      evt_add_r <= 2'(b_discard) + 2'(r_hs && i_rlast && (rd_drain_r || i_link_clear));
+    end
+  end
+
+  assign o_wr_ret  = wr_ret_r;
+  assign o_rd_ret  = rd_ret_r;
+  assign o_evt_add = evt_add_r;
 
   // ==========================================================================
   // Assertions
@@ -604,6 +633,10 @@ module hsd_axi_mgr
   a_drain_no_new :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) wr_drain_r |-> !awq_pop)
   else $error("hsd_axi_mgr: AW issued during a drain");
+  a_no_pop_in_clear :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_link_clear |-> !awq_pop && !wdq_pop && !arq_pop)
+  else $error("hsd_axi_mgr: queue popped in the cycle of a link clear");
   a_seg_open :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) seg_open_r == (seg_beats_r != '0))
   else $error("hsd_axi_mgr: open segment flag differs from the beat count");

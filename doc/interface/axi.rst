@@ -78,8 +78,10 @@ below apply.
 * WLAST is set on beat AWLEN+1 of the burst.
 * BREADY is high while the B staging queue (4 entries) has room. R beats
   enter a one-beat input register, and RREADY is high while that register
-  is empty or its beat moves on into the R segment buffer (32 beats). Neither
-  ready depends on a valid input in the same cycle.
+  is empty or its beat moves on into the R segment buffer (32 beats). Both
+  readies take the link state from a register, so they follow
+  ``i_link_active`` one cycle late, and neither depends on an input in the
+  same cycle.
 
 AXI Packets
 -----------
@@ -183,8 +185,7 @@ staging queue when its credits are requested. Each class has one request
 outstanding at a time, held until ``i_cred_gnt`` pulses, and the next request
 of the class may be raised in the cycle after the grant. Up to 4 granted
 packets per class wait for the packet writer. The receiving die returns the
-credits as listed below, in the cycle after the event, through
-``o_cred_ret``.
+credits as listed below through ``o_cred_ret``, two cycles after the event.
 
 =====  ===============  ===================  ==================================
 Class  Packet           Credits              Returned when
@@ -249,13 +250,16 @@ RDATA zero and RLAST on the last. Up to 64 writes and 64 reads can be
 outstanding in this state as well. Nothing is sent on the link.
 
 During retrain (``i_link_up`` high, ``i_link_active`` low) AWREADY, WREADY and
-ARREADY are low, and so are BREADY and RREADY of the manager. Responses
-already buffered are still delivered on the subordinate port. The manager
-loads no new AW or AR, and it completes W bursts whose AWVALID was already
-asserted with data already received.
+ARREADY are low, and BREADY and RREADY of the manager are low from the cycle
+after ``i_link_active`` falls. Responses already buffered are still
+delivered on the subordinate port. The manager loads no new AW or AR, and it
+completes W bursts whose AWVALID was already asserted with data already
+received.
 
-In the cycle in which ``i_link_clear`` is high every ready output of both
-ports is low. A link-down then takes the following steps.
+In the cycle in which ``i_link_clear`` is high every ready output of the
+subordinate is low. BREADY and RREADY of the manager can be high in that
+cycle, and a response taken then is discarded and counted as in the drain
+below. A link-down then takes the following steps.
 
 * Every egress packet, queued request, buffered W beat and buffered R beat is
   dropped, and the manager receive queues are emptied. Credit requests and
