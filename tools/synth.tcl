@@ -151,7 +151,8 @@ if {$reset_cells ne ""} {
 }
 
 # Combinational paths from input ports to output ports, by bus, compared
-# with the allowed list: one "input output" pair of bus names a line
+# with the allowed list: one "input output" pair of bus names a line, or
+# "top input output" for a path allowed in that top alone
 proc bus_name {port} {
   regsub {\[[0-9]+\]$} [get_full_name $port] "" name
   return $name
@@ -166,6 +167,12 @@ if {$allowed_file ne ""} {
     set line [string trim $line]
     if {$line eq "" || [string match "#*" $line]} {
       continue
+    }
+    if {[llength $line] == 3} {
+      if {[lindex $line 0] ne $top} {
+        continue
+      }
+      set line [lrange $line 1 end]
     }
     lappend allowed "[lindex $line 0] [lindex $line 1]"
   }
