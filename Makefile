@@ -19,7 +19,7 @@ ONLY       ?=
 .PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
         exit-latency idle-residency idle-drift idle-hold \
         fec-throughput fec-round-trip fec-goodput fec-training \
-        check-platform pnr equiv gate-basic gate-reset gate-fec formal equiv-mutants
+        check-platform pnr equiv port-paths gate-basic gate-reset gate-fec formal equiv-mutants
 
 all: ci
 
@@ -211,6 +211,10 @@ PNR_MAX_CELLS := 40000
 PNR_CORES     ?= 3
 PNR_OUT       := $(CURDIR)/$(BUILD)/pnr
 
+# Paths from an input port to an output port that each layout top may have,
+# with their reasons. Synthesis for a layout fails on any other.
+PORT_PATHS_LIST := syn/unit_port_paths.txt
+
 # hsd_axi is laid out as its parts. Its manager takes 4-bit IDs and 12-bit
 # addresses, the smallest that hsd_axi accepts, because at 16-bit addresses
 # it comes to 40,203 cells. Its two request queues (hsd_axi_mwq) are laid
@@ -248,7 +252,7 @@ pnr: check-platform
 	  out=$(PNR_OUT)/$$top; rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
 	  if ! $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 SYNTH_THREADS=$(PNR_CORES) \
 	      SYNTH_PARAMS="$$params" SYNTH_MAX_CELLS=$(PNR_MAX_CELLS) SYNTH_REFERENCE=1 \
-	      SYNTH_KEEP_MACROS="$(RAM_MACROS)" \
+	      SYNTH_KEEP_MACROS="$(RAM_MACROS)" SYNTH_PORT_PATHS=$(PORT_PATHS_LIST) \
 	      $(SYNTH_CMD) $$top $(RTL_LIST) syn/$(TOP).sdc $$out/syn > $$out/synth.log 2>&1; then \
 	    echo "$$top: synthesis failed ($$out/synth.log)"; status=1; continue; \
 	  fi; \
@@ -279,6 +283,30 @@ equiv: check-platform
 	      > $$out/equiv.log 2>&1; then result=PASS; else result="FAIL (exit $$?)"; status=1; fi; \
 	  echo "$$top: equivalence $$result in $$(( $$(date +%s) - start )) s ($$out/equiv.log)" \
 	    | tee $$out/equiv.txt; \
+	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Paths from input ports to output ports of each layout top (outside CI)
+# ----------------------------------------------------------------------------
+# Each top of PNR_RUNS is synthesized as for its layout, without the layout,
+# and every input bus that reaches an output bus through logic alone is
+# written to TOP.port_paths.rpt. A path that PORT_PATHS_LIST does not list
+# for that top fails the target.
+PORT_PATHS_OUT := $(BUILD)/port_paths
+
+port-paths: check-platform
+	mkdir -p $(PORT_PATHS_OUT)
+	status=0; done_runs=; for run in $(PNR_RUNS); do \
+	  case " $$done_runs " in *" $$run "*) continue;; esac; done_runs="$$done_runs $$run"; \
+	  top=$${run%%:*}; params=$$(echo "$$run" | sed -n 's/^[^:]*://p' | tr ',' ' '); \
+	  out=$(PORT_PATHS_OUT)/$$top; rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
+	  if $(SYNTH_ENV) SYNTH_FAIL_ON_SLACK=0 SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMS="$$params" \
+	      SYNTH_KEEP_MACROS="$(RAM_MACROS)" SYNTH_PORT_PATHS=$(PORT_PATHS_LIST) \
+	      $(SYNTH_CMD) $$top $(RTL_LIST) syn/$(TOP).sdc $$out > $$out/synth.log 2>&1; then \
+	    result=PASS; else result=FAIL; status=1; fi; \
+	  if test -f $$out/$$top.port_paths.rpt; then sed "s/^/$$top: /" $$out/$$top.port_paths.rpt; \
+	  else echo "$$top: no port path report"; result=FAIL; status=1; fi; \
+	  echo "$$top: $$result in $$(( $$(date +%s) - start )) s ($$out/synth.log)"; \
 	done; exit $$status
 
 # ----------------------------------------------------------------------------
