@@ -124,18 +124,23 @@ yet built. Each has a line and its reason.
        part with one RAM macro fewer failed hold by 8.3 ps on the path from
        ``i_rvalid`` to ``o_evt_add[0]``, so the margin depends on placement.
        The other parts have no failing hold path.
-   * - The layout of ``hsd_axi_mgr`` with its shallower R-segment logic
-       misses hold at the fast corner by 50.2 ps (``make pnr``).
-     - The failing path runs from the input ``i_link_clear`` straight to the
-       output ``o_wr_ret[2]``, whose logic did not change. In that layout the
-       clock tree came out about 90 ps longer than in the layout of release
-       1.2 (8.6 ps of hold slack), and hold repair stopped short after some
-       26,000 buffers (70,836 cells). Setup is met (+25.3 ps), there is no
-       DRC violation, and the routed netlist is proved equal to the RTL. A
-       second run with another detailed-routing seed ended in an error of the
-       clock-tree step. Whole-design synthesis meets setup with the new logic
-       (+81.0 ps worst, +209.0 ps in ``hsd_axi``), where the old logic had
-       failed at -129.0 ps.
+   * - Unit layouts keep 57 paths from an input port to an output port.
+     - They are listed with their reasons in ``syn/unit_port_paths.txt``, and
+       ``make port-paths`` fails on any other. Each is timed in its unit only
+       against the port delays. The grant path from a request register of
+       ``hsd_axi_egress`` through ``hsd_credit`` and back through the packer
+       is timed end to end only by whole-design synthesis. The same kind of
+       path in ``hsd_axi_mgr`` failed hold by 50.2 ps at the fast corner
+       before its outputs were registered.
+   * - A response that the AXI manager takes between the fall of
+       ``i_link_active`` and a link clear is dropped at the clear without
+       being counted as a drain discard.
+     - BREADY and RREADY follow ``i_link_active`` one cycle late, so one more
+       response can enter the staging queues before a link clear empties
+       them. A response taken in the cycle before the fall was already
+       dropped the same way. Nothing is lost that the fabric of the
+       requesting die waits for, because every request outstanding at a
+       link-down is completed there with SLVERR.
    * - ``hsd_axi``, ``hsd_msg`` and ``hsd_dll_ctl`` are laid out as their
        parts, not whole, and ``hsd_align`` at a reduced deskew depth.
      - Each is over the 40,000 cells of one layout run. The parts and their

@@ -286,7 +286,7 @@ and the M5 track over the pins blocked.
 | `hsd_axi_parse` | hsd_axi |  | 27,586 | 3,570 | 371.4 / 831.4 | 38.4 / 17.2 | 0 | yes |
 | `hsd_axi_sub_wr` | hsd_axi |  | 43,472 + 12 RAM | 6,700 | 40.8 / 165.6 | 26.5 / 13.8 | 0 | yes |
 | `hsd_axi_sub_rd` | hsd_axi |  | 43,335 + 18 RAM | 10,488 | 132.4 / 219.7 | 37.0 / 13.1 | 0 | yes |
-| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 53,066 + 22 RAM | 11,093 | 19.0 / 146.9 | 24.0 / 8.6 | 0 | yes |
+| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 69,885 + 22 RAM | 12,323 | 252.2 / 694.1 | 31.5 / 13.5 | 0 | yes |
 | `hsd_axi_mwq` | hsd_axi |  | 31,816 | 4,644 | 680.5 / 965.6 | 35.6 / 15.8 | 0 | yes |
 | `hsd_axi_egress` | hsd_axi | QUEUE_DEPTH=16 | 33,094 | 4,389 | 110.9 / 217.1 | 29.1 / 13.6 | 0 | yes |
 | `hsd_slot_queue` | hsd_axi, hsd_msg |  | 32,042 | 4,170 | 464.8 / 861.7 | 61.4 / 16.2 | 0 | yes |
@@ -307,8 +307,18 @@ release 1.2, the units changed by the idle fixes and HOLD (`hsd_tx`,
 the last at the reduced deskew depth) were laid out and proved again. For
 release 1.3 the units changed by the lane FEC (`hsd_tx`, `hsd_rx`, `hsd_pm`,
 `hsd_csr`, `hsd_lane_map`, `hsd_ltsm` and both parts of `hsd_dll_ctl`) were
-laid out and proved again. The `hsd_axi_mgr` row is that of release 1.2
-(`doc/known_issues.rst` gives the layout of its shallower R-segment logic).
+laid out and proved again. After release 1.3, `hsd_axi_mgr` was laid out
+and proved again with its credit returns, event outputs and the link state
+of its response readies in registers, so that no input port reaches an
+output port through logic. Hold repair added some 24,000 buffers to it,
+which is why its cell count is well above that of release 1.2 (53,066).
+
+`make port-paths` synthesizes every layout top and fails on a path from an
+input port to an output port that `syn/unit_port_paths.txt` does not list,
+and the synthesis step of `make pnr` runs the same check. That list holds
+the 57 paths that remain between units, each with its reason. Every one is
+driven by a register or a fabric input and ends in a register or the
+fabric.
 
 The proof of `hsd_axi_egress` lets unknown RTL values take any value, for
 the reason given in `doc/known_issues.rst`. A unit is laid out again and
