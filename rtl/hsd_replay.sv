@@ -4,49 +4,55 @@
 
 module hsd_replay
   import hsd_pkg::*;
-(
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_link_clear,
-    input  logic                       i_link_active,
-    input  logic                       i_replay_all,
-    input  logic         [       11:0] i_timeout,
-    output replay_mode_e               o_mode,
-    output seq_t                       o_seq,
-    output beat_t                      o_beat,
-    output flit_tags_t                 o_tags,
-    input  logic                       i_beat_pre,
-    input  beat_idx_t                  i_beat_pre_idx,
-    input  logic                       i_new_beat_valid,
-    input  beat_idx_t                  i_new_beat_idx,
-    input  beat_t                      i_new_beat,
-    input  logic                       i_new_flit_end,
-    input  logic                       i_new_flit_data,
-    input  flit_tags_t                 i_new_flit_tags,
-    input  logic                       i_hdr_valid,
-    input  logic                       i_hdr_ack_valid,
-    input  seq_t                       i_hdr_ack,
-    input  logic                       i_hdr_nak,
-    output logic                       o_timeout_burst,
-    output logic                       o_evt_nak_rcvd,
-    output logic                       o_evt_replay,
-    output logic                       o_evt_timeout,
-    input  logic                       i_sel_mode,
-    input  logic                       i_hdr_sel,
-    output logic                       o_unacked_valid,
-    output logic         [UNACK_W-1:0] o_unacked_count,
-    output logic                       o_evt_sel_nak_rcvd,
-    output logic                       o_evt_retransmit,
-    input  logic                       i_pm_hold,
-    output logic                       o_pm_busy,
-    output logic                       o_pm_unacked
+#(
+    parameter  int unsigned NUM_MODULES        = 1,
+    localparam int unsigned TRANSFERS_PER_FLIT = BEATS_PER_FLIT / NUM_MODULES,
+    localparam int unsigned TRANSFER_IDX_W     = $clog2(TRANSFERS_PER_FLIT),
+    localparam int unsigned WINDOW_FLITS       = REPLAY_FLITS * NUM_MODULES,
+    localparam int unsigned COUNT_W            = $clog2(WINDOW_FLITS + 1)
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_link_clear,
+    input  logic                              i_link_active,
+    input  logic                              i_replay_all,
+    input  logic         [              11:0] i_timeout,
+    output replay_mode_e                      o_mode,
+    output seq_t                              o_seq,
+    output beat_t        [   NUM_MODULES-1:0] o_beat,
+    output flit_tags_t                        o_tags,
+    input  logic                              i_beat_pre,
+    input  logic         [TRANSFER_IDX_W-1:0] i_beat_pre_idx,
+    input  logic                              i_new_beat_valid,
+    input  logic         [TRANSFER_IDX_W-1:0] i_new_beat_idx,
+    input  beat_t        [   NUM_MODULES-1:0] i_new_beat,
+    input  logic                              i_new_flit_end,
+    input  logic                              i_new_flit_data,
+    input  flit_tags_t                        i_new_flit_tags,
+    input  logic                              i_hdr_valid,
+    input  logic                              i_hdr_ack_valid,
+    input  seq_t                              i_hdr_ack,
+    input  logic                              i_hdr_nak,
+    output logic                              o_timeout_burst,
+    output logic                              o_evt_nak_rcvd,
+    output logic                              o_evt_replay,
+    output logic                              o_evt_timeout,
+    input  logic                              i_sel_mode,
+    input  logic                              i_hdr_sel,
+    output logic                              o_unacked_valid,
+    output logic         [       COUNT_W-1:0] o_unacked_count,
+    output logic                              o_evt_sel_nak_rcvd,
+    output logic                              o_evt_retransmit,
+    input  logic                              i_pm_hold,
+    output logic                              o_pm_busy,
+    output logic                              o_pm_unacked
 );
 
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  localparam int unsigned ENTRY_W = $clog2(REPLAY_FLITS);
-  localparam int unsigned BUF_DEPTH = REPLAY_FLITS * BEATS_PER_FLIT;
+  localparam int unsigned ENTRY_W = $clog2(WINDOW_FLITS);
+  localparam int unsigned BUF_DEPTH = WINDOW_FLITS * TRANSFERS_PER_FLIT;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
   localparam int unsigned TIMER_W = 12;
   localparam int unsigned TIMEOUT_BURST = 4;
@@ -54,6 +60,7 @@ module hsd_replay
 
   typedef logic [ENTRY_W-1:0] slot_idx_t;
   typedef logic [BUF_ADDR_W-1:0] buf_addr_t;
+  typedef logic [TRANSFER_IDX_W-1:0] transfer_idx_t;
 
   // --------------------------------------------------------------------------
   // Declarations
@@ -137,7 +144,7 @@ module hsd_replay
   slot_idx_t                  rd_slot;
   buf_addr_t                  rd_addr;
   buf_addr_t                  wr_addr;
-  flit_tags_t                 tag_mem_r        [REPLAY_FLITS];
+  flit_tags_t                 tag_mem_r        [WINDOW_FLITS];
   flit_tags_t                 tags_out_r;
 
   // Timer
@@ -154,7 +161,7 @@ module hsd_replay
   // Outstanding count at a link clear
   seq_t                       window_count;
   logic                       unacked_valid_r;
-  logic         [UNACK_W-1:0] unacked_count_r;
+  logic         [COUNT_W-1:0] unacked_count_r;
 
   // --------------------------------------------------------------------------
   // Flit boundary
@@ -302,8 +309,8 @@ module hsd_replay
   // in the cycle before the flit start. One new flit in flight is counted
   // as data until it ends.
   assign count_nxt = next_nxt - base_nxt;
-  assign window_full = inflight_nxt ? (count_nxt >= SEQ_W'(REPLAY_FLITS - 1))
-                                    : (count_nxt >= SEQ_W'(REPLAY_FLITS));
+  assign window_full = inflight_nxt ? (count_nxt >= SEQ_W'(WINDOW_FLITS - 1))
+                                    : (count_nxt >= SEQ_W'(WINDOW_FLITS));
 
   // A retransmission cannot follow a new flit directly, whose last beat is
   // written in the start cycle of the next flit. A null flit shows the number
@@ -361,17 +368,40 @@ module hsd_replay
   assign rd_addr = {rd_slot, i_beat_pre_idx};
   assign wr_addr = {wr_slot_r, i_new_beat_idx};
 
+  // Every bank takes the same enable and address in every cycle, so a
+  // transfer moves its beats together. Bank 0 keeps the instance name of the
+  // single-module buffer.
+  logic      buf_en;
+  buf_addr_t buf_addr;
+
+  assign buf_en   = buf_read || buf_write;
+  assign buf_addr = buf_write ? wr_addr : rd_addr;
+
   hsd_ram_1p #(
       .DEPTH(BUF_DEPTH),
       .WIDTH(BEAT_W)
   ) u_buf (
       .i_clk  (i_clk),
-      .i_en   (buf_read || buf_write),
+      .i_en   (buf_en),
       .i_we   (buf_write),
-      .i_addr (buf_write ? wr_addr : rd_addr),
-      .i_wdata(i_new_beat),
-      .o_rdata(o_beat)
+      .i_addr (buf_addr),
+      .i_wdata(i_new_beat[0]),
+      .o_rdata(o_beat[0])
   );
+
+  for (genvar bank = 1; bank < NUM_MODULES; bank++) begin : g_bank
+    hsd_ram_1p #(
+        .DEPTH(BUF_DEPTH),
+        .WIDTH(BEAT_W)
+    ) u_buf (
+        .i_clk  (i_clk),
+        .i_en   (buf_en),
+        .i_we   (buf_write),
+        .i_addr (buf_addr),
+        .i_wdata(i_new_beat[bank]),
+        .o_rdata(o_beat[bank])
+    );
+  end
 
   // Tags
   always_ff @(posedge i_clk) begin
@@ -460,7 +490,7 @@ module hsd_replay
     end else begin
       unacked_valid_r <= i_link_clear;
       pm_unacked_r    <= (next_nxt != base_nxt);
-      if (i_link_clear) unacked_count_r <= window_count[UNACK_W-1:0] + UNACK_W'(inflight_r);
+      if (i_link_clear) unacked_count_r <= window_count[COUNT_W-1:0] + COUNT_W'(inflight_r);
     end
   end
 
@@ -472,12 +502,16 @@ module hsd_replay
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  if (NUM_MODULES != 1 && NUM_MODULES != 2) begin : g_modules_check
+    $error("hsd_replay: NUM_MODULES must be 1 or 2");
+  end
+
   seq_t count_now;
   assign count_now = window_count;
 
   a_window_limit :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) count_now <= SEQ_W'(REPLAY_FLITS))
-  else $error("hsd_replay: window over %0d flits", REPLAY_FLITS);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) count_now <= SEQ_W'(WINDOW_FLITS))
+  else $error("hsd_replay: window over %0d flits", WINDOW_FLITS);
 
   // Headers two cycles back, for the free check
   logic ack_d1_r;
@@ -536,19 +570,19 @@ module hsd_replay
 
   a_new_room :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
-    flit_start && (mode_r == RP_NEW) |-> (count_now < SEQ_W'(REPLAY_FLITS)))
+    flit_start && (mode_r == RP_NEW) |-> (count_now < SEQ_W'(WINDOW_FLITS)))
   else $error("hsd_replay: new flit with the window full");
 
-  beat_idx_t last_pre_idx_r;
+  transfer_idx_t last_pre_idx_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_link_clear) last_pre_idx_r <= beat_idx_t'(BEATS_PER_FLIT - 1);
+    if (!i_rst_n || i_link_clear) last_pre_idx_r <= transfer_idx_t'(TRANSFERS_PER_FLIT - 1);
     else if (i_beat_pre) last_pre_idx_r <= i_beat_pre_idx;
   end
 
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1 || i_link_clear)
-    i_beat_pre |-> (i_beat_pre_idx == last_pre_idx_r + 2'd1))
+    i_beat_pre |-> (i_beat_pre_idx == last_pre_idx_r + transfer_idx_t'(1)))
   else $error("hsd_replay: beat index out of order");
 
   logic hold_d_r;
