@@ -8,76 +8,84 @@
     if (!(cond)) fail($sformatf text); \
   end
 
-module tb_hsd_replay;
+module tb_hsd_replay #(
+    parameter int NUM_MODULES = 1
+);
   import hsd_pkg::*;
 
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
   localparam int WATCHDOG = 400_000;
-  localparam int WINDOW = REPLAY_FLITS;
+  localparam int WINDOW = REPLAY_FLITS * NUM_MODULES;
   localparam int NAK_TIMEOUT = 256;
   localparam int TIMEOUT_BURST = 4;
   localparam int NAK_LATENCY = 3;
-  localparam int REORDER = REORDER_FLITS;
+  localparam int REORDER = REORDER_FLITS * NUM_MODULES;
+  localparam int TRANSFERS = BEATS_PER_FLIT / NUM_MODULES;
 
-  int unsigned                error_count;
-  int unsigned                check_count;
-  longint                     cyc;
+  typedef logic [$clog2(TRANSFERS)-1:0] transfer_idx_t;
+
+  int unsigned                          error_count;
+  int unsigned                          check_count;
+  longint                               cyc;
 
   // Plusargs
-  bit                         half;
-  int                         flits;
-  int                         fwd_err;
-  int                         rev_err;
-  int                         latency;
-  int                         timeout_cycles;
-  int                         data_pct;
-  string                      scenario;
-  bit                         sel_mode;
-  bit                         trace;
+  bit                                   half;
+  bit                                   quarter;
+  int                                   flits;
+  int                                   fwd_err;
+  int                                   rev_err;
+  int                                   latency;
+  int                                   timeout_cycles;
+  int                                   data_pct;
+  string                                scenario;
+  bit                                   sel_mode;
+  bit                                   trace;
 
   // --------------------------------------------------------------------------
   // DUT
   // --------------------------------------------------------------------------
-  logic                       clk;
-  logic                       rst_n;
-  logic                       link_clear;
-  logic                       link_active;
-  logic                       replay_all;
-  logic         [       11:0] timeout;
-  replay_mode_e               mode;
-  seq_t                       seq;
-  beat_t                      rd_beat;
-  flit_tags_t                 rd_tags;
-  logic                       beat_pre;
-  beat_idx_t                  beat_pre_idx;
-  logic                       new_beat_valid;
-  beat_idx_t                  new_beat_idx;
-  beat_t                      new_beat;
-  logic                       new_flit_end;
-  logic                       new_flit_data;
-  flit_tags_t                 new_flit_tags;
-  logic                       hdr_valid;
-  logic                       hdr_ack_valid;
-  seq_t                       hdr_ack;
-  logic                       hdr_nak;
-  logic                       timeout_burst;
-  logic                       evt_nak_rcvd;
-  logic                       evt_replay;
-  logic                       evt_timeout;
-  logic                       hdr_sel;
-  logic                       unacked_valid;
-  logic         [UNACK_W-1:0] unacked_count;
-  logic                       evt_sel_nak_rcvd;
-  logic                       evt_retransmit;
-  logic                       pm_hold;
-  logic                       pm_busy;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 link_clear;
+  logic                                 link_active;
+  logic                                 replay_all;
+  logic          [                11:0] timeout;
+  replay_mode_e                         mode;
+  seq_t                                 seq;
+  beat_t         [     NUM_MODULES-1:0] rd_beat;
+  flit_tags_t                           rd_tags;
+  logic                                 beat_pre;
+  transfer_idx_t                        beat_pre_idx;
+  logic                                 new_beat_valid;
+  transfer_idx_t                        new_beat_idx;
+  beat_t         [     NUM_MODULES-1:0] new_beat;
+  logic                                 new_flit_end;
+  logic                                 new_flit_data;
+  flit_tags_t                           new_flit_tags;
+  logic                                 hdr_valid;
+  logic                                 hdr_ack_valid;
+  seq_t                                 hdr_ack;
+  logic                                 hdr_nak;
+  logic                                 timeout_burst;
+  logic                                 evt_nak_rcvd;
+  logic                                 evt_replay;
+  logic                                 evt_timeout;
+  logic                                 hdr_sel;
+  logic                                 unacked_valid;
+  logic          [$clog2(WINDOW+1)-1:0] unacked_count;
+  logic                                 evt_sel_nak_rcvd;
+  logic                                 evt_retransmit;
+  logic                                 pm_hold;
+  logic                                 pm_busy;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  hsd_replay u_dut (
+  hsd_replay #(
+      .NUM_MODULES(NUM_MODULES)
+  ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_link_clear      (link_clear),
@@ -255,6 +263,8 @@ module tb_hsd_replay;
   int           unack_checks;
   int           unack_max;
   int           forged;
+  bit           fwd_drop;
+  int           null_max_ahead;
   seq_t         last_ack;
 
   // Idle hold and busy: the replay pointer and the requests as the unit
@@ -524,6 +534,8 @@ module tb_hsd_replay;
     end else begin
       `CHECK(seq_dist(seq_t'(rx_abs), f.seq) <= WINDOW,
              ("null flit names %0d, %0d above E", f.seq, seq_dist(seq_t'(rx_abs), f.seq)))
+      if (seq_dist(seq_t'(rx_abs), f.seq) > null_max_ahead)
+        null_max_ahead = seq_dist(seq_t'(rx_abs), f.seq);
       error = 1;
     end
     if (error && !rx_episode) begin
@@ -552,7 +564,9 @@ module tb_hsd_replay;
     if (!f.good) return;
     d = seq_dist(seq_t'(rx_abs), f.seq);
     if (!f.is_data) begin
-      if (d >= 1 && d < 128) sel_hole();
+      `CHECK(d <= WINDOW, ("null flit names %0d, %0d above E", f.seq, d))
+      if (d <= WINDOW && d > null_max_ahead) null_max_ahead = d;
+      if (d >= 1 && d <= WINDOW) sel_hole();
       return;
     end
     if (d >= 128) return;
@@ -641,7 +655,7 @@ module tb_hsd_replay;
     end else begin
       // A new flit is open in the DUT from its start until its end is sampled
       if (new_flit_end) dut_new_open = 1'b0;
-      if (beat_pre && beat_pre_idx == 2'd0 && mode == RP_NEW) dut_new_open = 1'b1;
+      if (beat_pre && beat_pre_idx == '0 && mode == RP_NEW) dut_new_open = 1'b1;
 
       // Triggers that act on a flit start in this cycle
       if (evt_timeout) trig_due.push_back(cyc);
@@ -665,9 +679,9 @@ module tb_hsd_replay;
 
       // Replay read data, one cycle after each read
       if (rd_pending) begin
-        cur_beats[rd_idx] = rd_beat;
+        for (int b = 0; b < NUM_MODULES; b++) cur_beats[rd_idx*NUM_MODULES+b] = rd_beat[b];
         if (rd_idx == 0) cur_tags = rd_tags;
-        if (rd_idx == BEATS_PER_FLIT - 1) begin
+        if (rd_idx == TRANSFERS - 1) begin
           fwd_flit_t f;
           int a;
           a = abs_of(cur_seq);
@@ -677,8 +691,9 @@ module tb_hsd_replay;
           end
           `CHECK(cur_tags == ref_tags[a], ("replayed flit %0d tags differ", cur_seq))
           replay_run++;
-          f.due  = cyc + latency;
-          f.good = !($urandom_range(999) < fwd_err) && !(replay_run == corrupt_replay_k);
+          f.due = cyc + latency;
+          f.good = !($urandom_range(999) < fwd_err) && !(replay_run == corrupt_replay_k) &&
+              !fwd_drop;
           if (replay_run == corrupt_replay_k) corrupt_replay_k = -1;
           f.is_data = 1;
           f.seq     = cur_seq;
@@ -689,7 +704,7 @@ module tb_hsd_replay;
         rd_pending = 0;
       end
       // Flit start
-      if (beat_pre && beat_pre_idx == 2'd0) begin
+      if (beat_pre && beat_pre_idx == '0) begin
         flit_start_check(mode, seq);
         cur_mode = mode;
         cur_seq  = seq;
@@ -706,13 +721,13 @@ module tb_hsd_replay;
         rd_pending = 1;
         rd_idx     = beat_pre_idx;
       end
-      if (beat_pre && beat_pre_idx == 2'd0 && cur_mode != RP_REPLAY) replay_run = 0;
+      if (beat_pre && beat_pre_idx == '0 && cur_mode != RP_REPLAY) replay_run = 0;
 
       // Null flits can be corrupted too
-      if (beat_pre && beat_pre_idx == 2'd3 && cur_mode == RP_NULL) begin
+      if (beat_pre && beat_pre_idx == transfer_idx_t'(TRANSFERS - 1) && cur_mode == RP_NULL) begin
         fwd_flit_t f;
         f.due     = cyc + latency;
-        f.good    = !($urandom_range(999) < fwd_err);
+        f.good    = !($urandom_range(999) < fwd_err) && !fwd_drop;
         f.is_data = 0;
         f.seq     = cur_seq;
         fwd_q.push_back(f);
@@ -725,18 +740,19 @@ module tb_hsd_replay;
       if (beat_pre && cur_mode == RP_NEW) begin
         new_beat_valid <= 1'b1;
         new_beat_idx   <= beat_pre_idx;
-        new_beat       <= cur_beats[beat_pre_idx];
-        if (beat_pre_idx == 2'd3) begin
+        for (int b = 0; b < NUM_MODULES; b++) new_beat[b] <= cur_beats[beat_pre_idx*NUM_MODULES+b];
+        if (beat_pre_idx == transfer_idx_t'(TRANSFERS - 1)) begin
           fwd_flit_t f;
           new_flit_end  <= 1'b1;
           new_flit_data <= cur_data;
           new_flit_tags <= cur_tags;
-          f.due     = cyc + 1 + latency;
-          f.good    = !($urandom_range(999) < fwd_err) && !(cur_data && sent_abs == corrupt_abs);
+          f.due = cyc + 1 + latency;
+          f.good = !($urandom_range(999) < fwd_err) && !(cur_data && sent_abs == corrupt_abs) &&
+              !fwd_drop;
           f.is_data = cur_data;
-          f.seq     = cur_seq;
-          f.beats   = cur_beats;
-          f.tags    = cur_tags;
+          f.seq = cur_seq;
+          f.beats = cur_beats;
+          f.tags = cur_tags;
           fwd_q.push_back(f);
           if (cur_data) begin
             ref_beat[sent_abs] = cur_beats;
@@ -748,12 +764,12 @@ module tb_hsd_replay;
 
       // Transmit beat requests
       beat_pre <= 1'b0;
-      if (tx_align && (cyc % (BEATS_PER_FLIT * step_cycles)) == 0) tx_align = 0;
+      if (tx_align && (cyc % (TRANSFERS * step_cycles)) == 0) tx_align = 0;
       if (tx_enable && link_active && !tx_align && !(tx_stop && pre_next_idx == 0)) begin
         if (pre_wait == 0) begin
           beat_pre     <= 1'b1;
-          beat_pre_idx <= beat_idx_t'(pre_next_idx);
-          pre_next_idx = (pre_next_idx + 1) % BEATS_PER_FLIT;
+          beat_pre_idx <= transfer_idx_t'(pre_next_idx);
+          pre_next_idx = (pre_next_idx + 1) % TRANSFERS;
           pre_wait     = step_cycles - 1;
         end else begin
           pre_wait--;
@@ -875,7 +891,7 @@ module tb_hsd_replay;
       end
 
       // Receiver sends one header per flit time
-      if ((cyc % (BEATS_PER_FLIT * step_cycles)) == rx_phase && link_active) begin
+      if ((cyc % (TRANSFERS * step_cycles)) == rx_phase && link_active) begin
         rev_hdr_t h;
         h.due       = cyc + latency;
         h.ack_valid = (rx_abs > 0);
@@ -996,7 +1012,7 @@ module tb_hsd_replay;
   task automatic retrain(input int cycles);
     // The transmitter stops at a flit boundary
     tx_stop = 1;
-    wait_cycles(BEATS_PER_FLIT * step_cycles + 2);
+    wait_cycles(TRANSFERS * step_cycles + 2);
     @(negedge clk);
     link_active = 1'b0;
     tx_stop = 0;
@@ -1026,7 +1042,7 @@ module tb_hsd_replay;
   // Sends a burst and lands a NAK, then a replay-all, at each phase of a flit
   task automatic run_phases();
     int period;
-    period = BEATS_PER_FLIT * step_cycles;
+    period = TRANSFERS * step_cycles;
     for (int p = 0; p < period; p++) begin
       pulse_clear();
       rx_phase    = p;
@@ -1054,6 +1070,7 @@ module tb_hsd_replay;
     if (!$value$plusargs("data_pct=%d", data_pct)) data_pct = 90;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     half        = $test$plusargs("half");
+    quarter     = $test$plusargs("quarter");
     sel_mode    = $test$plusargs("sel");
     trace       = $test$plusargs("trace");
     dup_sel_nak = $test$plusargs("dup_sel_nak");
@@ -1065,7 +1082,7 @@ module tb_hsd_replay;
     dup_pending      = 0;
     unack_due        = -1;
 
-    step_cycles      = half ? 2 : 1;
+    step_cycles      = quarter ? 4 : half ? 2 : 1;
     rst_n            = 1'b0;
     link_clear       = 1'b0;
     link_active      = 1'b0;
@@ -1089,6 +1106,8 @@ module tb_hsd_replay;
     tx_stop          = 1'b0;
     blackout_start   = -1;
     blackout_end     = -1;
+    fwd_drop         = 0;
+    null_max_ahead   = 0;
     corrupt_abs      = -1;
     corrupt_replay_k = -1;
     rx_phase         = 1;
@@ -1136,7 +1155,7 @@ module tb_hsd_replay;
         data_limit = 400;
         while (sent_abs < 50) @(posedge clk);
         blackout_start = cyc;
-        blackout_end   = cyc + (WINDOW + 8) * BEATS_PER_FLIT * step_cycles;
+        blackout_end   = cyc + (WINDOW + 8) * TRANSFERS * step_cycles;
         while (cyc < blackout_end + 100) @(posedge clk);
         drain(20000);
         `CHECK(max_count == WINDOW, ("window reached %0d flits", max_count))
@@ -1212,7 +1231,7 @@ module tb_hsd_replay;
       // with the NAK landing at each phase of a new flit
       "sel_first": begin
         int period;
-        period = BEATS_PER_FLIT * step_cycles;
+        period = TRANSFERS * step_cycles;
         for (int r = 0; r < 2 * period; r++) begin
           pulse_clear();
           rx_phase    = r % period;
@@ -1316,6 +1335,30 @@ module tb_hsd_replay;
         drain(20000);
       end
 
+      // Every flit of a full window lost, so that a null flit names E plus
+      // the window, the largest number ahead that a receiver must accept
+      "lost_window": begin
+        for (int r = 0; r < 2; r++) begin
+          data_limit = 40 + 300 * r;
+          while (sent_abs < data_limit) @(posedge clk);
+          drain(20000);
+          @(negedge clk);
+          fwd_drop = 1;
+          rev_q.delete();
+          blackout_start = cyc;
+          blackout_end   = cyc + (WINDOW + 16) * TRANSFERS * step_cycles;
+          data_limit     = sent_abs + 2 * WINDOW;
+          while (window_count() < WINDOW) @(posedge clk);
+          wait_cycles(4 * TRANSFERS * step_cycles);
+          @(negedge clk);
+          fwd_drop = 0;
+          while (cyc < blackout_end) @(posedge clk);
+          drain(20000);
+        end
+        `CHECK(null_max_ahead == WINDOW,
+               ("null flits named at most %0d above E, expected %0d", null_max_ahead, WINDOW))
+      end
+
       // Lost retransmissions, recovered by the replay timer
       "sel_timeout": begin
         data_limit = 800;
@@ -1347,7 +1390,7 @@ module tb_hsd_replay;
         data_limit = 1000;
         while (sent_abs < 50) @(posedge clk);
         blackout_start = cyc;
-        blackout_end   = cyc + (WINDOW + 8) * BEATS_PER_FLIT * step_cycles;
+        blackout_end   = cyc + (WINDOW + 8) * TRANSFERS * step_cycles;
         while (cyc < blackout_end) @(posedge clk);
         pulse_clear();
         for (int r = 0; r < 6; r++) begin
@@ -1368,7 +1411,7 @@ module tb_hsd_replay;
       "nak_empty": begin
         int replays_before;
         data_limit = 200;
-        for (int r = 0; r < 2 * BEATS_PER_FLIT * step_cycles; r++) begin
+        for (int r = 0; r < 2 * TRANSFERS * step_cycles; r++) begin
           while (sent_abs < data_limit) @(posedge clk);
           drain(20000);
           wait_cycles(r);
@@ -1392,7 +1435,7 @@ module tb_hsd_replay;
           data_limit = sent_abs + 40;
         end
         drain(20000);
-        `CHECK(naks_nothing_out >= 4 * BEATS_PER_FLIT * step_cycles,
+        `CHECK(naks_nothing_out >= 4 * TRANSFERS * step_cycles,
                ("%0d NAKs found nothing outstanding", naks_nothing_out))
       end
 
@@ -1408,7 +1451,7 @@ module tb_hsd_replay;
           @(negedge clk);
           hold_left = 1_000_000;
           tx_stop   = 1;
-          wait_cycles(BEATS_PER_FLIT * step_cycles + 2);
+          wait_cycles(TRANSFERS * step_cycles + 2);
           replays_before = replays_seen;
           busy_cycles    = 0;
           forge_header(1, seq_t'(sent_abs - 1), 0);
@@ -1468,8 +1511,9 @@ module tb_hsd_replay;
         sel_naks, sel_queued, sel_dups, sel_ignored, retransmits, sel_in_gbn, timeouts_in_sel,
         fallbacks, first_naks, retx_wrap, unack_checks, unack_max, forged);
     $display(
-        "RESULT hold nulls=%0d busy=%0d busy_in_hold=%0d replays_in_hold=%0d timeouts_in_hold=%0d naks_nothing_out=%0d",
-        hold_nulls, busy_cycles, busy_in_hold, replays_in_hold, timeouts_in_hold, naks_nothing_out);
+        "RESULT hold nulls=%0d busy=%0d busy_in_hold=%0d replays_in_hold=%0d timeouts_in_hold=%0d naks_nothing_out=%0d null_max_ahead=%0d",
+        hold_nulls, busy_cycles, busy_in_hold, replays_in_hold, timeouts_in_hold, naks_nothing_out,
+        null_max_ahead);
     `CHECK(delivered > 0, ("nothing delivered"))
     if (hold_rand) begin
       `CHECK(hold_nulls > 0, ("no flit decided during a hold"))
