@@ -348,7 +348,7 @@ gate-fec: $(GATE_OUT)/hsd_top_netlist.sv $(DPI_LIB)
 # does any undecided proof. The unit tests then run again with
 # the same properties bound in as concurrent assertions.
 FORMAL_JOBS ?= hsd_slot_queue $(addprefix hsd_credit:class,0 1 2 3 4 5 6) hsd_credit:wrap \
-               hsd_replay hsd_rx hsd_pm:small hsd_pm:full hsd_pm:cover \
+               hsd_replay hsd_replay_bonded hsd_rx hsd_pm:small hsd_pm:full hsd_pm:cover \
                $(addprefix hsd_fec:,single_full0 single_full1 single_half0 single_half1 \
                  bound_full bound_half cover)
 FORMAL_OUT  := $(BUILD)/formal

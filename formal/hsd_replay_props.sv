@@ -4,7 +4,9 @@
 
 module hsd_replay_props
   import hsd_pkg::*;
-(
+#(
+    parameter int unsigned WINDOW_FLITS = REPLAY_FLITS
+) (
     input logic         i_clk,
     input logic         i_rst_n,
     input logic         i_link_clear,
@@ -71,11 +73,11 @@ module hsd_replay_props
   logic new_room_ok;
   logic retx_ok;
 
-  assign window_ok = count_now <= seq_t'(REPLAY_FLITS);
+  assign window_ok = count_now <= seq_t'(WINDOW_FLITS);
   assign free_ok     = (base_nxt == base_r) ||
                        (ack_d2_r && (base_nxt == ack_seq_d2_r + seq_t'(1)) &&
                         (ack_seq_d2_r - base_r < count_now));
-  assign new_room_ok = !(flit_start && (mode_r == RP_NEW)) || (count_now < seq_t'(REPLAY_FLITS));
+  assign new_room_ok = !(flit_start && (mode_r == RP_NEW)) || (count_now < seq_t'(WINDOW_FLITS));
 
   // A retransmission reads a flit that is still outstanding
   assign retx_ok = !(flit_start && (mode_r == RP_REPLAY) && pick_retx_r) ||
@@ -159,9 +161,9 @@ module hsd_replay_props
   // induction close. They are checked like the properties.
   always @(posedge i_clk) begin
     if (started_r && !clear) begin
-      h_inflight_room : assert (!inflight_r || count_now < seq_t'(REPLAY_FLITS));
+      h_inflight_room : assert (!inflight_r || count_now < seq_t'(WINDOW_FLITS));
       h_new_room :
-      assert (mode_r != RP_NEW || count_now < seq_t'(inflight_r ? REPLAY_FLITS - 1 : REPLAY_FLITS));
+      assert (mode_r != RP_NEW || count_now < seq_t'(inflight_r ? WINDOW_FLITS - 1 : WINDOW_FLITS));
       h_stage_a : assert ((a_valid_r && a_ack_valid_r) == ack_d1_r);
       h_stage_a_seq : assert (!a_valid_r || a_ack_r == ack_seq_d1_r);
       h_stage_a_last : assert (!a_ack_valid_r || a_ack_r == last_ack_r);
@@ -179,13 +181,13 @@ module hsd_replay_props
 
   a_window :
   assert property (@(posedge i_clk) disable iff (clear) window_ok)
-  else $error("hsd_replay_props: window over %0d flits", REPLAY_FLITS);
+  else $error("hsd_replay_props: window over %0d flits", WINDOW_FLITS);
   a_free_covered :
   assert property (@(posedge i_clk) disable iff (clear) base_nxt != base_r |-> free_ok)
   else $error("hsd_replay_props: entry freed without an ack covering it");
   a_new_room :
   assert property (@(posedge i_clk) disable iff (clear)
-    flit_start && (mode_r == RP_NEW) |-> count_now < seq_t'(REPLAY_FLITS))
+    flit_start && (mode_r == RP_NEW) |-> count_now < seq_t'(WINDOW_FLITS))
   else $error("hsd_replay_props: new flit written into a full window");
   a_retx_outstanding :
   assert property (@(posedge i_clk) disable iff (clear) retx_ok)
@@ -203,4 +205,4 @@ module hsd_replay_props
 
 endmodule
 
-bind hsd_replay hsd_replay_props u_props (.*);
+bind hsd_replay hsd_replay_props #(.WINDOW_FLITS(WINDOW_FLITS)) u_props (.*);
