@@ -504,9 +504,9 @@ module tb_hsd_replay #(
     `CHECK(ref_beat.exists(a), ("flit %0d delivered before it was sent", a))
     if (ref_beat.exists(a)) begin
       for (int k = 0; k < BEATS_PER_FLIT; k++) begin
-        `CHECK(f.beats[k] == ref_beat[a][k], ("flit %0d beat %0d payload differs", a, k))
+        `CHECK(f.beats[k] === ref_beat[a][k], ("flit %0d beat %0d payload differs", a, k))
       end
-      `CHECK(f.tags == ref_tags[a], ("flit %0d tags differ", a))
+      `CHECK(f.tags === ref_tags[a], ("flit %0d tags differ", a))
     end
     delivered++;
   endtask
@@ -686,10 +686,10 @@ module tb_hsd_replay #(
           int a;
           a = abs_of(cur_seq);
           for (int k = 0; k < BEATS_PER_FLIT; k++) begin
-            `CHECK(cur_beats[k] == ref_beat[a][k],
+            `CHECK(cur_beats[k] === ref_beat[a][k],
                    ("replayed flit %0d beat %0d differs", cur_seq, k))
           end
-          `CHECK(cur_tags == ref_tags[a], ("replayed flit %0d tags differ", cur_seq))
+          `CHECK(cur_tags === ref_tags[a], ("replayed flit %0d tags differ", cur_seq))
           replay_run++;
           f.due = cyc + latency;
           f.good = !($urandom_range(999) < fwd_err) && !(replay_run == corrupt_replay_k) &&
