@@ -198,6 +198,8 @@ module tb_hsd_replay #(
   int           naks_seen;
   int           naks_in_replay;
   int           wrap_replays;
+  bit           replay_wrapped;
+  int           naks_after_wrap;
   int           overtakes;
   bit           replaying;
 
@@ -463,8 +465,12 @@ module tb_hsd_replay #(
           `CHECK(evt_replay_seen, ("replay started without its event"))
           evt_replay_seen = 0;
           gbn_first       = 0;
+          replay_wrapped  = 0;
         end
-        if (s == 8'h00 && gbn_prev_seq == 8'hFF) wrap_replays++;
+        if (s == 8'h00 && gbn_prev_seq == 8'hFF) begin
+          wrap_replays++;
+          replay_wrapped = 1;
+        end
         `CHECK(seq_dist(mb, s) < window_count(),
                ("replay of %0d outside the window %0d+%0d", s, mb, window_count()))
         gbn_prev_seq = s;
@@ -944,6 +950,7 @@ module tb_hsd_replay #(
         end else if (h.nak) begin
           naks_seen++;
           if (replaying) naks_in_replay++;
+          if (replaying && replay_wrapped) naks_after_wrap++;
           nak_due.push_back(cyc + 1 + 2);
         end
       end
@@ -1107,6 +1114,8 @@ module tb_hsd_replay #(
     blackout_start   = -1;
     blackout_end     = -1;
     fwd_drop         = 0;
+    replay_wrapped   = 0;
+    naks_after_wrap  = 0;
     null_max_ahead   = 0;
     corrupt_abs      = -1;
     corrupt_replay_k = -1;
@@ -1134,6 +1143,22 @@ module tb_hsd_replay #(
         corrupt_abs = 505;
         drain(20000);
         `CHECK(wrap_replays > 0, ("no replay crossed the sequence wrap"))
+      end
+
+      // A NAK arriving while a replay that has crossed the sequence wrap runs
+      "wrap_nak": begin
+        data_limit = 700;
+        for (int r = 0; r < 2; r++) begin
+          while (sent_abs < 200 + 256 * r) @(posedge clk);
+          corrupt_abs = 236 + 256 * r;
+          while (sent_abs < 237 + 256 * r) @(posedge clk);
+          blackout_start   = cyc;
+          blackout_end     = cyc + 100;
+          corrupt_replay_k = 30;
+          wait_cycles(800);
+        end
+        drain(20000);
+        `CHECK(naks_after_wrap > 0, ("no NAK arrived during a replay past the sequence wrap"))
       end
 
       // A NAK arriving while a long replay runs
@@ -1503,9 +1528,9 @@ module tb_hsd_replay #(
     end
 
     $display(
-        "RESULT flits=%0d delivered=%0d replays=%0d naks=%0d naks_in_replay=%0d timeouts=%0d bursts=%0d max_window=%0d wraps=%0d overtakes=%0d checks=%0d",
+        "RESULT flits=%0d delivered=%0d replays=%0d naks=%0d naks_in_replay=%0d timeouts=%0d bursts=%0d max_window=%0d wraps=%0d naks_after_wrap=%0d overtakes=%0d checks=%0d",
         sent_abs, delivered, replays_seen, naks_seen, naks_in_replay, timeouts_seen, bursts_seen,
-        max_count, wrap_replays, overtakes, check_count);
+        max_count, wrap_replays, naks_after_wrap, overtakes, check_count);
     $display(
         "RESULT sel_naks=%0d queued=%0d dups=%0d ignored=%0d retransmits=%0d in_gbn=%0d timeouts_in_sel=%0d fallbacks=%0d first=%0d wrap=%0d unack_checks=%0d unack_max=%0d forged=%0d",
         sel_naks, sel_queued, sel_dups, sel_ignored, retransmits, sel_in_gbn, timeouts_in_sel,
