@@ -262,6 +262,29 @@ accepted flits keeps its bound of 130 cycles. E advances over held flits at
 one flit per cycle, which still keeps up with the release of two cycles per
 flit.
 
+``hsd_replay`` takes ``NUM_MODULES``, and the ports that scale with it are
+listed below. Both banks take the same enable and address in every cycle.
+Every other port of the replay unit keeps its width and timing, and
+``i_timeout`` still counts cycles, so at 32 lanes a given value covers twice
+as many flits as in one module.
+
+======================  =====  ==========  ==========  ==================================  ==========================
+Port                    Dir    One module  Bonded      Meaning                             Timing
+======================  =====  ==========  ==========  ==================================  ==========================
+``o_beat``              out    1 x 512     2 x 512     Replayed beats of one request.      One cycle after the read,
+                                                       Element *b* is beat                 held until the next read
+                                                       2\ *j* + *b* (bank *b*)
+``i_beat_pre_idx``      in     2           1           Beat (pair) index *j* of the        With ``i_beat_pre``. Index
+                                                       request                             0 starts the flit
+``i_new_beat_idx``      in     2           1           Beat (pair) index of a first        With ``i_new_beat_valid``
+                                                       transmission
+``i_new_beat``          in     1 x 512     2 x 512     Its data. Element *b* is written    With ``i_new_beat_valid``
+                                                       to bank *b*
+``o_unacked_count``     out    7           8           Data flits outstanding at the       One cycle after
+                                                       last ``i_link_clear``, 0 to 64      ``i_link_clear``, with
+                                                       (one module) or 0 to 128 (bonded)   ``o_unacked_valid``
+======================  =====  ==========  ==========  ==================================  ==========================
+
 Model Results
 ~~~~~~~~~~~~~
 
