@@ -1576,6 +1576,10 @@ module tb_hsd_dll_ctl;
     // The data eye is kept to 60 codes, which training covers in its bound
     l.mon_offset = $urandom_range(8) - 4;
     if (span > 59 && l.mon_offset == 0) l.mon_offset = $urandom_range(1) ? 1 : -1;
+    // A drifting centre spends most of its time between two codes, where an
+    // even data span is one code narrower, so a drifting eye gets an odd one
+    if (mode == "wide_drift" && (span - ((l.mon_offset < 0) ? -l.mon_offset : l.mon_offset)) % 2 == 0)
+      l.mon_offset += (l.mon_offset > 0) ? -1 : 1;
     data_span = span - ((l.mon_offset < 0) ? -l.mon_offset : l.mon_offset);
     if (high) hi = NUM_CODES - 1 - distance + ((l.mon_offset < 0) ? l.mon_offset : 0);
     else hi = distance + ((l.mon_offset > 0) ? l.mon_offset : 0) + data_span;
