@@ -295,9 +295,6 @@ module hsd_dll_ctl
   phy_cal_t      lane_cal;
   phy_mask_t     move_sel;
   move_cmd_t     move_cmd;
-  logic          move_retrain;
-  logic          retrain_r;
-  logic          retrain_move_r;
 
   for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
     hsd_dll_ctl_lane #(
@@ -348,50 +345,37 @@ module hsd_dll_ctl
       .WALK_WORDS  (TRACK_WORDS),
       .CHECK_WORDS (MOVE_WORDS)
   ) u_move (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rx_word    (i_rx_word),
-      .i_rx_valid   (i_rx_valid),
-      .i_mon_word   (i_mon_word),
-      .i_min_width  (i_min_width),
-      .i_limit      (limit_r),
-      .i_track_en   (move_track_en),
-      .i_sweep_start(i_sweep_start),
-      .i_idle       (move_idle),
-      .i_due        (lane_due),
-      .i_due_down   (lane_due_down),
-      .i_distance   (lane_distance),
-      .i_cal        (lane_cal),
-      .i_room_down  (i_move_room_down),
-      .i_room_up    (i_move_room_up),
-      .o_sel        (move_sel),
-      .o_cmd        (move_cmd),
-      .o_retrain    (move_retrain),
-      .o_done       (o_move_done),
-      .o_fail       (o_move_fail),
-      .o_active     (o_move_active),
-      .o_lane       (o_move_lane),
-      .o_down       (o_move_down),
-      .o_to_mon     (o_move_to_mon),
-      .o_to_data    (o_move_to_data),
-      .o_commit     (o_move_commit)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rx_word     (i_rx_word),
+      .i_rx_valid    (i_rx_valid),
+      .i_mon_word    (i_mon_word),
+      .i_min_width   (i_min_width),
+      .i_limit       (limit_r),
+      .i_track_en    (move_track_en),
+      .i_sweep_start (i_sweep_start),
+      .i_due_clear   (ctl.due_clear),
+      .i_idle        (move_idle),
+      .i_lane_retrain(lane_retrain),
+      .i_due         (lane_due),
+      .i_due_down    (lane_due_down),
+      .i_distance    (lane_distance),
+      .i_cal         (lane_cal),
+      .i_room_down   (i_move_room_down),
+      .i_room_up     (i_move_room_up),
+      .o_sel         (move_sel),
+      .o_cmd         (move_cmd),
+      .o_retrain_req (o_retrain_req),
+      .o_retrain_move(o_retrain_move),
+      .o_done        (o_move_done),
+      .o_fail        (o_move_fail),
+      .o_active      (o_move_active),
+      .o_lane        (o_move_lane),
+      .o_down        (o_move_down),
+      .o_to_mon      (o_move_to_mon),
+      .o_to_data     (o_move_to_data),
+      .o_commit      (o_move_commit)
   );
-
-  // --------------------------------------------------------------------------
-  // Retrain request
-  // --------------------------------------------------------------------------
-  // A request in the cycle after another is dropped, because the first one
-  // already starts the retrain. A failed move wins the cause over an eye edge
-  // in the same cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retrain_r      <= 1'b0;
-      retrain_move_r <= 1'b0;
-    end else begin
-      retrain_r      <= (|lane_retrain || move_retrain) && !retrain_r;
-      retrain_move_r <= move_retrain && !retrain_r;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Own HOLD
@@ -406,10 +390,8 @@ module hsd_dll_ctl
     end
   end
 
-  assign o_move_hold    = hold_r;
-  assign o_retrain_req  = retrain_r;
-  assign o_retrain_move = retrain_move_r;
-  assign o_sweep_done   = done_r;
+  assign o_move_hold  = hold_r;
+  assign o_sweep_done = done_r;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -21,7 +21,9 @@ module hsd_dll_ctl_move
     input  limit_t        i_limit,
     input  logic          i_track_en,
     input  logic          i_sweep_start,
+    input  logic          i_due_clear,
     input  logic          i_idle,
+    input  phy_mask_t     i_lane_retrain,
     input  phy_mask_t     i_due,
     input  phy_mask_t     i_due_down,
     input  phy_distance_t i_distance,
@@ -30,7 +32,8 @@ module hsd_dll_ctl_move
     input  phy_mask_t     i_room_up,
     output phy_mask_t     o_sel,
     output move_cmd_t     o_cmd,
-    output logic          o_retrain,
+    output logic          o_retrain_req,
+    output logic          o_retrain_move,
     output phy_mask_t     o_done,
     output phy_mask_t     o_fail,
     output logic          o_active,
@@ -242,7 +245,7 @@ module hsd_dll_ctl_move
   logic                      to_mon_r;
   logic                      to_data_r;
   logic                      commit_r;
-  logic                      retrain_r;
+  logic                      fail_retrain_r;
   phy_mask_t                 done_r;
   phy_mask_t                 fail_r;
 
@@ -254,8 +257,17 @@ module hsd_dll_ctl_move
   // with tracking off, so after PICK_LATENCY cycles of a free unit the pick
   // reflects the flags of the current cycle.
   logic pick_free;
+  logic retrain_any;
+  logic retrain_r;
+  logic retrain_move_r;
+  logic retrain_held_r;
 
-  assign pick_free  = (state_r == MV_IDLE) && i_track_en && !i_sweep_start && i_idle;
+  // A retrain request bars move starts until tracking stops or a sweep
+  // starts. The request of the next cycle is taken before its register, so
+  // that no move starts in the cycle of the request either.
+  assign retrain_any = (|i_lane_retrain) || fail_retrain_r;
+  assign pick_free = (state_r == MV_IDLE) && i_track_en && !i_sweep_start && i_idle &&
+      !retrain_any && !retrain_r && !retrain_held_r;
   assign pick_ready = pick_free && (settle_r == PICK_LATENCY[$bits(settle_r)-1:0]);
 
   always_ff @(posedge i_clk) begin
@@ -457,28 +469,46 @@ module hsd_dll_ctl_move
   end
 
   // --------------------------------------------------------------------------
+  // Retrain request
+  // --------------------------------------------------------------------------
+  // A request in the cycle after another is dropped, because the first one
+  // already starts the retrain. A failed move wins the cause over an eye edge
+  // in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retrain_r      <= 1'b0;
+      retrain_move_r <= 1'b0;
+      retrain_held_r <= 1'b0;
+    end else begin
+      retrain_r      <= retrain_any && !retrain_r;
+      retrain_move_r <= fail_retrain_r && !retrain_r;
+      retrain_held_r <= (retrain_held_r || retrain_r) && !i_due_clear;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      to_mon_r  <= 1'b0;
-      to_data_r <= 1'b0;
-      commit_r  <= 1'b0;
-      retrain_r <= 1'b0;
-      done_r    <= '0;
-      fail_r    <= '0;
+      to_mon_r       <= 1'b0;
+      to_data_r      <= 1'b0;
+      commit_r       <= 1'b0;
+      fail_retrain_r <= 1'b0;
+      done_r         <= '0;
+      fail_r         <= '0;
     end else begin
       to_mon_r  <= (state_nxt == MV_SWITCH);
       to_data_r <= (state_nxt == MV_RETURN);
       if (state_nxt == MV_RETURN) commit_r <= (state_r == MV_VERIFY);
-      retrain_r <= 1'b0;
-      done_r    <= '0;
-      fail_r    <= '0;
+      fail_retrain_r <= 1'b0;
+      done_r         <= '0;
+      fail_r         <= '0;
       if (!cut) begin
         if (state_r == MV_RETURN && commit_r) done_r <= sel_r;
         if ((state_r == MV_RETURN && !commit_r) || state_r == MV_FAIL) begin
-          fail_r    <= sel_r;
-          retrain_r <= 1'b1;
+          fail_r         <= sel_r;
+          fail_retrain_r <= 1'b1;
         end
       end
     end
@@ -498,16 +528,17 @@ module hsd_dll_ctl_move
     o_cmd.cal_hi = code_t'(cal_hi_r);
   end
 
-  assign o_sel     = sel_r;
-  assign o_retrain = retrain_r;
-  assign o_done    = done_r;
-  assign o_fail    = fail_r;
-  assign o_active  = (state_r != MV_IDLE);
-  assign o_lane    = lane_r;
-  assign o_down    = down_r;
-  assign o_to_mon  = to_mon_r;
-  assign o_to_data = to_data_r;
-  assign o_commit  = commit_r;
+  assign o_retrain_req  = retrain_r;
+  assign o_retrain_move = retrain_move_r;
+  assign o_sel          = sel_r;
+  assign o_done         = done_r;
+  assign o_fail         = fail_r;
+  assign o_active       = (state_r != MV_IDLE);
+  assign o_lane         = lane_r;
+  assign o_down         = down_r;
+  assign o_to_mon       = to_mon_r;
+  assign o_to_data      = to_data_r;
+  assign o_commit       = commit_r;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -522,6 +553,16 @@ module hsd_dll_ctl_move
           (lane_candidate[p].key == best_r.key && lane_idx_t'(p) < best_r.lane)) begin
         pick_beaten = 1'b1;
       end
+    end
+  end
+
+  logic retrain_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_due_clear) begin
+      retrain_seen_r <= 1'b0;
+    end else if (o_retrain_req) begin
+      retrain_seen_r <= 1'b1;
     end
   end
 
@@ -547,6 +588,9 @@ module hsd_dll_ctl_move
   a_jump_in_range: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     state_r == MV_SWITCH |-> start_cal_r.data_code[CODE_W-1] == down_r)
     else $error("hsd_dll_ctl_move: data code jump leaves the range");
+  a_no_start_in_retrain: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_active && !$past(o_active) |-> !o_retrain_req && !retrain_seen_r)
+    else $error("hsd_dll_ctl_move: move started while a retrain is requested");
 
   // Move steps and their failures
   cp_move_walk: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
@@ -569,6 +613,8 @@ module hsd_dll_ctl_move
     state_r == MV_VERIFY && state_nxt == MV_RESTORE && !cut);
   cp_move_cut: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     state_r != MV_IDLE && cut);
+  cp_move_retrain_wait: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_IDLE && i_due != '0 && i_track_en && !i_sweep_start && i_idle && retrain_held_r);
   // verilog_format: on
 `endif
 

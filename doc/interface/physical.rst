@@ -336,6 +336,15 @@ taken. A lane that is moving when an update starts takes no part in that
 update, and every other lane tracks as usual. The moving lane's data code
 changes only by the jump and its return.
 
+A retrain request bars every move start from the cycle in which
+``o_retrain_req`` is high until a cycle in which ``i_track_en`` is low or
+``i_sweep_start`` is high, because the retrain trains every lane again. The
+due lanes keep their flags and ``o_move_hold`` while they wait. A move whose
+``o_move_active`` rose before the request runs on until it ends or is cut
+short (below). The bar also follows the request of a failed move, so the
+lanes queued behind it wait for the retrain, and an update that requests a
+retrain starts no move in cycle 358.
+
 ``o_move_hold`` is high in every cycle after one in which a lane is due or
 ``o_move_active`` is high, and low in every other cycle. It rises in cycle 353
 of an update that finds a lane due and stays high through the queue of moves

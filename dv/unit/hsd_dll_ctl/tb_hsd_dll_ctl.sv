@@ -640,6 +640,8 @@ module tb_hsd_dll_ctl;
   int unsigned       move_retrains;
   int unsigned       edge_retrains;
   int unsigned       edge_in_queue;
+  bit                retrain_pending;
+  int unsigned       queue_waits;
   int unsigned       last_fail_cycle;
   int                move_order         [            $];
   int                lane_moves         [NUM_PHY_LANES];
@@ -840,7 +842,8 @@ module tb_hsd_dll_ctl;
     if (!rst_n) begin
       if (mv_open) move_end();
       for (int p = 0; p < lane_count; p++) on_monitor[p] = 1'b0;
-      active_hist = '0;
+      active_hist     = '0;
+      retrain_pending = 1'b0;
       return;
     end
 
@@ -876,7 +879,18 @@ module tb_hsd_dll_ctl;
       fail("move cut short made a request");
     end
 
-    if (move_active && !active_hist[0]) move_begin();
+    // A retrain request bars move starts until tracking stops or a sweep
+    // starts, and lanes that are due wait for the retrain
+    if (retrain_req) begin
+      retrain_pending = 1'b1;
+      if (move_hold && !move_active) queue_waits++;
+    end
+    if (move_active && !active_hist[0]) begin
+      checks++;
+      if (retrain_pending)
+        fail($sformatf("move of lane %0d started after a retrain request", move_lane));
+      move_begin();
+    end
     if (move_active && mv_open) begin
       checks++;
       if (int'(move_lane) != mv_lane || move_down != mv_down) fail("moving lane changed");
@@ -950,6 +964,7 @@ module tb_hsd_dll_ctl;
 
     if (!move_active && active_hist[0] && mv_open) move_end();
     active_hist = {active_hist[0], move_active};
+    if (!track_en || sweep_start) retrain_pending = 1'b0;
   endfunction
 
   // Injected faults act on the moving lane only, except that a room fault
@@ -1047,6 +1062,7 @@ module tb_hsd_dll_ctl;
   bit          no_retrain = 1'b0;
   bit          expect_order = 1'b0;
   bit          expect_edge = 1'b0;
+  bit          expect_queue_wait = 1'b0;
   int          fast_lane = NUM_PHY_LANES - 1;
   bit          fast_started;
   int          order_lanes                   [$];
@@ -2623,28 +2639,31 @@ module tb_hsd_dll_ctl;
     void'($value$plusargs("valid_gaps=%d", valid_gaps));
     void'($value$plusargs("rule_phase=%s", rule_phase));
     void'($value$plusargs("fault_words=%d", fault_words));
-    expect_damage    = $test$plusargs("expect_damage");
-    no_retrain       = $test$plusargs("no_retrain");
-    expect_order     = $test$plusargs("expect_order");
-    expect_edge      = $test$plusargs("expect_edge");
+    expect_damage     = $test$plusargs("expect_damage");
+    no_retrain        = $test$plusargs("no_retrain");
+    expect_order      = $test$plusargs("expect_order");
+    expect_edge       = $test$plusargs("expect_edge");
+    expect_queue_wait = $test$plusargs("expect_queue_wait");
 
-    errors           = 0;
-    checks           = 0;
-    cycle            = 0;
-    retrains_seen    = 0;
-    worst_offset_sub = 0;
-    tracking_check   = 1'b0;
-    align_check      = 1'b0;
-    prbs_mode        = 1'b1;
-    fault_armed      = (fault != "none");
-    cut_armed        = (cut != "none");
-    fast_started     = 1'b0;
-    mv_open          = 1'b0;
-    active_hist      = '0;
-    min_width        = code_t'(min_width_arg);
-    mismatch_limit   = limit_t'(mismatch_limit_arg);
-    damaged_lanes    = 0;
-    bit_flips        = 0;
+    errors            = 0;
+    checks            = 0;
+    cycle             = 0;
+    retrains_seen     = 0;
+    worst_offset_sub  = 0;
+    tracking_check    = 1'b0;
+    align_check       = 1'b0;
+    prbs_mode         = 1'b1;
+    fault_armed       = (fault != "none");
+    cut_armed         = (cut != "none");
+    fast_started      = 1'b0;
+    retrain_pending   = 1'b0;
+    queue_waits       = 0;
+    mv_open           = 1'b0;
+    active_hist       = '0;
+    min_width         = code_t'(min_width_arg);
+    mismatch_limit    = limit_t'(mismatch_limit_arg);
+    damaged_lanes     = 0;
+    bit_flips         = 0;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       bit_gap[p][0] = (ber > 0.0) ? error_gap() : 0;
       bit_gap[p][1] = (ber > 0.0) ? error_gap() : 0;
@@ -2747,6 +2766,8 @@ module tb_hsd_dll_ctl;
       end
     end
     if (expect_edge && edge_in_queue == 0) fail("no eye-edge retrain while lanes waited to move");
+    if (expect_queue_wait && queue_waits == 0)
+      fail("no retrain request while lanes waited to move");
     if (mode == "wide_drift") begin
       checks += 2;
       if (edge_retrains == 0) fail("no wide eye reached its range end");
