@@ -11,32 +11,9 @@ Known Issues
 Failing Tests
 =============
 
-One test is known to fail. A test that fails is listed in the table below
-with its reason. It stays in its list and is reported by its make target,
-but it does not fail that target or continuous integration.
-
-=====================================  ======================================
-Test                                   Reason
-=====================================  ======================================
-``dll_wide_ends_drift``                Fails in ``make coverage`` only
-                                       (Verilator, seed 59) and passes in
-                                       ``make test``. Lane 4, planned with
-                                       an eye span of 60 codes, started a
-                                       move down at cycle 57,775, five
-                                       cycles after another lane's update
-                                       requested a retrain (EYE_EDGE), and
-                                       the sweep cut it short. The test
-                                       expects a lane of that span never to
-                                       move, because no move gains room.
-                                       Not yet analysed: either the lane's
-                                       measured edges were a code narrower
-                                       than planned, so that the move did
-                                       gain room by the rule of Eye-Copy
-                                       Move, or the move unit started a
-                                       move after the retrain request.
-                                       Nothing is lost, and the retrain
-                                       trains the lane again.
-=====================================  ======================================
+No test is known to fail. A test that fails is listed here with its
+reason. It stays in its list and is reported by its make target, but it does
+not fail that target or continuous integration.
 
 Open Items
 ==========
@@ -118,7 +95,7 @@ yet built. Each has a line and its reason.
        and the link trains again as for any retrain.
    * - Hold at the fast corner is met by less than the 10 ps that hold
        repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_align`` (8.7 ps)
-       and ``hsd_dll_ctl_move`` (8.3 ps) (``make pnr``).
+       and ``hsd_dll_ctl_move`` (9.0 ps) (``make pnr``).
      - The first hold repair stops at its buffer limit after some 10,000
        buffers, and the second pass closes the rest. A layout of the same
        part with one RAM macro fewer failed hold by 8.3 ps on the path from

@@ -274,7 +274,7 @@ and the M5 track over the pins blocked.
 | `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
 | `hsd_ltsm` |  |  | 2,088 | 249 | 676.1 / 1008.6 | 13.0 / 17.8 | 0 | yes |
 | `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,658 | 350 | 337.4 / 831.6 | 29.4 / 14.1 | 0 | yes |
-| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,778 | 523 | 78.5 / 224.5 | 40.0 / 8.3 | 0 | yes |
+| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,819 | 525 | 71.9 / 222.0 | 32.8 / 9.0 | 0 | yes |
 | `hsd_align` |  | MAX_DELAY=7 | 48,565 | 6,356 | 720.2 / 945.2 | 26.6 / 8.7 | 0 | yes |
 | `hsd_lane_map` |  |  | 11,515 | 1,330 | 166.7 / 735.7 | 27.2 / 14.7 | 0 | yes |
 | `hsd_tx` |  |  | 40,465 | 5,063 | 22.3 / 150.4 | 22.5 / 12.2 | 0 | yes |
@@ -312,6 +312,8 @@ and proved again with its credit returns, event outputs and the link state
 of its response readies in registers, so that no input port reaches an
 output port through logic. Hold repair added some 24,000 buffers to it,
 which is why its cell count is well above that of release 1.2 (53,066).
+`hsd_dll_ctl_move` was laid out and proved again after it gained the bar
+on move starts from a retrain request.
 
 `make port-paths` synthesizes every layout top and fails on a path from an
 input port to an output port that `syn/unit_port_paths.txt` does not list,
