@@ -28,6 +28,7 @@ rtl/hsd_dll_ctl_move.sv
 rtl/hsd_dll_ctl.sv
 // hsd_align
 rtl/hsd_align_lane.sv
+rtl/hsd_align_module.sv
 rtl/hsd_align.sv
 // hsd_lane_map
 rtl/hsd_lane_map.sv

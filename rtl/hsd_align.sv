@@ -1,42 +1,48 @@
 // ============================================================================
-// hsd_align.sv : lane lock and lane-to-lane deskew
+// hsd_align.sv : lane lock, lane deskew and module deskew
 // ============================================================================
 
 module hsd_align
   import hsd_pkg::*;
 #(
-    parameter int unsigned MAX_DELAY = 8
+    parameter  int unsigned NUM_MODULES   = 1,
+    parameter  int unsigned MAX_DELAY     = 8,
+    localparam int unsigned MODULE_SKEW_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS)
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_test_enable,
-    input  phy_words_t i_rx_word,
-    input  phy_mask_t  i_rx_valid,
-    input  logic       i_search,
-    input  phy_mask_t  i_lane_enable,
-    output phy_mask_t  o_lane_locked,
-    output phy_mask_t  o_lane_deskewed,
-    output logic       o_done,
-    output phy_words_t o_word,
-    output phy_mask_t  o_marker,
-    output phy_mask_t  o_valid,
-    input  phy_words_t i_mon_word,
-    input  logic       i_move_active,
-    input  lane_idx_t  i_move_lane,
-    input  logic       i_move_down,
-    input  logic       i_move_to_mon,
-    input  logic       i_move_to_data,
-    input  logic       i_move_commit,
-    output phy_mask_t  o_move_room_down,
-    output phy_mask_t  o_move_room_up,
-    input  logic       i_pm_idle,
-    input  logic       i_pm_gate,
-    input  logic       i_pm_wake,
-    input  phy_mask_t  i_pm_lanes,
-    output logic       o_exit_comma,
-    output logic       o_exit_framed,
-    output logic       o_exit_marker,
-    output logic       o_exit_offset_err
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_test_enable,
+    input  phy_words_t [  NUM_MODULES-1:0] i_rx_word,
+    input  phy_mask_t  [  NUM_MODULES-1:0] i_rx_valid,
+    input  logic                           i_search,
+    input  phy_mask_t  [  NUM_MODULES-1:0] i_lane_enable,
+    output phy_mask_t  [  NUM_MODULES-1:0] o_lane_locked,
+    output phy_mask_t  [  NUM_MODULES-1:0] o_lane_deskewed,
+    output logic                           o_done,
+    output logic       [MODULE_SKEW_W-1:0] o_module_skew,
+    output logic                           o_module_skew_valid,
+    output logic                           o_modules_apart,
+    output logic                           o_modules_in_range,
+    output phy_words_t [  NUM_MODULES-1:0] o_word,
+    output phy_mask_t  [  NUM_MODULES-1:0] o_marker,
+    output phy_mask_t  [  NUM_MODULES-1:0] o_valid,
+    input  phy_words_t [  NUM_MODULES-1:0] i_mon_word,
+    input  logic       [  NUM_MODULES-1:0] i_move_active,
+    input  lane_idx_t  [  NUM_MODULES-1:0] i_move_lane,
+    input  logic       [  NUM_MODULES-1:0] i_move_down,
+    input  logic       [  NUM_MODULES-1:0] i_move_to_mon,
+    input  logic       [  NUM_MODULES-1:0] i_move_to_data,
+    input  logic       [  NUM_MODULES-1:0] i_move_commit,
+    output phy_mask_t  [  NUM_MODULES-1:0] o_move_room_down,
+    output phy_mask_t  [  NUM_MODULES-1:0] o_move_room_up,
+    input  logic                           i_pm_idle,
+    input  logic                           i_pm_gate,
+    input  logic                           i_pm_wake,
+    input  phy_mask_t  [  NUM_MODULES-1:0] i_pm_lanes,
+    output logic                           o_exit_comma,
+    output logic                           o_exit_framed,
+    output logic                           o_exit_marker,
+    output logic                           o_exit_offset_err
 );
 
   localparam int unsigned TIME_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
@@ -44,6 +50,10 @@ module hsd_align
   localparam int unsigned SKEW_W = DELAY_W + 1;
   localparam int unsigned GROUPS = 3;
   localparam int unsigned GROUP_W = NUM_PHY_LANES / GROUPS;
+  localparam int unsigned NUM_GROUPS = NUM_MODULES * GROUPS;
+  localparam int unsigned NUM_LANES = NUM_MODULES * NUM_PHY_LANES;
+  localparam int unsigned MODULE_MAX_DELAY = 2 * MAX_DELAY;
+  localparam int unsigned MODULE_DELAY_W = $clog2(MODULE_MAX_DELAY + 1);
   localparam int unsigned OFFSET_W = $clog2(WORD_W);
   localparam int unsigned MON_INDEX_W = OFFSET_W + 1;
 
@@ -51,23 +61,42 @@ module hsd_align
   typedef logic signed [SKEW_W-1:0] skew_t;
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [MON_INDEX_W-1:0] mon_index_t;
+  typedef logic [NUM_LANES-1:0] lane_mask_t;
+  typedef word_t [NUM_LANES-1:0] lane_words_t;
+  typedef logic [MODULE_DELAY_W-1:0] module_delay_t;
+
+  // --------------------------------------------------------------------------
+  // Flat lane vectors
+  // --------------------------------------------------------------------------
+  // Lane 18m + l is lane l of module m in every vector below
+  lane_words_t rx_word;
+  lane_mask_t  rx_valid;
+  lane_mask_t  lane_enable;
+  lane_words_t mon_word;
+  lane_mask_t  pm_lanes;
+
+  assign rx_word     = i_rx_word;
+  assign rx_valid    = i_rx_valid;
+  assign lane_enable = i_lane_enable;
+  assign mon_word    = i_mon_word;
+  assign pm_lanes    = i_pm_lanes;
 
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  stamp_t                   time_r;
-  phy_mask_t                lane_locked;
-  phy_mask_t                arrival_valid;
-  stamp_t                   arrival            [NUM_PHY_LANES];
-  delay_t                   lane_delay_r       [NUM_PHY_LANES];
-  logic      [OFFSET_W-1:0] lane_offset        [NUM_PHY_LANES];
-  phy_mask_t                lane_room_down;
-  phy_mask_t                lane_room_up;
-  phy_mask_t                move_sel;
-  phy_mask_t                extra_load;
-  word_t                    mon_shift_r;
-  word_t                    mon_extra_r;
-  logic                     mon_extra_marker_r;
+  stamp_t                    time_r;
+  lane_mask_t                lane_locked;
+  lane_mask_t                arrival_valid;
+  stamp_t                    arrival           [  NUM_LANES];
+  delay_t                    lane_delay_r      [  NUM_LANES];
+  logic       [OFFSET_W-1:0] lane_offset       [  NUM_LANES];
+  lane_mask_t                lane_room_down;
+  lane_mask_t                lane_room_up;
+  lane_mask_t                move_sel;
+  lane_mask_t                extra_load;
+  word_t                     mon_shift_r       [NUM_MODULES];
+  word_t                     mon_extra_r       [NUM_MODULES];
+  logic                      mon_extra_marker_r[NUM_MODULES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,45 +109,49 @@ module hsd_align
   // --------------------------------------------------------------------------
   // Reference arrival
   // --------------------------------------------------------------------------
-  // The first lane to see a training block sets the reference, and every lane
-  // is measured against it. Lanes more than MAX_DELAY words from the latest
-  // lane are left out of the deskew.
-  logic   ref_valid_r;
-  stamp_t ref_arrival_r;
-  stamp_t ref_candidate;
+  // The first lane of a module to see a training block sets the module's
+  // reference, and every lane of the module is measured against it. Lanes more
+  // than MAX_DELAY words from the latest lane are left out of the deskew.
+  logic   [NUM_MODULES-1:0] ref_valid_r;
+  stamp_t                   ref_arrival_r[NUM_MODULES];
+  stamp_t                   ref_candidate[NUM_MODULES];
 
   always_comb begin
-    ref_candidate = '0;
-    for (int p = NUM_PHY_LANES - 1; p >= 0; p--) begin
-      if (arrival_valid[p]) ref_candidate = arrival[p];
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      ref_candidate[m] = '0;
+      for (int l = NUM_PHY_LANES - 1; l >= 0; l--) begin
+        if (arrival_valid[m*NUM_PHY_LANES+l]) ref_candidate[m] = arrival[m*NUM_PHY_LANES+l];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_search) begin
-      ref_valid_r   <= 1'b0;
-      ref_arrival_r <= '0;
-    end else if (!ref_valid_r && |arrival_valid) begin
-      ref_valid_r   <= 1'b1;
-      ref_arrival_r <= ref_candidate;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (!i_rst_n || i_search) begin
+        ref_valid_r[m]   <= 1'b0;
+        ref_arrival_r[m] <= '0;
+      end else if (!ref_valid_r[m] && |arrival_valid[m*NUM_PHY_LANES+:NUM_PHY_LANES]) begin
+        ref_valid_r[m]   <= 1'b1;
+        ref_arrival_r[m] <= ref_candidate[m];
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Skew against the reference
   // --------------------------------------------------------------------------
-  phy_mask_t in_range_r;
-  skew_t     skew_r     [NUM_PHY_LANES];
+  lane_mask_t in_range_r;
+  skew_t      skew_r     [NUM_LANES];
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+    for (int p = 0; p < NUM_LANES; p++) begin
       stamp_t difference;
-      difference = arrival[p] - ref_arrival_r;
+      difference = arrival[p] - ref_arrival_r[p/NUM_PHY_LANES];
       if (!i_rst_n || i_search) begin
         in_range_r[p] <= 1'b0;
         skew_r[p]     <= '0;
       end else begin
-        in_range_r[p] <= arrival_valid[p] && ref_valid_r && ($signed(
+        in_range_r[p] <= arrival_valid[p] && ref_valid_r[p/NUM_PHY_LANES] && ($signed(
             difference
         ) >= -$signed(
             TIME_W'(MAX_DELAY)
@@ -142,16 +175,16 @@ module hsd_align
     return (a > b) ? a : b;
   endfunction
 
-  skew_t     group_max_r   [       GROUPS];
-  logic      group_ok_r    [       GROUPS];
-  skew_t     latest_r;
-  phy_mask_t in_range_d1_r;
-  phy_mask_t in_range_d2_r;
-  skew_t     skew_d1_r     [NUM_PHY_LANES];
-  skew_t     skew_d2_r     [NUM_PHY_LANES];
+  skew_t      group_max_r   [ NUM_GROUPS];
+  logic       group_ok_r    [ NUM_GROUPS];
+  skew_t      latest_r      [NUM_MODULES];
+  lane_mask_t in_range_d1_r;
+  lane_mask_t in_range_d2_r;
+  skew_t      skew_d1_r     [  NUM_LANES];
+  skew_t      skew_d2_r     [  NUM_LANES];
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
       skew_t max_value;
       logic  max_ok;
       max_value = '0;
@@ -171,20 +204,28 @@ module hsd_align
   end
 
   always_ff @(posedge i_clk) begin
-    skew_t max_value;
-    logic  max_ok;
-    max_value = '0;
-    max_ok    = 1'b0;
-    for (int g = 0; g < GROUPS; g++) begin
-      max_value = skew_max(max_value, max_ok, group_max_r[g], group_ok_r[g]);
-      max_ok    = max_ok || group_ok_r[g];
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      skew_t max_value;
+      logic  max_ok;
+      max_value = '0;
+      max_ok    = 1'b0;
+      for (int g = 0; g < GROUPS; g++) begin
+        max_value = skew_max(max_value, max_ok, group_max_r[m*GROUPS+g], group_ok_r[m*GROUPS+g]);
+        max_ok    = max_ok || group_ok_r[m*GROUPS+g];
+      end
+      if (!i_rst_n || i_search) begin
+        latest_r[m] <= '0;
+      end else begin
+        latest_r[m] <= max_value;
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_search) begin
-      latest_r      <= '0;
       in_range_d1_r <= '0;
       in_range_d2_r <= '0;
     end else begin
-      latest_r      <= max_value;
       in_range_d1_r <= in_range_r;
       in_range_d2_r <= in_range_d1_r;
     end
@@ -198,13 +239,14 @@ module hsd_align
   // --------------------------------------------------------------------------
   // Delays
   // --------------------------------------------------------------------------
-  phy_mask_t deskewed_r;
-  logic      done_r;
+  lane_mask_t deskewed_r;
+  logic       lanes_ready;
+  logic       done_r;
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+    for (int p = 0; p < NUM_LANES; p++) begin
       skew_t lag;
-      lag = latest_r - skew_d2_r[p];
+      lag = latest_r[p/NUM_PHY_LANES] - skew_d2_r[p];
       if (!i_rst_n || i_search) begin
         deskewed_r[p]   <= 1'b0;
         lane_delay_r[p] <= '0;
@@ -218,17 +260,11 @@ module hsd_align
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_search) begin
-      done_r <= 1'b0;
-    end else begin
-      done_r <= (i_lane_enable != '0) && ((i_lane_enable & ~(deskewed_r & lane_locked)) == '0);
-    end
-  end
+  assign lanes_ready = (lane_enable != '0) && ((lane_enable & ~(deskewed_r & lane_locked)) == '0);
 
-  assign o_lane_locked   = lane_locked;
+  assign o_lane_locked = lane_locked;
   assign o_lane_deskewed = deskewed_r & lane_locked;
-  assign o_done          = done_r;
+  assign o_done = done_r;
 
   // --------------------------------------------------------------------------
   // Lane clock gate
@@ -259,12 +295,15 @@ module hsd_align
   // --------------------------------------------------------------------------
   // Lane instances
   // --------------------------------------------------------------------------
-  phy_mask_t lane_marker;
-  phy_mask_t lane_valid;
-  phy_mask_t lane_comma;
-  phy_mask_t lane_stray;
+  lane_words_t lane_word;
+  lane_mask_t  lane_marker;
+  lane_mask_t  lane_valid;
+  lane_mask_t  lane_comma;
+  lane_mask_t  lane_stray;
 
-  for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
+  for (genvar p = 0; p < NUM_LANES; p++) begin : g_lane
+    localparam int unsigned M = p / NUM_PHY_LANES;
+
     hsd_align_lane #(
         .TIME_W   (TIME_W),
         .DELAY_W  (DELAY_W),
@@ -273,26 +312,26 @@ module hsd_align
         .i_clk             (lane_clk),
         .i_rst_n           (i_rst_n),
         .i_clear           (i_search),
-        .i_enable          (i_lane_enable[p]),
-        .i_rx_word         (i_rx_word[p]),
-        .i_rx_valid        (i_rx_valid[p]),
+        .i_enable          (lane_enable[p]),
+        .i_rx_word         (rx_word[p]),
+        .i_rx_valid        (rx_valid[p]),
         .i_time            (time_r),
         .o_locked          (lane_locked[p]),
         .o_arrival_valid   (arrival_valid[p]),
         .o_arrival         (arrival[p]),
         .i_delay           (lane_delay_r[p]),
-        .o_word            (o_word[p]),
+        .o_word            (lane_word[p]),
         .o_marker          (lane_marker[p]),
         .o_valid           (lane_valid[p]),
         .i_move_sel        (move_sel[p]),
-        .i_move_active     (i_move_active),
-        .i_move_down       (i_move_down),
-        .i_move_to_mon     (i_move_to_mon),
-        .i_move_to_data    (i_move_to_data),
-        .i_move_commit     (i_move_commit),
-        .i_mon_shift       (mon_shift_r),
-        .i_mon_extra       (mon_extra_r),
-        .i_mon_extra_marker(mon_extra_marker_r),
+        .i_move_active     (i_move_active[M]),
+        .i_move_down       (i_move_down[M]),
+        .i_move_to_mon     (i_move_to_mon[M]),
+        .i_move_to_data    (i_move_to_data[M]),
+        .i_move_commit     (i_move_commit[M]),
+        .i_mon_shift       (mon_shift_r[M]),
+        .i_mon_extra       (mon_extra_r[M]),
+        .i_mon_extra_marker(mon_extra_marker_r[M]),
         .o_offset          (lane_offset[p]),
         .o_extra_load      (extra_load[p]),
         .o_room_down       (lane_room_down[p]),
@@ -303,67 +342,202 @@ module hsd_align
   end
 
   // --------------------------------------------------------------------------
+  // Module skew and module delay lines
+  // --------------------------------------------------------------------------
+  lane_words_t line_word;
+  lane_mask_t  line_marker;
+  lane_mask_t  line_valid;
+
+  if (NUM_MODULES == 1) begin : g_one_module
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_search) begin
+        done_r <= 1'b0;
+      end else begin
+        done_r <= lanes_ready;
+      end
+    end
+
+    assign line_word           = lane_word;
+    assign line_marker         = lane_marker;
+    assign line_valid          = lane_valid;
+    assign o_module_skew       = '0;
+    assign o_module_skew_valid = 1'b0;
+    assign o_modules_apart     = 1'b0;
+    assign o_modules_in_range  = 1'b0;
+
+  end else begin : g_two_modules
+    // The value of a module's latest lane is its arrival time minus 16 times
+    // its block count, as for the lane skew, so the module skew is taken
+    // modulo 4,096 words and never mistakes a gap of one block for none.
+    module_delay_t                   module_delay_r     [NUM_MODULES];
+    stamp_t                          module_value_r     [NUM_MODULES];
+    logic          [NUM_MODULES-1:0] module_seen_r;
+    logic signed   [     TIME_W-1:0] module_gap_r;
+    logic                            ready_r;
+    logic                            gap_in_range;
+    logic          [     TIME_W-1:0] skew_value_r;
+    logic                            skew_valid_r;
+    logic                            apart_r;
+    logic                            modules_in_range_r;
+
+    // Module value
+    always_ff @(posedge i_clk) begin
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        module_value_r[m] <= ref_arrival_r[m] + TIME_W'(latest_r[m]);
+      end
+    end
+
+    // Module gap
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_search) begin
+        module_seen_r <= '0;
+        module_gap_r  <= '0;
+        ready_r       <= 1'b0;
+      end else begin
+        for (int m = 0; m < NUM_MODULES; m++) begin
+          module_seen_r[m] <= |(deskewed_r[m*NUM_PHY_LANES+:NUM_PHY_LANES] &
+                                lane_locked[m*NUM_PHY_LANES+:NUM_PHY_LANES]);
+        end
+        module_gap_r <= module_value_r[1] - module_value_r[0];
+        ready_r      <= lanes_ready;
+      end
+    end
+
+    assign gap_in_range = (module_gap_r >= -$signed(
+        TIME_W'(MODULE_MAX_DELAY)
+    )) && (module_gap_r <= $signed(
+        TIME_W'(MODULE_MAX_DELAY)
+    ));
+
+    // Module delay and outcome
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_search) begin
+        done_r             <= 1'b0;
+        skew_value_r       <= '0;
+        skew_valid_r       <= 1'b0;
+        apart_r            <= 1'b0;
+        modules_in_range_r <= 1'b0;
+        module_delay_r[0]  <= '0;
+        module_delay_r[1]  <= '0;
+      end else begin
+        done_r <= ready_r;
+        if (ready_r) begin
+          skew_value_r       <= '0;
+          skew_valid_r       <= 1'b0;
+          apart_r            <= 1'b0;
+          modules_in_range_r <= 1'b0;
+          module_delay_r[0]  <= '0;
+          module_delay_r[1]  <= '0;
+          if (module_seen_r == '1) begin
+            skew_value_r       <= module_gap_r;
+            skew_valid_r       <= 1'b1;
+            apart_r            <= !gap_in_range;
+            modules_in_range_r <= gap_in_range;
+            if (gap_in_range && module_gap_r > 0) begin
+              module_delay_r[0] <= MODULE_DELAY_W'(module_gap_r);
+            end
+            if (gap_in_range && module_gap_r < 0) begin
+              module_delay_r[1] <= MODULE_DELAY_W'(-module_gap_r);
+            end
+          end
+        end
+      end
+    end
+
+    assign o_module_skew       = skew_value_r;
+    assign o_module_skew_valid = skew_valid_r;
+    assign o_modules_apart     = apart_r;
+    assign o_modules_in_range  = modules_in_range_r;
+
+    // Module delay lines
+    for (genvar m = 0; m < NUM_MODULES; m++) begin : g_module
+      hsd_align_module #(
+          .MAX_DELAY(MODULE_MAX_DELAY)
+      ) u_module (
+          .i_clk   (lane_clk),
+          .i_rst_n (i_rst_n),
+          .i_delay (module_delay_r[m]),
+          .i_word  (lane_word[m*NUM_PHY_LANES+:NUM_PHY_LANES]),
+          .i_marker(lane_marker[m*NUM_PHY_LANES+:NUM_PHY_LANES]),
+          .i_valid (lane_valid[m*NUM_PHY_LANES+:NUM_PHY_LANES]),
+          .o_word  (line_word[m*NUM_PHY_LANES+:NUM_PHY_LANES]),
+          .o_marker(line_marker[m*NUM_PHY_LANES+:NUM_PHY_LANES]),
+          .o_valid (line_valid[m*NUM_PHY_LANES+:NUM_PHY_LANES])
+      );
+    end
+  end
+
+  assign o_word = line_word;
+
+  // --------------------------------------------------------------------------
   // Monitor window of the moving lane
   // --------------------------------------------------------------------------
   // The window holds the last two monitor words and bit 31 of the one before,
   // in step with the data windows of the lanes. Index j selects the word at
   // data offset j - 1, so 0 and 33 reach offsets -1 and 32.
-  word_t                     mon_selected;
-  logic       [OFFSET_W-1:0] offset_selected;
-  word_t                     mon_cur_r;
-  word_t                     mon_prev_r;
-  logic                      mon_old_bit_r;
-  mon_index_t                mon_index_r;
-  logic       [  2*WORD_W:0] mon_window;
-  word_t                     mon_shift_nxt;
-
   always_comb begin
-    mon_selected    = '0;
-    offset_selected = '0;
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      move_sel[p] = (i_move_lane == lane_idx_t'(p));
-      if (move_sel[p]) begin
-        mon_selected    = i_mon_word[p];
-        offset_selected = lane_offset[p];
+    for (int p = 0; p < NUM_LANES; p++) begin
+      move_sel[p] = (i_move_lane[p/NUM_PHY_LANES] == lane_idx_t'(p % NUM_PHY_LANES));
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_monitor
+    word_t                     mon_selected;
+    logic       [OFFSET_W-1:0] offset_selected;
+    word_t                     mon_cur_r;
+    word_t                     mon_prev_r;
+    logic                      mon_old_bit_r;
+    mon_index_t                mon_index_r;
+    logic       [  2*WORD_W:0] mon_window;
+    word_t                     mon_shift_nxt;
+
+    always_comb begin
+      mon_selected    = '0;
+      offset_selected = '0;
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        if (move_sel[m*NUM_PHY_LANES+l]) begin
+          mon_selected    = mon_word[m*NUM_PHY_LANES+l];
+          offset_selected = lane_offset[m*NUM_PHY_LANES+l];
+        end
       end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (i_move_active) begin
-      mon_cur_r     <= mon_selected;
-      mon_prev_r    <= mon_cur_r;
-      mon_old_bit_r <= mon_prev_r[WORD_W-1];
+    always_ff @(posedge i_clk) begin
+      if (i_move_active[m]) begin
+        mon_cur_r     <= mon_selected;
+        mon_prev_r    <= mon_cur_r;
+        mon_old_bit_r <= mon_prev_r[WORD_W-1];
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mon_index_r <= '0;
-    end else if (i_move_active) begin
-      mon_index_r <= {1'b0, offset_selected} + (i_move_down ? MON_INDEX_W'(2) : '0);
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        mon_index_r <= '0;
+      end else if (i_move_active[m]) begin
+        mon_index_r <= {1'b0, offset_selected} + (i_move_down[m] ? MON_INDEX_W'(2) : '0);
+      end
     end
-  end
 
-  assign mon_window = {mon_cur_r, mon_prev_r, mon_old_bit_r};
+    assign mon_window = {mon_cur_r, mon_prev_r, mon_old_bit_r};
 
-  always_comb begin
-    mon_shift_nxt = mon_window[WORD_W-1:0];
-    for (int j = 1; j <= WORD_W + 1; j++) begin
-      if (int'(mon_index_r) == j) mon_shift_nxt = mon_window[j+:WORD_W];
+    always_comb begin
+      mon_shift_nxt = mon_window[WORD_W-1:0];
+      for (int j = 1; j <= WORD_W + 1; j++) begin
+        if (int'(mon_index_r) == j) mon_shift_nxt = mon_window[j+:WORD_W];
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    mon_shift_r <= mon_shift_nxt;
-  end
+    always_ff @(posedge i_clk) begin
+      mon_shift_r[m] <= mon_shift_nxt;
+    end
 
-  // The word skipped by an up wrap waits here until it leaves the lane's
-  // deskew buffer, at most MAX_DELAY cycles later
-  always_ff @(posedge i_clk) begin
-    if (extra_load != '0) begin
-      mon_extra_r        <= mon_shift_r;
-      mon_extra_marker_r <= (mon_shift_r == MARKER_WORD);
+    // The word skipped by an up wrap waits here until it leaves the lane's
+    // deskew buffer, at most MAX_DELAY cycles later
+    always_ff @(posedge i_clk) begin
+      if (extra_load[m*NUM_PHY_LANES+:NUM_PHY_LANES] != '0) begin
+        mon_extra_r[m]        <= mon_shift_r[m];
+        mon_extra_marker_r[m] <= (mon_shift_r[m] == MARKER_WORD);
+      end
     end
   end
 
@@ -393,27 +567,27 @@ module hsd_align
   typedef logic [TBLOCK_COUNT_W-1:0] count_t;
 
   exit_state_e              exit_state_r;
-  phy_mask_t                out_valid;
-  phy_mask_t                comma_out;
-  phy_mask_t                comma_out_r;
+  lane_mask_t               out_valid;
+  lane_mask_t               comma_out;
+  lane_mask_t               comma_out_r;
   count_t                   count_and;
   count_t                   count_or;
   logic                     block_good;
   logic        [WAIT_W-1:0] marker_wait_r;
   logic                     framed_r;
   logic                     force_marker_r;
-  phy_mask_t                force_lanes_r;
+  lane_mask_t               force_lanes_r;
 
-  assign out_valid = lane_valid & ~{NUM_PHY_LANES{held_r}};
+  assign out_valid = line_valid & ~{NUM_LANES{held_r}};
 
   always_comb begin
     count_and = '1;
     count_or  = '0;
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      comma_out[p] = out_valid[p] && (o_word[p] == COMMA_WORD);
-      if (i_pm_lanes[p]) begin
-        count_and &= o_word[p][TBLOCK_COUNT_W-1:0];
-        count_or |= o_word[p][TBLOCK_COUNT_W-1:0];
+    for (int p = 0; p < NUM_LANES; p++) begin
+      comma_out[p] = out_valid[p] && (line_word[p] == COMMA_WORD);
+      if (pm_lanes[p]) begin
+        count_and &= line_word[p][TBLOCK_COUNT_W-1:0];
+        count_or |= line_word[p][TBLOCK_COUNT_W-1:0];
       end
     end
   end
@@ -454,7 +628,7 @@ module hsd_align
           if (marker_wait_r == '0) begin
             exit_state_r   <= EX_OFF;
             force_marker_r <= 1'b1;
-            force_lanes_r  <= i_pm_lanes;
+            force_lanes_r  <= pm_lanes;
           end
         end
         default: ;
@@ -468,17 +642,17 @@ module hsd_align
   // --------------------------------------------------------------------------
   // A lane whose comma shows at another offset exactly one block after the
   // last time has slipped.
-  phy_mask_t             stray;
-  phy_mask_t             stray_armed_r;
-  logic      [GAP_W-1:0] stray_age_r   [NUM_PHY_LANES];
-  phy_mask_t             stray_repeat;
-  logic                  offset_err_r;
-  logic                  exit_comma_r;
+  lane_mask_t             stray;
+  lane_mask_t             stray_armed_r;
+  logic       [GAP_W-1:0] stray_age_r   [NUM_LANES];
+  lane_mask_t             stray_repeat;
+  logic                   offset_err_r;
+  logic                   exit_comma_r;
 
-  assign stray = lane_stray & lane_locked & i_pm_lanes & ~{NUM_PHY_LANES{held_r}};
+  assign stray = lane_stray & lane_locked & pm_lanes & ~{NUM_LANES{held_r}};
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+    for (int p = 0; p < NUM_LANES; p++) begin
       if (!i_rst_n || exit_state_r == EX_OFF) begin
         stray_armed_r[p] <= 1'b0;
         stray_age_r[p]   <= '0;
@@ -493,7 +667,7 @@ module hsd_align
   end
 
   always_comb begin
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+    for (int p = 0; p < NUM_LANES; p++) begin
       stray_repeat[p] = stray[p] && stray_armed_r[p] && (stray_age_r[p] == '1);
     end
   end
@@ -504,7 +678,7 @@ module hsd_align
       exit_comma_r <= 1'b0;
     end else begin
       offset_err_r <= (exit_state_r != EX_OFF) && (stray_repeat != '0);
-      exit_comma_r <= i_pm_idle && !held_r && ((lane_comma & i_pm_lanes) != '0);
+      exit_comma_r <= i_pm_idle && !held_r && ((lane_comma & pm_lanes) != '0);
     end
   end
 
@@ -515,8 +689,8 @@ module hsd_align
   // map lane whether or not its word matched. The idle mask is registered so
   // that no input reaches o_marker through logic, and it therefore starts and
   // ends one cycle after i_pm_idle.
-  logic      idle_r;
-  phy_mask_t marker_kept;
+  logic       idle_r;
+  lane_mask_t marker_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -526,7 +700,7 @@ module hsd_align
     end
   end
 
-  assign marker_kept       = lane_marker & ~{NUM_PHY_LANES{held_r || idle_r}};
+  assign marker_kept       = line_marker & ~{NUM_LANES{held_r || idle_r}};
   assign o_marker          = marker_kept | force_lanes_r;
   assign o_valid           = out_valid;
   assign o_exit_comma      = exit_comma_r;
@@ -548,19 +722,27 @@ module hsd_align
   a_search_clears: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_search |=> !o_done && o_lane_deskewed == '0)
     else $error("hsd_align: search did not clear the deskew");
-  a_move_stable: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    i_move_active && $past(i_move_active) |-> $stable(i_move_lane) && $stable(i_move_down))
-    else $error("hsd_align: move lane or direction changed during a move");
-  a_move_pulses: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    i_move_to_mon |-> i_move_active)
-    else $error("hsd_align: switch to the monitor outside a move");
-  // The skipped word of an up wrap is held in one register for all lanes
-  a_commit_spacing: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    i_move_to_data && i_move_commit |=> !(i_move_to_data && i_move_commit) [*MAX_DELAY + 3])
-    else $error("hsd_align: committed returns less than %0d cycles apart", MAX_DELAY + 4);
-  a_move_lane_range: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    i_move_active |-> int'(i_move_lane) < NUM_PHY_LANES)
-    else $error("hsd_align: move on lane %0d", i_move_lane);
+  // verilog_format: on
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_move_checks
+    // verilog_format: off
+    a_move_stable: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_move_active[m] && $past(i_move_active[m]) |->
+      $stable(i_move_lane[m]) && $stable(i_move_down[m]))
+      else $error("hsd_align: move lane or direction changed during a move");
+    a_move_pulses: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_move_to_mon[m] |-> i_move_active[m])
+      else $error("hsd_align: switch to the monitor outside a move");
+    // The skipped word of an up wrap is held in one register for the module
+    a_commit_spacing: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_move_to_data[m] && i_move_commit[m] |=>
+      !(i_move_to_data[m] && i_move_commit[m]) [*MAX_DELAY + 3])
+      else $error("hsd_align: committed returns less than %0d cycles apart", MAX_DELAY + 4);
+    a_move_lane_range: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_move_active[m] |-> int'(i_move_lane[m]) < NUM_PHY_LANES)
+      else $error("hsd_align: move on lane %0d of module %0d", i_move_lane[m], m);
+    // verilog_format: on
+  end
+  // verilog_format: off
   a_gate_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_pm_gate |-> i_pm_idle)
     else $error("hsd_align: lane clock gated outside idle");
@@ -577,6 +759,21 @@ module hsd_align
     o_exit_framed |=> !o_exit_framed)
     else $error("hsd_align: two good exit blocks in a row");
   // verilog_format: on
+  if (NUM_MODULES > 1) begin : g_module_checks
+    // verilog_format: off
+    a_one_module_delayed: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      g_two_modules.module_delay_r[0] == '0 || g_two_modules.module_delay_r[1] == '0)
+      else $error("hsd_align: both modules delayed");
+    a_delay_follows_skew: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_done && !o_modules_in_range |->
+      g_two_modules.module_delay_r[0] == '0 && g_two_modules.module_delay_r[1] == '0)
+      else $error("hsd_align: module delay without a skew in range");
+    a_outcome_flags: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      !(o_modules_apart && o_modules_in_range) &&
+      (o_modules_apart || o_modules_in_range) == o_module_skew_valid)
+      else $error("hsd_align: module skew flags disagree");
+    // verilog_format: on
+  end
 `endif
 
 endmodule
