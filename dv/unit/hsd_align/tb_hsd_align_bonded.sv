@@ -50,6 +50,9 @@ module tb_hsd_align_bonded;
   logic                         exit_framed;
   logic                         exit_marker;
   logic                         exit_offset_err;
+  logic                         pm_idle;
+  logic                         pm_wake;
+  phy_mask_t  [NUM_MODULES-1:0] pm_lanes;
 
   always #5 clk = !clk;
 
@@ -82,10 +85,10 @@ module tb_hsd_align_bonded;
       .i_move_commit      (move_commit),
       .o_move_room_down   (room_down),
       .o_move_room_up     (room_up),
-      .i_pm_idle          (1'b0),
+      .i_pm_idle          (pm_idle),
       .i_pm_gate          (1'b0),
-      .i_pm_wake          (1'b0),
-      .i_pm_lanes         ('0),
+      .i_pm_wake          (pm_wake),
+      .i_pm_lanes         (pm_lanes),
       .o_exit_comma       (exit_comma),
       .o_exit_framed      (exit_framed),
       .o_exit_marker      (exit_marker),
@@ -100,6 +103,12 @@ module tb_hsd_align_bonded;
   // bits, and the receiver cuts it into 32-bit words with bit 0 first.
 
   bit                                  training;
+  bit                                  markers_off;
+  bit                                  exit_mode;
+  int unsigned                         exit_blocks = 3;
+  int unsigned                         exit_pos;
+  int unsigned                         exit_start;
+  int unsigned                         exit_marker_sent;
   int unsigned                         tx_cycle;
   int unsigned                         block_word;
   logic        [   TBLOCK_COUNT_W-1:0] block_count;
@@ -117,7 +126,22 @@ module tb_hsd_align_bonded;
 
   function automatic word_t next_tx_word(input int p, input bit marker);
     word_t w;
-    if (training) begin
+    if (exit_mode) begin
+      if (exit_pos == exit_blocks * TBLOCK_WORDS) begin
+        w = MARKER_WORD;
+      end else if (exit_pos % TBLOCK_WORDS == 0) begin
+        w = COMMA_WORD;
+      end else if (exit_pos % TBLOCK_WORDS == 1) begin
+        w = {
+          TBLOCK_TAG,
+          lane_idx_t'(p % NUM_PHY_LANES),
+          TBLOCK_COUNT_W'(exit_blocks - 1 - exit_pos / TBLOCK_WORDS)
+        };
+      end else begin
+        w       = lfsr_word(lfsr[p]);
+        lfsr[p] = lfsr_next(lfsr[p]);
+      end
+    end else if (training) begin
       case (block_word)
         0: w = COMMA_WORD;
         1: w = {TBLOCK_TAG, lane_idx_t'(p % NUM_PHY_LANES), block_count};
@@ -136,7 +160,13 @@ module tb_hsd_align_bonded;
     int unsigned now;
     bit          marker;
     now = tx_cycle % TX_HIST;
-    marker = !training && ($urandom_range(99) < marker_per_cent);
+    if (exit_mode) begin
+      if (exit_pos == 0) exit_start = tx_cycle;
+      if (exit_pos == exit_blocks * TBLOCK_WORDS) exit_marker_sent = tx_cycle;
+      marker = (exit_pos == exit_blocks * TBLOCK_WORDS);
+    end else begin
+      marker = !training && !markers_off && ($urandom_range(99) < marker_per_cent);
+    end
     marker_hist[now] = marker;
     for (int p = 0; p < NUM_LANES; p++) begin
       int    m;
@@ -159,6 +189,10 @@ module tb_hsd_align_bonded;
     if (training) begin
       block_word = (block_word + 1) % TBLOCK_WORDS;
       if (block_word == 0) block_count++;
+    end
+    if (exit_mode) begin
+      exit_pos++;
+      if (exit_pos > exit_blocks * TBLOCK_WORDS) exit_mode = 1'b0;
     end
     tx_cycle++;
   endtask
@@ -373,6 +407,74 @@ module tb_hsd_align_bonded;
 
   int unsigned moves_made;
 
+  // ==========================================================================
+  // Exit from low-power idle
+  // ==========================================================================
+  // With the modules in range every lane has the same latency, so the exit
+  // check over all 36 lanes finds the first block good. o_exit_framed pulses
+  // while word 2 of that block is on o_word and o_exit_marker while the marker
+  // after the block with count 0 is, which the word checker sees as a marker.
+
+  bit          check_exit;
+  int unsigned exits_made;
+  int unsigned framed_seen;
+  int unsigned exit_markers_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && check_exit) begin
+      int unsigned sent;
+      sent = tx_cycle - 1 - latency[0];
+      if (exit_framed !== (sent == exit_start + 2)) begin
+        fail($sformatf(
+             "o_exit_framed %b with word %0d of the exit on o_word",
+             exit_framed,
+             int'(sent) - int'(exit_start)
+             ));
+      end
+      if (exit_marker !== (sent == exit_marker_sent)) begin
+        fail($sformatf(
+             "o_exit_marker %b with word %0d of the exit on o_word",
+             exit_marker,
+             int'(sent) - int'(exit_start)
+             ));
+      end
+      if (exit_framed === 1'b1) framed_seen++;
+      if (exit_marker === 1'b1) exit_markers_seen++;
+    end
+  end
+
+  task automatic idle_exit();
+    int unsigned drain;
+    drain = latency[0] + 4;
+    markers_off = 1'b1;
+    run_cycles(drain);
+    @(negedge clk);
+    pm_lanes         = live;
+    pm_idle          = 1'b1;
+    exit_start       = tx_cycle + 1000;
+    exit_marker_sent = tx_cycle + 1000;
+    check_exit       = 1'b1;
+    channel_step();
+    run_cycles(20);
+    @(negedge clk);
+    pm_wake = 1'b1;
+    channel_step();
+    @(negedge clk);
+    pm_wake   = 1'b0;
+    exit_pos  = 0;
+    exit_mode = 1'b1;
+    channel_step();
+    while (exit_mode) run_cycles(1);
+    run_cycles(drain);
+    @(negedge clk);
+    pm_idle = 1'b0;
+    channel_step();
+    run_cycles(drain);
+    check_exit  = 1'b0;
+    markers_off = 1'b0;
+    exits_made++;
+  endtask
+
   task automatic two_moves();
     int lane [NUM_MODULES];
     int shift[NUM_MODULES];
@@ -417,11 +519,16 @@ module tb_hsd_align_bonded;
   int unsigned traffic_cycles = 400;
   int          lose_lane = -1;
   bit          moves;
+  bit          exit_test;
 
   task automatic traffic_and_checks();
     run_cycles(traffic_cycles);
     if (moves) begin
       two_moves();
+      run_cycles(traffic_cycles);
+    end
+    if (exit_test) begin
+      idle_exit();
       run_cycles(traffic_cycles);
     end
     if (lose_lane >= 0) begin
@@ -448,26 +555,36 @@ module tb_hsd_align_bonded;
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     void'($value$plusargs("marker_per_cent=%d", marker_per_cent));
     void'($value$plusargs("lose_lane=%d", lose_lane));
-    offset31       = $test$plusargs("offset31");
-    module_one_off = $test$plusargs("module_one_off");
-    moves          = $test$plusargs("moves");
+    offset31          = $test$plusargs("offset31");
+    module_one_off    = $test$plusargs("module_one_off");
+    moves             = $test$plusargs("moves");
+    exit_test         = $test$plusargs("exit_test");
 
-    errors         = 0;
-    word_checks    = 0;
-    marker_checks  = 0;
-    valid_checks   = 0;
-    moves_made     = 0;
-    tx_cycle       = 0;
-    check_words    = 1'b0;
-    training       = 1'b1;
-    block_word     = $urandom_range(TBLOCK_WORDS - 1);
-    block_count    = TBLOCK_COUNT_W'($urandom_range(255));
-    move_active    = '0;
-    move_lane      = '0;
-    move_down      = '0;
-    move_to_mon    = '0;
-    move_to_data   = '0;
-    move_commit    = '0;
+    errors            = 0;
+    word_checks       = 0;
+    marker_checks     = 0;
+    valid_checks      = 0;
+    moves_made        = 0;
+    tx_cycle          = 0;
+    check_words       = 1'b0;
+    training          = 1'b1;
+    block_word        = $urandom_range(TBLOCK_WORDS - 1);
+    block_count       = TBLOCK_COUNT_W'($urandom_range(255));
+    move_active       = '0;
+    move_lane         = '0;
+    move_down         = '0;
+    move_to_mon       = '0;
+    move_to_data      = '0;
+    move_commit       = '0;
+    pm_idle           = 1'b0;
+    pm_wake           = 1'b0;
+    pm_lanes          = '0;
+    markers_off       = 1'b0;
+    exit_mode         = 1'b0;
+    check_exit        = 1'b0;
+    exits_made        = 0;
+    framed_seen       = 0;
+    exit_markers_seen = 0;
     reset_channel();
     for (int p = 0; p < NUM_LANES; p++) begin
       lfsr[p] = lfsr_seed(lane_idx_t'(p % NUM_PHY_LANES));
@@ -499,10 +616,18 @@ module tb_hsd_align_bonded;
       traffic_and_checks();
     end
 
-    $display("checks: %0d words, %0d valid flags, %0d markers, %0d moves", word_checks,
-             valid_checks, marker_checks, moves_made);
+    $display("checks: %0d words, %0d valid flags, %0d markers, %0d moves, %0d exits", word_checks,
+             valid_checks, marker_checks, moves_made, exits_made);
     if (word_checks < traffic_cycles * NUM_PHY_LANES) fail("too few words checked");
     if (moves && moves_made == 0) fail("no move made");
+    if (exit_test && (framed_seen != exits_made || exit_markers_seen != exits_made)) begin
+      fail($sformatf(
+           "%0d exits gave %0d framed and %0d marker pulses",
+           exits_made,
+           framed_seen,
+           exit_markers_seen
+           ));
+    end
     if (errors == 0)
       $display("TEST PASSED (%0d checks)", word_checks + valid_checks + marker_checks);
     else $error("FAIL: %0d errors", errors);
