@@ -12,6 +12,13 @@
 # eqcheck refuses a port that the other design lacks (unmatched-top-ports),
 # so they are taken off the copies of both files, and the run stops if
 # anything but their declarations names them.
+# eqcheck also refuses a port that is a single bit in one design and a vector
+# of one bit ([0:0]) in the other, which a parameter of one element gives, so
+# every port of one bit is written as a single bit in both copies.
+# EQUIV_TIED_OUTPUTS names outputs that one version has and ties to a
+# constant. They are taken off both copies in the same way, with the pins that
+# drive them left open in the netlist, and the run stops if the reference
+# gives them anything but a constant.
 
 set -euo pipefail
 
@@ -45,6 +52,52 @@ open(path, 'w').write(text)
 EOF
 }
 
+drop_tied_outputs() {
+  python3 - "$1" ${EQUIV_TIED_OUTPUTS:-} << 'EOF'
+import re
+import sys
+
+path, names = sys.argv[1], sys.argv[2:]
+text = open(path).read()
+for name in names:
+    word = re.compile(r'\b' + re.escape(name) + r'\b')
+    if not word.search(text):
+        continue
+    head_end = text.index(';', text.index('module ')) + 1
+    head = re.sub(r',\s*' + re.escape(name) + r'\b', '', text[:head_end])
+    body = re.sub(r'^\s*(output|wire)\s+(\[[0-9:]+\]\s*)?' + re.escape(name) + r'\s*;\n', '',
+                  text[head_end:], flags=re.M)
+    tie = re.compile(r'^\s*assign\s+' + re.escape(name) + r"\s*=\s*(.*);\n", re.M)
+    for value in tie.findall(body):
+        if not re.fullmatch(r"[0-9]+'[bhd][0-9a-fA-F_]+", value.strip()):
+            sys.exit(f'{path}: {name} is given {value}, not a constant')
+    body = tie.sub('', body)
+    body = re.sub(r'\.(\w+)\(\s*' + re.escape(name) + r'(\s*\[[0-9]+\])?\s*\)', r'.\1()', body)
+    text = head + body
+    if word.search(text):
+        sys.exit(f'{path}: {name} is read or driven by more than a constant')
+open(path, 'w').write(text)
+EOF
+}
+
+single_bit_ports() {
+  python3 - "$1" << 'EOF'
+import re
+import sys
+
+path = sys.argv[1]
+text = open(path).read()
+names = re.findall(r'^\s*(?:input|output)\s+\[0:0\]\s*(\w+)\s*;', text, flags=re.M)
+for name in names:
+    text = re.sub(r'^(\s*(?:input|output|wire)\s+)\[0:0\]\s*(' + name + r'\s*;)', r'\1\2', text,
+                  flags=re.M)
+    text = re.sub(r'\b' + name + r'\s*\[\s*0\s*\]', name, text)
+    if re.search(r'\b' + name + r'\s*\[', text):
+        sys.exit(f'{path}: {name} is still indexed')
+open(path, 'w').write(text)
+EOF
+}
+
 rm -rf "$work"
 mkdir -p "$work"
 
@@ -69,6 +122,10 @@ for pair in new:old old:new; do
   cp -r "$work/$netlist/stages" "$eq/in/st"
   drop_unread_inputs "$eq/in/ref.v"
   drop_unread_inputs "$eq/in/net.v"
+  single_bit_ports "$eq/in/ref.v"
+  single_bit_ports "$eq/in/net.v"
+  drop_tied_outputs "$eq/in/ref.v"
+  drop_tied_outputs "$eq/in/net.v"
   {
     echo "input_paths: ['in/ref.v', 'in/net.v']"
     echo "verilog_design1_top: '$top'"
