@@ -16,7 +16,6 @@ module tb_hsd_credit;
   // --------------------------------------------------------------------------
   localparam int SIDES = 2;
   localparam int WATCHDOG = 400_000;
-  localparam int FLIT_CYCLES = 4;
   localparam int MAX_RET = (1 << CRED_RET_W) - 1;
   localparam int FIELD_DELAY = 1;
 
@@ -31,6 +30,7 @@ module tb_hsd_credit;
   int                                            req_pct;
   int                                            drain_pct;
   int                                            max_slots;
+  int                                            flit_cycles;
   string                                         scenario;
 
   // --------------------------------------------------------------------------
@@ -119,6 +119,8 @@ module tb_hsd_credit;
   int         owed_cycles;
   int         owed_kept;
   int         owed_cleared;
+  longint     last_rx      [SIDES];
+  int         rx_paced;
 
   task automatic clear_models();
     for (int s = 0; s < SIDES; s++) begin
@@ -134,6 +136,7 @@ module tb_hsd_credit;
       rot_expect[s] = 0;
       owed_prev[s]  = 0;
       take_prev[s]  = 0;
+      last_rx[s]    = -1;
       pkt_q[s].delete();
       field_q[s].delete();
     end
@@ -272,7 +275,7 @@ module tb_hsd_credit;
         end
 
         // One credit field per flit
-        tx_field_taken[s] <= takes_on && ((cyc % FLIT_CYCLES) == s);
+        tx_field_taken[s] <= takes_on && ((cyc % flit_cycles) == s);
 
         // Fields arriving
         rx_field_valid[s] <= 1'b0;
@@ -281,6 +284,8 @@ module tb_hsd_credit;
           m = field_q[s].pop_front();
           rx_field_valid[s] <= 1'b1;
           rx_field[s]       <= m.field;
+          if (last_rx[s] >= 0 && cyc - last_rx[s] == flit_cycles) rx_paced++;
+          last_rx[s] = cyc;
         end
       end
     end
@@ -320,6 +325,39 @@ module tb_hsd_credit;
     end
   endtask
 
+  function automatic bit queues_empty();
+    for (int s = 0; s < SIDES; s++) begin
+      if (pkt_q[s].size() != 0) return 0;
+      for (int c = 0; c < NUM_CLASSES; c++) if (queue_fill[s][c] != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Classes whose available count lacks some of the slots that the peer
+  // has freed. The count equals the pool less the slots granted plus those
+  // applied from the fields.
+  function automatic int short_classes();
+    int count;
+    count = 0;
+    for (int s = 0; s < SIDES; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (int'(avail[s][c]) + granted[s][c] - int'(pool[c]) != freed[1-s][c]) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Cycles until no class is short, or -1 when that takes longer than limit
+  task automatic wait_refreshed(output int taken, input int limit);
+    longint start;
+    start = cyc;
+    taken = -1;
+    while (taken < 0 && cyc - start <= limit) begin
+      if (short_classes() == 0) taken = int'(cyc - start);
+      else @(negedge clk);
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -330,6 +368,7 @@ module tb_hsd_credit;
     if (!$value$plusargs("req_pct=%d", req_pct)) req_pct = 50;
     if (!$value$plusargs("drain_pct=%d", drain_pct)) drain_pct = 30;
     if (!$value$plusargs("max_slots=%d", max_slots)) max_slots = 33;
+    if (!$value$plusargs("flit_cycles=%d", flit_cycles)) flit_cycles = 4;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
 
     pool       = default_pools();
@@ -352,6 +391,8 @@ module tb_hsd_credit;
       rx_field[s]       = '0;
     end
     clear_models();
+
+    rx_paced = 0;
 
     wait_cycles(5);
     @(negedge clk);
@@ -409,6 +450,48 @@ module tb_hsd_credit;
         `CHECK(owed_kept > 0, ("no take left a later return owed"))
       end
 
+      // Every field is lost while the queues drain, pending entries included,
+      // so only the rotate entries can bring the counts back. Seven flits
+      // carry every class, and each then needs the field latency and the four
+      // cycles to the count, plus two cycles of testbench registers. The
+      // queues stop freeing slots meanwhile, because a request still held
+      // would otherwise be granted and its return sent as a pending entry.
+      "refresh": begin
+        for (int r = 0; r < 4; r++) begin
+          int limit;
+          int taken;
+          int short_count;
+
+          req_on   = 1;
+          drain_on = 0;
+          wait_cycles(200 + 23 * r);
+          req_on = 0;
+          wait_cycles(latency + 10);
+
+          loss_now = 1000;
+          drain_on = 1;
+          for (int left = 4000; left > 0 && !queues_empty(); left--) @(negedge clk);
+          `CHECK(queues_empty(), ("refresh: queues not drained"))
+          wait_cycles(3 * NUM_CLASSES * flit_cycles);
+
+          @(negedge clk);
+          short_count = short_classes();
+          `CHECK(short_count > 0, ("refresh: no class short of credits after the lost fields"))
+
+          loss_now = 0;
+          drain_on = 0;
+          limit = NUM_CLASSES * flit_cycles + latency + 4 + 2;
+          wait_refreshed(taken, limit + 100);
+          `CHECK(taken >= 0 && taken <= limit,
+                 ("refresh: %0d classes took %0d cycles to refill, limit %0d", short_count,
+                  taken, limit))
+          $display(
+              "RESULT refresh round %0d: %0d classes short, refilled after %0d cycles (limit %0d)",
+              r, short_count, taken, limit);
+        end
+        quiesce_check("refresh");
+      end
+
       // Link clear under traffic, then a fresh pool load
       "clear": begin
         for (int r = 0; r < 3; r++) begin
@@ -443,7 +526,9 @@ module tb_hsd_credit;
              check_count);
     $display("RESULT owed cycles=%0d kept by a take=%0d cleared by a take=%0d", owed_cycles,
              owed_kept, owed_cleared);
+    $display("RESULT fields received %0d cycles after the previous one=%0d", flit_cycles, rx_paced);
     `CHECK(owed_cleared > 0, ("no take cleared the credits owed"))
+    `CHECK(rx_paced > 0, ("no field followed another at the flit rate"))
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
     $finish;
