@@ -72,6 +72,14 @@ yet built. Each has a line and its reason.
        therefore repeats streams, so a sweep of seeds must skip the partner
        of every seed it uses. Changing the seeding would move every goodput
        figure of the README, so it is left as it is.
+   * - A credit field taken in two consecutive cycles makes the rotation of
+       the second entry pass over one class.
+     - The field is sent twice with the same rotate class, and the rotation
+       advances twice, so the next class waits a whole round, 14 flits in
+       place of seven (Reliability, Credit Returns). The transmitter can
+       take the field in this way when an idle entry follows the last beat
+       of a flit. Credits are still exact, because the counts are
+       cumulative, and only the refresh of a lost report is delayed.
    * - A move cut by the partner's idle entry clears the due flag of its
        lane, so HOLD can fall while the receiver is idle.
      - The partner can decide to enter idle in the cycles before the first

@@ -146,12 +146,16 @@ follows:
 2. Each granted protocol whose allowance is above 0 loses one chunk of it.
 3. When fewer than two of the protocols that offer have an allowance above
    0 after the grant, every allowance is refilled to its weight plus what
-   was left, limited to twice its weight.
+   was left, limited to twice its weight. A pair in which fewer than two
+   protocols offer, including a pair with no offer, therefore always
+   refills.
 
 Of the two grants, the protocol that comes first in the order takes beat
 2\ *k*. When only one protocol offers a chunk it takes beat 2\ *k*, and beat
 2\ *k* + 1 carries an untagged chunk. With no offer both chunks are
-untagged. A weight written to WRR_WEIGHT is used from the next refill.
+untagged. Only pairs decided from new chunks change the allowances, so
+replayed and null flits leave them as they are. A weight written to
+WRR_WEIGHT is used from the next refill.
 
 The rule holds at every width of the bonded build, because a flit sent at 16
 lanes may be replayed at 32 after a retrain. A protocol's share is therefore
@@ -181,11 +185,19 @@ Weights     Shares                          Rule
 
 With two protocols saturated and the third idle, each carries one half of
 the link whatever the weights. A protocol that offers a chunk while both
-others are saturated is granted within 45 pairs with the largest weights.
+others are saturated is granted within 45 pairs, a wait that is reached when
+both others have weight 15 and it has weight 1.
 
 AXI write data and read data of one direction share AXI's one chunk per
 cycle, so AXI traffic alone fills half of a bonded link (192 Gb/s), and so
 does each other protocol alone.
+
+``hsd_credit`` is the same in both builds and takes no ``NUM_MODULES``. At
+32 lanes a credit field is taken every second cycle and at most one is
+received every second cycle. ``o_tx_field`` shows the effect of a take in
+cycle *t* from cycle *t* + 2, so every field taken at that rate advances the
+rotation, and every class is refreshed within seven flits (14 cycles at 32
+lanes).
 
 Two-Beat Receive Rules
 ----------------------

@@ -456,7 +456,8 @@ refreshed within seven flits even after its last report was lost.
 cycles earlier.
 ``i_tx_field_taken`` marks it as sent, which advances the rotation and records
 the counts of both entries as reported. A field taken in two consecutive
-cycles is sent twice, which is harmless.
+cycles is sent twice. The rotation then passes over the next class, which is
+refreshed within 14 flits in that round.
 
 ``o_owed`` is high while the count of some class differs from the count last
 recorded as reported for it. It rises in the cycle after a freed slot is
