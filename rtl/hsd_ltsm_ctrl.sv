@@ -9,85 +9,96 @@ module hsd_ltsm_ctrl
     parameter int unsigned HELLO_TIMEOUT   = 65536,
     parameter int unsigned SWEEP_TIMEOUT   = 98304,
     parameter int unsigned STEP_TIMEOUT    = 65536,
-    parameter int unsigned FRAME_TIMEOUT   = 65536
+    parameter int unsigned FRAME_TIMEOUT   = 65536,
+    parameter int unsigned NUM_MODULES     = 1
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_train_enable,
-    input  logic                             i_sw_retrain,
-    input  logic                       [3:0] i_retrain_limit,
-    input  logic                             i_treq_fail,
-    input  logic                             i_rreq_fail,
-    output logic                             o_dll_sweep_start,
-    input  logic                             i_dll_sweep_done,
-    input  phy_mask_t                        i_dll_lane_pass,
-    output logic                             o_dll_track_en,
-    input  logic                             i_dll_retrain_req,
-    input  logic                             i_dll_retrain_move,
-    output logic                             o_align_search,
-    input  logic                             i_align_done,
-    output logic                             o_map_load,
-    input  logic                             i_fec_request,
-    input  logic                             i_map_tx_ok,
-    input  logic                             i_map_rx_ok,
-    input  logic                             i_map_tx_half,
-    input  logic                             i_map_rx_half,
-    output tx_pattern_e                      o_tx_pattern,
-    input  logic                             i_rx_framed,
-    input  logic                             i_rx_lost_lock,
-    input  logic                             i_rx_crc_burst,
-    input  logic                             i_rp_timeout_burst,
-    output logic                             o_rp_replay_all,
-    output logic                             o_pool_load,
-    output pool_vec_t                        o_partner_pool,
-    output ltsm_state_e                      o_state,
-    output logic                             o_link_active,
-    output logic                             o_link_up,
-    output logic                             o_link_clear,
-    output logic                             o_evt_link_up,
-    output logic                             o_evt_link_down,
-    output logic                             o_evt_retrain,
-    output logic                             o_evt_train_fail,
-    output logic                             o_evt_lane_fail,
-    output retrain_cause_e                   o_retrain_cause,
-    input  logic                             i_sel_enable,
-    output logic                             o_sel_mode,
-    input  logic                             i_rx_release_busy,
-    input  logic                             i_pm_retrain,
-    output logic                             o_post,
-    output logic                             o_post_load,
-    output hsd_ltsm_pkg::report_data_t       o_post_data,
-    output logic                             o_resend,
-    output logic                             o_step,
-    output hsd_ltsm_pkg::tcode_t             o_step_code,
-    output logic                             o_step_ready,
-    output hsd_ltsm_pkg::report_data_t       o_step_data,
-    output logic                             o_down,
-    output logic                             o_restart,
-    output logic                             o_restart_hello,
-    input  logic                             i_report_idle,
-    input  logic                             i_step_done,
-    input  logic                             i_own_sel_enable,
-    input  logic                             i_hello_new,
-    input  logic                             i_hello_fresh,
-    input  logic                             i_hello_resend,
-    input  logic                             i_hello_done,
-    input  logic                             i_partner_prbs,
-    input  logic                             i_partner_retrain,
-    input  phy_mask_t                        i_partner_good,
-    input  hsd_ltsm_pkg::param_t             i_partner_param,
-    output logic                             o_clock_check,
-    output logic                             o_clock_load,
-    output logic                             o_pass_load,
-    output logic                             o_good_load,
-    output logic                             o_request_load,
-    output logic                             o_width_load,
-    input  logic                             i_stable,
-    input  phy_mask_t                        i_found,
-    input  phy_mask_t                        i_clk_set,
-    input  phy_mask_t                        i_rx_good,
-    input  logic                             i_tx_half,
-    input  logic                             i_rx_half
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_train_enable,
+    input  logic                                         i_sw_retrain,
+    input  logic                       [            3:0] i_retrain_limit,
+    input  logic                                         i_treq_fail,
+    input  logic                                         i_rreq_fail,
+    output logic                                         o_dll_sweep_start,
+    input  logic                                         i_dll_sweep_done,
+    input  phy_mask_t                  [NUM_MODULES-1:0] i_dll_lane_pass,
+    output logic                                         o_dll_track_en,
+    input  logic                                         i_dll_retrain_req,
+    input  logic                                         i_dll_retrain_move,
+    output logic                                         o_align_search,
+    input  logic                                         i_align_done,
+    output logic                                         o_map_load,
+    input  logic                                         i_fec_request,
+    input  logic                                         i_map_tx_ok,
+    input  logic                                         i_map_rx_ok,
+    input  logic                                         i_map_tx_half,
+    input  logic                                         i_map_rx_half,
+    // One-module builds never read these three
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                       [NUM_MODULES-1:0] i_map_tx_modules,
+    input  logic                       [NUM_MODULES-1:0] i_map_rx_modules,
+    input  logic                                         i_rx_modules_in_range,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tx_pattern_e                                  o_tx_pattern,
+    input  logic                                         i_rx_framed,
+    input  logic                                         i_rx_lost_lock,
+    input  logic                                         i_rx_crc_burst,
+    input  logic                                         i_rp_timeout_burst,
+    output logic                                         o_rp_replay_all,
+    output logic                                         o_pool_load,
+    output pool_vec_t                                    o_partner_pool,
+    output ltsm_state_e                                  o_state,
+    output logic                                         o_link_active,
+    output logic                                         o_link_up,
+    output logic                                         o_link_clear,
+    output logic                                         o_evt_link_up,
+    output logic                                         o_evt_link_down,
+    output logic                                         o_evt_retrain,
+    output logic                                         o_evt_train_fail,
+    output logic                                         o_evt_lane_fail,
+    output retrain_cause_e                               o_retrain_cause,
+    input  logic                                         i_sel_enable,
+    output logic                                         o_sel_mode,
+    input  logic                                         i_rx_release_busy,
+    input  logic                                         i_pm_retrain,
+    output logic                                         o_post,
+    output logic                                         o_post_load,
+    output hsd_ltsm_pkg::report_data_t                   o_post_data,
+    output logic                                         o_resend,
+    output logic                                         o_step,
+    output hsd_ltsm_pkg::tcode_t                         o_step_code,
+    output logic                                         o_step_ready,
+    output hsd_ltsm_pkg::report_data_t                   o_step_data,
+    output logic                                         o_down,
+    output logic                                         o_restart,
+    output logic                                         o_restart_hello,
+    input  logic                                         i_report_idle,
+    input  logic                                         i_step_done,
+    input  logic                                         i_own_sel_enable,
+    input  logic                                         i_hello_new,
+    input  logic                                         i_hello_fresh,
+    input  logic                                         i_hello_resend,
+    input  logic                                         i_hello_done,
+    input  logic                                         i_partner_prbs,
+    input  logic                                         i_partner_retrain,
+    input  phy_mask_t                  [NUM_MODULES-1:0] i_partner_good,
+    input  hsd_ltsm_pkg::param_t                         i_partner_param,
+    output logic                                         o_clock_check,
+    output logic                                         o_clock_load,
+    output logic                                         o_pass_load,
+    output logic                                         o_good_load,
+    output logic                                         o_request_load,
+    output logic                                         o_width_load,
+    input  logic                                         i_stable,
+    input  phy_mask_t                  [NUM_MODULES-1:0] i_found,
+    input  phy_mask_t                  [NUM_MODULES-1:0] i_clk_set,
+    input  phy_mask_t                  [NUM_MODULES-1:0] i_rx_good,
+    input  logic                                         i_tx_half,
+    input  logic                                         i_rx_half,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                       [NUM_MODULES-1:0] i_tx_modules,
+    input  logic                       [NUM_MODULES-1:0] i_rx_modules
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   import hsd_ltsm_pkg::*;
@@ -172,7 +183,7 @@ module hsd_ltsm_ctrl
   timer_t               state_limit;
 
   assign own_repair.fec_request = i_fec_request;
-  assign own_repair.good = i_rx_good;
+  assign own_repair.good = i_rx_good[0];
 
   always_comb begin
     unique case (state_r)
@@ -204,9 +215,74 @@ module hsd_ltsm_ctrl
     else retrain_cause = RC_PARTNER;
   end
 
-  assign param_ok = (i_partner_param.tx_half == i_rx_half)
-                 && (i_partner_param.rx_half == i_tx_half)
-                 && (!link_up_r || (i_partner_param.pools == OWN_POOLS));
+  // ==========================================================================
+  // Report contents and the PARAM check
+  // ==========================================================================
+
+  report_data_t clock_data;
+  report_data_t sweep_data;
+  report_data_t repair_data;
+  report_data_t param_data;
+  pool_vec_t    partner_pools;
+
+  if (NUM_MODULES > 1) begin : g_bonded
+    phy_mask_t     [NUM_MODULES-1:0] swept;
+    modules_code_t                   tx_modules;
+    modules_code_t                   rx_modules;
+    logic                            widths_ok;
+
+    assign swept = i_dll_lane_pass & i_clk_set;
+    assign clock_data = bonded_lanes(i_found[0], i_found[1]);
+    assign sweep_data = bonded_lanes(swept[0], swept[1]);
+
+    always_comb begin
+      repair_data                                = DATA_W'(own_repair);
+      repair_data[BOND_LANES_LSB+:NUM_PHY_LANES] = i_rx_good[1];
+      repair_data[BOND_APART_BIT]                = !i_rx_modules_in_range;
+    end
+
+    assign param_data = DATA_W'({
+      i_sel_enable,
+      i_map_rx_half,
+      i_map_tx_half,
+      with_modules(OWN_POOLS, modules_code(i_map_tx_modules), modules_code(i_map_rx_modules))
+    });
+
+    // Own modules as loaded with the widths
+    assign tx_modules = modules_code(i_tx_modules);
+    assign rx_modules = modules_code(i_rx_modules);
+
+    assign widths_ok = (i_partner_param.tx_half == i_rx_half)
+                    && (i_partner_param.rx_half == i_tx_half)
+                    && (tx_modules_of(
+        i_partner_param.pools
+    ) == rx_modules) && (rx_modules_of(
+        i_partner_param.pools
+    ) == tx_modules);
+
+    assign param_ok = widths_ok && (!link_up_r || pools_match(i_partner_param.pools));
+
+    always_comb begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        partner_pools[c] = CRED_CNT_W'(i_partner_param.pools[c][POOL_LOW_W-1:0]) << UNIT_SH;
+      end
+    end
+  end else begin : g_single
+    assign clock_data = DATA_W'(i_found);
+    assign sweep_data = DATA_W'(i_dll_lane_pass & i_clk_set);
+    assign repair_data = DATA_W'(own_repair);
+    assign param_data = DATA_W'({i_sel_enable, i_map_rx_half, i_map_tx_half, OWN_POOLS});
+
+    assign param_ok = (i_partner_param.tx_half == i_rx_half)
+                   && (i_partner_param.rx_half == i_tx_half)
+                   && (!link_up_r || (i_partner_param.pools == OWN_POOLS));
+
+    always_comb begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        partner_pools[c] = CRED_CNT_W'(i_partner_param.pools[c]) << UNIT_SH;
+      end
+    end
+  end
 
   // ==========================================================================
   // Next state
@@ -314,7 +390,7 @@ module hsd_ltsm_ctrl
             o_clock_load = 1'b1;
             post_req     = 1'b1;
             post_load    = 1'b1;
-            post_data    = DATA_W'(i_found);
+            post_data    = clock_data;
           end
         end
 
@@ -336,7 +412,7 @@ module hsd_ltsm_ctrl
                 o_pass_load = 1'b1;
                 post_req    = 1'b1;
                 post_load   = 1'b1;
-                post_data   = DATA_W'(i_dll_lane_pass & i_clk_set);
+                post_data   = sweep_data;
                 phase_nxt   = PH_RESULT;
               end
             end
@@ -360,7 +436,7 @@ module hsd_ltsm_ctrl
             step_req       = 1'b1;
             step_code      = TC_REPAIR;
             step_ready     = 1'b1;
-            step_data      = DATA_W'(own_repair);
+            step_data      = repair_data;
             o_request_load = 1'b1;
           end else if (i_report_idle) begin
             if (!i_align_done) armed_nxt = 1'b1;
@@ -389,7 +465,7 @@ module hsd_ltsm_ctrl
                 step_req     = 1'b1;
                 step_code    = TC_PARAM;
                 step_ready   = 1'b1;
-                step_data    = DATA_W'({i_sel_enable, i_map_rx_half, i_map_tx_half, OWN_POOLS});
+                step_data    = param_data;
               end else begin
                 fail_req = 1'b1;
               end
@@ -411,9 +487,7 @@ module hsd_ltsm_ctrl
             end else begin
               link_up_nxt   = 1'b1;
               pool_load_nxt = 1'b1;
-              for (int c = 0; c < NUM_CLASSES; c++) begin
-                pool_nxt[c] = CRED_CNT_W'(i_partner_param.pools[c]) << UNIT_SH;
-              end
+              pool_nxt      = partner_pools;
             end
           end else if (i_step_done) begin
             fail_req = 1'b1;

@@ -4,49 +4,52 @@
 
 module hsd_ltsm_report
   import hsd_pkg::*;
-(
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    output logic                       o_treq_valid,
-    output sb_payload_t                o_treq_payload,
-    input  logic                       i_treq_ready,
-    input  logic                       i_trsp_valid,
-    input  sb_payload_t                i_trsp_payload,
-    input  logic                       i_tind_valid,
-    input  sb_payload_t                i_tind_payload,
-    input  logic                       i_tind_hello,
-    output logic                       o_tind_rsp_valid,
-    output sb_payload_t                o_tind_rsp_payload,
-    input  ltsm_state_e                i_state,
-    input  logic                       i_link_up,
-    input  logic                       i_pm_enable,
-    input  pm_exit_t                   i_pm_exit_blocks,
-    input  logic                       i_post,
-    input  logic                       i_post_load,
-    input  hsd_ltsm_pkg::report_data_t i_post_data,
-    input  logic                       i_resend,
-    input  logic                       i_step,
-    input  hsd_ltsm_pkg::tcode_t       i_step_code,
-    input  logic                       i_step_ready,
-    input  hsd_ltsm_pkg::report_data_t i_step_data,
-    input  logic                       i_down,
-    input  logic                       i_restart,
-    input  logic                       i_restart_hello,
-    output hsd_ltsm_pkg::tcode_t       o_code,
-    output logic                       o_report_idle,
-    output logic                       o_step_done,
-    output logic                       o_own_sel_enable,
-    output logic                       o_own_fec_request,
-    output logic                       o_hello_new,
-    output logic                       o_hello_fresh,
-    output logic                       o_hello_resend,
-    output logic                       o_hello_done,
-    output logic                       o_partner_prbs,
-    output logic                       o_partner_retrain,
-    output phy_mask_t                  o_partner_good,
-    output logic                       o_partner_fec,
-    output hsd_ltsm_pkg::param_t       o_partner_param,
-    output hsd_ltsm_pkg::pm_param_t    o_partner_pm
+#(
+    parameter int unsigned NUM_MODULES = 1
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    output logic                                         o_treq_valid,
+    output sb_payload_t                                  o_treq_payload,
+    input  logic                                         i_treq_ready,
+    input  logic                                         i_trsp_valid,
+    input  sb_payload_t                                  i_trsp_payload,
+    input  logic                                         i_tind_valid,
+    input  sb_payload_t                                  i_tind_payload,
+    input  logic                                         i_tind_hello,
+    output logic                                         o_tind_rsp_valid,
+    output sb_payload_t                                  o_tind_rsp_payload,
+    input  ltsm_state_e                                  i_state,
+    input  logic                                         i_link_up,
+    input  logic                                         i_pm_enable,
+    input  pm_exit_t                                     i_pm_exit_blocks,
+    input  logic                                         i_post,
+    input  logic                                         i_post_load,
+    input  hsd_ltsm_pkg::report_data_t                   i_post_data,
+    input  logic                                         i_resend,
+    input  logic                                         i_step,
+    input  hsd_ltsm_pkg::tcode_t                         i_step_code,
+    input  logic                                         i_step_ready,
+    input  hsd_ltsm_pkg::report_data_t                   i_step_data,
+    input  logic                                         i_down,
+    input  logic                                         i_restart,
+    input  logic                                         i_restart_hello,
+    output hsd_ltsm_pkg::tcode_t                         o_code,
+    output logic                                         o_report_idle,
+    output logic                                         o_step_done,
+    output logic                                         o_own_sel_enable,
+    output logic                                         o_own_fec_request,
+    output logic                                         o_hello_new,
+    output logic                                         o_hello_fresh,
+    output logic                                         o_hello_resend,
+    output logic                                         o_hello_done,
+    output logic                                         o_partner_prbs,
+    output logic                                         o_partner_retrain,
+    output phy_mask_t                  [NUM_MODULES-1:0] o_partner_good,
+    output logic                                         o_partner_apart,
+    output logic                                         o_partner_fec,
+    output hsd_ltsm_pkg::param_t                         o_partner_param,
+    output hsd_ltsm_pkg::pm_param_t                      o_partner_pm
 );
 
   import hsd_ltsm_pkg::*;
@@ -56,61 +59,61 @@ module hsd_ltsm_report
   // ==========================================================================
 
   // Own report of the current step
-  tcode_t                       code_r;
-  tcode_t                       code_nxt;
-  report_data_t                 data_r;
-  report_data_t                 data_nxt;
-  logic                         pend_r;
-  logic                         pend_nxt;
-  logic                         sent_r;
-  logic                         sent_nxt;
-  logic                         acked_r;
-  logic                         acked_nxt;
+  tcode_t                         code_r;
+  tcode_t                         code_nxt;
+  report_data_t                   data_r;
+  report_data_t                   data_nxt;
+  logic                           pend_r;
+  logic                           pend_nxt;
+  logic                           sent_r;
+  logic                           sent_nxt;
+  logic                           acked_r;
+  logic                           acked_nxt;
 
   // Partner reports
-  logic         [ NUM_CODE-1:0] rcvd_r;
-  logic         [ NUM_CODE-1:0] rcvd_nxt;
-  phy_mask_t                    partner_good_r;
-  phy_mask_t                    partner_good_nxt;
-  logic                         partner_fec_r;
-  logic                         partner_fec_nxt;
-  param_t                       partner_param_r;
-  param_t                       partner_param_nxt;
-  pm_param_t                    partner_pm_r;
-  pm_param_t                    partner_pm_nxt;
+  logic         [   NUM_CODE-1:0] rcvd_r;
+  logic         [   NUM_CODE-1:0] rcvd_nxt;
+  phy_mask_t    [NUM_MODULES-1:0] partner_good_r;
+  phy_mask_t    [NUM_MODULES-1:0] partner_good_nxt;
+  logic                           partner_fec_r;
+  logic                           partner_fec_nxt;
+  param_t                         partner_param_r;
+  param_t                         partner_param_nxt;
+  pm_param_t                      partner_pm_r;
+  pm_param_t                      partner_pm_nxt;
 
   // Hello handshake
-  logic         [SESSION_W-1:0] session_r;
-  logic         [SESSION_W-1:0] session_nxt;
-  hello_t                       last_hello_r;
-  hello_t                       last_hello_nxt;
-  logic                         heard_r;
-  logic                         heard_nxt;
-  logic         [  SESSION_W:0] sent_echo_r;
-  logic         [  SESSION_W:0] sent_echo_nxt;
+  logic         [  SESSION_W-1:0] session_r;
+  logic         [  SESSION_W-1:0] session_nxt;
+  hello_t                         last_hello_r;
+  hello_t                         last_hello_nxt;
+  logic                           heard_r;
+  logic                           heard_nxt;
+  logic         [    SESSION_W:0] sent_echo_r;
+  logic         [    SESSION_W:0] sent_echo_nxt;
 
   // Answers
-  logic                         tind_rsp_valid_r;
-  sb_payload_t                  tind_rsp_payload_r;
-  sb_payload_t                  tind_rsp_payload;
-  pm_param_t                    own_pm;
+  logic                           tind_rsp_valid_r;
+  sb_payload_t                    tind_rsp_payload_r;
+  sb_payload_t                    tind_rsp_payload;
+  pm_param_t                      own_pm;
 
   // ==========================================================================
   // Decoded inputs
   // ==========================================================================
 
-  tcode_t                       tind_code;
-  hello_t                       tind_hello_info;
-  hello_t                       own_hello;
-  logic                         hello_in;
-  logic                         hello_new;
-  logic                         report_in;
-  logic                         handshake;
-  logic                         partner_echo_ok;
-  logic         [  SESSION_W:0] partner_id;
+  tcode_t                         tind_code;
+  hello_t                         tind_hello_info;
+  hello_t                         own_hello;
+  logic                           hello_in;
+  logic                           hello_new;
+  logic                           report_in;
+  logic                           handshake;
+  logic                           partner_echo_ok;
+  logic         [    SESSION_W:0] partner_id;
 
   // Answer state fields are informational
-  logic                         unused_payload;
+  logic                           unused_payload;
   assign unused_payload = ^i_trsp_payload[SB_PAYLOAD_W-1:TCODE_W];
 
   assign tind_code = i_tind_payload[TCODE_W-1:0];
@@ -162,7 +165,11 @@ module hsd_ltsm_report
     // Partner reports
     if (report_in && (int'(tind_code) < NUM_CODE)) begin
       rcvd_nxt[tind_code[2:0]] = 1'b1;
-      if (tind_code == TC_REPAIR) partner_good_nxt = i_tind_payload[TCODE_W+:NUM_PHY_LANES];
+      if (tind_code == TC_REPAIR) begin
+        for (int m = 0; m < NUM_MODULES; m++) begin
+          partner_good_nxt[m] = i_tind_payload[TCODE_W+m*BOND_LANES_LSB+:NUM_PHY_LANES];
+        end
+      end
       if (tind_code == TC_REPAIR) partner_fec_nxt = i_tind_payload[REPAIR_FEC_BIT];
       if (tind_code == TC_PARAM) partner_param_nxt = i_tind_payload[TCODE_W+:PARAM_W];
     end
@@ -240,6 +247,22 @@ module hsd_ltsm_report
       heard_r         <= heard_nxt;
       sent_echo_r     <= sent_echo_nxt;
     end
+  end
+
+  // Partner apart flag, taken with its REPAIR good set
+  if (NUM_MODULES > 1) begin : g_apart
+    logic partner_apart_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) partner_apart_r <= 1'b0;
+      else if (report_in && (tind_code == TC_REPAIR)) begin
+        partner_apart_r <= i_tind_payload[TCODE_W+BOND_APART_BIT];
+      end
+    end
+
+    assign o_partner_apart = partner_apart_r;
+  end else begin : g_single
+    assign o_partner_apart = 1'b0;
   end
 
   // ==========================================================================
