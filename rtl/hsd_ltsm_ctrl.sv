@@ -229,6 +229,8 @@ module hsd_ltsm_ctrl
     phy_mask_t     [NUM_MODULES-1:0] swept;
     modules_code_t                   tx_modules;
     modules_code_t                   rx_modules;
+    modules_code_t                   partner_tx_modules;
+    modules_code_t                   partner_rx_modules;
     logic                            widths_ok;
 
     assign swept = i_dll_lane_pass & i_clk_set;
@@ -248,17 +250,16 @@ module hsd_ltsm_ctrl
       with_modules(OWN_POOLS, modules_code(i_map_tx_modules), modules_code(i_map_rx_modules))
     });
 
-    // Own modules as loaded with the widths
+    // Own modules as loaded with the widths, and the partner's
     assign tx_modules = modules_code(i_tx_modules);
     assign rx_modules = modules_code(i_rx_modules);
+    assign partner_tx_modules = tx_modules_of(i_partner_param.pools);
+    assign partner_rx_modules = rx_modules_of(i_partner_param.pools);
 
     assign widths_ok = (i_partner_param.tx_half == i_rx_half)
                     && (i_partner_param.rx_half == i_tx_half)
-                    && (tx_modules_of(
-        i_partner_param.pools
-    ) == rx_modules) && (rx_modules_of(
-        i_partner_param.pools
-    ) == tx_modules);
+                    && (partner_tx_modules == rx_modules)
+                    && (partner_rx_modules == tx_modules);
 
     assign param_ok = widths_ok && (!link_up_r || pools_match(i_partner_param.pools));
 

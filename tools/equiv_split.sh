@@ -12,6 +12,10 @@
 # eqcheck refuses a port that the other design lacks (unmatched-top-ports),
 # so they are taken off the copies of both files, and the run stops if
 # anything but their declarations names them.
+# EQUIV_TIED_OUTPUTS names outputs that one version adds and ties to a
+# constant. They leave the port lists of both copies and stay as wires, and
+# the run stops unless the reference of that version assigns them 1'h0 or
+# 1'h1.
 
 set -euo pipefail
 
@@ -23,24 +27,53 @@ shift 4
 libs=("$@")
 tools=$(dirname "$(realpath "$0")")
 
-drop_unread_inputs() {
-  python3 - "$1" ${EQUIV_UNREAD_INPUTS:-} << 'EOF'
+drop_added_ports() {
+  python3 - "$1" "$2" "${EQUIV_UNREAD_INPUTS:-}" "${EQUIV_TIED_OUTPUTS:-}" << 'EOF'
 import re
 import sys
 
-path, names = sys.argv[1], sys.argv[2:]
+path, kind, inputs, outputs = sys.argv[1], sys.argv[2], sys.argv[3].split(), sys.argv[4].split()
 text = open(path).read()
-for name in names:
+ranged = r'\s+(\[[^\]]*\]\s*)?'
+
+
+def split_head(text):
+    head_end = text.index(';', text.index('module ')) + 1
+    return text[:head_end], text[head_end:]
+
+
+def drop_from_head(head, name):
+    return re.sub(r',\s*' + re.escape(name) + r'\b', '', head)
+
+
+for name in inputs:
     word = re.compile(r'\b' + re.escape(name) + r'\b')
     if not word.search(text):
         continue
-    head_end = text.index(';', text.index('module ')) + 1
-    head = re.sub(r',\s*' + re.escape(name) + r'\b', '', text[:head_end])
-    body = re.sub(r'^\s*(input|wire)\s+' + re.escape(name) + r'\s*;\n', '',
-                  text[head_end:], flags=re.M)
-    text = head + body
+    head, body = split_head(text)
+    body = re.sub(r'^\s*(input|wire)' + ranged + re.escape(name) + r'\s*;\n', '', body,
+                  flags=re.M)
+    text = drop_from_head(head, name) + body
     if word.search(text):
         sys.exit(f'{path}: {name} is read, not only declared')
+
+for name in outputs:
+    word = re.compile(r'\b' + re.escape(name) + r'\b')
+    if not word.search(text):
+        continue
+    head, body = split_head(text)
+    if kind == 'ref':
+        tie = re.compile(r'^\s*assign\s+' + re.escape(name) + r"\s*=\s*1'h[01]\s*;", re.M)
+        if not tie.search(body):
+            sys.exit(f'{path}: {name} is not tied to a constant')
+    declared = re.compile(r'^(\s*)output' + ranged + re.escape(name) + r'\s*;\n', re.M)
+    wire = re.compile(r'^\s*wire' + ranged + re.escape(name) + r'\s*;', re.M)
+    if wire.search(body):
+        body = declared.sub('', body)
+    else:
+        body = declared.sub(lambda m: m.group(1) + 'wire ' + (m.group(2) or '') + name + ';\n',
+                            body)
+    text = drop_from_head(head, name) + body
 open(path, 'w').write(text)
 EOF
 }
@@ -67,8 +100,8 @@ for pair in new:old old:new; do
   cp "$work/$golden/ref/$top.ref.v" "$eq/in/ref.v"
   cp "$work/$netlist/$top.v" "$eq/in/net.v"
   cp -r "$work/$netlist/stages" "$eq/in/st"
-  drop_unread_inputs "$eq/in/ref.v"
-  drop_unread_inputs "$eq/in/net.v"
+  drop_added_ports "$eq/in/ref.v" ref
+  drop_added_ports "$eq/in/net.v" net
   {
     echo "input_paths: ['in/ref.v', 'in/net.v']"
     echo "verilog_design1_top: '$top'"
