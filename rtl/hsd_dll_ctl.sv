@@ -5,7 +5,9 @@
 module hsd_dll_ctl
   import hsd_pkg::*;
   import hsd_dll_ctl_pkg::*;
-(
+#(
+    parameter int unsigned NUM_MODULES = 1
+) (
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  phy_words_t i_rx_word,
@@ -36,7 +38,8 @@ module hsd_dll_ctl
     input  phy_mask_t  i_move_room_up,
     input  logic       i_pm_idle,
     input  logic       i_pm_catch_up,
-    output logic       o_move_hold
+    output logic       o_move_hold,
+    output logic       o_move_urgent
 );
 
   // --------------------------------------------------------------------------
@@ -406,7 +409,57 @@ module hsd_dll_ctl
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Urgent HOLD
+  // --------------------------------------------------------------------------
+  localparam int unsigned MODULE_LANES = NUM_PHY_LANES / NUM_MODULES;
+
+  typedef logic [MODULE_LANES-1:0] module_mask_t;
+
+  // Two or more flags set, by a tree of (any, two) pairs so that the depth
+  // grows with the log of the lane count
+  function automatic logic two_or_more(input module_mask_t flags);
+    module_mask_t any;
+    module_mask_t two;
+    any = flags;
+    two = '0;
+    for (int step = 1; step < MODULE_LANES; step = 2 * step) begin
+      for (int i = 0; i + step < MODULE_LANES; i = i + 2 * step) begin
+        two[i] = two[i] || two[i+step] || (any[i] && any[i+step]);
+        any[i] = any[i] || any[i+step];
+      end
+    end
+    return two[0];
+  endfunction
+
+  phy_mask_t                   lane_waiting;
+  logic      [NUM_MODULES-1:0] module_pair;
+  phy_mask_t                   lane_near;
+  logic                        urgent_r;
+
+  // The flag of a lane clears one cycle after its move starts. It is masked
+  // by the select so that the urgency falls right after the start.
+  assign lane_waiting = lane_due & ~move_sel;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      module_pair[m] = two_or_more(lane_waiting[m*MODULE_LANES+:MODULE_LANES]);
+    end
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      lane_near[p] = lane_waiting[p] && (lane_distance[p] <= distance_t'(URGENT_DISTANCE));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      urgent_r <= 1'b0;
+    end else begin
+      urgent_r <= (module_pair != '0) || (lane_near != '0);
+    end
+  end
+
   assign o_move_hold    = hold_r;
+  assign o_move_urgent  = urgent_r;
   assign o_retrain_req  = retrain_r;
   assign o_retrain_move = retrain_move_r;
   assign o_sweep_done   = done_r;
@@ -436,6 +489,9 @@ module hsd_dll_ctl
   a_no_move_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_pm_idle && $past(i_pm_idle) |-> !o_move_active)
     else $error("hsd_dll_ctl: eye-copy move while idle");
+  a_urgent_held: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_move_urgent |-> o_move_hold)
+    else $error("hsd_dll_ctl: urgent HOLD without own HOLD");
   a_hold_in_move: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_move_active |=> o_move_hold)
     else $error("hsd_dll_ctl: own HOLD low during a move");

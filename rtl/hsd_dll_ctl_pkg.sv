@@ -11,6 +11,9 @@ package hsd_dll_ctl_pkg;
   localparam int unsigned DISTANCE_W = $clog2(DUE_DISTANCE + 1);
 
   typedef logic [DISTANCE_W-1:0] distance_t;
+
+  // A due lane this close to a range end makes the own HOLD urgent
+  localparam int unsigned URGENT_DISTANCE = 3;
   typedef distance_t [NUM_PHY_LANES-1:0] phy_distance_t;
 
   // Mismatched words a step or compare may have

@@ -64,6 +64,7 @@ module tb_hsd_dll_ctl;
   logic       pm_idle;
   logic       pm_catch_up;
   logic       move_hold;
+  logic       move_urgent;
 
   always #5 clk = !clk;
 
@@ -98,7 +99,8 @@ module tb_hsd_dll_ctl;
       .i_move_room_up  (room_up),
       .i_pm_idle       (pm_idle),
       .i_pm_catch_up   (pm_catch_up),
-      .o_move_hold     (move_hold)
+      .o_move_hold     (move_hold),
+      .o_move_urgent   (move_urgent)
   );
 
   // ==========================================================================
@@ -1343,13 +1345,16 @@ module tb_hsd_dll_ctl;
   // decided at the end of every update it takes part in, one cycle after the
   // monitor parks, and cleared at its move start, while tracking is off and
   // by a sweep start. HOLD follows the flags and o_move_active one cycle
-  // later. A move starts three cycles after it is free to, and takes the due
+  // later, and so does its urgency, which needs two due lanes or one due
+  // lane within URGENT_CODES of its range end. A move starts three cycles after it is free to, and takes the due
   // lane nearest its range end, the lowest-numbered on a tie.
 
   localparam int unsigned DUE_CYCLE = 352;
   localparam int unsigned UPDATE_LAST = 354;
   localparam int unsigned START_DELAY = 3;
   localparam int unsigned LANE_HIST = 1024;
+  localparam int URGENT_CODES = 3;
+  localparam int unsigned URGENT_IDLE = 3000;
 
   string             due_set = "edge";
   bit                model_on;
@@ -1358,6 +1363,9 @@ module tb_hsd_dll_ctl;
   bit                model_down         [NUM_PHY_LANES];
   int                model_distance     [NUM_PHY_LANES];
   bit                hold_expect;
+  bit                urgent_expect;
+  int unsigned       urgent_cycles;
+  int unsigned       hold_only_cycles;
   bit                active_seen;
   bit                hold_seen;
   bit                due_any_last;
@@ -1444,6 +1452,20 @@ module tb_hsd_dll_ctl;
     return 1'b0;
   endfunction
 
+  function automatic bit model_urgent();
+    int due_count;
+    bit near;
+    due_count = 0;
+    near      = 1'b0;
+    foreach (model_due[p]) begin
+      if (model_due[p]) begin
+        due_count++;
+        if (model_distance[p] <= URGENT_CODES) near = 1'b1;
+      end
+    end
+    return (due_count >= 2) || near;
+  endfunction
+
   // Once a cycle, after the words of the cycle are made
   function automatic void hold_monitor();
     bit settled;
@@ -1464,6 +1486,10 @@ module tb_hsd_dll_ctl;
       checks++;
       if (move_hold !== hold_expect) begin
         fail($sformatf("own HOLD %b, expected %b", move_hold, hold_expect));
+      end
+      checks++;
+      if (move_urgent !== urgent_expect) begin
+        fail($sformatf("urgent HOLD %b, expected %b", move_urgent, urgent_expect));
       end
 
       // Update ends, then clears, then the move start
@@ -1515,9 +1541,12 @@ module tb_hsd_dll_ctl;
         if (expected_lane >= 0) model_due[move_lane] = 1'b0;
       end
       if (model_any_due() && !due_any_last) due_since = cycle;
-      due_any_last = model_any_due();
-      hold_expect  = due_any_last || move_active;
+      due_any_last  = model_any_due();
+      hold_expect   = due_any_last || move_active;
+      urgent_expect = model_urgent();
     end
+    if (settled && move_urgent) urgent_cycles++;
+    if (settled && move_hold && !move_urgent) hold_only_cycles++;
 
     // Events that the scenarios must reach
     if (!move_active && active_seen) last_move_end = cycle;
@@ -1627,6 +1656,8 @@ module tb_hsd_dll_ctl;
         "hold": begin
           if (i < 5) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
         end
+        // Every lane in the middle, the rounds of run_urgent place their own
+        "urgent":    ;
         "edge_wait": plan_distance[p] = 1;
         // Wide eyes on both sides of the sum bound and of the guard, each
         // pair at both ends, then at random
@@ -1810,6 +1841,100 @@ module tb_hsd_dll_ctl;
     if (hold_falls_move == 0) fail("own HOLD never fell after the last move");
     if (hold_falls_track == 0) fail("own HOLD never cleared by tracking off");
     if (hold_falls_sweep == 0) fail("own HOLD never cleared by a sweep start");
+    tracking_check = 1'b0;
+    align_check    = 1'b0;
+  endtask
+
+  // One round of the urgency test: count lanes near their range ends, at
+  // random or at the given lane numbers, every other lane in the middle,
+  // then tracking. Once they are due they wait through an idle period, as
+  // they would for an idle partner, and then move. The model checks
+  // o_move_urgent in every cycle, and the round checks that the urgency was
+  // seen, or never seen, while a lane was due.
+  task automatic urgent_round(input string label, input int count, input int lane[2],
+                              input int distance[2], input bit high[2], input bit urgent);
+    int          order  [NUM_PHY_LANES];
+    int unsigned limit;
+    int unsigned waited;
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    if (lane[0] >= 0) begin
+      order[0] = lane[0];
+      order[1] = lane[1];
+    end
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      plan_distance[p] = 0;
+      plan_span[p]     = 0;
+      plan_high[p]     = 1'b0;
+    end
+    for (int i = 0; i < count; i++) begin
+      plan_distance[order[i]] = distance[i];
+      plan_high[order[i]]     = high[i];
+    end
+    ref_lane = -1;
+    for (int p = NUM_PHY_LANES - 1; p >= 0; p--) begin
+      if (plan_distance[p] == 0) begin
+        place_middle(p);
+        if (ref_lane < 0) ref_lane = p;
+      end else begin
+        place_near_end(p, plan_distance[p], plan_high[p]);
+        $display("%s: lane %0d with its near %s edge at code %0d", label, p,
+                 plan_high[p] ? "high" : "low",
+                 plan_high[p] ? NUM_CODES - 1 - plan_distance[p] : plan_distance[p]);
+      end
+    end
+
+    train_planned(1'b0);
+    start_tracking();
+    watch_start();
+    model_on         = 1'b1;
+    urgent_cycles    = 0;
+    hold_only_cycles = 0;
+    waited           = 0;
+    while (!move_hold && waited < 2 * TRACK_PERIOD) begin
+      run_cycles(1);
+      waited++;
+    end
+    checks++;
+    if (!move_hold) fail($sformatf("%s: no lane due", label));
+    idle_until(cycle + URGENT_IDLE, 1'b1);
+    run_cycles(UPDATE_GAP);
+    resume_checks();
+    limit = cycle + 2 * TRACK_PERIOD + count * MOVE_CYCLES;
+    while (cycle < limit) begin
+      run_cycles(1);
+      if (retrain_req) fail($sformatf("%s: retrain requested", label));
+    end
+
+    checks += 3;
+    $display("%s: urgent HOLD in %0d cycles, HOLD without urgency in %0d", label, urgent_cycles,
+             hold_only_cycles);
+    if (urgent && urgent_cycles == 0) fail($sformatf("%s: urgent HOLD never high", label));
+    if (!urgent && urgent_cycles != 0) begin
+      fail($sformatf("%s: urgent HOLD high in %0d cycles", label, urgent_cycles));
+    end
+    if (urgent_cycles + hold_only_cycles == 0) fail($sformatf("%s: own HOLD never high", label));
+    if (move_hold !== 1'b0 || model_any_due()) fail($sformatf("%s: a lane still due", label));
+  endtask
+
+  // Single due lanes on both sides of the urgency distance at each range
+  // end, then pairs of due lanes that are not near their ends: neighbours,
+  // the two top lanes, the two outer lanes and a pair at random
+  task automatic run_urgent();
+    int pairs[4][2] = '{'{2, 3}, '{16, 17}, '{0, 17}, '{-1, -1}};
+    urgent_round("L=4", 1, '{-1, -1}, '{4, 0}, '{1'b0, 1'b0}, 1'b0);
+    urgent_round("L=3", 1, '{-1, -1}, '{3, 0}, '{1'b0, 1'b0}, 1'b1);
+    urgent_round("H=123", 1, '{-1, -1}, '{4, 0}, '{1'b1, 1'b0}, 1'b0);
+    urgent_round("H=124", 1, '{-1, -1}, '{3, 0}, '{1'b1, 1'b0}, 1'b1);
+    foreach (pairs[i]) begin
+      string label;
+      label = (pairs[i][0] < 0) ? "two lanes" :
+          $sformatf("lanes %0d and %0d", pairs[i][0], pairs[i][1]);
+      urgent_round(label, 2, pairs[i], '{5, 5}, '{1'b0, 1'b1}, 1'b1);
+      checks++;
+      if (hold_only_cycles == 0)
+        fail($sformatf("%s: no HOLD without urgency after the first move", label));
+    end
     tracking_check = 1'b0;
     align_check    = 1'b0;
   endtask
@@ -2698,6 +2823,7 @@ module tb_hsd_dll_ctl;
       end
     end else if (errors == 0 && mode == "idle") run_idle_cases();
     else if (errors == 0 && mode == "due" && due_set == "hold") run_hold();
+    else if (errors == 0 && mode == "due" && due_set == "urgent") run_urgent();
     else if (errors == 0 && mode == "due") run_due();
     else if (errors == 0 && mode == "batch") run_batch(track_cycles);
     else if (errors == 0 && !expect_damage) track(track_cycles);
