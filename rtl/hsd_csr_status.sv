@@ -36,6 +36,7 @@ module hsd_csr_status
     input  pm_exit_t       i_pm_partner_blocks,
     input  logic           i_pm_hold,
     input  logic           i_pm_partner_hold,
+    input  logic           i_pm_hold_urgent,
     input  logic           i_link_down,
     input  logic           i_tx_fec,
     input  logic           i_rx_fec,
@@ -68,6 +69,7 @@ module hsd_csr_status
     pm_status[19:16] = i_pm_partner_blocks;
     pm_status[20]    = i_pm_hold;
     pm_status[21]    = i_pm_partner_hold;
+    pm_status[22]    = i_pm_hold_urgent;
   end
 
   // Lane and class selects compare every index, so an index past the last

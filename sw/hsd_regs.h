@@ -203,6 +203,7 @@
 #define HSD_PM_PARTNER_BLOCKS(v)   (((v) >> 16) & 0xFu)
 #define HSD_PM_HOLD                0x00100000u
 #define HSD_PM_PARTNER_HOLD        0x00200000u
+#define HSD_PM_HOLD_URGENT         0x00400000u
 
 #define HSD_PM_TX_ACTIVE           0u
 #define HSD_PM_TX_ENTRY            1u

@@ -69,6 +69,7 @@ module tb_hsd_csr;
   pm_exit_t              partner_blocks;
   logic                  own_hold;
   logic                  partner_hold;
+  logic                  hold_urgent;
   fec_cnt_t              fec_cnt;
   logic                  tx_fec;
   logic                  rx_fec;
@@ -132,6 +133,7 @@ module tb_hsd_csr;
       .i_pm_partner_blocks  (partner_blocks),
       .i_pm_hold            (own_hold),
       .i_pm_partner_hold    (partner_hold),
+      .i_pm_hold_urgent     (hold_urgent),
       .i_fec_cnt            (fec_cnt),
       .i_tx_fec             (tx_fec),
       .i_rx_fec             (rx_fec),
@@ -395,6 +397,7 @@ module tb_hsd_csr;
       v[19:16] = partner_blocks;
       v[20]    = own_hold;
       v[21]    = partner_hold;
+      v[22]    = hold_urgent;
     end
     if (addr == A_FEC_STATUS) begin
       v[0]     = tx_fec;
@@ -462,6 +465,7 @@ module tb_hsd_csr;
     partner_blocks  = 4'($urandom);
     own_hold        = $urandom;
     partner_hold    = $urandom;
+    hold_urgent     = $urandom;
     randomize_fec_status();
   endfunction
 
@@ -1997,6 +2001,7 @@ module tb_hsd_csr;
     partner_blocks  = 4'd15;
     own_hold        = 1'b0;
     partner_hold    = 1'b0;
+    hold_urgent     = 1'b0;
     rd(A_PM_STATUS, got, err);
     checks++;
     if (err || got !== 32'h000F_1634) fail($sformatf("PM_STATUS %h, expected 000F1634", got));
@@ -2010,6 +2015,12 @@ module tb_hsd_csr;
     rd(A_PM_STATUS, got, err);
     checks++;
     if (err || got !== 32'h002F_1734) fail($sformatf("PM_STATUS %h, expected 002F1734", got));
+    partner_hold = 1'b0;
+    own_hold     = 1'b1;
+    hold_urgent  = 1'b1;
+    rd(A_PM_STATUS, got, err);
+    checks++;
+    if (err || got !== 32'h005F_1734) fail($sformatf("PM_STATUS %h, expected 005F1734", got));
     wr(A_PM_STATUS, 32'hFFFF_FFFF, 4'hF, err);
     if (!err) fail("write of PM_STATUS gave no PSLVERR");
     retrain_cause = RC_IDLE_EXIT;
