@@ -22,6 +22,7 @@ module hsd_pm_props
     input logic                             i_unacked,
     input logic                             i_flit_busy,
     input logic                             i_own_hold,
+    input logic                             i_own_urgent,
     input logic                             i_partner_hold,
     input logic                             i_ack_owed,
     input logic                             i_nak_owed,
@@ -61,7 +62,8 @@ module hsd_pm_props
                          (i_entry_time != '0) && (tx_state_r == PM_TX_ACTIVE);
 
   // IDLE cycles before the current one, a software request seen since the
-  // entry decision, and the run of IDLE cycles with an exit cause
+  // entry decision, and the run of IDLE cycles with an exit cause. The own
+  // HOLD is a cause only once it is urgent.
   logic         allowed_d1_r;
   pm_tx_state_e state_d1_r;
   logic         start_d1_r;
@@ -71,10 +73,11 @@ module hsd_pm_props
   logic         cause;
   logic         prompt;
   logic         prompt_d1_r;
+  logic         cause_d1_r;
 
   assign cause = (i_egr_valid != '0) || i_replay_busy || i_ack_owed || i_nak_owed ||
                  i_cred_owed || i_sw_exit || sw_owed_r || (idle_count_r >= i_refresh) ||
-                 i_own_hold || i_partner_hold;
+                 i_own_urgent || i_partner_hold;
   assign prompt = in_idle && i_active && cause && (idle_count_r >= pm_time_t'(MIN_HOLD - 1));
 
   always_ff @(posedge i_clk) begin
@@ -86,6 +89,7 @@ module hsd_pm_props
       sw_owed_r    <= 1'b0;
       cause_run_r  <= '0;
       prompt_d1_r  <= 1'b0;
+      cause_d1_r   <= 1'b0;
     end else begin
       allowed_d1_r <= entry_allowed;
       state_d1_r <= tx_state_r;
@@ -95,6 +99,7 @@ module hsd_pm_props
       cause_run_r  <= !(in_idle && i_active && cause) ? '0 :
                       (cause_run_r == '1) ? cause_run_r : cause_run_r + 1'b1;
       prompt_d1_r <= prompt;
+      cause_d1_r <= in_idle && i_active && cause;
     end
   end
 
@@ -105,6 +110,12 @@ module hsd_pm_props
   pm_time_t own_clear_r;
   pm_time_t partner_clear_r;
   pm_time_t partner_run_r;
+  pm_time_t urgent_run_r;
+  pm_time_t plain_run_r;
+  logic     plain_hold;
+
+  // Own HOLD set and not urgent, with no other cause in the cycle
+  assign plain_hold = i_own_hold && !i_own_urgent && !cause;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -113,6 +124,8 @@ module hsd_pm_props
       own_clear_r     <= '0;
       partner_clear_r <= '0;
       partner_run_r   <= '0;
+      urgent_run_r    <= '0;
+      plain_run_r     <= '0;
     end else begin
       limit_r <= (i_entry_time < pm_time_t'(MIN_QUIET)) ? pm_time_t'(MIN_QUIET) : i_entry_time;
       limit_d1_r <= limit_r;
@@ -121,6 +134,10 @@ module hsd_pm_props
                          (partner_clear_r == '1) ? partner_clear_r : partner_clear_r + 1'b1;
       partner_run_r <= !(in_idle && i_active && i_partner_hold) ? '0 :
                        (partner_run_r == '1) ? partner_run_r : partner_run_r + 1'b1;
+      urgent_run_r <= !(in_idle && i_active && i_own_urgent) ? '0 :
+                      (urgent_run_r == '1) ? urgent_run_r : urgent_run_r + 1'b1;
+      plain_run_r <= !(in_idle && i_active && plain_hold) ? '0 :
+                     (plain_run_r == '1) ? plain_run_r : plain_run_r + 1'b1;
     end
   end
 
@@ -137,6 +154,8 @@ module hsd_pm_props
   logic own_hold_ok;
   logic partner_entry_ok;
   logic partner_exit_ok;
+  logic exit_cause_ok;
+  logic urgent_exit_ok;
 
   // The entry decision is taken only in a quiet cycle, ENTRY starts only
   // with it, and IDLE follows only ENTRY and the idle start
@@ -160,6 +179,13 @@ module hsd_pm_props
   assign partner_entry_ok = !o_tx_idle_req || (partner_clear_r >= limit_d1_r);
   assign partner_exit_ok = !(in_idle && i_active && i_partner_hold) ||
                            (partner_run_r < pm_time_t'(MIN_HOLD));
+
+  // IDLE ends only on a cause of the cycle before, so an own HOLD that is
+  // not urgent keeps the transmitter in IDLE. An urgent one ends IDLE within
+  // the minimum hold.
+  assign exit_cause_ok = !o_tx_exit_req || cause_d1_r;
+  assign urgent_exit_ok = !(in_idle && i_active && i_own_urgent) ||
+                          (urgent_run_r < pm_time_t'(MIN_HOLD));
 
 `ifdef FORMAL
   // ==========================================================================
@@ -231,6 +257,8 @@ module hsd_pm_props
       p_own_hold_entry : assert (own_hold_ok);
       p_partner_hold_entry : assert (partner_entry_ok);
       p_partner_hold_exit : assert (partner_exit_ok);
+      p_exit_cause : assert (exit_cause_ok);
+      p_own_urgent_exit : assert (urgent_exit_ok);
       p_flit_acked : assert (!(in_entry || in_idle) || (!open_r && !counted_r));
     end
   end
@@ -248,6 +276,9 @@ module hsd_pm_props
       h_own_run : assert (quiet_count_r <= own_clear_r);
       h_partner_run : assert (quiet_count_r <= partner_clear_r);
       h_partner_idle : assert (partner_run_r <= idle_count_r);
+      h_urgent_idle : assert (urgent_run_r <= idle_count_r);
+      h_plain_idle : assert (plain_run_r <= idle_count_r);
+      h_cause_idle : assert (!cause_d1_r || state_d1_r == PM_TX_IDLE);
       h_quiet_offer : assert (quiet_count_r == '0 || !offered_r);
       h_request_offer : assert (!o_tx_idle_req || !offered_r);
     end
@@ -268,6 +299,10 @@ module hsd_pm_props
       c_reentry : cover (o_tx_idle_req && exited_r);
       c_partner_exit :
       cover (in_idle && i_active && i_partner_hold && partner_run_r == pm_time_t'(MIN_HOLD - 1));
+      c_urgent_exit :
+      cover (in_idle && i_active && i_own_urgent && !i_partner_hold &&
+             urgent_run_r == pm_time_t'(MIN_HOLD - 1));
+      c_plain_stays : cover (in_idle && i_active && plain_run_r == pm_time_t'(MIN_HOLD + 2));
     end
   end
 `endif
@@ -306,6 +341,12 @@ module hsd_pm_props
   a_partner_hold_exit :
   assert property (@(posedge i_clk) disable iff (clear) partner_exit_ok)
   else $error("hsd_pm_props: partner HOLD held %0d cycles in IDLE", partner_run_r);
+  a_exit_cause :
+  assert property (@(posedge i_clk) disable iff (clear) exit_cause_ok)
+  else $error("hsd_pm_props: exit from IDLE without a cause");
+  a_own_urgent_exit :
+  assert property (@(posedge i_clk) disable iff (clear) urgent_exit_ok)
+  else $error("hsd_pm_props: urgent own HOLD held %0d cycles in IDLE", urgent_run_r);
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module hsd_pm
     input  logic                               i_unacked,
     input  logic                               i_flit_busy,
     input  logic                               i_own_hold,
+    input  logic                               i_own_urgent,
     input  logic                               i_partner_hold,
     input  logic                               i_ack_owed,
     input  logic                               i_nak_owed,
@@ -186,13 +187,15 @@ module hsd_pm
   // --------------------------------------------------------------------------
   // Exit causes
   // --------------------------------------------------------------------------
+  // The own HOLD blocks an entry as soon as it is set, but takes IDLE out
+  // only once it is urgent. A single move waits for the partner's next exit.
   assign cause_chunk = chunk_ready;
   assign cause_replay = i_replay_busy;
   assign cause_ack_nak = i_ack_owed || i_nak_owed;
   assign cause_credit = i_cred_owed;
   assign cause_refresh = (tx_timer_r >= i_refresh);
   assign cause_software = sw_pending_r || i_sw_exit;
-  assign cause_hold = i_own_hold || i_partner_hold;
+  assign cause_hold = i_own_urgent || i_partner_hold;
   assign cause_any = cause_chunk || cause_replay || cause_ack_nak || cause_credit ||
                      cause_refresh || cause_software || cause_hold;
 
@@ -487,6 +490,13 @@ module hsd_pm
       !i_own_hold && !i_partner_hold && !i_flit_busy
   ))
   else $error("hsd_pm: entry decision with a HOLD set or a flit in progress");
+
+  a_exit_hold_urgent :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    exit_req_r && (exit_cause_r == PX_HOLD) |-> $past(
+      i_own_urgent || i_partner_hold
+  ))
+  else $error("hsd_pm: HOLD exit with neither an urgent own HOLD nor the partner's HOLD");
 
   a_one_tx_request :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(idle_req_r && exit_req_r))

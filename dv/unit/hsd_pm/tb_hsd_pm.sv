@@ -46,6 +46,9 @@ module tb_hsd_pm;
   logic                               unacked;
   logic                               flit_busy;
   logic                               own_hold;
+  logic                               own_urgent;
+  int                                 urgent_seed = 1;
+  int                                 urgent_plan;
   logic                               partner_hold;
   logic                               ack_owed;
   logic                               nak_owed;
@@ -103,6 +106,7 @@ module tb_hsd_pm;
       .i_unacked            (unacked),
       .i_flit_busy          (flit_busy),
       .i_own_hold           (own_hold),
+      .i_own_urgent         (own_urgent),
       .i_partner_hold       (partner_hold),
       .i_ack_owed           (ack_owed),
       .i_nak_owed           (nak_owed),
@@ -266,7 +270,7 @@ module tb_hsd_pm;
     causes[PX_CREDIT] = cred_owed;
     causes[PX_REFRESH] = (in_state - 1 >= int'(refresh));
     causes[PX_SOFTWARE] = sw_exit || m_sw_owed;
-    causes[PX_HOLD] = own_hold || partner_hold;
+    causes[PX_HOLD] = own_urgent || partner_hold;
     leave = active && (m_tx == PM_TX_IDLE) && (in_state >= HOLD) && (causes != '0);
 
     e_idle_req = decide;
@@ -524,6 +528,7 @@ module tb_hsd_pm;
     unacked      = 0;
     flit_busy    = 0;
     own_hold     = 0;
+    own_urgent   = 0;
     partner_hold = 0;
     ack_owed     = 0;
     nak_owed     = 0;
@@ -531,8 +536,8 @@ module tb_hsd_pm;
     sw_exit      = 0;
   endtask
 
-  // Sets or clears one cause of the exit table (1 to 7, the own HOLD for 7),
-  // with 8 for the NAK half of ACK_NAK and 9 for the partner's HOLD;
+  // Sets or clears one cause of the exit table (1 to 7, an urgent own HOLD
+  // for 7), with 8 for the NAK half of ACK_NAK and 9 for the partner's HOLD;
   // software is a pulse
   localparam int NAK_CAUSE = 8;
   localparam int PARTNER_CAUSE = 9;
@@ -545,7 +550,10 @@ module tb_hsd_pm;
       PX_ACK_NAK:    ack_owed = on;
       PX_CREDIT:     cred_owed = on;
       PX_SOFTWARE:   sw_exit = on;
-      PX_HOLD:       own_hold = on;
+      PX_HOLD: begin
+        own_hold   = on;
+        own_urgent = on;
+      end
       NAK_CAUSE:     nak_owed = on;
       PARTNER_CAUSE: partner_hold = on;
       default:       ;
@@ -905,7 +913,7 @@ module tb_hsd_pm;
         step(k);
         expect_at = (k + 1 > HOLD) ? first_idle + k + 1 : first_idle + HOLD;
         if (side == 0) partner_hold = 1;
-        else own_hold = 1;
+        else {own_hold, own_urgent} = 2'b11;
         step();
         wait_tx_state(PM_TX_EXIT, HOLD + 4, "exit on HOLD");
         `CHECK(t_exit_req == expect_at && exit_cause == PX_HOLD,
@@ -962,6 +970,131 @@ module tb_hsd_pm;
       wait_tx_state(PM_TX_ENTRY, 100, "entry after the link returned");
       tx_leave();
     end
+  endtask
+
+  // An own HOLD that is not urgent blocks the entry but leaves IDLE to the
+  // refresh or another cause. Once urgent it ends IDLE after the minimum
+  // hold, as the partner's HOLD does.
+  task automatic run_hold_urgent();
+    longint first_idle;
+    longint expect_at;
+    int     refreshes;
+    int     marks      [4] = '{0, 5, HOLD - 1, HOLD + 3};
+    entry_time = 40;
+    refresh    = 400;
+    stay       = 60;
+
+    // Own HOLD from several IDLE cycles: the refresh ends IDLE and counts as
+    // a refresh alone, and no entry follows while the HOLD stays
+    foreach (marks[i]) begin
+      tx_enter(first_idle);
+      step(marks[i]);
+      own_hold  = 1;
+      refreshes = n_refresh;
+      wait_tx_state(PM_TX_EXIT, int'(refresh) + 8, "refresh exit with own HOLD");
+      `CHECK(
+          t_exit_req == first_idle + int'(refresh) + 1 && exit_cause == PX_REFRESH &&
+             n_refresh == refreshes + 1,
+          ("own HOLD from IDLE cycle %0d: exit in IDLE cycle %0d with cause %s, %0d refreshes",
+              marks[i], t_exit_req - first_idle, exit_cause.name(), n_refresh - refreshes))
+      n_entries = 0;
+      step(int'(stay) + 3 * int'(entry_time));
+      `CHECK(n_entries == 0 && tx_state == PM_TX_ACTIVE,
+             ("own HOLD held after a refresh exit: %0d entries, %s", n_entries, tx_state.name()))
+    end
+
+    // The partner's exit wakes the receiver and is no exit cause
+    tx_enter(first_idle);
+    own_hold = 1;
+    rx_enter();
+    rx_wake_up();
+    rx_frame(2);
+    step(10);
+    `CHECK(tx_state == PM_TX_IDLE && rx_state == PM_RX_ACTIVE && n_catch_ups > 0,
+           ("own HOLD through the partner's exit: %s, %s", tx_state.name(), rx_state.name()))
+    wait_tx_state(PM_TX_EXIT, int'(refresh), "refresh exit after the partner's exit");
+    `CHECK(
+        t_exit_req == first_idle + int'(refresh) + 1 && exit_cause == PX_REFRESH,
+        ("own HOLD after the partner's exit: exit in IDLE cycle %0d with cause %s", t_exit_req - first_idle, exit_cause.name()))
+
+    // The partner's exit with its HOLD set in the flits that follow
+    tx_enter(first_idle);
+    own_hold = 1;
+    rx_enter();
+    rx_wake_up();
+    rx_frame(2);
+    step(10);
+    expect_at    = now_cycle() + 1;
+    partner_hold = 1;
+    step();
+    wait_tx_state(PM_TX_EXIT, 4, "exit on the partner's HOLD");
+    `CHECK(
+        t_exit_req == expect_at && exit_cause == PX_HOLD,
+        ("partner's HOLD after its exit: exit in cycle %0d with cause %s, expected %0d", t_exit_req, exit_cause.name(), expect_at))
+    tx_leave();
+
+    // Own HOLD from the first IDLE cycle, urgent from each cycle around the
+    // minimum hold
+    for (int k = 0; k < HOLD + 4; k++) begin
+      tx_enter(first_idle);
+      own_hold = 1;
+      step(k);
+      expect_at  = (k + 1 > HOLD) ? first_idle + k + 1 : first_idle + HOLD;
+      own_urgent = 1;
+      step();
+      wait_tx_state(PM_TX_EXIT, HOLD + 4, "exit on an urgent HOLD");
+      `CHECK(t_exit_req == expect_at && exit_cause == PX_HOLD,
+             ("urgent from IDLE cycle %0d: exit in cycle %0d with cause %s, expected %0d", k,
+              t_exit_req, exit_cause.name(), expect_at))
+      tx_leave();
+    end
+
+    // Urgent HOLD rising in each cycle of ENTRY: the entry goes ahead and
+    // the exit follows the minimum hold
+    for (int k = 0; k <= idle_delay; k++) begin
+      quiet_all();
+      wait_tx_state(PM_TX_ENTRY, 200, "entry");
+      step(k);
+      {own_hold, own_urgent} = 2'b11;
+      step();
+      wait_tx_state(PM_TX_EXIT, idle_delay + HOLD + 4, "exit after an urgent HOLD in ENTRY");
+      `CHECK(t_exit_req == t_idle_start + 1 + HOLD && exit_cause == PX_HOLD,
+             ("urgent in entry cycle %0d: exit in cycle %0d with cause %s, expected %0d", k,
+              t_exit_req, exit_cause.name(), t_idle_start + 1 + HOLD))
+      quiet_all();
+      unacked = 1;
+      wait_tx_state(PM_TX_ACTIVE, 400, "return");
+      step();
+    end
+
+    // Own HOLD rising in ENTRY and urgent well after the minimum hold
+    quiet_all();
+    wait_tx_state(PM_TX_ENTRY, 200, "entry");
+    own_hold = 1;
+    wait_tx_state(PM_TX_IDLE, idle_delay + 4, "IDLE with own HOLD");
+    first_idle = now_cycle();
+    step(3 * HOLD);
+    `CHECK(tx_state == PM_TX_IDLE,
+           ("own HOLD from ENTRY: %s before it was urgent", tx_state.name()))
+    expect_at  = now_cycle() + 1;
+    own_urgent = 1;
+    step();
+    wait_tx_state(PM_TX_EXIT, 4, "exit on an urgent HOLD after ENTRY");
+    `CHECK(
+        t_exit_req == expect_at && exit_cause == PX_HOLD,
+        ("urgent after ENTRY: exit in cycle %0d with cause %s, expected %0d", t_exit_req, exit_cause.name(), expect_at))
+    tx_leave();
+
+    // Own HOLD that is not urgent blocks the entry from ACTIVE
+    quiet_all();
+    own_hold  = 1;
+    n_entries = 0;
+    step(int'(stay) + 3 * int'(entry_time));
+    `CHECK(n_entries == 0 && tx_state == PM_TX_ACTIVE,
+           ("own HOLD in ACTIVE: %0d entries, %s", n_entries, tx_state.name()))
+    quiet_all();
+    wait_tx_state(PM_TX_ENTRY, int'(entry_time) + 4, "entry after own HOLD");
+    tx_leave();
   endtask
 
   // Refresh timer from the start of IDLE, stay time and the entry count in it
@@ -1298,6 +1431,7 @@ module tb_hsd_pm;
 
   task automatic random_tx_inputs();
     logic [7:0] level;
+    bit         urgent_start;
     level = {egr_valid, replay_busy, unacked, ack_owed, nak_owed, cred_owed};
     for (int i = 0; i < 8; i++) begin
       if (level[i]) level[i] = ($urandom_range(7) != 0);
@@ -1310,6 +1444,28 @@ module tb_hsd_pm;
     else flit_busy = ($urandom_range(4 * cause_rate - 1) == 0);
     if (own_hold) own_hold = ($urandom_range(255) != 0);
     else own_hold = ($urandom_range(40 * cause_rate - 1) == 0);
+
+    // An own HOLD is urgent from its first cycle in half of the cases, turns
+    // urgent a few cycles later in a quarter and never in the rest. Further
+    // urgent HOLDs start in IDLE, where the draws above start too few to
+    // give more than one or two HOLD exits in a run. These draws take a seed
+    // of their own so that the other draws stay as they were.
+    urgent_start = ({$random(urgent_seed)} % (2 * cause_rate) == 0);
+    if (!own_hold && tx_state == PM_TX_IDLE && urgent_start) begin
+      own_hold    = 1;
+      urgent_plan = 0;
+    end
+    if (!own_hold) begin
+      own_urgent  = 0;
+      urgent_plan = {$random(urgent_seed)} % 4;
+    end else if (urgent_plan < 2) begin
+      own_urgent  = 1;
+      urgent_plan = 2;
+    end else if (own_urgent) begin
+      own_urgent = ({$random(urgent_seed)} % 64 != 0);
+    end else if (urgent_plan == 2) begin
+      own_urgent = ({$random(urgent_seed)} % 8 == 0);
+    end
     if (partner_hold) partner_hold = ($urandom_range(255) != 0);
     else partner_hold = ($urandom_range(40 * cause_rate - 1) == 0);
     sw_exit = ($urandom_range(cause_rate * 5) == 0);
@@ -1521,6 +1677,7 @@ module tb_hsd_pm;
       "leave_active":     run_leave_active();
       "limits":           run_limits();
       "hold":             run_hold();
+      "hold_urgent":      run_hold_urgent();
       "random":           run_random();
       default:            fail($sformatf("unknown scenario %s", scenario));
     endcase

@@ -195,6 +195,7 @@ module tb_hsd_entry;
       .i_unacked            (pm_unacked),
       .i_flit_busy          (flit_busy),
       .i_own_hold           (1'b0),
+      .i_own_urgent         (1'b0),
       .i_partner_hold       (1'b0),
       .i_ack_owed           (1'b0),
       .i_nak_owed           (1'b0),
