@@ -211,6 +211,7 @@ module hsd_top
   phy_mask_t                                           dll_move_done;
   phy_mask_t                                           dll_move_fail;
   logic                                                dll_move_hold;
+  logic                                                dll_move_urgent;
 
   // Eye-copy move
   logic                                                move_active;
@@ -535,7 +536,8 @@ module hsd_top
       .i_move_room_up  (move_room_up),
       .i_pm_idle       (pm_rx_idle),
       .i_pm_catch_up   (pm_catch_up),
-      .o_move_hold     (dll_move_hold)
+      .o_move_hold     (dll_move_hold),
+      .o_move_urgent   (dll_move_urgent)
   );
 
   hsd_align u_align (
@@ -790,6 +792,7 @@ module hsd_top
       .i_unacked            (rp_pm_unacked),
       .i_flit_busy          (tx_pm_flit_busy),
       .i_own_hold           (dll_move_hold),
+      .i_own_urgent         (dll_move_urgent),
       .i_partner_hold       (rx_partner_hold),
       .i_ack_owed           (rx_ack_owed),
       .i_nak_owed           (rx_nak_req),
@@ -1044,6 +1047,7 @@ module hsd_top
       .i_pm_partner_blocks  (pm_partner_blocks),
       .i_pm_hold            (dll_move_hold),
       .i_pm_partner_hold    (rx_partner_hold),
+      .i_pm_hold_urgent     (dll_move_urgent),
       .i_fec_cnt            (rx_fec_cnt),
       .i_tx_fec             (map_tx_fec),
       .i_rx_fec             (map_rx_fec),
