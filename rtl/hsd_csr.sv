@@ -5,69 +5,77 @@
 module hsd_csr
   import hsd_pkg::*;
   import hsd_csr_pkg::*;
-(
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_apb_psel,
-    input  logic                            i_apb_penable,
-    input  logic                            i_apb_pwrite,
-    input  logic           [APB_ADDR_W-1:0] i_apb_paddr,
-    input  logic           [APB_DATA_W-1:0] i_apb_pwdata,
-    input  logic           [           3:0] i_apb_pstrb,
+#(
+    parameter  int unsigned NUM_MODULES   = 1,
+    localparam int unsigned UNACK_COUNT_W = $clog2(NUM_MODULES * REPLAY_FLITS + 1)
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_apb_psel,
+    input  logic                               i_apb_penable,
+    input  logic                               i_apb_pwrite,
+    input  logic           [   APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic           [   APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic           [              3:0] i_apb_pstrb,
     // Protection attributes are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [           2:0] i_apb_pprot,
+    input  logic           [              2:0] i_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic           [APB_DATA_W-1:0] o_apb_prdata,
-    output logic                            o_apb_pready,
-    output logic                            o_apb_pslverr,
-    output logic                            o_irq,
-    output csr_cfg_t                        o_cfg,
-    input  csr_evt_t                        i_evt,
-    input  ltsm_state_e                     i_state,
-    input  retrain_cause_e                  i_retrain_cause,
-    input  logic                            i_link_up,
-    input  logic                            i_tx_half,
-    input  logic                            i_rx_half,
-    input  lane_map_t                       i_tx_map,
-    input  lane_map_t                       i_rx_map,
-    input  phy_mask_t                       i_clk_good,
-    input  phy_mask_t                       i_lane_pass,
-    input  phy_mask_t                       i_lane_locked,
-    input  phy_mask_t                       i_lane_deskewed,
-    input  phy_codes_t                      i_data_code,
-    input  phy_codes_t                      i_mon_code,
-    input  phy_codes_t                      i_eye_lo,
-    input  phy_codes_t                      i_eye_hi,
-    input  pool_vec_t                       i_cred_avail,
-    output logic                            o_rreq_valid,
-    output sb_payload_t                     o_rreq_payload,
-    input  logic                            i_rreq_ready,
-    input  logic                            i_rrsp_valid,
-    input  sb_payload_t                     i_rrsp_payload,
-    input  logic                            i_rreq_fail,
-    input  logic                            i_rind_valid,
-    input  sb_payload_t                     i_rind_payload,
-    output logic                            o_rind_rsp_valid,
-    output sb_payload_t                     o_rind_rsp_payload,
-    input  logic                            i_sel_mode,
-    input  logic                            i_unacked_valid,
-    input  logic           [   UNACK_W-1:0] i_unacked_count,
-    input  phy_mask_t                       i_move_done,
-    input  phy_mask_t                       i_move_fail,
-    input  pm_tx_state_e                    i_pm_tx_state,
-    input  pm_rx_state_e                    i_pm_rx_state,
-    input  pm_exit_cause_e                  i_pm_exit_cause,
-    input  logic                            i_pm_partner_support,
-    input  pm_exit_t                        i_pm_partner_blocks,
-    input  logic                            i_pm_hold,
-    input  logic                            i_pm_partner_hold,
-    input  fec_cnt_t                        i_fec_cnt,
-    input  logic                            i_tx_fec,
-    input  logic                            i_rx_fec,
-    input  logic                            i_partner_fec_request,
-    input  lane_idx_t                       i_tx_parity_lane,
-    input  lane_idx_t                       i_rx_parity_lane
+    output logic           [   APB_DATA_W-1:0] o_apb_prdata,
+    output logic                               o_apb_pready,
+    output logic                               o_apb_pslverr,
+    output logic                               o_irq,
+    output csr_cfg_t                           o_cfg,
+    input  csr_evt_t                           i_evt,
+    input  ltsm_state_e                        i_state,
+    input  retrain_cause_e                     i_retrain_cause,
+    input  logic                               i_link_up,
+    input  logic                               i_tx_half,
+    input  logic                               i_rx_half,
+    input  lane_map_t      [  NUM_MODULES-1:0] i_tx_map,
+    input  lane_map_t      [  NUM_MODULES-1:0] i_rx_map,
+    input  logic           [  NUM_MODULES-1:0] i_tx_modules,
+    input  logic           [  NUM_MODULES-1:0] i_rx_modules,
+    input  phy_mask_t      [  NUM_MODULES-1:0] i_clk_good,
+    input  phy_mask_t      [  NUM_MODULES-1:0] i_lane_pass,
+    input  phy_mask_t      [  NUM_MODULES-1:0] i_lane_locked,
+    input  phy_mask_t      [  NUM_MODULES-1:0] i_lane_deskewed,
+    input  phy_codes_t     [  NUM_MODULES-1:0] i_data_code,
+    input  phy_codes_t     [  NUM_MODULES-1:0] i_mon_code,
+    input  phy_codes_t     [  NUM_MODULES-1:0] i_eye_lo,
+    input  phy_codes_t     [  NUM_MODULES-1:0] i_eye_hi,
+    input  pool_vec_t                          i_cred_avail,
+    output logic                               o_rreq_valid,
+    output sb_payload_t                        o_rreq_payload,
+    input  logic                               i_rreq_ready,
+    input  logic                               i_rrsp_valid,
+    input  sb_payload_t                        i_rrsp_payload,
+    input  logic                               i_rreq_fail,
+    input  logic                               i_rind_valid,
+    input  sb_payload_t                        i_rind_payload,
+    output logic                               o_rind_rsp_valid,
+    output sb_payload_t                        o_rind_rsp_payload,
+    input  logic                               i_sel_mode,
+    input  logic                               i_unacked_valid,
+    input  logic           [UNACK_COUNT_W-1:0] i_unacked_count,
+    input  phy_mask_t      [  NUM_MODULES-1:0] i_move_done,
+    input  phy_mask_t      [  NUM_MODULES-1:0] i_move_fail,
+    input  pm_tx_state_e                       i_pm_tx_state,
+    input  pm_rx_state_e                       i_pm_rx_state,
+    input  pm_exit_cause_e                     i_pm_exit_cause,
+    input  logic                               i_pm_partner_support,
+    input  pm_exit_t                           i_pm_partner_blocks,
+    input  logic                               i_pm_hold,
+    input  logic                               i_pm_partner_hold,
+    input  fec_cnt_t       [  NUM_MODULES-1:0] i_fec_cnt,
+    input  logic                               i_tx_fec,
+    input  logic                               i_rx_fec,
+    input  logic                               i_partner_fec_request,
+    input  lane_idx_t      [  NUM_MODULES-1:0] i_tx_parity_lane,
+    input  lane_idx_t      [  NUM_MODULES-1:0] i_rx_parity_lane,
+    input  module_skew_t                       i_module_skew,
+    input  logic                               i_module_skew_valid,
+    input  logic                               i_module_skew_apart
 );
 
   csr_req_t        req;
@@ -111,7 +119,9 @@ module hsd_csr
       .o_rdata     (ctrl_rdata)
   );
 
-  hsd_csr_counters u_counters (
+  hsd_csr_counters #(
+      .NUM_MODULES(NUM_MODULES)
+  ) u_counters (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_evt          (i_evt),
@@ -125,7 +135,9 @@ module hsd_csr
       .o_rdata        (count_rdata)
   );
 
-  hsd_csr_status u_status (
+  hsd_csr_status #(
+      .NUM_MODULES(NUM_MODULES)
+  ) u_status (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_req                (req),
@@ -136,6 +148,8 @@ module hsd_csr
       .i_rx_half            (i_rx_half),
       .i_tx_map             (i_tx_map),
       .i_rx_map             (i_rx_map),
+      .i_tx_modules         (i_tx_modules),
+      .i_rx_modules         (i_rx_modules),
       .i_clk_good           (i_clk_good),
       .i_lane_pass          (i_lane_pass),
       .i_lane_locked        (i_lane_locked),
@@ -159,6 +173,9 @@ module hsd_csr
       .i_partner_fec_request(i_partner_fec_request),
       .i_tx_parity_lane     (i_tx_parity_lane),
       .i_rx_parity_lane     (i_rx_parity_lane),
+      .i_module_skew        (i_module_skew),
+      .i_module_skew_valid  (i_module_skew_valid),
+      .i_module_skew_apart  (i_module_skew_apart),
       .o_rdata              (status_rdata)
   );
 

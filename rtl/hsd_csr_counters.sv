@@ -5,24 +5,30 @@
 module hsd_csr_counters
   import hsd_pkg::*;
   import hsd_csr_pkg::*;
-(
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  csr_evt_t                i_evt,
-    input  logic                    i_unacked_valid,
-    input  logic      [UNACK_W-1:0] i_unacked_count,
-    input  phy_mask_t               i_move_done,
-    input  phy_mask_t               i_move_fail,
-    input  fec_cnt_t                i_fec_cnt,
+#(
+    parameter  int unsigned NUM_MODULES   = 1,
+    localparam int unsigned UNACK_COUNT_W = $clog2(NUM_MODULES * REPLAY_FLITS + 1)
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  csr_evt_t                      i_evt,
+    input  logic                          i_unacked_valid,
+    input  logic      [UNACK_COUNT_W-1:0] i_unacked_count,
+    input  phy_mask_t [  NUM_MODULES-1:0] i_move_done,
+    input  phy_mask_t [  NUM_MODULES-1:0] i_move_fail,
+    input  fec_cnt_t  [  NUM_MODULES-1:0] i_fec_cnt,
     // Only the kind, the index and the read strobe are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  csr_req_t                i_req,
+    input  csr_req_t                      i_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output csr_evt_t                o_evt,
-    output data_t                   o_rdata
+    output csr_evt_t                      o_evt,
+    output data_t                         o_rdata
 );
 
-  localparam int unsigned INC_W = UNACK_W;
+  localparam int unsigned NUM_LANES = NUM_MODULES * NUM_PHY_LANES;
+  localparam int unsigned NUM_HIGH_COUNTERS = (NUM_MODULES - 1) * NUM_PHY_LANES;
+  localparam int unsigned NUM_ALL_COUNTERS = NUM_COUNTERS + NUM_HIGH_COUNTERS;
+  localparam int unsigned INC_W = UNACK_COUNT_W;
   localparam int unsigned MOVE_W = APB_DATA_W / 2;
   localparam int unsigned NUM_MSG_CLASSES = 4;
 
@@ -34,15 +40,20 @@ module hsd_csr_counters
   // Clear on read
   // ==========================================================================
 
-  logic      [NUM_COUNTERS-1:0] count_clear;
-  phy_mask_t                    move_clear;
+  // Module 1's FEC lane counters follow the others in one array
+  logic [NUM_ALL_COUNTERS-1:0] count_clear;
+  logic [       NUM_LANES-1:0] move_clear;
 
   // A read clears its counter at the end of the execute cycle
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       count_clear[i] = i_req.exec_read && (i_req.kind == R_COUNTER) && (int'(i_req.index) == i);
     end
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    for (int i = NUM_COUNTERS; i < NUM_ALL_COUNTERS; i++) begin
+      count_clear[i] = i_req.exec_read && (i_req.kind == R_FEC_LANE_HIGH)
+                    && (int'(i_req.index) == i - NUM_COUNTERS);
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
       move_clear[l] = i_req.exec_read && (i_req.kind == R_LANE_MOVE) && (int'(i_req.index) == l);
     end
   end
@@ -58,14 +69,14 @@ module hsd_csr_counters
     return total;
   endfunction
 
-  csr_evt_t                evt_r;
-  logic                    unacked_valid_r;
-  logic      [UNACK_W-1:0] unacked_count_r;
-  phy_mask_t               move_done_r;
-  phy_mask_t               move_fail_r;
-  inc_t                    msg_total_r;
-  inc_t                    stream_total_r;
-  fec_cnt_t                fec_cnt_r;
+  csr_evt_t                     evt_r;
+  logic                         unacked_valid_r;
+  logic     [UNACK_COUNT_W-1:0] unacked_count_r;
+  logic     [    NUM_LANES-1:0] move_done_r;
+  logic     [    NUM_LANES-1:0] move_fail_r;
+  inc_t                         msg_total_r;
+  inc_t                         stream_total_r;
+  fec_cnt_t [  NUM_MODULES-1:0] fec_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,7 +108,7 @@ module hsd_csr_counters
   // Increments
   // ==========================================================================
 
-  inc_t [NUM_COUNTERS-1:0] cnt_inc;
+  inc_t [NUM_ALL_COUNTERS-1:0] cnt_inc;
 
   // The discard totals are summed ahead of the capture register, because
   // summing them here would put the ones count in front of the 32-bit add.
@@ -147,11 +158,16 @@ module hsd_csr_counters
     cnt_inc[35] = inc_t'(evt_r.pm_exit_fail);
     cnt_inc[36] = inc_t'(evt_r.pm_tx_idle);
 
-    // Lane FEC
-    cnt_inc[FEC_COUNTER_BASE] = inc_t'(fec_cnt_r.corrected);
-    cnt_inc[FEC_COUNTER_BASE+1] = inc_t'(fec_cnt_r.uncorrectable);
+    // Lane FEC, codewords of every module
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      cnt_inc[FEC_COUNTER_BASE] = cnt_inc[FEC_COUNTER_BASE] + inc_t'(fec_cnt_r[m].corrected);
+      cnt_inc[FEC_COUNTER_BASE+1] = cnt_inc[FEC_COUNTER_BASE+1] + inc_t'(fec_cnt_r[m].uncorrectable);
+    end
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      cnt_inc[FEC_COUNTER_BASE+2+p] = inc_t'(fec_cnt_r.lane[p]);
+      cnt_inc[FEC_COUNTER_BASE+2+p] = inc_t'(fec_cnt_r[0].lane[p]);
+    end
+    for (int i = NUM_COUNTERS; i < NUM_ALL_COUNTERS; i++) begin
+      cnt_inc[i] = inc_t'(fec_cnt_r[1+(i-NUM_COUNTERS)/NUM_PHY_LANES].lane[(i-NUM_COUNTERS)%NUM_PHY_LANES]);
     end
   end
 
@@ -160,11 +176,11 @@ module hsd_csr_counters
   // ==========================================================================
 
   // Events that arrive with the clearing read are kept as the new count
-  count_t [NUM_COUNTERS-1:0] cnt_r;
-  count_t [NUM_COUNTERS-1:0] cnt_nxt;
+  count_t [NUM_ALL_COUNTERS-1:0] cnt_r;
+  count_t [NUM_ALL_COUNTERS-1:0] cnt_nxt;
 
   always_comb begin
-    for (int i = 0; i < NUM_COUNTERS; i++) begin
+    for (int i = 0; i < NUM_ALL_COUNTERS; i++) begin
       logic [APB_DATA_W:0] sum;
       sum = {1'b0, cnt_r[i]} + (APB_DATA_W + 1)'(cnt_inc[i]);
       if (count_clear[i]) cnt_nxt[i] = count_t'(cnt_inc[i]);
@@ -183,13 +199,13 @@ module hsd_csr_counters
   // Eye-copy move counters
   // ==========================================================================
 
-  move_t [NUM_PHY_LANES-1:0] moves_r;
-  move_t [NUM_PHY_LANES-1:0] moves_nxt;
-  move_t [NUM_PHY_LANES-1:0] fails_r;
-  move_t [NUM_PHY_LANES-1:0] fails_nxt;
+  move_t [NUM_LANES-1:0] moves_r;
+  move_t [NUM_LANES-1:0] moves_nxt;
+  move_t [NUM_LANES-1:0] fails_r;
+  move_t [NUM_LANES-1:0] fails_nxt;
 
   always_comb begin
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
       moves_nxt[l] = moves_r[l];
       fails_nxt[l] = fails_r[l];
       if (move_clear[l]) begin
@@ -216,28 +232,32 @@ module hsd_csr_counters
   // Read data
   // ==========================================================================
 
-  logic  [4:0] lane;
-  data_t       count_word;
-  data_t       move_word;
+  data_t count_word;
+  data_t high_word;
+  data_t move_word;
 
-  assign lane = i_req.index[4:0];
-
+  // Indices past the last counter or lane of the build read zero
   always_comb begin
     count_word = '0;
+    high_word  = '0;
     move_word  = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       if (i_req.index == index_t'(i)) count_word = cnt_r[i];
     end
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
-      if (lane == 5'(l)) move_word = {fails_r[l], moves_r[l]};
+    for (int i = NUM_COUNTERS; i < NUM_ALL_COUNTERS; i++) begin
+      if (i_req.index == index_t'(i - NUM_COUNTERS)) high_word = cnt_r[i];
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_req.index == index_t'(l)) move_word = {fails_r[l], moves_r[l]};
     end
   end
 
   always_comb begin
     unique case (i_req.kind)
-      R_COUNTER:   o_rdata = count_word;
-      R_LANE_MOVE: o_rdata = move_word;
-      default:     o_rdata = '0;
+      R_COUNTER:       o_rdata = count_word;
+      R_FEC_LANE_HIGH: o_rdata = high_word;
+      R_LANE_MOVE:     o_rdata = move_word;
+      default:         o_rdata = '0;
     endcase
   end
 
@@ -248,7 +268,7 @@ module hsd_csr_counters
 `ifndef SYNTHESIS
   a_unacked_range :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    i_unacked_valid |-> (i_unacked_count <= UNACK_W'(REPLAY_FLITS)))
+    i_unacked_valid |-> (i_unacked_count <= UNACK_COUNT_W'(NUM_MODULES * REPLAY_FLITS)))
   else $error("hsd_csr_counters: unacknowledged count above the replay window");
   a_one_clear :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(
@@ -256,7 +276,7 @@ module hsd_csr_counters
   ))
   else $error("hsd_csr_counters: more than one register cleared in a cycle");
 
-  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_count_check
+  for (genvar i = 0; i < NUM_ALL_COUNTERS; i++) begin : g_count_check
     a_count_grows :
     assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       !count_clear[i] |=> (cnt_r[i] >= $past(

@@ -44,6 +44,16 @@ package hsd_csr_pkg;
   localparam addr_t A_FEC_STATUS = 16'h020C;
   localparam addr_t A_FEC_COUNTER = 16'h0210;
 
+  // Bonded link, decoded in both builds
+  localparam addr_t A_LINK_WIDTH = 16'h0260;
+  localparam addr_t A_MODULE_SKEW = 16'h0264;
+  localparam addr_t A_FEC_PARITY1 = 16'h0268;
+  localparam addr_t A_TX_MAP_HIGH = 16'h0270;
+  localparam addr_t A_RX_MAP_HIGH = 16'h0280;
+  localparam addr_t A_LANE_HIGH = 16'h0300;
+  localparam addr_t A_LANE_MOVE_HIGH = 16'h0390;
+  localparam addr_t A_FEC_LANE_HIGH = 16'h0400;
+
   localparam int unsigned NUM_MAP_WORDS = NUM_DATA_LANES / 4;
   localparam int unsigned NUM_LINK_COUNTERS = 31;
   localparam int unsigned NUM_PM_COUNTERS = 6;
@@ -51,6 +61,9 @@ package hsd_csr_pkg;
   localparam int unsigned FEC_COUNTER_BASE = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
   localparam int unsigned NUM_COUNTERS = FEC_COUNTER_BASE + NUM_FEC_COUNTERS;
   localparam int unsigned INDEX_W = 6;
+  localparam int unsigned MODULE_SKEW_W = 12;
+
+  typedef logic [MODULE_SKEW_W-1:0] module_skew_t;
 
   localparam addr_t A_TX_MAP_END = A_TX_MAP + addr_t'(4 * NUM_MAP_WORDS);
   localparam addr_t A_RX_MAP_END = A_RX_MAP + addr_t'(4 * NUM_MAP_WORDS);
@@ -60,6 +73,11 @@ package hsd_csr_pkg;
   localparam addr_t A_FEC_COUNTER_END = A_FEC_COUNTER + addr_t'(4 * NUM_FEC_COUNTERS);
   localparam addr_t A_LANE_END = A_LANE + addr_t'(8 * NUM_PHY_LANES);
   localparam addr_t A_LANE_MOVE_END = A_LANE_MOVE + addr_t'(4 * NUM_PHY_LANES);
+  localparam addr_t A_TX_MAP_HIGH_END = A_TX_MAP_HIGH + addr_t'(4 * NUM_MAP_WORDS);
+  localparam addr_t A_RX_MAP_HIGH_END = A_RX_MAP_HIGH + addr_t'(4 * NUM_MAP_WORDS);
+  localparam addr_t A_LANE_HIGH_END = A_LANE_HIGH + addr_t'(8 * NUM_PHY_LANES);
+  localparam addr_t A_LANE_MOVE_HIGH_END = A_LANE_MOVE_HIGH + addr_t'(4 * NUM_PHY_LANES);
+  localparam addr_t A_FEC_LANE_HIGH_END = A_FEC_LANE_HIGH + addr_t'(4 * NUM_PHY_LANES);
 
   typedef enum logic [4:0] {
     R_NONE,
@@ -86,7 +104,11 @@ package hsd_csr_pkg;
     R_PM_TIMERS,
     R_PM_STATUS,
     R_FEC_CTRL,
-    R_FEC_STATUS
+    R_FEC_STATUS,
+    R_LINK_WIDTH,
+    R_MODULE_SKEW,
+    R_FEC_PARITY1,
+    R_FEC_LANE_HIGH
   } reg_e;
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -105,23 +127,26 @@ package hsd_csr_pkg;
     decode_t d;
     d = '{kind: R_NONE, index: '0, writable: 1'b0};
     unique case (addr)
-      A_ID:         d.kind = R_ID;
-      A_VERSION:    d.kind = R_VERSION;
-      A_CTRL:       d = '{kind: R_CTRL, index: '0, writable: 1'b1};
-      A_CRC_BURST:  d = '{kind: R_CRC_BURST, index: '0, writable: 1'b1};
-      A_TIMERS:     d = '{kind: R_TIMERS, index: '0, writable: 1'b1};
-      A_SB_CFG:     d = '{kind: R_SB_CFG, index: '0, writable: 1'b1};
-      A_EYE_CFG:    d = '{kind: R_EYE_CFG, index: '0, writable: 1'b1};
-      A_WRR:        d = '{kind: R_WRR, index: '0, writable: 1'b1};
-      A_LINK:       d.kind = R_LINK;
-      A_IRQ_STATUS: d = '{kind: R_IRQ_STATUS, index: '0, writable: 1'b1};
-      A_IRQ_ENABLE: d = '{kind: R_IRQ_ENABLE, index: '0, writable: 1'b1};
-      A_PM_CTRL:    d = '{kind: R_PM_CTRL, index: '0, writable: 1'b1};
-      A_PM_ENTRY:   d = '{kind: R_PM_ENTRY, index: '0, writable: 1'b1};
-      A_PM_TIMERS:  d = '{kind: R_PM_TIMERS, index: '0, writable: 1'b1};
-      A_PM_STATUS:  d.kind = R_PM_STATUS;
-      A_FEC_CTRL:   d = '{kind: R_FEC_CTRL, index: '0, writable: 1'b1};
-      A_FEC_STATUS: d.kind = R_FEC_STATUS;
+      A_ID:          d.kind = R_ID;
+      A_VERSION:     d.kind = R_VERSION;
+      A_CTRL:        d = '{kind: R_CTRL, index: '0, writable: 1'b1};
+      A_CRC_BURST:   d = '{kind: R_CRC_BURST, index: '0, writable: 1'b1};
+      A_TIMERS:      d = '{kind: R_TIMERS, index: '0, writable: 1'b1};
+      A_SB_CFG:      d = '{kind: R_SB_CFG, index: '0, writable: 1'b1};
+      A_EYE_CFG:     d = '{kind: R_EYE_CFG, index: '0, writable: 1'b1};
+      A_WRR:         d = '{kind: R_WRR, index: '0, writable: 1'b1};
+      A_LINK:        d.kind = R_LINK;
+      A_IRQ_STATUS:  d = '{kind: R_IRQ_STATUS, index: '0, writable: 1'b1};
+      A_IRQ_ENABLE:  d = '{kind: R_IRQ_ENABLE, index: '0, writable: 1'b1};
+      A_PM_CTRL:     d = '{kind: R_PM_CTRL, index: '0, writable: 1'b1};
+      A_PM_ENTRY:    d = '{kind: R_PM_ENTRY, index: '0, writable: 1'b1};
+      A_PM_TIMERS:   d = '{kind: R_PM_TIMERS, index: '0, writable: 1'b1};
+      A_PM_STATUS:   d.kind = R_PM_STATUS;
+      A_FEC_CTRL:    d = '{kind: R_FEC_CTRL, index: '0, writable: 1'b1};
+      A_FEC_STATUS:  d.kind = R_FEC_STATUS;
+      A_LINK_WIDTH:  d.kind = R_LINK_WIDTH;
+      A_MODULE_SKEW: d.kind = R_MODULE_SKEW;
+      A_FEC_PARITY1: d.kind = R_FEC_PARITY1;
       default: begin
         if (addr[1:0] == 2'b00) begin
           if (addr >= A_TX_MAP && addr < A_TX_MAP_END) begin
@@ -150,6 +175,23 @@ package hsd_csr_pkg;
           end else if (addr >= A_FEC_COUNTER && addr < A_FEC_COUNTER_END) begin
             d.kind  = R_COUNTER;
             d.index = index_t'(FEC_COUNTER_BASE) + index_t'(5'(addr[6:2] - A_FEC_COUNTER[6:2]));
+          end else if (addr >= A_TX_MAP_HIGH && addr < A_TX_MAP_HIGH_END) begin
+            d.kind  = R_TX_MAP;
+            d.index = index_t'({1'b1, addr[3:2]});
+          end else if (addr >= A_RX_MAP_HIGH && addr < A_RX_MAP_HIGH_END) begin
+            d.kind  = R_RX_MAP;
+            d.index = index_t'({1'b1, addr[3:2]});
+          end else if (addr >= A_LANE_HIGH && addr < A_LANE_HIGH_END) begin
+            d.kind  = addr[2] ? R_LANE_EYE : R_LANE_STATUS;
+            d.index = index_t'(NUM_PHY_LANES) + index_t'(addr[7:3]);
+          end else if (addr >= A_LANE_MOVE_HIGH && addr < A_LANE_MOVE_HIGH_END) begin
+            d.kind  = R_LANE_MOVE;
+            d.index = index_t'(NUM_PHY_LANES) + index_t'(addr[7:2] - A_LANE_MOVE_HIGH[7:2]);
+          end else if (addr >= A_FEC_LANE_HIGH && addr < A_FEC_LANE_HIGH_END) begin
+            // Module 1 lanes have their own counter array, indexed by lane
+            // within the module
+            d.kind  = R_FEC_LANE_HIGH;
+            d.index = index_t'(addr[6:2]);
           end
         end
       end

@@ -1013,6 +1013,8 @@ module hsd_top
       .i_rx_half            (map_rx_half),
       .i_tx_map             (map_tx_map),
       .i_rx_map             (map_rx_map),
+      .i_tx_modules         (map_tx_ok),
+      .i_rx_modules         (map_rx_ok),
       .i_clk_good           (i_phy_clk_good),
       .i_lane_pass          (dll_lane_pass),
       .i_lane_locked        (align_lane_locked),
@@ -1049,7 +1051,10 @@ module hsd_top
       .i_rx_fec             (map_rx_fec),
       .i_partner_fec_request(map_tx_fec_request),
       .i_tx_parity_lane     (map_tx_parity_lane),
-      .i_rx_parity_lane     (map_rx_parity_lane)
+      .i_rx_parity_lane     (map_rx_parity_lane),
+      .i_module_skew        ('0),
+      .i_module_skew_valid  (1'b0),
+      .i_module_skew_apart  (1'b0)
   );
 
 endmodule
