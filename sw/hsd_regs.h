@@ -27,18 +27,21 @@
 #define HSD_LINK_STATUS            0x0020u
 #define HSD_IRQ_STATUS             0x0024u
 #define HSD_IRQ_ENABLE             0x0028u
-#define HSD_TX_MAP(n)              (0x0030u + 4u * (n))
-#define HSD_RX_MAP(n)              (0x0040u + 4u * (n))
+#define HSD_TX_MAP(n)              ((n) < 4u ? 0x0030u + 4u * (n) : 0x0260u + 4u * (n))
+#define HSD_RX_MAP(n)              ((n) < 4u ? 0x0040u + 4u * (n) : 0x0270u + 4u * (n))
 #define HSD_CRED_AVAIL(cls)        (0x0060u + 4u * (cls))
-#define HSD_LANE_STATUS(lane)      (0x0100u + 8u * (lane))
-#define HSD_LANE_EYE(lane)         (0x0104u + 8u * (lane))
-#define HSD_LANE_MOVE(lane)        (0x0190u + 4u * (lane))
+#define HSD_LANE_STATUS(lane)      ((lane) < 18u ? 0x0100u + 8u * (lane) : 0x0270u + 8u * (lane))
+#define HSD_LANE_EYE(lane)         ((lane) < 18u ? 0x0104u + 8u * (lane) : 0x0274u + 8u * (lane))
+#define HSD_LANE_MOVE(lane)        ((lane) < 18u ? 0x0190u + 4u * (lane) : 0x0348u + 4u * (lane))
 #define HSD_PM_CTRL                0x01E0u
 #define HSD_PM_ENTRY               0x01E4u
 #define HSD_PM_TIMERS              0x01E8u
 #define HSD_PM_STATUS              0x01ECu
 #define HSD_FEC_CTRL               0x0208u
 #define HSD_FEC_STATUS             0x020Cu
+#define HSD_LINK_WIDTH             0x0260u
+#define HSD_MODULE_SKEW            0x0264u
+#define HSD_FEC_PARITY1            0x0268u
 
 /* Counters, cleared by a read */
 #define HSD_CNT_CRC_ERR            0x0080u
@@ -74,7 +77,7 @@
 #define HSD_CNT_PM_TX_IDLE_CYCLES  0x0204u
 #define HSD_CNT_FEC_CORRECTED      0x0210u
 #define HSD_CNT_FEC_UNCORRECTABLE  0x0214u
-#define HSD_CNT_FEC_LANE(lane)     (0x0218u + 4u * (lane))
+#define HSD_CNT_FEC_LANE(lane)     ((lane) < 18u ? 0x0218u + 4u * (lane) : 0x03B8u + 4u * (lane))
 
 /* ----------------------------------------------------------------------------
  * Identification
@@ -173,6 +176,7 @@
 
 /* Lane map: logical lane l is in byte l % 4 of map register l / 4 */
 #define HSD_MAP_LANE(v, k)         (((v) >> (8 * (k))) & 0x1Fu)
+#define HSD_MAP_MODULE(v, k)       (((v) >> (8 * (k) + 5)) & 0x1u)
 
 #define HSD_CLS_AXI_WR             0u
 #define HSD_CLS_AXI_RD             1u
@@ -203,6 +207,7 @@
 #define HSD_PM_PARTNER_BLOCKS(v)   (((v) >> 16) & 0xFu)
 #define HSD_PM_HOLD                0x00100000u
 #define HSD_PM_PARTNER_HOLD        0x00200000u
+#define HSD_PM_HOLD_URGENT         0x00400000u
 
 #define HSD_PM_TX_ACTIVE           0u
 #define HSD_PM_TX_ENTRY            1u
@@ -230,6 +235,15 @@
 #define HSD_FEC_PARTNER_REQUEST    0x00000004u
 #define HSD_FEC_TX_PARITY(v)       (((v) >> 8) & 0x1Fu)
 #define HSD_FEC_RX_PARITY(v)       (((v) >> 16) & 0x1Fu)
+/* Bonded link; FEC_PARITY1 takes the field macros of FEC_STATUS */
+#define HSD_WIDTH_TX_LANES(v)      ((v) & 0x3Fu)
+#define HSD_WIDTH_RX_LANES(v)      (((v) >> 8) & 0x3Fu)
+#define HSD_WIDTH_TX_MODULES(v)    (((v) >> 16) & 0x3u)
+#define HSD_WIDTH_RX_MODULES(v)    (((v) >> 20) & 0x3u)
+#define HSD_WIDTH_BUILD_MODULES(v) (((v) >> 24) & 0x3u)
+#define HSD_SKEW_WORDS(v)          ((int)((v) & 0x7FFu) - (int)((v) & 0x800u))
+#define HSD_SKEW_VALID             0x00010000u
+#define HSD_SKEW_APART             0x00020000u
 
 /* ----------------------------------------------------------------------------
  * Interrupts
