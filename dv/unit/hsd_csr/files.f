@@ -7,4 +7,5 @@ rtl/hsd_csr_status.sv
 rtl/hsd_csr_remote.sv
 rtl/hsd_csr.sv
 dv/unit/hsd_csr/tb_hsd_csr.sv
+dv/unit/hsd_csr/tb_hsd_csr_bonded.sv
 dv/unit/hsd_csr/tb_hsd_csr_regs.c

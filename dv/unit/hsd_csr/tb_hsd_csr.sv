@@ -2,10 +2,18 @@
 // tb_hsd_csr.sv : register file testbench with register model
 // ============================================================================
 
-module tb_hsd_csr;
+module tb_hsd_csr #(
+    parameter int unsigned NUM_MODULES = 1
+);
   import hsd_pkg::*;
 
   localparam longint unsigned WATCHDOG = 1_000_000;
+
+  // Lanes of the build, and lanes for which the register map has room
+  localparam int unsigned NUM_LANES = NUM_MODULES * NUM_PHY_LANES;
+  localparam int unsigned MAP_LANES = 2 * NUM_PHY_LANES;
+  localparam int unsigned UNACK_MAX = 64 * NUM_MODULES;
+  localparam int unsigned UNACK_COUNT_W = $clog2(UNACK_MAX + 1);
 
   // Wait states of a local access, and cycles from its setup phase to the
   // cycle in which it reaches the register file
@@ -16,69 +24,94 @@ module tb_hsd_csr;
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic                  clk = 1'b0;
-  logic                  rst_n;
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic           [15:0] paddr;
-  logic           [31:0] pwdata;
-  logic           [ 3:0] pstrb;
-  logic           [ 2:0] pprot;
-  logic           [31:0] prdata;
-  logic                  pready;
-  logic                  pslverr;
-  logic                  irq;
-  csr_cfg_t              cfg;
-  csr_evt_t              evt;
-  ltsm_state_e           state;
-  retrain_cause_e        retrain_cause;
-  logic                  link_up;
-  logic                  tx_half;
-  logic                  rx_half;
-  lane_map_t             tx_map;
-  lane_map_t             rx_map;
-  phy_mask_t             clk_good;
-  phy_mask_t             lane_pass;
-  phy_mask_t             lane_locked;
-  phy_mask_t             lane_deskewed;
-  phy_codes_t            data_code;
-  phy_codes_t            mon_code;
-  phy_codes_t            eye_lo;
-  phy_codes_t            eye_hi;
-  pool_vec_t             cred_avail;
-  logic                  rreq_valid;
-  sb_payload_t           rreq_payload;
-  logic                  rreq_ready;
-  logic                  rrsp_valid;
-  sb_payload_t           rrsp_payload;
-  logic                  rreq_fail;
-  logic                  rind_valid;
-  sb_payload_t           rind_payload;
-  logic                  rind_rsp_valid;
-  sb_payload_t           rind_rsp_payload;
-  logic                  sel_mode;
-  logic                  unacked_valid;
-  logic           [ 6:0] unacked_count;
-  phy_mask_t             move_done;
-  phy_mask_t             move_fail;
-  pm_tx_state_e          pm_tx_state;
-  pm_rx_state_e          pm_rx_state;
-  pm_exit_cause_e        pm_exit_cause;
-  logic                  partner_support;
-  pm_exit_t              partner_blocks;
-  logic                  own_hold;
-  logic                  partner_hold;
-  fec_cnt_t              fec_cnt;
-  logic                  tx_fec;
-  logic                  rx_fec;
-  logic                  partner_fec_request;
-  lane_idx_t             tx_parity_lane;
-  lane_idx_t             rx_parity_lane;
+  logic                               clk = 1'b0;
+  logic                               rst_n;
+  logic                               psel;
+  logic                               penable;
+  logic                               pwrite;
+  logic           [             15:0] paddr;
+  logic           [             31:0] pwdata;
+  logic           [              3:0] pstrb;
+  logic           [              2:0] pprot;
+  logic           [             31:0] prdata;
+  logic                               pready;
+  logic                               pslverr;
+  logic                               irq;
+  csr_cfg_t                           cfg;
+  csr_evt_t                           evt;
+  ltsm_state_e                        state;
+  retrain_cause_e                     retrain_cause;
+  logic                               link_up;
+  logic                               tx_half;
+  logic                               rx_half;
+  lane_map_t                          tx_map;
+  lane_map_t                          rx_map;
+  lane_map_t                          tx_map_high;
+  lane_map_t                          rx_map_high;
+  logic           [  NUM_MODULES-1:0] tx_modules;
+  logic           [  NUM_MODULES-1:0] rx_modules;
+  logic           [    NUM_LANES-1:0] clk_good;
+  logic           [    NUM_LANES-1:0] lane_pass;
+  logic           [    NUM_LANES-1:0] lane_locked;
+  logic           [    NUM_LANES-1:0] lane_deskewed;
+  code_t          [    NUM_LANES-1:0] data_code;
+  code_t          [    NUM_LANES-1:0] mon_code;
+  code_t          [    NUM_LANES-1:0] eye_lo;
+  code_t          [    NUM_LANES-1:0] eye_hi;
+  pool_vec_t                          cred_avail;
+  logic                               rreq_valid;
+  sb_payload_t                        rreq_payload;
+  logic                               rreq_ready;
+  logic                               rrsp_valid;
+  sb_payload_t                        rrsp_payload;
+  logic                               rreq_fail;
+  logic                               rind_valid;
+  sb_payload_t                        rind_payload;
+  logic                               rind_rsp_valid;
+  sb_payload_t                        rind_rsp_payload;
+  logic                               sel_mode;
+  logic                               unacked_valid;
+  logic           [UNACK_COUNT_W-1:0] unacked_count;
+  logic           [    NUM_LANES-1:0] move_done;
+  logic           [    NUM_LANES-1:0] move_fail;
+  pm_tx_state_e                       pm_tx_state;
+  pm_rx_state_e                       pm_rx_state;
+  pm_exit_cause_e                     pm_exit_cause;
+  logic                               partner_support;
+  pm_exit_t                           partner_blocks;
+  logic                               own_hold;
+  logic                               partner_hold;
+  fec_cnt_t                           fec_cnt;
+  fec_cnt_t                           fec_cnt_high;
+  logic                               tx_fec;
+  logic                               rx_fec;
+  logic                               partner_fec_request;
+  lane_idx_t                          tx_parity_lane;
+  lane_idx_t                          rx_parity_lane;
+  lane_idx_t                          tx_parity_high;
+  lane_idx_t                          rx_parity_high;
+  logic           [             11:0] module_skew;
+  logic                               skew_valid;
+  logic                               skew_apart;
+
+  // Module 0 in element 0, and module 1 in element 1 of the bonded build
+  lane_map_t      [              1:0] tx_map_pair;
+  lane_map_t      [              1:0] rx_map_pair;
+  fec_cnt_t       [              1:0] fec_cnt_pair;
+  lane_idx_t      [              1:0] tx_parity_pair;
+  lane_idx_t      [              1:0] rx_parity_pair;
+
+  assign tx_map_pair    = {tx_map_high, tx_map};
+  assign rx_map_pair    = {rx_map_high, rx_map};
+  assign fec_cnt_pair   = {fec_cnt_high, fec_cnt};
+  assign tx_parity_pair = {tx_parity_high, tx_parity_lane};
+  assign rx_parity_pair = {rx_parity_high, rx_parity_lane};
 
   always #5 clk = !clk;
 
-  hsd_csr u_dut (
+  hsd_csr #(
+      .NUM_MODULES(NUM_MODULES)
+  ) u_dut (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_apb_psel           (psel),
@@ -99,8 +132,10 @@ module tb_hsd_csr;
       .i_link_up            (link_up),
       .i_tx_half            (tx_half),
       .i_rx_half            (rx_half),
-      .i_tx_map             (tx_map),
-      .i_rx_map             (rx_map),
+      .i_tx_map             (tx_map_pair[NUM_MODULES-1:0]),
+      .i_rx_map             (rx_map_pair[NUM_MODULES-1:0]),
+      .i_tx_modules         (tx_modules),
+      .i_rx_modules         (rx_modules),
       .i_clk_good           (clk_good),
       .i_lane_pass          (lane_pass),
       .i_lane_locked        (lane_locked),
@@ -132,12 +167,15 @@ module tb_hsd_csr;
       .i_pm_partner_blocks  (partner_blocks),
       .i_pm_hold            (own_hold),
       .i_pm_partner_hold    (partner_hold),
-      .i_fec_cnt            (fec_cnt),
+      .i_fec_cnt            (fec_cnt_pair[NUM_MODULES-1:0]),
       .i_tx_fec             (tx_fec),
       .i_rx_fec             (rx_fec),
       .i_partner_fec_request(partner_fec_request),
-      .i_tx_parity_lane     (tx_parity_lane),
-      .i_rx_parity_lane     (rx_parity_lane)
+      .i_tx_parity_lane     (tx_parity_pair[NUM_MODULES-1:0]),
+      .i_rx_parity_lane     (rx_parity_pair[NUM_MODULES-1:0]),
+      .i_module_skew        (module_skew),
+      .i_module_skew_valid  (skew_valid),
+      .i_module_skew_apart  (skew_apart)
   );
 
   // ==========================================================================
@@ -178,7 +216,9 @@ module tb_hsd_csr;
   localparam int unsigned NUM_PM_COUNTERS = 6;
   localparam int unsigned NUM_FEC_COUNTERS = 20;
   localparam int unsigned NUM_BASE_COUNTERS = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
-  localparam int unsigned NUM_COUNTERS = NUM_BASE_COUNTERS + NUM_FEC_COUNTERS;
+  localparam int unsigned C_FEC_LANE_HIGH = NUM_BASE_COUNTERS + NUM_FEC_COUNTERS;
+  localparam int unsigned NUM_COUNTERS = C_FEC_LANE_HIGH + NUM_PHY_LANES;
+  localparam int unsigned DUT_COUNTERS = C_FEC_LANE_HIGH + NUM_LANES - NUM_PHY_LANES;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
   localparam logic [31:0] CTRL_RESET = 32'h0000_0131;
   localparam int unsigned MOVE_MAX = 16'hFFFF;
@@ -197,11 +237,21 @@ module tb_hsd_csr;
   localparam logic [15:0] A_FEC_CTRL = 16'h0208;
   localparam logic [15:0] A_FEC_STATUS = 16'h020C;
   localparam logic [15:0] A_FEC_COUNTER = 16'h0210;
-  localparam logic [15:0] A_UNMAPPED_FIRST = 16'h0260;
   localparam logic [15:0] A_UNMAPPED_LAST = 16'h7FFC;
   localparam logic [31:0] FEC_CTRL_RESET = 32'h0000_4000;
   localparam logic [31:0] FEC_CTRL_MASK = 32'h0000_FF01;
   localparam logic [31:0] FEC_STATUS_RESET = 32'h001F_1F00;
+
+  // Bonded link registers as specified
+  localparam logic [15:0] A_LINK_WIDTH = 16'h0260;
+  localparam logic [15:0] A_MODULE_SKEW = 16'h0264;
+  localparam logic [15:0] A_FEC_PARITY1 = 16'h0268;
+  localparam logic [15:0] A_TX_MAP_HIGH = 16'h0270;
+  localparam logic [15:0] A_RX_MAP_HIGH = 16'h0280;
+  localparam logic [15:0] A_LANE_HIGH = 16'h0300;
+  localparam logic [15:0] A_LANE_MOVE_HIGH = 16'h0390;
+  localparam logic [15:0] A_FEC_LANE_HIGH = 16'h0400;
+  localparam logic [31:0] LINK_WIDTH_RESET = 32'(NUM_MODULES) << 24;
 
   // Counter indices used by directed tests
   localparam int unsigned C_NAK_SENT = 3;
@@ -266,18 +316,30 @@ module tb_hsd_csr;
       "PM_TX_IDLE_CYCLES"
   };
 
-  // The link counters start at 0x0080, the idle counters at 0x01F0 and the
-  // FEC counters at 0x0210
+  // The link counters start at 0x0080, the idle counters at 0x01F0, the
+  // FEC counters at 0x0210 and those of lanes 18 to 35 at 0x0400
   function automatic logic [15:0] counter_addr(int unsigned i);
     if (i < NUM_LINK_COUNTERS) return A_COUNTER + 16'(4 * i);
     if (i < NUM_BASE_COUNTERS) return A_PM_COUNTER + 16'(4 * (i - NUM_LINK_COUNTERS));
+    if (i >= C_FEC_LANE_HIGH) return A_FEC_LANE_HIGH + 16'(4 * (i - C_FEC_LANE_HIGH));
     return A_FEC_COUNTER + 16'(4 * (i - NUM_BASE_COUNTERS));
   endfunction
 
   function automatic int unsigned counter_index(logic [15:0] addr);
+    if (addr >= A_FEC_LANE_HIGH) return C_FEC_LANE_HIGH + (addr - A_FEC_LANE_HIGH) / 4;
     if (addr >= A_FEC_COUNTER) return NUM_BASE_COUNTERS + (addr - A_FEC_COUNTER) / 4;
     if (addr >= A_PM_COUNTER) return NUM_LINK_COUNTERS + (addr - A_PM_COUNTER) / 4;
     return (addr - A_COUNTER) / 4;
+  endfunction
+
+  // Lanes 0 to 17 and 18 to 35 of the per-lane registers
+  function automatic logic [15:0] lane_addr(int unsigned l);
+    return (l < NUM_PHY_LANES) ? A_LANE + 16'(8 * l) : A_LANE_HIGH + 16'(8 * (l - NUM_PHY_LANES));
+  endfunction
+
+  function automatic logic [15:0] move_addr(int unsigned l);
+    return (l < NUM_PHY_LANES) ? A_LANE_MOVE + 16'(4 * l)
+                               : A_LANE_MOVE_HIGH + 16'(4 * (l - NUM_PHY_LANES));
   endfunction
 
   function automatic void add_reg(string name, logic [15:0] addr, access_e access,
@@ -297,6 +359,8 @@ module tb_hsd_csr;
     counter_names[C_FEC_UNCORRECTABLE] = "FEC_UNCORRECTABLE";
     for (int p = 0; p < NUM_PHY_LANES; p++)
     counter_names[C_FEC_LANE+p] = $sformatf("FEC_LANE%0d", p);
+    for (int p = 0; p < NUM_PHY_LANES; p++)
+    counter_names[C_FEC_LANE_HIGH+p] = $sformatf("FEC_LANE%0d", NUM_PHY_LANES + p);
     add_reg("ID", 16'h0000, K_RO, 32'h4853_4432, 32'h0);
     add_reg("VERSION", 16'h0004, K_RO, VERSION_VALUE, 32'h0);
     add_reg("CTRL", 16'h0008, K_RW, CTRL_RESET, 32'h0000_01F1);
@@ -316,18 +380,25 @@ module tb_hsd_csr;
     add_reg($sformatf("CRED_AVAIL%0d", i), 16'h0060 + 16'(4 * i), K_RO, 32'h0, 32'h0);
     for (int i = 0; i < NUM_COUNTERS; i++)
     add_reg(counter_names[i], counter_addr(i), K_RC, 32'h0, 32'h0);
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
-      add_reg($sformatf("LANE_STATUS%0d", l), A_LANE + 16'(8 * l), K_RO, 32'h0, 32'h0);
-      add_reg($sformatf("LANE_EYE%0d", l), A_LANE + 16'(8 * l + 4), K_RO, 32'h0, 32'h0);
+    for (int l = 0; l < MAP_LANES; l++) begin
+      add_reg($sformatf("LANE_STATUS%0d", l), lane_addr(l), K_RO, 32'h0, 32'h0);
+      add_reg($sformatf("LANE_EYE%0d", l), lane_addr(l) + 16'h4, K_RO, 32'h0, 32'h0);
     end
-    for (int l = 0; l < NUM_PHY_LANES; l++)
-    add_reg($sformatf("LANE_MOVE%0d", l), A_LANE_MOVE + 16'(4 * l), K_RC, 32'h0, 32'h0);
+    for (int l = 0; l < MAP_LANES; l++)
+    add_reg($sformatf("LANE_MOVE%0d", l), move_addr(l), K_RC, 32'h0, 32'h0);
     add_reg("PM_CTRL", A_PM_CTRL, K_RW, PM_CTRL_RESET, PM_CTRL_MASK);
     add_reg("PM_ENTRY", A_PM_ENTRY, K_RW, PM_ENTRY_RESET, PM_ENTRY_MASK);
     add_reg("PM_TIMERS", A_PM_TIMERS, K_RW, PM_TIMERS_RESET, PM_TIMERS_MASK);
     add_reg("PM_STATUS", A_PM_STATUS, K_RO, 32'h0, 32'h0);
     add_reg("FEC_CTRL", A_FEC_CTRL, K_RW, FEC_CTRL_RESET, FEC_CTRL_MASK);
     add_reg("FEC_STATUS", A_FEC_STATUS, K_RO, FEC_STATUS_RESET, 32'h0);
+    add_reg("LINK_WIDTH", A_LINK_WIDTH, K_RO, LINK_WIDTH_RESET, 32'h0);
+    add_reg("MODULE_SKEW", A_MODULE_SKEW, K_RO, 32'h0, 32'h0);
+    add_reg("FEC_PARITY1", A_FEC_PARITY1, K_RO, 32'h0, 32'h0);
+    for (int i = 4; i < 8; i++) begin
+      add_reg($sformatf("TX_MAP%0d", i), A_TX_MAP_HIGH + 16'(4 * (i - 4)), K_RO, 32'h0, 32'h0);
+      add_reg($sformatf("RX_MAP%0d", i), A_RX_MAP_HIGH + 16'(4 * (i - 4)), K_RO, 32'h0, 32'h0);
+    end
   endfunction
 
   function automatic int find_reg(logic [15:0] addr);
@@ -339,10 +410,10 @@ module tb_hsd_csr;
   // Model state
   // ==========================================================================
 
-  logic            [       31:0] rw_value                 [logic           [15:0]];
-  longint unsigned               cnt_model                [ NUM_COUNTERS];
-  longint unsigned               move_model               [NUM_PHY_LANES];
-  longint unsigned               fail_model               [NUM_PHY_LANES];
+  logic            [       31:0] rw_value                 [logic          [15:0]];
+  longint unsigned               cnt_model                [NUM_COUNTERS];
+  longint unsigned               move_model               [   MAP_LANES];
+  longint unsigned               fail_model               [   MAP_LANES];
   logic            [NUM_IRQ-1:0] irq_model;
   int unsigned                   errors = 0;
   int unsigned                   checks = 0;
@@ -374,10 +445,46 @@ module tb_hsd_csr;
     return m;
   endfunction
 
+  // Lane map fields as seen by software. Logical lanes 0 to 15 are on
+  // module 1 when it carries the direction alone, and lanes 16 to 31 show
+  // module 1 at 32 lanes and 31 otherwise. The single-module build reads
+  // zero for lanes 16 to 31.
+  function automatic logic [7:0] map_field(bit tx, int unsigned logical);
+    logic [1:0] modules;
+    bit         alone;
+    logic [7:0] field;
+    modules = 2'(tx ? tx_modules : rx_modules);
+    alone   = (NUM_MODULES > 1) && (modules == 2'b10);
+    field   = '0;
+    if (logical < NUM_DATA_LANES) begin
+      field[4:0] = alone ? (tx ? tx_map_high[logical] : rx_map_high[logical])
+                         : (tx ? tx_map[logical] : rx_map[logical]);
+      if (logical == 8 && (tx ? (tx_half && tx_fec) : (rx_half && rx_fec)))
+        field[4:0] = alone ? (tx ? tx_parity_high : rx_parity_high)
+                           : (tx ? tx_parity_lane : rx_parity_lane);
+      field[5] = alone;
+    end else if (NUM_MODULES > 1) begin
+      field[4:0] = 5'd31;
+      if (modules == 2'b11) begin
+        field[4:0] = tx ? tx_map_high[logical-16] : rx_map_high[logical-16];
+        field[5]   = 1'b1;
+      end
+    end
+    return field;
+  endfunction
+
+  function automatic logic [5:0] width_lanes(logic [1:0] modules, logic half);
+    if (modules == 2'b11) return 6'd32;
+    if (modules != 2'b00) return half ? 6'd8 : 6'd16;
+    return 6'd0;
+  endfunction
+
   // Status inputs as seen by software
   function automatic logic [31:0] status_value(logic [15:0] addr);
     logic [31:0] v;
     int unsigned i;
+    bit hidden;
+    hidden = fec_status_hidden || evt.link_down;
     v = '0;
     if (addr == A_LINK_STATUS) begin
       v[3:0]  = 4'(state);
@@ -402,21 +509,50 @@ module tb_hsd_csr;
       v[2]     = partner_fec_request;
       v[12:8]  = tx_parity_lane;
       v[20:16] = rx_parity_lane;
-      if (fec_status_hidden || evt.link_down) v = FEC_STATUS_RESET;
+      if (hidden) v = FEC_STATUS_RESET;
+    end
+    if (addr == A_LINK_WIDTH) begin
+      v = LINK_WIDTH_RESET;
+      if (!hidden) begin
+        v[5:0]   = width_lanes(2'(tx_modules), tx_half);
+        v[13:8]  = width_lanes(2'(rx_modules), rx_half);
+        v[17:16] = 2'(tx_modules);
+        v[21:20] = 2'(rx_modules);
+      end
+    end
+    if (addr == A_MODULE_SKEW && NUM_MODULES > 1) begin
+      v[11:0] = module_skew;
+      v[16]   = skew_valid;
+      v[17]   = skew_apart;
+    end
+    if (addr == A_FEC_PARITY1 && NUM_MODULES > 1 && !hidden) begin
+      v[0] = tx_fec && tx_modules[NUM_MODULES-1];
+      v[1] = rx_fec && rx_modules[NUM_MODULES-1];
+      if (v[0]) v[12:8] = tx_parity_high;
+      if (v[1]) v[20:16] = rx_parity_high;
     end
     if (addr >= 16'h0030 && addr < 16'h0040) begin
       i = (addr - 16'h0030) / 4;
-      for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(tx_map[4*i+k]);
-      if (i == 2 && tx_half && tx_fec) v[7:0] = 8'(tx_parity_lane);
+      for (int k = 0; k < 4; k++) v[8*k+:8] = map_field(1'b1, 4 * i + k);
     end
     if (addr >= 16'h0040 && addr < 16'h0050) begin
       i = (addr - 16'h0040) / 4;
-      for (int k = 0; k < 4; k++) v[8*k+:8] = 8'(rx_map[4*i+k]);
-      if (i == 2 && rx_half && rx_fec) v[7:0] = 8'(rx_parity_lane);
+      for (int k = 0; k < 4; k++) v[8*k+:8] = map_field(1'b0, 4 * i + k);
+    end
+    if (addr >= A_TX_MAP_HIGH && addr < A_TX_MAP_HIGH + 16'h10) begin
+      i = 4 + (addr - A_TX_MAP_HIGH) / 4;
+      for (int k = 0; k < 4; k++) v[8*k+:8] = map_field(1'b1, 4 * i + k);
+    end
+    if (addr >= A_RX_MAP_HIGH && addr < A_RX_MAP_HIGH + 16'h10) begin
+      i = 4 + (addr - A_RX_MAP_HIGH) / 4;
+      for (int k = 0; k < 4; k++) v[8*k+:8] = map_field(1'b0, 4 * i + k);
     end
     if (addr >= 16'h0060 && addr < 16'h007C) v = 32'(cred_avail[(addr-16'h0060)/4]);
-    if (addr >= A_LANE && addr < A_LANE + 16'(8 * NUM_PHY_LANES)) begin
-      i = (addr - A_LANE) / 8;
+    i = MAP_LANES;
+    if (addr >= A_LANE && addr < A_LANE + 16'(8 * NUM_PHY_LANES)) i = (addr - A_LANE) / 8;
+    if (addr >= A_LANE_HIGH && addr < A_LANE_HIGH + 16'(8 * NUM_PHY_LANES))
+      i = NUM_PHY_LANES + (addr - A_LANE_HIGH) / 8;
+    if (i < NUM_LANES) begin
       if (addr[2] == 1'b0) begin
         v[0]     = clk_good[i];
         v[1]     = lane_pass[i];
@@ -440,15 +576,22 @@ module tb_hsd_csr;
     link_up       = $urandom;
     tx_half       = $urandom;
     rx_half       = $urandom;
-    clk_good      = 18'($urandom);
-    lane_pass     = 18'($urandom);
-    lane_locked   = 18'($urandom);
-    lane_deskewed = 18'($urandom);
+    clk_good      = NUM_LANES'({$urandom, $urandom});
+    lane_pass     = NUM_LANES'({$urandom, $urandom});
+    lane_locked   = NUM_LANES'({$urandom, $urandom});
+    lane_deskewed = NUM_LANES'({$urandom, $urandom});
     for (int l = 0; l < NUM_DATA_LANES; l++) begin
-      tx_map[l] = 5'($urandom % 18);
-      rx_map[l] = 5'($urandom % 18);
+      tx_map[l]      = 5'($urandom % 18);
+      rx_map[l]      = 5'($urandom % 18);
+      tx_map_high[l] = 5'($urandom % 18);
+      rx_map_high[l] = 5'($urandom % 18);
     end
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    tx_modules  = NUM_MODULES'($urandom);
+    rx_modules  = NUM_MODULES'($urandom);
+    module_skew = 12'($urandom);
+    skew_valid  = $urandom;
+    skew_apart  = $urandom;
+    for (int l = 0; l < NUM_LANES; l++) begin
       data_code[l] = 7'($urandom);
       mon_code[l]  = 7'($urandom);
       eye_lo[l]    = 7'($urandom);
@@ -472,6 +615,8 @@ module tb_hsd_csr;
     partner_fec_request = $urandom;
     tx_parity_lane      = tx_fec ? 5'(($urandom % 2) ? 16 + $urandom % 2 : 8) : 5'd31;
     rx_parity_lane      = rx_fec ? 5'(($urandom % 2) ? 16 + $urandom % 2 : 8) : 5'd31;
+    tx_parity_high      = tx_fec ? 5'(($urandom % 2) ? 16 + $urandom % 2 : 8) : 5'd31;
+    rx_parity_high      = rx_fec ? 5'(($urandom % 2) ? 16 + $urandom % 2 : 8) : 5'd31;
   endfunction
 
   // ==========================================================================
@@ -537,8 +682,10 @@ module tb_hsd_csr;
       K_RC: begin
         int unsigned i;
         logic [31:0] v;
-        if (r.addr >= A_LANE_MOVE && r.addr < A_LANE_MOVE + 16'(4 * NUM_PHY_LANES)) begin
-          i = (r.addr - A_LANE_MOVE) / 4;
+        if (r.addr >= A_LANE_MOVE && r.addr < A_LANE_MOVE + 16'(4 * NUM_PHY_LANES) ||
+            r.addr >= A_LANE_MOVE_HIGH && r.addr < A_LANE_MOVE_HIGH + 16'(4 * NUM_PHY_LANES)) begin
+          i = (r.addr >= A_LANE_MOVE_HIGH) ? NUM_PHY_LANES + (r.addr - A_LANE_MOVE_HIGH) / 4
+                                           : (r.addr - A_LANE_MOVE) / 4;
           v[15:0] = (move_model[i] > MOVE_MAX) ? 16'(MOVE_MAX) : 16'(move_model[i]);
           v[31:16] = (fail_model[i] > MOVE_MAX) ? 16'(MOVE_MAX) : 16'(fail_model[i]);
           move_model[i] = 0;
@@ -612,12 +759,12 @@ module tb_hsd_csr;
 
   bit              evt_random = 1'b0;
   int unsigned     evt_pct = 20;
-  longint unsigned evt_pulses        [ NUM_COUNTERS];
-  longint unsigned evt_reads         [ NUM_COUNTERS];
-  longint unsigned move_pulses       [NUM_PHY_LANES];
-  longint unsigned fail_pulses       [NUM_PHY_LANES];
-  longint unsigned move_reads        [NUM_PHY_LANES];
-  longint unsigned fail_reads        [NUM_PHY_LANES];
+  longint unsigned evt_pulses        [NUM_COUNTERS];
+  longint unsigned evt_reads         [NUM_COUNTERS];
+  longint unsigned move_pulses       [   MAP_LANES];
+  longint unsigned fail_pulses       [   MAP_LANES];
+  longint unsigned move_reads        [   MAP_LANES];
+  longint unsigned fail_reads        [   MAP_LANES];
 
   typedef int unsigned count_vec_t[NUM_COUNTERS];
 
@@ -626,8 +773,9 @@ module tb_hsd_csr;
   endfunction
 
   // What each counter adds for one cycle of inputs
-  function automatic count_vec_t evt_increments(csr_evt_t e, logic valid, logic [6:0] unacked,
-                                                fec_cnt_t fec);
+  // Module 1 counts come from fec_cnt_high in the bonded build
+  function automatic count_vec_t evt_increments(csr_evt_t e, logic valid,
+                                                logic [UNACK_COUNT_W-1:0] unacked, fec_cnt_t fec);
     count_vec_t inc;
     inc[0]  = e.crc_err;
     inc[1]  = e.proto_err;
@@ -665,6 +813,12 @@ module tb_hsd_csr;
     inc[C_FEC_CORRECTED] = fec.corrected;
     inc[C_FEC_UNCORRECTABLE] = fec.uncorrectable;
     for (int p = 0; p < NUM_PHY_LANES; p++) inc[C_FEC_LANE+p] = fec.lane[p];
+    for (int p = 0; p < NUM_PHY_LANES; p++) inc[C_FEC_LANE_HIGH+p] = 0;
+    if (NUM_MODULES > 1) begin
+      inc[C_FEC_CORRECTED] += fec_cnt_high.corrected;
+      inc[C_FEC_UNCORRECTABLE] += fec_cnt_high.uncorrectable;
+      for (int p = 0; p < NUM_PHY_LANES; p++) inc[C_FEC_LANE_HIGH+p] = fec_cnt_high.lane[p];
+    end
     return inc;
   endfunction
 
@@ -849,8 +1003,13 @@ module tb_hsd_csr;
           16'h0192,
           16'h0206,
           16'h020A,
-          16'h0260,
-          16'h0264,
+          16'h026C,
+          16'h0290,
+          16'h02FC,
+          16'h03D8,
+          16'h03FC,
+          16'h0448,
+          16'h0261,
           16'h7FFC,
           16'h0001,
           16'h0002,
@@ -893,13 +1052,9 @@ module tb_hsd_csr;
     end
   endtask
 
-  function automatic logic [15:0] move_addr(int unsigned l);
-    return A_LANE_MOVE + 16'(4 * l);
-  endfunction
-
   // Sets a counter near the top by a force from the testbench, because a
   // real run to that value takes at least 2^26 cycles.
-  logic [NUM_COUNTERS-1:0][31:0] preset_image;
+  logic [DUT_COUNTERS-1:0][31:0] preset_image;
 
   task automatic preset_counter(int unsigned i, logic [31:0] value);
     @(posedge clk);
@@ -926,6 +1081,7 @@ module tb_hsd_csr;
     move_done     = '0;
     move_fail     = '0;
     fec_cnt       = '0;
+    fec_cnt_high  = '0;
     repeat (cycles) @(posedge clk);
     #1;
   endtask
@@ -934,7 +1090,7 @@ module tb_hsd_csr;
     logic [31:0] got;
     bit err;
     for (int i = 0; i < NUM_COUNTERS; i++) rd(counter_addr(i), got, err);
-    for (int l = 0; l < NUM_PHY_LANES; l++) rd(move_addr(l), got, err);
+    for (int l = 0; l < MAP_LANES; l++) rd(move_addr(l), got, err);
     evt_pulses  = '{default: 0};
     evt_reads   = '{default: 0};
     move_pulses = '{default: 0};
@@ -944,7 +1100,7 @@ module tb_hsd_csr;
     evt_random  = 1'b1;
     repeat (400) begin
       int unsigned i;
-      i = $urandom % (NUM_COUNTERS + NUM_PHY_LANES);
+      i = $urandom % (NUM_COUNTERS + MAP_LANES);
       if (i < NUM_COUNTERS) begin
         rd(counter_addr(i), got, err);
         evt_reads[i] += got;
@@ -968,7 +1124,7 @@ module tb_hsd_csr;
       rd(counter_addr(i), got, err);
       if (got != 0) fail($sformatf("%s not cleared by its read", counter_names[i]));
     end
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    for (int l = 0; l < MAP_LANES; l++) begin
       rd(move_addr(l), got, err);
       move_reads[l] += got[15:0];
       fail_reads[l] += got[31:16];
@@ -1101,7 +1257,7 @@ module tb_hsd_csr;
   // Fields of every lane, and both fields of one lane, count on their own
   task automatic test_lane_move();
     check_all_rc();
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
       @(posedge clk);
       #1;
       move_done    = '0;
@@ -1116,13 +1272,13 @@ module tb_hsd_csr;
       move_fail = '0;
       repeat (2) @(posedge clk);
       #1;
-      for (int k = 0; k < NUM_PHY_LANES; k++) check_read(find_reg(move_addr(k)));
+      for (int k = 0; k < MAP_LANES; k++) check_read(find_reg(move_addr(k)));
     end
     repeat (200) begin
       @(posedge clk);
       #1;
-      move_done = 18'($urandom);
-      move_fail = 18'($urandom & $urandom);
+      move_done = NUM_LANES'({$urandom, $urandom});
+      move_fail = NUM_LANES'({$urandom & $urandom, $urandom & $urandom});
     end
     idle_events(3);
     check_all_rc();
@@ -1134,7 +1290,7 @@ module tb_hsd_csr;
     @(posedge clk);
     #1;
     for (int n = 0; n < MOVE_MAX + 4; n++) begin
-      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
         move_done[l] = (l % 3 == 0) || (l % 3 == 1 && n % 2 == 0);
         move_fail[l] = (l % 2 == 0) || (l == 5 && n < 100);
       end
@@ -1146,7 +1302,7 @@ module tb_hsd_csr;
     check_all_rc();
     repeat (3) begin
       move_done = '1;
-      move_fail = 18'h2AAAA;
+      move_fail = NUM_LANES'({2{18'h2AAAA}});
       @(posedge clk);
       #1;
     end
@@ -1594,7 +1750,7 @@ module tb_hsd_csr;
     partner(1'b0, 16'h8000, 32'h0, 4'h0, rsp, latency);
     checks++;
     if (!rsp.error) fail("partner request into the partner window not refused");
-    partner(1'b0, 16'h0260, 32'h0, 4'h0, rsp, latency);
+    partner(1'b0, 16'h026C, 32'h0, 4'h0, rsp, latency);
     if (!rsp.error) fail("partner read of an unmapped address not refused");
     partner(1'b1, 16'h0000, 32'h1, 4'hF, rsp, latency);
     if (!rsp.error) fail("partner write of a read-only register not refused");
@@ -2233,8 +2389,8 @@ module tb_hsd_csr;
     end
     partner(1'b1, A_PM_STATUS, 32'h0, 4'hF, rsp, latency);
     if (!rsp.error) fail("partner write of PM_STATUS not refused");
-    partner(1'b0, 16'h0260, 32'h0, 4'h0, rsp, latency);
-    if (!rsp.error) fail("partner read of 0x0260 not refused");
+    partner(1'b0, 16'h026C, 32'h0, 4'h0, rsp, latency);
+    if (!rsp.error) fail("partner read of 0x026C not refused");
     partner(1'b0, 16'h01DC, 32'h0, 4'h0, rsp, latency);
     if (!rsp.error) fail("partner read of 0x01DC not refused");
 
@@ -2566,6 +2722,12 @@ module tb_hsd_csr;
     end
   endtask
 
+  // Words from 0x0260 on that the register map leaves unmapped
+  function automatic bit unmapped_word(logic [15:0] a);
+    return (a == 16'h026C) || (a >= 16'h0290 && a <= 16'h02FC) || (a >= 16'h03D8 && a <= 16'h03FC)
+        || (a >= 16'h0448);
+  endfunction
+
   // Every word from 0x0260 to 0x7FFC, local and from the partner
   task automatic test_fec_unmapped();
     logic [31:0] got;
@@ -2574,25 +2736,41 @@ module tb_hsd_csr;
     sb_rrsp_t rsp;
     int latency;
     count = 0;
-    for (int a = A_UNMAPPED_FIRST; a <= A_UNMAPPED_LAST; a += 4) begin
+    for (int a = A_LINK_WIDTH; a <= A_UNMAPPED_LAST; a += 4) begin
+      if (!unmapped_word(16'(a))) begin
+        checks++;
+        if (find_reg(16'(a)) < 0) fail($sformatf("mapped %h is missing from the testbench map", a));
+        else check_read(find_reg(16'(a)));
+        continue;
+      end
+      checks++;
+      if (find_reg(16'(a)) >= 0) fail($sformatf("unmapped %h is in the testbench map", a));
       rd(16'(a), got, err);
       checks++;
       if (!err || got !== 32'h0)
         fail($sformatf("read of unmapped %h: %h, PSLVERR %0d", a, got, err));
       wr(16'(a), $urandom, 4'hF, err);
       if (!err) fail($sformatf("write of unmapped %h gave no PSLVERR", a));
-      if (a % 256 == 96) begin
+      if (a % 256 == 96 || a == 16'h026C || a == 16'h03D8) begin
         partner(1'b0, 16'(a), 32'h0, 4'h0, rsp, latency);
         if (!rsp.error) fail($sformatf("partner read of unmapped %h not refused", a));
       end
       count++;
     end
     checks++;
-    if (count != 8040) fail($sformatf("%0d unmapped words tried, expected 8040", count));
+    if (count != 7957) fail($sformatf("%0d unmapped words tried, expected 7957", count));
 
-    // Misaligned addresses inside the FEC registers
+    // Misaligned addresses inside the FEC and bonded link registers
     begin
-      logic [15:0] misaligned[4] = '{16'h0209, 16'h020E, 16'h0213, 16'h025F};
+      logic [15:0] misaligned[7] = '{
+          16'h0209,
+          16'h020E,
+          16'h0213,
+          16'h025F,
+          16'h0261,
+          16'h0302,
+          16'h0447
+      };
       foreach (misaligned[k]) begin
         rd(misaligned[k], got, err);
         checks++;
@@ -2607,6 +2785,13 @@ module tb_hsd_csr;
   import "DPI-C" function int tb_hsd_regs_value(
     input string name,
     input int unsigned arg,
+    output int unsigned value
+  );
+
+  import "DPI-C" function int tb_hsd_regs_value2(
+    input string name,
+    input int unsigned arg,
+    input int unsigned arg2,
     output int unsigned value
   );
 
@@ -2663,6 +2848,244 @@ module tb_hsd_csr;
   endtask
 
   // ==========================================================================
+  // Bonded link registers
+  // ==========================================================================
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] expected,
+                            input string what);
+    logic [31:0] got;
+    bit err;
+    rd(addr, got, err);
+    checks++;
+    if (err || got !== expected)
+      fail($sformatf("%s: %h with PSLVERR %0d, expected %h", what, got, err, expected));
+  endtask
+
+  // Known lanes in both maps: module 0 maps logical lane l to lane l, and
+  // module 1 to lane l + 2
+  function automatic void set_maps(logic [1:0] tx_set, logic [1:0] rx_set, logic tx_half_set,
+                                   logic rx_half_set);
+    for (int l = 0; l < NUM_DATA_LANES; l++) begin
+      tx_map[l]      = 5'(l);
+      rx_map[l]      = 5'(l);
+      tx_map_high[l] = 5'(l + 2);
+      rx_map_high[l] = 5'(l + 2);
+    end
+    tx_modules = NUM_MODULES'(tx_set);
+    rx_modules = NUM_MODULES'(rx_set);
+    tx_half    = tx_half_set;
+    rx_half    = rx_half_set;
+  endfunction
+
+  // Widths, modules, map fields, module skew and the parity lanes of module 1,
+  // against values worked out from the register tables
+  task automatic test_bond_regs();
+    bit bonded;
+    bit err;
+    bonded      = (NUM_MODULES > 1);
+    tx_fec      = 1'b0;
+    rx_fec      = 1'b0;
+    module_skew = 12'hFF0;
+    skew_valid  = 1'b1;
+    skew_apart  = 1'b1;
+    set_maps(2'b11, 2'b11, 1'b0, 1'b0);
+    do_reset(4);
+
+    // Reset values
+    expect_reg(A_LINK_WIDTH, bonded ? 32'h0200_0000 : 32'h0100_0000, "LINK_WIDTH after reset");
+    expect_reg(A_FEC_PARITY1, 32'h0, "FEC_PARITY1 after reset");
+    expect_reg(A_MODULE_SKEW, bonded ? 32'h0003_0FF0 : 32'h0, "MODULE_SKEW");
+    set_state(LT_REPAIR, 2);
+    set_state(LT_PARAM, 2);
+
+    // Widths and modules
+    if (bonded) begin
+      set_maps(2'b11, 2'b01, 1'b0, 1'b0);
+      expect_reg(A_LINK_WIDTH, 32'h0213_1020, "LINK_WIDTH at 32 and 16 lanes");
+      expect_reg(16'h0030, 32'h0302_0100, "TX_MAP0 at 32 lanes");
+      expect_reg(16'h0270, 32'h2524_2322, "TX_MAP4 at 32 lanes");
+      expect_reg(16'h027C, 32'h3130_2F2E, "TX_MAP7 at 32 lanes");
+      expect_reg(16'h0040, 32'h0302_0100, "RX_MAP0 on module 0");
+      expect_reg(16'h0280, 32'h1F1F_1F1F, "RX_MAP4 at 16 lanes");
+      expect_reg(16'h028C, 32'h1F1F_1F1F, "RX_MAP7 at 16 lanes");
+      set_maps(2'b10, 2'b10, 1'b1, 1'b0);
+      expect_reg(A_LINK_WIDTH, 32'h0222_1008, "LINK_WIDTH on module 1");
+      expect_reg(16'h0030, 32'h2524_2322, "TX_MAP0 on module 1");
+      expect_reg(16'h004C, 32'h3130_2F2E, "RX_MAP3 on module 1");
+      expect_reg(16'h0270, 32'h1F1F_1F1F, "TX_MAP4 on module 1");
+
+      // The parity lane of module 1 at half width with FEC is logical lane 8
+      tx_fec         = 1'b1;
+      tx_parity_high = 5'd17;
+      tx_parity_lane = 5'd31;
+      expect_reg(16'h0038, 32'h2D2C_2B31, "TX_MAP2 at 8 lanes with FEC on module 1");
+      expect_reg(A_FEC_PARITY1, 32'h0000_1101, "FEC_PARITY1 with transmit FEC on module 1");
+      rx_fec         = 1'b1;
+      rx_parity_high = 5'd16;
+      rx_modules     = 2'b01;
+      expect_reg(A_FEC_PARITY1, 32'h0000_1101, "FEC_PARITY1 with receive FEC on module 0");
+      rx_modules = 2'b11;
+      expect_reg(A_FEC_PARITY1, 32'h0010_1103, "FEC_PARITY1 with FEC on both");
+      tx_fec = 1'b0;
+      expect_reg(A_FEC_PARITY1, 32'h0010_0002, "FEC_PARITY1 without transmit FEC");
+      set_maps(2'b00, 2'b00, 1'b0, 1'b0);
+      expect_reg(A_LINK_WIDTH, 32'h0200_0000, "LINK_WIDTH without a map");
+
+      // Module skew of both signs
+      module_skew = 12'd17;
+      skew_valid  = 1'b1;
+      skew_apart  = 1'b1;
+      expect_reg(A_MODULE_SKEW, 32'h0003_0011, "MODULE_SKEW of 17 words, apart");
+      module_skew = 12'hFF0;
+      skew_apart  = 1'b0;
+      expect_reg(A_MODULE_SKEW, 32'h0001_0FF0, "MODULE_SKEW of -16 words");
+    end else begin
+      set_maps(2'b01, 2'b01, 1'b0, 1'b1);
+      expect_reg(A_LINK_WIDTH, 32'h0111_0810, "LINK_WIDTH at 16 and 8 lanes");
+      set_maps(2'b00, 2'b01, 1'b1, 1'b0);
+      expect_reg(A_LINK_WIDTH, 32'h0110_1000, "LINK_WIDTH without a transmit map");
+      expect_reg(16'h0030, 32'h0302_0100, "TX_MAP0");
+      tx_fec         = 1'b1;
+      rx_fec         = 1'b1;
+      tx_parity_high = 5'd17;
+      rx_parity_high = 5'd16;
+      for (int i = 0; i < 4; i++) begin
+        expect_reg(A_TX_MAP_HIGH + 16'(4 * i), 32'h0, "TX_MAP4 to 7 of one module");
+        expect_reg(A_RX_MAP_HIGH + 16'(4 * i), 32'h0, "RX_MAP4 to 7 of one module");
+      end
+      expect_reg(A_FEC_PARITY1, 32'h0, "FEC_PARITY1 of one module");
+      expect_reg(A_MODULE_SKEW, 32'h0, "MODULE_SKEW of one module");
+    end
+
+    // Hidden with FEC_STATUS from a link-down
+    set_maps(2'b11, 2'b11, 1'b0, 1'b0);
+    tx_fec = 1'b1;
+    pulse_link_down();
+    expect_reg(A_LINK_WIDTH, LINK_WIDTH_RESET, "LINK_WIDTH after a link-down");
+    expect_reg(A_FEC_PARITY1, 32'h0, "FEC_PARITY1 after a link-down");
+    set_state(LT_REPAIR, 2);
+    set_state(LT_PARAM, 2);
+    expect_reg(A_LINK_WIDTH, bonded ? 32'h0233_2020 : 32'h0111_1010,
+               "LINK_WIDTH after the next lane repair");
+
+    // Writes are refused and change nothing, locally and from the partner
+    foreach (regs[i]) begin
+      if (regs[i].addr >= A_LINK_WIDTH) begin
+        sb_rrsp_t rsp;
+        int latency;
+        wr(regs[i].addr, 32'hFFFF_FFFF, 4'hF, err);
+        checks++;
+        if (!err) fail($sformatf("write of %s gave no PSLVERR", regs[i].name));
+        if (regs[i].access == K_RO) begin
+          partner(1'b0, regs[i].addr, 32'h0, 4'h0, rsp, latency);
+          checks++;
+          if (rsp.error || rsp.rdata !== status_value(regs[i].addr))
+            fail($sformatf("partner read of %s: %h", regs[i].name, rsp.rdata));
+          partner(1'b1, regs[i].addr, 32'h0, 4'hF, rsp, latency);
+          if (!rsp.error) fail($sformatf("partner write of %s not refused", regs[i].name));
+        end
+      end
+    end
+
+    // IRQ_STATUS holds the link-down above, which only the interrupt test models
+    foreach (regs[i]) if (regs[i].access != K_W1C) check_read(i);
+  endtask
+
+  // Clear on read of the counters of lanes 18 to 35, and the unacknowledged
+  // count of the bonded replay window
+  task automatic test_bond_counters();
+    logic [31:0] got;
+    bit err;
+    check_all_rc();
+    for (int n = 0; n < 5; n++) begin
+      @(posedge clk);
+      #1;
+      fec_cnt                    = '0;
+      fec_cnt.corrected          = 2'd2;
+      fec_cnt_high               = '0;
+      fec_cnt_high.corrected     = 2'd1;
+      fec_cnt_high.uncorrectable = 2'd2;
+      for (int p = 0; p < NUM_PHY_LANES; p++) fec_cnt_high.lane[p] = 2'(p % 3);
+      move_done = '0;
+      move_fail = '0;
+      for (int l = NUM_PHY_LANES; l < NUM_LANES; l++) begin
+        move_done[l] = (n <= (l - NUM_PHY_LANES) % 4);
+        move_fail[l] = (n == 0) && (l % 2 == 1);
+      end
+      unacked_valid = 1'b1;
+      unacked_count = UNACK_COUNT_W'(UNACK_MAX);
+    end
+    idle_events(3);
+    expect_reg(counter_addr(C_FEC_CORRECTED), NUM_MODULES > 1 ? 32'd15 : 32'd10, "FEC_CORRECTED");
+    expect_reg(counter_addr(C_FEC_UNCORRECTABLE), NUM_MODULES > 1 ? 32'd10 : 32'd0,
+               "FEC_UNCORRECTABLE");
+    expect_reg(counter_addr(C_UNACK_FLITS), 32'(5 * UNACK_MAX), "UNACK_FLITS");
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      int unsigned moves;
+      moves = 1 + p % 4;
+      expect_reg(A_FEC_LANE_HIGH + 16'(4 * p), NUM_MODULES > 1 ? 32'(5 * (p % 3)) : 32'h0,
+                 $sformatf("FEC_LANE%0d", NUM_PHY_LANES + p));
+      expect_reg(A_FEC_LANE_HIGH + 16'(4 * p), 32'h0, $sformatf(
+                 "FEC_LANE%0d after its read", NUM_PHY_LANES + p));
+      expect_reg(move_addr(NUM_PHY_LANES + p),
+                 NUM_MODULES > 1 ? {16'((NUM_PHY_LANES + p) % 2), 16'(moves)} : 32'h0, $sformatf(
+                 "LANE_MOVE%0d", NUM_PHY_LANES + p));
+      expect_reg(move_addr(NUM_PHY_LANES + p), 32'h0, $sformatf(
+                 "LANE_MOVE%0d after its read", NUM_PHY_LANES + p));
+    end
+    clear_count_model();
+    for (int i = 0; i < NUM_COUNTERS; i++) rd(counter_addr(i), got, err);
+    check_all_rc();
+  endtask
+
+  // The C header names of the bonded link, against the register tables
+  task automatic test_bond_header();
+    for (int n = 0; n < 8; n++) begin
+      expect_header("HSD_TX_MAP", n, (n < 4) ? 32'h0030 + 32'(4 * n) : 32'h0270 + 32'(4 * (n - 4)));
+      expect_header("HSD_RX_MAP", n, (n < 4) ? 32'h0040 + 32'(4 * n) : 32'h0280 + 32'(4 * (n - 4)));
+    end
+    for (int l = 0; l < MAP_LANES; l++) begin
+      expect_header("HSD_LANE_STATUS", l, 32'(lane_addr(l)));
+      expect_header("HSD_LANE_EYE", l, 32'(lane_addr(l) + 16'h4));
+      expect_header("HSD_LANE_MOVE", l, 32'(move_addr(l)));
+      expect_header("HSD_CNT_FEC_LANE", l,
+                    (l < NUM_PHY_LANES) ? 32'h0218 + 32'(4 * l) : 32'h0400 + 32'(4 * (l - 18)));
+    end
+    expect_header("HSD_LINK_WIDTH", 0, 32'h0000_0260);
+    expect_header("HSD_MODULE_SKEW", 0, 32'h0000_0264);
+    expect_header("HSD_FEC_PARITY1", 0, 32'h0000_0268);
+    expect_header("HSD_SKEW_VALID", 0, 32'h0001_0000);
+    expect_header("HSD_SKEW_APART", 0, 32'h0002_0000);
+    expect_header("HSD_PM_HOLD_URGENT", 0, 32'h0040_0000);
+    expect_header("HSD_WIDTH_TX_LANES", 32'h0233_2020, 32'd32);
+    expect_header("HSD_WIDTH_RX_LANES", 32'h0222_1008, 32'd16);
+    expect_header("HSD_WIDTH_TX_MODULES", 32'h0213_1020, 32'd3);
+    expect_header("HSD_WIDTH_RX_MODULES", 32'h0213_1020, 32'd1);
+    expect_header("HSD_WIDTH_BUILD_MODULES", 32'h0213_1020, 32'd2);
+    expect_header("HSD_WIDTH_BUILD_MODULES", 32'h0100_0000, 32'd1);
+    expect_header("HSD_SKEW_WORDS", 32'h0003_0011, 32'd17);
+    expect_header("HSD_SKEW_WORDS", 32'h0001_0FF0, -32'sd16);
+    expect_header("HSD_SKEW_WORDS", 32'h0000_0800, -32'sd2048);
+    expect_header("HSD_SKEW_WORDS", 32'h0000_07FF, 32'd2047);
+    for (int k = 0; k < 4; k++) begin
+      int unsigned value;
+      checks++;
+      if (tb_hsd_regs_value2(
+              "HSD_MAP_MODULE", 32'h2D2C_2B31 ^ (32'h20 << (8 * k)), k, value
+          ) == 0 || value != 0)
+        fail($sformatf("HSD_MAP_MODULE of byte %0d with MODULE 0 gave %0d", k, value));
+      checks++;
+      if (tb_hsd_regs_value2(
+              "HSD_MAP_MODULE", 32'h0000_0000 | (32'h20 << (8 * k)), k, value
+          ) == 0 || value != 1)
+        fail($sformatf("HSD_MAP_MODULE of byte %0d with MODULE 1 gave %0d", k, value));
+    end
+    check_read(find_reg(A_LINK_WIDTH));
+    check_read(find_reg(A_MODULE_SKEW));
+    check_read(find_reg(A_FEC_PARITY1));
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -2688,7 +3111,7 @@ module tb_hsd_csr;
         evt_pulses[i] += inc[i];
         cnt_model[i] += inc[i];
       end
-      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
         move_pulses[l] += move_done[l];
         fail_pulses[l] += move_fail[l];
         move_model[l] += move_done[l];
@@ -2701,10 +3124,11 @@ module tb_hsd_csr;
       evt           = csr_evt_t'($bits(csr_evt_t)'($urandom) & $bits(csr_evt_t)'($urandom));
       evt.link_up   = 1'b0;
       unacked_valid = ($urandom % 8 == 0);
-      unacked_count = 7'($urandom % 65);
-      move_done     = 18'($urandom & $urandom);
-      move_fail     = 18'($urandom & $urandom);
+      unacked_count = UNACK_COUNT_W'($urandom % (UNACK_MAX + 1));
+      move_done     = NUM_LANES'({$urandom & $urandom, $urandom & $urandom});
+      move_fail     = NUM_LANES'({$urandom & $urandom, $urandom & $urandom});
       fec_cnt       = random_fec_cnt();
+      fec_cnt_high  = random_fec_cnt();
     end
   end
 
@@ -2724,6 +3148,7 @@ module tb_hsd_csr;
     move_done     = '0;
     move_fail     = '0;
     fec_cnt       = '0;
+    fec_cnt_high  = '0;
     rind_valid    = 1'b0;
     rind_payload  = '0;
     randomize_status();
@@ -2756,6 +3181,9 @@ module tb_hsd_csr;
     if (test_name == "fec_counters" || test_name == "all") test_fec_counters();
     if (test_name == "fec_header" || test_name == "all") test_fec_header();
     if (test_name == "fec_unmapped") test_fec_unmapped();
+    if (test_name == "bond_regs" || test_name == "all") test_bond_regs();
+    if (test_name == "bond_counters" || test_name == "all") test_bond_counters();
+    if (test_name == "bond_header" || test_name == "all") test_bond_header();
 
     repeat (5) @(posedge clk);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);

@@ -37,6 +37,12 @@ int tb_hsd_regs_value(const char *name, unsigned int arg, unsigned int *value)
         {"HSD_FEC_RX_ON",               HSD_FEC_RX_ON},
         {"HSD_FEC_PARTNER_REQUEST",     HSD_FEC_PARTNER_REQUEST},
         {"HSD_CNT_PM_TX_IDLE_CYCLES",   HSD_CNT_PM_TX_IDLE_CYCLES},
+        {"HSD_LINK_WIDTH",              HSD_LINK_WIDTH},
+        {"HSD_MODULE_SKEW",             HSD_MODULE_SKEW},
+        {"HSD_FEC_PARITY1",             HSD_FEC_PARITY1},
+        {"HSD_SKEW_VALID",              HSD_SKEW_VALID},
+        {"HSD_SKEW_APART",              HSD_SKEW_APART},
+        {"HSD_PM_HOLD_URGENT",          HSD_PM_HOLD_URGENT},
     };
     size_t i;
 
@@ -57,6 +63,43 @@ int tb_hsd_regs_value(const char *name, unsigned int arg, unsigned int *value)
         *value = HSD_VERSION_MAJOR(arg);
     } else if (strcmp(name, "HSD_VERSION_MINOR") == 0) {
         *value = HSD_VERSION_MINOR(arg);
+    } else if (strcmp(name, "HSD_TX_MAP") == 0) {
+        *value = HSD_TX_MAP(arg);
+    } else if (strcmp(name, "HSD_RX_MAP") == 0) {
+        *value = HSD_RX_MAP(arg);
+    } else if (strcmp(name, "HSD_LANE_STATUS") == 0) {
+        *value = HSD_LANE_STATUS(arg);
+    } else if (strcmp(name, "HSD_LANE_EYE") == 0) {
+        *value = HSD_LANE_EYE(arg);
+    } else if (strcmp(name, "HSD_LANE_MOVE") == 0) {
+        *value = HSD_LANE_MOVE(arg);
+    } else if (strcmp(name, "HSD_WIDTH_TX_LANES") == 0) {
+        *value = HSD_WIDTH_TX_LANES(arg);
+    } else if (strcmp(name, "HSD_WIDTH_RX_LANES") == 0) {
+        *value = HSD_WIDTH_RX_LANES(arg);
+    } else if (strcmp(name, "HSD_WIDTH_TX_MODULES") == 0) {
+        *value = HSD_WIDTH_TX_MODULES(arg);
+    } else if (strcmp(name, "HSD_WIDTH_RX_MODULES") == 0) {
+        *value = HSD_WIDTH_RX_MODULES(arg);
+    } else if (strcmp(name, "HSD_WIDTH_BUILD_MODULES") == 0) {
+        *value = HSD_WIDTH_BUILD_MODULES(arg);
+    } else if (strcmp(name, "HSD_SKEW_WORDS") == 0) {
+        /* A signed number, passed back in two's complement */
+        *value = (unsigned int)HSD_SKEW_WORDS(arg);
+    } else {
+        return 0;
+    }
+    return 1;
+}
+
+/* As tb_hsd_regs_value for names with two arguments */
+int tb_hsd_regs_value2(const char *name, unsigned int arg, unsigned int arg2,
+                       unsigned int *value)
+{
+    if (strcmp(name, "HSD_MAP_MODULE") == 0) {
+        *value = HSD_MAP_MODULE(arg, arg2);
+    } else if (strcmp(name, "HSD_MAP_LANE") == 0) {
+        *value = HSD_MAP_LANE(arg, arg2);
     } else {
         return 0;
     }
