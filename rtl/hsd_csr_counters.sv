@@ -76,7 +76,8 @@ module hsd_csr_counters
   logic     [    NUM_LANES-1:0] move_fail_r;
   inc_t                         msg_total_r;
   inc_t                         stream_total_r;
-  fec_cnt_t [  NUM_MODULES-1:0] fec_cnt_r;
+  fec_cnt_t [  NUM_MODULES-1:0] fec_module_r;
+  fec_cnt_t                     fec_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,7 +87,7 @@ module hsd_csr_counters
       move_fail_r     <= '0;
       msg_total_r     <= '0;
       stream_total_r  <= '0;
-      fec_cnt_r       <= '0;
+      fec_module_r    <= '0;
     end else begin
       evt_r           <= i_evt;
       unacked_valid_r <= i_unacked_valid;
@@ -94,9 +95,11 @@ module hsd_csr_counters
       move_fail_r     <= i_move_fail;
       msg_total_r     <= count_ones({i_evt.msg_rx_discard, i_evt.msg_tx_discard});
       stream_total_r  <= inc_t'(i_evt.stream_tx_discard) + inc_t'(i_evt.stream_rx_discard);
-      fec_cnt_r       <= i_fec_cnt;
+      fec_module_r    <= i_fec_cnt;
     end
   end
+
+  assign fec_cnt_r = fec_module_r[0];
 
   always_ff @(posedge i_clk) begin
     if (i_unacked_valid) unacked_count_r <= i_unacked_count;
@@ -158,16 +161,20 @@ module hsd_csr_counters
     cnt_inc[35] = inc_t'(evt_r.pm_exit_fail);
     cnt_inc[36] = inc_t'(evt_r.pm_tx_idle);
 
-    // Lane FEC, codewords of every module
-    for (int m = 0; m < NUM_MODULES; m++) begin
-      cnt_inc[FEC_COUNTER_BASE] = cnt_inc[FEC_COUNTER_BASE] + inc_t'(fec_cnt_r[m].corrected);
-      cnt_inc[FEC_COUNTER_BASE+1] = cnt_inc[FEC_COUNTER_BASE+1] + inc_t'(fec_cnt_r[m].uncorrectable);
-    end
+    // Lane FEC
+    cnt_inc[FEC_COUNTER_BASE] = inc_t'(fec_cnt_r.corrected);
+    cnt_inc[FEC_COUNTER_BASE+1] = inc_t'(fec_cnt_r.uncorrectable);
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      cnt_inc[FEC_COUNTER_BASE+2+p] = inc_t'(fec_cnt_r[0].lane[p]);
+      cnt_inc[FEC_COUNTER_BASE+2+p] = inc_t'(fec_cnt_r.lane[p]);
+    end
+
+    // Module 1 of the bonded build
+    for (int m = 1; m < NUM_MODULES; m++) begin
+      cnt_inc[FEC_COUNTER_BASE] = cnt_inc[FEC_COUNTER_BASE] + inc_t'(fec_module_r[m].corrected);
+      cnt_inc[FEC_COUNTER_BASE+1] = cnt_inc[FEC_COUNTER_BASE+1] + inc_t'(fec_module_r[m].uncorrectable);
     end
     for (int i = NUM_COUNTERS; i < NUM_ALL_COUNTERS; i++) begin
-      cnt_inc[i] = inc_t'(fec_cnt_r[1+(i-NUM_COUNTERS)/NUM_PHY_LANES].lane[(i-NUM_COUNTERS)%NUM_PHY_LANES]);
+      cnt_inc[i] = inc_t'(fec_module_r[1+(i-NUM_COUNTERS)/NUM_PHY_LANES].lane[(i-NUM_COUNTERS)%NUM_PHY_LANES]);
     end
   end
 

@@ -46,8 +46,8 @@ package hsd_csr_pkg;
 
   // Bonded link, decoded in both builds
   localparam addr_t A_LINK_WIDTH = 16'h0260;
-  localparam addr_t A_MODULE_SKEW = 16'h0264;
-  localparam addr_t A_FEC_PARITY1 = 16'h0268;
+  localparam addr_t A_SKEW = 16'h0264;
+  localparam addr_t A_PARITY1 = 16'h0268;
   localparam addr_t A_TX_MAP_HIGH = 16'h0270;
   localparam addr_t A_RX_MAP_HIGH = 16'h0280;
   localparam addr_t A_LANE_HIGH = 16'h0300;
@@ -127,26 +127,26 @@ package hsd_csr_pkg;
     decode_t d;
     d = '{kind: R_NONE, index: '0, writable: 1'b0};
     unique case (addr)
-      A_ID:          d.kind = R_ID;
-      A_VERSION:     d.kind = R_VERSION;
-      A_CTRL:        d = '{kind: R_CTRL, index: '0, writable: 1'b1};
-      A_CRC_BURST:   d = '{kind: R_CRC_BURST, index: '0, writable: 1'b1};
-      A_TIMERS:      d = '{kind: R_TIMERS, index: '0, writable: 1'b1};
-      A_SB_CFG:      d = '{kind: R_SB_CFG, index: '0, writable: 1'b1};
-      A_EYE_CFG:     d = '{kind: R_EYE_CFG, index: '0, writable: 1'b1};
-      A_WRR:         d = '{kind: R_WRR, index: '0, writable: 1'b1};
-      A_LINK:        d.kind = R_LINK;
-      A_IRQ_STATUS:  d = '{kind: R_IRQ_STATUS, index: '0, writable: 1'b1};
-      A_IRQ_ENABLE:  d = '{kind: R_IRQ_ENABLE, index: '0, writable: 1'b1};
-      A_PM_CTRL:     d = '{kind: R_PM_CTRL, index: '0, writable: 1'b1};
-      A_PM_ENTRY:    d = '{kind: R_PM_ENTRY, index: '0, writable: 1'b1};
-      A_PM_TIMERS:   d = '{kind: R_PM_TIMERS, index: '0, writable: 1'b1};
-      A_PM_STATUS:   d.kind = R_PM_STATUS;
-      A_FEC_CTRL:    d = '{kind: R_FEC_CTRL, index: '0, writable: 1'b1};
-      A_FEC_STATUS:  d.kind = R_FEC_STATUS;
-      A_LINK_WIDTH:  d.kind = R_LINK_WIDTH;
-      A_MODULE_SKEW: d.kind = R_MODULE_SKEW;
-      A_FEC_PARITY1: d.kind = R_FEC_PARITY1;
+      A_ID:         d.kind = R_ID;
+      A_VERSION:    d.kind = R_VERSION;
+      A_CTRL:       d = '{kind: R_CTRL, index: '0, writable: 1'b1};
+      A_CRC_BURST:  d = '{kind: R_CRC_BURST, index: '0, writable: 1'b1};
+      A_TIMERS:     d = '{kind: R_TIMERS, index: '0, writable: 1'b1};
+      A_SB_CFG:     d = '{kind: R_SB_CFG, index: '0, writable: 1'b1};
+      A_EYE_CFG:    d = '{kind: R_EYE_CFG, index: '0, writable: 1'b1};
+      A_WRR:        d = '{kind: R_WRR, index: '0, writable: 1'b1};
+      A_LINK:       d.kind = R_LINK;
+      A_IRQ_STATUS: d = '{kind: R_IRQ_STATUS, index: '0, writable: 1'b1};
+      A_IRQ_ENABLE: d = '{kind: R_IRQ_ENABLE, index: '0, writable: 1'b1};
+      A_PM_CTRL:    d = '{kind: R_PM_CTRL, index: '0, writable: 1'b1};
+      A_PM_ENTRY:   d = '{kind: R_PM_ENTRY, index: '0, writable: 1'b1};
+      A_PM_TIMERS:  d = '{kind: R_PM_TIMERS, index: '0, writable: 1'b1};
+      A_PM_STATUS:  d.kind = R_PM_STATUS;
+      A_FEC_CTRL:   d = '{kind: R_FEC_CTRL, index: '0, writable: 1'b1};
+      A_FEC_STATUS: d.kind = R_FEC_STATUS;
+      A_LINK_WIDTH: d.kind = R_LINK_WIDTH;
+      A_SKEW:       d.kind = R_MODULE_SKEW;
+      A_PARITY1:    d.kind = R_FEC_PARITY1;
       default: begin
         if (addr[1:0] == 2'b00) begin
           if (addr >= A_TX_MAP && addr < A_TX_MAP_END) begin
