@@ -219,9 +219,19 @@ function automatic logic [31:0] strobe_merge(input logic [31:0] old, input logic
   return merged;
 endfunction
 
-// Idle and FEC registers, PM_CTRL to FEC_LANE17
-localparam logic [15:0] CTL_BLOCK_FIRST = 16'h01E0;
-localparam logic [15:0] CTL_BLOCK_LAST = 16'h025C;
+// Unmapped words of the register map: 0x01D8, 0x01DC, 0x026C, 0x0290 to
+// 0x02FC, 0x03D8 to 0x03FC and 0x0448 on
+function automatic logic [15:0] unmapped_addr();
+  unique case ($urandom_range(
+      5
+  ))
+    0: return 16'h01D8 + 16'(4 * $urandom_range(1));
+    1: return 16'h026C;
+    2: return 16'h0290 + 16'(4 * $urandom_range(27));
+    3: return 16'h03D8 + 16'(4 * $urandom_range(9));
+    default: return 16'h0448 + 16'(4 * $urandom_range(100));
+  endcase
+endfunction
 
 // Partner registers through the window
 task automatic remote_accesses(input int d, input int unsigned count);
@@ -265,10 +275,7 @@ task automatic remote_accesses(input int d, input int unsigned count);
                  "die %0d: partner LINK_STATUS reads %h under traffic, error %b", d, data, error));
       end
       4: begin
-        addr = REG_UNMAPPED + 16'(4 * $urandom_range(100));
-        // Step over the idle and FEC registers, which sit inside this range
-        if (addr >= CTL_BLOCK_FIRST && addr <= CTL_BLOCK_LAST)
-          addr += CTL_BLOCK_LAST - CTL_BLOCK_FIRST + 4;
+        addr = unmapped_addr();
         env.apb[d].read(REMOTE_WINDOW | addr, data, error);
         tb_check(error && data == '0, $sformatf(
                  "die %0d: partner read of unmapped %h gave error %b data %h", d, addr, error, data

@@ -189,9 +189,14 @@ task automatic fec_check_maps(input phy_mask_t good[2], input bit request[2],
                        expected[dir]
                    )
                    ));
+          tb_check(
+              data[8*k+5] == 1'b0, $sformatf(
+              "dir %0d: MODULE of logical lane %0d is 1 in the single-module build", dir, 4 * n + k
+              ));
         end
       end
     end
+    check_width_regs(dir, expected[dir].half, expected[dir].fec);
     read_reg(dir, REG_LINK_STATUS, data);
     tb_check(data[5] == expected[dir].half, $sformatf(
              "dir %0d: TX_HALF reads %0b, expected %0b", dir, data[5], expected[dir].half));

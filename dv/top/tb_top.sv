@@ -1023,9 +1023,15 @@ module tb_top;
                      data[8*k+:5],
                      map[4*n+k]
                      ));
+            tb_check(data[8*k+5] == 1'b0, $sformatf(
+                     "dir %0d: MODULE of logical lane %0d is 1 in the single-module build",
+                     dir,
+                     4 * n + k
+                     ));
           end
         end
       end
+      check_width_regs(dir, half, 1'b0);
       read_reg(dir, REG_LINK_STATUS, data);
       tb_check(data[5] == half, $sformatf(
                "dir %0d: TX_HALF reads %0b, expected %0b", dir, data[5], half));
@@ -1034,6 +1040,40 @@ module tb_top;
                "dir %0d: RX_HALF reads %0b, expected %0b", dir, data[6], half));
       $display("RESULT width dir %0d %0d lanes (good lanes %b)", dir,
                half ? NUM_HALF_LANES : NUM_DATA_LANES, good[dir]);
+    end
+  endtask
+
+  // LINK_WIDTH of both ends of a direction, and the bonded link registers
+  // that read zero in the single-module build
+  task automatic check_width_regs(input int dir, input bit half, input bit fec);
+    logic [31:0] data;
+    logic [31:0] lanes;
+    lanes = half ? 32'(NUM_HALF_LANES) : 32'(NUM_DATA_LANES);
+    read_reg(dir, REG_LINK_WIDTH, data);
+    tb_check(
+        data[5:0] == lanes[5:0] && data[17:16] == 2'b01 && data[25:24] == 2'd1, $sformatf(
+        "dir %0d: transmitter LINK_WIDTH reads %h, expected %0d lanes on module 0", dir, data, lanes
+        ));
+    tb_check(
+        data[31:26] == '0 && data[23:22] == '0 && data[19:18] == '0 && data[15:14] == '0 &&
+             data[7:6] == '0,
+        $sformatf("dir %0d: LINK_WIDTH reads %h", dir, data));
+    read_reg(1 - dir, REG_LINK_WIDTH, data);
+    tb_check(
+        data[13:8] == lanes[5:0] && data[21:20] == 2'b01 && data[25:24] == 2'd1, $sformatf(
+        "dir %0d: receiver LINK_WIDTH reads %h, expected %0d lanes on module 0", dir, data, lanes));
+    for (int side = 0; side < 2 && dir == 0; side++) begin
+      read_reg(side, REG_MODULE_SKEW, data);
+      tb_check(data == '0, $sformatf("die %0d: MODULE_SKEW reads %h", side, data));
+      read_reg(side, REG_FEC_PARITY1, data);
+      tb_check(data == '0, $sformatf("die %0d: FEC_PARITY1 reads %h with FEC %0b", side, data, fec
+               ));
+      for (int n = 0; n < 4; n++) begin
+        read_reg(side, REG_TX_MAP4 + 16'(4 * n), data);
+        tb_check(data == '0, $sformatf("die %0d: TX_MAP%0d reads %h", side, 4 + n, data));
+        read_reg(side, REG_RX_MAP4 + 16'(4 * n), data);
+        tb_check(data == '0, $sformatf("die %0d: RX_MAP%0d reads %h", side, 4 + n, data));
+      end
     end
   endtask
 
