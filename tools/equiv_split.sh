@@ -7,7 +7,8 @@
 # eqcheck takes only a netlist as its candidate, so the two RTL versions are
 # never compared directly. Each is synthesized, and each netlist is proved
 # against the reference of the other version, which checks both directions
-# of mode replace.
+# of mode replace. EQUIV_MODE names another mode, and EQUIV_RESET the reset
+# input and its active value (i_rst_n=0), which modes twoway and reset need.
 
 set -euo pipefail
 
@@ -46,7 +47,11 @@ for pair in new:old old:new; do
     echo "verilog_design1_top: '$top'"
     echo "verilog_design2_top: '$top'"
     echo "liberty_files: [$(printf "'%s', " "${libs[@]}" | sed 's/, $//')]"
-    echo "mode: replace"
+    echo "mode: ${EQUIV_MODE:-replace}"
+    if [[ -n ${EQUIV_RESET:-} ]]; then
+      echo "reset: {${EQUIV_RESET%%=*}: ${EQUIV_RESET#*=}}"
+      echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+    fi
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: ['i_clk']"
