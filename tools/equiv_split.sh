@@ -19,6 +19,8 @@
 # constant. They are taken off both copies in the same way, with the pins that
 # drive them left open in the netlist, and the run stops if the reference
 # gives them anything but a constant.
+# EQUIV_MODE names another mode than replace, and EQUIV_RESET the reset input
+# and its active value (i_rst_n=0), which modes twoway and reset need.
 
 set -euo pipefail
 
@@ -131,7 +133,11 @@ for pair in new:old old:new; do
     echo "verilog_design1_top: '$top'"
     echo "verilog_design2_top: '$top'"
     echo "liberty_files: [$(printf "'%s', " "${libs[@]}" | sed 's/, $//')]"
-    echo "mode: replace"
+    echo "mode: ${EQUIV_MODE:-replace}"
+    if [[ -n ${EQUIV_RESET:-} ]]; then
+      echo "reset: {${EQUIV_RESET%%=*}: ${EQUIV_RESET#*=}}"
+      echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+    fi
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: ['i_clk']"
