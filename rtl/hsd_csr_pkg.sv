@@ -61,9 +61,6 @@ package hsd_csr_pkg;
   localparam int unsigned FEC_COUNTER_BASE = NUM_LINK_COUNTERS + NUM_PM_COUNTERS;
   localparam int unsigned NUM_COUNTERS = FEC_COUNTER_BASE + NUM_FEC_COUNTERS;
   localparam int unsigned INDEX_W = 6;
-  localparam int unsigned MODULE_SKEW_W = 12;
-
-  typedef logic [MODULE_SKEW_W-1:0] module_skew_t;
 
   localparam addr_t A_TX_MAP_END = A_TX_MAP + addr_t'(4 * NUM_MAP_WORDS);
   localparam addr_t A_RX_MAP_END = A_RX_MAP + addr_t'(4 * NUM_MAP_WORDS);

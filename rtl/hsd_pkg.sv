@@ -35,6 +35,11 @@ package hsd_pkg;
   // Training block word 1: {TBLOCK_TAG, lane, block count}
   localparam int unsigned TBLOCK_WORDS = 16;
   localparam int unsigned TBLOCK_COUNT_W = 8;
+
+  // Module skew of the bonded build, in words, two's complement
+  localparam int unsigned MODULE_SKEW_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
+
+  typedef logic [MODULE_SKEW_W-1:0] module_skew_t;
   localparam logic [18:0] TBLOCK_TAG = 19'h6_A5C3;
 
   // Flits between markers
