@@ -5,6 +5,7 @@
 module hsd_pm
   import hsd_pkg::*;
 #(
+    parameter int unsigned NUM_MODULES   = 1,
     parameter int unsigned MIN_HOLD      = PM_MIN_HOLD,
     parameter int unsigned MIN_QUIET     = PM_MIN_QUIET,
     parameter int unsigned INVALID_ENTRY = PM_INVALID_ENTRY,
@@ -37,14 +38,14 @@ module hsd_pm
     input  logic                               i_tx_exit_done,
     output logic                               o_tx_hold,
     input  logic                               i_rx_idle_flit,
-    input  lane_map_t                          i_rx_map,
+    input  lane_map_t      [  NUM_MODULES-1:0] i_rx_map,
     input  logic                               i_rx_half,
     input  logic                               i_rx_fec,
-    input  lane_idx_t                          i_rx_parity_lane,
-    input  phy_mask_t                          i_rx_valid,
-    input  phy_mask_t                          i_phy_rx_elec_idle,
-    output phy_mask_t                          o_phy_rx_low_power,
-    output phy_mask_t                          o_rx_lanes,
+    input  lane_idx_t      [  NUM_MODULES-1:0] i_rx_parity_lane,
+    input  phy_mask_t      [  NUM_MODULES-1:0] i_rx_valid,
+    input  phy_mask_t      [  NUM_MODULES-1:0] i_phy_rx_elec_idle,
+    output phy_mask_t      [  NUM_MODULES-1:0] o_phy_rx_low_power,
+    output phy_mask_t      [  NUM_MODULES-1:0] o_rx_lanes,
     output logic                               o_rx_idle,
     output logic                               o_rx_gate,
     output logic                               o_rx_wake,
@@ -73,7 +74,10 @@ module hsd_pm
   localparam int unsigned FRAME_MAX = ((1 << PM_EXIT_W) - 1) * TBLOCK_WORDS + FRAME_MARGIN;
   localparam int unsigned FRAME_W = $clog2(FRAME_MAX + 1);
 
+  localparam int unsigned NUM_LINK_LANES = NUM_MODULES * NUM_PHY_LANES;
+
   typedef logic [INVALID_W-1:0] invalid_count_t;
+  typedef logic [NUM_LINK_LANES-1:0] link_mask_t;
   typedef logic [FRAME_W-1:0] frame_time_t;
 
   // --------------------------------------------------------------------------
@@ -121,12 +125,14 @@ module hsd_pm
   // Receive machine
   pm_rx_state_e   rx_state_r;
   pm_rx_state_e   rx_state_nxt;
-  phy_mask_t      lanes_r;
-  phy_mask_t      lanes_nxt;
+  link_mask_t     rx_valid;
+  link_mask_t     elec_idle;
+  link_mask_t     lanes_r;
+  link_mask_t     lanes_nxt;
   invalid_count_t invalid_count_r;
   invalid_count_t invalid_count_nxt;
-  phy_mask_t      seen_r;
-  phy_mask_t      seen_nxt;
+  link_mask_t     seen_r;
+  link_mask_t     seen_nxt;
   logic           comma_seen_r;
   logic           comma_seen_nxt;
   frame_time_t    frame_timer_r;
@@ -149,7 +155,7 @@ module hsd_pm
   logic           fail_go;
 
   // Receive outputs
-  phy_mask_t      low_power_r;
+  link_mask_t     low_power_r;
   logic           rx_idle_r;
   logic           rx_gate_r;
   logic           rx_wake_r;
@@ -288,28 +294,37 @@ module hsd_pm
   // --------------------------------------------------------------------------
   // Lanes of the receive map
   // --------------------------------------------------------------------------
+  // Each module maps onto its own 18 lanes, and an unused module holds the
+  // unmapped code in every entry, so it adds no lane.
   always_comb begin
     lanes_nxt = '0;
-    for (int i = 0; i < NUM_DATA_LANES; i++) begin
-      for (int p = 0; p < NUM_PHY_LANES; p++) begin
-        if ((!i_rx_half || (i < NUM_HALF_LANES)) && (i_rx_map[i] == LANE_IDX_W'(p))) begin
-          lanes_nxt[p] = 1'b1;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      for (int i = 0; i < NUM_DATA_LANES; i++) begin
+        for (int p = 0; p < NUM_PHY_LANES; p++) begin
+          if ((!i_rx_half || (i < NUM_HALF_LANES)) && (i_rx_map[m][i] == LANE_IDX_W'(p))) begin
+            lanes_nxt[m*NUM_PHY_LANES+p] = 1'b1;
+          end
         end
       end
-    end
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      if (i_rx_fec && (i_rx_parity_lane == LANE_IDX_W'(p))) lanes_nxt[p] = 1'b1;
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (i_rx_fec && (i_rx_parity_lane[m] == LANE_IDX_W'(p))) begin
+          lanes_nxt[m*NUM_PHY_LANES+p] = 1'b1;
+        end
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Lane conditions
   // --------------------------------------------------------------------------
-  assign none_valid = ((i_rx_valid & lanes_r) == '0);
+  assign rx_valid = i_rx_valid;
+  assign elec_idle = i_phy_rx_elec_idle;
+
+  assign none_valid = ((rx_valid & lanes_r) == '0);
   assign invalid_due = (invalid_count_r >= invalid_count_t'(INVALID_ENTRY - 1));
   assign all_seen = ((seen_r & lanes_r) == lanes_r);
-  assign any_driven = ((~i_phy_rx_elec_idle & lanes_r) != '0);
-  assign all_idle = ((i_phy_rx_elec_idle & lanes_r) == lanes_r);
+  assign any_driven = ((~elec_idle & lanes_r) != '0);
+  assign all_idle = ((elec_idle & lanes_r) == lanes_r);
 
   always_comb begin
     invalid_count_nxt = '0;
@@ -357,7 +372,7 @@ module hsd_pm
 
   always_comb begin
     seen_nxt = '0;
-    if (i_active && (rx_state_r == PM_RX_IDLE) && !wake_go) seen_nxt = seen_r | i_phy_rx_elec_idle;
+    if (i_active && (rx_state_r == PM_RX_IDLE) && !wake_go) seen_nxt = seen_r | elec_idle;
   end
 
   always_comb begin
@@ -395,7 +410,7 @@ module hsd_pm
       comma_seen_r    <= comma_seen_nxt;
       frame_timer_r   <= frame_timer_nxt;
       failed_r        <= failed_nxt;
-      low_power_r     <= {NUM_PHY_LANES{rx_state_nxt == PM_RX_IDLE}};
+      low_power_r     <= {NUM_LINK_LANES{rx_state_nxt == PM_RX_IDLE}};
       rx_idle_r       <= (rx_state_nxt != PM_RX_ACTIVE);
       rx_gate_r       <= (rx_state_nxt == PM_RX_IDLE);
       rx_wake_r       <= i_active && wake_go;
@@ -497,6 +512,18 @@ module hsd_pm
       i_own_urgent || i_partner_hold
   ))
   else $error("hsd_pm: HOLD exit with neither an urgent own HOLD nor the partner's HOLD");
+
+  logic [NUM_MODULES-1:0] module_unmapped;
+
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_module_checks
+    assign module_unmapped[m] = (i_rx_map[m] == '1) && (!i_rx_fec || (i_rx_parity_lane[m] == '1));
+
+    a_unused_module :
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $past(
+        module_unmapped[m]
+    ) |-> (lanes_r[m*NUM_PHY_LANES+:NUM_PHY_LANES] == '0))
+    else $error("hsd_pm: lanes of unused module %0d in the receive map", m);
+  end
 
   a_one_tx_request :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(idle_req_r && exit_req_r))
