@@ -363,8 +363,10 @@ Beyond 16 words        The modules are apart. Lane repair uses one module
                        only, the one that the width rule would pick
                        (`Bonded Widths and Lane Repair`_), and no module
                        delay is applied.
-Not measured           One module has no deskewed lane. The other is used
-                       alone and no module delay is applied.
+Not measured           No lane of one module is enabled, so it has no
+                       deskewed lane when every enabled lane is deskewed.
+                       The other module is used alone and no module delay
+                       is applied.
 =====================  =====================================================
 
 A gap of exactly 16 words is covered. The measurement is made when every
@@ -373,6 +375,21 @@ module delay is set. Every enabled lane is deskewed and the module delay set
 within 216 cycles of ``i_search``. The lanes of a module that is apart stay
 locked and deskewed within their module and are shown so in LANE_STATUS. The
 measured skew and the apart flag are shown in MODULE_SKEW.
+
+The outputs of ``hsd_align`` that carry the measurement are listed below.
+Each is a register, cleared by ``i_search`` and set on the edge at which
+``o_done`` rises, and each is 0 in the single-module build.
+
+==========================  ===  =====  ==========================================
+Port                        Dir  Width  Description
+==========================  ===  =====  ==========================================
+``o_module_skew``           out  12     Module skew *G* in words, two's complement
+``o_module_skew_valid``     out  1      *G* was measured
+``o_modules_apart``         out  1      *G* is beyond 16 words either way
+``o_modules_in_range``      out  1      *G* was measured and is within 16 words
+                                        either way (``i_rx_modules_in_range`` of
+                                        ``hsd_lane_map`` and ``hsd_ltsm``)
+==========================  ===  =====  ==========================================
 
 Markers, exit blocks and lost lock are seen after both deskew stages. Every
 rule of Alignment and Deskew, Aligner in low-power idle, Receive Framing and
@@ -457,7 +474,16 @@ Port                        Dir  Bonded width  Description
                                                use
 ==========================  ===  ============  ===============================================
 
-The ok, half and FEC outputs keep one bit each in both builds.
+The ok, half and FEC outputs keep one bit each in both builds. At 8 lanes
+entries 16\ *m* + 8 to 16\ *m* + 15 are 31.
+
+``hsd_pm`` takes ``NUM_MODULES``, and its receive masks cover all 36 lanes.
+``i_rx_map`` and ``i_rx_parity_lane`` take the lane map's outputs of both
+modules (``i_rx_parity_lane`` has one element per module, which names a
+lane within its module), and ``i_rx_valid``, ``i_phy_rx_elec_idle``,
+``o_phy_rx_low_power`` and ``o_rx_lanes`` have one bit per physical lane. In
+receive IDLE ``o_phy_rx_low_power`` is high on all 36 lanes, those of a
+module that carries no logical lane included.
 
 Bonded Sideband Reports
 -----------------------
@@ -485,10 +511,15 @@ PARAM     45, 52      Receive modules, coded as the transmit modules (bit 45
 The PARAM report has no bit left over, so the bonded build sends its modules
 in bit 6 of the pool codes of classes 3 to 6. The pools of the design are
 at most 512 slots (code 32), so that bit is 0 in every pool code of both
-builds, and a pool is read from the lower six bits of its code. The PARAM
-step passes when the partner's transmit width and modules equal this side's
-receive width and modules and the reverse, and the pool check of a retrain
-compares the lower six bits of each code.
+builds. The bonded build reads a pool from the lower six bits of its code.
+The PARAM step passes when the partner's transmit width and modules equal
+this side's receive width and modules and the reverse, and a modules code of
+3 fails it. In the bonded build the pool check of a retrain compares the
+lower six bits of each code. REPAIR bit 41 is the apart flag at the end of
+alignment. ``hsd_top`` gives ``hsd_ltsm`` the modules in use of each map (a
+module is in use when entry 16\ *m* of its map is not 31), and ``hsd_ltsm``
+gives the lane map the partner's apart flag, inverted, as
+``i_tx_modules_in_range``.
 
 Eye Training and Moves
 ----------------------
