@@ -149,14 +149,16 @@ Cause       Condition
 
 Where several causes hold in the exit cycle, the lowest number is recorded
 in ``PM_STATUS.EXIT_CAUSE``. A refresh is counted in ``PM_REFRESHES`` only when
-no other cause holds. At the exit ``o_phy_tx_elec_idle`` falls on every lane,
-the exit blocks and the marker follow, and the state is EXIT until the first
-flit starts. The state is then STAY for ``PM_TIMERS.STAY`` cycles (default
-1,536), in which the entry count runs, and then ACTIVE. A NAK that finds
-nothing outstanding starts no replay, but it costs one null flit as described
-in the reliability chapter, so it is an exit cause (REPLAY). That null flit
-names the next number and closes the partner's NAK episode, which is how a
-receiver that lost both IDLE flits in go-back-N mode stops its NAKs.
+no other cause holds in the exit cycle. A cause that first holds in a later
+cycle changes neither the recorded cause nor the count, even if it arises
+before ``o_phy_tx_elec_idle`` falls. At the exit ``o_phy_tx_elec_idle`` falls
+on every lane, the exit blocks and the marker follow, and the state is EXIT
+until the first flit starts. The state is then STAY for ``PM_TIMERS.STAY``
+cycles (default 1,536), in which the entry count runs, and then ACTIVE. A NAK
+that finds nothing outstanding starts no replay, but it costs one null flit as
+described in the reliability chapter, so it is an exit cause (REPLAY). That
+null flit names the next number and closes the partner's NAK episode, which is
+how a receiver that lost both IDLE flits in go-back-N mode stops its NAKs.
 
 Receive State Machine
 ---------------------

@@ -278,7 +278,7 @@ Offset   Name                Counts
 0x01F0   PM_ENTRIES          Entry decisions of the idle transmitter
 0x01F4   PM_EXITS            Exits of the idle transmitter
 0x01F8   PM_REFRESHES        Transmit exits for which the refresh timer was
-                             the only cause
+                             the only cause in the exit cycle
 0x01FC   PM_FALSE_WAKES      False wakes of the idle receiver
 0x0200   PM_EXIT_FAILS       Failed exits of the idle receiver
 0x0204   PM_TX_IDLE_CYCLES   Cycles with the transmit lanes in electrical
