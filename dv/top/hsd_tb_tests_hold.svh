@@ -248,8 +248,7 @@ function automatic void hold_exit_seen(input int d);
   hold_window[d] = 1'b0;
   hold_exit_open[d] = 1'b1;
   hold_exit_held[d] = idle_tx_fall[d] - idle_tx_rise[d];
-  hold_exit_counted[d] = !idle_period_cause[d] &&
-      hold_exit_held[d] >= idle_refresh[d] - IDLE_PORT_SLACK;
+  hold_exit_counted[d] = idle_refresh_alone(d);
   hold_exit_other[d] = idle_other_cause[d] ||
       (hold_traffic_at >= 0 && hold_traffic_at >= hold_entry_at[d] - HOLD_TRAFFIC_QUIET);
 endfunction
@@ -302,8 +301,8 @@ function automatic void hold_flit(input int dir);
   hold_push(dir, HOLD_CLEAN, hdr.hold);
   if (hdr.hold || was_partner) idle_last_activity[other] = g_cycle;
   if (hdr.hold && hold_window[other]) begin
-    hold_evidence[other]     = 1'b1;
-    idle_period_cause[other] = 1'b1;
+    hold_evidence[other] = 1'b1;
+    idle_note_cause(other);
   end
 endfunction
 

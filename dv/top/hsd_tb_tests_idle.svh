@@ -65,6 +65,10 @@ localparam int IDLE_PORT_SLACK = 4;
 // which is a register, so a hold ends at the port this much later
 localparam int IDLE_EXIT_PIPE = 7;
 
+// A cause seen at the ports or on the wire reaches the power unit within
+// this many cycles: lane delay, receive pipeline and its registers
+localparam int IDLE_CAUSE_PIPE = 64;
+
 // The receiver follows its partner within the lane delay (up to 14 words),
 // the detection and wake times and a few cycles of logic.
 localparam int IDLE_RX_FOLLOW = 64;
@@ -150,6 +154,7 @@ longint idle_ingress_q[2][$];
 longint idle_cause[2];
 bit idle_window[2];
 bit idle_period_cause[2];
+longint idle_period_cause_at[2];
 bit idle_other_cause[2];
 longint idle_last_delivery[2];
 longint idle_last_activity[2];
@@ -199,6 +204,42 @@ longint idle_periods[2];
 // design may have counted each of them as a refresh or not.
 longint idle_refresh_unknown[2];
 
+// Exits by the refresh timer with the first other cause seen in the cycles
+// just before the exit decision. That cause may have reached the power unit
+// on either side of the decision, so the design may have counted each of
+// them as a refresh or not.
+longint idle_refresh_either[2];
+
+// First cause seen in an idle period of transmitter d
+function automatic void idle_note_cause(input int d);
+  if (!idle_period_cause[d]) idle_period_cause_at[d] = g_cycle;
+  idle_period_cause[d] = 1'b1;
+endfunction
+
+// A cause first seen after the exit decision, IDLE_EXIT_PIPE cycles before
+// electrical idle falls, played no part in the exit. The partner's first
+// flits after its own exit can reach the wire in those cycles, well before
+// the monitor sees the exit blocks.
+function automatic bit idle_cause_by_exit(input int d);
+  return idle_period_cause[d] && idle_period_cause_at[d] <= idle_tx_fall[d] - IDLE_EXIT_PIPE;
+endfunction
+
+function automatic bit idle_refresh_length(input int d);
+  return idle_tx_fall[d] - idle_tx_rise[d] >= idle_refresh[d] - IDLE_PORT_SLACK;
+endfunction
+
+// An exit of refresh length that the observer counts as a refresh
+function automatic bit idle_refresh_alone(input int d);
+  return idle_refresh_length(d) && !idle_cause_by_exit(d);
+endfunction
+
+// An exit of refresh length whose first other cause may have reached the
+// power unit after the decision
+function automatic bit idle_refresh_near(input int d);
+  return idle_refresh_length(d) && idle_cause_by_exit(d) &&
+      idle_period_cause_at[d] >= idle_tx_fall[d] - IDLE_EXIT_PIPE - IDLE_CAUSE_PIPE;
+endfunction
+
 function automatic string idle_counter_name(input int c);
   case (c)
     IDLE_CNT_ENTRIES:     return "PM_ENTRIES";
@@ -231,6 +272,7 @@ function automatic void idle_defaults(input int d);
   idle_periods[d]         = 0;
   idle_departures[d]      = 0;
   idle_refresh_unknown[d] = 0;
+  idle_refresh_either[d]  = 0;
   for (int c = 0; c < IDLE_NUM_COUNTERS; c++) begin
     idle_seen[d][c] = 0;
     idle_read[d][c] = 0;
@@ -343,8 +385,8 @@ function automatic void idle_snoop_write(input int d, input logic psel, input lo
       end
       // A software exit is a cause, but brings no data to time
       if (pstrb[1] && pwdata[8] && idle_window[target]) begin
-        idle_period_cause[target] = 1'b1;
-        idle_other_cause[target]  = 1'b1;
+        idle_note_cause(target);
+        idle_other_cause[target] = 1'b1;
       end
     end
     IDLE_REG_ENTRY: if (pstrb[1:0] == 2'b11) idle_entry_time[target] = int'(pwdata[15:0]);
@@ -636,9 +678,8 @@ function automatic void idle_exit_seen(input int d);
       held <= idle_refresh[d] + IDLE_EXIT_PIPE + IDLE_PORT_SLACK, $sformatf(
       "die %0d: electrical idle held for %0d cycles, refresh interval %0d", d, held, idle_refresh[d]
       ));
-  if (!idle_period_cause[d] && held >= idle_refresh[d] - IDLE_PORT_SLACK) begin
-    idle_seen[d][IDLE_CNT_REFRESHES]++;
-  end
+  if (idle_refresh_alone(d)) idle_seen[d][IDLE_CNT_REFRESHES]++;
+  if (idle_refresh_near(d)) idle_refresh_either[d]++;
   if (held >= IDLE_RX_FOLLOW) begin
     tb_check(idle_rx_slept[1-d] || idle_departure_ok, $sformatf(
              "die %0d: receiver never entered idle in the partner's idle period", 1 - d));
@@ -761,16 +802,16 @@ function automatic void idle_monitor_step(input int d);
         idle_last_rx_data[d] = g_cycle;
         idle_rx_note(d, int'(hdr.seq));
         if (idle_window[other]) begin
-          idle_period_cause[other] = 1'b1;
-          idle_other_cause[other]  = 1'b1;
+          idle_note_cause(other);
+          idle_other_cause[other] = 1'b1;
         end
       end
       idle_timing_flit(d);
     end
     // A flit broken on the wire can leave its receiver owing a NAK
     if (u_channel.mon_last_hit[d] && idle_window[other]) begin
-      idle_period_cause[other] = 1'b1;
-      idle_other_cause[other]  = 1'b1;
+      idle_note_cause(other);
+      idle_other_cause[other] = 1'b1;
     end
   end
   if (u_channel.mon[d].seq_known && u_channel.mon[d].acked != idle_acked_prev[d]) begin
@@ -839,8 +880,8 @@ function automatic void idle_die_step(input int d);
     idle_ingress_q[d].push_back(g_cycle);
     idle_last_activity[d] = g_cycle;
     if (idle_window[d]) begin
-      idle_period_cause[d] = 1'b1;
-      idle_other_cause[d]  = 1'b1;
+      idle_note_cause(d);
+      idle_other_cause[d] = 1'b1;
       if (idle_cause[d] < 0) idle_cause[d] = g_cycle;
     end
   end
@@ -848,8 +889,8 @@ function automatic void idle_die_step(input int d);
     idle_last_delivery[d] = g_cycle;
     idle_last_activity[d] = g_cycle;
     if (idle_window[d]) begin
-      idle_period_cause[d] = 1'b1;
-      idle_other_cause[d]  = 1'b1;
+      idle_note_cause(d);
+      idle_other_cause[d] = 1'b1;
     end
   end
 endfunction
@@ -949,7 +990,7 @@ task automatic idle_read_counters(input int d);
         slack = ((c == IDLE_CNT_FALSE_WAKES) ? rx_near : tx_near) ? 1 : 0;
         tb_check(
             diff >= -slack - ((c == IDLE_CNT_REFRESHES) ? idle_refresh_unknown[d] : 0) &&
-                     diff <= slack,
+                     diff <= slack + ((c == IDLE_CNT_REFRESHES) ? idle_refresh_either[d] : 0),
             $sformatf(
             "die %0d: %s sums to %0d, %0d seen at the ports",
             d,
