@@ -122,10 +122,10 @@ for pair in new:old old:new; do
   cp "$work/$golden/ref/$top.ref.v" "$eq/in/ref.v"
   cp "$work/$netlist/$top.v" "$eq/in/net.v"
   cp -r "$work/$netlist/stages" "$eq/in/st"
-  drop_unread_inputs "$eq/in/ref.v"
-  drop_unread_inputs "$eq/in/net.v"
   single_bit_ports "$eq/in/ref.v"
   single_bit_ports "$eq/in/net.v"
+  drop_unread_inputs "$eq/in/ref.v"
+  drop_unread_inputs "$eq/in/net.v"
   drop_tied_outputs "$eq/in/ref.v"
   drop_tied_outputs "$eq/in/net.v"
   {
