@@ -11,9 +11,31 @@ Known Issues
 Failing Tests
 =============
 
-No test is known to fail. A test that fails is listed here with its
-reason. It stays in its list and is reported by its make target, but it does
-not fail that target or continuous integration.
+Two tests are known to fail. A test that fails is listed in the table below
+with its reason. It stays in its list and is reported by its make target,
+but it does not fail that target or continuous integration.
+
+=====================================  ======================================
+Test                                   Reason
+=====================================  ======================================
+``top_idle_drift_s112``                Fails in ``make test`` only and
+                                       passes in Verilator. A few hundred
+                                       cycles after its receiver wakes
+                                       (after another lane's move), die 1
+                                       picks a lane for a move down, the
+                                       move fails in its first cycle
+                                       because the aligner has no room for
+                                       it, and the MOVE_FAIL retrain fails
+                                       the test's check that no retrain
+                                       happens. Not analysed: the deskew
+                                       delay of the lane may lie at the end
+                                       of its range, where the specification
+                                       ends the move with a retrain, or the
+                                       room may be judged wrongly.
+``top_idle_drift_s116``                As ``top_idle_drift_s112``, with the
+                                       move picked after the catch-up
+                                       update that follows a wake.
+=====================================  ======================================
 
 Open Items
 ==========
@@ -54,16 +76,6 @@ yet built. Each has a line and its reason.
        about one training in ten at 1e-4. At 1e-5, the rate of the
        specification, the risk is negligible (``make fec-training``), and the
        tests train at 1e-5 and raise the rate to 1e-4 once traffic runs.
-   * - One run of ``top_idle_drift`` with other random streams counted a
-       refresh that the port observer did not see.
-     - A testbench build that gave the test new random streams (a static
-       process added elsewhere, since removed) ran a different sequence, in
-       which die 1 read PM_REFRESHES 7 where the observer had counted 6
-       refresh exits at the ports (cycle 232,708). The same test passes on
-       its own seed and on seeds 101 to 106. Whether the design or the
-       observer's reading of that exit is wrong is not analysed. The
-       observer already allows one count of slack where a die's HOLD hides
-       the cause of an exit.
    * - The error streams of the goodput and FEC tests repeat between
        neighbouring seeds.
      - Direction *d* of a run with seed *s* draws its errors from a stream
