@@ -358,6 +358,36 @@ DR-33 and DR-34 was built after HOLD and the entry rule.
      - A lane falls due at 5 codes from the range end and a batch moves the lane nearest its end first. A lane falls due only when the move leaves it farther from the range ends, so a wide eye does not move back and forth between its copies with HOLD set.
      - dll_due_distance, dll_due_order, dll_due_batch, dll_move_hold, pm_hold, link_hold_flits, link_sel_hold_flits, link_hold_idle, top_idle_hold_one_end, top_idle_hold_both_ends (make idle-hold), top_idle_hold_entry, train_drift_edge_move_idle, hsd_pm proof (p_own_hold_entry, p_partner_hold_entry, p_partner_hold_exit)
 
+   * - DR-36
+     - Module 0's lanes at 0 to 40 UI and module 1's at 200 to 400 UI. Each module's spread is within 8 words, but the latest lanes are 11.25 words apart, past a module delay of 8 words, so module 1 fails deskew and the link trains at 16 lanes.
+     - Moderate
+     - The module delay line covers a gap of up to 16 words between the two modules' latest lanes, measured from the block counts so that 16 words is told from 0.
+     - align_bonded_offset0_skew0, align_bonded_offset0_skew8, align_bonded_offset8_skew0, align_bonded_offset8_skew8, align_bonded_offset8_skew8_m0, align_bonded_gap16, align_bonded_gap16_m0, align_bonded_apart, align_bonded_apart_m0. The bonded top-level training run is not yet written, because the bonded top level is not yet built.
+
+   * - DR-37
+     - Module 0 is lost whole under traffic, sideband wires included. Every training step needs the sideband, so the link goes down and the unacknowledged flits are lost, where recovery on the other module was promised.
+     - Moderate
+     - The claim covers the loss of a module's data lanes or forwarded clock. The sideband is module 0's and is not moved, and its loss is a link-down event as in one module (Bonded Link, Reset, Retrain and Module Loss).
+     - Not yet tested. The top-level tests of a module's lanes lost and of the sideband lost need the bonded top level.
+
+   * - DR-38
+     - Module 0 with three failed lanes (half), module 1 full, modules 9 words apart. Module 1 was always the one dropped, so the link ran at 8 lanes where module 1 alone gives 16.
+     - Minor
+     - When the modules are beyond the deskew range, lane repair uses the module that the width rule would pick.
+     - lane_map_bonded_beyond, lane_map_bonded_mixed (every failure pattern of up to three lanes in each module, within and beyond the range). The top-level test of a gap beyond the range needs the bonded top level.
+
+   * - DR-39
+     - Weights 4:1:1 with all protocols saturated. Two protocols per cycle cap AXI at half of the link, so the shares are 50/25/25, and the rule cannot be dropped at 16 lanes because a flit stored then may be replayed at 32.
+     - Minor
+     - A protocol's share is at most half of the bonded link at every width, and weights that ask for more give the excess to the others, by the rule and share formula of Bonded Link, Two-Beat Arbitration.
+     - tx_arb_bonded_table, tx_arb_bonded_weights, tx_arb_bonded_zero_weights, tx_arb_bonded_random, tx_arb_bonded_busy_random, tx_arb_bonded_two_busy, tx_arb_bonded_wait
+
+   * - DR-40
+     - 36 lanes at maximum drift make a move due about every 14,600 cycles. Each HOLD pulls the receiver's own idle transmitter out for an exit and a stay, and residency falls to about 75.2% against the 75% target.
+     - Minor
+     - In both builds an idle transmitter leaves idle for its own HOLD only when it is urgent: two or more lanes of one module due, or a due lane's edge within 3 codes of the range end. Otherwise the move waits for the partner's next exit or refresh.
+     - dll_move_urgent, pm_hold_urgent, hsd_pm proof (p_own_urgent_exit, p_exit_cause), top_idle_hold_one_end and top_idle_hold_both_ends in the single-module build (make idle-hold). The residency run of the bonded build needs the bonded top level.
+
 Budgets
 =======
 
@@ -392,3 +422,14 @@ buffers), the credit loop, the FEC error rates at 1e-5 per bit (about 3.7e-6
 uncorrectable per codeword and 3e-5 of flits replayed), the idle exit and the
 ack round trip over an idle link, and the idle residency with HOLD (about 77%,
 or about 72% when a batch of 18 moves falls within the 100,000-cycle window).
+
+For the bonded link the reviewer recomputed and found sound 384 Gb/s of
+payload with markers at 0.2%, three saturated protocols filling both chunks of
+every cycle, one CRC half per cycle (about 10 XOR levels over 1,024 bits, one
+register stage), the buffer sizes (128 and 64 flits) and their drain at
+link-down, the sequence space (every data flit within 128 below or 127 above
+the expected number), the reorder window for round trips up to 32 flits,
+goodput at 1e-3 (go-back-N about 2.8 to 3.5%, selective about 0.2%), the
+training time, drift and the HOLD batch per module, the credit pools, the FEC
+error rates, the idle exit with 16 words of skew and the NAK round trip, and
+the timing of the two-grant arbiter, lane maps and dispatch at 400 MHz.
