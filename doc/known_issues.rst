@@ -49,9 +49,23 @@ yet built. Each has a line and its reason.
 
    * - Item
      - Reason
-   * - Bonding of two modules and in-band lane-rate change are not built.
+   * - The bonded build of two modules is not complete, and in-band
+       lane-rate change is not built.
      - The requirements list them as later hardware features. Selective
-       replay, low-power idle and the lane FEC, the first three, are built.
+       replay, low-power idle and the lane FEC are built. Of the bonded
+       build, the specification, the replay models at the bonded ratios and
+       the units named in the README take ``NUM_MODULES`` and pass their own
+       tests at 2. ``hsd_tx``, ``hsd_rx``, ``hsd_dll_ctl`` and ``hsd_top`` do
+       not take it yet, so the bonded top-level testbench, its tests and
+       targets, the bonded synthesis and layout, and the top-level runs of
+       the review findings DR-36 to DR-40 are not yet done.
+   * - The selective model of the bonded ratios takes 211 s of the five
+       minutes allowed to a model.
+     - It ran in 211 s at a load average of 13 to 21 on 8 cores (``make
+       model``). On a busier machine it may pass five minutes and fail. At
+       the bonded ratio no flit is held above E after an advance, so the
+       NAK raised on an advance is checked at the single-module ratio only,
+       and the next larger size does not finish in five minutes.
    * - The run without FEC of ``make fec-goodput`` (``top_fec_goodput_off``)
        is reported, not judged, and it fails.
      - At 1e-5 per bit without FEC the CRC burst detector retrains the link

@@ -160,9 +160,29 @@ selective replay, low-power idle and the lane FEC as the first three of the
 later hardware features. Release 1.3 adds the lane FEC and the fixes to
 idle made after release 1.2: the idle entry waits for a flit in progress,
 HOLD keeps the partner awake for eye-copy moves, and a scan test-mode input
-reaches both clock gates. Bonding of two modules and in-band lane-rate
-change are not built. The open items, none of them a data corruption or a
-hang, are listed in `doc/known_issues.rst`.
+reaches both clock gates. In-band lane-rate change is not built.
+
+Since release 1.3 the AXI manager registers its credit returns, events and
+the link state of its response readies, so no unit layout has a path from an
+input to an output that is not listed with its reason. The move sequencer no
+longer starts a move once a retrain is requested, an idle transmitter leaves
+idle for its own HOLD only when the HOLD is urgent (two due lanes in a
+module, or an edge within 3 codes of the range end), and the register map
+decodes the registers of the bonded link from 0x0260 on. These change the
+single-module build as the specification describes.
+
+Bonding of two modules into one 32-lane link is specified (Bonded Link
+chapter of `doc/interface.rst`) and under construction. The replay models
+were run at the bonded ratios. The lane map, the replay unit, the aligner
+with its module delay line and skew measurement, the two-grant arbiter, the
+training reports, the power unit's masks and the register file take the
+build parameter `NUM_MODULES` and pass their own tests at `NUM_MODULES` = 2,
+and each of them but the register file is proved equal at `NUM_MODULES` = 1
+to its RTL of release 1.3 (the power unit to its RTL with the urgent HOLD
+rule). The transmitter, the receiver, the DLL controller and the top level
+do not yet take the parameter, so no bonded adapter can be built yet. The
+open items, none of them a data corruption or a hang, are listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
