@@ -347,6 +347,32 @@ the reason given in `doc/known_issues.rst`. A unit is laid out again and
 proved after a change to its RTL by one make call, for example
 `make -k pnr equiv PNR_UNITS='hsd_axi hsd_msg hsd_csr hsd_credit'`.
 
+### Equivalence of the single-module build
+
+Each unit that takes `NUM_MODULES` is proved equal at `NUM_MODULES` = 1 to
+its RTL before the bonded work by `tools/equiv_split.sh`, which synthesizes
+both versions and proves each netlist against the reference of the other.
+The table below gives the proofs of the final RTL of this release. Inputs that
+the single-module build never reads and outputs that it ties to a constant
+are taken off both sides, and the script stops if either is used. Every
+excerpt in `tools/` also holds a control run with a planted difference, in
+which both jobs failed.
+
+| Unit | Compared with | Ports taken off | Both directions |
+|---|---|---|---|
+| `hsd_lane_map` | release 1.3 | the two range inputs | equal |
+| `hsd_tx_arb` | release 1.3 | none | equal |
+| `hsd_ltsm` | release 1.3 | the modules-in-use and range inputs, the transmit range output | equal |
+| `hsd_replay` | release 1.3, RAMs as macros | none | equal |
+| `hsd_align` | release 1.3, RAMs as macros | the four module skew outputs | equal |
+| `hsd_pm` | release 1.3 with the urgent HOLD rule | none | equal |
+| `hsd_csr` | release 1.3, with every address from 0x0260 on sent to an unmapped address in both, in mode reset | none | equal |
+
+The register file decodes the addresses from 0x0260 on in both builds, so
+it differs from release 1.3 there by design, and `hsd_dll_ctl` and `hsd_pm`
+changed in the single-module build for the rules listed under Release.
+`hsd_credit` needs no change for the bonded rate and is unchanged.
+
 ### Gate level
 
 `make gate-basic` runs `top_basic` with both dies on the synthesized
