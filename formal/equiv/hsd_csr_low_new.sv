@@ -91,6 +91,7 @@ module hsd_csr_low
     rind_payload[$bits(sb_rreq_t)-1:0] = rind;
   end
 
+  // PM_STATUS.HOLD_URGENT is new in this version, so its input is held at 0
   hsd_csr u_csr (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -147,6 +148,7 @@ module hsd_csr_low
       .i_pm_partner_blocks(i_pm_partner_blocks),
       .i_pm_hold(i_pm_hold),
       .i_pm_partner_hold(i_pm_partner_hold),
+      .i_pm_hold_urgent(1'b0),
       .i_fec_cnt(i_fec_cnt),
       .i_tx_fec(i_tx_fec),
       .i_rx_fec(i_rx_fec),
