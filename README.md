@@ -365,8 +365,8 @@ which both jobs failed.
 | `hsd_ltsm` | release 1.3 | the modules-in-use and range inputs, the transmit range output | equal |
 | `hsd_replay` | release 1.3, RAMs as macros | none | equal |
 | `hsd_align` | release 1.3, RAMs as macros | the four module skew outputs | equal |
-| `hsd_pm` | release 1.3 with the urgent HOLD rule | none | equal |
-| `hsd_csr` | release 1.3, with every address from 0x0260 on sent to an unmapped address in both, in mode reset | none | equal |
+| `hsd_pm` | its RTL with the urgent HOLD rule, before the 36-lane masks | none | equal |
+| `hsd_csr` | release 1.3, with every address from 0x0260 on sent to an unmapped address in both and the urgent HOLD bit held at 0, in mode reset | none | equal |
 
 The register file decodes the addresses from 0x0260 on in both builds, so
 it differs from release 1.3 there by design, and `hsd_dll_ctl` and `hsd_pm`
