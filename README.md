@@ -231,29 +231,33 @@ Repeated runs vary by one or two flits per error.
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros and the clock
-gates on the PDK's integrated clock-gate cell. It has 443,978 cells, 95,301
-registers and 87,343 um2, and no path has negative setup slack (worst
-+81.0 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
+gates on the PDK's integrated clock-gate cell. It has 444,340 cells, 95,309
+registers and 87,267 um2, and no path has negative setup slack (worst
++45.3 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
 `hsd_rx`). No input port reaches an output port through logic. The figures
 per unit are listed below, with the worst setup slack of paths ending in the
-unit and of those starting at a register.
+unit and of those starting at a register. They are those of the
+single-module build of this release, whose units take `NUM_MODULES` = 1.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,223 | 836 | 0 | 459 | 1087.3 | 1087.3 |
-| `hsd_ltsm` | 1,538 | 363 | 0 | 209 | 1049.1 | 1049.1 |
-| `hsd_dll_ctl` | 42,053 | 8,706 | 0 | 6,028 | 344.5 | 344.5 |
-| `hsd_align` | 41,366 | 10,483 | 0 | 5,871 | 514.6 | 514.6 |
-| `hsd_lane_map` | 6,071 | 1,417 | 0 | 900 | 644.4 | 644.4 |
-| `hsd_tx` | 25,796 | 4,300 | 0 | 3,763 | 930.8 | 930.8 |
-| `hsd_rx` | 32,400 | 6,144 | 8 | 6,825 | 81.0 | 81.0 |
-| `hsd_replay` | 2,781 | 648 | 2 | 5,889 | 465.5 | 465.5 |
-| `hsd_credit` | 3,527 | 664 | 0 | 485 | 611.6 | 611.6 |
-| `hsd_pm` | 894 | 118 | 0 | 106 | 829.6 | 1027.3 |
-| `hsd_axi` | 195,315 | 44,954 | 51 | 37,424 | 209.0 | 247.7 |
-| `hsd_msg` | 72,050 | 13,472 | 42 | 17,150 | 278.3 | 278.3 |
-| `hsd_csr` | 16,878 | 3,182 | 0 | 2,220 | 301.6 | 301.6 |
-| `hsd_top` (reset copies and glue) | 86 | 14 | 0 | 12 | | |
+| `hsd_sb` | 3,220 | 836 | 0 | 458 | 1386.9 | 1386.9 |
+| `hsd_ltsm` | 1,538 | 363 | 0 | 209 | 978.4 | 978.4 |
+| `hsd_dll_ctl` | 42,094 | 8,708 | 0 | 6,034 | 248.7 | 248.7 |
+| `hsd_align` | 41,449 | 10,484 | 0 | 5,873 | 498.9 | 498.9 |
+| `hsd_lane_map` | 6,133 | 1,417 | 0 | 906 | 624.8 | 624.8 |
+| `hsd_tx` | 25,668 | 4,302 | 0 | 3,743 | 909.1 | 909.1 |
+| `hsd_rx` | 32,078 | 6,144 | 8 | 6,804 | 45.3 | 45.3 |
+| `hsd_replay` | 2,769 | 648 | 2 | 5,889 | 883.5 | 883.5 |
+| `hsd_credit` | 3,532 | 664 | 0 | 486 | 854.3 | 854.3 |
+| `hsd_pm` | 884 | 118 | 0 | 106 | 797.3 | 1054.9 |
+| `hsd_axi` | 196,115 | 44,960 | 51 | 37,405 | 188.0 | 248.9 |
+| `hsd_msg` | 72,156 | 13,472 | 42 | 17,142 | 115.6 | 115.6 |
+| `hsd_csr` | 16,619 | 3,182 | 0 | 2,199 | 234.3 | 234.3 |
+| `hsd_top` (reset copies and glue) | 85 | 11 | 0 | 12 | | |
+
+The worst path of release 1.3 was the same path at +81.0 ps, with 443,978
+cells in all.
 
 A run of the design before the R-segment logic of the AXI manager was made
 shallower failed at -129.0 ps, on the path from `seg_beats_r` of that
