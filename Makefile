@@ -17,7 +17,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 
 .PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
-        exit-latency idle-residency idle-drift idle-hold \
+        exit-latency idle-residency idle-drift idle-hold idle-saturated \
         fec-throughput fec-round-trip fec-goodput fec-training \
         check-platform pnr equiv gate-basic gate-reset gate-fec formal equiv-mutants
 
@@ -78,60 +78,69 @@ $(DPI_LIB): dv/common/hsd_dpi.c
 	mkdir -p $(dir $@)
 	gcc -O2 -shared -fPIC -I$(VLT_ROOT)/include/vltstd -o $@ $< -lz
 
+# The tests whose window is long only to measure a target run shorter in
+# make test. Their make targets below run the full window.
+TEST_SHORTER ?= dv/top/shorter.tsv
+
 test: $(DPI_LIB)
 	python3 dv/run_tests.py --lists $(TEST_LISTS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS) \
-	  --out $(BUILD)/tests $(if $(ONLY),--only '$(ONLY)')
+	  --out $(BUILD)/tests $(if $(ONLY),--only '$(ONLY)') $(if $(TEST_SHORTER),--shorter $(TEST_SHORTER))
 
 # ----------------------------------------------------------------------------
 # Measured targets, each one test of the suite
 # ----------------------------------------------------------------------------
+FULL_WINDOW := TEST_SHORTER=
+
 training-time:
-	$(MAKE) test ONLY='^train_basic$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^train_basic$$'
 
 drift:
-	$(MAKE) test ONLY='^top_drift$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_drift$$'
 
 throughput:
-	$(MAKE) test ONLY='^top_throughput$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_throughput$$'
 
 # The goodput runs that compare the replay modes are in a list of their own,
 # which make test and make coverage do not read.
 GOODPUT_LIST := dv/top/goodput.list
 
 goodput:
-	$(MAKE) test TEST_LISTS='dv/top/tests.list $(GOODPUT_LIST)' ONLY='^top_goodput(_sel|_gbn)?$$'
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='dv/top/tests.list $(GOODPUT_LIST)' ONLY='^top_goodput(_sel|_gbn)?$$'
 
 # The lane FEC targets have a list of their own as well
 FEC_TARGETS_LIST := dv/top/fec_targets.list
 
 fec-throughput:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_throughput$$'
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_throughput$$'
 
 fec-round-trip:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_round_trip$$'
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_round_trip$$'
 
 # The run without FEC is expected to retrain and may lose the link, so its
 # figures are printed beside the target and its result does not decide it.
 fec-goodput:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput$$'; status=$$?; \
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput_off$$' \
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput$$'; status=$$?; \
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput_off$$' \
 	  || echo "fec-goodput: the run without FEC is reported, not judged"; \
 	exit $$status
 
 fec-training:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_training$$'
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_training$$'
 
 exit-latency:
-	$(MAKE) test ONLY='^top_idle_exit_latency$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_exit_latency$$'
 
 idle-residency:
-	$(MAKE) test ONLY='^top_idle_residency$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_residency$$'
 
 idle-drift:
-	$(MAKE) test ONLY='^top_idle_drift$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_drift$$'
 
 idle-hold:
-	$(MAKE) test ONLY='^top_idle_hold_(one_end|both_ends)$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_hold_(one_end|both_ends)$$'
+
+idle-saturated:
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_saturated$$'
 
 # ----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
@@ -147,7 +156,8 @@ mutants: $(DPI_LIB)
 # ----------------------------------------------------------------------------
 coverage: $(DPI_LIB)
 	python3 dv/coverage/run.py --lists $(TEST_LISTS) --dpi $(DPI_LIB) --jobs $(JOBS) \
-	  --out $(BUILD)/coverage $(if $(ONLY),--only '$(ONLY)')
+	  --out $(BUILD)/coverage $(if $(ONLY),--only '$(ONLY)') \
+	  --shorter $(TEST_SHORTER) dv/coverage/shorter.tsv
 
 # ----------------------------------------------------------------------------
 # Elaboration check

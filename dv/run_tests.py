@@ -42,6 +42,46 @@ def read_lists(patterns):
     return tests
 
 
+# Rows of a table of shorter windows: a test name, then plusargs that
+# replace those of the same name in its list line or are added to it
+def read_shorter(path, tests):
+    names = {t['name'] for t in tests}
+    shorter = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words or words[0].startswith('#'):
+                continue
+            if len(words) < 2 or not all(word.startswith('+') for word in words[1:]):
+                sys.exit(f'{path}:{number}: malformed row')
+            if words[0] not in names:
+                sys.exit(f'{path}:{number}: no test {words[0]} in the lists')
+            shorter[words[0]] = words[1:]
+    return shorter
+
+
+def plusarg_name(word):
+    return word.split('=', 1)[0]
+
+
+def shorten(test, plusargs):
+    replaced = {plusarg_name(word) for word in plusargs}
+    test['args'] = ([word for word in test['args'] if plusarg_name(word) not in replaced] +
+                    plusargs)
+
+
+# Applies each table in turn, so that a later table overrides an earlier one
+def apply_shorter(paths, tests):
+    shortened = {}
+    for path in paths:
+        rows = read_shorter(path, tests)
+        for test in tests:
+            if test['name'] in rows:
+                shorten(test, rows[test['name']])
+                shortened.setdefault(test['name'], []).append(path)
+    return shortened
+
+
 def read_known(path):
     # Rows of the known-issues table that name a test start with it in literals
     known = set()
@@ -335,12 +375,15 @@ def main():
     parser.add_argument('--jobs', type=int, default=os.cpu_count())
     parser.add_argument('--timeout', type=int, default=WALL_LIMIT)
     parser.add_argument('--only', default=None, help='regular expression on test names')
+    parser.add_argument('--shorter', nargs='*', default=[],
+                        help='tables of shorter windows, applied in order')
     options = parser.parse_args()
 
     template = os.environ.get('SIM_CMD')
     if not template:
         sys.exit('SIM_CMD is not set')
     tests = read_lists(options.lists)
+    shortened = apply_shorter(options.shorter, tests)
     if options.only:
         tests = [t for t in tests if re.search(options.only, t['name'])]
     if not tests:
@@ -349,6 +392,10 @@ def main():
     if len(names) != len(set(names)):
         sys.exit('test names are not unique')
     known = read_known(options.known)
+    selected = [t['name'] for t in tests if t['name'] in shortened]
+    if selected:
+        print(f'shorter windows from {" ".join(options.shorter)}: {" ".join(selected)}',
+              flush=True)
     os.makedirs(options.out, exist_ok=True)
     record_path = os.path.join(options.out, 'cpu.json')
 

@@ -24,34 +24,6 @@ LARGE_FILES_MK = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'large
 # ----------------------------------------------------------------------------
 # Testbenches and tests
 # ----------------------------------------------------------------------------
-# Rows of the table of shorter windows: a test name, then plusargs that
-# replace those of the same name in its list line or are added to it
-def read_shorter(path, tests):
-    names = {t['name'] for t in tests}
-    shorter = {}
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            words = line.split()
-            if not words or words[0].startswith('#'):
-                continue
-            if len(words) < 2 or not all(word.startswith('+') for word in words[1:]):
-                sys.exit(f'{path}:{number}: malformed row')
-            if words[0] not in names:
-                sys.exit(f'{path}:{number}: no test {words[0]} in the lists')
-            shorter[words[0]] = words[1:]
-    return shorter
-
-
-def plusarg_name(word):
-    return word.split('=', 1)[0]
-
-
-def shorten(test, plusargs):
-    replaced = {plusarg_name(word) for word in plusargs}
-    test['args'] = ([word for word in test['args'] if plusarg_name(word) not in replaced] +
-                    plusargs)
-
-
 def run_args(test):
     # A random start state covers the whole model in Verilator, not one module
     words = [f'+verilator+seed+{test["seed"]}']
@@ -215,7 +187,9 @@ def main():
     parser.add_argument('--only', default=None, help='regular expression on test names')
     parser.add_argument('--exclusions', default='dv/coverage/exclusions.tsv')
     parser.add_argument('--cover-points', default='dv/coverage/cover_points.tsv')
-    parser.add_argument('--shorter', default='dv/coverage/shorter.tsv')
+    parser.add_argument('--shorter', nargs='*',
+                        default=['dv/top/shorter.tsv', 'dv/coverage/shorter.tsv'],
+                        help='tables of shorter windows, applied in order')
     parser.add_argument('--min-line', type=float, default=90.0)
     parser.add_argument('--min-branch', type=float, default=90.0)
     parser.add_argument('--report-only', action='store_true',
@@ -223,21 +197,19 @@ def main():
     options = parser.parse_args()
 
     tests = run_tests.read_lists(options.lists)
-    shorter = read_shorter(options.shorter, tests)
+    names = [t['name'] for t in tests]
+    if len(names) != len(set(names)):
+        sys.exit('test names are not unique')
+    shortened = run_tests.apply_shorter(options.shorter, tests)
     if options.only:
         tests = [t for t in tests if re.search(options.only, t['name'])]
     if not tests:
         sys.exit('no tests found')
-    names = [t['name'] for t in tests]
-    if len(names) != len(set(names)):
-        sys.exit('test names are not unique')
     known = run_tests.read_known(options.known)
-    shortened = [t for t in tests if t['name'] in shorter]
-    for test in shortened:
-        shorten(test, shorter[test['name']])
-    if shortened:
-        print(f'shorter windows from {options.shorter}: '
-              f'{" ".join(t["name"] for t in shortened)}', flush=True)
+    selected = [t['name'] for t in tests if t['name'] in shortened]
+    if selected:
+        print(f'shorter windows from {" ".join(options.shorter)}: {" ".join(selected)}',
+              flush=True)
 
     runner = Runner(options, tests)
     failed = []

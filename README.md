@@ -184,7 +184,7 @@ target that measured it. The specification's target is given beside it.
 | Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 204,341 cycles (`top_idle_drift`) | worst data code error 1 whenever the lanes carry flits, no CRC error, no retrain, 51 and 50 idle periods, 18 eye-copy moves in each direction | within 2 codes, no CRC error, no retrain | `make idle-drift` |
 | HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst data code error 1, nearest edge 4 codes from the range end, residency 75.5% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | within 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
 | The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst data code error 2, nearest edge 4 codes from the range end, residency 75.3% and 75.3% | within 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
-| All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make test ONLY=top_idle_saturated` |
+| All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make idle-saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 | Slot use with FEC in both directions, all protocols saturated, 100,000 cycles (`top_fec_throughput`) | 99.90% and 99.90% of slot capacity (191.8 of 192 Gb/s), user data 162.0 and 161.9 Gb/s, FEC counters zero as predicted | at least 97% | `make fec-throughput` |
