@@ -16,7 +16,7 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
+.PHONY: all ci ci-estimate lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
         exit-latency idle-residency idle-drift idle-hold idle-saturated \
         fec-throughput fec-round-trip fec-goodput fec-training \
         check-platform pnr equiv gate-basic gate-reset gate-fec formal equiv-mutants
@@ -31,27 +31,44 @@ all: ci
 # fill the cores beside the long tests. A job holds one slot for each process
 # or thread that it runs, so simulator runs are held to one thread and a
 # proof by induction takes two slots. Each target prints its output when it
-# ends, and a failed target fails ci once the others have run.
+# ends, and a failed target fails ci once the others have run. The processor
+# time of each target (user and system, its child processes included) is
+# kept in $(CI_OUT)/TARGET.cpu, from which dv/costs.py takes lint and elab.
 CI_TARGETS := coverage test mutants formal lint elab
 CI_OUT     := $(BUILD)/ci
 
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
 
 ci: $(DPI_LIB)
-	@mkdir -p $(CI_OUT) && rm -f $(CI_OUT)/*.status
+	@mkdir -p $(CI_OUT) && rm -f $(CI_OUT)/*.status $(CI_OUT)/*.cpu
 	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target \
 	  $(addprefix ci-,$(CI_TARGETS)); \
-	status=0; for target in $(CI_TARGETS); do \
+	status=0; total=0; for target in $(CI_TARGETS); do \
 	  result=$$(cat $(CI_OUT)/$$target.status 2>/dev/null || echo "not run"); \
 	  printf 'ci: %-10s %s\n' $$target "$$result"; \
 	  case "$$result" in passed*) ;; *) status=1;; esac; \
-	done; exit $$status
+	  total=$$(( total + $$(cat $(CI_OUT)/$$target.cpu 2>/dev/null || echo 0) )); \
+	done; \
+	echo "ci: $$total s of processor time in all"; exit $$status
 
+# Bash's time reports the processor time of the make and of every process
+# below it. The target's own error output is sent around it on descriptor 3.
 $(addprefix ci-,$(CI_TARGETS)): ci-%:
-	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $*; then result=passed; else result=failed; fi; \
-	echo "$$result in $$(( $$(date +%s) - start )) s" > $(CI_OUT)/$*.status; \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time { if $(MAKE) --no-print-directory $* 2>&3; then result=passed; else result=failed; fi; }; } \
+	  3>&2 2> $(CI_OUT)/$*.time; \
+	cpu=$$(awk '{ printf "%.0f", $$1 + $$2 }' $(CI_OUT)/$*.time); echo $$cpu > $(CI_OUT)/$*.cpu; \
+	echo "$$result in $$(( $$(date +%s) - start )) s, $$cpu s of processor time" > $(CI_OUT)/$*.status; \
 	test $$result = passed
+
+# Processor time of each target of make ci and its wall time on quiet cores,
+# estimated from dv/costs.tsv (outside CI)
+ESTIMATE_CORES ?= 2 8
+
+ci-estimate:
+	python3 dv/costs.py --estimate $(ESTIMATE_CORES) --lists $(TEST_LISTS) \
+	  $(if $(COVERAGE_TESTS),--subset $(COVERAGE_TESTS)) --proofs $(FORMAL_JOBS) \
+	  --formal-lists formal/tests.list --mutant-units $(MUTANT_UNITS)
 
 # ----------------------------------------------------------------------------
 # Lint
