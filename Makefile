@@ -171,10 +171,14 @@ mutants: $(DPI_LIB)
 # ----------------------------------------------------------------------------
 # Line and branch coverage in Verilator, and the top-level cover points
 # ----------------------------------------------------------------------------
+# COVERAGE_TESTS names the tests that the run takes from the lists, and
+# empty takes them all.
+COVERAGE_TESTS ?= dv/coverage/tests.tsv
+
 coverage: $(DPI_LIB)
 	python3 dv/coverage/run.py --lists $(TEST_LISTS) --dpi $(DPI_LIB) --jobs $(JOBS) \
 	  --out $(BUILD)/coverage $(if $(ONLY),--only '$(ONLY)') \
-	  --shorter $(TEST_SHORTER) dv/coverage/shorter.tsv
+	  --shorter $(TEST_SHORTER) dv/coverage/shorter.tsv $(if $(COVERAGE_TESTS),--subset $(COVERAGE_TESTS))
 
 # ----------------------------------------------------------------------------
 # Elaboration check

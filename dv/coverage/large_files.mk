@@ -1,6 +1,12 @@
 # ============================================================================
-# large_files.mk : lower optimization for very large generated C++ files
+# large_files.mk : optimization levels of the coverage models
 # ============================================================================
+
+# Generated files are compiled at -O1 in place of Verilator's -Os. On tb_top
+# that took the build from 1,369 s to 528 s of processor time, and its tests
+# did not run slower.
+%.o: OPT_FAST = -O1
+%.gch: OPT_FAST = -O1
 
 # Verilator inlines every task of a module testbench into one coroutine, and
 # GCC at -Os spends minutes to tens of minutes on such a file (47 MB for

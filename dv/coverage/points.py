@@ -228,7 +228,7 @@ def cover_hits(totals):
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
-def report(data_files, top_files, options, report_path, partial):
+def report(data_files, top_files, options, report_path, partial, run_names=None):
     out = []
     status = 0
 
@@ -306,6 +306,11 @@ def report(data_files, top_files, options, report_path, partial):
             status = 1
         elif count == 0 and not partial:
             say(f'FAIL: cover point {row["label"]} never hit')
+            status = 1
+        if (run_names is not None and not partial and row['needs'] != '-'
+                and row['needs'] not in run_names):
+            say(f'FAIL: cover point {row["label"]} is planned in {row["needs"]}, '
+                f'which the run leaves out')
             status = 1
     listed = {row['label'] for row in cover_list}
     for label in sorted(set(hits) - listed):

@@ -7,6 +7,7 @@ import argparse
 import os
 import re
 import shlex
+import shutil
 import sys
 import threading
 import time
@@ -24,6 +25,29 @@ LARGE_FILES_MK = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'large
 # ----------------------------------------------------------------------------
 # Testbenches and tests
 # ----------------------------------------------------------------------------
+# Rows of the table of chosen tests: a regular expression that must match
+# whole test names, then the reason. A row that matches no listed test
+# stops the run, so that a renamed test is never dropped unseen.
+def read_subset(path, tests):
+    chosen = set()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith('#'):
+                continue
+            fields = [field.strip() for field in line.rstrip('\n').split('\t') if field.strip()]
+            if len(fields) != 2 or len(fields[1].split()) < 3:
+                sys.exit(f'{path}:{number}: malformed row, a pattern and a reason are needed')
+            try:
+                pattern = re.compile(fields[0])
+            except re.error as error:
+                sys.exit(f'{path}:{number}: {error}')
+            matched = {t['name'] for t in tests if pattern.fullmatch(t['name'])}
+            if not matched:
+                sys.exit(f'{path}:{number}: {fields[0]} matches no test in the lists')
+            chosen |= matched
+    return [t for t in tests if t['name'] in chosen]
+
+
 def run_args(test):
     # A random start state covers the whole model in Verilator, not one module
     words = [f'+verilator+seed+{test["seed"]}']
@@ -63,7 +87,12 @@ class Runner:
                     ['--top-module', test['top'], '-f', test['files'], '-Mdir', obj_dir,
                      '-o', 'sim', '-LDFLAGS', f'{dpi} -Wl,-rpath,{os.path.dirname(dpi)} -lz'])
         make = ['make', '-C', obj_dir, '-f', f'V{test["top"]}.mk']
-        command = f'{shlex.join(verilate)} && {shlex.join(make)}'
+        steps = [shlex.join(verilate)]
+        runtime = self.shared_runtime()
+        if runtime:
+            steps.append(shlex.join(['cp'] + runtime + [obj_dir]))
+        steps.append(shlex.join(make))
+        command = ' && '.join(steps)
         log_path = os.path.join(bench_dir, 'build.log')
         start = time.monotonic()
         env = dict(env, MAKEFILES=LARGE_FILES_MK)
@@ -71,6 +100,8 @@ class Runner:
         elapsed = time.monotonic() - start
         binary = os.path.join(obj_dir, 'sim')
         ok = code == 0 and os.path.exists(binary)
+        if ok:
+            self.keep_runtime(obj_dir)
         with self.lock:
             self.builds[bench] = (ok, elapsed, log_path)
             self.cpu['build:' + bench] = cpu
@@ -81,6 +112,38 @@ class Runner:
         print(f'{"BUILT" if ok else "BUILD FAILED":20s} {bench:40s} {elapsed:7.1f} s '
               f'{cpu:7.1f} s cpu{"" if ok else "  [" + log_path + "]"}', flush=True)
         return ok, binary
+
+    # Verilator's runtime library is compiled in every build with the same
+    # flags, because every testbench is verilated with VERILATOR_FLAGS alone.
+    # The objects and dependency files of the first build are kept, and later
+    # builds copy them in after verilating. The copies must be newer than the
+    # generated makefile, on which every object depends, so their times are
+    # not kept.
+    def runtime_dir(self):
+        return os.path.join(self.out, 'runtime')
+
+    def shared_runtime(self):
+        with self.lock:
+            folder = self.runtime_dir()
+            if not os.path.isdir(folder):
+                return []
+            return sorted(os.path.join(folder, name) for name in os.listdir(folder))
+
+    def keep_runtime(self, obj_dir):
+        with self.lock:
+            folder = self.runtime_dir()
+            if os.path.isdir(folder):
+                return
+            names = [name for name in os.listdir(obj_dir)
+                     if name.startswith('verilated') and name.endswith(('.o', '.d'))]
+            if not names:
+                return
+            staging = folder + '.tmp'
+            shutil.rmtree(staging, ignore_errors=True)
+            os.makedirs(staging)
+            for name in names:
+                shutil.copy2(os.path.join(obj_dir, name), staging)
+            os.rename(staging, folder)
 
     def run(self, test, binary):
         data_path = os.path.join(self.out, 'tests', test['name'] + '.dat')
@@ -117,6 +180,7 @@ class Runner:
 
     def go(self):
         os.makedirs(os.path.join(self.out, 'tests'), exist_ok=True)
+        shutil.rmtree(self.runtime_dir(), ignore_errors=True)
         benches = {}
         for test in self.tests:
             benches.setdefault(run_tests.bench_name(test), []).append(test)
@@ -190,6 +254,8 @@ def main():
     parser.add_argument('--shorter', nargs='*',
                         default=['dv/top/shorter.tsv', 'dv/coverage/shorter.tsv'],
                         help='tables of shorter windows, applied in order')
+    parser.add_argument('--subset', default=None,
+                        help='table of the tests that the run takes from the lists')
     parser.add_argument('--min-line', type=float, default=90.0)
     parser.add_argument('--min-branch', type=float, default=90.0)
     parser.add_argument('--report-only', action='store_true',
@@ -201,6 +267,10 @@ def main():
     if len(names) != len(set(names)):
         sys.exit('test names are not unique')
     shortened = run_tests.apply_shorter(options.shorter, tests)
+    if options.subset:
+        tests = read_subset(options.subset, tests)
+        print(f'{len(tests)} of {len(names)} listed tests chosen by {options.subset}',
+              flush=True)
     if options.only:
         tests = [t for t in tests if re.search(options.only, t['name'])]
     if not tests:
@@ -236,7 +306,8 @@ def main():
 
     report_path = os.path.join(runner.out, 'report.txt')
     status = points.report(data_files, top_files, options, report_path,
-                           partial=options.only is not None)
+                           partial=options.only is not None,
+                           run_names={t['name'] for t in tests})
 
     if not options.report_only:
         processor = sum(runner.cpu.values())
