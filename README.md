@@ -100,57 +100,71 @@ which runs `make lint` (Verilator and slang), `make test` (every unit and
 top-level test of the test lists in the simulator), `make elab` (elaboration
 check of the whole design), `make mutants` (the deliberate faults of
 `dv/mutants/mutants.tsv`), `make coverage` (line, branch and cover point
-coverage of the same tests in Verilator, with shorter windows for the long
-measurements, described in `dv/coverage/README.rst`) and `make formal` (the
-proofs of `formal/README.rst`, with the same properties run in simulation).
-Outside continuous integration, `make goodput` runs `top_goodput` and the
-two 500,000-cycle goodput runs that compare the replay modes
-(`top_goodput_sel` and `top_goodput_gbn`), which are listed on their own in
-`dv/top/goodput.list`. `make idle-hold` runs the two HOLD drift tests and
-prints their figures. `make fec-throughput`, `make fec-goodput`, `make
-fec-training` and `make fec-round-trip` run the lane FEC targets of
-`dv/top/fec_targets.list`. `make model` runs the Murphi models of the
-replay protocol (Debian package rumur), `make synth` synthesizes the whole design, `make pnr` and
-`make equiv` lay out each unit and prove the routed netlists, `make
-gate-basic`, `make gate-fec` and `make gate-reset` run the synthesized netlist, and `make
-format` reports every SystemVerilog file that the formatter would change.
+coverage in Verilator of the tests chosen in `dv/coverage/tests.tsv`,
+described in `dv/coverage/README.rst`) and `make formal` (the proofs of
+`formal/README.rst`, with the same properties run in simulation). The tests
+that it runs with a shorter window or not at all are listed in the next
+section with the make targets that run them in full. `make model` runs the
+Murphi models of the replay protocol (Debian package rumur), `make synth`
+synthesizes the whole design, `make pnr` and `make equiv` lay out each unit
+and prove the routed netlists, `make gate-basic`, `make gate-fec` and `make
+gate-reset` run the synthesized netlist, and `make format` reports every
+SystemVerilog file that the formatter would change.
 
 ### Continuous integration
 
-`make ci` starts its six targets together, and they share `JOBS` slots (all
-cores by default) through make's job server. The runners of tests, mutants
-and proofs give each job one slot for every process or thread that it runs,
-and give the slots back when the job ends. Every simulator run is held to one
-thread, and the Verilator models of the coverage run are built without
-threads, so a test takes one slot. A proof by k-induction runs its base case
-and its induction step at once, each with its own solver, and takes two
-slots. Verilator's compiles take one slot each from the same server. Each
-runner starts its longest jobs first, by the processor times in
-`dv/costs.tsv`, which `dv/costs.py` writes from the records that the runners
-leave in `build/`. A job that runs for more than an hour is stopped and
-fails, as a guard against a hang, and the cycle watchdogs of the testbenches
-stop a stuck test long before that. Each target prints its output when it
-ends, and a failed target fails `make ci`.
+`make ci` must finish within 120 minutes on a machine with two cores, so
+its processor time is held under 12,000 s. It starts its six targets
+together, and they share `JOBS` slots (all cores by default) through make's
+job server. The runners of tests, mutants and proofs give each job one slot
+for every process or thread that it runs, and give the slots back when the
+job ends. Every simulator run is held to one thread, and the Verilator
+models of the coverage run are built without threads, so a test takes one
+slot. A proof by k-induction runs its base case and its induction step at
+once, each with its own solver, and takes two slots. Verilator's compiles
+take one slot each from the same server. Each runner starts its longest
+jobs first, by the processor times in `dv/costs.tsv`, which `dv/costs.py`
+writes from the records that the runners and `make ci` leave in `build/`. A
+job that runs for more than an hour is stopped and fails, as a guard
+against a hang, and the cycle watchdogs of the testbenches stop a stuck
+test long before that. Each target prints its output when it ends, and a
+failed target fails `make ci`.
 
-The table below gives the wall time of each target in a run of `.ci/run` in
-a clean clone with an empty home folder on an 8-core machine, which passed
-in about 2,420 s (40.3 minutes) in all, with its processor time and the wall
-time that the runners estimate for 8 quiet cores. For its first 17 minutes a
-layout run on 3 cores and a gate-level simulation ran beside it, and the
-load average stayed between 7.2 and 10.6, partly because the simulator keeps
-a second thread at 10 to 20% of a core even when held to one. In that run
-`dll_wide_ends_drift` failed in Verilator only, as listed in
-`doc/known_issues.rst`, and every other test passed in both simulators. Lint
-and elaboration record no processor time.
+At the end `make ci` prints the wall time and the processor time (user and
+system, with every child process) of each target, and their total. `make
+ci-estimate` adds up the processor time of each target from
+`dv/costs.tsv` and replays its jobs in the order of the runners on 2 and 8
+quiet cores, which gives the wall time that a machine without other load
+would take. The targets are listed in the table below, with the processor
+time of each in a run of `.ci/run` in a clean clone.
 
-| Target | Wall time | Processor time | 8 quiet cores | Make target |
-|---|---:|---:|---:|---|
-| Lint | 27 s | | | `make lint` |
-| Simulation of 565 tests | 2,401 s | 5,985 s | 748 s | `make test` |
-| Elaboration check | 5 s | | | `make elab` |
-| 76 mutants | 217 s | 184 s | | `make mutants` |
-| Coverage in Verilator, 565 tests | 2,421 s | 11,282 s | 1,413 s | `make coverage` |
-| 21 proof jobs and 139 tests with the properties bound in | 1,499 s | | | `make formal` |
+| Target | Content | Processor time | Make target |
+|---|---|---:|---|
+| Lint | Verilator and slang on the whole design | | `make lint` |
+| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | | `make test` |
+| Elaboration check | Both builds of the RAM wrappers | | `make elab` |
+| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | | `make mutants` |
+| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | | `make coverage` |
+| Formal | The proof jobs, then the unit tests with the properties bound in | | `make formal` |
+
+Some tests run in `make ci` with a shorter window, or not at all, because
+their length serves only to measure a target or because they need the
+synthesized netlist. The table below lists them with the make target that
+runs each in full.
+
+| Test | In `make ci` | Make target | Reason |
+|---|---|---|---|
+| `top_drift` | 200,000 drift cycles in place of 400,000 | `make drift` | Every eye-copy move of both directions ends in the first 200,000 cycles, and the rest of the window measures the drift figures |
+| `top_throughput` | 20,000 measured cycles in place of 100,000 | `make throughput` | The slot use is checked in both windows, and the full one gives the measured figure |
+| `top_idle_saturated` | 20,000 measured cycles in place of 100,000 | `make idle-saturated` | As for `top_throughput`, with idle enabled |
+| `top_goodput_sel`, `top_goodput_gbn` | Not run | `make goodput` | Goodput of the two replay modes on the same traffic and errors over 500,000 cycles |
+| `top_fec_throughput`, `top_fec_round_trip` | Not run | `make fec-throughput`, `make fec-round-trip` | Slot use and round trip with FEC in both directions, measured against the lane FEC targets |
+| `top_fec_goodput`, `top_fec_goodput_off` | Not run | `make fec-goodput` | Goodput with and without FEC at 1e-5 per bit over 200,000 cycles |
+| `top_fec_training` | Not run | `make fec-training` | Training with FEC under bit errors of 1e-5 on every lane from reset |
+| `gate_top_basic`, `gate_reset`, `gate_top_fec` | Not run | `make gate-basic`, `make gate-reset`, `make gate-fec` | Both dies on the synthesized netlist and the cell models, from unknown register state |
+
+The coverage run takes a chosen set of the tests, and `dv/coverage/README.rst`
+names them and gives the reason for each.
 
 ## Release
 
