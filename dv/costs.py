@@ -88,8 +88,8 @@ def ci_jobs(options, table):
 
     targets = {}
     tests = run_tests.read_lists(options.lists)
-    targets['test'] = [(cost('simulator', t['name']), (t['name'], 1, cost('simulator', t['name']), []))
-                       for t in tests]
+    targets['test'] = [(cost('simulator', t['name']),
+                        (t['name'], 1, cost('simulator', t['name']), [])) for t in tests]
 
     chosen = coverage.read_subset(options.subset, tests) if options.subset else tests
     benches = {}
