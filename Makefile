@@ -16,8 +16,8 @@ TEST_LISTS := 'dv/unit/*/tests.list' 'dv/phy/tests.list' 'dv/top/tests.list'
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: all ci lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
-        exit-latency idle-residency idle-drift idle-hold \
+.PHONY: all ci ci-estimate lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
+        exit-latency idle-residency idle-drift idle-hold idle-saturated \
         fec-throughput fec-round-trip fec-goodput fec-training \
         check-platform pnr equiv port-paths gate-basic gate-reset gate-fec formal equiv-mutants
 
@@ -31,27 +31,44 @@ all: ci
 # fill the cores beside the long tests. A job holds one slot for each process
 # or thread that it runs, so simulator runs are held to one thread and a
 # proof by induction takes two slots. Each target prints its output when it
-# ends, and a failed target fails ci once the others have run.
+# ends, and a failed target fails ci once the others have run. The processor
+# time of each target (user and system, its child processes included) is
+# kept in $(CI_OUT)/TARGET.cpu, from which dv/costs.py takes lint and elab.
 CI_TARGETS := coverage test mutants formal lint elab
 CI_OUT     := $(BUILD)/ci
 
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
 
 ci: $(DPI_LIB)
-	@mkdir -p $(CI_OUT) && rm -f $(CI_OUT)/*.status
+	@mkdir -p $(CI_OUT) && rm -f $(CI_OUT)/*.status $(CI_OUT)/*.cpu
 	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target \
 	  $(addprefix ci-,$(CI_TARGETS)); \
-	status=0; for target in $(CI_TARGETS); do \
+	status=0; total=0; for target in $(CI_TARGETS); do \
 	  result=$$(cat $(CI_OUT)/$$target.status 2>/dev/null || echo "not run"); \
 	  printf 'ci: %-10s %s\n' $$target "$$result"; \
 	  case "$$result" in passed*) ;; *) status=1;; esac; \
-	done; exit $$status
+	  total=$$(( total + $$(cat $(CI_OUT)/$$target.cpu 2>/dev/null || echo 0) )); \
+	done; \
+	echo "ci: $$total s of processor time in all"; exit $$status
 
+# Bash's time reports the processor time of the make and of every process
+# below it. The target's own error output is sent around it on descriptor 3.
 $(addprefix ci-,$(CI_TARGETS)): ci-%:
-	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $*; then result=passed; else result=failed; fi; \
-	echo "$$result in $$(( $$(date +%s) - start )) s" > $(CI_OUT)/$*.status; \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time { if $(MAKE) --no-print-directory $* 2>&3; then result=passed; else result=failed; fi; }; } \
+	  3>&2 2> $(CI_OUT)/$*.time; \
+	cpu=$$(awk '{ printf "%.0f", $$1 + $$2 }' $(CI_OUT)/$*.time); echo $$cpu > $(CI_OUT)/$*.cpu; \
+	echo "$$result in $$(( $$(date +%s) - start )) s, $$cpu s of processor time" > $(CI_OUT)/$*.status; \
 	test $$result = passed
+
+# Processor time of each target of make ci and its wall time on quiet cores,
+# estimated from dv/costs.tsv (outside CI)
+ESTIMATE_CORES ?= 2 8
+
+ci-estimate:
+	python3 dv/costs.py --estimate $(ESTIMATE_CORES) --lists $(TEST_LISTS) \
+	  $(if $(COVERAGE_TESTS),--subset $(COVERAGE_TESTS)) --proofs $(FORMAL_JOBS) \
+	  --formal-lists formal/tests.list --mutant-units $(MUTANT_UNITS)
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -78,60 +95,69 @@ $(DPI_LIB): dv/common/hsd_dpi.c
 	mkdir -p $(dir $@)
 	gcc -O2 -shared -fPIC -I$(VLT_ROOT)/include/vltstd -o $@ $< -lz
 
+# The tests whose window is long only to measure a target run shorter in
+# make test. Their make targets below run the full window.
+TEST_SHORTER ?= dv/top/shorter.tsv
+
 test: $(DPI_LIB)
 	python3 dv/run_tests.py --lists $(TEST_LISTS) --dpi $(DPI_LIB:.so=) --jobs $(JOBS) \
-	  --out $(BUILD)/tests $(if $(ONLY),--only '$(ONLY)')
+	  --out $(BUILD)/tests $(if $(ONLY),--only '$(ONLY)') $(if $(TEST_SHORTER),--shorter $(TEST_SHORTER))
 
 # ----------------------------------------------------------------------------
 # Measured targets, each one test of the suite
 # ----------------------------------------------------------------------------
+FULL_WINDOW := TEST_SHORTER=
+
 training-time:
-	$(MAKE) test ONLY='^train_basic$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^train_basic$$'
 
 drift:
-	$(MAKE) test ONLY='^top_drift$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_drift$$'
 
 throughput:
-	$(MAKE) test ONLY='^top_throughput$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_throughput$$'
 
 # The goodput runs that compare the replay modes are in a list of their own,
 # which make test and make coverage do not read.
 GOODPUT_LIST := dv/top/goodput.list
 
 goodput:
-	$(MAKE) test TEST_LISTS='dv/top/tests.list $(GOODPUT_LIST)' ONLY='^top_goodput(_sel|_gbn)?$$'
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='dv/top/tests.list $(GOODPUT_LIST)' ONLY='^top_goodput(_sel|_gbn)?$$'
 
 # The lane FEC targets have a list of their own as well
 FEC_TARGETS_LIST := dv/top/fec_targets.list
 
 fec-throughput:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_throughput$$'
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_throughput$$'
 
 fec-round-trip:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_round_trip$$'
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_round_trip$$'
 
 # The run without FEC is expected to retrain and may lose the link, so its
 # figures are printed beside the target and its result does not decide it.
 fec-goodput:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput$$'; status=$$?; \
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput_off$$' \
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput$$'; status=$$?; \
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_goodput_off$$' \
 	  || echo "fec-goodput: the run without FEC is reported, not judged"; \
 	exit $$status
 
 fec-training:
-	$(MAKE) test TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_training$$'
+	$(MAKE) test $(FULL_WINDOW) TEST_LISTS='$(FEC_TARGETS_LIST)' ONLY='^top_fec_training$$'
 
 exit-latency:
-	$(MAKE) test ONLY='^top_idle_exit_latency$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_exit_latency$$'
 
 idle-residency:
-	$(MAKE) test ONLY='^top_idle_residency$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_residency$$'
 
 idle-drift:
-	$(MAKE) test ONLY='^top_idle_drift$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_drift$$'
 
 idle-hold:
-	$(MAKE) test ONLY='^top_idle_hold_(one_end|both_ends)$$'
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_hold_(one_end|both_ends)$$'
+
+idle-saturated:
+	$(MAKE) test $(FULL_WINDOW) ONLY='^top_idle_saturated$$'
 
 # ----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
@@ -145,9 +171,14 @@ mutants: $(DPI_LIB)
 # ----------------------------------------------------------------------------
 # Line and branch coverage in Verilator, and the top-level cover points
 # ----------------------------------------------------------------------------
+# COVERAGE_TESTS names the tests that the run takes from the lists, and
+# empty takes them all.
+COVERAGE_TESTS ?= dv/coverage/tests.tsv
+
 coverage: $(DPI_LIB)
 	python3 dv/coverage/run.py --lists $(TEST_LISTS) --dpi $(DPI_LIB) --jobs $(JOBS) \
-	  --out $(BUILD)/coverage $(if $(ONLY),--only '$(ONLY)')
+	  --out $(BUILD)/coverage $(if $(ONLY),--only '$(ONLY)') \
+	  --shorter $(TEST_SHORTER) dv/coverage/shorter.tsv $(if $(COVERAGE_TESTS),--subset $(COVERAGE_TESTS))
 
 # ----------------------------------------------------------------------------
 # Elaboration check
