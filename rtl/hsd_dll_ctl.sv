@@ -8,38 +8,38 @@ module hsd_dll_ctl
 #(
     parameter int unsigned NUM_MODULES = 1
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  phy_words_t i_rx_word,
-    input  phy_mask_t  i_rx_valid,
-    input  phy_words_t i_mon_word,
-    output phy_codes_t o_data_code,
-    output phy_codes_t o_mon_code,
-    input  code_t      i_min_width,
-    input  limit_t     i_mismatch_limit,
-    input  phy_mask_t  i_lane_enable,
-    input  logic       i_sweep_start,
-    output logic       o_sweep_done,
-    output phy_mask_t  o_lane_pass,
-    input  logic       i_track_en,
-    output logic       o_retrain_req,
-    output phy_codes_t o_eye_lo,
-    output phy_codes_t o_eye_hi,
-    output logic       o_retrain_move,
-    output phy_mask_t  o_move_done,
-    output phy_mask_t  o_move_fail,
-    output logic       o_move_active,
-    output lane_idx_t  o_move_lane,
-    output logic       o_move_down,
-    output logic       o_move_to_mon,
-    output logic       o_move_to_data,
-    output logic       o_move_commit,
-    input  phy_mask_t  i_move_room_down,
-    input  phy_mask_t  i_move_room_up,
-    input  logic       i_pm_idle,
-    input  logic       i_pm_catch_up,
-    output logic       o_move_hold,
-    output logic       o_move_urgent
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  phy_words_t [NUM_MODULES-1:0] i_rx_word,
+    input  phy_mask_t  [NUM_MODULES-1:0] i_rx_valid,
+    input  phy_words_t [NUM_MODULES-1:0] i_mon_word,
+    output phy_codes_t [NUM_MODULES-1:0] o_data_code,
+    output phy_codes_t [NUM_MODULES-1:0] o_mon_code,
+    input  code_t                        i_min_width,
+    input  limit_t                       i_mismatch_limit,
+    input  phy_mask_t  [NUM_MODULES-1:0] i_lane_enable,
+    input  logic                         i_sweep_start,
+    output logic                         o_sweep_done,
+    output phy_mask_t  [NUM_MODULES-1:0] o_lane_pass,
+    input  logic                         i_track_en,
+    output logic                         o_retrain_req,
+    output phy_codes_t [NUM_MODULES-1:0] o_eye_lo,
+    output phy_codes_t [NUM_MODULES-1:0] o_eye_hi,
+    output logic                         o_retrain_move,
+    output phy_mask_t  [NUM_MODULES-1:0] o_move_done,
+    output phy_mask_t  [NUM_MODULES-1:0] o_move_fail,
+    output logic       [NUM_MODULES-1:0] o_move_active,
+    output lane_idx_t  [NUM_MODULES-1:0] o_move_lane,
+    output logic       [NUM_MODULES-1:0] o_move_down,
+    output logic       [NUM_MODULES-1:0] o_move_to_mon,
+    output logic       [NUM_MODULES-1:0] o_move_to_data,
+    output logic       [NUM_MODULES-1:0] o_move_commit,
+    input  phy_mask_t  [NUM_MODULES-1:0] i_move_room_down,
+    input  phy_mask_t  [NUM_MODULES-1:0] i_move_room_up,
+    input  logic                         i_pm_idle,
+    input  logic                         i_pm_catch_up,
+    output logic                         o_move_hold,
+    output logic                         o_move_urgent
 );
 
   // --------------------------------------------------------------------------
@@ -79,26 +79,26 @@ module hsd_dll_ctl
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
-  seq_state_e               state_r;
-  seq_state_e               state_nxt;
-  phase_e                   phase_r;
-  phase_e                   phase_nxt;
-  logic                     start_r;
-  logic                     start_nxt;
-  code_t                    index_r;
-  code_t                    index_nxt;
-  logic       [DWELL_W-1:0] dwell_r;
-  logic       [DWELL_W-1:0] dwell_nxt;
-  logic       [DWELL_W-1:0] dwell_last;
-  logic       [  AUX_W-1:0] aux_r;
-  logic       [  AUX_W-1:0] aux_nxt;
-  logic       [TIMER_W-1:0] timer_r;
-  logic                     done_r;
-  logic                     done_nxt;
-  logic                     step_end;
-  logic                     phase_last;
-  phy_mask_t                walk_last;
-  ctl_t                     ctl;
+  seq_state_e                   state_r;
+  seq_state_e                   state_nxt;
+  phase_e                       phase_r;
+  phase_e                       phase_nxt;
+  logic                         start_r;
+  logic                         start_nxt;
+  code_t                        index_r;
+  code_t                        index_nxt;
+  logic       [    DWELL_W-1:0] dwell_r;
+  logic       [    DWELL_W-1:0] dwell_nxt;
+  logic       [    DWELL_W-1:0] dwell_last;
+  logic       [      AUX_W-1:0] aux_r;
+  logic       [      AUX_W-1:0] aux_nxt;
+  logic       [    TIMER_W-1:0] timer_r;
+  logic                         done_r;
+  logic                         done_nxt;
+  logic                         step_end;
+  logic                         phase_last;
+  phy_mask_t  [NUM_MODULES-1:0] walk_last;
+  ctl_t                         ctl;
 
   always_comb begin
     case (phase_r)
@@ -291,94 +291,123 @@ module hsd_dll_ctl
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  phy_mask_t     lane_retrain;
-  phy_mask_t     lane_due;
-  phy_mask_t     lane_due_down;
-  phy_distance_t lane_distance;
-  phy_cal_t      lane_cal;
-  phy_mask_t     move_sel;
-  move_cmd_t     move_cmd;
+  // Lane l of module m is lane 18m + l of the link
+  phy_mask_t     [NUM_MODULES-1:0] lane_retrain;
+  phy_mask_t     [NUM_MODULES-1:0] lane_due;
+  phy_mask_t     [NUM_MODULES-1:0] lane_due_down;
+  phy_distance_t [NUM_MODULES-1:0] lane_distance;
+  phy_cal_t      [NUM_MODULES-1:0] lane_cal;
+  phy_mask_t     [NUM_MODULES-1:0] move_sel;
+  move_cmd_t     [NUM_MODULES-1:0] move_cmd;
 
-  for (genvar p = 0; p < NUM_PHY_LANES; p++) begin : g_lane
-    hsd_dll_ctl_lane #(
-        .CAL_MARGIN(CAL_MARGIN),
-        .TRACK_SPAN(TRACK_SPAN),
-        .EDGE_GUARD(EDGE_GUARD)
-    ) u_lane (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_rx_word     (i_rx_word[p]),
-        .i_rx_valid    (i_rx_valid[p]),
-        .i_mon_word    (i_mon_word[p]),
-        .o_data_code   (o_data_code[p]),
-        .o_mon_code    (o_mon_code[p]),
-        .i_enable      (i_lane_enable[p]),
-        .i_min_width   (i_min_width),
-        .i_ctl         (ctl),
-        .o_walk_last   (walk_last[p]),
-        .o_pass        (o_lane_pass[p]),
-        .o_retrain     (lane_retrain[p]),
-        .o_eye_lo      (o_eye_lo[p]),
-        .o_eye_hi      (o_eye_hi[p]),
-        .i_move_sel    (move_sel[p]),
-        .i_move        (move_cmd),
-        .o_due         (lane_due[p]),
-        .o_due_down    (lane_due_down[p]),
-        .o_due_distance(lane_distance[p]),
-        .o_cal         (lane_cal[p])
-    );
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_module
+    for (genvar l = 0; l < NUM_PHY_LANES; l++) begin : g_lane
+      hsd_dll_ctl_lane #(
+          .CAL_MARGIN(CAL_MARGIN),
+          .TRACK_SPAN(TRACK_SPAN),
+          .EDGE_GUARD(EDGE_GUARD)
+      ) u_lane (
+          .i_clk         (i_clk),
+          .i_rst_n       (i_rst_n),
+          .i_rx_word     (i_rx_word[m][l]),
+          .i_rx_valid    (i_rx_valid[m][l]),
+          .i_mon_word    (i_mon_word[m][l]),
+          .o_data_code   (o_data_code[m][l]),
+          .o_mon_code    (o_mon_code[m][l]),
+          .i_enable      (i_lane_enable[m][l]),
+          .i_min_width   (i_min_width),
+          .i_ctl         (ctl),
+          .o_walk_last   (walk_last[m][l]),
+          .o_pass        (o_lane_pass[m][l]),
+          .o_retrain     (lane_retrain[m][l]),
+          .o_eye_lo      (o_eye_lo[m][l]),
+          .o_eye_hi      (o_eye_hi[m][l]),
+          .i_move_sel    (move_sel[m][l]),
+          .i_move        (move_cmd[m]),
+          .o_due         (lane_due[m][l]),
+          .o_due_down    (lane_due_down[m][l]),
+          .o_due_distance(lane_distance[m][l]),
+          .o_cal         (lane_cal[m][l])
+      );
+    end
   end
 
   // --------------------------------------------------------------------------
-  // Eye-copy move
+  // Eye-copy moves
   // --------------------------------------------------------------------------
-  logic move_idle;
-  logic move_track_en;
+  logic                        move_idle;
+  logic      [NUM_MODULES-1:0] move_track_en;
+  phy_mask_t [NUM_MODULES-1:0] move_retrain;
+  logic      [NUM_MODULES-1:0] module_cause;
+  logic      [NUM_MODULES-1:0] module_retrain_req;
+  logic      [NUM_MODULES-1:0] module_retrain_move;
 
   assign move_idle = (state_r == SQ_READY) && (timer_r != '1) && (pending_r == '0) && !i_pm_idle;
 
-  // Idle cuts a move as tracking off does, except in the cycle of a committed
-  // return, because the aligner takes that return in the same cycle.
-  assign move_track_en = i_track_en && (!i_pm_idle || (o_move_to_data && o_move_commit));
+  // A retrain trains every lane of the link, so a cause in one module must bar
+  // the move starts of every module. Each move unit therefore sees the causes
+  // of the other modules on its lane 0, and its failure pulse is the same
+  // cycle as its own retrain cause.
+  always_comb begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      module_cause[m] = (lane_retrain[m] != '0) || (o_move_fail[m] != '0);
+    end
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      move_retrain[m] = lane_retrain[m];
+      for (int other = 0; other < NUM_MODULES; other++) begin
+        if (other != m) move_retrain[m][0] = move_retrain[m][0] || module_cause[other];
+      end
+    end
+  end
 
-  hsd_dll_ctl_move #(
-      .EDGE_GUARD  (EDGE_GUARD),
-      .TRACK_SPAN  (TRACK_SPAN),
-      .SETTLE_WORDS(SETTLE_WORDS),
-      .WALK_WORDS  (TRACK_WORDS),
-      .CHECK_WORDS (MOVE_WORDS)
-  ) u_move (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_rx_word     (i_rx_word),
-      .i_rx_valid    (i_rx_valid),
-      .i_mon_word    (i_mon_word),
-      .i_min_width   (i_min_width),
-      .i_limit       (limit_r),
-      .i_track_en    (move_track_en),
-      .i_sweep_start (i_sweep_start),
-      .i_due_clear   (ctl.due_clear),
-      .i_idle        (move_idle),
-      .i_lane_retrain(lane_retrain),
-      .i_due         (lane_due),
-      .i_due_down    (lane_due_down),
-      .i_distance    (lane_distance),
-      .i_cal         (lane_cal),
-      .i_room_down   (i_move_room_down),
-      .i_room_up     (i_move_room_up),
-      .o_sel         (move_sel),
-      .o_cmd         (move_cmd),
-      .o_retrain_req (o_retrain_req),
-      .o_retrain_move(o_retrain_move),
-      .o_done        (o_move_done),
-      .o_fail        (o_move_fail),
-      .o_active      (o_move_active),
-      .o_lane        (o_move_lane),
-      .o_down        (o_move_down),
-      .o_to_mon      (o_move_to_mon),
-      .o_to_data     (o_move_to_data),
-      .o_commit      (o_move_commit)
-  );
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_move
+    // Idle cuts a move as tracking off does, except in the cycle of a committed
+    // return, because the aligner takes that return in the same cycle.
+    assign move_track_en[m] = i_track_en && (!i_pm_idle || (o_move_to_data[m] && o_move_commit[m]));
+
+    hsd_dll_ctl_move #(
+        .EDGE_GUARD  (EDGE_GUARD),
+        .TRACK_SPAN  (TRACK_SPAN),
+        .SETTLE_WORDS(SETTLE_WORDS),
+        .WALK_WORDS  (TRACK_WORDS),
+        .CHECK_WORDS (MOVE_WORDS)
+    ) u_move (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_rx_word     (i_rx_word[m]),
+        .i_rx_valid    (i_rx_valid[m]),
+        .i_mon_word    (i_mon_word[m]),
+        .i_min_width   (i_min_width),
+        .i_limit       (limit_r),
+        .i_track_en    (move_track_en[m]),
+        .i_sweep_start (i_sweep_start),
+        .i_due_clear   (ctl.due_clear),
+        .i_idle        (move_idle),
+        .i_lane_retrain(move_retrain[m]),
+        .i_due         (lane_due[m]),
+        .i_due_down    (lane_due_down[m]),
+        .i_distance    (lane_distance[m]),
+        .i_cal         (lane_cal[m]),
+        .i_room_down   (i_move_room_down[m]),
+        .i_room_up     (i_move_room_up[m]),
+        .o_sel         (move_sel[m]),
+        .o_cmd         (move_cmd[m]),
+        .o_retrain_req (module_retrain_req[m]),
+        .o_retrain_move(module_retrain_move[m]),
+        .o_done        (o_move_done[m]),
+        .o_fail        (o_move_fail[m]),
+        .o_active      (o_move_active[m]),
+        .o_lane        (o_move_lane[m]),
+        .o_down        (o_move_down[m]),
+        .o_to_mon      (o_move_to_mon[m]),
+        .o_to_data     (o_move_to_data[m]),
+        .o_commit      (o_move_commit[m])
+    );
+  end
+
+  // Every unit sees the same causes, so their requests are equal
+  assign o_retrain_req  = module_retrain_req[0];
+  assign o_retrain_move = |module_retrain_move;
 
   // --------------------------------------------------------------------------
   // Own HOLD
@@ -389,26 +418,22 @@ module hsd_dll_ctl
     if (!i_rst_n) begin
       hold_r <= 1'b0;
     end else begin
-      hold_r <= (lane_due != '0) || o_move_active;
+      hold_r <= (lane_due != '0) || (o_move_active != '0);
     end
   end
 
   // --------------------------------------------------------------------------
   // Urgent HOLD
   // --------------------------------------------------------------------------
-  localparam int unsigned MODULE_LANES = NUM_PHY_LANES / NUM_MODULES;
-
-  typedef logic [MODULE_LANES-1:0] module_mask_t;
-
   // Two or more flags set, by a tree of (any, two) pairs so that the depth
   // grows with the log of the lane count
-  function automatic logic two_or_more(input module_mask_t flags);
-    module_mask_t any;
-    module_mask_t two;
+  function automatic logic two_or_more(input phy_mask_t flags);
+    phy_mask_t any;
+    phy_mask_t two;
     any = flags;
     two = '0;
-    for (int step = 1; step < MODULE_LANES; step = 2 * step) begin
-      for (int i = 0; i + step < MODULE_LANES; i = i + 2 * step) begin
+    for (int step = 1; step < NUM_PHY_LANES; step = 2 * step) begin
+      for (int i = 0; i + step < NUM_PHY_LANES; i = i + 2 * step) begin
         two[i] = two[i] || two[i+step] || (any[i] && any[i+step]);
         any[i] = any[i] || any[i+step];
       end
@@ -416,9 +441,9 @@ module hsd_dll_ctl
     return two[0];
   endfunction
 
-  phy_mask_t                   lane_waiting;
+  phy_mask_t [NUM_MODULES-1:0] lane_waiting;
   logic      [NUM_MODULES-1:0] module_pair;
-  phy_mask_t                   lane_near;
+  phy_mask_t [NUM_MODULES-1:0] lane_near;
   logic                        urgent_r;
 
   // The flag of a lane clears one cycle after its move starts. It is masked
@@ -427,10 +452,11 @@ module hsd_dll_ctl
 
   always_comb begin
     for (int m = 0; m < NUM_MODULES; m++) begin
-      module_pair[m] = two_or_more(lane_waiting[m*MODULE_LANES+:MODULE_LANES]);
-    end
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      lane_near[p] = lane_waiting[p] && (lane_distance[p] <= distance_t'(URGENT_DISTANCE));
+      module_pair[m] = two_or_more(lane_waiting[m]);
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        lane_near[m][l] = lane_waiting[m][l] &&
+            (lane_distance[m][l] <= distance_t'(URGENT_DISTANCE));
+      end
     end
   end
 
@@ -469,15 +495,27 @@ module hsd_dll_ctl
         (phase_r == PH_TRACK_LO || phase_r == PH_TRACK_HI)))
     else $error("hsd_dll_ctl: tracking walk while idle");
   a_no_move_in_idle: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    i_pm_idle && $past(i_pm_idle) |-> !o_move_active)
+    i_pm_idle && $past(i_pm_idle) |-> o_move_active == '0)
     else $error("hsd_dll_ctl: eye-copy move while idle");
   a_urgent_held: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_move_urgent |-> o_move_hold)
     else $error("hsd_dll_ctl: urgent HOLD without own HOLD");
   a_hold_in_move: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    o_move_active |=> o_move_hold)
+    o_move_active != '0 |=> o_move_hold)
     else $error("hsd_dll_ctl: own HOLD low during a move");
+  a_requests_agree: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    module_retrain_req == '0 || module_retrain_req == '1)
+    else $error("hsd_dll_ctl: move units disagree on the retrain request");
+  a_move_cause_module: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (o_move_fail != '0) |=> o_retrain_req && o_retrain_move)
+    else $error("hsd_dll_ctl: failed move without a move retrain request");
   // verilog_format: on
+  if (NUM_MODULES > 1) begin : g_bonded_covers
+    // verilog_format: off
+    cp_moves_overlap: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_move_active == '1);
+    // verilog_format: on
+  end
 `endif
 
 endmodule
