@@ -1,0 +1,609 @@
+// ============================================================================
+// tb_hsd_dll_ctl_bonded.sv : eye training and moves of two modules
+// ============================================================================
+
+module tb_hsd_dll_ctl_bonded;
+  import hsd_pkg::*;
+  import hsd_dll_ctl_pkg::limit_t;
+
+  localparam int unsigned NUM_MODULES = 2;
+  localparam int unsigned NUM_LANES = NUM_MODULES * NUM_PHY_LANES;
+  localparam int unsigned SUB = 16;
+  localparam int unsigned UI_SUB = CODES_PER_UI * SUB;
+  localparam int unsigned HIST = CODE_LATENCY + 1;
+  localparam int unsigned TRAIN_BOUND = 21_000;
+  localparam int unsigned DUE_BOUND = 60_000;
+  localparam int unsigned CENTRE_LIMIT = 2;
+  localparam int unsigned DRIFT_CYCLES = 2048;
+  localparam int unsigned WATCHDOG = 200_000;
+
+  // Move timing, counted from the first cycle with o_move_active high
+  localparam int unsigned SWITCH_CYCLE = 426;
+  localparam int unsigned RETURN_CYCLE = 506;
+  localparam int unsigned MOVE_LENGTH = 507;
+  localparam int unsigned ROOM_FAIL_LENGTH = 2;
+  localparam int unsigned MOVE_GAP = 3;
+  localparam int unsigned BAR_WATCH = 3000;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic                         clk = 1'b0;
+  logic                         rst_n;
+  phy_words_t [NUM_MODULES-1:0] rx_word;
+  phy_mask_t  [NUM_MODULES-1:0] rx_valid;
+  phy_words_t [NUM_MODULES-1:0] mon_word;
+  phy_codes_t [NUM_MODULES-1:0] data_code;
+  phy_codes_t [NUM_MODULES-1:0] mon_code;
+  code_t                        min_width;
+  limit_t                       mismatch_limit;
+  phy_mask_t  [NUM_MODULES-1:0] lane_enable;
+  logic                         sweep_start;
+  logic                         sweep_done;
+  phy_mask_t  [NUM_MODULES-1:0] lane_pass;
+  logic                         track_en;
+  logic                         retrain_req;
+  phy_codes_t [NUM_MODULES-1:0] eye_lo;
+  phy_codes_t [NUM_MODULES-1:0] eye_hi;
+  logic                         retrain_move;
+  phy_mask_t  [NUM_MODULES-1:0] move_done;
+  phy_mask_t  [NUM_MODULES-1:0] move_fail;
+  logic       [NUM_MODULES-1:0] move_active;
+  lane_idx_t  [NUM_MODULES-1:0] move_lane;
+  logic       [NUM_MODULES-1:0] move_down;
+  logic       [NUM_MODULES-1:0] move_to_mon;
+  logic       [NUM_MODULES-1:0] move_to_data;
+  logic       [NUM_MODULES-1:0] move_commit;
+  phy_mask_t  [NUM_MODULES-1:0] room_down;
+  phy_mask_t  [NUM_MODULES-1:0] room_up;
+  logic                         pm_idle;
+  logic                         pm_catch_up;
+  logic                         move_hold;
+  logic                         move_urgent;
+
+  always #5 clk = !clk;
+
+  hsd_dll_ctl #(
+      .NUM_MODULES(NUM_MODULES)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_rx_word       (rx_word),
+      .i_rx_valid      (rx_valid),
+      .i_mon_word      (mon_word),
+      .o_data_code     (data_code),
+      .o_mon_code      (mon_code),
+      .i_min_width     (min_width),
+      .i_mismatch_limit(mismatch_limit),
+      .i_lane_enable   (lane_enable),
+      .i_sweep_start   (sweep_start),
+      .o_sweep_done    (sweep_done),
+      .o_lane_pass     (lane_pass),
+      .i_track_en      (track_en),
+      .o_retrain_req   (retrain_req),
+      .o_eye_lo        (eye_lo),
+      .o_eye_hi        (eye_hi),
+      .o_retrain_move  (retrain_move),
+      .o_move_done     (move_done),
+      .o_move_fail     (move_fail),
+      .o_move_active   (move_active),
+      .o_move_lane     (move_lane),
+      .o_move_down     (move_down),
+      .o_move_to_mon   (move_to_mon),
+      .o_move_to_data  (move_to_data),
+      .o_move_commit   (move_commit),
+      .i_move_room_down(room_down),
+      .i_move_room_up  (room_up),
+      .i_pm_idle       (pm_idle),
+      .i_pm_catch_up   (pm_catch_up),
+      .o_move_hold     (move_hold),
+      .o_move_urgent   (move_urgent)
+  );
+
+  // ==========================================================================
+  // PHY model
+  // ==========================================================================
+  // Positions are in 1/SUB of a code. A sampler at code k is inside copy n of
+  // the eye when |k - (centre + 64n)| <= width/2 - 1, and then takes bit
+  // (32t + i + n) of the lane's stream as bit i of word t. Outside every copy
+  // it returns random bits.
+
+  class lane_model;
+    int    centre;
+    int    width;
+    int    mon_offset;
+    int    latency;
+    int    drift_dir;
+    int    drift_timer;
+    code_t data_hist[HIST];
+    code_t mon_hist [HIST];
+    lfsr_t lfsr;
+    word_t stream   [   3];
+
+    function new(input int p);
+      lfsr        = lfsr_seed(lane_idx_t'(p % NUM_PHY_LANES));
+      drift_dir   = 0;
+      drift_timer = 0;
+      for (int h = 0; h < HIST; h++) begin
+        data_hist[h] = '0;
+        mon_hist[h]  = '0;
+      end
+      for (int s = 0; s < 3; s++) stream[s] = $urandom();
+    endfunction
+
+    function automatic bit in_eye(input int code, output int copy);
+      int k_sub;
+      int d;
+      k_sub = code * SUB;
+      d     = k_sub - centre;
+      copy  = (d >= 0) ? (d + UI_SUB / 2) / UI_SUB : -((-d + UI_SUB / 2 - 1) / UI_SUB);
+      d     = k_sub - (centre + copy * UI_SUB);
+      if (d < 0) d = -d;
+      return (2 * d <= SUB * width - 2 * SUB);
+    endfunction
+
+    function automatic word_t sample_word(input int code);
+      int          copy;
+      logic [95:0] bits;
+      if (!in_eye(code, copy)) return $urandom();
+      bits = {stream[2], stream[1], stream[0]};
+      return bits[32+copy+:32];
+    endfunction
+
+    function automatic void step(input code_t data_out, input code_t mon_out, input bit prbs,
+                                 output word_t data_word, output word_t mon_word_out);
+      int mon_eff;
+      stream[0] = stream[1];
+      stream[1] = stream[2];
+      if (prbs) begin
+        stream[2] = lfsr_word(lfsr);
+        lfsr      = lfsr_next(lfsr);
+      end else begin
+        stream[2] = $urandom();
+      end
+      if (drift_dir != 0) begin
+        drift_timer++;
+        if (drift_timer >= DRIFT_CYCLES / SUB) begin
+          drift_timer = 0;
+          centre += drift_dir;
+        end
+      end
+      for (int h = HIST - 1; h > 0; h--) begin
+        data_hist[h] = data_hist[h-1];
+        mon_hist[h]  = mon_hist[h-1];
+      end
+      data_hist[0] = data_out;
+      mon_hist[0]  = mon_out;
+      mon_eff      = int'(mon_hist[latency]) + mon_offset;
+      data_word    = sample_word(int'(data_hist[latency]));
+      if (mon_eff < 0 || mon_eff > 127) mon_word_out = $urandom();
+      else mon_word_out = sample_word(mon_eff);
+    endfunction
+  endclass
+
+  lane_model   lanes     [NUM_LANES];
+  bit          prbs_mode;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  task automatic phy_step();
+    for (int p = 0; p < NUM_LANES; p++) begin
+      word_t d;
+      word_t m;
+      lanes[p].step(data_code[p/NUM_PHY_LANES][p%NUM_PHY_LANES],
+                    mon_code[p/NUM_PHY_LANES][p%NUM_PHY_LANES], prbs_mode, d, m);
+      rx_word[p/NUM_PHY_LANES][p%NUM_PHY_LANES]  = d;
+      mon_word[p/NUM_PHY_LANES][p%NUM_PHY_LANES] = m;
+    end
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Move monitor
+  // ==========================================================================
+  // Every move of each module is logged with its start, lane, direction and
+  // the cycles of its pulses, relative to the start.
+
+  typedef struct {
+    int unsigned start;
+    int          lane;
+    bit          down;
+    int          switch_at;
+    int          return_at;
+    bit          commit;
+    int          length;
+    int          done_lane;
+    int          fail_lane;
+  } move_log_t;
+
+  move_log_t   moves           [NUM_MODULES] [$];
+  bit          was_active      [NUM_MODULES];
+  int unsigned last_end        [NUM_MODULES];
+  int          last_commit     [NUM_MODULES];
+  int unsigned overlap_cycles;
+  int unsigned retrain_cycles  [          $];
+  bit          retrain_was_move[          $];
+  bit          hold_check;
+  bit          prev_any_active;
+
+  function automatic int one_lane(input phy_mask_t mask);
+    if (!$onehot(mask)) return -2;
+    for (int l = 0; l < NUM_PHY_LANES; l++) if (mask[l]) return l;
+    return -2;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (&move_active) overlap_cycles++;
+      if (retrain_req) begin
+        retrain_cycles.push_back(cycle);
+        retrain_was_move.push_back(retrain_move);
+      end
+      if (hold_check && prev_any_active && move_hold !== 1'b1) begin
+        fail("own HOLD low in the cycle after a move cycle");
+      end
+      prev_any_active = |move_active;
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        int n;
+        n = moves[m].size() - 1;
+        if (move_active[m] && !was_active[m]) begin
+          move_log_t entry;
+          entry.start     = cycle;
+          entry.lane      = int'(move_lane[m]);
+          entry.down      = move_down[m];
+          entry.switch_at = -1;
+          entry.return_at = -1;
+          entry.commit    = 1'b0;
+          entry.length    = -1;
+          entry.done_lane = -1;
+          entry.fail_lane = -1;
+          moves[m].push_back(entry);
+          n++;
+          if (n > 0 && cycle - last_end[m] != MOVE_GAP) begin
+            fail($sformatf(
+                 "module %0d: move started %0d cycles after the last one, %0d expected",
+                 m,
+                 cycle - last_end[m],
+                 MOVE_GAP
+                 ));
+          end
+        end
+        if (n >= 0) begin
+          if (move_to_mon[m]) moves[m][n].switch_at = int'(cycle - moves[m][n].start);
+          if (move_to_data[m]) begin
+            moves[m][n].return_at = int'(cycle - moves[m][n].start);
+            moves[m][n].commit    = move_commit[m];
+            if (move_commit[m]) begin
+              if (last_commit[m] >= 0 && int'(cycle) - last_commit[m] < 12) begin
+                fail($sformatf(
+                     "module %0d: committed returns %0d cycles apart",
+                     m,
+                     int'(cycle) - last_commit[m]
+                     ));
+              end
+              last_commit[m] = int'(cycle);
+            end
+          end
+          if (!move_active[m] && was_active[m]) begin
+            moves[m][n].length = int'(cycle - moves[m][n].start);
+            last_end[m]        = cycle;
+          end
+          if (move_done[m] != '0) moves[m][n].done_lane = one_lane(move_done[m]);
+          if (move_fail[m] != '0) moves[m][n].fail_lane = one_lane(move_fail[m]);
+          if (move_active[m] && was_active[m] && int'(move_lane[m]) != moves[m][n].lane) begin
+            fail($sformatf("module %0d: move lane changed during the move", m));
+          end
+        end
+        if ((move_done[m] != '0 || move_fail[m] != '0) && (move_active[m] || !was_active[m])) begin
+          fail($sformatf("module %0d: move pulse outside the first cycle after the move", m));
+        end
+        was_active[m] = move_active[m];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scenario
+  // ==========================================================================
+  // Two lanes of each module carry the same eye and drift towards the near
+  // end of their trained copy, so all four fall due in one update. Every other
+  // lane sits still, centred on its copy. In mode bar, module 1 has no aligner
+  // room for its lanes.
+
+  string mode = "moves";
+  int    first_lane     [NUM_MODULES];
+  int    second_lane    [NUM_MODULES];
+  int    drift_dir;
+  int    eye_centre;
+  int    eye_mon_offset;
+  int    eye_latency;
+
+  task automatic run_cycles(input int unsigned n);
+    repeat (n) begin
+      @(negedge clk);
+      phy_step();
+    end
+  endtask
+
+  function automatic bit drifting(input int m, input int l);
+    return l == first_lane[m] || l == second_lane[m];
+  endfunction
+
+  task automatic setup_lanes();
+    eye_centre     = $urandom_range(28, 26) * SUB + $urandom_range(SUB - 1);
+    eye_mon_offset = $urandom_range(4) - 2;
+    eye_latency    = $urandom_range(CODE_LATENCY, 1);
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      first_lane[m]  = $urandom_range(NUM_PHY_LANES - 2);
+      second_lane[m] = $urandom_range(NUM_PHY_LANES - 1, first_lane[m] + 1);
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        lane_model lane;
+        lane = lanes[m*NUM_PHY_LANES+l];
+        if (drifting(m, l)) begin
+          lane.width      = 46;
+          lane.centre     = eye_centre;
+          lane.mon_offset = eye_mon_offset;
+          lane.latency    = eye_latency;
+        end else begin
+          // Copy centred within 4 codes of code 64, far from both ends
+          lane.width      = $urandom_range(40, 20);
+          lane.centre     = $urandom_range(67, 61) * SUB + $urandom_range(SUB - 1);
+          lane.mon_offset = $urandom_range(8) - 4;
+          lane.latency    = $urandom_range(CODE_LATENCY, 1);
+        end
+      end
+      $display("module %0d: lanes %0d and %0d drift", m, first_lane[m], second_lane[m]);
+    end
+  endtask
+
+  // The sweep trains every lane of both modules near the centre of a copy
+  task automatic train();
+    int unsigned waited;
+    prbs_mode = 1'b1;
+    @(negedge clk);
+    sweep_start = 1'b1;
+    phy_step();
+    @(negedge clk);
+    sweep_start = 1'b0;
+    phy_step();
+    waited = 2;
+    while (!sweep_done && waited < TRAIN_BOUND) begin
+      run_cycles(1);
+      waited++;
+    end
+    checks++;
+    if (!sweep_done) begin
+      fail($sformatf("sweep not done after %0d cycles", TRAIN_BOUND));
+      return;
+    end
+    $display("cycle %0d: sweep done after %0d cycles", cycle, waited);
+    run_cycles(CODE_LATENCY + 1);
+    for (int p = 0; p < NUM_LANES; p++) begin
+      int m;
+      int l;
+      int copy;
+      int offset;
+      m = p / NUM_PHY_LANES;
+      l = p % NUM_PHY_LANES;
+      checks += 2;
+      if (!lane_pass[m][l]) fail($sformatf("module %0d lane %0d: did not pass", m, l));
+      if (!lanes[p].in_eye(int'(data_code[m][l]), copy)) begin
+        fail($sformatf("module %0d lane %0d: data code %0d outside the eye", m, l, data_code[m][l]
+             ));
+      end else begin
+        offset = int'(data_code[m][l]) * SUB - (lanes[p].centre + copy * UI_SUB);
+        if (offset < 0) offset = -offset;
+        if (offset > CENTRE_LIMIT * SUB) begin
+          fail($sformatf(
+               "module %0d lane %0d: data code %0d is %0.2f codes off centre",
+               m,
+               l,
+               data_code[m][l],
+               real'(offset) / SUB
+               ));
+        end
+      end
+    end
+  endtask
+
+  // A lane whose data code is in the upper half drifts up and moves down
+  task automatic start_drift();
+    int code;
+    code = int'(data_code[0][first_lane[0]]);
+    drift_dir = (code >= CODES_PER_UI) ? 1 : -1;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        checks++;
+        if (drifting(m, l) && int'(data_code[m][l]) != code) begin
+          fail($sformatf(
+               "module %0d lane %0d: trained at %0d, the other drifting lanes at %0d",
+               m,
+               l,
+               data_code[m][l],
+               code
+               ));
+        end
+        if (drifting(m, l)) lanes[m*NUM_PHY_LANES+l].drift_dir = drift_dir;
+      end
+    end
+  endtask
+
+  task automatic stop_drift();
+    for (int p = 0; p < NUM_LANES; p++) lanes[p].drift_dir = 0;
+  endtask
+
+  // Expected outcome of one logged move, by the Eye-copy move section
+  task automatic check_move(input int m, input int k, input int lane, input bit completes);
+    move_log_t entry;
+    checks++;
+    if (moves[m].size() <= k) begin
+      fail($sformatf("module %0d: move %0d never started", m, k));
+      return;
+    end
+    entry = moves[m][k];
+    checks += 4;
+    if (entry.lane != lane) begin
+      fail($sformatf("module %0d move %0d: lane %0d, expected lane %0d", m, k, entry.lane, lane));
+    end
+    if (entry.down != (drift_dir > 0)) begin
+      fail($sformatf("module %0d move %0d: direction down=%0b", m, k, entry.down));
+    end
+    if (completes) begin
+      if (entry.length != MOVE_LENGTH || entry.switch_at != SWITCH_CYCLE ||
+          entry.return_at != RETURN_CYCLE || !entry.commit) begin
+        fail($sformatf(
+             "module %0d move %0d: length %0d, switch %0d, return %0d commit %0b",
+             m,
+             k,
+             entry.length,
+             entry.switch_at,
+             entry.return_at,
+             entry.commit
+             ));
+      end
+      if (entry.done_lane != lane || entry.fail_lane != -1) begin
+        fail($sformatf(
+             "module %0d move %0d: done lane %0d, fail lane %0d",
+             m,
+             k,
+             entry.done_lane,
+             entry.fail_lane
+             ));
+      end
+    end else begin
+      if (entry.length != ROOM_FAIL_LENGTH || entry.switch_at != -1 || entry.return_at != -1) begin
+        fail($sformatf("module %0d move %0d: failed move lasted %0d cycles", m, k, entry.length));
+      end
+      if (entry.fail_lane != lane || entry.done_lane != -1) begin
+        fail($sformatf(
+             "module %0d move %0d: fail lane %0d, done lane %0d",
+             m,
+             k,
+             entry.fail_lane,
+             entry.done_lane
+             ));
+      end
+    end
+  endtask
+
+  task automatic run_moves();
+    int unsigned waited;
+    waited = 0;
+    while (moves[0].size() == 0 && moves[1].size() == 0 && waited < DUE_BOUND && errors == 0) begin
+      run_cycles(1);
+      waited++;
+    end
+    checks++;
+    if (moves[0].size() == 0 && moves[1].size() == 0) begin
+      fail($sformatf("no move within %0d cycles of drift", DUE_BOUND));
+      return;
+    end
+    stop_drift();
+    $display("cycle %0d: first move started", cycle);
+    if (mode == "moves") begin
+      run_cycles(2 * (MOVE_LENGTH + MOVE_GAP) + 100);
+      checks += 3;
+      for (int m = 0; m < NUM_MODULES; m++) begin
+        check_move(m, 0, first_lane[m], 1'b1);
+        check_move(m, 1, second_lane[m], 1'b1);
+        if (moves[m].size() != 2) fail($sformatf("module %0d: %0d moves", m, moves[m].size()));
+      end
+      if (moves[0][0].start != moves[1][0].start) begin
+        fail($sformatf(
+             "first moves started in cycles %0d and %0d", moves[0][0].start, moves[1][0].start));
+      end
+      if (overlap_cycles < 2 * MOVE_LENGTH) begin
+        fail($sformatf("two moves ran at once for %0d cycles only", overlap_cycles));
+      end
+      if (retrain_cycles.size() != 0) fail("retrain request during the moves");
+      checks++;
+      if (move_hold !== 1'b0) fail("own HOLD high with no lane due and no move");
+    end else begin
+      // The failed move of module 1 requests a retrain, which bars every later
+      // start in both modules while module 0 finishes the move it began.
+      run_cycles(MOVE_LENGTH + BAR_WATCH);
+      check_move(0, 0, first_lane[0], 1'b1);
+      check_move(1, 0, first_lane[1], 1'b0);
+      checks += 4;
+      if (moves[0].size() != 1 || moves[1].size() != 1) begin
+        fail($sformatf(
+             "%0d and %0d moves after a retrain request, 1 each expected",
+             moves[0].size(),
+             moves[1].size()
+             ));
+      end
+      if (retrain_cycles.size() != 1) begin
+        fail($sformatf("%0d retrain requests, 1 expected", retrain_cycles.size()));
+      end else if (retrain_cycles[0] != moves[1][0].start + ROOM_FAIL_LENGTH + 1 ||
+                   !retrain_was_move[0]) begin
+        fail($sformatf(
+             "retrain request in cycle %0d, move cause %0b", retrain_cycles[0], retrain_was_move[0]
+             ));
+      end
+      if (move_hold !== 1'b1) fail("own HOLD low while due lanes wait for the retrain");
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("mode=%s", mode));
+    cycle          = 0;
+    errors         = 0;
+    checks         = 0;
+    overlap_cycles = 0;
+    hold_check     = 1'b0;
+    for (int p = 0; p < NUM_LANES; p++) lanes[p] = new(p);
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      was_active[m]  = 1'b0;
+      last_end[m]    = 0;
+      last_commit[m] = -1;
+    end
+    setup_lanes();
+    rst_n          = 1'b0;
+    sweep_start    = 1'b0;
+    track_en       = 1'b0;
+    pm_idle        = 1'b0;
+    pm_catch_up    = 1'b0;
+    min_width      = code_t'(8);
+    mismatch_limit = '0;
+    prbs_mode      = 1'b1;
+    lane_enable    = '1;
+    rx_valid       = '1;
+    room_down      = '1;
+    room_up        = '1;
+    if (mode == "bar") begin
+      room_down[1] = '0;
+      room_up[1]   = '0;
+    end
+    run_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+    phy_step();
+    train();
+    if (errors == 0) begin
+      prbs_mode = 1'b0;
+      @(negedge clk);
+      track_en = 1'b1;
+      phy_step();
+      hold_check = 1'b1;
+      start_drift();
+      run_moves();
+    end
+    if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG);
+  end
+
+endmodule
