@@ -300,36 +300,37 @@ module hsd_dll_ctl
   phy_mask_t     [NUM_MODULES-1:0] move_sel;
   move_cmd_t     [NUM_MODULES-1:0] move_cmd;
 
-  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_module
-    for (genvar l = 0; l < NUM_PHY_LANES; l++) begin : g_lane
-      hsd_dll_ctl_lane #(
-          .CAL_MARGIN(CAL_MARGIN),
-          .TRACK_SPAN(TRACK_SPAN),
-          .EDGE_GUARD(EDGE_GUARD)
-      ) u_lane (
-          .i_clk         (i_clk),
-          .i_rst_n       (i_rst_n),
-          .i_rx_word     (i_rx_word[m][l]),
-          .i_rx_valid    (i_rx_valid[m][l]),
-          .i_mon_word    (i_mon_word[m][l]),
-          .o_data_code   (o_data_code[m][l]),
-          .o_mon_code    (o_mon_code[m][l]),
-          .i_enable      (i_lane_enable[m][l]),
-          .i_min_width   (i_min_width),
-          .i_ctl         (ctl),
-          .o_walk_last   (walk_last[m][l]),
-          .o_pass        (o_lane_pass[m][l]),
-          .o_retrain     (lane_retrain[m][l]),
-          .o_eye_lo      (o_eye_lo[m][l]),
-          .o_eye_hi      (o_eye_hi[m][l]),
-          .i_move_sel    (move_sel[m][l]),
-          .i_move        (move_cmd[m]),
-          .o_due         (lane_due[m][l]),
-          .o_due_down    (lane_due_down[m][l]),
-          .o_due_distance(lane_distance[m][l]),
-          .o_cal         (lane_cal[m][l])
-      );
-    end
+  for (genvar p = 0; p < NUM_MODULES * NUM_PHY_LANES; p++) begin : g_lane
+    localparam int unsigned M = p / NUM_PHY_LANES;
+    localparam int unsigned L = p % NUM_PHY_LANES;
+
+    hsd_dll_ctl_lane #(
+        .CAL_MARGIN(CAL_MARGIN),
+        .TRACK_SPAN(TRACK_SPAN),
+        .EDGE_GUARD(EDGE_GUARD)
+    ) u_lane (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_rx_word     (i_rx_word[M][L]),
+        .i_rx_valid    (i_rx_valid[M][L]),
+        .i_mon_word    (i_mon_word[M][L]),
+        .o_data_code   (o_data_code[M][L]),
+        .o_mon_code    (o_mon_code[M][L]),
+        .i_enable      (i_lane_enable[M][L]),
+        .i_min_width   (i_min_width),
+        .i_ctl         (ctl),
+        .o_walk_last   (walk_last[M][L]),
+        .o_pass        (o_lane_pass[M][L]),
+        .o_retrain     (lane_retrain[M][L]),
+        .o_eye_lo      (o_eye_lo[M][L]),
+        .o_eye_hi      (o_eye_hi[M][L]),
+        .i_move_sel    (move_sel[M][L]),
+        .i_move        (move_cmd[M]),
+        .o_due         (lane_due[M][L]),
+        .o_due_down    (lane_due_down[M][L]),
+        .o_due_distance(lane_distance[M][L]),
+        .o_cal         (lane_cal[M][L])
+    );
   end
 
   // --------------------------------------------------------------------------
