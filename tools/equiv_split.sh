@@ -14,7 +14,12 @@
 # anything but their declarations names them.
 # eqcheck also refuses a port that is a single bit in one design and a vector
 # of one bit ([0:0]) in the other, which a parameter of one element gives, so
-# every port of one bit is written as a single bit in both copies.
+# every port of one bit is written as a single bit in both copies and in the
+# synthesis stages, which eqcheck otherwise leaves out as hints.
+# EQUIV_RENAMES holds pairs OLD=NEW of name prefixes, for an instance that one
+# version places in a generate loop of one element. eqcheck pairs the
+# registers by name, and without the pairs a large unit gives no answer, so
+# every copy, the stages included, takes the new prefix.
 # EQUIV_TIED_OUTPUTS names outputs that one version has and ties to a
 # constant. They are taken off both copies in the same way, with the pins that
 # drive them left open in the netlist, and the run stops if the reference
@@ -98,6 +103,19 @@ open(path, 'w').write(text)
 EOF
 }
 
+rename_prefixes() {
+  python3 - "$1" ${EQUIV_RENAMES:-} << 'EOF'
+import sys
+
+path, pairs = sys.argv[1], sys.argv[2:]
+text = open(path).read()
+for pair in pairs:
+    old, new = pair.split('=', 1)
+    text = text.replace(old, new)
+open(path, 'w').write(text)
+EOF
+}
+
 rm -rf "$work"
 mkdir -p "$work"
 
@@ -124,6 +142,8 @@ for pair in new:old old:new; do
   drop_unread_inputs "$eq/in/net.v"
   single_bit_ports "$eq/in/ref.v"
   single_bit_ports "$eq/in/net.v"
+  for stage in "$eq"/in/st/*.v; do single_bit_ports "$stage"; done
+  for copy in "$eq/in/ref.v" "$eq/in/net.v" "$eq"/in/st/*; do rename_prefixes "$copy"; done
   drop_tied_outputs "$eq/in/ref.v"
   drop_tied_outputs "$eq/in/net.v"
   {
