@@ -319,8 +319,9 @@ module tb_hsd_dll_ctl_bonded;
   // room for its lanes.
 
   string mode = "moves";
-  int    first_lane     [NUM_MODULES];
-  int    second_lane    [NUM_MODULES];
+  string direction = "down";
+  int    first_lane         [NUM_MODULES];
+  int    second_lane        [NUM_MODULES];
   int    drift_dir;
   int    eye_centre;
   int    eye_mon_offset;
@@ -338,9 +339,12 @@ module tb_hsd_dll_ctl_bonded;
   endfunction
 
   task automatic setup_lanes();
-    eye_centre     = $urandom_range(28, 26) * SUB + $urandom_range(SUB - 1);
+    // Centre near code 27 trains a copy near code 91, and near code 37 one
+    // near code 37, so the drift ends in a move down or a move up
+    eye_centre = (direction == "up" ? $urandom_range(38, 36) : $urandom_range(28, 26)) * SUB +
+        $urandom_range(SUB - 1);
     eye_mon_offset = $urandom_range(4) - 2;
-    eye_latency    = $urandom_range(CODE_LATENCY, 1);
+    eye_latency = $urandom_range(CODE_LATENCY, 1);
     for (int m = 0; m < NUM_MODULES; m++) begin
       first_lane[m]  = $urandom_range(NUM_PHY_LANES - 2);
       second_lane[m] = $urandom_range(NUM_PHY_LANES - 1, first_lane[m] + 1);
@@ -419,6 +423,10 @@ module tb_hsd_dll_ctl_bonded;
     int code;
     code = int'(data_code[0][first_lane[0]]);
     drift_dir = (code >= CODES_PER_UI) ? 1 : -1;
+    checks++;
+    if ((drift_dir > 0) != (direction == "down")) begin
+      fail($sformatf("trained at code %0d, so no move %s follows", code, direction));
+    end
     for (int m = 0; m < NUM_MODULES; m++) begin
       for (int l = 0; l < NUM_PHY_LANES; l++) begin
         checks++;
@@ -554,6 +562,7 @@ module tb_hsd_dll_ctl_bonded;
 
   initial begin
     void'($value$plusargs("mode=%s", mode));
+    void'($value$plusargs("direction=%s", direction));
     cycle          = 0;
     errors         = 0;
     checks         = 0;
