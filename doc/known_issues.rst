@@ -55,8 +55,8 @@ yet built. Each has a line and its reason.
        replay, low-power idle and the lane FEC are built. Of the bonded
        build, the specification, the replay models at the bonded ratios and
        the units named in the README take ``NUM_MODULES`` and pass their own
-       tests at 2. ``hsd_tx``, ``hsd_rx``, ``hsd_dll_ctl`` and ``hsd_top`` do
-       not take it yet, so the bonded top-level testbench, its tests and
+       tests at 2. ``hsd_tx``, ``hsd_rx`` and ``hsd_top`` do not take it
+       yet, so the bonded top-level testbench, its tests and
        targets, the bonded synthesis and layout, and the top-level runs of
        the review findings DR-36 to DR-40 are not yet done.
    * - The selective model of the bonded ratios takes 211 s of the five

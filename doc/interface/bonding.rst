@@ -531,8 +531,19 @@ run at once in the link. Every rule of Eye-copy move and of Aligner during an
 eye-copy move applies within each module, including the order of the due
 lanes, the 12 cycles between two committed returns and the time of a queue
 of all 18 lanes. A batch of moves under HOLD therefore takes as long as in
-one module. ``o_move_hold`` is high while a
-lane of either module is due or moving.
+one module. ``o_move_hold`` is high while a lane of either module is due or
+moving, and ``o_move_urgent`` while the urgency rule holds in either module.
+Committed returns of the two modules can fall in the same cycle.
+
+A retrain request of either module bars the move starts of both modules
+until ``i_track_en`` is low or ``i_sweep_start`` is high, because the retrain
+trains all 36 lanes. A move that started before the request runs on.
+``o_retrain_req`` is one pulse for the link, and ``o_retrain_move`` is high
+with it when a move of either module failed. The move ports of
+``hsd_dll_ctl`` (``o_move_active``, ``o_move_lane``, ``o_move_down``,
+``o_move_to_mon``, ``o_move_to_data`` and ``o_move_commit``) have one element
+per module, and ``o_move_lane`` of module *m* names a lane within it, so the
+link lane is 18\ *m* + ``o_move_lane[m]``.
 
 With 36 lanes at the drift limit a move falls due about every 15,000 cycles,
 twice as often as in one module, and the rule by which an idle transmitter

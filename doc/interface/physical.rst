@@ -330,7 +330,8 @@ A move to a copy 64 codes away changes *L* + *H* by 128, so the lane is not due
 again in the other direction.
 
 **Order.** A move can start when ``i_track_en`` is high, no tracking update
-occupies the cycle, no other move is in progress and at least one lane is due.
+occupies the cycle, no other move of its module is in progress and at least
+one lane is due.
 Once these have held for three cycles in a row, ``o_move_active`` rises in the
 next cycle. Back-to-back moves therefore leave ``o_move_active`` low for three
 cycles, and the first move after an update that finds a lane due starts in
@@ -612,8 +613,8 @@ The move controller must therefore meet these rules:
   used until the return.
 - Data words from cycle *c* − 1 of the ``i_move_to_data`` pulse onwards come
   from the new copy on a commit, or from the old copy on an abort.
-- Two committed returns are at least 12 cycles apart, even on different
-  lanes.
+- Two committed returns of one module are at least 12 cycles apart, even on
+  different lanes.
 
 Because both windows give the same words, ``o_word`` carries the lane's word
 stream before, during and after the move with no gap, repeat or bit shift, at

@@ -188,13 +188,14 @@ single-module build as the specification describes.
 Bonding of two modules into one 32-lane link is specified (Bonded Link
 chapter of `doc/interface.rst`) and under construction. The replay models
 were run at the bonded ratios. The lane map, the replay unit, the aligner
-with its module delay line and skew measurement, the two-grant arbiter, the
-training reports, the power unit's masks and the register file take the
-build parameter `NUM_MODULES` and pass their own tests at `NUM_MODULES` = 2,
-and each of them but the register file is proved equal at `NUM_MODULES` = 1
-to its RTL of release 1.3 (the power unit to its RTL with the urgent HOLD
-rule). The transmitter, the receiver, the DLL controller and the top level
-do not yet take the parameter, so no bonded adapter can be built yet. The
+with its module delay line and skew measurement, the DLL controller with one
+move unit per module, the two-grant arbiter, the training reports, the power
+unit's masks and the register file take the build parameter `NUM_MODULES`
+and pass their own tests at `NUM_MODULES` = 2, and each of them is proved
+equal at `NUM_MODULES` = 1 to its RTL before the bonded work, as listed
+under Equivalence of the single-module build. The credit unit runs unchanged
+at the bonded flit rate. The transmitter, the receiver and the top level do
+not yet take the parameter, so no bonded adapter can be built yet. The
 open items, none of them a data corruption or a hang, are listed in
 `doc/known_issues.rst`.
 
@@ -384,6 +385,7 @@ which both jobs failed.
 | `hsd_replay` | release 1.3, RAMs as macros | none | equal |
 | `hsd_align` | release 1.3, RAMs as macros | the four module skew outputs | equal |
 | `hsd_pm` | its RTL with the urgent HOLD rule, before the 36-lane masks | none | equal |
+| `hsd_dll_ctl` | its RTL with the urgent HOLD rule and the bar on moves after a retrain request, before the move unit per module | none (the move unit's instance renamed) | equal |
 | `hsd_csr` | release 1.3, with every address from 0x0260 on sent to an unmapped address in both and the urgent HOLD bit held at 0, in mode reset | none | equal |
 
 The register file decodes the addresses from 0x0260 on in both builds, so
