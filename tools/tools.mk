@@ -9,6 +9,11 @@
 SIM_ONE_THREAD := --threads 1 --build-threads 1
 SIM_CMD ?= poppy sim $(SIM_ONE_THREAD) --cache build/simcache -f {files} --top {top} --seed {seed} -sv_lib {dpi} {args}
 
+# Slots of one run in the runners. Held to one simulation thread, Poppy still
+# keeps a second thread busy for much of a long run (top_retrain_offsets_half_gbn
+# took 112 s of processor time in 64 s of wall time), so a run takes two.
+SIM_SLOTS ?= 2
+
 # Simulator from random register state: {module} is the design top
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 
