@@ -89,7 +89,7 @@ def ci_jobs(options, table):
     targets = {}
     tests = run_tests.read_lists(options.lists)
     targets['test'] = [(cost('simulator', t['name']),
-                        (t['name'], 1, cost('simulator', t['name']), [])) for t in tests]
+                        (t['name'], run_tests.SIM_SLOTS, cost('simulator', t['name']), [])) for t in tests]
 
     chosen = coverage.read_subset(options.subset, tests) if options.subset else tests
     benches = {}
@@ -107,7 +107,7 @@ def ci_jobs(options, table):
 
     proofs = [(cost('proof', job), (job, formal.slots_of(job, 'formal'), cost('proof', job), []))
               for job in options.proofs]
-    bound = [(cost('simulator', t['name']), (t['name'], 1, cost('simulator', t['name']), []))
+    bound = [(cost('simulator', t['name']), (t['name'], run_tests.SIM_SLOTS, cost('simulator', t['name']), []))
              for t in run_tests.read_lists(options.formal_lists)]
     targets['formal'] = proofs + bound
 
@@ -116,7 +116,7 @@ def ci_jobs(options, table):
         rows = [row for row in csv.DictReader(lines, delimiter='\t')
                 if row['unit'] in options.mutant_units]
     targets['mutants'] = [(cost('mutant', row['id']),
-                           (row['id'], 1, cost('mutant', row['id']), [])) for row in rows]
+                           (row['id'], run_tests.SIM_SLOTS, cost('mutant', row['id']), [])) for row in rows]
 
     for target in PLAIN_TARGETS:
         targets[target] = [(cost('target', target), (target, 1, cost('target', target), []))]

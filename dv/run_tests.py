@@ -17,6 +17,11 @@ import time
 COSTS_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'costs.tsv')
 QUIET_CORES = 8
 
+# Slots of one simulator run. The simulator keeps a second thread busy for
+# much of a long run even when held to one simulation thread, so the make
+# include of the team's tools sets how many cores a run takes.
+SIM_SLOTS = max(1, int(os.environ.get('SIM_SLOTS', '1')))
+
 # A guard against hangs only, well above the longest job on a loaded machine.
 # The cycle watchdogs of the testbenches end a stuck test first.
 WALL_LIMIT = 3600
@@ -433,12 +438,12 @@ def main():
 
     scheduler = Scheduler(options.jobs, options.out)
     for test in tests:
-        scheduler.submit(priority[test['name']], lambda t=test: job(t))
+        scheduler.submit(priority[test['name']], lambda t=test: job(t), SIM_SLOTS)
     start = time.monotonic()
     scheduler.run()
     wall = time.monotonic() - start
 
-    quiet = estimate_wall([(priority[t['name']], (t['name'], 1, cpu[t['name']], []))
+    quiet = estimate_wall([(priority[t['name']], (t['name'], SIM_SLOTS, cpu[t['name']], []))
                            for t in tests])
     print(f'test run: {len(tests)} tests on {options.jobs} jobs in {wall:.0f} s wall time, '
           f'{sum(cpu.values()):.0f} s of processor time')

@@ -136,7 +136,7 @@ def main():
     os.makedirs(os.path.join(root, options.out), exist_ok=True)
     scheduler = run_tests.Scheduler(options.jobs, os.path.join(root, options.out))
     for row in rows:
-        scheduler.submit(cost(row), lambda r=row: job(r))
+        scheduler.submit(cost(row), lambda r=row: job(r), run_tests.SIM_SLOTS)
     start = time.monotonic()
     scheduler.run()
     wall = time.monotonic() - start
@@ -154,7 +154,7 @@ def main():
         else:
             broken += 1
 
-    quiet = run_tests.estimate_wall([(cost(row), (row['id'], 1, cpu[row['id']], []))
+    quiet = run_tests.estimate_wall([(cost(row), (row['id'], run_tests.SIM_SLOTS, cpu[row['id']], []))
                                      for row in rows])
     print(f'mutant run: {len(rows)} mutants on {options.jobs} jobs in {wall:.0f} s wall time, '
           f'{sum(cpu.values()):.0f} s of processor time')
