@@ -118,8 +118,11 @@ its processor time is held under 12,000 s. It starts its six targets
 together, and they share `JOBS` slots (all cores by default) through make's
 job server. The runners of tests, mutants and proofs give each job one slot
 for every process or thread that it runs, and give the slots back when the
-job ends. Every simulator run is held to one thread, and the Verilator
-models of the coverage run are built without threads, so a test takes one
+job ends. Every simulator run is held to one simulation thread, but the
+simulator keeps a second thread busy for much of a long run (one long
+top-level test took 112 s of processor time in 64 s), so a simulator run
+takes two slots (`SIM_SLOTS` in `tools/tools.mk`). The Verilator models of
+the coverage run are built without threads, so a coverage test takes one
 slot. A proof by k-induction runs its base case and its induction step at
 once, each with its own solver, and takes two slots. Verilator's compiles
 take one slot each from the same server. Each runner starts its longest
