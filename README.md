@@ -230,10 +230,10 @@ target that measured it. The specification's target is given beside it.
 | The same run without FEC (`top_fec_goodput_off`), reported beside it | 66.1% and 67.6%, the link retrained on CRC bursts and went down about 600 cycles into the window, the run fails on the link-down (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
 | Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 29,340 and 29,344 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
 | Round trip with FEC in both directions, data flit to covering ack (`top_fec_round_trip`) | 30.9 and 27.0 cycles mean, worst 32 and 28 | about 56 (budget) | `make fec-round-trip` |
-| Line and branch coverage of `rtl/`, the 361 tests of `dv/coverage/tests.tsv` in Verilator | 99.5% of line points (2,101 of 2,112) and 98.9% of branches (1,749 of 1,768), 360 of 361 tests passing (the failure is listed in `doc/known_issues.rst`) | at least 90% each | `make coverage` |
-| Cover points of the test plan, the same tests | 106 of 106 hit | every point | `make coverage` |
-| Deliberate one-line faults (mutants) | 73 of 76 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
-| Formal proofs | 21 of 21 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release with the FEC decoder in front, idle proof at full size and with short timers, with the flit in flight and both HOLDs, and the FEC decoder's correction of every single-symbol error and its bound to the codeword at both widths), and 139 tests with the properties bound in | every job proved | `make formal` |
+| Line and branch coverage of `rtl/`, the 441 tests of `dv/coverage/tests.tsv` in Verilator | 99.0% of line points (2,298 of 2,322) and 98.0% of branches (1,822 of 1,860), every test passing | at least 90% each | `make coverage` |
+| Cover points of the test plan, the same tests | 107 of 107 hit | every point | `make coverage` |
+| Deliberate one-line faults (mutants) | 88 of 91 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
+| Formal proofs | 22 of 22 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release with the FEC decoder in front, idle proof at full size and with short timers, with the flit in flight, both HOLDs and the urgent HOLD rule, the FEC decoder's correction of every single-symbol error and its bound to the codeword at both widths, and the two-bank replay unit at a window of 128 flits), and 159 tests with the properties bound in | every job proved | `make formal` |
 
 Each goodput run records the traffic of an error-free run and offers the
 same items in the same order in a second run with errors, drawn from a random
