@@ -207,6 +207,13 @@ open items, none of them a data corruption or a hang, are listed in
 The figures below were measured in simulation of two instances joined by
 the channel model, on the fixed seeds of the test lists. Each names the make
 target that measured it. The specification's target is given beside it.
+The rows of the lane FEC, of the two HOLD runs, of the idle residency, of
+coverage, mutants and proofs were measured again on the RTL of this
+release, which gave the same figures for the HOLD and residency runs. The
+other rows are those of the RTL of release 1.3, and they were not run again
+after its changes to the move sequencer, the HOLD rule, the AXI manager and
+the register map, except as the tests of `make test`, which check their
+targets on shorter windows where `dv/top/shorter.tsv` says so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
