@@ -252,15 +252,6 @@ yet built. Each has a line and its reason.
      - The counters of the reset die are cleared with it, so for the
        directions that involve a reset die the tests check the partner's
        counts against the scoreboard only as a lower bound.
-   * - Continuous integration took about 40 minutes, against the half hour
-       it aims at.
-     - That was a clean-clone run of ``.ci/run`` on an 8-core machine, with
-       a layout run and a gate-level simulation beside it for its first 17
-       minutes. The coverage and test targets each take about 40 minutes
-       because they share the cores from start to end. Their processor time
-       (about 17,300 s together) spreads over 8 cores to about 36 minutes, so
-       the length is set by the work, not by the order of the jobs. The lane
-       FEC added about 1,900 s of processor time to the two, and 7 proof jobs.
    * - The elaboration check warns that six registers clock a block whose
        registers they read (``make elab``, warning SV-258).
      - Each of them drives the enable of a clock gate, and the check takes

@@ -139,16 +139,23 @@ ci-estimate` adds up the processor time of each target from
 `dv/costs.tsv` and replays its jobs in the order of the runners on 2 and 8
 quiet cores, which gives the wall time that a machine without other load
 would take. The targets are listed in the table below, with the processor
-time of each in a run of `.ci/run` in a clean clone.
+time of each in a run of `.ci/run` in a clean clone with an empty home
+folder on an 8-core machine. That run passed in 1,342 s (22.4 minutes) of
+wall time and 6,814 s (113.6 minutes) of processor time, with 685 of 687
+tests passing in the simulator (the two failures are listed in
+`doc/known_issues.rst`) and all 441 coverage tests passing in Verilator.
+Nothing else ran on the machine, and the load average stayed at or below
+5.9. `make ci-estimate` gives 96 minutes on 2 quiet cores and 23 minutes on
+8.
 
 | Target | Content | Processor time | Make target |
 |---|---|---:|---|
-| Lint | Verilator and slang on the whole design | | `make lint` |
-| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | | `make test` |
-| Elaboration check | Both builds of the RAM wrappers | | `make elab` |
-| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | | `make mutants` |
-| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | | `make coverage` |
-| Formal | The proof jobs, then the unit tests with the properties bound in | | `make formal` |
+| Lint | Verilator and slang on the whole design | 10 s | `make lint` |
+| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 3,610 s | `make test` |
+| Elaboration check | Both builds of the RAM wrappers | 1 s | `make elab` |
+| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 159 s | `make mutants` |
+| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 2,650 s | `make coverage` |
+| Formal | The proof jobs, then the unit tests with the properties bound in | 384 s | `make formal` |
 
 Some tests run in `make ci` with a shorter window, or not at all, because
 their length serves only to measure a target or because they need the
