@@ -72,7 +72,9 @@ below apply.
 
 * An AW is loaded into the AW output register when the register is free or
   accepted, and when fewer than 16 bursts have had AWVALID asserted without
-  their WLAST beat having been loaded into the W output register.
+  their WLAST beat having been loaded into the W output queue (two beats, the
+  head on the port), so up to 17 bursts can show AWVALID before their WLAST
+  beat is presented.
 * WVALID of a burst is first asserted one cycle after the AWVALID of that
   burst, at the earliest. It does not wait for AWREADY.
 * WLAST is set on beat AWLEN+1 of the burst.
@@ -274,11 +276,12 @@ below. A link-down then takes the following steps.
   had its RLAST delivered then gets its remaining beats with RRESP SLVERR,
   RDATA zero and RLAST on the last, oldest read first. Beats of one read are
   never interleaved with beats of another in this phase.
-* The manager keeps its AW, W and AR output registers. Every burst whose
-  AWVALID was asserted is finished with beats of WSTRB and WDATA zero up to
-  WLAST, and every issued read is drained with RREADY high. All these
-  responses are discarded. No new request is issued until every write and
-  read issued before the link-down has completed.
+* The manager keeps its AW and AR output registers and the W beat on the
+  port, and a beat queued behind it is sent with WSTRB and WDATA zero. Every
+  burst whose AWVALID was asserted is finished with beats of WSTRB and WDATA
+  zero up to WLAST, and every issued read is drained with RREADY high. All
+  these responses are discarded. No new request is issued until every write
+  and read issued before the link-down has completed.
 
 Responses of one ID carry only the ID and the response code, so the order of
 the SLVERR responses among themselves is not visible. A write or read that
