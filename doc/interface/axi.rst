@@ -18,10 +18,11 @@ channel fields unchanged.
 Subordinate Port
 ----------------
 
-The subordinate accepts up to 64 writes and 64 reads. A write counts from its
-AW handshake to its B handshake, and a read from its AR handshake until its
-RLAST beat and the RLAST beats of all older reads have been loaded into the R
-output register.
+The subordinate accepts up to 64 writes and 64 reads, and one more read held
+in the AR input register. A write counts from its AW handshake to its B
+handshake, and a read from the cycle in which it moves on from the AR input
+register until its RLAST beat and the RLAST beats of all older reads have been
+loaded into the R output register.
 Reads therefore leave the count in acceptance order, and a completed read
 still counts while an older read is outstanding. In the active state a
 request is accepted only when the conditions below hold.
