@@ -394,7 +394,9 @@ Port                        Dir  Width  Description
 Markers, exit blocks and lost lock are seen after both deskew stages. Every
 rule of Alignment and Deskew, Aligner in low-power idle, Receive Framing and
 Receiver in Low-Power Idle therefore applies to the 36 lanes of the bonded
-link as to the lanes of one module.
+link as to the lanes of one module, except that ``o_word``, ``o_marker`` and
+``o_valid`` come 1 + *D* cycles later than the Timing rule gives, with *D*
+the delay of the module in words.
 
 Bonded Widths and Lane Repair
 -----------------------------
