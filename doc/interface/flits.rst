@@ -69,9 +69,12 @@ Bits     Field        Meaning
 A data flit has at least one tagged chunk, and a null flit has no tag. Every
 flit carries the latest ack, the NAK request, the ``hold`` bit and a credit
 field, whatever its type, except that both IDLE flits carry those of the
-entry decision. The ``hold`` bit of an IDLE flit is always 0, because a
-transmitter never decides to enter idle while its own HOLD is set. The
-credit field is the 32-bit word from ``hsd_credit``, stored like the header.
+entry decision. A null flit that ends after the decision carries the latest
+ack, so the IDLE flits can carry an older ack than the flit before them,
+which the partner ignores (`Acks`_). The ``hold`` bit of an IDLE flit is
+always 0, because a transmitter never decides to enter idle while its own
+HOLD is set. The credit field is the 32-bit word from ``hsd_credit``, stored
+like the header.
 
 Slot Streams
 ------------

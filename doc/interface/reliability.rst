@@ -121,9 +121,12 @@ Every CRC-good flit's header is used. An ack *a* covers every number up to
 (base to next number minus 1). Any other ack is ignored, and so is an ack with
 ``i_hdr_ack_valid`` low. A header in cycle *t* is registered in cycle *t* + 1,
 checked against the window in that cycle and applied in cycle *t* + 2, so the
-first flit start that sees its effect is in cycle *t* + 3. Acks of one
-receiver never go backwards, so a header checked against a base that the
-previous header is about to advance is still correct.
+first flit start that sees its effect is in cycle *t* + 3. Apart from the
+IDLE flits, acks of one receiver never go backwards, so a header checked
+against a base that the previous header is about to advance is still
+correct. The IDLE flits carry the ack of the entry decision, which can be
+older than the ack of the flit before them. That ack lies outside the window
+and is ignored.
 
 An ack that frees flits beyond the replay pointer moves the pointer to the new
 base in the same cycle, so a replay never sends a freed flit and ends when it

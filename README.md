@@ -67,10 +67,10 @@ one on each die, form a link.
 - 512-bit messages in four independently credited classes, and a 512-bit
   AXI4-Stream channel.
 - Low-power idle of each direction, on after reset: two IDLE flits that
-  carry the latest ack, NAK state and credit field, lane drivers and
-  receive samplers off, clock gates on the lane stages, a refresh timer for
-  drift tracking, and an exit by a few training blocks that frame the next
-  flit without retraining. Sequence numbers, acks and credits carry on
+  carry the ack, NAK state and credit field of the entry decision, lane
+  drivers and receive samplers off, clock gates on the lane stages, a
+  refresh timer for drift tracking, and an exit by a few training blocks
+  that frame the next flit without retraining. Sequence numbers, acks and credits carry on
   across the idle period. A receiver with an eye-copy move due sets the
   HOLD header bit, which keeps the partner's transmitter awake until its
   moves are done.
