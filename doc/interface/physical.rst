@@ -63,8 +63,11 @@ Lane Patterns
 -------------
 
 Every lane has a 23-bit LFSR (x\ :sup:`23` + x\ :sup:`18` + 1) that advances
-32 bits per cycle, seeded from the lane number (the lane within its module in
-the bonded build). Its output obeys
+32 bits per cycle. The state holds the last 23 output bits with the newest in
+bit 0. Each bit step outputs bit 22 XOR bit 17 and shifts it into bit 0, and
+word bit 0 goes first. Lane *n* (the lane within its module in the bonded
+build) is seeded with *n* × 2\ :sup:`18` + 0x2D4B1, and the first word of
+lane 0 is 0x02F0A10D. The output obeys
 *b*\ [*n*] = *b*\ [*n* − 18] ⊕ *b*\ [*n* − 23], which the receiver checks over
 the last two received words without any word alignment.
 
