@@ -256,7 +256,9 @@ LANE_STATUSl   22:16    MON_CODE        DLL code of the monitor sampler
 LANE_EYEl      6:0      EYE_LO          Low edge of the eye, in codes
 LANE_EYEl      14:8     EYE_HI          High edge of the eye, in codes
 LANE_EYEl      22:16    WIDTH           EYE_HI - EYE_LO + 1, or 0 when EYE_HI
-                                        is below EYE_LO
+                                        is below EYE_LO. A lane without a
+                                        trained eye (after reset, or failed)
+                                        reads EYE_LO = EYE_HI = 0 and WIDTH 1
 LINK_WIDTH     5:0      TX_LANES        Data lanes of the transmit map: 32,
                                         16, 8, or 0 without a map
 LINK_WIDTH     13:8     RX_LANES        Data lanes of the receive map
