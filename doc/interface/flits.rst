@@ -489,7 +489,8 @@ still carries the old ack, so the acceptance wins.
 within the last ``i_burst_window`` processed flits, counting the error itself
 (register defaults 4 and 64). A count of 1 raises it on any CRC error, and a
 count of 0 turns the detector off. It stays high until ``i_state`` leaves
-LT_ACTIVE.
+LT_ACTIVE. The burst history is kept through a retrain, so one more CRC error
+soon after a CRC-burst retrain can start the next.
 
 ``i_valid`` carries RX valid of each logical lane with its word. A flit whose
 last beat was invalid on every lane of the map is dropped without a CRC error
