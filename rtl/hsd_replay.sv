@@ -182,7 +182,8 @@ module hsd_replay
   // --------------------------------------------------------------------------
   // Stage B reads the window and stage C writes it. Acks of one receiver
   // only move forward, so a stage B check against a base that stage C is
-  // about to advance is still correct.
+  // about to advance is still correct. The older ack of an IDLE flit comes
+  // a whole flit after the newer one, when it already lies below the base.
   assign b_dist  = a_ack_r - base_r;
   assign b_count = next_r - base_r;
   assign b_free  = a_valid_r && a_ack_valid_r && (b_dist < b_count);
