@@ -46,10 +46,9 @@ module hsd_align
 
   localparam int unsigned TIME_W = TBLOCK_COUNT_W + $clog2(TBLOCK_WORDS);
   localparam int unsigned DELAY_W = $clog2(MAX_DELAY + 1);
-  localparam int unsigned SKEW_W = DELAY_W + 1;
-  localparam int unsigned GROUPS = 3;
-  localparam int unsigned GROUP_W = NUM_PHY_LANES / GROUPS;
-  localparam int unsigned NUM_GROUPS = NUM_MODULES * GROUPS;
+  localparam int unsigned COLLECT_CYCLES = 256;
+  localparam int unsigned COLLECT_W = $clog2(COLLECT_CYCLES);
+  localparam int unsigned TALLY_W = $clog2(NUM_PHY_LANES + 1);
   localparam int unsigned NUM_LANES = NUM_MODULES * NUM_PHY_LANES;
   localparam int unsigned MODULE_MAX_DELAY = 2 * MAX_DELAY;
   localparam int unsigned MODULE_DELAY_W = $clog2(MODULE_MAX_DELAY + 1);
@@ -57,7 +56,7 @@ module hsd_align
   localparam int unsigned MON_INDEX_W = OFFSET_W + 1;
 
   typedef logic [TIME_W-1:0] stamp_t;
-  typedef logic signed [SKEW_W-1:0] skew_t;
+  typedef logic [TALLY_W-1:0] tally_t;
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [MON_INDEX_W-1:0] mon_index_t;
   typedef logic [NUM_LANES-1:0] lane_mask_t;
@@ -106,160 +105,225 @@ module hsd_align
   end
 
   // --------------------------------------------------------------------------
-  // Reference arrival
+  // Collection window
   // --------------------------------------------------------------------------
-  // The first lane of a module to see a training block sets the module's
-  // reference, and every lane of the module is measured against it. Lanes more
-  // than MAX_DELAY words from the latest lane are left out of the deskew.
-  logic   [NUM_MODULES-1:0] ref_valid_r;
-  stamp_t                   ref_arrival_r[NUM_MODULES];
-  stamp_t                   ref_candidate[NUM_MODULES];
+  // The window opens when the first lane of the link measures its arrival,
+  // and not at the search, because the partner may start its training blocks
+  // long after this side searches. A lane not measured when it closes is
+  // left out.
+  lane_mask_t                 measured;
+  logic                       collect_open_r;
+  logic       [COLLECT_W-1:0] collect_age_r;
+  logic                       collect_closed_r;
+
+  assign measured = arrival_valid & lane_enable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_search) begin
+      collect_open_r   <= 1'b0;
+      collect_age_r    <= '0;
+      collect_closed_r <= 1'b0;
+    end else begin
+      if (measured != '0) collect_open_r <= 1'b1;
+      if (collect_open_r && !collect_closed_r) begin
+        collect_age_r <= collect_age_r + 1'b1;
+        if (collect_age_r == COLLECT_W'(COLLECT_CYCLES - 1)) collect_closed_r <= 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Choice of the deskewed lanes
+  // --------------------------------------------------------------------------
+  // Every lane of a module is tried in turn as its latest lane, one try per
+  // cycle from lane 0. A try counts the measured lanes that arrive 0 to
+  // MAX_DELAY words before the tried lane, and the first try with the largest
+  // count gives the module's deskewed lanes.
+  logic       [NUM_MODULES-1:0] all_measured;
+  logic       [NUM_MODULES-1:0] begun_r;
+  logic       [NUM_MODULES-1:0] trying_r;
+  lane_idx_t                    try_lane_r     [NUM_MODULES];
+  lane_mask_t                   tried_set_r;
+  stamp_t                       top_r          [NUM_MODULES];
+  logic       [NUM_MODULES-1:0] top_ok_r;
+  logic       [NUM_MODULES-1:0] top_valid_r;
+  logic       [NUM_MODULES-1:0] top_last_r;
+  lane_mask_t                   window_r;
+  delay_t                       lag_r          [  NUM_LANES];
+  stamp_t                       window_top_r   [NUM_MODULES];
+  logic       [NUM_MODULES-1:0] window_valid_r;
+  logic       [NUM_MODULES-1:0] window_last_r;
+  tally_t                       tally_r        [NUM_MODULES];
+  lane_mask_t                   tally_set_r;
+  stamp_t                       tally_top_r    [NUM_MODULES];
+  logic       [NUM_MODULES-1:0] tally_valid_r;
+  logic       [NUM_MODULES-1:0] tally_last_r;
+  tally_t                       best_tally_r   [NUM_MODULES];
+  stamp_t                       best_top_r     [NUM_MODULES];
+  lane_mask_t                   best_set_r;
+  logic       [NUM_MODULES-1:0] chosen_r;
+  logic       [NUM_MODULES-1:0] chosen_d1_r;
+  logic       [NUM_MODULES-1:0] chosen_d2_r;
 
   always_comb begin
     for (int m = 0; m < NUM_MODULES; m++) begin
-      ref_candidate[m] = '0;
-      for (int l = NUM_PHY_LANES - 1; l >= 0; l--) begin
-        if (arrival_valid[m*NUM_PHY_LANES+l]) ref_candidate[m] = arrival[m*NUM_PHY_LANES+l];
+      all_measured[m] = (lane_enable[m*NUM_PHY_LANES+:NUM_PHY_LANES] &
+                         ~measured[m*NUM_PHY_LANES+:NUM_PHY_LANES]) == '0;
+    end
+  end
+
+  // Start and tried lane
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (!i_rst_n || i_search) begin
+        begun_r[m]    <= 1'b0;
+        trying_r[m]   <= 1'b0;
+        try_lane_r[m] <= '0;
+      end else if (!begun_r[m]) begin
+        if ((lane_enable != '0) && (all_measured[m] || collect_closed_r)) begin
+          begun_r[m]  <= 1'b1;
+          trying_r[m] <= 1'b1;
+        end
+      end else if (trying_r[m]) begin
+        try_lane_r[m] <= try_lane_r[m] + 1'b1;
+        if (try_lane_r[m] == lane_idx_t'(NUM_PHY_LANES - 1)) trying_r[m] <= 1'b0;
       end
+    end
+  end
+
+  // The lanes measured at the start take part, and no later one
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (!i_rst_n || i_search) begin
+        tried_set_r[m*NUM_PHY_LANES+:NUM_PHY_LANES] <= '0;
+      end else if (!begun_r[m]) begin
+        tried_set_r[m*NUM_PHY_LANES+:NUM_PHY_LANES] <= measured[m*NUM_PHY_LANES+:NUM_PHY_LANES];
+      end
+    end
+  end
+
+  // Tried lane, or the chosen latest lane once the tries are over
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      stamp_t candidate;
+      logic   candidate_ok;
+      candidate    = '0;
+      candidate_ok = 1'b0;
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        if (try_lane_r[m] == lane_idx_t'(l)) begin
+          candidate    = arrival[m*NUM_PHY_LANES+l];
+          candidate_ok = tried_set_r[m*NUM_PHY_LANES+l];
+        end
+      end
+      if (!i_rst_n || i_search) begin
+        top_r[m]       <= '0;
+        top_ok_r[m]    <= 1'b0;
+        top_valid_r[m] <= 1'b0;
+        top_last_r[m]  <= 1'b0;
+      end else if (trying_r[m]) begin
+        top_r[m]       <= candidate;
+        top_ok_r[m]    <= candidate_ok;
+        top_valid_r[m] <= 1'b1;
+        top_last_r[m]  <= (try_lane_r[m] == lane_idx_t'(NUM_PHY_LANES - 1));
+      end else begin
+        top_r[m]       <= best_top_r[m];
+        top_ok_r[m]    <= chosen_r[m];
+        top_valid_r[m] <= 1'b0;
+        top_last_r[m]  <= 1'b0;
+      end
+    end
+  end
+
+  // Lanes within the deskew range below the top. A lane arriving after the
+  // top wraps to a large difference and is out.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_LANES; p++) begin
+      stamp_t lag;
+      logic   member;
+      lag = top_r[p/NUM_PHY_LANES] - arrival[p];
+      member = chosen_r[p/NUM_PHY_LANES] ? (best_set_r[p] && measured[p]) : tried_set_r[p];
+      if (!i_rst_n || i_search) begin
+        window_r[p] <= 1'b0;
+      end else begin
+        window_r[p] <= top_ok_r[p/NUM_PHY_LANES] && member && (lag <= stamp_t'(MAX_DELAY));
+      end
+      lag_r[p] <= delay_t'(lag);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_MODULES; m++) begin
       if (!i_rst_n || i_search) begin
-        ref_valid_r[m]   <= 1'b0;
-        ref_arrival_r[m] <= '0;
-      end else if (!ref_valid_r[m] && |arrival_valid[m*NUM_PHY_LANES+:NUM_PHY_LANES]) begin
-        ref_valid_r[m]   <= 1'b1;
-        ref_arrival_r[m] <= ref_candidate[m];
+        window_valid_r[m] <= 1'b0;
+        window_last_r[m]  <= 1'b0;
+        tally_valid_r[m]  <= 1'b0;
+        tally_last_r[m]   <= 1'b0;
+      end else begin
+        window_valid_r[m] <= top_valid_r[m];
+        window_last_r[m]  <= top_last_r[m];
+        tally_valid_r[m]  <= window_valid_r[m];
+        tally_last_r[m]   <= window_last_r[m];
+      end
+      window_top_r[m] <= top_r[m];
+      tally_top_r[m]  <= window_top_r[m];
+      tally_r[m]      <= tally_t'($countones(window_r[m*NUM_PHY_LANES+:NUM_PHY_LANES]));
+    end
+    tally_set_r <= window_r;
+  end
+
+  // Largest count
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      if (!i_rst_n || i_search) begin
+        best_tally_r[m]                            <= '0;
+        best_top_r[m]                              <= '0;
+        best_set_r[m*NUM_PHY_LANES+:NUM_PHY_LANES] <= '0;
+        chosen_r[m]                                <= 1'b0;
+        chosen_d1_r[m]                             <= 1'b0;
+        chosen_d2_r[m]                             <= 1'b0;
+      end else begin
+        if (tally_valid_r[m] && tally_r[m] > best_tally_r[m]) begin
+          best_tally_r[m]                            <= tally_r[m];
+          best_top_r[m]                              <= tally_top_r[m];
+          best_set_r[m*NUM_PHY_LANES+:NUM_PHY_LANES] <= tally_set_r[m*NUM_PHY_LANES+:NUM_PHY_LANES];
+        end
+        if (tally_valid_r[m] && tally_last_r[m]) chosen_r[m] <= 1'b1;
+        chosen_d1_r[m] <= chosen_r[m];
+        chosen_d2_r[m] <= chosen_d1_r[m];
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Skew against the reference
+  // Delays
   // --------------------------------------------------------------------------
-  lane_mask_t in_range_r;
-  skew_t      skew_r     [NUM_LANES];
+  // The window of the chosen top is ready two cycles after the choice
+  lane_mask_t deskewed_r;
+  logic       lanes_ready_r;
+  logic       done_r;
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_LANES; p++) begin
-      stamp_t difference;
-      difference = arrival[p] - ref_arrival_r[p/NUM_PHY_LANES];
       if (!i_rst_n || i_search) begin
-        in_range_r[p] <= 1'b0;
-        skew_r[p]     <= '0;
+        deskewed_r[p]   <= 1'b0;
+        lane_delay_r[p] <= '0;
+      end else if (chosen_d2_r[p/NUM_PHY_LANES] && window_r[p]) begin
+        deskewed_r[p]   <= 1'b1;
+        lane_delay_r[p] <= lag_r[p];
       end else begin
-        in_range_r[p] <= arrival_valid[p] && ref_valid_r[p/NUM_PHY_LANES] && ($signed(
-            difference
-        ) >= -$signed(
-            TIME_W'(MAX_DELAY)
-        )) && ($signed(
-            difference
-        ) <= $signed(
-            TIME_W'(MAX_DELAY)
-        ));
-        skew_r[p] <= skew_t'(difference);
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Latest lane
-  // --------------------------------------------------------------------------
-  function automatic skew_t skew_max(input skew_t a, input logic a_ok, input skew_t b,
-                                     input logic b_ok);
-    if (!a_ok) return b;
-    if (!b_ok) return a;
-    return (a > b) ? a : b;
-  endfunction
-
-  skew_t      group_max_r   [ NUM_GROUPS];
-  logic       group_ok_r    [ NUM_GROUPS];
-  skew_t      latest_r      [NUM_MODULES];
-  lane_mask_t in_range_d1_r;
-  lane_mask_t in_range_d2_r;
-  skew_t      skew_d1_r     [  NUM_LANES];
-  skew_t      skew_d2_r     [  NUM_LANES];
-
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      skew_t max_value;
-      logic  max_ok;
-      max_value = '0;
-      max_ok    = 1'b0;
-      for (int j = 0; j < GROUP_W; j++) begin
-        max_value = skew_max(max_value, max_ok, skew_r[g*GROUP_W+j], in_range_r[g*GROUP_W+j]);
-        max_ok    = max_ok || in_range_r[g*GROUP_W+j];
-      end
-      if (!i_rst_n || i_search) begin
-        group_max_r[g] <= '0;
-        group_ok_r[g]  <= 1'b0;
-      end else begin
-        group_max_r[g] <= max_value;
-        group_ok_r[g]  <= max_ok;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int m = 0; m < NUM_MODULES; m++) begin
-      skew_t max_value;
-      logic  max_ok;
-      max_value = '0;
-      max_ok    = 1'b0;
-      for (int g = 0; g < GROUPS; g++) begin
-        max_value = skew_max(max_value, max_ok, group_max_r[m*GROUPS+g], group_ok_r[m*GROUPS+g]);
-        max_ok    = max_ok || group_ok_r[m*GROUPS+g];
-      end
-      if (!i_rst_n || i_search) begin
-        latest_r[m] <= '0;
-      end else begin
-        latest_r[m] <= max_value;
+        deskewed_r[p]   <= 1'b0;
+        lane_delay_r[p] <= '0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_search) begin
-      in_range_d1_r <= '0;
-      in_range_d2_r <= '0;
+      lanes_ready_r <= 1'b0;
     end else begin
-      in_range_d1_r <= in_range_r;
-      in_range_d2_r <= in_range_d1_r;
+      lanes_ready_r <= (chosen_d2_r == '1);
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    skew_d1_r <= skew_r;
-    skew_d2_r <= skew_d1_r;
-  end
-
-  // --------------------------------------------------------------------------
-  // Delays
-  // --------------------------------------------------------------------------
-  lane_mask_t deskewed_r;
-  logic       lanes_ready;
-  logic       done_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_LANES; p++) begin
-      skew_t lag;
-      lag = latest_r[p/NUM_PHY_LANES] - skew_d2_r[p];
-      if (!i_rst_n || i_search) begin
-        deskewed_r[p]   <= 1'b0;
-        lane_delay_r[p] <= '0;
-      end else if (in_range_d2_r[p] && lag >= 0 && lag <= skew_t'(MAX_DELAY)) begin
-        deskewed_r[p]   <= 1'b1;
-        lane_delay_r[p] <= delay_t'(lag);
-      end else begin
-        deskewed_r[p]   <= 1'b0;
-        lane_delay_r[p] <= '0;
-      end
-    end
-  end
-
-  assign lanes_ready = (lane_enable != '0) && ((lane_enable & ~(deskewed_r & lane_locked)) == '0);
 
   assign o_lane_locked = lane_locked;
   assign o_lane_deskewed = deskewed_r & lane_locked;
@@ -352,7 +416,7 @@ module hsd_align
       if (!i_rst_n || i_search) begin
         done_r <= 1'b0;
       end else begin
-        done_r <= lanes_ready;
+        done_r <= lanes_ready_r;
       end
     end
 
@@ -369,7 +433,6 @@ module hsd_align
     // its block count, as for the lane skew, so the module skew is taken
     // modulo 4,096 words and never mistakes a gap of one block for none.
     module_delay_t                   module_delay_r     [NUM_MODULES];
-    stamp_t                          module_value_r     [NUM_MODULES];
     logic          [NUM_MODULES-1:0] module_seen_r;
     logic signed   [     TIME_W-1:0] module_gap_r;
     logic                            ready_r;
@@ -378,13 +441,6 @@ module hsd_align
     logic                            skew_valid_r;
     logic                            apart_r;
     logic                            modules_in_range_r;
-
-    // Module value
-    always_ff @(posedge i_clk) begin
-      for (int m = 0; m < NUM_MODULES; m++) begin
-        module_value_r[m] <= ref_arrival_r[m] + TIME_W'(latest_r[m]);
-      end
-    end
 
     // Module gap
     always_ff @(posedge i_clk) begin
@@ -397,8 +453,8 @@ module hsd_align
           module_seen_r[m] <= |(deskewed_r[m*NUM_PHY_LANES+:NUM_PHY_LANES] &
                                 lane_locked[m*NUM_PHY_LANES+:NUM_PHY_LANES]);
         end
-        module_gap_r <= module_value_r[1] - module_value_r[0];
-        ready_r      <= lanes_ready;
+        module_gap_r <= best_top_r[1] - best_top_r[0];
+        ready_r      <= lanes_ready_r;
       end
     end
 
@@ -711,13 +767,34 @@ module hsd_align
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Cycles from the opening of the collection window
+  localparam int unsigned END_CYCLES = COLLECT_CYCLES + NUM_PHY_LANES + 8 + (NUM_MODULES - 1);
+
+  logic       [$clog2(END_CYCLES + 1)-1:0] since_first_r;
+  lane_mask_t                              chosen_lanes;
+
+  always_comb begin
+    for (int p = 0; p < NUM_LANES; p++) chosen_lanes[p] = chosen_r[p/NUM_PHY_LANES];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_search || !collect_open_r) since_first_r <= '0;
+    else if (int'(since_first_r) < END_CYCLES) since_first_r <= since_first_r + 1'b1;
+  end
+
   // verilog_format: off
   a_deskew_needs_lock: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (o_lane_deskewed & ~o_lane_locked) == '0)
     else $error("hsd_align: deskewed lane without lock");
-  a_done_covers_enabled: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    o_done |-> ((i_lane_enable & ~o_lane_locked) == '0) || $changed(i_lane_enable))
-    else $error("hsd_align: done with an enabled lane unlocked");
+  a_done_holds: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_done && !i_search |=> o_done)
+    else $error("hsd_align: done fell without a search");
+  a_deskew_after_choice: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (o_lane_deskewed & ~chosen_lanes) == '0)
+    else $error("hsd_align: lane deskewed before the choice of its module");
+  a_end_bound: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    int'(since_first_r) >= END_CYCLES && i_lane_enable != '0 |-> o_done)
+    else $error("hsd_align: alignment not ended %0d cycles after the first arrival", END_CYCLES);
   a_search_clears: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_search |=> !o_done && o_lane_deskewed == '0)
     else $error("hsd_align: search did not clear the deskew");
