@@ -108,6 +108,7 @@ module tb_hsd_align;
   int unsigned                         skew                       [NUM_PHY_LANES];
   phy_mask_t                           dead;
   phy_mask_t                           silent;
+  phy_mask_t                           stuck;
   bit                                  send_marker;
   int unsigned                         error_per_mille = 0;
   // Loop bound of channel_step. A variable keeps Verilator from unrolling
@@ -170,9 +171,10 @@ module tb_hsd_align;
     end else if (tx_mode == TX_IDLE) begin
       w = $urandom();
     end else if (tx_mode == TX_BLOCKS) begin
+      // A stuck lane sends count 0 in every block, so no two blocks agree
       case (block_word)
         0: w = COMMA_WORD;
-        1: w = {TBLOCK_TAG, lane_idx_t'(p), block_count};
+        1: w = {TBLOCK_TAG, lane_idx_t'(p), stuck[p] ? TBLOCK_COUNT_W'(0) : block_count};
         default: begin
           w       = lfsr_word(lfsr[p]);
           lfsr[p] = lfsr_next(lfsr[p]);
@@ -249,9 +251,9 @@ module tb_hsd_align;
   // ==========================================================================
   // Checker
   // ==========================================================================
-  // Once the live lanes are deskewed, every one of them must show, in the
-  // same cycle, the word sent in cycle (now - latency), where the latency is
-  // set by the latest live lane.
+  // Once alignment has ended, every kept lane must show, in the same cycle,
+  // the word sent in cycle (now - latency), where the latency is set by the
+  // latest kept lane.
 
   int unsigned errors;
   int unsigned checks;
@@ -260,6 +262,7 @@ module tb_hsd_align;
   bit          check_words;
   int unsigned latency;
   phy_mask_t   live;
+  phy_mask_t   kept;
 
   task automatic fail(input string msg);
     errors++;
@@ -270,7 +273,7 @@ module tb_hsd_align;
     int unsigned worst;
     worst = 0;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      if (live[p] && skew[p] / WORD_W > worst) worst = skew[p] / WORD_W;
+      if (kept[p] && skew[p] / WORD_W > worst) worst = skew[p] / WORD_W;
     end
     return worst + LATENCY;
   endfunction
@@ -463,7 +466,7 @@ module tb_hsd_align;
       sent = lane_idx + 1 - latency;
       exit_model_outputs(sent);
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
-        if (live[p] && !shift_hist[p][sent%TX_HIST]) begin
+        if (kept[p] && !shift_hist[p][sent%TX_HIST]) begin
           bit exp_valid;
           bit exp_marker;
           exp_valid = !held && valid_model(p, sent);
@@ -490,8 +493,8 @@ module tb_hsd_align;
           if (out_marker[p] !== exp_marker) begin
             fail($sformatf("lane %0d marker %0b expected %0b", p, out_marker[p], exp_marker));
           end
-        end else if (out_marker[p] === 1'b1 && !lane_deskewed[p]) begin
-          fail($sformatf("marker on lane %0d, which is not deskewed", p));
+        end else if (out_marker[p] === 1'b1 && !lane_locked[p]) begin
+          fail($sformatf("marker on lane %0d, which is not locked", p));
         end
       end
       exit_model_update(sent);
@@ -548,7 +551,7 @@ module tb_hsd_align;
   always @(posedge clk) begin
     if (rst_n && search_armed && tx_cycle >= search_cycle + 2 && tx_cycle <= search_cycle + 3) begin
       for (int p = 0; p < NUM_PHY_LANES; p++) begin
-        if (live[p]) begin
+        if (kept[p]) begin
           int unsigned sent;
           sent = (tx_cycle - 1 - LATENCY - skew[p] / WORD_W) % TX_HIST;
           checks++;
@@ -582,6 +585,10 @@ module tb_hsd_align;
   int unsigned resets = 1;
   int unsigned traffic_cycles = 2000;
   int unsigned done_bound = 200;
+  int unsigned left_out_bound = 400;
+  int unsigned outlier_bits = 308;
+  int unsigned outlier_spread = 0;
+  int unsigned stuck_lanes = 0;
   int unsigned enable_drops = 0;
   bit          edge_drive = 1'b0;
   string       idle_test = "";
@@ -621,6 +628,15 @@ module tb_hsd_align;
         "eight_early": begin
           // One lane exactly 8 words ahead of all others
           skew[p] = base + ((p == late) ? 0 : MAX_SKEW_BITS);
+        end
+        "late": begin
+          // Lanes within 20 UI, and one lane outlier_bits or more behind
+          skew[p] = base + ((p == late) ? outlier_bits + $urandom_range(outlier_spread) :
+              $urandom_range(20));
+        end
+        "early": begin
+          // One lane outlier_bits or more ahead of the others, which are within 20 UI
+          skew[p] = base + ((p == late) ? 0 : outlier_bits + $urandom_range(20));
         end
         default: begin
           skew[p] = base + $urandom_range(MAX_SKEW_BITS);
@@ -687,27 +703,65 @@ module tb_hsd_align;
     end
   endtask
 
+  // Kept lanes by the rule of the specification. Each measured lane is
+  // tried as the latest, from lane 0, and the first largest set of measured
+  // lanes that arrive 0 to MAX_DELAY words before it is kept. A lane's
+  // arrival in words is its skew in whole words.
+  function automatic phy_mask_t kept_model();
+    phy_mask_t measured;
+    phy_mask_t best;
+    int        best_count;
+    measured   = live & ~stuck;
+    best       = '0;
+    best_count = 0;
+    for (int j = 0; j < NUM_PHY_LANES; j++) begin
+      phy_mask_t window;
+      window = '0;
+      if (!measured[j]) continue;
+      for (int i = 0; i < NUM_PHY_LANES; i++) begin
+        int lag;
+        lag = int'(skew[j] / WORD_W) - int'(skew[i] / WORD_W);
+        if (measured[i] && lag >= 0 && lag <= int'(MAX_DELAY)) window[i] = 1'b1;
+      end
+      if ($countones(window) > best_count) begin
+        best       = window;
+        best_count = $countones(window);
+      end
+    end
+    return best;
+  endfunction
+
+  // Alignment ends within done_bound when every enabled lane is measured,
+  // and within the bound from the first arrival when one is never measured
   task automatic wait_deskewed();
     int unsigned waited;
+    int unsigned bound;
+    bound = ((lane_enable & ~(live & ~stuck)) == '0) ? done_bound :
+        (done_bound > left_out_bound) ? done_bound : left_out_bound;
     waited = 0;
-    while (waited < done_bound && (lane_deskewed & live) != live) begin
+    while (waited < bound && !(done === 1'b1 && (lane_deskewed & kept) == kept)) begin
       run_cycles(1);
       waited++;
     end
-    if ((lane_deskewed & live) != live) begin
+    $display("alignment ended %0d cycles after the search", waited);
+    checks++;
+    if (done !== 1'b1 || lane_deskewed !== kept) begin
       fail($sformatf(
-           "live lanes %h not deskewed after %0d cycles (locked %h deskewed %h)",
-           live,
-           done_bound,
-           lane_locked,
-           lane_deskewed
+           "done %b and deskewed %h after %0d cycles, expected kept lanes %h (locked %h)",
+           done,
+           lane_deskewed,
+           bound,
+           kept,
+           lane_locked
            ));
     end
   endtask
 
-  // Training blocks until the live lanes are deskewed, then traffic with
-  // markers, checked word by word.
+  // Training blocks until alignment ends, then traffic with markers,
+  // checked word by word on the kept lanes
   task automatic train_and_check(input bit search_first);
+    kept = kept_model();
+    $display("kept lanes %h", kept);
     check_words   = 1'b0;
     tx_mode       = TX_BLOCKS;
     inject_errors = 1'b1;
@@ -727,16 +781,14 @@ module tb_hsd_align;
     inject_errors = 1'b0;
     run_cycles(TBLOCK_WORDS * 2);
     checks++;
-    if (done !== (live == lane_enable)) begin
-      fail($sformatf("done %0b with live %h enabled %h", done, live, lane_enable));
-    end
+    if (done !== 1'b1) fail("done fell after the end of alignment");
     checks++;
     if ((lane_locked & ~live) != '0) begin
       fail($sformatf("lanes %h locked without a pattern", lane_locked & ~live));
     end
     checks++;
-    if ((lane_deskewed & ~live) != '0) begin
-      fail($sformatf("lanes %h deskewed without a pattern", lane_deskewed & ~live));
+    if (lane_deskewed != kept) begin
+      fail($sformatf("lanes %h deskewed, expected %h", lane_deskewed, kept));
     end
 
     // Traffic, with a marker now and then
@@ -786,7 +838,7 @@ module tb_hsd_align;
   endfunction
 
   function automatic bit room_model(input int lane, input bit down);
-    if (!live[lane]) return 1'b0;
+    if (!kept[lane]) return 1'b0;
     if (down) return lane_offset_model(lane) != WORD_W - 1 || lane_delay_model(lane) >= 1;
     return lane_offset_model(lane) != 0 || lane_delay_model(lane) < MAX_DELAY;
   endfunction
@@ -1000,9 +1052,9 @@ module tb_hsd_align;
     return lane;
   endfunction
 
-  // Map lanes: the live lanes, less up to two of them while at least 8 remain
+  // Map lanes: the kept lanes, less up to two of them while at least 8 remain
   task automatic choose_map();
-    pm_lanes = live;
+    pm_lanes = kept;
     repeat ($urandom_range(
         2
     )) begin
@@ -1151,7 +1203,7 @@ module tb_hsd_align;
       exits_made++;
     end
     checks++;
-    if ((lane_locked & live) != live || (lane_deskewed & live) != live) begin
+    if ((lane_locked & kept) != kept || (lane_deskewed & kept) != kept) begin
       fail($sformatf(
            "lock or deskew lost in idle (locked %h deskewed %h)", lane_locked, lane_deskewed));
     end
@@ -1232,6 +1284,9 @@ module tb_hsd_align;
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     void'($value$plusargs("error_per_mille=%d", error_per_mille));
     void'($value$plusargs("done_bound=%d", done_bound));
+    void'($value$plusargs("outlier_bits=%d", outlier_bits));
+    void'($value$plusargs("outlier_spread=%d", outlier_spread));
+    void'($value$plusargs("stuck_lanes=%d", stuck_lanes));
     void'($value$plusargs("enable_drops=%d", enable_drops));
     void'($value$plusargs("move_test=%s", move_test));
     void'($value$plusargs("move_count=%d", move_count));
@@ -1312,8 +1367,9 @@ module tb_hsd_align;
     silent      = pick_lanes(silent_lanes, dead);
     lane_enable = ~pick_lanes(disabled_lanes, dead | silent);
     live        = lane_enable & ~dead & ~silent;
+    stuck       = pick_lanes(stuck_lanes, ~live);
     choose_skews();
-    $display("dead %h silent %h enabled %h", dead, silent, lane_enable);
+    $display("dead %h silent %h stuck %h enabled %h", dead, silent, stuck, lane_enable);
 
     rst_n  = 1'b0;
     search = 1'b0;
