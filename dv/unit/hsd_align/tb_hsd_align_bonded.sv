@@ -13,6 +13,7 @@ module tb_hsd_align_bonded;
   localparam int unsigned TX_HIST = 128;
   localparam int unsigned MODULE_RANGE = 16;
   localparam int unsigned DONE_BOUND = 216;
+  localparam int unsigned LEFT_OUT_BOUND = 400;
   localparam int unsigned SKEW_W = 12;
 
   typedef logic [NUM_LANES-1:0] lane_mask_t;
@@ -119,6 +120,7 @@ module tb_hsd_align_bonded;
   int                                  mon_shift            [NUM_LANES];
   lane_mask_t                          data_noise;
   lane_mask_t                          lost;
+  lane_mask_t                          dead;
   int unsigned                         marker_per_cent = 10;
   word_t                               tx_hist              [NUM_LANES] [TX_HIST];
   bit                                  marker_hist          [  TX_HIST];
@@ -179,7 +181,7 @@ module tb_hsd_align_bonded;
       line[p]          = {sent, line[p][HIST_WORDS*WORD_W-1:WORD_W]};
       rx_valid[m][l]   = !lost[p];
       rxv_hist[p][now] = !lost[p];
-      if (lost[p] || data_noise[p]) begin
+      if (lost[p] || data_noise[p] || dead[p]) begin
         rx_word[m][l] = $urandom();
       end else begin
         rx_word[m][l] = line[p][(HIST_WORDS-1)*WORD_W-skew[p]-data_shift[p]+:WORD_W];
@@ -208,7 +210,7 @@ module tb_hsd_align_bonded;
   // Expected outcome from the specification
   // ==========================================================================
   // The value of a lane is its arrival in whole words, and a module's value is
-  // that of its latest enabled lane. A word sent in cycle s shows on o_word
+  // that of its latest kept lane. A word sent in cycle s shows on o_word
   // in cycle s + a + 5 + d + 1 + D, where a is the lane's arrival in words,
   // d its deskew delay and D its module delay.
 
@@ -222,6 +224,12 @@ module tb_hsd_align_bonded;
   bit          offset31;
   bit          module_one_off;
   lane_mask_t  live;
+  lane_mask_t  kept;
+  int          late_lane = -1;
+  int unsigned late_bits;
+  int          early_lane = -1;
+  int unsigned early_bits;
+  int          dead_lane = -1;
   bit          check_words;
   int unsigned latency         [NUM_MODULES];
   int          expected_gap;
@@ -240,15 +248,46 @@ module tb_hsd_align_bonded;
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
       int p;
       p = m * NUM_PHY_LANES + l;
-      if (live[p] && skew[p] / WORD_W > worst) worst = skew[p] / WORD_W;
+      if (kept[p] && skew[p] / WORD_W > worst) worst = skew[p] / WORD_W;
     end
     return worst;
   endfunction
 
+  // Kept lanes of each module: each live lane is tried as the latest, from
+  // lane 0, and the first largest set of live lanes of the module that
+  // arrive 0 to 8 words before it is kept
+  function automatic lane_mask_t kept_model();
+    lane_mask_t result;
+    result = '0;
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      lane_mask_t best;
+      int         best_count;
+      best       = '0;
+      best_count = 0;
+      for (int j = m * NUM_PHY_LANES; j < (m + 1) * NUM_PHY_LANES; j++) begin
+        lane_mask_t window;
+        window = '0;
+        if (!live[j]) continue;
+        for (int i = m * NUM_PHY_LANES; i < (m + 1) * NUM_PHY_LANES; i++) begin
+          int lag;
+          lag = int'(skew[j] / WORD_W) - int'(skew[i] / WORD_W);
+          if (live[i] && lag >= 0 && lag <= 8) window[i] = 1'b1;
+        end
+        if ($countones(window) > best_count) begin
+          best       = window;
+          best_count = $countones(window);
+        end
+      end
+      result |= best;
+    end
+    return result;
+  endfunction
+
   task automatic expect_outcome();
     int value[NUM_MODULES];
+    kept = kept_model();
     for (int m = 0; m < NUM_MODULES; m++) value[m] = int'(module_value(m));
-    expected_valid = !module_one_off;
+    expected_valid = (kept[NUM_PHY_LANES-1:0] != '0) && (kept[NUM_LANES-1:NUM_PHY_LANES] != '0);
     expected_gap = expected_valid ? value[1] - value[0] : 0;
     expected_apart    = expected_valid && (expected_gap > int'(MODULE_RANGE) ||
                                            expected_gap < -int'(MODULE_RANGE));
@@ -259,6 +298,7 @@ module tb_hsd_align_bonded;
     end
     $display("module values %0d %0d: gap %0d, measured %0b, apart %0b, latency %0d %0d", value[0],
              value[1], expected_gap, expected_valid, expected_apart, latency[0], latency[1]);
+    $display("kept lanes %h", kept);
   endtask
 
   // Lane skews: within each module from 0 to lane_skew_words words, with both
@@ -279,12 +319,20 @@ module tb_hsd_align_bonded;
         skew[p] = (words + ((m == int'(later_module)) ? module_offset : 0)) * WORD_W + bits;
       end
     end
+    if (late_lane >= 0) skew[late_lane] += late_bits;
+    if (early_lane >= 0) begin
+      for (int l = 0; l < NUM_PHY_LANES; l++) begin
+        int p;
+        p = (early_lane / NUM_PHY_LANES) * NUM_PHY_LANES + l;
+        if (p != early_lane) skew[p] += early_bits;
+      end
+    end
   endtask
 
   // ==========================================================================
   // Checker
   // ==========================================================================
-  // Each live lane must show, in each cycle, the word sent latency cycles
+  // Each kept lane must show, in each cycle, the word sent latency cycles
   // before, where the latency is that of its module. A lane that has lost its
   // received words shows them not valid and with no marker.
 
@@ -304,7 +352,7 @@ module tb_hsd_align_bonded;
         bit          exp_marker;
         m = p / NUM_PHY_LANES;
         l = p % NUM_PHY_LANES;
-        if (live[p]) begin
+        if (kept[p]) begin
           sent = (tx_cycle - 1 - latency[m]) % TX_HIST;
           exp_valid = valid_model(p, sent);
           exp_marker = exp_valid && marker_hist[sent] &&
@@ -348,9 +396,12 @@ module tb_hsd_align_bonded;
   endtask
 
   // o_done and the module skew are checked against the bound from the
-  // search, with every enabled lane locked and deskewed
+  // search, with exactly the kept lanes deskewed. The bound is longer when
+  // an enabled lane is never measured.
   task automatic train(input bit search_first);
     int unsigned waited;
+    int unsigned bound;
+    bound = ((lane_enable & ~live) == '0) ? DONE_BOUND : LEFT_OUT_BOUND;
     check_words = 1'b0;
     training    = 1'b1;
     if (search_first) begin
@@ -361,18 +412,18 @@ module tb_hsd_align_bonded;
       end
     end
     waited = search_first ? 1 : 0;
-    while (waited < DONE_BOUND && done !== 1'b1) begin
+    while (waited < bound && done !== 1'b1) begin
       run_cycles(1);
       waited++;
     end
     if (done !== 1'b1) begin
       fail($sformatf(
-           "o_done low %0d cycles after the search (deskewed %h)", DONE_BOUND, lane_deskewed));
+           "o_done low %0d cycles after the search (deskewed %h)", bound, lane_deskewed));
       return;
     end
     $display("done %0d cycles after the search", waited);
-    if ((lane_deskewed & lane_locked) !== live) begin
-      fail($sformatf("deskewed %h, expected %h", lane_deskewed, live));
+    if ((lane_deskewed & lane_locked) !== kept) begin
+      fail($sformatf("deskewed %h, expected %h", lane_deskewed, kept));
     end
     if (module_skew_valid !== expected_valid || modules_apart !== expected_apart ||
         modules_in_range !== (expected_valid && !expected_apart) ||
@@ -449,7 +500,7 @@ module tb_hsd_align_bonded;
     markers_off = 1'b1;
     run_cycles(drain);
     @(negedge clk);
-    pm_lanes         = live;
+    pm_lanes         = kept;
     pm_idle          = 1'b1;
     exit_start       = tx_cycle + 1000;
     exit_marker_sent = tx_cycle + 1000;
@@ -482,7 +533,7 @@ module tb_hsd_align_bonded;
     int c1;
     for (int m = 0; m < NUM_MODULES; m++) begin
       int offset;
-      do lane[m] = m * NUM_PHY_LANES + $urandom_range(NUM_PHY_LANES - 1); while (!live[lane[m]]);
+      do lane[m] = m * NUM_PHY_LANES + $urandom_range(NUM_PHY_LANES - 1); while (!kept[lane[m]]);
       offset = skew[lane[m]] % WORD_W;
       shift[m] = (offset == WORD_W - 1) ? -1 : (offset == 0) ? 1 : ($urandom_range(1) ? 1 : -1);
       move_lane[m] = lane_idx_t'(lane[m] % NUM_PHY_LANES);
@@ -555,6 +606,11 @@ module tb_hsd_align_bonded;
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     void'($value$plusargs("marker_per_cent=%d", marker_per_cent));
     void'($value$plusargs("lose_lane=%d", lose_lane));
+    void'($value$plusargs("late_lane=%d", late_lane));
+    void'($value$plusargs("late_bits=%d", late_bits));
+    void'($value$plusargs("early_lane=%d", early_lane));
+    void'($value$plusargs("early_bits=%d", early_bits));
+    void'($value$plusargs("dead_lane=%d", dead_lane));
     offset31          = $test$plusargs("offset31");
     module_one_off    = $test$plusargs("module_one_off");
     moves             = $test$plusargs("moves");
@@ -592,7 +648,10 @@ module tb_hsd_align_bonded;
     end
     lane_enable = '1;
     if (module_one_off) lane_enable[1] = '0;
-    live = lane_enable;
+    dead = '0;
+    if (dead_lane >= 0) dead[dead_lane] = 1'b1;
+    if ($test$plusargs("dead_module_1")) dead[NUM_LANES-1:NUM_PHY_LANES] = '1;
+    live = lane_enable & ~dead;
 
     choose_skews();
     expect_outcome();
