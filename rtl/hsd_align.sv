@@ -125,7 +125,7 @@ module hsd_align
       collect_closed_r <= 1'b0;
     end else begin
       if (measured != '0) collect_open_r <= 1'b1;
-      if (collect_open_r && !collect_closed_r) begin
+      if ((collect_open_r || measured != '0) && !collect_closed_r) begin
         collect_age_r <= collect_age_r + 1'b1;
         if (collect_age_r == COLLECT_W'(COLLECT_CYCLES - 1)) collect_closed_r <= 1'b1;
       end
@@ -767,8 +767,8 @@ module hsd_align
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Cycles from the opening of the collection window
-  localparam int unsigned END_CYCLES = COLLECT_CYCLES + NUM_PHY_LANES + 8 + (NUM_MODULES - 1);
+  // Cycles from the one after the first measured lane
+  localparam int unsigned END_CYCLES = COLLECT_CYCLES + NUM_PHY_LANES + 7 + (NUM_MODULES - 1);
 
   logic       [$clog2(END_CYCLES + 1)-1:0] since_first_r;
   lane_mask_t                              chosen_lanes;

@@ -22,8 +22,9 @@ module loses nothing.
 The single-module build (``NUM_MODULES`` = 1) behaves as the rest of this
 specification describes. It differs from release 1.3 only in the rule by
 which an idle transmitter leaves idle for its own HOLD (Low-Power Idle,
-Moves in Idle) and in the register addresses of `Registers of the Bonded
-Link`_, which it now decodes.
+Moves in Idle), in the end of alignment and the choice of the deskewed
+lanes (Alignment and Deskew), and in the register addresses of `Registers
+of the Bonded Link`_, which it now decodes.
 
 Build Parameter and Ports
 -------------------------
@@ -363,16 +364,20 @@ Beyond 16 words        The modules are apart. Lane repair uses one module
                        only, the one that the width rule would pick
                        (`Bonded Widths and Lane Repair`_), and no module
                        delay is applied.
-Not measured           No lane of one module is enabled, so it has no
-                       deskewed lane when every enabled lane is deskewed.
-                       The other module is used alone and no module delay
-                       is applied.
+Not measured           One module has no kept lane, because none of its
+                       lanes is enabled or none was measured. The other
+                       module is used alone and no module delay is
+                       applied.
 =====================  =====================================================
 
-A gap of exactly 16 words is covered. The measurement is made when every
-enabled lane is deskewed, and ``o_done`` of ``hsd_align`` rises once the
-module delay is set. Every enabled lane is deskewed and the module delay set
-within 216 cycles of ``i_search``. The lanes of a module that is apart stay
+A gap of exactly 16 words is covered. Alignment ends in each module by the
+rule of Alignment and Deskew, with one collection window for the link that
+opens when the first lane of either module is measured. The module skew is
+then taken from the kept lanes, and ``o_done`` of ``hsd_align`` rises once
+the module delay is set, 27 cycles after the end in the module that ends
+last. With error-free training blocks from ``i_search`` on, ``o_done`` rises
+within 216 cycles of ``i_search`` when every enabled lane is measured and
+within 400 cycles when an enabled lane is never measured. The lanes of a module that is apart stay
 locked and deskewed within their module and are shown so in LANE_STATUS. The
 measured skew and the apart flag are shown in MODULE_SKEW.
 

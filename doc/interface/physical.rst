@@ -495,8 +495,9 @@ Port                   Dir    Width  Description
                                      unlocked
 ``o_lane_locked``      out    18     Lane locked on the comma
 ``o_lane_deskewed``    out    18     Lane locked and deskewed
-``o_done``             out    1      At least one lane is enabled and every
-                                     enabled lane is deskewed
+``o_done``             out    1      Alignment has ended (**End of
+                                     alignment** below), held until
+                                     ``i_search``
 ``o_word``             out    18x32  Aligned and deskewed word of each lane
 ``o_marker``           out    18     ``o_word`` of a locked lane equals
                                      ``MARKER_WORD``
@@ -524,20 +525,39 @@ after a comma, with ``TBLOCK_TAG`` in bits 31:13) gives the lane's arrival
 time minus 16 times its block count, modulo 4,096. That value is the same for
 lanes with the same skew, whatever block they saw, so a skew of exactly 8
 words is never taken for minus 8. A lane takes the value once two blocks in a
-row agree on it, so a bit error in one block count cannot set a wrong delay. The first lane to report sets a
-reference. Each lane's skew is its arrival against the reference, and lanes
-more than 8 words from the reference are left out. The latest lane gets no
-delay, and every other lane is delayed by its distance from the latest, up to
-8 words. A lane that would need more stays not deskewed.
+row agree on it, so a bit error in one block count cannot set a wrong delay,
+and the lane is then measured.
+
+The deskew keeps the largest set of measured lanes that arrive within 8
+words of each other. Each measured lane is tried in turn as the latest lane,
+from lane 0 up, and the try counts the measured lanes that arrive 0 to 8
+words before it. The first try with the largest count gives the kept lanes.
+The tried lane gets no delay, and every other kept lane is delayed by its
+distance from it. Every other enabled lane is left out of the deskew, whether
+it arrived too early or too late, never locked or was never measured. It
+stays not deskewed until the next search and can still show its lock.
+
+**End of alignment.** Alignment ends when every enabled lane is measured, or
+256 cycles after the first cycle in which a lane is measured, whichever comes
+first. A lane measured after that takes no part. The kept lanes show
+``o_lane_deskewed`` 25 cycles after the end, and ``o_done`` rises one cycle
+later. The window is counted from the first measured lane and not from
+``i_search``, because the partner can start its training blocks long after
+the search. Without a measured lane, or with no lane enabled, alignment does
+not end and the state timeout of training applies. A kept lane whose enable
+falls after the end is deskewed again, at the same delay, once it is measured
+again, and ``o_done`` stays high meanwhile.
 
 **Timing.** A word whose first bit arrives in received word *n* appears on
 ``o_word`` in cycle *n* + 5 + *d*, where *d* is the lane's delay, and
 ``o_marker`` and ``o_valid`` have the same timing. ``o_valid`` is high when
 ``i_rx_valid`` was high for received word *n* and, unless the lane's bit
 offset is 0, for word *n* + 1, which holds the rest of the word. Deskewed
-lanes therefore present words sent in the same cycle together. With training
-blocks on all enabled lanes and skew up to 8 words, every enabled lane is
-deskewed within 200 cycles of ``i_search`` or of reset. ``o_word`` keeps its framing and delays in every
+lanes therefore present words sent in the same cycle together. With
+error-free training blocks on the lanes from ``i_search`` or reset on, and
+skew up to 8 words, ``o_done`` rises within 200 cycles when every enabled
+lane is measured and within 400 cycles when an enabled lane is never
+measured. ``o_word`` keeps its framing and delays in every
 later state until the next search, except where an eye-copy move changes
 them without changing the word stream (below).
 

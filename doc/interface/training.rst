@@ -288,7 +288,14 @@ SWEEP report.
 Alignment starts with a one-cycle pulse on ``o_align_search``, with
 ``o_align_lane_enable`` set to the lanes found and passed. It ends when
 ``i_align_done`` is high after having been low since the start. The receive
-good set is the lanes found, passed and reported in ``i_align_lane_ok``.
+good set is the lanes found, passed and reported in ``i_align_lane_ok``. The
+aligner ends alignment when every enabled lane has measured its arrival, or
+256 cycles after the first lane did, and reports only the lanes that it
+deskews (Alignment and Deskew). A lane that arrives more than 8 words from
+the largest group of lanes, never locks or never measures its arrival is
+therefore left out of the good set and is repaired by the lane map like a
+dead lane. With error-free training blocks from the search on, alignment
+ends within 400 cycles of ``o_align_search``.
 
 Lane repair sends the receive good set and ``i_fec_request`` (the FEC request
 of the own receiver, from ``FEC_CTRL.REQUEST``) as the REPAIR report. The
