@@ -127,6 +127,24 @@ yet built. Each has a line and its reason.
        fails its exit about 320 cycles later, before the RETRAIN report
        crosses the sideband. The specification gives this order of events,
        and the link trains again as for any retrain.
+   * - A lane that passed the sweep but was left out by the deskew is still
+       tracked by the DLL controller.
+     - The controller tracks every lane that passed the sweep, and the
+       aligner gives room for a move only to a deskewed lane. An eye-copy
+       move that falls due on such a lane therefore fails for lack of room
+       and requests a retrain with cause MOVE_FAIL, and an edge of its eye
+       at a range end requests one with cause EYE_EDGE. The retrain leaves
+       the lane out again, so the link comes back at the same width. No test
+       has shown it. Tracking only the lanes of the receive map would need a
+       lane mask from the training state machine to the DLL controller.
+   * - The layout and the single-module equivalence proof of ``hsd_align``
+       are of its RTL before the present end of alignment.
+     - The single-module build now differs from release 1.3 by design in
+       the end of alignment and the choice of the deskewed lanes, so the
+       split proof against release 1.3 no longer applies and needs a new
+       reference, and the unit has not been laid out again. The choice of
+       the deskewed lanes takes about 18 x 12-bit subtractors per module in
+       place of the reference and latest-lane tree it replaced.
    * - Hold at the fast corner is met by less than the 10 ps that hold
        repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_align`` (8.7 ps)
        and ``hsd_dll_ctl_move`` (9.0 ps) (``make pnr``).

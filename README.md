@@ -192,8 +192,12 @@ input to an output that is not listed with its reason. The move sequencer no
 longer starts a move once a retrain is requested, an idle transmitter leaves
 idle for its own HOLD only when the HOLD is urgent (two due lanes in a
 module, or an edge within 3 codes of the range end), and the register map
-decodes the registers of the bonded link from 0x0260 on. These change the
-single-module build as the specification describes.
+decodes the registers of the bonded link from 0x0260 on. The aligner ends
+alignment once every enabled lane has measured its arrival, or 256 cycles
+after the first lane did, and deskews the largest set of lanes within 8
+words of each other, so a lane beyond the deskew range or without lock is
+repaired by the lane map instead of holding training in alignment. These
+change the single-module build as the specification describes.
 
 Bonding of two modules into one 32-lane link is specified (Bonded Link
 chapter of `doc/interface.rst`) and under construction. The replay models
@@ -408,6 +412,9 @@ which both jobs failed.
 The register file decodes the addresses from 0x0260 on in both builds, so
 it differs from release 1.3 there by design, and `hsd_dll_ctl` and `hsd_pm`
 changed in the single-module build for the rules listed under Release.
+`hsd_align` changed after its proof and its layout for the end of alignment
+listed there, so its row in this table and in the layout table give its RTL
+before that change.
 `hsd_credit` needs no change for the bonded rate and is unchanged.
 
 ### Gate level
