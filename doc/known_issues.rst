@@ -142,9 +142,7 @@ yet built. Each has a line and its reason.
      - The single-module build now differs from release 1.3 by design in
        the end of alignment and the choice of the deskewed lanes, so the
        split proof against release 1.3 no longer applies and needs a new
-       reference, and the unit has not been laid out again. The choice of
-       the deskewed lanes takes about 18 x 12-bit subtractors per module in
-       place of the reference and latest-lane tree it replaced.
+       reference, and the unit has not been laid out again.
    * - Hold at the fast corner is met by less than the 10 ps that hold
        repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_align`` (8.7 ps)
        and ``hsd_dll_ctl_move`` (9.0 ps) (``make pnr``).
