@@ -483,8 +483,8 @@ end of the first catch-up update if the lane's edges still call for it.
 Alignment and Deskew
 --------------------
 
-``hsd_align`` frames every enabled lane on the comma and delays the lanes to
-match the latest one. Its ports are listed below.
+``hsd_align`` frames every enabled lane on the comma and delays the lanes
+that it keeps to match the latest of them. Its ports are listed below.
 
 =====================  =====  =====  =========================================
 Port                   Dir    Width  Description
