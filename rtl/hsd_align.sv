@@ -283,8 +283,8 @@ module hsd_align
         chosen_d2_r[m]                             <= 1'b0;
       end else begin
         if (tally_valid_r[m] && tally_r[m] > best_tally_r[m]) begin
-          best_tally_r[m]                            <= tally_r[m];
-          best_top_r[m]                              <= tally_top_r[m];
+          best_tally_r[m] <= tally_r[m];
+          best_top_r[m] <= tally_top_r[m];
           best_set_r[m*NUM_PHY_LANES+:NUM_PHY_LANES] <= tally_set_r[m*NUM_PHY_LANES+:NUM_PHY_LANES];
         end
         if (tally_valid_r[m] && tally_last_r[m]) chosen_r[m] <= 1'b1;

@@ -631,8 +631,8 @@ module tb_hsd_align;
         end
         "late": begin
           // Lanes within 20 UI, and one lane outlier_bits or more behind
-          skew[p] = base + ((p == late) ? outlier_bits + $urandom_range(outlier_spread) :
-              $urandom_range(20));
+          skew[p] = base +
+              ((p == late) ? outlier_bits + $urandom_range(outlier_spread) : $urandom_range(20));
         end
         "early": begin
           // One lane outlier_bits or more ahead of the others, which are within 20 UI

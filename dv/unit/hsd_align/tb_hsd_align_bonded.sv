@@ -417,8 +417,7 @@ module tb_hsd_align_bonded;
       waited++;
     end
     if (done !== 1'b1) begin
-      fail($sformatf(
-           "o_done low %0d cycles after the search (deskewed %h)", bound, lane_deskewed));
+      fail($sformatf("o_done low %0d cycles after the search (deskewed %h)", bound, lane_deskewed));
       return;
     end
     $display("done %0d cycles after the search", waited);
