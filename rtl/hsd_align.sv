@@ -767,7 +767,7 @@ module hsd_align
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Cycles from the one after the first measured lane
+  // Cycles since the collection window opened
   localparam int unsigned END_CYCLES = COLLECT_CYCLES + NUM_PHY_LANES + 7 + (NUM_MODULES - 1);
 
   logic       [$clog2(END_CYCLES + 1)-1:0] since_first_r;
