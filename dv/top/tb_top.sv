@@ -1215,6 +1215,7 @@ module tb_top;
   `include "hsd_tb_tests_hold.svh"
   `include "hsd_tb_tests_fec.svh"
   `include "hsd_tb_tests_fec_targets.svh"
+  `include "hsd_tb_tests_skew.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
@@ -2315,6 +2316,7 @@ module tb_top;
       "fec_round_trip":     test_fec_round_trip();
       "fec_goodput":        test_fec_goodput();
       "fec_training":       test_fec_training();
+      "skew_lane":          test_skew_lane();
       default: begin
         fec_dispatch(cfg.test_name, known);
         if (!known) idle_dispatch(cfg.test_name);
