@@ -420,7 +420,7 @@ every output that is not data in each of the 2,000 cycles that follow.
 Every register of the netlist starts unknown in all three. All pass on the
 netlist of release 1.3: 557,142 checks of `top_basic`, 768,841 of
 `top_fec_both` (15,389 and 15,390 parity words checked, 51 and 75
-corrected codewords equal to the prediction) and all 44,000 of the reset
+corrected codewords equal to the prediction) and all 48,000 of the reset
 test. The macro models check their controls from the fourth clock edge,
 once the reset has reached the registers that drive them.
 
