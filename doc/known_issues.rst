@@ -50,7 +50,8 @@ Test                                   Reason
 ``top_skew_late_ba``                   As ``top_skew_late``, with lane 2 of
                                        direction B to A at 330 UI.
 ``top_skew_early``                     Lane 0 of direction A to B arrives
-                                       290 UI ahead of the other 17 lanes.
+                                       291 to 310 UI ahead of the other 17
+                                       lanes.
                                        Lane 0 is deskewed and the other 17
                                        are locked but not deskewed, so
                                        training fails in alignment as in

@@ -115,6 +115,7 @@ task automatic test_skew_lane();
   int                     odd;
   int                     base_ui;
   int                     earliest;
+  int                     latest;
   int                     arrival;
   int                     watch;
   int                     skew     [NUM_PHY_LANES];
@@ -134,6 +135,7 @@ task automatic test_skew_lane();
   watch    = link_plusarg("SKEW_WATCH", 0);
   rx       = link_rx_die(dir);
   earliest = -1;
+  latest   = -1;
 
   // Placement, set directly so that no random value is drawn
   wait_configured();
@@ -145,6 +147,7 @@ task automatic test_skew_lane();
     u_channel.set_skew(dir, l, skew[l]);
     u_channel.set_eye(dir, l, SKEW_EYE_CENTRE, SKEW_EYE_WIDTH);
     if (l != odd && (earliest < 0 || skew[l] < skew[earliest])) earliest = l;
+    if (l != odd && (latest < 0 || skew[l] > skew[latest])) latest = l;
   end
   good      = '{default: '1};
   good[dir] = skew_expected_good(odd, skew);
@@ -154,8 +157,8 @@ task automatic test_skew_lane();
           dir,
           odd,
           skew[odd],
-          base_ui,
-          base_ui + SKEW_SPREAD_UI,
+          skew[earliest],
+          skew[latest],
           left_out ? "beyond the deskew range" : "within the deskew range"
           ));
 
