@@ -11,7 +11,7 @@ Known Issues
 Failing Tests
 =============
 
-Five tests are known to fail. A test that fails is listed in the table below
+Two tests are known to fail. A test that fails is listed in the table below
 with its reason. It stays in its list and is reported by its make target,
 but it does not fail that target or continuous integration.
 
@@ -35,28 +35,6 @@ Test                                   Reason
 ``top_idle_drift_s116``                As ``top_idle_drift_s112``, with the
                                        move picked after the catch-up
                                        update that follows a wake.
-``top_skew_late``                      Lane 11 of direction A to B arrives
-                                       308 UI after the earliest lane, more
-                                       than 9 words behind the other 17.
-                                       It passes the sweep and locks but is
-                                       never deskewed, and alignment waits
-                                       for it until the state timeout. Both
-                                       dies stay in alignment, count
-                                       TRAIN_FAIL and meet the same lane
-                                       again, so the link is not active
-                                       after 300,000 cycles. The lane should
-                                       be left out of the receive good set
-                                       and repaired by the lane map.
-``top_skew_late_ba``                   As ``top_skew_late``, with lane 2 of
-                                       direction B to A at 330 UI.
-``top_skew_early``                     Lane 0 of direction A to B arrives
-                                       291 to 310 UI ahead of the other 17
-                                       lanes.
-                                       Lane 0 is deskewed and the other 17
-                                       are locked but not deskewed, so
-                                       training fails in alignment as in
-                                       ``top_skew_late``. The 17 should be
-                                       deskewed and lane 0 repaired.
 =====================================  ======================================
 
 Open Items
