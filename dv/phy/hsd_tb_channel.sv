@@ -259,6 +259,7 @@ module hsd_tb_channel
   //
   //   set_skew(dir, lane, ui)                 lane delay in UI, 0 to 400
   //   set_eye(dir, lane, centre, width)       eye centre 0..63, width in codes
+  //   set_eye_fine(dir, lane, centre, width)  same with a fractional centre
   //   set_copy_width(dir, lane, code, width)  own width for the copy that
   //                                           code samples, width -1 to undo
   //   set_mon_offset(dir, lane, codes)        monitor sampler offset
@@ -266,7 +267,8 @@ module hsd_tb_channel
   //   set_lane_mode(dir, lane, mode)          0 good, 1 dead, 2 stuck at 0,
   //                                           3 stuck at 1, 4 noise
   //   set_lane_dead(dir, lane)                clock good and valid low
-  //   set_drift(dir, lane, period, step)      eye moves step codes per period
+  //   set_drift(dir, lane, period, step)      eye moves step codes per period,
+  //                                           evenly in every cycle
   //   set_drift_all(dir, period)              random step of +1 or -1 per lane
   //   set_ber(dir, rate)                      bit error rate on the wire
   //   set_flit_error_rate(dir, rate)          rate per 2,048-bit flit
@@ -286,8 +288,14 @@ module hsd_tb_channel
   //
   //   inside_eye(dir, lane, code)             code samples the eye
   //   in_eye(dir, lane)                       data sampler inside the eye
-  //   eye_residual(dir, lane)                 data code minus nearest centre
-  //   eye_centre(dir, lane)                   centre nearest the data code
+  //   eye_residual(dir, lane)                 data code minus nearest centre,
+  //                                           rounded to a whole code
+  //   eye_centre(dir, lane)                   centre nearest the data code,
+  //                                           rounded to a whole code
+  //   centre_offset(dir, lane, code)          code minus the centre of the
+  //                                           copy that it samples, in codes
+  //   applied_code(dir, lane)                 data code in effect after
+  //                                           CODE_LATENCY
   //   copy_width(dir, lane, code)             width of the copy at code
   //   mon_residual(dir, lane)                 same for the monitor sampler
   //   lane_delay_ui(dir, lane)                UI from transmitter to sampler
@@ -364,6 +372,7 @@ module hsd_tb_channel
 
   int                              skew_ui         [NUM_DIRS] [LANES];
   int                              eye_pos         [NUM_DIRS] [LANES];
+  real                             eye_frac        [NUM_DIRS] [LANES];
   int                              eye_width       [NUM_DIRS] [LANES];
   int                              narrow_back     [NUM_DIRS] [LANES];
   int                              narrow_width    [NUM_DIRS] [LANES];
@@ -372,7 +381,6 @@ module hsd_tb_channel
   lane_mode_e                      lane_mode       [NUM_DIRS] [LANES];
   int                              drift_period    [NUM_DIRS] [LANES];
   int                              drift_step      [NUM_DIRS] [LANES];
-  int                              drift_count     [NUM_DIRS] [LANES];
   real                             ber             [NUM_DIRS];
   bit                              err_seeded      [NUM_DIRS];
   longint unsigned                 err_state       [NUM_DIRS];
@@ -402,7 +410,18 @@ module hsd_tb_channel
   // Eye centre is given modulo one UI; the skew stays as set.
   function automatic void set_eye(int dir, int lane, int centre, int width);
     eye_pos[dir][lane]   = (BASE_UI + skew_ui[dir][lane]) * CODES_PER_UI + (centre % CODES_PER_UI);
+    eye_frac[dir][lane]  = 0.0;
     eye_width[dir][lane] = width;
+  endfunction
+
+  function automatic void set_eye_fine(int dir, int lane, real centre, int width);
+    real whole;
+    int  code;
+    whole = $floor(centre);
+    code  = int'(whole);
+    while (code < 0) code += int'(CODES_PER_UI);
+    set_eye(dir, lane, code, width);
+    eye_frac[dir][lane] = centre - whole;
   endfunction
 
   // The copy is named by the wire bit that it samples, so it keeps its own
@@ -432,7 +451,6 @@ module hsd_tb_channel
   function automatic void set_drift(int dir, int lane, int period, int step);
     drift_period[dir][lane] = period;
     drift_step[dir][lane]   = step;
-    drift_count[dir][lane]  = 0;
   endfunction
 
   function automatic void set_drift_all(int dir, int period);
@@ -627,15 +645,23 @@ module hsd_tb_channel
   // --------------------------------------------------------------------------
   // Eye geometry
   // --------------------------------------------------------------------------
-  // A sampler at code k lies e = eye_pos - k codes ahead of the lane's bit
-  // zero. It takes the bit q = round(e / 64) UI back in the wire history, and
-  // r = e - 64 q is its distance from that bit's eye centre.
+  // The eye centre lies eye_pos + eye_frac codes ahead of the lane's bit zero,
+  // with eye_frac in [0, 1). A sampler at code k takes the bit
+  // q = round((eye_pos - k) / 64) UI back in the wire history, and
+  // r = k + 64 q - (eye_pos + eye_frac) is its offset from that bit's eye
+  // centre. The fraction never changes q, because eye_pos - k is whole.
   function automatic int bit_back(int dir, int lane, int code);
     return (eye_pos[dir][lane] - code + CODES_PER_UI / 2) / CODES_PER_UI;
   endfunction
 
+  function automatic real centre_offset(int dir, int lane, int code);
+    int whole;
+    whole = code + CODES_PER_UI * bit_back(dir, lane, code) - eye_pos[dir][lane];
+    return real'(whole) - eye_frac[dir][lane];
+  endfunction
+
   function automatic int residual_at(int dir, int lane, int code);
-    return code + CODES_PER_UI * bit_back(dir, lane, code) - eye_pos[dir][lane];
+    return int'(centre_offset(dir, lane, code));
   endfunction
 
   function automatic int copy_width(int dir, int lane, int code);
@@ -644,15 +670,19 @@ module hsd_tb_channel
   endfunction
 
   function automatic bit inside_eye(int dir, int lane, int code);
-    int r;
-    r = residual_at(dir, lane, code);
-    if (r < 0) r = -r;
-    return (2 * r <= copy_width(dir, lane, code) - 2);
+    real r;
+    r = centre_offset(dir, lane, code);
+    if (r < 0.0) r = -r;
+    return (2.0 * r <= real'(copy_width(dir, lane, code) - 2));
   endfunction
 
   // Receiving die's data code for a direction
   function automatic int data_code_of(int dir, int lane);
     return (dir == DIR_AB) ? int'(i_b_data_code[lane]) : int'(i_a_data_code[lane]);
+  endfunction
+
+  function automatic int applied_code(int dir, int lane);
+    return int'(data_code_q[dir][lane][CODE_PIPE_MAX]);
   endfunction
 
   function automatic int mon_code_of(int dir, int lane);
@@ -712,6 +742,7 @@ module hsd_tb_channel
       for (int l = 0; l < LANES; l++) begin
         skew_ui[d][l] = $urandom_range(DEFAULT_SKEW_UI);
         eye_pos[d][l] = (BASE_UI + skew_ui[d][l]) * CODES_PER_UI + $urandom_range(CODES_PER_UI - 1);
+        eye_frac[d][l] = 0.0;
         eye_width[d][l] = $urandom_range(48, 24);
         narrow_back[d][l] = -1;
         narrow_width[d][l] = -1;
@@ -720,7 +751,6 @@ module hsd_tb_channel
         lane_mode[d][l] = LANE_OK;
         drift_period[d][l] = 0;
         drift_step[d][l] = 0;
-        drift_count[d][l] = 0;
         hist[d][l] = '0;
         hist_on[d][l] = '1;
         tx_wake_left[d][l] = 0;
@@ -851,12 +881,18 @@ module hsd_tb_channel
       data_code_q[dir][l][0] = data_code[l];
       mon_code_q[dir][l][0]  = mon_code[l];
 
-      // Drift moves both samplers with the eye
+      // Drift moves the eye by a fraction of a code in every cycle, and a
+      // drift step is counted where the centre crosses a whole code
       if (drift_period[dir][l] > 0) begin
-        drift_count[dir][l]++;
-        if (drift_count[dir][l] >= drift_period[dir][l]) begin
-          drift_count[dir][l] = 0;
-          eye_pos[dir][l] += drift_step[dir][l];
+        eye_frac[dir][l] += real'(drift_step[dir][l]) / real'(drift_period[dir][l]);
+        while (eye_frac[dir][l] >= 1.0) begin
+          eye_frac[dir][l] -= 1.0;
+          eye_pos[dir][l]++;
+          drift_moves[dir]++;
+        end
+        while (eye_frac[dir][l] < 0.0) begin
+          eye_frac[dir][l] += 1.0;
+          eye_pos[dir][l]--;
           drift_moves[dir]++;
         end
       end
