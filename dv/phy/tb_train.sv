@@ -16,6 +16,7 @@ module tb_train;
   localparam int RESET_CYCLES = 24;
   localparam int IDLE_CHECK_CYCLES = 8_000;
   localparam int CODE_TOLERANCE = 2;
+  localparam real DISTANCE_LIMIT = 2.0;
   localparam int DRIFT_PERIOD = 8192;
   localparam int POLL_CYCLES = 512;
   localparam real BER_FLIT_RATE = 2.0e-3;
@@ -1067,6 +1068,10 @@ module tb_train;
     longint unsigned moves;
     bit              was_up;
     bit              long_stay;
+    real             far;
+    int              far_dir;
+    int              far_lane;
+    longint          far_cycle;
 
     if (near_end) begin
       // Wide eyes whose chosen copy drifts toward code 0
@@ -1125,9 +1130,13 @@ module tb_train;
       read_moves(die, unused, unused_fails);
       drift_crc_total[die] = 0;
     end
-    cycles = $test$plusargs("long") ? 200_000 : 104_000;
-    worst  = 0;
-    lost   = 0;
+    cycles    = $test$plusargs("long") ? 200_000 : 104_000;
+    worst     = 0;
+    lost      = 0;
+    far       = 0.0;
+    far_dir   = -1;
+    far_lane  = -1;
+    far_cycle = -1;
 
     // CRC error counters polled, so that errors can be placed against retrains.
     // With +sw_retrain=N the poller also asks die A for a retrain N cycles in,
@@ -1177,6 +1186,23 @@ module tb_train;
         lost++;
         continue;
       end
+
+      // Applied data code against the continuous eye centre, in every cycle
+      // in which the lane's word arrives valid
+      for (int dir = 0; dir < 2; dir++) begin
+        for (int l = 0; l < LANES; l++) begin
+          real offset;
+          if (u_channel.rx_valid_r[dir][l] !== 1'b1) continue;
+          offset = u_channel.centre_offset(dir, l, u_channel.applied_code(dir, l));
+          if (offset < 0.0) offset = -offset;
+          if (offset > far) begin
+            far       = offset;
+            far_dir   = dir;
+            far_lane  = l;
+            far_cycle = cycle;
+          end
+        end
+      end
       if (n % 64 != 0) continue;
       for (int dir = 0; dir < 2; dir++) begin
         for (int l = 0; l < LANES; l++) begin
@@ -1214,6 +1240,12 @@ module tb_train;
              cycles, worst, lost, u_channel.drift_moves[0] + u_channel.drift_moves[1],
              "drift steps");
     check(worst <= CODE_TOLERANCE, "data code left the centre");
+    $display("RESULT drift worst distance %0.2f codes (limit %0.2f), %s lane %0d cycle %0d", far,
+             DISTANCE_LIMIT, (far_dir < 0) ? "no" : u_channel.dir_name(far_dir), far_lane,
+             far_cycle);
+    check(far < DISTANCE_LIMIT, $sformatf(
+          "drift: %s lane %0d data code %0.2f codes from the eye centre in cycle %0d",
+          (far_dir < 0) ? "no" : u_channel.dir_name(far_dir), far_lane, far, far_cycle));
     if (!near_end) begin
       check(lost == 0, $sformatf("link left the active state for %0d cycles", lost));
       for (int dir = 0; dir < 2; dir++) begin

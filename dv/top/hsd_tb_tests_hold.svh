@@ -607,6 +607,7 @@ task automatic test_idle_hold(input string label, input int mode);
     end
     hold_flits[dir] = u_channel.mon_hold_flits[dir];
   end
+  drift_meter_start();
   if (both_ends) tb_note("half of the lanes of each direction drift to each range end");
   else tb_note($sformatf("every lane drifts toward code %0d", up ? NUM_CODES - 1 : 0));
   move_clear();
@@ -650,6 +651,7 @@ task automatic test_idle_hold(input string label, input int mode);
       elapsed = g_cycle - start;
     end
   join
+  drift_meter_check(label);
   for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
   gen_stop = 1'b0;
   idle_drain();

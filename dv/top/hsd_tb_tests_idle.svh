@@ -2215,6 +2215,7 @@ task automatic test_idle_residency();
   wait_link_up();
   env.watch_stall = 1'b1;
   for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, LINK_DRIFT_PERIOD);
+  drift_meter_start();
   idle_wait_both(IDLE_ENTRY_LIMIT, reached);
   for (int d = 0; d < 2; d++) begin
     link_clear_counters(d);
@@ -2259,6 +2260,7 @@ task automatic test_idle_residency();
     tb_check(data == 0, $sformatf("die %0d: CRC_ERR reads %0d with no traffic", d, data));
     idle_read_counters(d);
   end
+  drift_meter_check("idle_residency");
   for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
 endtask
 
@@ -2295,6 +2297,7 @@ task automatic test_idle_drift();
       u_channel.set_drift(dir, l, LINK_DRIFT_PERIOD, link_drift_up[dir][l] ? 1 : -1);
     end
   end
+  drift_meter_start();
   move_clear();
   move_watch = 1'b1;
   worst      = 0;
@@ -2349,6 +2352,7 @@ task automatic test_idle_drift();
       gen_stop = 1'b1;
     end
   join
+  drift_meter_check("idle_drift");
   for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
   move_watch = 1'b0;
   gen_stop   = 1'b0;

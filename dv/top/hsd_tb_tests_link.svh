@@ -475,6 +475,7 @@ task automatic test_drift();
       u_channel.set_drift(dir, l, LINK_DRIFT_PERIOD, link_drift_up[dir][l] ? 1 : -1);
     end
   end
+  drift_meter_start();
   move_clear();
   move_watch        = 1'b1;
 
@@ -539,6 +540,7 @@ task automatic test_drift();
     end
   join
   move_watch = 1'b0;
+  drift_meter_check("drift");
 
   // Figures and counters
   steps = u_channel.drift_moves[0] + u_channel.drift_moves[1];

@@ -1215,6 +1215,7 @@ module tb_top;
   `include "hsd_tb_tests_hold.svh"
   `include "hsd_tb_tests_fec.svh"
   `include "hsd_tb_tests_fec_targets.svh"
+  `include "hsd_tb_tests_drift.svh"
 
   // --------------------------------------------------------------------------
   // Flit errors, a CRC burst and a lost sideband response
