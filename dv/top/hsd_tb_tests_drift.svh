@@ -91,3 +91,140 @@ function automatic void drift_meter_check(input string label);
              link_rx_die(dir), drift_worst[dir], drift_worst_eye[dir], drift_worst_cycle[dir]));
   end
 endfunction
+
+// ============================================================================
+// Drift from reset, before the first tracking update
+// ============================================================================
+// Every lane of direction A to B drifts up at the specified limit from the
+// start, with lane p centred at 40 + p / 18 codes in cycle 21,000, so that the
+// fractions of a code at calibration are spread over the lanes. The eyes are
+// 24 codes wide and the monitors have no offset. Saturated traffic keeps the
+// direction awake from link-up on.
+localparam int  DRIFT_UP_WIDTH = 24;
+localparam real DRIFT_UP_CENTRE = 40.0;
+localparam int  DRIFT_UP_CYCLE = 21_000;
+
+task automatic test_drift_link_up();
+  int            cycles;
+  longint        start;
+  logic   [31:0] data;
+  cycles = link_plusarg("DRIFT_CYCLES", 40_000);
+  saturate();
+  cfg.max_len = 63;
+  wait_configured();
+  for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    real centre;
+    centre = DRIFT_UP_CENTRE + real'(l) / real'(NUM_PHY_LANES) -
+        real'(DRIFT_UP_CYCLE - g_cycle) / real'(LINK_DRIFT_PERIOD);
+    u_channel.set_mon_offset(0, l, 0);
+    u_channel.set_eye_fine(0, l, centre, DRIFT_UP_WIDTH);
+    u_channel.set_drift(0, l, LINK_DRIFT_PERIOD, 1);
+  end
+  drift_meter_start();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  tb_note($sformatf("link up in cycle %0d", g_cycle));
+  for (int d = 0; d < 2; d++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      read_reg(d, LINK_REG_LANE_STATUS0 + 16'(8 * l), data);
+      tb_check(data[1], $sformatf("die %0d: lane %0d failed eye training", d, l));
+    end
+  end
+
+  start = g_cycle;
+  fork
+    saturate_traffic();
+    begin
+      while (g_cycle - start < cycles) @(posedge clk);
+      gen_stop = 1'b1;
+    end
+  join
+  drift_meter_check("drift_link_up");
+  u_channel.set_drift_all(0, 0);
+  gen_stop = 1'b0;
+  idle_drain();
+  drift_link_checks("drift_link_up");
+endtask
+
+// ============================================================================
+// Drift across low-power idle
+// ============================================================================
+// Every lane of both directions drifts up or down at the specified limit from
+// the start, with eyes 20 to 40 codes wide and monitor offsets of -4 to 4.
+// Idle stays at its register defaults, and each die sends about one message,
+// one stream beat and one AXI request per 5,000 cycles, so that the
+// directions spend most of the run in idle and wake for the traffic and for
+// their refresh timers.
+localparam int DRIFT_IDLE_WIDTH_MIN = 20;
+localparam int DRIFT_IDLE_WIDTH_MAX = 40;
+localparam int DRIFT_IDLE_OFFSET = 4;
+localparam int DRIFT_IDLE_GAP_MIN = 4_000;
+localparam int DRIFT_IDLE_GAP_MAX = 6_000;
+
+task automatic drift_sparse_traffic(input int d);
+  while (!gen_stop) begin
+    wait_cycles($urandom_range(DRIFT_IDLE_GAP_MAX, DRIFT_IDLE_GAP_MIN));
+    if (gen_stop) break;
+    idle_push_one(d, 0);
+    idle_push_one(d, 1);
+    idle_push_one(d, 3);
+  end
+endtask
+
+task automatic test_drift_idle();
+  int            cycles;
+  longint        start;
+  logic   [31:0] data;
+  cycles = link_plusarg("DRIFT_CYCLES", 150_000);
+  cfg.st_max_beats = 1;
+  wait_configured();
+  for (int dir = 0; dir < 2; dir++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      u_channel.eye_width[dir][l] = $urandom_range(DRIFT_IDLE_WIDTH_MAX, DRIFT_IDLE_WIDTH_MIN);
+      u_channel.set_mon_offset(dir, l, $urandom_range(2 * DRIFT_IDLE_OFFSET) - DRIFT_IDLE_OFFSET);
+    end
+    u_channel.set_drift_all(dir, LINK_DRIFT_PERIOD);
+  end
+  drift_meter_start();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  tb_note($sformatf("link up in cycle %0d", g_cycle));
+  for (int d = 0; d < 2; d++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      read_reg(d, LINK_REG_LANE_STATUS0 + 16'(8 * l), data);
+      tb_check(data[1], $sformatf("die %0d: lane %0d failed eye training", d, l));
+    end
+  end
+
+  start = g_cycle;
+  fork
+    drift_sparse_traffic(0);
+    drift_sparse_traffic(1);
+    begin
+      while (g_cycle - start < cycles) @(posedge clk);
+      gen_stop = 1'b1;
+    end
+  join
+  drift_meter_check("drift_idle");
+  for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
+  gen_stop = 1'b0;
+  idle_drain();
+  drift_link_checks("drift_idle");
+endtask
+
+// No CRC error, retrain or link-down on either die, on the wire or in the
+// registers
+task automatic drift_link_checks(input string label);
+  logic [31:0] data;
+  for (int d = 0; d < 2; d++) begin
+    read_reg(d, REG_CRC_ERR, data);
+    tb_check(data == 0, $sformatf("%s: die %0d: CRC_ERR reads %0d", label, d, data));
+    tb_check(u_channel.mon_crc_errors[d] == 0, $sformatf(
+             "%s: %s: flit monitor saw %0d flits with a bad CRC",
+             label, u_channel.dir_name(d), u_channel.mon_crc_errors[d]));
+    read_reg(d, REG_RETRAIN, data);
+    tb_check(data == 0, $sformatf("%s: die %0d: RETRAIN reads %0d", label, d, data));
+    read_reg(d, REG_LINK_DOWN, data);
+    tb_check(data == 0, $sformatf("%s: die %0d: LINK_DOWN reads %0d", label, d, data));
+  end
+endtask

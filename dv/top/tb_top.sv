@@ -2295,6 +2295,8 @@ module tb_top;
       "bit_slip":           test_slip(1);
       "word_slip":          test_slip(WORD_W);
       "drift":              test_drift();
+      "drift_link_up":      test_drift_link_up();
+      "drift_idle":         test_drift_idle();
       "retrain_fail":       test_retrain_fail();
       "replay_errors":      test_replay_errors();
       "drift_retrain":      test_drift_retrain();
