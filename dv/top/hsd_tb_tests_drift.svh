@@ -26,21 +26,74 @@ longint drift_worst_cycle[2];
 longint drift_lane_cycles[2];
 longint drift_over       [2];
 
+// Runs of cycles at the limit per lane, the first few printed when they end
+localparam int DRIFT_RUNS_SHOWN = 10;
+
+longint drift_run_start  [2][NUM_PHY_LANES];
+longint drift_run_last   [2][NUM_PHY_LANES];
+real    drift_run_peak   [2][NUM_PHY_LANES];
+longint drift_run_cycle  [2][NUM_PHY_LANES];
+int     drift_run_code   [2][NUM_PHY_LANES];
+int     drift_runs       [2];
+
+// With +DRIFT_TRACE=l every change of lane l's applied code is printed
+int     drift_trace_lane = -1;
+int     drift_trace_code [2];
+
+function automatic void drift_run_end(input int dir, input int l);
+  if (drift_run_start[dir][l] < 0) return;
+  if (drift_runs[dir] < DRIFT_RUNS_SHOWN) begin
+    $display(
+        "[%0d] drift: %s lane %0d on die %0d at the limit in cycles %0d to %0d, peak %0.2f codes in cycle %0d with code %0d",
+        g_cycle, u_channel.dir_name(dir), l, link_rx_die(dir), drift_run_start[dir][l],
+        drift_run_last[dir][l], drift_run_peak[dir][l], drift_run_cycle[dir][l],
+        drift_run_code[dir][l]);
+  end
+  drift_runs[dir]++;
+  drift_run_start[dir][l] = -1;
+endfunction
+
 task automatic drift_meter_step();
   for (int dir = 0; dir < 2; dir++) begin
     int rx;
     rx = link_rx_die(dir);
-    if (!env.st[rx].link_up) continue;
+    if (!env.st[rx].link_up) begin
+      for (int l = 0; l < NUM_PHY_LANES; l++) drift_run_end(dir, l);
+      continue;
+    end
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
       int  code;
       real offset;
       real distance;
-      if (drift_meter_skip[rx][l] || u_channel.rx_valid_r[dir][l] !== 1'b1) continue;
+      if (drift_meter_skip[rx][l] || u_channel.rx_valid_r[dir][l] !== 1'b1) begin
+        drift_run_end(dir, l);
+        continue;
+      end
       drift_lane_cycles[dir]++;
       code     = u_channel.applied_code(dir, l);
       offset   = u_channel.centre_offset(dir, l, code);
+      if (l == drift_trace_lane && code != drift_trace_code[dir]) begin
+        $display("[%0d] drift trace %s lane %0d: code %0d, centre %0.2f, monitor code %0d",
+                 g_cycle, u_channel.dir_name(dir), l, code, real'(code) - offset,
+                 u_channel.mon_code_of(dir, l));
+        drift_trace_code[dir] = code;
+      end
       distance = (offset < 0.0) ? -offset : offset;
-      if (distance >= DRIFT_DISTANCE_LIMIT) drift_over[dir]++;
+      if (distance >= DRIFT_DISTANCE_LIMIT) begin
+        drift_over[dir]++;
+        if (drift_run_start[dir][l] < 0) begin
+          drift_run_start[dir][l] = g_cycle;
+          drift_run_peak[dir][l]  = 0.0;
+        end
+        drift_run_last[dir][l] = g_cycle;
+        if (distance > drift_run_peak[dir][l]) begin
+          drift_run_peak[dir][l]  = distance;
+          drift_run_cycle[dir][l] = g_cycle;
+          drift_run_code[dir][l]  = code;
+        end
+      end else begin
+        drift_run_end(dir, l);
+      end
       if (distance > drift_worst[dir]) begin
         drift_worst[dir]       = distance;
         drift_worst_lane[dir]  = l;
@@ -63,7 +116,11 @@ task automatic drift_meter_start();
     drift_worst_cycle[dir] = -1;
     drift_lane_cycles[dir] = 0;
     drift_over[dir]        = 0;
+    drift_runs[dir]        = 0;
+    for (int l = 0; l < NUM_PHY_LANES; l++) drift_run_start[dir][l] = -1;
   end
+  if (!$value$plusargs("DRIFT_TRACE=%d", drift_trace_lane)) drift_trace_lane = -1;
+  drift_trace_code = '{-1, -1};
   drift_meter_on = 1'b1;
   fork
     while (drift_meter_on) begin
@@ -78,11 +135,12 @@ endtask
 function automatic void drift_meter_check(input string label);
   drift_meter_on = 1'b0;
   for (int dir = 0; dir < 2; dir++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) drift_run_end(dir, l);
     $display(
-        "RESULT %s %s: worst distance %0.2f codes (limit %0.2f), die %0d lane %0d cycle %0d, code %0d, centre %0.2f, %0d of %0d lane cycles at the limit",
+        "RESULT %s %s: worst distance %0.2f codes (limit %0.2f), die %0d lane %0d cycle %0d, code %0d, centre %0.2f, %0d of %0d lane cycles at the limit in %0d runs",
         label, u_channel.dir_name(dir), drift_worst[dir], DRIFT_DISTANCE_LIMIT, link_rx_die(dir),
         drift_worst_lane[dir], drift_worst_cycle[dir], drift_worst_code[dir],
-        drift_worst_eye[dir], drift_over[dir], drift_lane_cycles[dir]);
+        drift_worst_eye[dir], drift_over[dir], drift_lane_cycles[dir], drift_runs[dir]);
     tb_check(drift_lane_cycles[dir] > 0, $sformatf(
              "%s: no lane cycle with flits measured", u_channel.dir_name(dir)));
     tb_check(drift_worst[dir] < DRIFT_DISTANCE_LIMIT, $sformatf(
