@@ -214,6 +214,10 @@ open items, none of them a data corruption or a hang, are listed in
 The figures below were measured in simulation of two instances joined by
 the channel model, on the fixed seeds of the test lists. Each names the make
 target that measured it. The specification's target is given beside it.
+The distance of the data code from the eye centre in the drift rows is
+taken against the continuous eye centre of the channel model in every cycle
+in which a lane's word arrives valid at an active receiver, and those rows
+were measured on the RTL of this release.
 The rows of the lane FEC, of the two HOLD runs, of the idle residency, of
 coverage, mutants and proofs were measured again on the RTL of this
 release, which gave the same figures for the HOLD and residency runs. The
@@ -230,12 +234,14 @@ targets on shorter windows where `dv/top/shorter.tsv` says so.
 | Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.81% and 99.80%, 1.88 and 2.26 flits lost per error (0.19% and 0.20%), 126 and 110 errors, 126 and 109 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
 | Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`), same traffic and error positions as `top_goodput_sel` | 98.58% and 98.75%, 14.03 and 14.21 flits lost per error (1.42% and 1.25%), 126 and 110 errors, 123 and 110 replays, nothing lost or duplicated | at least 95% (budget about 1.4% lost) | `make goodput` |
 | Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.82% and 99.81%, 1.95 and 2.04 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
-| Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst data code error 1, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | within 2 codes, no CRC error | `make drift` |
+| Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst distance from the eye centre 1.06 codes in both directions, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | below 2 codes, no CRC error | `make drift` |
 | Exit latency from low-power idle, from the exit request at the transmitter to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
-| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh | at least 75% per direction | `make idle-residency` |
-| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 204,341 cycles (`top_idle_drift`) | worst data code error 1 whenever the lanes carry flits, no CRC error, no retrain, 51 and 50 idle periods, 18 eye-copy moves in each direction | within 2 codes, no CRC error, no retrain | `make idle-drift` |
-| HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst data code error 1, nearest edge 4 codes from the range end, residency 75.5% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | within 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
-| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst data code error 2, nearest edge 4 codes from the range end, residency 75.3% and 75.3% | within 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.79 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
+| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,520 cycles (`top_idle_drift`) | worst distance from the eye centre 1.77 and 1.79 codes, no CRC error, no retrain, 48 and 47 idle periods, 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
+| HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 1.92 and 1.95 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 2.66 codes in both directions (lane 9 of die 1 and lane 12 of die 0, at the first catch-up update after a wake), so the run fails, nearest edge 3 codes from the range end, residency 74.5% and 74.6% | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 2.11 codes (lane 10 of die 1, before the first tracking update), so the run fails, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
+| Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 2.13 to 2.30 codes on every seed, each before the first tracking update, so the runs fail, no CRC error, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make idle-saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
