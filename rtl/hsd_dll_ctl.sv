@@ -95,6 +95,8 @@ module hsd_dll_ctl
   logic       [    TIMER_W-1:0] timer_r;
   logic                         done_r;
   logic                         done_nxt;
+  logic                         second_r;
+  logic                         second_nxt;
   logic                         step_end;
   logic                         phase_last;
   phy_mask_t  [NUM_MODULES-1:0] walk_last;
@@ -110,13 +112,15 @@ module hsd_dll_ctl
 
   assign step_end = (state_r == SQ_DWELL) && (dwell_r == dwell_last);
 
-  // Updates wait while idle, and catch-up updates start as soon as the last
-  // one ends. Idle stops an update in its walks, before any result is taken.
+  // Updates run from the end of training, so drift since calibration is
+  // taken out before flits flow. They wait while idle, and catch-up updates
+  // start as soon as the last one ends. Idle stops an update in its walks,
+  // before any result is taken.
   logic                  track_start;
   logic                  track_abort;
   logic [CATCH_UP_W-1:0] pending_r;
 
-  assign track_start = (state_r == SQ_READY) && i_track_en && !i_pm_idle &&
+  assign track_start = (state_r == SQ_READY) && !i_pm_idle &&
       (timer_r == '1 || pending_r != '0);
   assign track_abort = i_pm_idle && (state_r == SQ_LOAD || state_r == SQ_DWELL) &&
       (phase_r == PH_TRACK_LO || phase_r == PH_TRACK_HI);
@@ -137,6 +141,7 @@ module hsd_dll_ctl
     dwell_nxt = dwell_r + 1'b1;
     aux_nxt   = aux_r + 1'b1;
     done_nxt  = done_r;
+    second_nxt = second_r;
 
     case (state_r)
       SQ_LOAD: begin
@@ -161,17 +166,20 @@ module hsd_dll_ctl
           end
         end
       end
+      // Calibration walks twice, so that each lane can keep a walk whose
+      // edges are not split by a drifting code boundary
       SQ_FLUSH: begin
         if (aux_r == AUX_W'(FLUSH_CYCLES - 1)) begin
           aux_nxt   = '0;
-          state_nxt = (phase_r == PH_SWEEP) ? SQ_LATCH : SQ_FINISH;
+          state_nxt = second_r ? SQ_FINISH : SQ_LATCH;
         end
       end
       SQ_LATCH: begin
-        state_nxt = SQ_LOAD;
-        phase_nxt = PH_CAL;
-        start_nxt = 1'b1;
-        index_nxt = '0;
+        state_nxt  = SQ_LOAD;
+        phase_nxt  = PH_CAL;
+        start_nxt  = 1'b1;
+        index_nxt  = '0;
+        second_nxt = (phase_r == PH_CAL);
       end
       SQ_FINISH: begin
         if (aux_r == AUX_W'(FINISH_STEPS - 1)) begin
@@ -202,6 +210,7 @@ module hsd_dll_ctl
       start_nxt = 1'b1;
       index_nxt = '0;
       done_nxt  = 1'b0;
+      second_nxt = 1'b0;
     end
   end
 
@@ -214,6 +223,7 @@ module hsd_dll_ctl
       dwell_r <= '0;
       aux_r   <= '0;
       done_r  <= 1'b0;
+      second_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       phase_r <= phase_nxt;
@@ -222,12 +232,13 @@ module hsd_dll_ctl
       dwell_r <= dwell_nxt;
       aux_r   <= aux_nxt;
       done_r  <= done_nxt;
+      second_r <= second_nxt;
     end
   end
 
-  // Update period, restarted by every update
+  // Update period, from the end of training and restarted by every update
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_track_en || track_start) begin
+    if (!i_rst_n || !done_r || track_start) begin
       timer_r <= '0;
     end else begin
       timer_r <= timer_r + 1'b1;
@@ -510,6 +521,15 @@ module hsd_dll_ctl
   a_move_cause_module: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     (o_move_fail != '0) |=> o_retrain_req && o_retrain_move)
     else $error("hsd_dll_ctl: failed move without a move retrain request");
+  a_period_from_done: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    $rose(done_r) |-> timer_r == '0)
+    else $error("hsd_dll_ctl: update period not started at the end of training");
+  a_update_when_due: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == SQ_READY && timer_r == '1 && !i_pm_idle && !i_sweep_start |=> state_r == SQ_LOAD)
+    else $error("hsd_dll_ctl: due tracking update did not start");
+  a_two_walks: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == SQ_FINISH && phase_r == PH_CAL |-> second_r)
+    else $error("hsd_dll_ctl: calibration finished after one walk");
   // verilog_format: on
   if (NUM_MODULES > 1) begin : g_bonded_covers
     // verilog_format: off

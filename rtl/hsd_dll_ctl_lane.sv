@@ -249,16 +249,81 @@ module hsd_dll_ctl_lane
         cal_active_r <= 1'b0;
         walk_done_r  <= 1'b0;
       end
-      if (i_ctl.latch) begin
+      if (i_ctl.latch && i_ctl.phase == PH_SWEEP) begin
         cal_active_r <= active_r && data_found;
         walk_start_r <= code_add(data_lo, -wide_t'(CAL_MARGIN));
         walk_end_r   <= code_add(data_hi, wide_t'(CAL_MARGIN));
         target_sum_r <= SUM_W'(data_lo) + SUM_W'(data_hi);
         walk_done_r  <= !(active_r && data_found);
       end
+      if (i_ctl.latch && i_ctl.phase == PH_CAL) walk_done_r <= !cal_active_r;
       if (data_step && i_ctl.phase == PH_CAL && walk_last) walk_done_r <= 1'b1;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Walk choice
+  // --------------------------------------------------------------------------
+  // With an integer monitor offset, both sides of a walk give the same
+  // data-to-monitor difference unless the eye crossed a code boundary
+  // between the data and the monitor edge of one side. Drift crosses at most
+  // one boundary in the two walks, so at most one of them disagrees.
+  logic              agree_r;
+  logic              first_good_r;
+  logic              first_found_r;
+  code_t             first_data_lo_r;
+  code_t             first_data_hi_r;
+  code_t             first_mon_lo_r;
+  code_t             first_mon_hi_r;
+  logic              walk_found;
+  logic              take_second;
+  logic              cal_found;
+  code_t             cal_data_lo;
+  code_t             cal_data_hi;
+  code_t             cal_mon_lo;
+  code_t             cal_mon_hi;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      agree_r         <= 1'b0;
+      first_good_r    <= 1'b0;
+      first_found_r   <= 1'b0;
+      first_data_lo_r <= '0;
+      first_data_hi_r <= '0;
+      first_mon_lo_r  <= '0;
+      first_mon_hi_r  <= '0;
+    end else begin
+      agree_r <= (SUM_W'(data_lo) + SUM_W'(mon_hi)) == (SUM_W'(data_hi) + SUM_W'(mon_lo));
+      if (i_ctl.start && i_ctl.phase == PH_SWEEP) begin
+        first_good_r  <= 1'b0;
+        first_found_r <= 1'b0;
+      end
+      if (i_ctl.latch && i_ctl.phase == PH_CAL) begin
+        first_found_r   <= walk_found;
+        first_good_r    <= walk_found && agree_r;
+        first_data_lo_r <= data_lo;
+        first_data_hi_r <= data_hi;
+        first_mon_lo_r  <= mon_lo;
+        first_mon_hi_r  <= mon_hi;
+      end
+    end
+  end
+
+  assign walk_found = cal_active_r && data_found && mon_found;
+  assign take_second  = walk_found && (agree_r || !first_good_r);
+  assign cal_found    = take_second || first_found_r;
+  assign cal_data_lo  = take_second ? data_lo : first_data_lo_r;
+  assign cal_data_hi  = take_second ? data_hi : first_data_hi_r;
+  assign cal_mon_lo   = take_second ? mon_lo : first_mon_lo_r;
+  assign cal_mon_hi   = take_second ? mon_hi : first_mon_hi_r;
+
+  // The lean starts toward the drift between the sweep and calibration, and
+  // a half-way centre is rounded toward it
+  logic [SUM_W-1:0] cal_sum;
+  logic             cal_lean;
+
+  assign cal_sum  = SUM_W'(cal_data_lo) + SUM_W'(cal_data_hi);
+  assign cal_lean = cal_sum > target_sum_r;
 
   assign o_walk_last = walk_done_r || walk_last || !cal_active_r;
 
@@ -324,6 +389,11 @@ module hsd_dll_ctl_lane
   code_t eye_lo_r;
   code_t eye_hi_r;
   wide_t target2_r;
+  wide_t last_target2_r;
+  logic  lean_up_r;
+  logic  lean_up;
+  logic  step_up;
+  logic  step_down;
   logic  lost_r;
   logic  at_end_r;
   logic  low_near_r;
@@ -359,6 +429,18 @@ module hsd_dll_ctl_lane
   assign est_lo = code_add(cal_data_lo_r, drift_lo);
   assign est_hi = code_add(cal_data_hi_r, drift_hi);
   assign twice_code = wide_t'({data_code_r, 1'b0});
+
+  // Data step. The code goes to the whole code nearest the target. A target
+  // half-way between two codes keeps the code on the side toward which the
+  // target last moved, which follows a steady drift and never dithers.
+  wide_t target_offset;
+
+  assign target_offset = target2_r - twice_code;
+  assign lean_up = (target2_r > last_target2_r) || ((target2_r == last_target2_r) && lean_up_r);
+  assign step_up = (target_offset > wide_t'(1) || (target_offset == wide_t'(1) && lean_up)) &&
+      (data_code_r != CODE_MAX);
+  assign step_down = (target_offset < -wide_t'(1) || (target_offset == -wide_t'(1) && !lean_up)) &&
+      (data_code_r != '0);
   assign tracking = pass_r && !sit_out_r && !i_move_sel;
   assign mon_centre = code_t'((SUM_W'(mon_lo_r) + SUM_W'(mon_hi_r)) >> 1);
 
@@ -410,6 +492,8 @@ module hsd_dll_ctl_lane
       eye_lo_r      <= '0;
       eye_hi_r      <= '0;
       target2_r     <= '0;
+      last_target2_r <= '0;
+      lean_up_r     <= 1'b0;
       lost_r        <= 1'b0;
       at_end_r      <= 1'b0;
       low_near_r    <= 1'b0;
@@ -479,19 +563,20 @@ module hsd_dll_ctl_lane
 
       // End of calibration
       if (i_ctl.finish && i_ctl.phase == PH_CAL) begin
-        if (cal_active_r && data_found && mon_found) begin
+        if (cal_found) begin
           pass_r        <= 1'b1;
-          data_code_r   <= code_t'((SUM_W'(data_lo) + SUM_W'(data_hi)) >> 1);
-          mon_code_r    <= code_t'((SUM_W'(mon_lo) + SUM_W'(mon_hi)) >> 1);
-          cal_data_lo_r <= data_lo;
-          cal_data_hi_r <= data_hi;
-          cal_mon_lo_r  <= mon_lo;
-          cal_mon_hi_r  <= mon_hi;
-          mon_lo_r      <= mon_lo;
-          mon_hi_r      <= mon_hi;
-          eye_lo_r      <= data_lo;
-          eye_hi_r      <= data_hi;
-          target2_r     <= wide_t'(data_lo) + wide_t'(data_hi);
+          data_code_r   <= code_t'((cal_sum + SUM_W'(cal_lean)) >> 1);
+          mon_code_r    <= code_t'((SUM_W'(cal_mon_lo) + SUM_W'(cal_mon_hi)) >> 1);
+          cal_data_lo_r <= cal_data_lo;
+          cal_data_hi_r <= cal_data_hi;
+          cal_mon_lo_r  <= cal_mon_lo;
+          cal_mon_hi_r  <= cal_mon_hi;
+          mon_lo_r      <= cal_mon_lo;
+          mon_hi_r      <= cal_mon_hi;
+          eye_lo_r      <= cal_data_lo;
+          eye_hi_r      <= cal_data_hi;
+          target2_r     <= wide_t'(cal_data_lo) + wide_t'(cal_data_hi);
+          lean_up_r     <= cal_lean;
         end else begin
           pass_r      <= 1'b0;
           data_code_r <= CODE_MID;
@@ -508,6 +593,7 @@ module hsd_dll_ctl_lane
         if (i_ctl.settle && i_ctl.phase == PH_TRACK_HI) begin
           eye_lo_r    <= est_lo;
           eye_hi_r    <= est_hi;
+          last_target2_r <= target2_r;
           target2_r   <= wide_t'(cal_data_lo_r) + wide_t'(cal_data_hi_r) + drift_lo + drift_hi;
           lost_r      <= mon_lo_r > mon_hi_r;
           at_end_r    <= (mon_lo_r == '0) || (mon_hi_r == CODE_MAX);
@@ -518,17 +604,15 @@ module hsd_dll_ctl_lane
         if (i_ctl.apply && i_ctl.phase == PH_TRACK_HI) begin
           // An edge within the due distance asks for a move that gains room.
           // An edge at the range end, a lost eye, or both sides due at once
-          // is retrained.
-          retrain_r <= lost_r || at_end || (low_near && high_near);
+          // is retrained, but only once the link is up.
+          retrain_r <= !i_ctl.due_clear && (lost_r || at_end || (low_near && high_near));
           due_r <= !(lost_r || at_end) && (low_near != high_near) &&
               (high_near ? down_gains : up_gains);
           due_down_r <= high_near;
           distance_r <= high_near ? high_distance : low_distance;
-          if (target2_r > twice_code + 1 && data_code_r != CODE_MAX) begin
-            data_code_r <= data_code_r + 1'b1;
-          end else if (target2_r < twice_code - 1 && data_code_r != '0) begin
-            data_code_r <= data_code_r - 1'b1;
-          end
+          lean_up_r <= lean_up;
+          if (step_up) data_code_r <= data_code_r + 1'b1;
+          else if (step_down) data_code_r <= data_code_r - 1'b1;
         end
       end
 
@@ -568,6 +652,27 @@ module hsd_dll_ctl_lane
   a_pass_has_eye: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     pass_r |-> cal_data_lo_r <= cal_data_hi_r)
     else $error("hsd_dll_ctl_lane: passed lane without an eye");
+  a_nearest_code: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    tracking && i_ctl.apply && i_ctl.phase == PH_TRACK_HI && !i_move_sel &&
+      target_offset >= -wide_t'(2) && target_offset <= wide_t'(2) &&
+      data_code_r != '0 && data_code_r != CODE_MAX |=>
+      target2_r - twice_code >= -wide_t'(1) && target2_r - twice_code <= wide_t'(1))
+    else $error("hsd_dll_ctl_lane: data code not at the nearest code to its target");
+  a_tie_lean: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    tracking && i_ctl.apply && i_ctl.phase == PH_TRACK_HI && !i_move_sel &&
+      target_offset >= -wide_t'(2) && target_offset <= wide_t'(2) &&
+      data_code_r != '0 && data_code_r != CODE_MAX |=>
+      (target2_r - twice_code != wide_t'(1) || !lean_up_r) &&
+      (target2_r - twice_code != -wide_t'(1) || lean_up_r))
+    else $error("hsd_dll_ctl_lane: half-way target not held on its lean side");
+  a_walk_choice: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_ctl.finish && i_ctl.phase == PH_CAL && (first_good_r || (walk_found && agree_r)) |=>
+      pass_r && (SUM_W'(cal_data_lo_r) + SUM_W'(cal_mon_hi_r)) ==
+        (SUM_W'(cal_data_hi_r) + SUM_W'(cal_mon_lo_r)))
+    else $error("hsd_dll_ctl_lane: calibration kept a walk whose sides disagree");
+  a_no_retrain_before_link: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    i_ctl.due_clear |=> !retrain_r)
+    else $error("hsd_dll_ctl_lane: retrain request while tracking is off");
   // verilog_format: on
 `endif
 
