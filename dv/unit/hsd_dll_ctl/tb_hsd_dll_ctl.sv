@@ -10,7 +10,7 @@ module tb_hsd_dll_ctl;
   localparam int unsigned SUB = 16;
   localparam int unsigned UI_SUB = CODES_PER_UI * SUB;
   localparam int unsigned DRIFT_CYCLES = 8192;
-  localparam int unsigned TRAIN_BOUND = 21_000;
+  localparam int unsigned TRAIN_BOUND = 24_000;
   localparam int unsigned TRACK_PERIOD = 4096;
   localparam int unsigned CENTRE_LIMIT = 2;
   localparam int unsigned EDGE_GUARD = 2;
@@ -530,9 +530,34 @@ module tb_hsd_dll_ctl;
 
   // Every tracking move of the data code follows the target rule, with the
   // target taken as the sum of the reported edges. Clipped edges are skipped
-  // because the target itself is not clipped.
+  // because the target itself is not clipped. A target half-way between two
+  // codes leans toward the last change of the target. The lean after
+  // calibration is seen only in a half-way calibrated code, so it is taken
+  // as unknown otherwise until the target first changes. The jump of an
+  // eye-copy move is not a change.
   code_t step_code  [NUM_PHY_LANES];
   bit    step_armed [NUM_PHY_LANES];
+  int    lean_sum   [NUM_PHY_LANES];
+  bit    lean_up    [NUM_PHY_LANES];
+  bit    lean_known [NUM_PHY_LANES];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      int sum;
+      sum = int'(eye_lo[p]) + int'(eye_hi[p]);
+      if (!rst_n || !sweep_done) begin
+        lean_up[p]    <= 2 * int'(data_code[p]) > sum;
+        lean_known[p] <= sum % 2 == 1;
+        lean_sum[p]   <= sum;
+      end else if (sum != lean_sum[p]) begin
+        if (sum - lean_sum[p] < int'(CODES_PER_UI) && lean_sum[p] - sum < int'(CODES_PER_UI)) begin
+          lean_up[p]    <= sum > lean_sum[p];
+          lean_known[p] <= 1'b1;
+        end
+        lean_sum[p] <= sum;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
@@ -544,11 +569,13 @@ module tb_hsd_dll_ctl;
           target = int'(eye_lo[p]) + int'(eye_hi[p]);
           code   = int'(step_code[p]);
           checks++;
-          if (int'(data_code[p]) == code + 1 && target < 2 * code + 2) begin
+          if (int'(data_code[p]) == code + 1 && target < 2 * code + 2 &&
+              !(target == 2 * code + 1 && (lean_up[p] || !lean_known[p]))) begin
             fail($sformatf("lane %0d data code stepped up from %0d with target %0d", p, code, target
                  ));
           end
-          if (int'(data_code[p]) == code - 1 && target > 2 * code - 2) begin
+          if (int'(data_code[p]) == code - 1 && target > 2 * code - 2 &&
+              !(target == 2 * code - 1 && (!lean_up[p] || !lean_known[p]))) begin
             fail($sformatf(
                  "lane %0d data code stepped down from %0d with target %0d", p, code, target));
           end

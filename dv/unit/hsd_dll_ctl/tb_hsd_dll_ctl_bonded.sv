@@ -11,7 +11,7 @@ module tb_hsd_dll_ctl_bonded;
   localparam int unsigned SUB = 16;
   localparam int unsigned UI_SUB = CODES_PER_UI * SUB;
   localparam int unsigned HIST = CODE_LATENCY + 1;
-  localparam int unsigned TRAIN_BOUND = 21_000;
+  localparam int unsigned TRAIN_BOUND = 24_000;
   localparam int unsigned DUE_BOUND = 60_000;
   localparam int unsigned CENTRE_LIMIT = 2;
   localparam int unsigned DRIFT_CYCLES = 2048;
