@@ -111,7 +111,8 @@ Port                   Dir    Width  Description
                                      ``o_sweep_done`` is high
 ``o_eye_lo``           out    18x7   Low edge of each passing lane's data eye
 ``o_eye_hi``           out    18x7   High edge of each passing lane's data eye
-``i_track_en``         in     1      Level: traffic is running, track drift
+``i_track_en``         in     1      Level: traffic is running, allow
+                                     retrain requests, due flags and moves
 ``o_retrain_req``      out    1      Pulse: an eye edge reached a range end,
                                      or an eye-copy move failed
 ``i_pm_idle``          in     1      Level: the receiver is in low-power
@@ -163,38 +164,58 @@ together, one code per step, from 8 codes below its data eye to 8 codes above
 it, clipped to the code range. The data sampler and the monitor are checked
 against the PRBS recurrence in the same step. In each sampler's results the
 run centred nearest the swept data eye that touches neither end of the walk is
-its eye. The lane passes when both eyes are found and the data eye is at least
+its eye. A walk is good when both eyes are found and the data eye is at least
 ``i_min_width`` codes wide. Measuring both edges again in the same pass keeps
 drift during the sweep out of the trained centre.
 
-The results of calibration are given below.
+The walk is made twice over the same codes. The sides of a walk agree when
+the data low edge minus the monitor low edge equals the data high edge minus
+the monitor high edge. An eye that drifts across a code boundary between the
+data edge and the monitor edge of one side changes that side's difference by
+one code, and at a drift of one code per 8,192 cycles this can happen in at
+most one of the two walks. The lane keeps the second walk when it is good and
+its sides agree, or when the first walk is not good with agreeing sides.
+Otherwise it keeps the first walk if that is good. The lane passes when the
+walk it keeps is good.
+
+The results of calibration, from the kept walk, are given below.
 
 =======================  ===================================================
 Output                   Value for a passing lane
 =======================  ===================================================
-``o_phy_data_code``      ⌊(data low edge + data high edge) / 2⌋
+``o_phy_data_code``      ⌊(data low edge + data high edge + *u*) / 2⌋
 ``o_phy_mon_code``       ⌊(monitor low edge + monitor high edge) / 2⌋
 ``o_eye_lo``             Data low edge
 ``o_eye_hi``             Data high edge
 =======================  ===================================================
 
-A lane that fails has both codes at 64 and its eye outputs at zero.
+Here *u* is 1 when data low edge + data high edge is above the sum of the
+edges of the data eye chosen in the sweep, and 0 otherwise. It is the lean
+that tracking starts from (below), so a half-way centre is rounded toward
+the drift seen since the sweep. A lane that fails has both codes at 64 and
+its eye outputs at zero.
 ``o_sweep_done`` rises 5 cycles after the final codes are set, when they are
 in effect. With eyes up to 60 codes wide, training from
-``i_sweep_start`` to ``o_sweep_done`` takes at most 21,000 cycles.
+``i_sweep_start`` to ``o_sweep_done`` takes at most 24,000 cycles.
 
-**Tracking.** While ``i_track_en`` is high, an update starts every 4,096
-cycles. In an update, the monitor of every passing lane walks 7 codes centred
+**Tracking.** Tracking updates run from the end of training, so that the
+drift since calibration is taken out before the link comes up. The first
+update starts 4,096 cycles after ``o_sweep_done`` rises, and the next every
+4,096 cycles after the start of the last, whether or not ``i_track_en`` is
+high. In an update, the monitor of every passing lane walks 7 codes centred
 on its last measured low edge, then 7 codes centred on its last measured high
 edge. Each monitor word is compared with the data word of the same cycle, so
 the traffic content does not matter. The new low edge is one above the last
 failing code of the low walk, and the new high edge is one below the first
-failing code of the high walk. A walk with no failing code gives its end code.
-An update takes 356 cycles, and one started completes even if ``i_track_en``
-falls.
+failing code of the high walk. A walk with no failing code gives its outer
+end code (the lowest code of the low walk, the highest of the high walk). An
+update takes 356 cycles.
 
 Cycles of an update are counted from the first cycle in which
-``o_phy_mon_code`` shows the code of the first walk step (cycle 0). Walk step
+``o_phy_mon_code`` shows the code of the first walk step (cycle 0). Cycle 0
+of the first update is cycle *D* + 4,097, where *D* is the first cycle with
+``o_sweep_done`` high, and cycle 0 of each later one is 4,096 cycles after
+that of the last update. Walk step
 *s* (0 to 13) shows its code from cycle 25\ *s*, the monitor's park code
 appears in cycle 351, and the data code's step and the lane's due flag (below)
 take effect in cycle 352. The update occupies cycles −2 to 354, in which no
@@ -207,18 +228,40 @@ monitor's drift since calibration, in half codes:
    (monitor high − calibrated monitor high)
 
 The data code moves one code up when the target is at least twice the code
-plus two, one code down when it is at most twice the code minus two, and
-otherwise stays. It never moves by more than one code per update. The monitor
-then parks at its measured centre. ``o_eye_lo`` and ``o_eye_hi`` follow the
-calibrated data edges moved by the drift of the matching monitor edge.
+plus two, and one code down when it is at most twice the code minus two. A
+target of twice the code plus one moves it up, and one of twice the code
+minus one moves it down, only when the lane leans that way. Otherwise the
+code stays, and it never moves by more than one code per update. The lean is
+up after an update whose target is above the previous target of the lane,
+down after one whose target is below it, and unchanged by an equal target.
+Calibration sets it to *u*, and the previous target after an eye-copy move is
+the moved calibration (data low + data high), so the jump does not change
+it. The code thus goes to the whole code nearest the target and, when the
+target is half-way between two codes, to the one on the side toward which
+the target last moved. A steady drift is followed a step early in that way,
+and a target that holds never makes the code alternate. The monitor then
+parks at ⌊(new low edge + new high edge) / 2⌋. ``o_eye_lo`` and ``o_eye_hi``
+follow the calibrated data edges moved by the drift of the matching monitor
+edge.
 
 A measured monitor edge or a tracked data edge at code 5 or below, or at code
 122 or above, can make an eye-copy move of the lane due (below). A retrain is
 requested only for a move that cannot be made, an edge at the range end
-itself, or a lost eye.
+itself, or a lost eye, and only by an update whose results are taken while
+``i_track_en`` is high. An update before link-up therefore moves the codes
+and edges but requests no retrain and sets no due flag, and a lane that it
+finds at a range end is retrained by the first update after link-up.
 
-With the eye drifting by up to one code per 8,192 cycles, the applied data code
-stays within two codes of the eye centre and inside the eye.
+With the eye drifting steadily in one direction by up to one code per 8,192
+cycles, the applied data code stays within two codes of the eye centre and
+inside the eye, whenever the lanes carry flits from a link-up that follows
+the first update and across idle periods up to the refresh bound of
+Low-Power Idle. The error is at most the larger of one code and the drift
+since the results of the last update were measured for an eye of even width,
+and half a code plus that drift for one of odd width. That time is at most
+4,448 cycles (0.54 codes) in traffic and about 10,400 cycles (1.27 codes) at
+the end of an idle period of 6,144 cycles. A drift that changes direction
+can take the error to one code plus that drift.
 
 **Tracking around idle.** While ``i_pm_idle`` is high no update and no
 eye-copy move starts. An update that is still in its walks when ``i_pm_idle``
@@ -401,10 +444,10 @@ The expected copy edges are the monitor's last measured edges moved by 64
 codes in the direction of the move. In walk step *s* (0 to 13), which starts
 in cycle 2 + 25\ *s*, the monitor code is set to the expected low edge plus
 *s* − 3 for *s* up to 6, and to the expected high edge plus *s* − 10 after
-that, clipped to the code range. The words of the next 5 cycles are discarded
-and the 16 after them are compared. The copy's low edge is one above the last
-failing code of the low walk, and its high edge is one below the first failing
-code of the high walk.
+that, clipped to the code range (output changes in 3 + 25\ *s*). The words
+of the next 5 cycles are discarded and the 16 after them are compared. The
+copy's low edge is one above the last failing code of the low walk, and its
+high edge is one below the first failing code of the high walk.
 
 At the copy the monitor samples the neighbouring bit (PHY Contract). In the
 walk and the park compare, a monitor word of a move down is compared with
