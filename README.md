@@ -215,8 +215,8 @@ The figures below were measured in simulation of two instances joined by
 the channel model, on the fixed seeds of the test lists. Each names the make
 target that measured it. The specification's target is given beside it.
 The rows of the lane FEC, of the two HOLD runs, of the idle residency, of
-coverage, mutants and proofs were measured again on the RTL of this
-release, which gave the same figures for the HOLD and residency runs. The
+the continuous drift in the unit testbench, of coverage, mutants and proofs
+were measured again on the RTL of this release, which gave the same figures for the HOLD and residency runs. The
 other rows are those of the RTL of release 1.3, and they were not run again
 after its changes to the move sequencer, the HOLD rule, the AXI manager and
 the register map, except as the tests of `make test`, which check their
@@ -232,6 +232,7 @@ targets on shorter windows where `dv/top/shorter.tsv` says so.
 | Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.82% and 99.81%, 1.95 and 2.04 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst data code error 1, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | within 2 codes, no CRC error | `make drift` |
 | Exit latency from low-power idle, from the exit request at the transmitter to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
+| Data code against an eye centre that drifts continuously at one code per 8,192 cycles, in the unit testbench of `hsd_dll_ctl`: lane centres spread over one code and drift from reset (`dll_drift_link_up`), and random eyes with idle periods up to the refresh bound (`dll_drift_idle`, four seeds) | worst distance of the applied data code from the eye centre 0.93 codes from link-up, 1.68 codes across idle | within 2 codes | `make test ONLY='^dll_drift_(link|idle)'` |
 | Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh | at least 75% per direction | `make idle-residency` |
 | Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 204,341 cycles (`top_idle_drift`) | worst data code error 1 whenever the lanes carry flits, no CRC error, no retrain, 51 and 50 idle periods, 18 eye-copy moves in each direction | within 2 codes, no CRC error, no retrain | `make idle-drift` |
 | HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst data code error 1, nearest edge 4 codes from the range end, residency 75.5% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | within 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
