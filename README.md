@@ -214,17 +214,17 @@ open items, none of them a data corruption or a hang, are listed in
 The figures below were measured in simulation of two instances joined by
 the channel model, on the fixed seeds of the test lists. Each names the make
 target that measured it. The specification's target is given beside it.
-The rows of the lane FEC, of the two HOLD runs, of the idle residency, of
-the continuous drift in the unit testbench, of coverage, mutants and proofs
-were measured again on the RTL of this release, which gave the same figures for the HOLD and residency runs. The
-other rows are those of the RTL of release 1.3, and they were not run again
+The rows of training, of the lane FEC, of the two HOLD runs, of the idle
+residency, of the continuous drift in the unit testbench, of coverage,
+mutants and proofs were measured again on the RTL of this release, which
+gave the same figures for the HOLD and residency runs. The other rows are those of the RTL of release 1.3, and they were not run again
 after its changes to the move sequencer, the HOLD rule, the AXI manager and
 the register map, except as the tests of `make test`, which check their
 targets on shorter windows where `dv/top/shorter.tsv` says so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Training, reset to active, random skew up to 200 UI and random eyes | 29,370 cycles (both dies) | at most 60,000 cycles | `make training-time` |
+| Training, reset to active, random skew up to 200 UI and random eyes | 31,958 cycles (both dies) | at most 60,000 cycles | `make training-time` |
 | Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.90% and 99.87% of slot capacity | at least 97% | `make throughput` |
 | User data in the same run | 162.8 and 160.0 Gb/s | reported only | `make throughput` |
 | Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.81% and 99.80%, 1.88 and 2.26 flits lost per error (0.19% and 0.20%), 126 and 110 errors, 126 and 109 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
