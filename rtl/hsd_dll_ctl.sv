@@ -120,8 +120,7 @@ module hsd_dll_ctl
   logic                  track_abort;
   logic [CATCH_UP_W-1:0] pending_r;
 
-  assign track_start = (state_r == SQ_READY) && !i_pm_idle &&
-      (timer_r == '1 || pending_r != '0);
+  assign track_start = (state_r == SQ_READY) && !i_pm_idle && (timer_r == '1 || pending_r != '0);
   assign track_abort = i_pm_idle && (state_r == SQ_LOAD || state_r == SQ_DWELL) &&
       (phase_r == PH_TRACK_LO || phase_r == PH_TRACK_HI);
 
@@ -139,8 +138,8 @@ module hsd_dll_ctl
     start_nxt = start_r;
     index_nxt = index_r;
     dwell_nxt = dwell_r + 1'b1;
-    aux_nxt   = aux_r + 1'b1;
-    done_nxt  = done_r;
+    aux_nxt = aux_r + 1'b1;
+    done_nxt = done_r;
     second_nxt = second_r;
 
     case (state_r)
@@ -205,11 +204,11 @@ module hsd_dll_ctl
     end
 
     if (i_sweep_start) begin
-      state_nxt = SQ_LOAD;
-      phase_nxt = PH_SWEEP;
-      start_nxt = 1'b1;
-      index_nxt = '0;
-      done_nxt  = 1'b0;
+      state_nxt  = SQ_LOAD;
+      phase_nxt  = PH_SWEEP;
+      start_nxt  = 1'b1;
+      index_nxt  = '0;
+      done_nxt   = 1'b0;
       second_nxt = 1'b0;
     end
   end
@@ -221,8 +220,8 @@ module hsd_dll_ctl
       start_r <= 1'b0;
       index_r <= '0;
       dwell_r <= '0;
-      aux_r   <= '0;
-      done_r  <= 1'b0;
+      aux_r <= '0;
+      done_r <= 1'b0;
       second_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
@@ -230,8 +229,8 @@ module hsd_dll_ctl
       start_r <= start_nxt;
       index_r <= index_nxt;
       dwell_r <= dwell_nxt;
-      aux_r   <= aux_nxt;
-      done_r  <= done_nxt;
+      aux_r <= aux_nxt;
+      done_r <= done_nxt;
       second_r <= second_nxt;
     end
   end

@@ -268,20 +268,20 @@ module hsd_dll_ctl_lane
   // data-to-monitor difference unless the eye crossed a code boundary
   // between the data and the monitor edge of one side. Drift crosses at most
   // one boundary in the two walks, so at most one of them disagrees.
-  logic              agree_r;
-  logic              first_good_r;
-  logic              first_found_r;
-  code_t             first_data_lo_r;
-  code_t             first_data_hi_r;
-  code_t             first_mon_lo_r;
-  code_t             first_mon_hi_r;
-  logic              walk_found;
-  logic              take_second;
-  logic              cal_found;
-  code_t             cal_data_lo;
-  code_t             cal_data_hi;
-  code_t             cal_mon_lo;
-  code_t             cal_mon_hi;
+  logic  agree_r;
+  logic  first_good_r;
+  logic  first_found_r;
+  code_t first_data_lo_r;
+  code_t first_data_hi_r;
+  code_t first_mon_lo_r;
+  code_t first_mon_hi_r;
+  logic  walk_found;
+  logic  take_second;
+  logic  cal_found;
+  code_t cal_data_lo;
+  code_t cal_data_hi;
+  code_t cal_mon_lo;
+  code_t cal_mon_hi;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,20 +309,20 @@ module hsd_dll_ctl_lane
     end
   end
 
-  assign walk_found = cal_active_r && data_found && mon_found;
-  assign take_second  = walk_found && (agree_r || !first_good_r);
-  assign cal_found    = take_second || first_found_r;
-  assign cal_data_lo  = take_second ? data_lo : first_data_lo_r;
-  assign cal_data_hi  = take_second ? data_hi : first_data_hi_r;
-  assign cal_mon_lo   = take_second ? mon_lo : first_mon_lo_r;
-  assign cal_mon_hi   = take_second ? mon_hi : first_mon_hi_r;
+  assign walk_found  = cal_active_r && data_found && mon_found;
+  assign take_second = walk_found && (agree_r || !first_good_r);
+  assign cal_found   = take_second || first_found_r;
+  assign cal_data_lo = take_second ? data_lo : first_data_lo_r;
+  assign cal_data_hi = take_second ? data_hi : first_data_hi_r;
+  assign cal_mon_lo  = take_second ? mon_lo : first_mon_lo_r;
+  assign cal_mon_hi  = take_second ? mon_hi : first_mon_hi_r;
 
   // The lean starts toward the drift between the sweep and calibration, and
   // a half-way centre is rounded toward it
   logic [SUM_W-1:0] cal_sum;
   logic             cal_lean;
 
-  assign cal_sum  = SUM_W'(cal_data_lo) + SUM_W'(cal_data_hi);
+  assign cal_sum = SUM_W'(cal_data_lo) + SUM_W'(cal_data_hi);
   assign cal_lean = cal_sum > target_sum_r;
 
   assign o_walk_last = walk_done_r || walk_last || !cal_active_r;
@@ -389,7 +389,7 @@ module hsd_dll_ctl_lane
   code_t eye_lo_r;
   code_t eye_hi_r;
   wide_t target2_r;
-  wide_t last_target2_r;
+  wide_t last_target_r;
   logic  lean_up_r;
   logic  lean_up;
   logic  step_up;
@@ -436,7 +436,7 @@ module hsd_dll_ctl_lane
   wide_t target_offset;
 
   assign target_offset = target2_r - twice_code;
-  assign lean_up = (target2_r > last_target2_r) || ((target2_r == last_target2_r) && lean_up_r);
+  assign lean_up = (target2_r > last_target_r) || ((target2_r == last_target_r) && lean_up_r);
   assign step_up = (target_offset > wide_t'(1) || (target_offset == wide_t'(1) && lean_up)) &&
       (data_code_r != CODE_MAX);
   assign step_down = (target_offset < -wide_t'(1) || (target_offset == -wide_t'(1) && !lean_up)) &&
@@ -492,7 +492,7 @@ module hsd_dll_ctl_lane
       eye_lo_r      <= '0;
       eye_hi_r      <= '0;
       target2_r     <= '0;
-      last_target2_r <= '0;
+      last_target_r <= '0;
       lean_up_r     <= 1'b0;
       lost_r        <= 1'b0;
       at_end_r      <= 1'b0;
@@ -591,15 +591,15 @@ module hsd_dll_ctl_lane
           mon_hi_r <= new_hi;
         end
         if (i_ctl.settle && i_ctl.phase == PH_TRACK_HI) begin
-          eye_lo_r    <= est_lo;
-          eye_hi_r    <= est_hi;
-          last_target2_r <= target2_r;
-          target2_r   <= wide_t'(cal_data_lo_r) + wide_t'(cal_data_hi_r) + drift_lo + drift_hi;
-          lost_r      <= mon_lo_r > mon_hi_r;
-          at_end_r    <= (mon_lo_r == '0) || (mon_hi_r == CODE_MAX);
-          low_near_r  <= mon_lo_r <= DUE_LO;
-          high_near_r <= mon_hi_r >= DUE_HI;
-          mon_code_r  <= mon_centre;
+          eye_lo_r      <= est_lo;
+          eye_hi_r      <= est_hi;
+          last_target_r <= target2_r;
+          target2_r     <= wide_t'(cal_data_lo_r) + wide_t'(cal_data_hi_r) + drift_lo + drift_hi;
+          lost_r        <= mon_lo_r > mon_hi_r;
+          at_end_r      <= (mon_lo_r == '0) || (mon_hi_r == CODE_MAX);
+          low_near_r    <= mon_lo_r <= DUE_LO;
+          high_near_r   <= mon_hi_r >= DUE_HI;
+          mon_code_r    <= mon_centre;
         end
         if (i_ctl.apply && i_ctl.phase == PH_TRACK_HI) begin
           // An edge within the due distance asks for a move that gains room.

@@ -535,11 +535,11 @@ module tb_hsd_dll_ctl;
   // calibration is seen only in a half-way calibrated code, so it is taken
   // as unknown otherwise until the target first changes. The jump of an
   // eye-copy move is not a change.
-  code_t step_code  [NUM_PHY_LANES];
-  bit    step_armed [NUM_PHY_LANES];
-  int    lean_sum   [NUM_PHY_LANES];
-  bit    lean_up    [NUM_PHY_LANES];
-  bit    lean_known [NUM_PHY_LANES];
+  code_t step_code [NUM_PHY_LANES];
+  bit    step_armed[NUM_PHY_LANES];
+  int    lean_sum  [NUM_PHY_LANES];
+  bit    lean_up   [NUM_PHY_LANES];
+  bit    lean_known[NUM_PHY_LANES];
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PHY_LANES; p++) begin

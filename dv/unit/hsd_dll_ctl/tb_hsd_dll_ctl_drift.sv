@@ -141,14 +141,15 @@ module tb_hsd_dll_ctl_drift;
     function automatic real distance(input longint t);
       real d;
       int  copy;
-      copy = $rtoi($floor((real'(data_hist[CODE_LATENCY]) - centre(t)) /
-                          real'(CODES_PER_UI) + 0.5));
-      d    = real'(data_hist[CODE_LATENCY]) - (centre(t) + real'(CODES_PER_UI * copy));
+      copy =
+          $rtoi($floor((real'(data_hist[CODE_LATENCY]) - centre(t)) / real'(CODES_PER_UI) + 0.5));
+      d = real'(data_hist[CODE_LATENCY]) - (centre(t) + real'(CODES_PER_UI * copy));
       return (d < 0.0) ? -d : d;
     endfunction
 
     function automatic void step(input code_t data_out, input code_t mon_out, input bit prbs,
-                                 input longint t, output word_t data_word, output word_t mon_out_word);
+                                 input longint t, output word_t data_word,
+                                 output word_t mon_out_word);
       for (int s = 0; s < 4; s++) stream[s] = stream[s+1];
       if (prbs) begin
         stream[4] = lfsr_word(lfsr);
@@ -167,7 +168,7 @@ module tb_hsd_dll_ctl_drift;
     endfunction
   endclass
 
-  lane_model   lanes       [NUM_PHY_LANES];
+  lane_model   lanes        [NUM_PHY_LANES];
   longint      cycle;
   bit          prbs_mode;
   int unsigned quiet;
@@ -241,14 +242,13 @@ module tb_hsd_dll_ctl_drift;
         lanes[p].mon_offset = 0;
         lanes[p].centre0    = 40.0 + real'(p) / 18.0 - 21000.0 / real'(DRIFT_CYCLES);
       end else begin
-        lanes[p].rate       = ($urandom_range(1) ? 1.0 : -1.0) / real'(DRIFT_CYCLES);
-        lanes[p].width      = $urandom_range(40, 20);
+        lanes[p].rate = ($urandom_range(1) ? 1.0 : -1.0) / real'(DRIFT_CYCLES);
+        lanes[p].width = $urandom_range(40, 20);
         lanes[p].mon_offset = int'($urandom_range(8)) - 4;
-        lanes[p].centre0    = 56.0 + real'($urandom_range(16000)) / 1000.0 -
-            lanes[p].rate * 21000.0;
+        lanes[p].centre0 = 56.0 + real'($urandom_range(16000)) / 1000.0 - lanes[p].rate * 21000.0;
       end
-      $display("lane %0d: width %0d, monitor offset %0d, centre %.3f in cycle 21000, rate %.7f",
-               p, lanes[p].width, lanes[p].mon_offset, lanes[p].centre(21000), lanes[p].rate);
+      $display("lane %0d: width %0d, monitor offset %0d, centre %.3f in cycle 21000, rate %.7f", p,
+               lanes[p].width, lanes[p].mon_offset, lanes[p].centre(21000), lanes[p].rate);
     end
   endtask
 
@@ -263,7 +263,7 @@ module tb_hsd_dll_ctl_drift;
     int unsigned active;
     int unsigned idle;
     active = $urandom_range(STAY + 2_500, STAY + 100);
-    idle   = $urandom_range(3) == 0 ? $urandom_range(REFRESH + WAKE_CYCLES, 1_000) :
+    idle = $urandom_range(3) == 0 ? $urandom_range(REFRESH + WAKE_CYCLES, 1_000) :
         REFRESH + WAKE_CYCLES - $urandom_range(40);
     run_cycles(active);
     @(negedge clk);
@@ -347,7 +347,7 @@ module tb_hsd_dll_ctl_drift;
     @(negedge clk);
     cycle++;
     track_en = 1'b1;
-    measure  = 1'b1;
+    measure = 1'b1;
     link_cycle = int'(cycle);
     phy_step();
     $display("cycle %0d: link up", cycle);
@@ -358,13 +358,14 @@ module tb_hsd_dll_ctl_drift;
     end
 
     if (walk_cycle != done_cycle + FIRST_UPDATE) begin
-      fail($sformatf("first update walk in cycle %0d, training done in cycle %0d", walk_cycle,
-                     done_cycle));
+      fail($sformatf(
+           "first update walk in cycle %0d, training done in cycle %0d", walk_cycle, done_cycle));
     end
-    $display("worst distance %.3f codes, lane %0d, cycle %0d, over %0d idle periods",
-             worst, worst_lane, worst_cycle, idle_periods);
+    $display("worst distance %.3f codes, lane %0d, cycle %0d, over %0d idle periods", worst,
+             worst_lane, worst_cycle, idle_periods);
     if (worst >= CENTRE_LIMIT) begin
-      fail($sformatf("data code of lane %0d was %.3f codes from the eye centre", worst_lane, worst));
+      fail($sformatf("data code of lane %0d was %.3f codes from the eye centre", worst_lane, worst
+           ));
     end
     if (errors == 0) $display("TEST PASSED (worst %.3f)", worst);
     else $display("TEST FAILED (%0d errors)", errors);
