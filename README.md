@@ -232,7 +232,7 @@ targets on shorter windows where `dv/top/shorter.tsv` says so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Training, reset to active, random skew up to 200 UI and random eyes | 29,370 cycles (both dies) | at most 60,000 cycles | `make training-time` |
+| Training, reset to active, random skew up to 200 UI and random eyes | 31,958 cycles (both dies) | at most 60,000 cycles | `make training-time` |
 | Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.90% and 99.87% of slot capacity | at least 97% | `make throughput` |
 | User data in the same run | 162.8 and 160.0 Gb/s | reported only | `make throughput` |
 | Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.81% and 99.80%, 1.88 and 2.26 flits lost per error (0.19% and 0.20%), 126 and 110 errors, 126 and 109 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
@@ -240,6 +240,7 @@ targets on shorter windows where `dv/top/shorter.tsv` says so.
 | Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.82% and 99.81%, 1.95 and 2.04 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst distance from the eye centre 1.06 codes in both directions, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | below 2 codes, no CRC error | `make drift` |
 | Exit latency from low-power idle, from the first request taken at a fabric port of the idle transmitting die to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
+| Data code against an eye centre that drifts continuously at one code per 8,192 cycles, in the unit testbench of `hsd_dll_ctl`: lane centres spread over one code and drift from reset (`dll_drift_link_up`), and random eyes with idle periods up to the refresh bound (`dll_drift_idle`, four seeds) | worst distance of the applied data code from the eye centre 0.93 codes from link-up, 1.68 codes across idle | within 2 codes | `make test ONLY='^dll_drift_(link|idle)'` |
 | Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.79 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
 | Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,520 cycles (`top_idle_drift`) | worst distance from the eye centre 1.77 and 1.79 codes, no CRC error, no retrain, 48 and 47 idle periods, 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
 | HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 1.92 and 1.95 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
