@@ -11,7 +11,7 @@ Known Issues
 Failing Tests
 =============
 
-Eleven tests are known to fail. A test that fails is listed in the table below
+Two tests are known to fail. A test that fails is listed in the table below
 with its reason. It stays in its list and is reported by its make target,
 but it does not fail that target or continuous integration.
 
@@ -35,49 +35,6 @@ Test                                   Reason
 ``top_idle_drift_s116``                As ``top_idle_drift_s112``, with the
                                        move picked after the catch-up
                                        update that follows a wake.
-``top_drift_link_up``                  The data code of lanes 8, 9 and 10
-                                       of direction A to B is up to 2.11
-                                       codes from the eye centre before the
-                                       first tracking update (die 1, lane
-                                       10, cycle 33,774, code 40, centre
-                                       42.11). Calibration leaves the code
-                                       at the floor of the measured centre,
-                                       and nothing moves it until the first
-                                       update, about 12,000 cycles after the
-                                       calibration walk, while the eye
-                                       drifts up at the limit.
-``top_drift_idle``                     As ``top_drift_link_up`` on both
-                                       dies, worst 2.30 codes (die 1, lane
-                                       12, cycle 35,259, code 69, centre
-                                       71.30).
-``top_drift_idle_s132``                As ``top_drift_idle``, worst 2.15
-                                       codes (die 1, lane 3, cycle 33,968,
-                                       code 84, centre 86.15).
-``top_drift_idle_s133``                As ``top_drift_idle``, worst 2.21
-                                       codes (die 1, lane 11, cycle 34,514,
-                                       code 87, centre 89.21).
-``top_drift_idle_s134``                As ``top_drift_idle``, worst 2.14
-                                       codes (die 1, lane 4, cycle 33,915,
-                                       code 93, centre 95.14).
-``top_drift_idle_s135``                As ``top_drift_idle``, worst 2.18
-                                       codes (die 0, lane 14, cycle 34,247,
-                                       code 37, centre 39.18).
-``top_idle_hold_both_ends``            The data code of lane 9 of direction
-                                       A to B is 2.61 codes from the eye
-                                       centre when its receiver wakes in
-                                       cycle 76,003, and 2.66 codes when the
-                                       first catch-up update moves it in
-                                       cycle 76,419 (code 95, centre 92.34).
-                                       The eye-copy move up in cycle 66,922
-                                       left the code 1.50 codes above the
-                                       centre, and the eye then drifted down
-                                       through an idle period of about 9,000
-                                       cycles. Lane 12 of the other
-                                       direction is the same.
-``train_drift_edge``                   The data code of lane 0 of direction
-                                       B to A is 2.08 codes from the eye
-                                       centre in cycle 104,517.
-``train_drift_edge_move_idle``         As ``train_drift_edge``.
 =====================================  ======================================
 
 Open Items
