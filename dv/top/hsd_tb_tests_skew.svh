@@ -248,3 +248,290 @@ task automatic test_skew_lane();
     tb_check(data == 0, $sformatf("die %0d: CRC_ERR reads %0d", d, data));
   end
 endtask
+
+// ============================================================================
+// Drift on the lane left out
+// ============================================================================
+// The odd lane gets an eye centred at code 31, so training takes the copy at
+// 95 and its high edge starts about 10 codes below the move threshold of
+// 122. The eye is placed before training and drifts only after link-up, so
+// the deskew placement is that of the other skew tests. At the specified
+// limit of one code per 8,192 cycles the edge reaches 122 about 82,000
+// cycles into the drift and code 127 about 123,000 cycles into it.
+localparam int SKEW_DRIFT_CENTRE = 31;
+localparam int SKEW_DRIFT_CYCLES = 140_000;
+localparam int SKEW_HOLD_POLL = 256;
+
+localparam int SKEW_PM_HOLD = 20;
+localparam int SKEW_PM_PARTNER_HOLD = 21;
+
+// Placement of test_skew_lane with the odd lane's eye at SKEW_DRIFT_CENTRE,
+// then training within the limit and the lane checks of both dies
+task automatic skew_drift_train(input int dir, input int odd, output phy_mask_t good[2],
+                                output bit up);
+  int     rx;
+  int     skew[NUM_PHY_LANES];
+  longint start;
+
+  rx = link_rx_die(dir);
+  for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    skew[l] = (SKEW_LANE_STEP * l) % (SKEW_SPREAD_UI + 1);
+  end
+  skew[odd] = link_plusarg("SKEW_UI", 308);
+  for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    u_channel.set_skew(dir, l, skew[l]);
+    u_channel.set_eye(dir, l, SKEW_EYE_CENTRE, SKEW_EYE_WIDTH);
+  end
+  u_channel.set_eye(dir, odd, SKEW_DRIFT_CENTRE, SKEW_EYE_WIDTH);
+  good      = '{default: '1};
+  good[dir] = skew_expected_good(odd, skew);
+  tb_check(!good[dir][odd], $sformatf("lane %0d at %0d UI is not beyond the deskew range", odd,
+                                      skew[odd]));
+
+  start = (env.reset_end[0] > env.reset_end[1]) ? env.reset_end[0] : env.reset_end[1];
+  while (!(env.st[0].link_up && env.st[1].link_up) && g_cycle - start <= cfg.train_limit) begin
+    @(posedge clk);
+  end
+  up = env.st[0].link_up && env.st[1].link_up;
+  tb_check(up, $sformatf("link not active %0d cycles after reset", cfg.train_limit));
+  if (!up) return;
+  $display("RESULT skew_drift: link active %0d cycles after reset, lane %0d data code %0d",
+           g_cycle - start, odd, u_channel.applied_code(dir, odd));
+  skew_check_lanes(rx, good[dir]);
+  skew_check_lanes(1 - rx, good[1-dir]);
+  check_lane_maps(good);
+endtask
+
+// First fall of o_link_up on either die, with the odd lane's eye at that
+// point. No register is read here, because the test polls PM_STATUS at the
+// same time.
+task automatic skew_drift_watch(input int dir, input int odd, input longint end_cycle,
+                                output longint fall);
+  fall = -1;
+  while (g_cycle < end_cycle) begin
+    @(posedge clk);
+    if (fall < 0 && !(env.st[0].link_up && env.st[1].link_up)) begin
+      fall = g_cycle;
+      $display("RESULT skew_drift: link left active in cycle %0d, lane %0d eye centre %0d", fall,
+               odd, u_channel.eye_centre(dir, odd));
+    end
+  end
+endtask
+
+// Flits with hold set on the wire from the receiving die since the snapshot
+function automatic void skew_hold_flit_check(input string label, input int dir,
+                                             input longint unsigned snapshot);
+  longint unsigned seen;
+  seen = u_channel.mon_hold_flits[1-dir] - snapshot;
+  $display("RESULT %s: %0d flits with hold set from die %0d", label, seen, link_rx_die(dir));
+  tb_check(seen == 0, $sformatf("%s: die %0d sent %0d flits with hold set", label,
+                                link_rx_die(dir), seen));
+endfunction
+
+// Retrain, link-down and CRC counters and the retrain cause of both dies
+task automatic skew_drift_link_checks(input string label, input int unsigned falls[2]);
+  logic [31:0] data;
+  for (int d = 0; d < 2; d++) begin
+    tb_check(env.st[d].link_falls == falls[d], $sformatf(
+             "%s: die %0d: o_link_up fell %0d times", label, d, env.st[d].link_falls - falls[d]));
+    read_reg(d, REG_RETRAIN, data);
+    tb_check(data == 0, $sformatf("%s: die %0d: RETRAIN reads %0d", label, d, data));
+    check_retrain_cause(d, CAUSE_NONE, label);
+    read_reg(d, REG_LINK_DOWN, data);
+    tb_check(data == 0, $sformatf("%s: die %0d: LINK_DOWN reads %0d", label, d, data));
+    read_reg(d, REG_CRC_ERR, data);
+    tb_check(data == 0, $sformatf("%s: die %0d: CRC_ERR reads %0d", label, d, data));
+  end
+endtask
+
+// --------------------------------------------------------------------------
+// Drift under traffic with idle off
+// --------------------------------------------------------------------------
+// The odd lane's eye drifts up through the move threshold and past the
+// range end while the other 17 lanes hold still and carry traffic. A lane
+// outside the receive good set takes no move and requests no retrain, so the
+// link stays active and the scoreboard sees every item once.
+task automatic test_skew_drift();
+  int                     dir;
+  int                     rx;
+  int                     odd;
+  int                     period;
+  bit                     up;
+  longint                 start;
+  longint                 fall;
+  phy_mask_t              good  [2];
+  int unsigned            falls [2];
+  longint unsigned        bytes [2];
+  longint unsigned        hold_flits;
+
+  dir    = link_plusarg("SKEW_DIR", 0);
+  odd    = link_plusarg("SKEW_LANE", 11);
+  period = link_plusarg("SKEW_DRIFT_PERIOD", LINK_DRIFT_PERIOD);
+  rx     = link_rx_die(dir);
+
+  wait_configured();
+  for (int d = 0; d < 2; d++) begin
+    while (!env.st[d].rst_pre) @(posedge clk);
+    link_write(d, IDLE_REG_CTRL, IDLE_CTRL_OFF);
+  end
+  skew_drift_train(dir, odd, good, up);
+  if (!up) return;
+
+  // Counters from link-up on
+  for (int d = 0; d < 2; d++) begin
+    link_clear_counters(d);
+    falls[d] = env.st[d].link_falls;
+    bytes[d] = user_bytes(d);
+  end
+  env.watch_stall = 1'b1;
+  drift_meter_skip[rx][odd] = 1'b1;
+  drift_meter_start();
+
+  // Drift window under traffic
+  hold_flits = u_channel.mon_hold_flits[1-dir];
+  u_channel.set_drift(dir, odd, period, 1);
+  start = g_cycle;
+  tb_note($sformatf("lane %0d drifting up one code per %0d cycles from centre %0d", odd, period,
+                    u_channel.eye_centre(dir, odd)));
+  fork
+    traffic(1_000_000, 1_000_000, 1_000_000);
+    begin
+      skew_drift_watch(dir, odd, start + SKEW_DRIFT_CYCLES, fall);
+      gen_stop = 1'b1;
+    end
+  join
+  u_channel.set_drift(dir, odd, 0, 0);
+  $display("RESULT skew_drift: lane %0d eye centre %0d after %0d cycles of drift", odd,
+           u_channel.eye_centre(dir, odd), g_cycle - start);
+  gen_stop = 1'b0;
+  wait_idle(100_000);
+  drift_meter_check("skew_drift");
+  drift_meter_skip[rx][odd] = 1'b0;
+
+  // Nothing lost, no retrain, the same 17 lanes
+  for (int d = 0; d < 2; d++) begin
+    tb_check(user_bytes(d) > bytes[d], $sformatf("dir %0d: nothing delivered", d));
+    tb_check(env.axi_model[d].lost == 0 && env.msg_model[d].lost == 0 && env.st_model[d].lost == 0,
+             $sformatf("dir %0d: lost %0d AXI requests, %0d messages and %0d frames", d,
+                       env.axi_model[d].lost, env.msg_model[d].lost, env.st_model[d].lost));
+  end
+  tb_check(fall < 0, $sformatf("link left active in cycle %0d, %0d cycles into the drift", fall,
+                               fall - start));
+  skew_hold_flit_check("skew_drift", dir, hold_flits);
+  skew_drift_link_checks("skew_drift", falls);
+  skew_check_lanes(rx, good[dir]);
+  check_lane_maps(good);
+endtask
+
+// --------------------------------------------------------------------------
+// Drift on a quiet link with idle at its defaults
+// --------------------------------------------------------------------------
+// With no other lane due, the receiving die raises no HOLD, so the partner's
+// transmitter keeps the residency of a quiet link. PM_STATUS is polled for
+// HOLD on the receiving die and PARTNER_HOLD on the partner, the flit monitor
+// counts flits with hold set from the receiving die, and both
+// transmitters must spend the residency target in electrical idle, from
+// PM_TX_IDLE_CYCLES and at the port.
+task automatic test_skew_idle();
+  int                     dir;
+  int                     rx;
+  int                     tx;
+  int                     odd;
+  int                     period;
+  bit                     up;
+  longint                 start;
+  longint                 fall;
+  longint                 first_hold;
+  longint                 port    [2];
+  int                     holds   [2];
+  real                    rate;
+  phy_mask_t              good    [2];
+  int unsigned            falls   [2];
+  logic            [31:0] data;
+  logic            [31:0] count   [2];
+  longint unsigned        hold_flits;
+
+  dir    = link_plusarg("SKEW_DIR", 0);
+  odd    = link_plusarg("SKEW_LANE", 11);
+  period = link_plusarg("SKEW_DRIFT_PERIOD", LINK_DRIFT_PERIOD);
+  rx     = link_rx_die(dir);
+  tx     = 1 - rx;
+
+  wait_configured();
+  skew_drift_train(dir, odd, good, up);
+  if (!up) return;
+  for (int d = 0; d < 2; d++) begin
+    link_clear_counters(d);
+    falls[d] = env.st[d].link_falls;
+  end
+  env.watch_stall = 1'b1;
+
+  // Both transmitters idle before the window
+  start = g_cycle;
+  while (!(idle_tx_mask(0) == '1 && idle_tx_mask(1) == '1) && g_cycle - start < IDLE_ENTRY_LIMIT) begin
+    @(posedge clk);
+  end
+  tb_check(idle_tx_mask(0) == '1 && idle_tx_mask(1) == '1, $sformatf(
+           "transmitters not idle %0d cycles after link-up", IDLE_ENTRY_LIMIT));
+
+  // Drift window
+  for (int d = 0; d < 2; d++) read_reg(d, IDLE_COUNTER_ADDR[IDLE_CNT_TX_CYCLES], data);
+  hold_flits = u_channel.mon_hold_flits[1-dir];
+  u_channel.set_drift(dir, odd, period, 1);
+  start      = g_cycle;
+  first_hold = -1;
+  port       = '{0, 0};
+  holds      = '{0, 0};
+  tb_note($sformatf("lane %0d drifting up one code per %0d cycles from centre %0d", odd, period,
+                    u_channel.eye_centre(dir, odd)));
+  fork
+    skew_drift_watch(dir, odd, start + SKEW_DRIFT_CYCLES, fall);
+    while (g_cycle < start + SKEW_DRIFT_CYCLES) begin
+      @(posedge clk);
+      for (int d = 0; d < 2; d++) if (idle_tx_mask(d) == '1) port[d]++;
+    end
+    while (g_cycle < start + SKEW_DRIFT_CYCLES) begin
+      wait_cycles(SKEW_HOLD_POLL);
+      read_reg(rx, IDLE_REG_STATUS, data);
+      if (data[SKEW_PM_HOLD]) holds[0]++;
+      if (data[SKEW_PM_HOLD] && first_hold < 0) first_hold = g_cycle;
+      read_reg(tx, IDLE_REG_STATUS, data);
+      if (data[SKEW_PM_PARTNER_HOLD]) holds[1]++;
+    end
+  join
+  for (int d = 0; d < 2; d++) read_reg(d, IDLE_COUNTER_ADDR[IDLE_CNT_TX_CYCLES], count[d]);
+  u_channel.set_drift(dir, odd, 0, 0);
+
+  // HOLD and residency
+  $display("RESULT skew_idle: die %0d HOLD in %0d polls (first in cycle %0d), die %0d PARTNER_HOLD in %0d polls",
+           rx, holds[0], first_hold, tx, holds[1]);
+  tb_check(holds[0] == 0 && holds[1] == 0, $sformatf(
+           "die %0d HOLD set in %0d polls from cycle %0d, die %0d PARTNER_HOLD in %0d polls",
+           rx, holds[0], first_hold, tx, holds[1]));
+  skew_hold_flit_check("skew_idle", dir, hold_flits);
+  for (int d = 0; d < 2; d++) begin
+    rate = real'(count[d]) / real'(SKEW_DRIFT_CYCLES);
+    $display("RESULT skew_idle die %0d transmitter from PM_TX_IDLE_CYCLES %0.4f (target %0.2f)", d,
+             rate, IDLE_RESIDENCY_TARGET);
+    tb_check(rate >= IDLE_RESIDENCY_TARGET, $sformatf(
+             "die %0d: residency %0.4f from PM_TX_IDLE_CYCLES", d, rate));
+    rate = real'(port[d]) / real'(SKEW_DRIFT_CYCLES);
+    $display("RESULT skew_idle die %0d transmitter at the port %0.4f (target %0.2f)", d, rate,
+             IDLE_RESIDENCY_TARGET);
+    tb_check(rate >= IDLE_RESIDENCY_TARGET, $sformatf(
+             "die %0d: residency %0.4f at the port", d, rate));
+  end
+  tb_check(fall < 0, $sformatf("link left active in cycle %0d, %0d cycles into the drift", fall,
+                               fall - start));
+  skew_drift_link_checks("skew_idle", falls);
+
+  // Traffic on the same map afterwards
+  traffic(cfg.axi_count / 4, cfg.msg_count / 4, cfg.frame_count / 4);
+  wait_idle(100_000);
+  for (int d = 0; d < 2; d++) begin
+    tb_check(env.axi_model[d].lost == 0 && env.msg_model[d].lost == 0 && env.st_model[d].lost == 0,
+             $sformatf("dir %0d: lost %0d AXI requests, %0d messages and %0d frames", d,
+                       env.axi_model[d].lost, env.msg_model[d].lost, env.st_model[d].lost));
+  end
+  check_lane_maps(good);
+endtask

@@ -2320,6 +2320,8 @@ module tb_top;
       "fec_goodput":        test_fec_goodput();
       "fec_training":       test_fec_training();
       "skew_lane":          test_skew_lane();
+      "skew_drift":         test_skew_drift();
+      "skew_idle":          test_skew_idle();
       default: begin
         fec_dispatch(cfg.test_name, known);
         if (!known) idle_dispatch(cfg.test_name);
