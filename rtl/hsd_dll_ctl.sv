@@ -22,6 +22,7 @@ module hsd_dll_ctl
     output logic                         o_sweep_done,
     output phy_mask_t  [NUM_MODULES-1:0] o_lane_pass,
     input  logic                         i_track_en,
+    input  phy_mask_t  [NUM_MODULES-1:0] i_rx_good,
     output logic                         o_retrain_req,
     output phy_codes_t [NUM_MODULES-1:0] o_eye_lo,
     output phy_codes_t [NUM_MODULES-1:0] o_eye_hi,
@@ -274,6 +275,21 @@ module hsd_dll_ctl
   assign ctl.limit      = limit_r;
 
   // --------------------------------------------------------------------------
+  // Lanes in use
+  // --------------------------------------------------------------------------
+  // The receive good set only changes in training, so one cycle of delay
+  // costs nothing and keeps the fanout to every lane off the input path.
+  phy_mask_t [NUM_MODULES-1:0] good_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      good_r <= '0;
+    end else begin
+      good_r <= i_rx_good;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Catch-up after idle
   // --------------------------------------------------------------------------
   // periods_r counts the whole update periods missed in idle, including an
@@ -327,6 +343,7 @@ module hsd_dll_ctl
         .o_data_code   (o_data_code[M][L]),
         .o_mon_code    (o_mon_code[M][L]),
         .i_enable      (i_lane_enable[M][L]),
+        .i_use         (good_r[M][L]),
         .i_min_width   (i_min_width),
         .i_ctl         (ctl),
         .o_walk_last   (walk_last[M][L]),
@@ -526,10 +543,26 @@ module hsd_dll_ctl
   a_update_when_due: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     state_r == SQ_READY && timer_r == '1 && !i_pm_idle && !i_sweep_start |=> state_r == SQ_LOAD)
     else $error("hsd_dll_ctl: due tracking update did not start");
+  a_unused_not_due: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    ##1 (lane_due & ~$past(good_r)) == '0)
+    else $error("hsd_dll_ctl: due flag on a lane outside the good set");
+  a_unused_no_retrain: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    ##1 (lane_retrain & ~$past(good_r)) == '0)
+    else $error("hsd_dll_ctl: retrain cause from a lane outside the good set");
+  a_hold_from_used: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    ##2 o_move_hold |-> $past(((lane_due & $past(good_r)) != '0) || (o_move_active != '0)))
+    else $error("hsd_dll_ctl: own HOLD without a due lane of the good set or a move");
   a_two_walks: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     state_r == SQ_FINISH && phase_r == PH_CAL |-> second_r)
     else $error("hsd_dll_ctl: calibration finished after one walk");
   // verilog_format: on
+  for (genvar m = 0; m < NUM_MODULES; m++) begin : g_move_checks
+    // verilog_format: off
+    a_move_in_use: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      $rose(o_move_active[m]) |-> good_r[m][o_move_lane[m]])
+      else $error("hsd_dll_ctl: move of a lane outside the good set");
+    // verilog_format: on
+  end
   if (NUM_MODULES > 1) begin : g_bonded_covers
     // verilog_format: off
     cp_moves_overlap: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

@@ -18,6 +18,7 @@ module hsd_dll_ctl_lane
     output code_t                      o_data_code,
     output code_t                      o_mon_code,
     input  logic                       i_enable,
+    input  logic                       i_use,
     input  code_t                      i_min_width,
     input  hsd_dll_ctl_pkg::ctl_t      i_ctl,
     output logic                       o_walk_last,
@@ -605,8 +606,8 @@ module hsd_dll_ctl_lane
           // An edge within the due distance asks for a move that gains room.
           // An edge at the range end, a lost eye, or both sides due at once
           // is retrained, but only once the link is up.
-          retrain_r <= !i_ctl.due_clear && (lost_r || at_end || (low_near && high_near));
-          due_r <= !(lost_r || at_end) && (low_near != high_near) &&
+          retrain_r <= !i_ctl.due_clear && i_use && (lost_r || at_end || (low_near && high_near));
+          due_r <= i_use && !(lost_r || at_end) && (low_near != high_near) &&
               (high_near ? down_gains : up_gains);
           due_down_r <= high_near;
           distance_r <= high_near ? high_distance : low_distance;
@@ -617,8 +618,8 @@ module hsd_dll_ctl_lane
       end
 
       // The clear wins over an update that ends in the same cycle, so the
-      // flag is never set while tracking is off.
-      if (i_move_sel || i_ctl.due_clear) due_r <= 1'b0;
+      // flag is never set while tracking is off or the lane is out of use.
+      if (i_move_sel || i_ctl.due_clear || !i_use) due_r <= 1'b0;
     end
   end
 
@@ -673,6 +674,9 @@ module hsd_dll_ctl_lane
   a_no_retrain_before_link: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     i_ctl.due_clear |=> !retrain_r)
     else $error("hsd_dll_ctl_lane: retrain request while tracking is off");
+  a_unused_quiet: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    !i_use |=> !due_r && !retrain_r)
+    else $error("hsd_dll_ctl_lane: due flag or retrain request of a lane out of use");
   // verilog_format: on
 `endif
 

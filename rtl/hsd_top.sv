@@ -529,6 +529,7 @@ module hsd_top
       .o_sweep_done    (dll_sweep_done),
       .o_lane_pass     (dll_lane_pass),
       .i_track_en      (dll_track_en),
+      .i_rx_good       (map_rx_good),
       .o_retrain_req   (dll_retrain_req),
       .o_eye_lo        (dll_eye_lo),
       .o_eye_hi        (dll_eye_hi),

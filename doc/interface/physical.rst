@@ -116,6 +116,9 @@ Port                   Dir    Width  Description
 ``o_eye_hi``           out    18x7   High edge of each passing lane's data eye
 ``i_track_en``         in     1      Level: traffic is running, allow
                                      retrain requests, due flags and moves
+``i_rx_good``          in     18     Lanes in use (the receive good set of
+                                     Training Steps), taken one cycle late
+                                     and held while ``i_track_en`` is high
 ``o_retrain_req``      out    1      Pulse: an eye edge reached a range end,
                                      or an eye-copy move failed
 ``i_pm_idle``          in     1      Level: the receiver is in low-power
@@ -366,6 +369,15 @@ before its move starts ends in a retrain with cause EYE_EDGE. A queue of all
 18 lanes takes about 9,200 cycles, and at a drift of one code per 8,192 cycles
 an edge needs more than 40,000 cycles to go from code 122 to code 127 (or from
 5 to 0), so this happens only when drift is far faster than the limit.
+
+Only the lanes of ``i_rx_good`` carry flits, and only they can fall due or
+request a retrain. A lane that passed training but is left out of the good
+set, for example because alignment could not deskew it, is tracked like any
+passing lane, but it sets no due flag and requests no retrain whatever its
+edges, so it never moves and never raises ``o_move_hold`` or
+``o_move_urgent``. The aligner gives such a lane no room, so a move of it
+would fail. The due flag of a lane is 0 from the second cycle after one in
+which the lane is outside ``i_rx_good``.
 
 A lane with an edge within 5 codes of a range end whose move gains no room is
 not due. It keeps tracking without raising ``o_move_hold``, and either drift
