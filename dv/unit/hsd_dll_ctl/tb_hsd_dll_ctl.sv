@@ -47,6 +47,7 @@ module tb_hsd_dll_ctl;
   logic       sweep_done;
   phy_mask_t  lane_pass;
   logic       track_en;
+  phy_mask_t  rx_good;
   logic       retrain_req;
   phy_codes_t eye_lo;
   phy_codes_t eye_hi;
@@ -83,6 +84,7 @@ module tb_hsd_dll_ctl;
       .o_sweep_done    (sweep_done),
       .o_lane_pass     (lane_pass),
       .i_track_en      (track_en),
+      .i_rx_good       (rx_good),
       .o_retrain_req   (retrain_req),
       .o_eye_lo        (eye_lo),
       .o_eye_hi        (eye_hi),
@@ -1034,8 +1036,8 @@ module tb_hsd_dll_ctl;
         fault_words_sent++;
       end
     end
-    room_down = '1;
-    room_up   = '1;
+    room_down = rx_good;
+    room_up   = rx_good;
     if (fault_armed && fault == "room_down") room_down = '0;
     if (fault_armed && fault == "room_up") room_up = '0;
   endfunction
@@ -1093,6 +1095,7 @@ module tb_hsd_dll_ctl;
   bit          expect_edge = 1'b0;
   bit          expect_queue_wait = 1'b0;
   int          fast_lane = NUM_PHY_LANES - 1;
+  int          unused_lane = -1;
   bit          fast_started;
   int          order_lanes                   [$];
 
@@ -1540,7 +1543,7 @@ module tb_hsd_dll_ctl;
         int sitting;
         sitting = active_lane_hist[(last_start()-1)%LANE_HIST];
         for (int p = 0; p < NUM_PHY_LANES; p++) begin
-          if (chosen[p].pass && p != sitting) begin
+          if (chosen[p].pass && rx_good[p] && p != sitting) begin
             bit retrain;
             due_rule(p, model_due[p], model_down[p], model_distance[p], retrain);
             if (retrain) fail($sformatf("lane %0d placed for a retrain", p));
@@ -1703,6 +1706,14 @@ module tb_hsd_dll_ctl;
         "hold": begin
           if (i < 5) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
         end
+        // Due lanes in use, and one due lane out of use that drifts off its end
+        "unused": begin
+          if (i < 5) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
+          if (i == 0) begin
+            plan_distance[p] = DUE_DISTANCE;
+            unused_lane      = p;
+          end
+        end
         // Every lane in the middle, the rounds of run_urgent place their own
         "urgent":    ;
         "edge_wait": plan_distance[p] = 1;
@@ -1825,6 +1836,72 @@ module tb_hsd_dll_ctl;
     if (order_checks == 0) fail("no move order checked");
     if (move_hold !== 1'b0 || model_any_due()) fail("own HOLD or a due lane left after the moves");
     $display("%0d moves in model order, %0d start times checked", order_checks, latency_checks);
+    tracking_check = 1'b0;
+    align_check    = 1'b0;
+  endtask
+
+  // A lane that passed training but is out of the good set drifts off its
+  // range end. It never falls due, moves or requests a retrain, and the due
+  // lanes in use move in model order with the HOLD of the model.
+  task automatic run_unused();
+    int unsigned limit;
+    int          moves     [NUM_PHY_LANES];
+    bit          expected  [NUM_PHY_LANES];
+    bit          high;
+    bit          reached;
+    int unsigned end_cycles;
+    if (unused_lane < 0 || !chosen[unused_lane].pass) begin
+      fail("no passing lane to leave out of the good set");
+      return;
+    end
+    rx_good[unused_lane] = 1'b0;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      bit down;
+      int distance;
+      bit retrain;
+      expected[p] = 1'b0;
+      if (chosen[p].pass && rx_good[p]) due_rule(p, expected[p], down, distance, retrain);
+    end
+    high = plan_high[unused_lane];
+    lanes[unused_lane].drift_dir    = high ? 1 : -1;
+    lanes[unused_lane].drift_period = FAST_DRIFT;
+    unchecked[unused_lane]          = 1'b1;
+    $display("lane %0d out of the good set, drifting %s one code per %0d cycles", unused_lane,
+             high ? "up" : "down", FAST_DRIFT);
+    start_tracking();
+    watch_start();
+    model_on      = 1'b1;
+    latency_check = 1'b1;
+    reached       = 1'b0;
+    end_cycles    = 0;
+    limit         = cycle + 3 * TRACK_PERIOD + NUM_PHY_LANES * MOVE_CYCLES;
+    while (cycle < limit) begin
+      run_cycles(1);
+      if (retrain_req) fail("retrain requested");
+      if (side_margin(unused_lane, high) <= 0) begin
+        reached = 1'b1;
+        end_cycles++;
+      end
+    end
+    foreach (moves[p]) moves[p] = 0;
+    foreach (move_order[i]) moves[move_order[i]]++;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      checks++;
+      if (moves[p] != int'(expected[p])) begin
+        fail($sformatf("lane %0d%s moved %0d times, %0d expected", p,
+                       rx_good[p] ? "" : " (out of use)", moves[p], expected[p]));
+      end
+    end
+    checks += 3;
+    if (order_checks == 0) fail("no move order checked");
+    if (!reached || end_cycles < TRACK_PERIOD) begin
+      fail($sformatf("lane %0d spent %0d cycles at its range end, a whole update period expected",
+                     unused_lane, end_cycles));
+    end
+    if (move_hold !== 1'b0 || model_any_due()) fail("own HOLD or a due lane left after the moves");
+    $display("%0d moves in model order, lane %0d at its range end for %0d cycles", order_checks,
+             unused_lane, end_cycles);
+    lanes[unused_lane].drift_dir = 0;
     tracking_check = 1'b0;
     align_check    = 1'b0;
   endtask
@@ -2839,6 +2916,7 @@ module tb_hsd_dll_ctl;
     rst_n         = 1'b0;
     sweep_start   = 1'b0;
     track_en      = 1'b0;
+    rx_good       = '1;
     pm_idle       = 1'b0;
     pm_catch_up   = 1'b0;
     low_power     = 1'b0;
@@ -2874,6 +2952,7 @@ module tb_hsd_dll_ctl;
     end else if (errors == 0 && mode == "idle") run_idle_cases();
     else if (errors == 0 && mode == "due" && due_set == "hold") run_hold();
     else if (errors == 0 && mode == "due" && due_set == "urgent") run_urgent();
+    else if (errors == 0 && mode == "due" && due_set == "unused") run_unused();
     else if (errors == 0 && mode == "due") run_due();
     else if (errors == 0 && mode == "batch") run_batch(track_cycles);
     else if (errors == 0 && !expect_damage) track(track_cycles);

@@ -43,6 +43,7 @@ module tb_hsd_dll_ctl_bonded;
   logic                         sweep_done;
   phy_mask_t  [NUM_MODULES-1:0] lane_pass;
   logic                         track_en;
+  phy_mask_t  [NUM_MODULES-1:0] rx_good;
   logic                         retrain_req;
   phy_codes_t [NUM_MODULES-1:0] eye_lo;
   phy_codes_t [NUM_MODULES-1:0] eye_hi;
@@ -81,6 +82,7 @@ module tb_hsd_dll_ctl_bonded;
       .o_sweep_done    (sweep_done),
       .o_lane_pass     (lane_pass),
       .i_track_en      (track_en),
+      .i_rx_good       (rx_good),
       .o_retrain_req   (retrain_req),
       .o_eye_lo        (eye_lo),
       .o_eye_hi        (eye_hi),
@@ -578,6 +580,7 @@ module tb_hsd_dll_ctl_bonded;
     rst_n          = 1'b0;
     sweep_start    = 1'b0;
     track_en       = 1'b0;
+    rx_good        = '1;
     pm_idle        = 1'b0;
     pm_catch_up    = 1'b0;
     min_width      = code_t'(8);

@@ -32,6 +32,7 @@ module tb_hsd_dll_ctl_drift;
   logic       sweep_done;
   phy_mask_t  lane_pass;
   logic       track_en;
+  phy_mask_t  rx_good;
   logic       retrain_req;
   phy_codes_t eye_lo;
   phy_codes_t eye_hi;
@@ -66,6 +67,7 @@ module tb_hsd_dll_ctl_drift;
       .o_sweep_done    (sweep_done),
       .o_lane_pass     (lane_pass),
       .i_track_en      (track_en),
+      .i_rx_good       (rx_good),
       .o_retrain_req   (retrain_req),
       .o_eye_lo        (eye_lo),
       .o_eye_hi        (eye_hi),
@@ -310,6 +312,7 @@ module tb_hsd_dll_ctl_drift;
     rst_n        = 1'b0;
     sweep_start  = 1'b0;
     track_en     = 1'b0;
+    rx_good      = '1;
     pm_idle      = 1'b0;
     pm_catch_up  = 1'b0;
     setup_lanes();
