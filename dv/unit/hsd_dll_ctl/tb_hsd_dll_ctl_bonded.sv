@@ -24,6 +24,8 @@ module tb_hsd_dll_ctl_bonded;
   localparam int unsigned ROOM_FAIL_LENGTH = 2;
   localparam int unsigned MOVE_GAP = 3;
   localparam int unsigned BAR_WATCH = 3000;
+  localparam int unsigned TRACK_PERIOD = 4096;
+  localparam int unsigned END_BOUND = 40_000;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -318,7 +320,8 @@ module tb_hsd_dll_ctl_bonded;
   // Two lanes of each module carry the same eye and drift towards the near
   // end of their trained copy, so all four fall due in one update. Every other
   // lane sits still, centred on its copy. In mode bar, module 1 has no aligner
-  // room for its lanes.
+  // room for its lanes. In mode unused, the first drifting lane of module 1 is
+  // outside the good set, has no aligner room and drifts on to its range end.
 
   string mode = "moves";
   string direction = "down";
@@ -504,6 +507,47 @@ module tb_hsd_dll_ctl_bonded;
     end
   endtask
 
+  // Module 0 moves both of its lanes and module 1 only the lane in use. The
+  // lane out of use then sits at its range end for a whole update period
+  // without a retrain request, a move or own HOLD.
+  task automatic run_unused();
+    int          unused;
+    int          end_code;
+    int          copy;
+    int unsigned waited;
+    int unsigned end_cycles;
+    unused   = NUM_PHY_LANES + first_lane[1];
+    end_code = (drift_dir > 0) ? NUM_CODES - 1 : 0;
+    lanes[unused].drift_dir = drift_dir;
+    run_cycles(2 * (MOVE_LENGTH + MOVE_GAP) + 100);
+    check_move(0, 0, first_lane[0], 1'b1);
+    check_move(0, 1, second_lane[0], 1'b1);
+    check_move(1, 0, second_lane[1], 1'b1);
+    waited     = 0;
+    end_cycles = 0;
+    while (end_cycles < TRACK_PERIOD + 1000 && waited < END_BOUND) begin
+      run_cycles(1);
+      waited++;
+      if (lanes[unused].in_eye(end_code, copy)) end_cycles++;
+      checks++;
+      if (move_hold !== 1'b0) fail("own HOLD high with only a lane out of use near its end");
+    end
+    checks += 4;
+    if (end_cycles < TRACK_PERIOD + 1000) begin
+      fail($sformatf("module 1 lane %0d at its range end for %0d cycles only", first_lane[1],
+                     end_cycles));
+    end
+    if (moves[0].size() != 2 || moves[1].size() != 1) begin
+      fail($sformatf("%0d and %0d moves, 2 and 1 expected", moves[0].size(), moves[1].size()));
+    end
+    if (retrain_cycles.size() != 0) begin
+      fail($sformatf("retrain request in cycle %0d", retrain_cycles[0]));
+    end
+    if (move_urgent !== 1'b0) fail("urgent HOLD high after the moves");
+    $display("module 1 lane %0d out of use, at its range end for %0d cycles", first_lane[1],
+             end_cycles);
+  endtask
+
   task automatic run_moves();
     int unsigned waited;
     waited = 0;
@@ -518,7 +562,9 @@ module tb_hsd_dll_ctl_bonded;
     end
     stop_drift();
     $display("cycle %0d: first move started", cycle);
-    if (mode == "moves") begin
+    if (mode == "unused") begin
+      run_unused();
+    end else if (mode == "moves") begin
       run_cycles(2 * (MOVE_LENGTH + MOVE_GAP) + 100);
       checks += 3;
       for (int m = 0; m < NUM_MODULES; m++) begin
@@ -599,6 +645,11 @@ module tb_hsd_dll_ctl_bonded;
     rst_n = 1'b1;
     phy_step();
     train();
+    if (mode == "unused") begin
+      rx_good[1][first_lane[1]]   = 1'b0;
+      room_down[1][first_lane[1]] = 1'b0;
+      room_up[1][first_lane[1]]   = 1'b0;
+    end
     if (errors == 0) begin
       prbs_mode = 1'b0;
       @(negedge clk);
