@@ -196,7 +196,10 @@ decodes the registers of the bonded link from 0x0260 on. The aligner ends
 alignment once every enabled lane has measured its arrival, or 256 cycles
 after the first lane did, and deskews the largest set of lanes within 8
 words of each other, so a lane beyond the deskew range or without lock is
-repaired by the lane map instead of holding training in alignment. These
+repaired by the lane map instead of holding training in alignment. The DLL
+controller takes the receive good set and goes on tracking a lane outside
+it, but such a lane never falls due for a move, requests a retrain or
+raises HOLD. These
 change the single-module build as the specification describes.
 
 Bonding of two modules into one 32-lane link is specified (Bonded Link
