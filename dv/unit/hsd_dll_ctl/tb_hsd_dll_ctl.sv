@@ -1845,8 +1845,8 @@ module tb_hsd_dll_ctl;
   // lanes in use move in model order with the HOLD of the model.
   task automatic run_unused();
     int unsigned limit;
-    int          moves     [NUM_PHY_LANES];
-    bit          expected  [NUM_PHY_LANES];
+    int          moves      [NUM_PHY_LANES];
+    bit          expected   [NUM_PHY_LANES];
     bit          high;
     bit          reached;
     int unsigned end_cycles;
@@ -1862,7 +1862,7 @@ module tb_hsd_dll_ctl;
       expected[p] = 1'b0;
       if (chosen[p].pass && rx_good[p]) due_rule(p, expected[p], down, distance, retrain);
     end
-    high = plan_high[unused_lane];
+    high                            = plan_high[unused_lane];
     lanes[unused_lane].drift_dir    = high ? 1 : -1;
     lanes[unused_lane].drift_period = FAST_DRIFT;
     unchecked[unused_lane]          = 1'b1;
@@ -1888,15 +1888,23 @@ module tb_hsd_dll_ctl;
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       checks++;
       if (moves[p] != int'(expected[p])) begin
-        fail($sformatf("lane %0d%s moved %0d times, %0d expected", p,
-                       rx_good[p] ? "" : " (out of use)", moves[p], expected[p]));
+        fail($sformatf(
+             "lane %0d%s moved %0d times, %0d expected",
+             p,
+             rx_good[p] ? "" : " (out of use)",
+             moves[p],
+             expected[p]
+             ));
       end
     end
     checks += 3;
     if (order_checks == 0) fail("no move order checked");
     if (!reached || end_cycles < TRACK_PERIOD) begin
-      fail($sformatf("lane %0d spent %0d cycles at its range end, a whole update period expected",
-                     unused_lane, end_cycles));
+      fail($sformatf(
+           "lane %0d spent %0d cycles at its range end, a whole update period expected",
+           unused_lane,
+           end_cycles
+           ));
     end
     if (move_hold !== 1'b0 || model_any_due()) fail("own HOLD or a due lane left after the moves");
     $display("%0d moves in model order, lane %0d at its range end for %0d cycles", order_checks,

@@ -516,7 +516,7 @@ module tb_hsd_dll_ctl_bonded;
     int          copy;
     int unsigned waited;
     int unsigned end_cycles;
-    unused   = NUM_PHY_LANES + first_lane[1];
+    unused = NUM_PHY_LANES + first_lane[1];
     end_code = (drift_dir > 0) ? NUM_CODES - 1 : 0;
     lanes[unused].drift_dir = drift_dir;
     run_cycles(2 * (MOVE_LENGTH + MOVE_GAP) + 100);
@@ -534,8 +534,8 @@ module tb_hsd_dll_ctl_bonded;
     end
     checks += 4;
     if (end_cycles < TRACK_PERIOD + 1000) begin
-      fail($sformatf("module 1 lane %0d at its range end for %0d cycles only", first_lane[1],
-                     end_cycles));
+      fail($sformatf(
+           "module 1 lane %0d at its range end for %0d cycles only", first_lane[1], end_cycles));
     end
     if (moves[0].size() != 2 || moves[1].size() != 1) begin
       fail($sformatf("%0d and %0d moves, 2 and 1 expected", moves[0].size(), moves[1].size()));
