@@ -54,6 +54,9 @@ if {[env_or SYNTH_RESET ""] ne ""} {
   set_reset_inputs [env_or SYNTH_RESET ""]
 }
 link_design $top
+
+# The constraints take their port budgets from the top that the flow names
+set ::env(DESIGN_NAME) $top
 read_sdc $sdc
 
 # Reference for the equivalence check, and the stages that guide it
