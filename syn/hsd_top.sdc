@@ -124,14 +124,15 @@ port_budget hsd_msg_srx      output 800   {o_pop}
 # ----------------------------------------------------------------------------
 # Credit grant and the staging queue pops
 # ----------------------------------------------------------------------------
-# The grant path crosses four units: a request register of the egress or a
-# message port (400 ps), hsd_credit from request to o_gnt (800 ps), the
-# packer from grant or queue valid to pop (600 ps) and the staging queue
-# from pop to its registers (600 ps). o_gnt and the valids keep unit_max.
-port_budget hsd_axi_egress   output 2000  {o_cred_req_valid o_cred_req_slots}
-port_budget hsd_msg_tx       output 2000  {o_cred_req_valid o_cred_req_slots}
-port_budget hsd_msg_stx      output 2000  {o_cred_req_valid o_cred_req_slots}
-port_budget hsd_credit       input  400   {i_req_valid i_req_slots}
+# The grant path crosses four units with 600 ps each: the request of the
+# egress or a message port, hsd_credit from request to o_gnt, the packer
+# from grant or queue valid to pop, and the staging queue from pop to its
+# registers. The slot count of a stream request is decoded from its segment
+# register on the way out. o_gnt and the valids keep unit_max.
+port_budget hsd_axi_egress   output 1800  {o_cred_req_valid o_cred_req_slots}
+port_budget hsd_msg_tx       output 1800  {o_cred_req_valid o_cred_req_slots}
+port_budget hsd_msg_stx      output 1800  {o_cred_req_valid o_cred_req_slots}
+port_budget hsd_credit       input  600   {i_req_valid i_req_slots}
 port_budget hsd_axi_egress   output 600   {o_*_pop}
 port_budget hsd_axi_sub_wr   input  1800  {i_*_pop}
 port_budget hsd_axi_sub_rd   input  1800  {i_ar_pop}
