@@ -127,22 +127,22 @@ yet built. Each has a line and its reason.
        fails its exit about 320 cycles later, before the RETRAIN report
        crosses the sideband. The specification gives this order of events,
        and the link trains again as for any retrain.
-   * - Hold at the fast corner is met by less than the 10 ps that hold
-       repair aims at in ``hsd_msg_srx`` (7.4 ps), ``hsd_align`` (8.7 ps)
-       and ``hsd_dll_ctl_move`` (9.0 ps) (``make pnr``).
-     - The first hold repair stops at its buffer limit after some 10,000
-       buffers, and the second pass closes the rest. A layout of the same
-       part with one RAM macro fewer failed hold by 8.3 ps on the path from
-       ``i_rvalid`` to ``o_evt_add[0]``, so the margin depends on placement.
-       The other parts have no failing hold path.
+   * - Hold is met by less than the 10 ps that hold repair aims at in
+       ``hsd_axi_sub_rd`` (3.0 ps) and ``hsd_lane_map`` (7.9 ps), both at
+       the slow corner (``make pnr``).
+     - Both take most of their data inputs straight to RAM macro pins or
+       registers, and the input minimum delay of 30 ps leaves those paths
+       to be padded with hold buffers. The first hold repair stops at its
+       buffer limit, and the second pass of ``syn/hold_repair.tcl`` closes
+       every path but stops short of the margin on these two (from
+       ``i_r_data`` to a macro of the read data buffer, and from
+       ``i_tx_logical`` to ``tx_word_r``). The other layout tops keep the
+       margin at both corners.
    * - Unit layouts keep 57 paths from an input port to an output port.
      - They are listed with their reasons in ``syn/unit_port_paths.txt``, and
-       ``make port-paths`` fails on any other. Each is timed in its unit only
-       against the port delays. The grant path from a request register of
-       ``hsd_axi_egress`` through ``hsd_credit`` and back through the packer
-       is timed end to end only by whole-design synthesis. The same kind of
-       path in ``hsd_axi_mgr`` failed hold by 50.2 ps at the fast corner
-       before its outputs were registered.
+       ``make port-paths`` fails on any other. The port budgets split the
+       cycle of each such path between the three or four units along it, so
+       each of those units has only 600 to 800 ps of its own for the path.
    * - A response that the AXI manager takes between the fall of
        ``i_link_active`` and a link clear is dropped at the clear without
        being counted as a drain discard.
@@ -164,12 +164,17 @@ yet built. Each has a line and its reason.
        laid out whole with delay lines of 7 words in place of 8, so each
        lane has one word of delay line fewer, a delay of 3 bits in place of
        4 and a word selection with one input fewer than in the adapter.
-   * - Unit layouts take the top-level clock tree to reach neighbouring
-       units within the hold uncertainty of 20 ps.
-     - Port delays are timed against a virtual clock that follows the
-       earliest clock arrival at the unit's own registers. No layout of the
-       whole adapter checks that the tree between units is balanced that
-       well.
+   * - No layout times the units put together, so the wires and the clock
+       tree between units and the glue outside the layout tops are not laid
+       out.
+     - Each unit is laid out against port budgets that add up to the period
+       less the setup uncertainty at every boundary (``make budgets``),
+       which leaves no time for a wire between units. Port delays are timed
+       against a virtual clock that follows the earliest clock arrival at
+       the unit's own registers, so the tree between units must keep their
+       skew within the hold uncertainty of 20 ps. Whole-design synthesis
+       times the glue and the paths between units, without wires or a clock
+       tree.
    * - The equivalence proof of ``hsd_axi_egress`` lets unknown RTL values
        take any value (``make equiv``).
      - Synthesis reports that a value left unset on some path of the packer

@@ -107,7 +107,8 @@ that it runs with a shorter window or not at all are listed in the next
 section with the make targets that run them in full. `make model` runs the
 Murphi models of the replay protocol (Debian package rumur), `make synth`
 synthesizes the whole design, `make pnr` and `make equiv` lay out each unit
-and prove the routed netlists, `make gate-basic`, `make gate-fec` and `make
+and prove the routed netlists, `make budgets` checks the port budgets of
+the unit layouts against the wiring of the adapter, `make gate-basic`, `make gate-fec` and `make
 gate-reset` run the synthesized netlist, and `make format` reports every
 SystemVerilog file that the formatter would change.
 
@@ -304,72 +305,90 @@ elsewhere in the design.
 
 Each unit is placed and routed on its own by `make pnr` at 400 MHz, with the
 slow corner (WC) for setup and the fast corner (BC) for hold, and `make equiv`
-proves each routed netlist equal to its RTL. Port delays are given against a
-virtual clock that follows the unit's own clock tree, for the reason stated in
-`syn/hsd_top.sdc`. `hsd_axi`, `hsd_msg`, `hsd_dll_ctl` and `hsd_align` are
-over the 40,000 cells of one run and are laid out as the parts listed in the
-Makefile (`PNR_PARTS_hsd_axi`, `PNR_PARTS_hsd_msg`, `PNR_PARTS_hsd_dll_ctl` and
-`PNR_PARTS_hsd_align`). One lane of `hsd_dll_ctl` stands for its 18.
-Parameters are shown where a part is laid out at a smaller size than in the
-adapter. `hsd_align` has 40,863 cells at full size and is laid out whole with
-a deskew depth (`MAX_DELAY`) of 7 words in place of 8, which gives 38,698
-cells after synthesis. In `hsd_tx` and `hsd_align` the clock tree of the lane
-stages runs through the PDK's clock-gate cell, whose enable is timed as a
-clock-gating check.
+proves each routed netlist equal to its RTL. `hsd_axi`, `hsd_msg`,
+`hsd_dll_ctl` and `hsd_align` are over the 40,000 cells of one run and are
+laid out as the parts listed in the Makefile (`PNR_PARTS_hsd_axi`,
+`PNR_PARTS_hsd_msg`, `PNR_PARTS_hsd_dll_ctl` and `PNR_PARTS_hsd_align`). One
+lane of `hsd_dll_ctl` stands for its 18. Parameters are shown where a part is
+laid out at a smaller size than in the adapter. `hsd_align` has 40,863 cells
+at full size and is laid out whole with a deskew depth (`MAX_DELAY`) of 7
+words in place of 8, which gives 38,698 cells after synthesis. In `hsd_tx`
+and `hsd_align` the clock tree of the lane stages runs through the PDK's
+clock-gate cell, whose enable is timed as a clock-gating check.
+
+Every layout top reads the constraints of `hsd_top` (`syn/hsd_top.sdc`),
+which give the ports of each top their share of the cycle by the top's
+name. A path from a register of one unit to a register of another is split
+at the boundary, and the output delay of the launching unit and the input
+delay of the capturing unit add up to at least the period less the setup
+uncertainty (2,400 ps). Most unit ports have 1,200 ps. Each of the 57 paths
+from an input port to an output port of a unit shares one cycle with the
+units on either side (four units on the grant path through `hsd_credit`),
+and the ports along them have budgets that leave each unit 600 to 800 ps of
+its own, as the constraints list. A port that reaches only the
+fabric or the PHY keeps the block budget of 1,000 ps that `hsd_top` has at
+every port. The minimum delays (30 ps in, -10 ps out) add up to no more than
+the hold uncertainty of 20 ps. Every output drives 4.5 fF and every input
+switches in 40 ps. Port delays are given against a virtual clock that
+follows the unit's own clock tree, for the reason stated in the constraints.
+
+`make budgets` elaborates the adapter with every layout top as a box and
+checks each connection between two layout tops, and between a layout top
+and a port of `hsd_top`, against the budgets. The 676 connections between
+units and the 221 to the fabric and the PHY all fit them. A unit layout that
+meets its constraints therefore closes each of its boundaries within its
+share of the cycle. The unit layouts do not time:
+
+- the wires between units, for which the budgets leave no room of their own,
+- the clock tree between units, which must keep the skew between any two
+  units within the hold uncertainty,
+- the glue outside the layout tops (the reset copies of `hsd_top`, about 300
+  cells of `hsd_axi` and `hsd_msg`, and the training sequencer of
+  `hsd_dll_ctl`), whose registers start or end 1,371 connections and whose
+  gates lie on 65 of the connections between units,
+- the whole adapter at once, and the parts at full size where a part is laid
+  out smaller.
+
+Whole-design synthesis (`make synth`) times the glue and the paths between
+units, without wires or a clock tree.
 
 The table below gives the figures of `make pnr` (cells, area, slack and router
-DRC violations) and `make equiv` (equivalence). Cells include the buffers
-added in layout, and area includes the RAM macros. The targets are no DRC
-violation and no negative slack, and every row meets them. The RAM macros of
-the parts that hold `fakeregfile_128x64` are placed by
-`syn/macro_columns.tcl` in columns, with each pin edge between two M5 tracks
-and the M5 track over the pins blocked.
+DRC violations) and `make equiv` (equivalence) on these constraints. Cells
+include the buffers added in layout, and area includes the RAM macros. The
+targets are no DRC violation and no negative slack, and every row laid out
+meets them. The RAM macros of the parts that hold `fakeregfile_128x64` are
+placed by `syn/macro_columns.tcl` in columns, with each pin edge between two
+M5 tracks and the M5 track over the pins blocked.
 
 | Layout top | Part of | Parameters | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalent |
 |---|---|---|---:|---:|---:|---:|---:|---|
-| `hsd_sb` |  |  | 4,374 | 597 | 673.5 / 985.6 | 26.5 / 11.5 | 0 | yes |
-| `hsd_ltsm` |  |  | 2,088 | 249 | 676.1 / 1008.6 | 13.0 / 17.8 | 0 | yes |
-| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 2,658 | 350 | 337.4 / 831.6 | 29.4 / 14.1 | 0 | yes |
-| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,819 | 525 | 71.9 / 222.0 | 32.8 / 9.0 | 0 | yes |
-| `hsd_align` |  | MAX_DELAY=7 | 48,565 | 6,356 | 720.2 / 945.2 | 26.6 / 8.7 | 0 | yes |
-| `hsd_lane_map` |  |  | 11,515 | 1,330 | 166.7 / 735.7 | 27.2 / 14.7 | 0 | yes |
-| `hsd_tx` |  |  | 40,465 | 5,063 | 22.3 / 150.4 | 22.5 / 12.2 | 0 | yes |
-| `hsd_rx` |  |  | 42,471 + 8 RAM | 7,902 | 461.0 / 858.0 | 35.3 / 11.3 | 0 | yes |
-| `hsd_replay` |  |  | 4,990 + 2 RAM | 6,165 | 172.8 / 268.7 | 28.1 / 16.3 | 0 | yes |
-| `hsd_credit` |  |  | 4,370 | 586 | 44.1 / 212.2 | 17.9 / 13.6 | 0 | yes |
-| `hsd_pm` |  |  | 1,213 | 133 | 613.3 / 989.0 | 14.9 / 17.3 | 0 | yes |
-| `hsd_csr` |  |  | 18,373 | 2,322 | 608.0 / 956.0 | 30.1 / 14.0 | 0 | yes |
-| `hsd_axi_parse` | hsd_axi |  | 27,586 | 3,570 | 371.4 / 831.4 | 38.4 / 17.2 | 0 | yes |
-| `hsd_axi_sub_wr` | hsd_axi |  | 43,472 + 12 RAM | 6,700 | 40.8 / 165.6 | 26.5 / 13.8 | 0 | yes |
-| `hsd_axi_sub_rd` | hsd_axi |  | 43,335 + 18 RAM | 10,488 | 132.4 / 219.7 | 37.0 / 13.1 | 0 | yes |
-| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 69,885 + 22 RAM | 12,323 | 252.2 / 694.1 | 31.5 / 13.5 | 0 | yes |
-| `hsd_axi_mwq` | hsd_axi |  | 31,816 | 4,644 | 680.5 / 965.6 | 35.6 / 15.8 | 0 | yes |
-| `hsd_axi_egress` | hsd_axi | QUEUE_DEPTH=16 | 33,094 | 4,389 | 110.9 / 217.1 | 29.1 / 13.6 | 0 | yes |
-| `hsd_slot_queue` | hsd_axi, hsd_msg |  | 32,042 | 4,170 | 464.8 / 861.7 | 61.4 / 16.2 | 0 | yes |
-| `hsd_msg_tx` | hsd_msg |  | 4,628 + 12 RAM | 1,648 | 144.7 / 234.8 | 22.3 / 18.2 | 0 | yes |
-| `hsd_msg_stx` | hsd_msg |  | 7,504 + 12 RAM | 1,986 | 65.5 / 181.8 | 29.3 / 14.4 | 0 | yes |
-| `hsd_msg_rx` | hsd_msg |  | 4,182 + 8 RAM | 2,600 | 208.7 / 268.7 | 37.6 / 15.9 | 0 | yes |
-| `hsd_msg_srx` | hsd_msg |  | 4,824 + 10 RAM | 3,190 | 169.0 / 250.4 | 36.0 / 7.4 | 0 | yes |
-| `hsd_msg_unpack` | hsd_msg |  | 11,710 | 1,551 | 378.1 / 841.7 | 26.9 / 12.7 | 0 | yes |
+| `hsd_sb` |  |  | 5,326 | 682 | 492.7 / 791.6 | 26.1 / 13.9 | 0 | yes |
+| `hsd_ltsm` |  |  | 2,448 | 282 | 505.6 / 687.7 | 11.8 / 14.2 | 0 | yes |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | not run | | | | | |
+| `hsd_dll_ctl_move` | hsd_dll_ctl |  | not run | | | | | |
+| `hsd_align` |  | MAX_DELAY=7 | not run | | | | | |
+| `hsd_lane_map` |  |  | 14,523 | 1,549 | 202.9 / 456.4 | 7.9 / 18.0 | 0 | yes |
+| `hsd_tx` |  |  | 47,555 | 5,654 | 151.1 / 437.7 | 38.4 / 10.0 | 0 | yes |
+| `hsd_rx` |  |  | 43,686 + 8 RAM | 7,996 | 200.0 / 472.0 | 33.5 / 12.8 | 0 | yes |
+| `hsd_replay` |  |  | 5,203 + 2 RAM | 6,164 | 331.0 / 522.0 | 16.6 / 15.1 | 0 | yes |
+| `hsd_credit` |  |  | 4,467 | 598 | 208.2 / 388.3 | 13.9 / 13.7 | 0 | yes |
+| `hsd_pm` |  |  | 1,295 | 140 | 347.5 / 694.6 | 23.7 / 15.6 | 0 | yes |
+| `hsd_csr` |  |  | 19,315 | 2,401 | 345.0 / 518.1 | 22.2 / 18.3 | 0 | yes |
+| `hsd_axi_parse` | hsd_axi |  | 35,359 | 4,224 | 149.5 / 620.2 | 16.9 / 15.0 | 0 | yes |
+| `hsd_axi_sub_wr` | hsd_axi |  | 46,400 + 12 RAM | 6,946 | 211.7 / 317.1 | 27.4 / 13.7 | 0 | yes |
+| `hsd_axi_sub_rd` | hsd_axi |  | 45,482 + 18 RAM | 10,594 | 194.2 / 311.4 | 3.0 / 11.9 | 0 | yes |
+| `hsd_axi_mgr` | hsd_axi | AXI_ID_W=4, AXI_ADDR_W=12 | 61,326 + 22 RAM | 11,658 | 37.4 / 214.7 | 25.4 / 13.0 | 0 | yes |
+| `hsd_axi_mwq` | hsd_axi |  | 32,420 | 4,691 | 532.6 / 797.3 | 38.6 / 18.5 | 0 | yes |
+| `hsd_axi_egress` | hsd_axi | QUEUE_DEPTH=16 | 35,738 | 4,610 | 192.2 / 354.5 | 25.7 / 11.9 | 0 | yes |
+| `hsd_slot_queue` | hsd_axi, hsd_msg |  | 34,463 | 4,354 | 186.1 / 410.6 | 46.7 / 15.0 | 0 | yes |
+| `hsd_msg_tx` | hsd_msg |  | 4,618 + 12 RAM | 1,649 | 170.2 / 452.4 | 21.7 / 15.3 | 0 | yes |
+| `hsd_msg_stx` | hsd_msg |  | 6,580 + 12 RAM | 1,922 | 50.4 / 364.3 | 26.6 / 13.9 | 0 | yes |
+| `hsd_msg_rx` | hsd_msg |  | 3,621 + 8 RAM | 2,563 | 430.8 / 570.7 | 24.4 / 15.4 | 0 | yes |
+| `hsd_msg_srx` | hsd_msg |  | 5,741 + 10 RAM | 3,243 | 173.9 / 326.5 | 42.0 / 13.8 | 0 | yes |
+| `hsd_msg_unpack` | hsd_msg |  | 14,146 | 1,790 | 175.7 / 641.4 | 16.4 / 11.1 | 0 | yes |
 
-For release 1.2 the units changed by low-power idle (`hsd_pm`, `hsd_tx`,
-`hsd_rx`, `hsd_replay`, `hsd_credit`, `hsd_align`, `hsd_lane_map`,
-`hsd_ltsm`, `hsd_csr` and both parts of `hsd_dll_ctl`) and the parts
-`hsd_axi_sub_rd`, `hsd_axi_mgr` and `hsd_msg_unpack` were laid out and
-proved again. The other parts of `hsd_msg` are the figures of release 1.1,
-and `hsd_sb` and the other parts of `hsd_axi` those of release 1.0. After
-release 1.2, the units changed by the idle fixes and HOLD (`hsd_tx`,
-`hsd_rx`, `hsd_pm`, `hsd_csr`, both parts of `hsd_dll_ctl` and `hsd_align`,
-the last at the reduced deskew depth) were laid out and proved again. For
-release 1.3 the units changed by the lane FEC (`hsd_tx`, `hsd_rx`, `hsd_pm`,
-`hsd_csr`, `hsd_lane_map`, `hsd_ltsm` and both parts of `hsd_dll_ctl`) were
-laid out and proved again. After release 1.3, `hsd_axi_mgr` was laid out
-and proved again with its credit returns, event outputs and the link state
-of its response readies in registers, so that no input port reaches an
-output port through logic. Hold repair added some 24,000 buffers to it,
-which is why its cell count is well above that of release 1.2 (53,066).
-`hsd_dll_ctl_move` was laid out and proved again after it gained the bar
-on move starts from a retrain request.
+`hsd_align` and both parts of `hsd_dll_ctl` have not been laid out on these
+constraints yet, because their RTL is being changed.
 
 `make port-paths` synthesizes every layout top and fails on a path from an
 input port to an output port that `syn/unit_port_paths.txt` does not list,
