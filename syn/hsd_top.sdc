@@ -48,13 +48,16 @@ set unit_min_in   30
 set unit_min_out  -10
 
 # A unit input can carry a combinational path to one of its outputs (listed
-# in unit_port_paths.txt), so one cycle is then shared by three or four
-# units. Such an input gets 800 ps and its driver 1600 ps, the output of the
-# path gets 800 ps and its receivers 1600 ps, so each unit along the chain
-# has 800 ps of its own. A path that ends at a fabric output has 600 ps in
-# its unit. Unlisted ports keep unit_max. Patterns match as string match
-# does, and each entry must match a port of its unit.
-# make budgets checks every connection of the adapter against this table.
+# in unit_port_paths.txt), so that one cycle is shared by the units along
+# the path. Such an input gets 800 ps and its driver 1600 ps, the output of
+# the path gets 800 ps and its receivers 1600 ps, so each unit along the
+# chain has 800 ps of its own. A path that starts or ends at a fabric port
+# has 600 ps in its unit. Unlisted ports keep unit_max. Patterns match as
+# string match does, and each entry must match a port of its unit.
+
+# make budgets checks every connection of the adapter against this table,
+# by elaborating the adapter with the layout tops as boxes.
+
 # The file may be read inside a procedure of the timer, so the procedures
 # below reach its variables by upvar.
 set budgets {}
