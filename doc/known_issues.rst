@@ -106,6 +106,19 @@ yet built. Each has a line and its reason.
        take the field in this way when an idle entry follows the last beat
        of a flit. Credits are still exact, because the counts are
        cumulative, and only the refresh of a lost report is delayed.
+   * - A drift that changes direction at the limit of one code per 8,192
+       cycles can take the data code more than two codes from the eye centre
+       at the end of an idle period.
+     - The data step leans toward the last move of the target, so a steady
+       drift is followed within the larger of one code and the drift since
+       the last update (Physical Layer, Eye Training). When the drift turns
+       just after a half-way target moved the code a step ahead, the error
+       can reach one code plus that drift, about 1.54 codes in traffic and
+       2.3 codes after an idle period of 6,144 cycles with the catch-up
+       update. Eyes of odd width reach about 1.77 codes after such an idle
+       period even with a steady drift. A shorter update period or refresh
+       time would cut the drift term. The unit tests and the top-level
+       channel model drift in one direction per lane.
    * - A move cut by the partner's idle entry clears the due flag of its
        lane, so HOLD can fall while the receiver is idle.
      - The partner can decide to enter idle in the cycles before the first
@@ -127,6 +140,22 @@ yet built. Each has a line and its reason.
        fails its exit about 320 cycles later, before the RETRAIN report
        crosses the sideband. The specification gives this order of events,
        and the link trains again as for any retrain.
+   * - A lane that passed the sweep but was left out by the deskew is still
+       tracked by the DLL controller.
+     - The controller tracks every lane that passed the sweep, and the
+       aligner gives room for a move only to a deskewed lane. An eye-copy
+       move that falls due on such a lane therefore fails for lack of room
+       and requests a retrain with cause MOVE_FAIL, and an edge of its eye
+       at a range end requests one with cause EYE_EDGE. The retrain leaves
+       the lane out again, so the link comes back at the same width. No test
+       has shown it. Tracking only the lanes of the receive map would need a
+       lane mask from the training state machine to the DLL controller.
+   * - The single-module equivalence proof of ``hsd_align`` is of its RTL
+       before the present end of alignment.
+     - The single-module build now differs from release 1.3 by design in
+       the end of alignment and the choice of the deskewed lanes, so the
+       split proof against release 1.3 no longer applies and needs a new
+       reference.
    * - Hold is met by less than the 10 ps that hold repair aims at in
        ``hsd_axi_sub_rd`` (3.0 ps) and ``hsd_lane_map`` (7.9 ps), both at
        the slow corner (``make pnr``).
