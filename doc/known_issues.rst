@@ -157,16 +157,17 @@ yet built. Each has a line and its reason.
        split proof against release 1.3 no longer applies and needs a new
        reference.
    * - Hold is met by less than the 10 ps that hold repair aims at in
-       ``hsd_axi_sub_rd`` (3.0 ps) and ``hsd_lane_map`` (7.9 ps), both at
-       the slow corner (``make pnr``).
-     - Both take most of their data inputs straight to RAM macro pins or
-       registers, and the input minimum delay of 30 ps leaves those paths
-       to be padded with hold buffers. The first hold repair stops at its
-       buffer limit, and the second pass of ``syn/hold_repair.tcl`` closes
-       every path but stops short of the margin on these two (from
-       ``i_r_data`` to a macro of the read data buffer, and from
-       ``i_tx_logical`` to ``tx_word_r``). The other layout tops keep the
-       margin at both corners.
+       ``hsd_axi_sub_rd`` (3.0 ps) and ``hsd_lane_map`` (7.9 ps) at the
+       slow corner, and in ``hsd_align`` (9.3 ps) and ``hsd_dll_ctl_move``
+       (9.5 ps) at the fast corner (``make pnr``).
+     - The first two take most of their data inputs straight to RAM macro
+       pins or registers, and the input minimum delay of 30 ps leaves those
+       paths to be padded with hold buffers. The first hold repair stops at
+       its buffer limit, and the second pass of ``syn/hold_repair.tcl``
+       closes every path but stops short of the margin (from ``i_r_data``
+       to a macro of the read data buffer, and from ``i_tx_logical`` to
+       ``tx_word_r``). The other layout tops keep the margin at both
+       corners.
    * - Unit layouts keep 57 paths from an input port to an output port.
      - They are listed with their reasons in ``syn/unit_port_paths.txt``, and
        ``make port-paths`` fails on any other. The port budgets split the

@@ -355,7 +355,7 @@ share of the cycle. The unit layouts do not time:
   units within the hold uncertainty,
 - the glue outside the layout tops (the reset copies of `hsd_top`, about 300
   cells of `hsd_axi` and `hsd_msg`, and the training sequencer of
-  `hsd_dll_ctl`), whose registers start or end 1,371 connections and whose
+  `hsd_dll_ctl`), whose registers start or end 1,373 connections and whose
   gates lie on 65 of the connections between units,
 - the whole adapter at once, and the parts at full size where a part is laid
   out smaller.
@@ -366,8 +366,8 @@ units, without wires or a clock tree.
 The table below gives the figures of `make pnr` (cells, area, slack and router
 DRC violations) and `make equiv` (equivalence) on these constraints. Cells
 include the buffers added in layout, and area includes the RAM macros. The
-targets are no DRC violation and no negative slack, and every row laid out
-meets them. The RAM macros of the parts that hold `fakeregfile_128x64` are
+targets are no DRC violation and no negative slack, and every row meets
+them. The RAM macros of the parts that hold `fakeregfile_128x64` are
 placed by `syn/macro_columns.tcl` in columns, with each pin edge between two
 M5 tracks and the M5 track over the pins blocked.
 
@@ -375,9 +375,9 @@ M5 tracks and the M5 track over the pins blocked.
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 5,326 | 682 | 492.7 / 791.6 | 26.1 / 13.9 | 0 | yes |
 | `hsd_ltsm` |  |  | 2,448 | 282 | 505.6 / 687.7 | 11.8 / 14.2 | 0 | yes |
-| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | not run | | | | | |
-| `hsd_dll_ctl_move` | hsd_dll_ctl |  | not run | | | | | |
-| `hsd_align` |  | MAX_DELAY=7 | not run | | | | | |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 3,071 | 401 | 355.3 / 532.7 | 25.0 / 10.8 | 0 | yes |
+| `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,945 | 536 | 223.8 / 495.2 | 12.5 / 9.5 | 0 | yes |
+| `hsd_align` |  | MAX_DELAY=7 | 49,443 | 6,478 | 274.8 / 694.1 | 26.8 / 9.3 | 0 | yes |
 | `hsd_lane_map` |  |  | 14,523 | 1,549 | 202.9 / 456.4 | 7.9 / 18.0 | 0 | yes |
 | `hsd_tx` |  |  | 47,555 | 5,654 | 151.1 / 437.7 | 38.4 / 10.0 | 0 | yes |
 | `hsd_rx` |  |  | 43,686 + 8 RAM | 7,996 | 200.0 / 472.0 | 33.5 / 12.8 | 0 | yes |
@@ -397,9 +397,6 @@ M5 tracks and the M5 track over the pins blocked.
 | `hsd_msg_rx` | hsd_msg |  | 3,621 + 8 RAM | 2,563 | 430.8 / 570.7 | 24.4 / 15.4 | 0 | yes |
 | `hsd_msg_srx` | hsd_msg |  | 5,741 + 10 RAM | 3,243 | 173.9 / 326.5 | 42.0 / 13.8 | 0 | yes |
 | `hsd_msg_unpack` | hsd_msg |  | 14,146 | 1,790 | 175.7 / 641.4 | 16.4 / 11.1 | 0 | yes |
-
-`hsd_align` and both parts of `hsd_dll_ctl` have not been laid out on these
-constraints yet, because their RTL is being changed.
 
 `make port-paths` synthesizes every layout top and fails on a path from an
 input port to an output port that `syn/unit_port_paths.txt` does not list,
@@ -438,9 +435,8 @@ which both jobs failed.
 The register file decodes the addresses from 0x0260 on in both builds, so
 it differs from release 1.3 there by design, and `hsd_dll_ctl` and `hsd_pm`
 changed in the single-module build for the rules listed under Release.
-`hsd_align` changed after its proof and its layout for the end of alignment
-listed there, so its row in this table and in the layout table give its RTL
-before that change.
+`hsd_align` changed after its proof for the end of alignment listed there,
+so its row in this table gives its RTL before that change.
 `hsd_credit` needs no change for the bonded rate and is unchanged.
 
 ### Gate level
