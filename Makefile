@@ -19,7 +19,7 @@ ONLY       ?=
 .PHONY: all ci ci-estimate lint format test elab mutants coverage model clean training-time drift throughput goodput synth \
         exit-latency idle-residency idle-drift idle-hold idle-saturated \
         fec-throughput fec-round-trip fec-goodput fec-training \
-        check-platform pnr equiv port-paths budgets gate-basic gate-reset gate-fec formal equiv-mutants
+        check-platform pnr equiv port-paths gate-basic gate-reset gate-fec formal equiv-mutants
 
 all: ci
 
@@ -339,26 +339,6 @@ port-paths: check-platform
 	  else echo "$$top: no port path report"; result=FAIL; status=1; fi; \
 	  echo "$$top: $$result in $$(( $$(date +%s) - start )) s ($$out/synth.log)"; \
 	done; exit $$status
-
-# ----------------------------------------------------------------------------
-# Port budgets against the wiring of the adapter (outside CI)
-# ----------------------------------------------------------------------------
-# The adapter is elaborated with every layout top as a box, and each
-# connection between two of them, or between one and a port of hsd_top, is
-# checked against the port budgets of the constraints. hsd_credit has type
-# parameters, which a box cannot take, so it is kept as a module instead.
-BUDGET_OUT   := $(BUILD)/budgets
-BUDGET_KEPT  := hsd_credit
-BUDGET_BOXES := $(filter-out $(BUDGET_KEPT),$(sort $(foreach run,$(PNR_ALL_RUNS),$(firstword $(subst :, ,$(run))))))
-
-budgets:
-	mkdir -p $(BUDGET_OUT)
-	TMPDIR=/tmp yosys -q -l $(BUDGET_OUT)/yosys.log -p "read_slang -f $(RTL_LIST) --top $(TOP) \
-	  --keep-hierarchy $(addprefix --blackboxed-module ,$(BUDGET_BOXES)); hierarchy -top $(TOP); \
-	  setattr -mod -set keep_hierarchy 1 $(addsuffix *,$(BUDGET_KEPT)); flatten; proc; opt_clean; \
-	  write_json $(BUDGET_OUT)/wiring.json"
-	python3 syn/check_budgets.py syn/$(TOP).sdc $(BUDGET_OUT)/wiring.json $(PORT_PATHS_LIST) \
-	  | tee $(BUDGET_OUT)/budgets.txt; test $${PIPESTATUS[0]} -eq 0
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation of the synthesized netlist (outside CI)

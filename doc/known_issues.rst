@@ -215,7 +215,7 @@ yet built. Each has a line and its reason.
        tree between units and the glue outside the layout tops are not laid
        out.
      - Each unit is laid out against port budgets that add up to the period
-       less the setup uncertainty at every boundary (``make budgets``),
+       less the setup uncertainty at every boundary,
        which leaves no time for a wire between units. Port delays are timed
        against a virtual clock that follows the earliest clock arrival at
        the unit's own registers, so the tree between units must keep their

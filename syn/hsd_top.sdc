@@ -55,8 +55,9 @@ set unit_min_out  -10
 # has 600 ps in its unit. Unlisted ports keep unit_max. Patterns match as
 # string match does, and each entry must match a port of its unit.
 
-# make budgets checks every connection of the adapter against this table,
-# by elaborating the adapter with the layout tops as boxes.
+# A change of the wiring between units must keep every connection within
+# the table, which was checked against the wiring of hsd_top, hsd_axi and
+# hsd_msg when it was written.
 
 # The file may be read inside a procedure of the timer, so the procedures
 # below reach its variables by upvar.

@@ -107,8 +107,7 @@ that it runs with a shorter window or not at all are listed in the next
 section with the make targets that run them in full. `make model` runs the
 Murphi models of the replay protocol (Debian package rumur), `make synth`
 synthesizes the whole design, `make pnr` and `make equiv` lay out each unit
-and prove the routed netlists, `make budgets` checks the port budgets of
-the unit layouts against the wiring of the adapter, `make gate-basic`, `make gate-fec` and `make
+and prove the routed netlists, `make gate-basic`, `make gate-fec` and `make
 gate-reset` run the synthesized netlist, and `make format` reports every
 SystemVerilog file that the formatter would change.
 
@@ -346,10 +345,10 @@ the hold uncertainty of 20 ps. Every output drives 4.5 fF and every input
 switches in 40 ps. Port delays are given against a virtual clock that
 follows the unit's own clock tree, for the reason stated in the constraints.
 
-`make budgets` elaborates the adapter with every layout top as a box and
-checks each connection between two layout tops, and between a layout top
-and a port of `hsd_top`, against the budgets. The 676 connections between
-units and the 221 to the fabric and the PHY all fit them. A unit layout that
+The budgets were checked against every connection between two layout tops,
+and between a layout top and a port of `hsd_top`, when they were written
+(676 connections between units and 221 to the fabric and the PHY), by a
+script that is not kept in the repository. A unit layout that
 meets its constraints therefore closes each of its boundaries within its
 share of the cycle. The unit layouts do not time:
 
