@@ -11,7 +11,7 @@ Known Issues
 Failing Tests
 =============
 
-Four tests are known to fail. A test that fails is listed in the table below
+Two tests are known to fail. A test that fails is listed in the table below
 with its reason. It stays in its list and is reported by its make target,
 but it does not fail that target or continuous integration.
 
@@ -35,23 +35,6 @@ Test                                   Reason
 ``top_idle_drift_s116``                As ``top_idle_drift_s112``, with the
                                        move picked after the catch-up
                                        update that follows a wake.
-``top_skew_late_drift``                Lane 11 of direction A to B is left
-                                       out at deskew, and its eye drifts up
-                                       at the specified limit. The lane
-                                       still falls due for a move down, die
-                                       1 sends 2 flits with ``hold`` set,
-                                       the move fails because the aligner
-                                       has no room for the lane, and die 1
-                                       retrains with cause MOVE_FAIL in
-                                       cycle 117,967 (seed 136). No retrain
-                                       and no HOLD were expected.
-``top_skew_late_idle``                 As ``top_skew_late_drift`` on a quiet
-                                       link with idle on. Die 1 retrains
-                                       with cause MOVE_FAIL in cycle
-                                       108,801 (seed 137), and both
-                                       transmitters spend 0.63 of the
-                                       window in electrical idle against
-                                       the target of 0.75.
 =====================================  ======================================
 
 Open Items
