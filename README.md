@@ -277,9 +277,9 @@ Repeated runs vary by one or two flits per error.
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros and the clock
-gates on the PDK's integrated clock-gate cell. It has 444,340 cells, 95,309
-registers and 87,267 um2, and no path has negative setup slack (worst
-+45.3 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
+gates on the PDK's integrated clock-gate cell. It has 446,082 cells, 95,954
+registers and 87,681 um2, and no path has negative setup slack (worst
++125.5 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
 `hsd_rx`). No input port reaches an output port through logic. The figures
 per unit are listed below, with the worst setup slack of paths ending in the
 unit and of those starting at a register. They are those of the
@@ -287,28 +287,24 @@ single-module build of this release, whose units take `NUM_MODULES` = 1.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,220 | 836 | 0 | 458 | 1386.9 | 1386.9 |
-| `hsd_ltsm` | 1,538 | 363 | 0 | 209 | 978.4 | 978.4 |
-| `hsd_dll_ctl` | 42,094 | 8,708 | 0 | 6,034 | 248.7 | 248.7 |
-| `hsd_align` | 41,449 | 10,484 | 0 | 5,873 | 498.9 | 498.9 |
-| `hsd_lane_map` | 6,133 | 1,417 | 0 | 906 | 624.8 | 624.8 |
-| `hsd_tx` | 25,668 | 4,302 | 0 | 3,743 | 909.1 | 909.1 |
-| `hsd_rx` | 32,078 | 6,144 | 8 | 6,804 | 45.3 | 45.3 |
-| `hsd_replay` | 2,769 | 648 | 2 | 5,889 | 883.5 | 883.5 |
-| `hsd_credit` | 3,532 | 664 | 0 | 486 | 854.3 | 854.3 |
-| `hsd_pm` | 884 | 118 | 0 | 106 | 797.3 | 1054.9 |
-| `hsd_axi` | 196,115 | 44,960 | 51 | 37,405 | 188.0 | 248.9 |
-| `hsd_msg` | 72,156 | 13,472 | 42 | 17,142 | 115.6 | 115.6 |
-| `hsd_csr` | 16,619 | 3,182 | 0 | 2,199 | 234.3 | 234.3 |
-| `hsd_top` (reset copies and glue) | 85 | 11 | 0 | 12 | | |
+| `hsd_sb` | 3,102 | 836 | 0 | 457 | 1366.8 | 1366.8 |
+| `hsd_ltsm` | 1,543 | 363 | 0 | 210 | 991.4 | 991.4 |
+| `hsd_dll_ctl` | 46,749 | 9,483 | 0 | 6,666 | 396.2 | 396.2 |
+| `hsd_align` | 40,727 | 10,353 | 0 | 5,784 | 834.8 | 834.8 |
+| `hsd_lane_map` | 6,106 | 1,417 | 0 | 905 | 646.4 | 646.4 |
+| `hsd_tx` | 24,634 | 4,300 | 0 | 3,598 | 1000.9 | 1000.9 |
+| `hsd_rx` | 31,971 | 6,144 | 8 | 6,784 | 125.5 | 125.5 |
+| `hsd_replay` | 2,774 | 648 | 2 | 5,889 | 389.4 | 389.4 |
+| `hsd_credit` | 3,517 | 664 | 0 | 486 | 862.0 | 862.0 |
+| `hsd_pm` | 880 | 118 | 0 | 105 | 808.7 | 1058.1 |
+| `hsd_axi` | 194,878 | 44,960 | 51 | 37,403 | 176.9 | 324.1 |
+| `hsd_msg` | 72,289 | 13,472 | 42 | 17,160 | 336.7 | 336.7 |
+| `hsd_csr` | 16,827 | 3,182 | 0 | 2,221 | 254.4 | 254.4 |
+| `hsd_top` (reset copies and glue) | 85 | 14 | 0 | 12 | | |
 
-The worst path of release 1.3 was the same path at +81.0 ps, with 443,978
-cells in all.
-
-A run of the design before the R-segment logic of the AXI manager was made
-shallower failed at -129.0 ps, on the path from `seg_beats_r` of that
-manager to its segment queue, whose RTL had not changed since a run at
-+47.7 ps.
+The DLL controller grew by some 4,700 cells with the second calibration
+walk, the lean of the data step and the lanes in use. The worst path of
+release 1.3 was the same path at +81.0 ps, with 443,978 cells in all.
 
 Slack moves by up to a few hundred picoseconds between runs of nearly the
 same RTL, because the cell choices of synthesis change with small edits
@@ -323,9 +319,10 @@ proves each routed netlist equal to its RTL. `hsd_axi`, `hsd_msg`,
 laid out as the parts listed in the Makefile (`PNR_PARTS_hsd_axi`,
 `PNR_PARTS_hsd_msg`, `PNR_PARTS_hsd_dll_ctl` and `PNR_PARTS_hsd_align`). One
 lane of `hsd_dll_ctl` stands for its 18. Parameters are shown where a part is
-laid out at a smaller size than in the adapter. `hsd_align` has 40,863 cells
-at full size and is laid out whole with a deskew depth (`MAX_DELAY`) of 7
-words in place of 8, which gives 38,698 cells after synthesis. In `hsd_tx`
+laid out at a smaller size than in the adapter. `hsd_align` has 40,727 cells
+at full size in whole-design synthesis and is laid out whole with a deskew
+depth (`MAX_DELAY`) of 7 words in place of 8, which gives 38,224 cells after
+synthesis. In `hsd_tx`
 and `hsd_align` the clock tree of the lane stages runs through the PDK's
 clock-gate cell, whose enable is timed as a clock-gating check.
 
@@ -366,7 +363,8 @@ Whole-design synthesis (`make synth`) times the glue and the paths between
 units, without wires or a clock tree.
 
 The table below gives the figures of `make pnr` (cells, area, slack and router
-DRC violations) and `make equiv` (equivalence) on these constraints. Cells
+DRC violations) and `make equiv` (equivalence) on these constraints. Every
+layout top was laid out and proved again on the RTL of this release. Cells
 include the buffers added in layout, and area includes the RAM macros. The
 targets are no DRC violation and no negative slack, and every row meets
 them. The RAM macros of the parts that hold `fakeregfile_128x64` are
@@ -377,7 +375,7 @@ M5 tracks and the M5 track over the pins blocked.
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 5,326 | 682 | 492.7 / 791.6 | 26.1 / 13.9 | 0 | yes |
 | `hsd_ltsm` |  |  | 2,448 | 282 | 505.6 / 687.7 | 11.8 / 14.2 | 0 | yes |
-| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 3,071 | 401 | 355.3 / 532.7 | 25.0 / 10.8 | 0 | yes |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 3,094 | 402 | 353.7 / 532.8 | 24.8 / 11.2 | 0 | yes |
 | `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,945 | 536 | 223.8 / 495.2 | 12.5 / 9.5 | 0 | yes |
 | `hsd_align` |  | MAX_DELAY=7 | 49,443 | 6,478 | 274.8 / 694.1 | 26.8 / 9.3 | 0 | yes |
 | `hsd_lane_map` |  |  | 14,523 | 1,549 | 202.9 / 456.4 | 7.9 / 18.0 | 0 | yes |
