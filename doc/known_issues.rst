@@ -125,9 +125,22 @@ yet built. Each has a line and its reason.
        flit with HOLD reaches it. The cut lane falls due again at the first
        catch-up update after the next exit, so when it was the only lane
        due its move waits one idle round of the partner (about 7,900 cycles,
-       one code of drift at the limit). In ``top_idle_hold_one_end`` and
-       ``top_idle_hold_both_ends`` the nearest edge stayed 4 codes from the
-       range end. Keeping the cut lane due would hold the partner awake.
+       one code of drift at the limit). The nearest edge stayed 4 codes from
+       the range end in ``top_idle_hold_one_end`` and 3 codes in
+       ``top_idle_hold_both_ends`` (``make idle-hold``). Keeping the cut lane
+       due would hold the partner awake.
+   * - In the HOLD run with half of the lanes drifting to each end, each
+       direction spends 74.5% of the cycles in idle, below the 75% of the
+       residency target.
+     - ``top_idle_hold_both_ends`` reports the residency beside the target
+       and does not check it (``make idle-hold``). It was 75.3% with a
+       channel model whose eye centre moved a whole code at a time. With the
+       continuous centre the 400,000 cycles hold 58 idle periods and about
+       2,390 flits with ``hold`` set in each direction, and the first
+       100,000-cycle window, which holds the batch of moves, is at 69.7%.
+       The residency target itself is measured without moves by
+       ``top_idle_residency`` (79.9% and 79.8%). With every lane drifting to
+       one end, ``top_idle_hold_one_end`` gives 75.1%.
    * - The exit latency target of 256 cycles holds at the default exit length
        of 5 blocks, not at the longest.
      - With PM_CTRL.EXIT_BLOCKS at 15 an exit took up to 317 cycles to the
@@ -140,22 +153,14 @@ yet built. Each has a line and its reason.
        fails its exit about 320 cycles later, before the RETRAIN report
        crosses the sideband. The specification gives this order of events,
        and the link trains again as for any retrain.
-   * - A lane that passed the sweep but was left out by the deskew is still
-       tracked by the DLL controller.
-     - The controller tracks every lane that passed the sweep, and the
-       aligner gives room for a move only to a deskewed lane. An eye-copy
-       move that falls due on such a lane therefore fails for lack of room
-       and requests a retrain with cause MOVE_FAIL, and an edge of its eye
-       at a range end requests one with cause EYE_EDGE. The retrain leaves
-       the lane out again, so the link comes back at the same width. No test
-       has shown it. Tracking only the lanes of the receive map would need a
-       lane mask from the training state machine to the DLL controller.
-   * - The single-module equivalence proof of ``hsd_align`` is of its RTL
-       before the present end of alignment.
-     - The single-module build now differs from release 1.3 by design in
-       the end of alignment and the choice of the deskewed lanes, so the
-       split proof against release 1.3 no longer applies and needs a new
-       reference.
+   * - The single-module equivalence proofs of ``hsd_align`` and
+       ``hsd_dll_ctl`` are of their RTL before the present end of alignment
+       and the present tracking.
+     - The single-module build now differs by design in the end of
+       alignment and the choice of the deskewed lanes, and in the two
+       calibration walks, the tracking from the end of training, the lean
+       of the data step and the lanes in use, so the split proofs no longer
+       apply to the final RTL of these two units and need new references.
    * - Hold is met by less than the 10 ps that hold repair aims at in
        ``hsd_axi_sub_rd`` (3.0 ps) and ``hsd_lane_map`` (7.9 ps) at the
        slow corner, and in ``hsd_align`` (9.3 ps) and ``hsd_dll_ctl_move``
