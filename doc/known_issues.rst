@@ -273,14 +273,14 @@ yet built. Each has a line and its reason.
        model``. The selective model does not count NAKs, so the rule that a
        go-back-N replay costs at most one selective NAK is checked only in
        simulation (``link_sel_gap_fallback``, ``link_sel_gap_retrain``).
-   * - Go-back-N replay loses 1.42% of goodput from die A to die B at a
-       flit error rate of 1e-3, against the budget of about 1.4%
+   * - Go-back-N replay loses 1.40% of goodput from die A to die B at a
+       flit error rate of 1e-3, at the budget of about 1.4% with no margin
        (``make goodput``, ``top_goodput_gbn``).
-     - That is 14.0 flits per error, within the 12 to 16 flits per hole that
-       the budget gives for one round trip, so the round trip in that
-       direction is at the upper end. The other direction loses 1.25%. Both
-       are far above the target of 95% of the error-free goodput, and
-       selective replay, the default, loses 0.19% to 0.20%.
+     - That is 13.9 flits per error in one direction and 14.3 in the other
+       (1.26%), within the 12 to 16 flits per hole that the budget gives for
+       one round trip, so the round trip is at the upper end. Both are far
+       above the target of 95% of the error-free goodput, and selective
+       replay, the default, loses 0.19% to 0.23%.
    * - A move that a retrain or a sweep cuts after the data code has jumped
        leaves the lane's aligned words wrong for about four cycles.
      - The aligner cannot tell which copy the data sampler is on until the

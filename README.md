@@ -223,40 +223,40 @@ the channel model, on the fixed seeds of the test lists. Each names the make
 target that measured it. The specification's target is given beside it.
 The distance of the data code from the eye centre in the drift rows is
 taken against the continuous eye centre of the channel model in every cycle
-in which a lane's word arrives valid at an active receiver, and those rows
-were measured on the RTL of this release.
-The rows of the lane FEC, of the two HOLD runs, of the idle residency, of
-coverage, mutants and proofs were measured again on the RTL of this
-release, which gave the same figures for the HOLD and residency runs. The
-other rows are those of the RTL of release 1.3, and they were not run again
-after its changes to the move sequencer, the HOLD rule, the AXI manager and
-the register map, except as the tests of `make test`, which check their
-targets on shorter windows where `dv/top/shorter.tsv` says so.
+in which a lane's word arrives valid at an active receiver. The rows of
+training, throughput, goodput, drift, idle, HOLD, exit latency, FEC
+training, the deskew range, coverage, mutants and proofs were measured on
+the RTL of this release. The other FEC rows and the round trip and losses
+at a link-down are those of release 1.3 and were not run again in full,
+except as the tests of `make test`, which check their targets on shorter
+windows where `dv/top/shorter.tsv` says so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Training, reset to active, random skew up to 200 UI and random eyes | 31,958 cycles (both dies) | at most 60,000 cycles | `make training-time` |
+| Training, reset to active, random skew up to 200 UI and random eyes | 31,979 cycles (both dies) | at most 60,000 cycles | `make training-time` |
+| Training with one lane beyond the deskew range: 308 UI late (`top_skew_late`, `top_skew_late_ba` at 330 UI) or one lane 291 to 310 UI early (`top_skew_early`), the other lanes within 20 UI | active in 31,877 cycles with the odd lane left out, repaired and reported in LANE_FAIL, full width on the other 17 lanes; with the late lane at exactly 8 words (`top_skew_8_words`) every lane deskewed | at most 60,000 cycles, full width | `make test ONLY=top_skew_` |
+| The late lane of `top_skew_late` drifting at one code per 8,192 cycles past its range end, with traffic (`top_skew_late_drift`) and on a quiet link with idle (`top_skew_late_idle`) | no retrain, no flit with `hold` set, residency 79.2% in both directions of the quiet link | no retrain, residency at least 75% | `make test ONLY=top_skew_late_` |
 | Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.90% and 99.87% of slot capacity | at least 97% | `make throughput` |
 | User data in the same run | 162.8 and 160.0 Gb/s | reported only | `make throughput` |
-| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.81% and 99.80%, 1.88 and 2.26 flits lost per error (0.19% and 0.20%), 126 and 110 errors, 126 and 109 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
-| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`), same traffic and error positions as `top_goodput_sel` | 98.58% and 98.75%, 14.03 and 14.21 flits lost per error (1.42% and 1.25%), 126 and 110 errors, 123 and 110 replays, nothing lost or duplicated | at least 95% (budget about 1.4% lost) | `make goodput` |
-| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.82% and 99.81%, 1.95 and 2.04 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
-| Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst distance from the eye centre 1.06 codes in both directions, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | below 2 codes, no CRC error | `make drift` |
+| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.77% and 99.81%, 2.24 and 2.14 flits lost per error (0.23% and 0.19%), 126 and 110 errors, 126 and 109 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
+| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`), same traffic and error positions as `top_goodput_sel` | 98.60% and 98.74%, 13.86 and 14.28 flits lost per error (1.40% and 1.26%), 126 and 110 errors, 123 and 110 replays, nothing lost or duplicated | at least 95% (budget about 1.4% lost) | `make goodput` |
+| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.79% and 99.80%, 2.24 and 2.12 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
+| Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst distance from the eye centre 0.94 codes in both directions, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | below 2 codes, no CRC error | `make drift` |
 | Exit latency from low-power idle, from the first request taken at a fabric port of the idle transmitting die to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
 | Data code against an eye centre that drifts continuously at one code per 8,192 cycles, in the unit testbench of `hsd_dll_ctl`: lane centres spread over one code and drift from reset (`dll_drift_link_up`), and random eyes with idle periods up to the refresh bound (`dll_drift_idle`, four seeds) | worst distance of the applied data code from the eye centre 0.93 codes from link-up, 1.68 codes across idle | within 2 codes | `make test ONLY='^dll_drift_(link|idle)'` |
-| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.79 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
-| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,520 cycles (`top_idle_drift`) | worst distance from the eye centre 1.77 and 1.79 codes, no CRC error, no retrain, 48 and 47 idle periods, 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
-| HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 1.92 and 1.95 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
-| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 2.66 codes in both directions (lane 9 of die 1 and lane 12 of die 0, at the first catch-up update after a wake), so the run fails, nearest edge 3 codes from the range end, residency 74.5% and 74.6% | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
-| Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 2.11 codes (lane 10 of die 1, before the first tracking update), so the run fails, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
-| Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 2.13 to 2.30 codes on every seed, each before the first tracking update, so the runs fail, no CRC error, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
+| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.44 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
+| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,521 cycles (`top_idle_drift`) | worst distance from the eye centre 1.41 and 1.42 codes, no CRC error, no retrain, 48 and 47 idle periods, 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
+| HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 0.97 and 0.96 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 1.66 codes in both directions, nearest edge 3 codes from the range end, residency 74.5% and 74.6% (69.7% and 69.8% in the window of the batch of moves), below the target and listed in `doc/known_issues.rst` | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 0.95 codes, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
+| Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 1.40 to 1.58 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make idle-saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 | Slot use with FEC in both directions, all protocols saturated, 100,000 cycles (`top_fec_throughput`) | 99.90% and 99.84% of slot capacity, user data 163.9 and 159.8 Gb/s, FEC counters zero as predicted | at least 97% | `make fec-throughput` |
 | Goodput with FEC at 1e-5 per bit on all 18 lanes, all protocols saturated, 200,000 cycles, against an error-free run of the same traffic (`top_fec_goodput`) | 99.97% and 99.98%, 1,122 and 1,149 bit errors, FEC_CORRECTED 1,036 and 1,060, FEC_UNCORRECTABLE 5 and 4 (1.27 expected per run from independent bit errors), both equal to the prediction, 5 and 5 CRC errors recovered by selective retransmission, no retrain, nothing lost or duplicated. Over the same run with 12 error seeds, 34 uncorrectable codewords in 24 directions against 30.5 expected (Poisson range 20 to 42) | at least 99%, no retrain, counters equal to the prediction | `make fec-goodput` |
 | The same run without FEC (`top_fec_goodput_off`), reported beside it | 66.1% and 67.6%, the link retrained on CRC bursts and went down about 600 cycles into the window, the run fails on the link-down (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
-| Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 29,340 and 29,344 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
+| Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 31,949 and 31,953 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 5 and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
 | Round trip with FEC in both directions, data flit to covering ack (`top_fec_round_trip`) | 30.9 and 27.0 cycles mean, worst 32 and 28 | about 56 (budget) | `make fec-round-trip` |
 | Line and branch coverage of `rtl/`, the 441 tests of `dv/coverage/tests.tsv` in Verilator | 99.0% of line points (2,298 of 2,322) and 98.0% of branches (1,822 of 1,860), every test passing | at least 90% each | `make coverage` |
 | Cover points of the test plan, the same tests | 107 of 107 hit | every point | `make coverage` |
@@ -268,8 +268,8 @@ same items in the same order in a second run with errors, drawn from a random
 stream of their own, and compares the bytes delivered in the same window of
 500,000 cycles. Each direction must see at least 100 errors. With no errors
 the method gives 100.0% in both directions. Selective replay loses about a
-seventh of what go-back-N loses. Go-back-N loses 1.42% in one direction,
-slightly over its budget of about 1.4%, as listed in `doc/known_issues.rst`.
+seventh of what go-back-N loses. Go-back-N loses 1.40% in one direction,
+at its budget of about 1.4%, as listed in `doc/known_issues.rst`.
 Repeated runs vary by one or two flits per error.
 
 
