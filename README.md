@@ -192,15 +192,21 @@ input to an output that is not listed with its reason. The move sequencer no
 longer starts a move once a retrain is requested, an idle transmitter leaves
 idle for its own HOLD only when the HOLD is urgent (two due lanes in a
 module, or an edge within 3 codes of the range end), and the register map
-decodes the registers of the bonded link from 0x0260 on. The aligner ends
-alignment once every enabled lane has measured its arrival, or 256 cycles
-after the first lane did, and deskews the largest set of lanes within 8
-words of each other, so a lane beyond the deskew range or without lock is
-repaired by the lane map instead of holding training in alignment. The DLL
-controller takes the receive good set and goes on tracking a lane outside
-it, but such a lane never falls due for a move, requests a retrain or
-raises HOLD. These
-change the single-module build as the specification describes.
+decodes the registers of the bonded link from 0x0260 on.
+
+The aligner ends alignment once every enabled lane has measured its
+arrival, or 256 cycles after the first lane did, and deskews the largest
+set of lanes within 8 words of each other, so a lane beyond the deskew
+range or without lock is repaired by the lane map instead of holding
+training in alignment. The DLL controller calibrates each lane with two
+walks and keeps one whose data and monitor edges agree, runs its tracking
+updates from the end of training, and steps the data code to the whole
+code nearest its target. The data code therefore stays within two codes of
+an eye centre that drifts continuously at the limit, from link-up on and
+across low-power idle. A lane outside the receive good set is still
+tracked but never falls due for a move, requests a retrain or raises HOLD.
+These change the single-module build as the specification describes.
+Training from reset takes some 2,600 cycles longer for the second walk.
 
 Bonding of two modules into one 32-lane link is specified (Bonded Link
 chapter of `doc/interface.rst`) and under construction. The replay models
@@ -415,7 +421,7 @@ proved after a change to its RTL by one make call, for example
 Each unit that takes `NUM_MODULES` is proved equal at `NUM_MODULES` = 1 to
 its RTL before the bonded work by `tools/equiv_split.sh`, which synthesizes
 both versions and proves each netlist against the reference of the other.
-The table below gives the proofs of the final RTL of this release. Inputs that
+The table below gives the proofs of the bonded work. Inputs that
 the single-module build never reads and outputs that it ties to a constant
 are taken off both sides, and the script stops if either is used. Every
 excerpt in `tools/` also holds a control run with a planted difference, in
@@ -435,8 +441,10 @@ which both jobs failed.
 The register file decodes the addresses from 0x0260 on in both builds, so
 it differs from release 1.3 there by design, and `hsd_dll_ctl` and `hsd_pm`
 changed in the single-module build for the rules listed under Release.
-`hsd_align` changed after its proof for the end of alignment listed there,
-so its row in this table gives its RTL before that change.
+`hsd_align` and `hsd_dll_ctl` changed after their proofs, for the end of
+alignment and for the tracking and lanes in use listed there, so their rows
+give their RTL before those changes, and no proof covers their final RTL
+at one module.
 `hsd_credit` needs no change for the bonded rate and is unchanged.
 
 ### Gate level
@@ -445,12 +453,15 @@ so its row in this table gives its RTL before that change.
 full-size netlist, `make gate-fec` runs `top_fec_both` (FEC in both
 directions with random bit errors) on the same netlist, and `make
 gate-reset` holds one die in reset from unknown register state and checks
-every output that is not data in each of the 2,000 cycles that follow.
-Every register of the netlist starts unknown in all three. All pass on the
-netlist of release 1.3: 557,142 checks of `top_basic`, 768,841 of
-`top_fec_both` (15,389 and 15,390 parity words checked, 51 and 75
-corrected codewords equal to the prediction) and all 48,000 of the reset
-test. The macro models check their controls from the fourth clock edge,
-once the reset has reached the registers that drive them.
+every output that is not data, the lane power outputs
+`o_phy_tx_elec_idle` and `o_phy_rx_low_power` among them, in each of the
+2,000 cycles that follow, with `i_phy_rx_elec_idle` high as for undriven
+lanes. Every register of the netlist starts unknown in all three. All pass
+on the netlist of this release: 602,720 checks of `top_basic`, 818,536 of
+`top_fec_both` (15,388 and 15,390 parity words checked, 55 and 56 corrected
+codewords and one uncorrectable codeword, equal to the prediction) and all
+48,000 of the reset test. The macro models check their controls from the
+fourth clock edge, once the reset has reached the registers that drive
+them.
 
 What was not run or failed is listed in `doc/known_issues.rst`.
