@@ -1245,7 +1245,13 @@ module tb_train;
              far_cycle);
     check(far < DISTANCE_LIMIT, $sformatf(
           "drift: %s lane %0d data code %0.2f codes from the eye centre in cycle %0d",
-          (far_dir < 0) ? "no" : u_channel.dir_name(far_dir), far_lane, far, far_cycle));
+          (far_dir < 0) ? "no" : u_channel.dir_name(
+              far_dir
+          ),
+          far_lane,
+          far,
+          far_cycle
+          ));
     if (!near_end) begin
       check(lost == 0, $sformatf("link left the active state for %0d cycles", lost));
       for (int dir = 0; dir < 2; dir++) begin

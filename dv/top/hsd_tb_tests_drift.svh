@@ -16,29 +16,29 @@
 // both sides of an eye-copy move.
 localparam real DRIFT_DISTANCE_LIMIT = 2.0;
 
-bit     drift_meter_on;
-bit     drift_meter_skip [2][NUM_PHY_LANES];
-real    drift_worst      [2];
-int     drift_worst_lane [2];
-int     drift_worst_code [2];
-real    drift_worst_eye  [2];
+bit drift_meter_on;
+bit drift_meter_skip[2][NUM_PHY_LANES];
+real drift_worst[2];
+int drift_worst_lane[2];
+int drift_worst_code[2];
+real drift_worst_eye[2];
 longint drift_worst_cycle[2];
 longint drift_lane_cycles[2];
-longint drift_over       [2];
+longint drift_over[2];
 
 // Runs of cycles at the limit per lane, the first few printed when they end
 localparam int DRIFT_RUNS_SHOWN = 10;
 
-longint drift_run_start  [2][NUM_PHY_LANES];
-longint drift_run_last   [2][NUM_PHY_LANES];
-real    drift_run_peak   [2][NUM_PHY_LANES];
-longint drift_run_cycle  [2][NUM_PHY_LANES];
-int     drift_run_code   [2][NUM_PHY_LANES];
-int     drift_runs       [2];
+longint drift_run_start[2][NUM_PHY_LANES];
+longint drift_run_last[2][NUM_PHY_LANES];
+real drift_run_peak[2][NUM_PHY_LANES];
+longint drift_run_cycle[2][NUM_PHY_LANES];
+int drift_run_code[2][NUM_PHY_LANES];
+int drift_runs[2];
 
 // With +DRIFT_TRACE=l every change of lane l's applied code is printed
-int     drift_trace_lane = -1;
-int     drift_trace_code [2];
+int drift_trace_lane = -1;
+int drift_trace_code[2];
 
 function automatic void drift_run_end(input int dir, input int l);
   if (drift_run_start[dir][l] < 0) return;
@@ -70,8 +70,8 @@ task automatic drift_meter_step();
         continue;
       end
       drift_lane_cycles[dir]++;
-      code     = u_channel.applied_code(dir, l);
-      offset   = u_channel.centre_offset(dir, l, code);
+      code   = u_channel.applied_code(dir, l);
+      offset = u_channel.centre_offset(dir, l, code);
       if (l == drift_trace_lane && code != drift_trace_code[dir]) begin
         $display("[%0d] drift trace %s lane %0d: code %0d, centre %0.2f, monitor code %0d",
                  g_cycle, u_channel.dir_name(dir), l, code, real'(code) - offset,
@@ -121,7 +121,7 @@ task automatic drift_meter_start();
   end
   if (!$value$plusargs("DRIFT_TRACE=%d", drift_trace_lane)) drift_trace_lane = -1;
   drift_trace_code = '{-1, -1};
-  drift_meter_on = 1'b1;
+  drift_meter_on   = 1'b1;
   fork
     while (drift_meter_on) begin
       @(negedge clk);
@@ -139,14 +139,24 @@ function automatic void drift_meter_check(input string label);
     $display(
         "RESULT %s %s: worst distance %0.2f codes (limit %0.2f), die %0d lane %0d cycle %0d, code %0d, centre %0.2f, %0d of %0d lane cycles at the limit in %0d runs",
         label, u_channel.dir_name(dir), drift_worst[dir], DRIFT_DISTANCE_LIMIT, link_rx_die(dir),
-        drift_worst_lane[dir], drift_worst_cycle[dir], drift_worst_code[dir],
-        drift_worst_eye[dir], drift_over[dir], drift_lane_cycles[dir], drift_runs[dir]);
+        drift_worst_lane[dir], drift_worst_cycle[dir], drift_worst_code[dir], drift_worst_eye[dir],
+        drift_over[dir], drift_lane_cycles[dir], drift_runs[dir]);
     tb_check(drift_lane_cycles[dir] > 0, $sformatf(
              "%s: no lane cycle with flits measured", u_channel.dir_name(dir)));
     tb_check(drift_worst[dir] < DRIFT_DISTANCE_LIMIT, $sformatf(
              "%s: data code %0d of lane %0d on die %0d is %0.2f codes from the eye centre %0.2f in cycle %0d",
-             u_channel.dir_name(dir), drift_worst_code[dir], drift_worst_lane[dir],
-             link_rx_die(dir), drift_worst[dir], drift_worst_eye[dir], drift_worst_cycle[dir]));
+             u_channel.dir_name(
+                 dir
+             ),
+             drift_worst_code[dir],
+             drift_worst_lane[dir],
+             link_rx_die(
+                 dir
+             ),
+             drift_worst[dir],
+             drift_worst_eye[dir],
+             drift_worst_cycle[dir]
+             ));
   end
 endfunction
 
@@ -158,9 +168,9 @@ endfunction
 // fractions of a code at calibration are spread over the lanes. The eyes are
 // 24 codes wide and the monitors have no offset. Saturated traffic keeps the
 // direction awake from link-up on.
-localparam int  DRIFT_UP_WIDTH = 24;
+localparam int DRIFT_UP_WIDTH = 24;
 localparam real DRIFT_UP_CENTRE = 40.0;
-localparam int  DRIFT_UP_CYCLE = 21_000;
+localparam int DRIFT_UP_CYCLE = 21_000;
 
 task automatic test_drift_link_up();
   int            cycles;
@@ -279,7 +289,12 @@ task automatic drift_link_checks(input string label);
     tb_check(data == 0, $sformatf("%s: die %0d: CRC_ERR reads %0d", label, d, data));
     tb_check(u_channel.mon_crc_errors[d] == 0, $sformatf(
              "%s: %s: flit monitor saw %0d flits with a bad CRC",
-             label, u_channel.dir_name(d), u_channel.mon_crc_errors[d]));
+             label,
+             u_channel.dir_name(
+                 d
+             ),
+             u_channel.mon_crc_errors[d]
+             ));
     read_reg(d, REG_RETRAIN, data);
     tb_check(data == 0, $sformatf("%s: die %0d: RETRAIN reads %0d", label, d, data));
     read_reg(d, REG_LINK_DOWN, data);

@@ -270,7 +270,7 @@ localparam int SKEW_PM_PARTNER_HOLD = 21;
 task automatic skew_drift_train(input int dir, input int odd, output phy_mask_t good[2],
                                 output bit up);
   int     rx;
-  int     skew[NUM_PHY_LANES];
+  int     skew  [NUM_PHY_LANES];
   longint start;
 
   rx = link_rx_die(dir);
@@ -285,8 +285,8 @@ task automatic skew_drift_train(input int dir, input int odd, output phy_mask_t 
   u_channel.set_eye(dir, odd, SKEW_DRIFT_CENTRE, SKEW_EYE_WIDTH);
   good      = '{default: '1};
   good[dir] = skew_expected_good(odd, skew);
-  tb_check(!good[dir][odd], $sformatf("lane %0d at %0d UI is not beyond the deskew range", odd,
-                                      skew[odd]));
+  tb_check(!good[dir][odd], $sformatf(
+           "lane %0d at %0d UI is not beyond the deskew range", odd, skew[odd]));
 
   start = (env.reset_end[0] > env.reset_end[1]) ? env.reset_end[0] : env.reset_end[1];
   while (!(env.st[0].link_up && env.st[1].link_up) && g_cycle - start <= cfg.train_limit) begin
@@ -324,8 +324,8 @@ function automatic void skew_hold_flit_check(input string label, input int dir,
   longint unsigned seen;
   seen = u_channel.mon_hold_flits[1-dir] - snapshot;
   $display("RESULT %s: %0d flits with hold set from die %0d", label, seen, link_rx_die(dir));
-  tb_check(seen == 0, $sformatf("%s: die %0d sent %0d flits with hold set", label,
-                                link_rx_die(dir), seen));
+  tb_check(seen == 0, $sformatf(
+           "%s: die %0d sent %0d flits with hold set", label, link_rx_die(dir), seen));
 endfunction
 
 // Retrain, link-down and CRC counters and the retrain cause of both dies
@@ -352,17 +352,17 @@ endtask
 // outside the receive good set takes no move and requests no retrain, so the
 // link stays active and the scoreboard sees every item once.
 task automatic test_skew_drift();
-  int                     dir;
-  int                     rx;
-  int                     odd;
-  int                     period;
-  bit                     up;
-  longint                 start;
-  longint                 fall;
-  phy_mask_t              good  [2];
-  int unsigned            falls [2];
-  longint unsigned        bytes [2];
-  longint unsigned        hold_flits;
+  int              dir;
+  int              rx;
+  int              odd;
+  int              period;
+  bit              up;
+  longint          start;
+  longint          fall;
+  phy_mask_t       good       [2];
+  int unsigned     falls      [2];
+  longint unsigned bytes      [2];
+  longint unsigned hold_flits;
 
   dir    = link_plusarg("SKEW_DIR", 0);
   odd    = link_plusarg("SKEW_LANE", 11);
@@ -391,8 +391,14 @@ task automatic test_skew_drift();
   hold_flits = u_channel.mon_hold_flits[1-dir];
   u_channel.set_drift(dir, odd, period, 1);
   start = g_cycle;
-  tb_note($sformatf("lane %0d drifting up one code per %0d cycles from centre %0d", odd, period,
-                    u_channel.eye_centre(dir, odd)));
+  tb_note($sformatf(
+          "lane %0d drifting up one code per %0d cycles from centre %0d",
+          odd,
+          period,
+          u_channel.eye_centre(
+              dir, odd
+          )
+          ));
   fork
     traffic(1_000_000, 1_000_000, 1_000_000);
     begin
@@ -412,11 +418,16 @@ task automatic test_skew_drift();
   for (int d = 0; d < 2; d++) begin
     tb_check(user_bytes(d) > bytes[d], $sformatf("dir %0d: nothing delivered", d));
     tb_check(env.axi_model[d].lost == 0 && env.msg_model[d].lost == 0 && env.st_model[d].lost == 0,
-             $sformatf("dir %0d: lost %0d AXI requests, %0d messages and %0d frames", d,
-                       env.axi_model[d].lost, env.msg_model[d].lost, env.st_model[d].lost));
+             $sformatf(
+             "dir %0d: lost %0d AXI requests, %0d messages and %0d frames",
+             d,
+             env.axi_model[d].lost,
+             env.msg_model[d].lost,
+             env.st_model[d].lost
+             ));
   end
-  tb_check(fall < 0, $sformatf("link left active in cycle %0d, %0d cycles into the drift", fall,
-                               fall - start));
+  tb_check(fall < 0, $sformatf(
+           "link left active in cycle %0d, %0d cycles into the drift", fall, fall - start));
   skew_hold_flit_check("skew_drift", dir, hold_flits);
   skew_drift_link_checks("skew_drift", falls);
   skew_check_lanes(rx, good[dir]);
@@ -442,13 +453,13 @@ task automatic test_skew_idle();
   longint                 start;
   longint                 fall;
   longint                 first_hold;
-  longint                 port    [2];
-  int                     holds   [2];
+  longint                 port       [2];
+  int                     holds      [2];
   real                    rate;
-  phy_mask_t              good    [2];
-  int unsigned            falls   [2];
+  phy_mask_t              good       [2];
+  int unsigned            falls      [2];
   logic            [31:0] data;
-  logic            [31:0] count   [2];
+  logic            [31:0] count      [2];
   longint unsigned        hold_flits;
 
   dir    = link_plusarg("SKEW_DIR", 0);
@@ -468,7 +479,11 @@ task automatic test_skew_idle();
 
   // Both transmitters idle before the window
   start = g_cycle;
-  while (!(idle_tx_mask(0) == '1 && idle_tx_mask(1) == '1) && g_cycle - start < IDLE_ENTRY_LIMIT) begin
+  while (!(idle_tx_mask(
+      0
+  ) == '1 && idle_tx_mask(
+      1
+  ) == '1) && g_cycle - start < IDLE_ENTRY_LIMIT) begin
     @(posedge clk);
   end
   tb_check(idle_tx_mask(0) == '1 && idle_tx_mask(1) == '1, $sformatf(
@@ -482,8 +497,14 @@ task automatic test_skew_idle();
   first_hold = -1;
   port       = '{0, 0};
   holds      = '{0, 0};
-  tb_note($sformatf("lane %0d drifting up one code per %0d cycles from centre %0d", odd, period,
-                    u_channel.eye_centre(dir, odd)));
+  tb_note($sformatf(
+          "lane %0d drifting up one code per %0d cycles from centre %0d",
+          odd,
+          period,
+          u_channel.eye_centre(
+              dir, odd
+          )
+          ));
   fork
     skew_drift_watch(dir, odd, start + SKEW_DRIFT_CYCLES, fall);
     while (g_cycle < start + SKEW_DRIFT_CYCLES) begin
@@ -503,11 +524,17 @@ task automatic test_skew_idle();
   u_channel.set_drift(dir, odd, 0, 0);
 
   // HOLD and residency
-  $display("RESULT skew_idle: die %0d HOLD in %0d polls (first in cycle %0d), die %0d PARTNER_HOLD in %0d polls",
-           rx, holds[0], first_hold, tx, holds[1]);
+  $display(
+      "RESULT skew_idle: die %0d HOLD in %0d polls (first in cycle %0d), die %0d PARTNER_HOLD in %0d polls",
+      rx, holds[0], first_hold, tx, holds[1]);
   tb_check(holds[0] == 0 && holds[1] == 0, $sformatf(
            "die %0d HOLD set in %0d polls from cycle %0d, die %0d PARTNER_HOLD in %0d polls",
-           rx, holds[0], first_hold, tx, holds[1]));
+           rx,
+           holds[0],
+           first_hold,
+           tx,
+           holds[1]
+           ));
   skew_hold_flit_check("skew_idle", dir, hold_flits);
   for (int d = 0; d < 2; d++) begin
     rate = real'(count[d]) / real'(SKEW_DRIFT_CYCLES);
@@ -521,8 +548,8 @@ task automatic test_skew_idle();
     tb_check(rate >= IDLE_RESIDENCY_TARGET, $sformatf(
              "die %0d: residency %0.4f at the port", d, rate));
   end
-  tb_check(fall < 0, $sformatf("link left active in cycle %0d, %0d cycles into the drift", fall,
-                               fall - start));
+  tb_check(fall < 0, $sformatf(
+           "link left active in cycle %0d, %0d cycles into the drift", fall, fall - start));
   skew_drift_link_checks("skew_idle", falls);
 
   // Traffic on the same map afterwards
@@ -530,8 +557,13 @@ task automatic test_skew_idle();
   wait_idle(100_000);
   for (int d = 0; d < 2; d++) begin
     tb_check(env.axi_model[d].lost == 0 && env.msg_model[d].lost == 0 && env.st_model[d].lost == 0,
-             $sformatf("dir %0d: lost %0d AXI requests, %0d messages and %0d frames", d,
-                       env.axi_model[d].lost, env.msg_model[d].lost, env.st_model[d].lost));
+             $sformatf(
+             "dir %0d: lost %0d AXI requests, %0d messages and %0d frames",
+             d,
+             env.axi_model[d].lost,
+             env.msg_model[d].lost,
+             env.st_model[d].lost
+             ));
   end
   check_lane_maps(good);
 endtask
