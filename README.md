@@ -140,22 +140,22 @@ ci-estimate` adds up the processor time of each target from
 quiet cores, which gives the wall time that a machine without other load
 would take. The targets are listed in the table below, with the processor
 time of each in a run of `.ci/run` in a clean clone with an empty home
-folder on an 8-core machine. That run passed in 1,342 s (22.4 minutes) of
-wall time and 6,814 s (113.6 minutes) of processor time, with 685 of 687
+folder on an 8-core machine. That run passed in 1,940 s (32.3 minutes) of
+wall time and 10,316 s (172 minutes) of processor time, with 720 of 722
 tests passing in the simulator (the two failures are listed in
-`doc/known_issues.rst`) and all 441 coverage tests passing in Verilator.
-Nothing else ran on the machine, and the load average stayed at or below
-5.9. `make ci-estimate` gives 96 minutes on 2 quiet cores and 23 minutes on
-8.
+`doc/known_issues.rst`) and all 454 coverage tests passing in Verilator.
+Nothing else ran on the machine. `make ci-estimate` gives 139 minutes on 2
+quiet cores, over the 120 minutes allowed, and 34 minutes on 8, as listed in
+`doc/known_issues.rst`.
 
 | Target | Content | Processor time | Make target |
 |---|---|---:|---|
-| Lint | Verilator and slang on the whole design | 10 s | `make lint` |
-| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 3,610 s | `make test` |
-| Elaboration check | Both builds of the RAM wrappers | 1 s | `make elab` |
-| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 159 s | `make mutants` |
-| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 2,650 s | `make coverage` |
-| Formal | The proof jobs, then the unit tests with the properties bound in | 384 s | `make formal` |
+| Lint | Verilator and slang on the whole design | 11 s | `make lint` |
+| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 5,014 s | `make test` |
+| Elaboration check | Both builds of the RAM wrappers | 2 s | `make elab` |
+| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 204 s | `make mutants` |
+| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 4,612 s | `make coverage` |
+| Formal | The proof jobs, then the unit tests with the properties bound in | 473 s | `make formal` |
 
 Some tests run in `make ci` with a shorter window, or not at all, because
 their length serves only to measure a target or because they need the
@@ -264,7 +264,7 @@ windows where `dv/top/shorter.tsv` says so.
 | The same run without FEC (`top_fec_goodput_off`), reported beside it | 66.1% and 67.6%, the link retrained on CRC bursts and went down about 600 cycles into the window, the run fails on the link-down (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
 | Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 31,949 and 31,953 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 5 and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
 | Round trip with FEC in both directions, data flit to covering ack (`top_fec_round_trip`) | 30.9 and 27.0 cycles mean, worst 32 and 28 | about 56 (budget) | `make fec-round-trip` |
-| Line and branch coverage of `rtl/`, the 441 tests of `dv/coverage/tests.tsv` in Verilator | 99.0% of line points (2,298 of 2,322) and 98.0% of branches (1,822 of 1,860), every test passing | at least 90% each | `make coverage` |
+| Line and branch coverage of `rtl/`, the 454 tests of `dv/coverage/tests.tsv` in Verilator | 99.0% of line points (2,317 of 2,341) and 98.1% of branches (1,858 of 1,894), every test passing | at least 90% each | `make coverage` |
 | Cover points of the test plan, the same tests | 107 of 107 hit | every point | `make coverage` |
 | Deliberate one-line faults (mutants) | 88 of 91 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
 | Formal proofs | 22 of 22 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release with the FEC decoder in front, idle proof at full size and with short timers, with the flit in flight, both HOLDs and the urgent HOLD rule, the FEC decoder's correction of every single-symbol error and its bound to the codeword at both widths, and the two-bank replay unit at a window of 128 flits), and 159 tests with the properties bound in | every job proved | `make formal` |
