@@ -431,9 +431,12 @@ Training Time
 -------------
 
 From the end of reset the handshake, the clock check and each step cost about
-one sideband exchange of 900 cycles, and the sweep takes 17,408 cycles. With
-the 2,048-cycle sideband start delay and the 256-cycle hold-off, training
-reaches the active state in about 27,000 cycles, within the limit of 60,000.
+one sideband exchange of 900 cycles. The DLL step takes the sweep of 17,536
+cycles and two calibration walks of 41 cycles per code over the widest data
+eye and 8 codes on each side, about 22,800 cycles with eyes up to 48 codes
+wide. With the 2,048-cycle sideband start delay and the 256-cycle hold-off,
+training reaches the active state in about 32,000 cycles, within the limit of
+60,000.
 Every lost sideband frame adds up to one sideband timeout (4,096 cycles).
 
 Structure
