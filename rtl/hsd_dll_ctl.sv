@@ -54,7 +54,7 @@ module hsd_dll_ctl
   localparam int unsigned CAL_WORDS = 32;
   localparam int unsigned TRACK_WORDS = 16;
   localparam int unsigned MOVE_WORDS = 64;
-  localparam int unsigned TRACK_PERIOD = 4096;
+  localparam int unsigned TRACK_PERIOD = 512;
   localparam int unsigned TRACK_SPAN = 3;
   localparam int unsigned CAL_MARGIN = 8;
   localparam int unsigned EDGE_GUARD = 2;
@@ -63,6 +63,9 @@ module hsd_dll_ctl
   localparam int unsigned DWELL_W = $clog2(SETTLE_WORDS + SWEEP_WORDS);
   localparam int unsigned TIMER_W = $clog2(TRACK_PERIOD);
   localparam int unsigned CATCH_UP_W = 5;
+  localparam int unsigned CATCH_UP_UNIT = 4096;
+  localparam int unsigned UNIT_PERIODS = CATCH_UP_UNIT / TRACK_PERIOD;
+  localparam int unsigned MISSED_W = CATCH_UP_W + $clog2(UNIT_PERIODS);
   localparam int unsigned AUX_W = 3;
   localparam code_t TRACK_STEPS = code_t'(2 * TRACK_SPAN + 1);
   localparam code_t CODE_MAX = code_t'(NUM_CODES - 1);
@@ -292,15 +295,16 @@ module hsd_dll_ctl
   // --------------------------------------------------------------------------
   // Catch-up after idle
   // --------------------------------------------------------------------------
-  // periods_r counts the whole update periods missed in idle, including an
-  // update that idle stopped. The catch-up runs that many updates, at least
-  // one.
-  logic [CATCH_UP_W-1:0] periods_r;
+  // periods_r counts the update periods missed in idle, including an update
+  // that idle stopped, and saturates. The catch-up runs one update per
+  // CATCH_UP_UNIT cycles of them, and at least one.
+  logic [  MISSED_W-1:0] periods_r;
   logic [CATCH_UP_W-1:0] catch_up_count;
   logic                  period_missed;
 
-  assign period_missed  = track_abort || (i_pm_idle && timer_r == '1);
-  assign catch_up_count = (periods_r == '0) ? CATCH_UP_W'(1) : periods_r;
+  assign period_missed = track_abort || (i_pm_idle && timer_r == '1);
+  assign catch_up_count = (periods_r < MISSED_W'(UNIT_PERIODS)) ? CATCH_UP_W'(1) :
+      CATCH_UP_W'(periods_r / MISSED_W'(UNIT_PERIODS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_track_en || i_sweep_start) begin

@@ -11,7 +11,8 @@ module tb_hsd_dll_ctl;
   localparam int unsigned UI_SUB = CODES_PER_UI * SUB;
   localparam int unsigned DRIFT_CYCLES = 8192;
   localparam int unsigned TRAIN_BOUND = 24_000;
-  localparam int unsigned TRACK_PERIOD = 4096;
+  localparam int unsigned TRACK_PERIOD = 512;
+  localparam int unsigned CATCH_UP_UNIT = 4096;
   localparam int unsigned CENTRE_LIMIT = 2;
   localparam int unsigned EDGE_GUARD = 2;
   localparam int unsigned DUE_DISTANCE = 5;
@@ -1321,8 +1322,11 @@ module tb_hsd_dll_ctl;
     end
   endtask
 
-  // Idle periods after which 0, 1, 2 and 3 updates are due, twice each in
-  // random order. With +idle_case=stop the idle starts inside an update.
+  // Idle periods after which 0, 1, 2 and 3 catch-up units have passed since
+  // the last completed update, twice each in random order. With
+  // +idle_case=stop the idle starts inside an update, and the pulse comes
+  // less than one period after a whole number of units, so that counting
+  // from the stopped update would give one catch-up update too few.
   task automatic run_idle_cases();
     int unsigned cases[$];
     start_tracking();
@@ -1350,11 +1354,11 @@ module tb_hsd_dll_ctl;
         idle_at = start + $urandom_range(300, 40);
         base = (update_starts[ref_lane].size() > 1) ?
             update_starts[ref_lane][update_starts[ref_lane].size()-2] : start - TRACK_PERIOD;
-        pulse = base + due * TRACK_PERIOD + $urandom_range(3900, (due == 1) ? 800 : 100);
+        pulse = base + due * CATCH_UP_UNIT + $urandom_range(TRACK_PERIOD - 40, 100);
       end else begin
-        idle_at = start + $urandom_range(600, 400);
+        idle_at = start + $urandom_range(500, 360);
         base    = start;
-        pulse   = base + due * TRACK_PERIOD + $urandom_range(3900, (due == 0) ? 1200 : 100);
+        pulse   = base + due * CATCH_UP_UNIT + $urandom_range(3900, (due == 0) ? 1200 : 100);
       end
       while (cycle + 1 < idle_at) run_cycles(1);
       @(negedge clk);

@@ -22,9 +22,16 @@ module tb_hsd_dll_ctl_bonded;
   localparam int unsigned RETURN_CYCLE = 506;
   localparam int unsigned MOVE_LENGTH = 507;
   localparam int unsigned ROOM_FAIL_LENGTH = 2;
-  localparam int unsigned MOVE_GAP = 3;
+  localparam int unsigned START_DELAY = 3;
   localparam int unsigned BAR_WATCH = 3000;
-  localparam int unsigned TRACK_PERIOD = 4096;
+
+  // Tracking updates, counted from the first cycle with o_sweep_done high:
+  // cycle 0 of the first in D + 513 and of each later one 512 cycles after
+  // the last, each occupying its cycles -2 to 354
+  localparam int unsigned UPDATE_FIRST = 513;
+  localparam int unsigned UPDATE_PERIOD = 512;
+  localparam int unsigned UPDATE_BEFORE = 2;
+  localparam int unsigned UPDATE_LAST = 354;
   localparam int unsigned END_BOUND = 40_000;
 
   // ==========================================================================
@@ -238,6 +245,29 @@ module tb_hsd_dll_ctl_bonded;
   bit          hold_check;
   bit          prev_any_active;
 
+  longint      done_cycle = -1;
+
+  function automatic bit update_busy(input longint c);
+    longint offset;
+    if (done_cycle < 0) return 1'b0;
+    offset = c - (done_cycle + UPDATE_FIRST) + UPDATE_BEFORE;
+    return offset >= 0 && offset % UPDATE_PERIOD <= UPDATE_BEFORE + UPDATE_LAST;
+  endfunction
+
+  // A move starts once its module has been free of moves and updates for
+  // START_DELAY cycles
+  function automatic longint next_start(input longint free_from);
+    longint start;
+    bit     busy;
+    start = free_from + START_DELAY - 1;
+    do begin
+      start++;
+      busy = 1'b0;
+      for (int c = 1; c <= START_DELAY; c++) busy |= update_busy(start - c);
+    end while (busy);
+    return start;
+  endfunction
+
   function automatic int one_lane(input phy_mask_t mask);
     if (!$onehot(mask)) return -2;
     for (int l = 0; l < NUM_PHY_LANES; l++) if (mask[l]) return l;
@@ -246,6 +276,7 @@ module tb_hsd_dll_ctl_bonded;
 
   always @(negedge clk) begin
     if (rst_n === 1'b1) begin
+      if (sweep_done && done_cycle < 0) done_cycle = cycle;
       if (&move_active) overlap_cycles++;
       if (retrain_req) begin
         retrain_cycles.push_back(cycle);
@@ -271,12 +302,15 @@ module tb_hsd_dll_ctl_bonded;
           entry.fail_lane = -1;
           moves[m].push_back(entry);
           n++;
-          if (n > 0 && cycle - last_end[m] != MOVE_GAP) begin
+          if (n > 0 && cycle != next_start(last_end[m])) begin
             fail($sformatf(
-                 "module %0d: move started %0d cycles after the last one, %0d expected",
+                 "module %0d: move started in cycle %0d, the last one ended in %0d, %0d expected",
                  m,
-                 cycle - last_end[m],
-                 MOVE_GAP
+                 cycle,
+                 last_end[m],
+                 next_start(
+                     last_end[m]
+                 )
                  ));
           end
         end
@@ -519,13 +553,13 @@ module tb_hsd_dll_ctl_bonded;
     unused = NUM_PHY_LANES + first_lane[1];
     end_code = (drift_dir > 0) ? NUM_CODES - 1 : 0;
     lanes[unused].drift_dir = drift_dir;
-    run_cycles(2 * (MOVE_LENGTH + MOVE_GAP) + 100);
+    run_cycles(2 * UPDATE_PERIOD + 100);
     check_move(0, 0, first_lane[0], 1'b1);
     check_move(0, 1, second_lane[0], 1'b1);
     check_move(1, 0, second_lane[1], 1'b1);
     waited     = 0;
     end_cycles = 0;
-    while (end_cycles < TRACK_PERIOD + 1000 && waited < END_BOUND) begin
+    while (end_cycles < UPDATE_PERIOD + 1000 && waited < END_BOUND) begin
       run_cycles(1);
       waited++;
       if (lanes[unused].in_eye(end_code, copy)) end_cycles++;
@@ -533,7 +567,7 @@ module tb_hsd_dll_ctl_bonded;
       if (move_hold !== 1'b0) fail("own HOLD high with only a lane out of use near its end");
     end
     checks += 4;
-    if (end_cycles < TRACK_PERIOD + 1000) begin
+    if (end_cycles < UPDATE_PERIOD + 1000) begin
       fail($sformatf(
            "module 1 lane %0d at its range end for %0d cycles only", first_lane[1], end_cycles));
     end
@@ -565,7 +599,7 @@ module tb_hsd_dll_ctl_bonded;
     if (mode == "unused") begin
       run_unused();
     end else if (mode == "moves") begin
-      run_cycles(2 * (MOVE_LENGTH + MOVE_GAP) + 100);
+      run_cycles(2 * UPDATE_PERIOD + 100);
       checks += 3;
       for (int m = 0; m < NUM_MODULES; m++) begin
         check_move(m, 0, first_lane[m], 1'b1);
