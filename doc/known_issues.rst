@@ -117,19 +117,6 @@ yet built. Each has a line and its reason.
        take the field in this way when an idle entry follows the last beat
        of a flit. Credits are still exact, because the counts are
        cumulative, and only the refresh of a lost report is delayed.
-   * - A drift that changes direction at the limit of one code per 8,192
-       cycles can take the data code more than two codes from the eye centre
-       at the end of an idle period.
-     - The data step leans toward the last move of the target, so a steady
-       drift is followed within the larger of one code and the drift since
-       the last update (Physical Layer, Eye Training). When the drift turns
-       just after a half-way target moved the code a step ahead, the error
-       can reach one code plus that drift, about 1.54 codes in traffic and
-       2.3 codes after an idle period of 6,144 cycles with the catch-up
-       update. Eyes of odd width reach about 1.77 codes after such an idle
-       period even with a steady drift. A shorter update period or refresh
-       time would cut the drift term. The unit tests and the top-level
-       channel model drift in one direction per lane.
    * - A move cut by the partner's idle entry clears the due flag of its
        lane, so HOLD can fall while the receiver is idle.
      - The partner can decide to enter idle in the cycles before the first

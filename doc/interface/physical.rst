@@ -206,8 +206,8 @@ in effect. With eyes up to 60 codes wide, training from
 
 **Tracking.** Tracking updates run from the end of training, so that the
 drift since calibration is taken out before the link comes up. The first
-update starts 4,096 cycles after ``o_sweep_done`` rises, and the next every
-4,096 cycles after the start of the last, whether or not ``i_track_en`` is
+update starts 512 cycles after ``o_sweep_done`` rises, and the next every
+512 cycles after the start of the last, whether or not ``i_track_en`` is
 high. In an update, the monitor of every passing lane walks 7 codes centred
 on its last measured low edge, then 7 codes centred on its last measured high
 edge. Each monitor word is compared with the data word of the same cycle, so
@@ -219,8 +219,8 @@ update takes 356 cycles.
 
 Cycles of an update are counted from the first cycle in which
 ``o_phy_mon_code`` shows the code of the first walk step (cycle 0). Cycle 0
-of the first update is cycle *D* + 4,097, where *D* is the first cycle with
-``o_sweep_done`` high, and cycle 0 of each later one is 4,096 cycles after
+of the first update is cycle *D* + 513, where *D* is the first cycle with
+``o_sweep_done`` high, and cycle 0 of each later one is 512 cycles after
 that of the last update. Walk step
 *s* (0 to 13) shows its code from cycle 25\ *s*, the monitor's park code
 appears in cycle 351, and the data code's step and the lane's due flag (below)
@@ -258,16 +258,30 @@ itself, or a lost eye, and only by an update whose results are taken while
 and edges but requests no retrain and sets no due flag, and a lane that it
 finds at a range end is retrained by the first update after link-up.
 
-With the eye drifting steadily in one direction by up to one code per 8,192
-cycles, the applied data code stays within two codes of the eye centre and
-inside the eye, whenever the lanes carry flits from a link-up that follows
-the first update and across idle periods up to the refresh bound of
-Low-Power Idle. The error is at most the larger of one code and the drift
-since the results of the last update were measured for an eye of even width,
-and half a code plus that drift for one of odd width. That time is at most
-4,448 cycles (0.54 codes) in traffic and about 10,400 cycles (1.27 codes) at
-the end of an idle period of 6,144 cycles. A drift that changes direction
-can take the error to one code plus that drift.
+With the eye drifting up to one code per 8,192 cycles, in either direction
+and with any change of direction, the applied data code stays within two
+codes of the eye centre and inside the eye whenever the lanes carry flits,
+from a link-up that follows the first update on and across idle periods at
+the default idle timers (Low-Power Idle, Idle Registers). The passing codes
+of an eye of even width place its centre anywhere in an open interval of one
+code, so whichever way the code leans it can be almost one code from the
+centre when an update decides it. The error is therefore below one code plus
+the drift since the edges that decided the code were measured for an even
+width, and half a code plus that drift for an odd width.
+
+That drift is largest when the centre crosses a code boundary just after the
+high walk of an update has passed it (about cycle 280). In traffic the next
+update corrects the code, so the drift is at most about 580 cycles (0.07
+codes), and about 1,080 cycles (0.13 codes) for a lane whose eye-copy move
+made it sit out that update. Idle that starts in cycle 348 of an update stops
+it, and the step of the first catch-up update reaches the PHY 358 cycles
+after ``i_pm_catch_up``. Across idle the drift is thus the receiver's idle
+period plus about 940 cycles, or plus about 1,450 cycles for a lane whose
+move ended just before the idle period. At the default timers the receiver
+is idle for 6,233 cycles, which gives an error of at most 1.88 codes, and
+1.94 codes after such a move, for an even width, and 0.5 codes less for an
+odd width. The longest exit adds 160 cycles (0.02 codes), and the limit of
+``PM_TIMERS.REFRESH`` keeps the error below 1.97 codes.
 
 **Tracking around idle.** While ``i_pm_idle`` is high no update and no
 eye-copy move starts. An update that is still in its walks when ``i_pm_idle``
@@ -291,7 +305,7 @@ Each further 4,096                  One more, at most 31 in all
 ==================================  ==================================
 
 An update stopped by idle does not count as completed. The next update starts
-4,096 cycles after the start of the last catch-up update, and no eye-copy move
+512 cycles after the start of the last catch-up update, and no eye-copy move
 starts before the catch-up updates are done.
 
 Eye-copy move
@@ -391,15 +405,19 @@ again in the other direction.
 occupies the cycle, no other move of its module is in progress and at least
 one lane is due.
 Once these have held for three cycles in a row, ``o_move_active`` rises in the
-next cycle. Back-to-back moves therefore leave ``o_move_active`` low for three
-cycles, and the first move after an update that finds a lane due starts in
-cycle 358 of that update. The lane taken is the due lane whose near edge is
-closest to its range end, as recorded at the end of its last update. For a
-move up that distance is the near low edge, and for a move down it is 127
-minus the near high edge. Of lanes at the same distance the lowest-numbered is
-taken. A lane that is moving when an update starts takes no part in that
-update, and every other lane tracks as usual. The moving lane's data code
-changes only by the jump and its return.
+next cycle. The first move after an update that finds a lane due therefore
+starts in cycle 358 of that update. A completed move that starts there keeps
+``o_move_active`` high up to cycle 352 of the next update, so a queue of moves
+starts one every 512 cycles, each in cycle 358 of an update, with
+``o_move_active`` low in cycles 353 to 357 between them. After a move that
+ends outside an update the next starts with ``o_move_active`` low for three
+cycles. The lane taken is the due lane whose near edge is closest to its
+range end, as recorded at the end of its last update. For a move up that
+distance is the near low edge, and for a move down it is 127 minus the near
+high edge. Of lanes at the same distance the lowest-numbered is taken. A lane
+that is moving when an update starts takes no part in that update, and every
+other lane tracks as usual, so a completed move costs its lane one update.
+The moving lane's data code changes only by the jump and its return.
 
 A retrain request bars every move start from the cycle in which
 ``o_retrain_req`` is high until a cycle in which ``i_track_en`` is low or

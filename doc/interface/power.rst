@@ -225,9 +225,10 @@ Drift Tracking Around Idle
 --------------------------
 
 Tracking stops while the receiver is in IDLE or WAKE. After every wake, once
-the receiver is in ACTIVE, it runs one tracking update of every lane at once,
-and one more for each further 4,096 cycles that have passed since its last
-update, back to back. Each update moves the data code by at most one step. A
+the receiver is in ACTIVE, it runs the catch-up updates of every lane back to
+back: one when fewer than 8,192 cycles have passed since the start of its
+last completed update, and one more for each further 4,096 cycles (Physical
+Layer, Eye Training). Each update moves the data code by at most one step. A
 lane whose eye-copy move is cut by an entry to idle returns to its old copy,
 data code and aligner window, and the move falls due again after the exit.
 
@@ -237,7 +238,13 @@ of an idle receiver is recovered only by a replay. With idle enabled,
 
 The refresh timer bounds every idle period at 6,144 cycles by default and the
 stay time keeps the link out of idle for 1,536 cycles after every exit, which
-covers the catch-up updates and one eye-copy move.
+covers the catch-up updates and one eye-copy move. A refresh keeps the
+receiver idle (``i_pm_idle`` of ``hsd_dll_ctl`` high) for the partner's
+``PM_TIMERS.REFRESH`` plus 89 cycles at the default exit length of 5 blocks,
+and 16 cycles more for each further block that the receiver asks for. The
+drift bound of Physical Layer, Eye Training holds while that time is at most
+6,489 cycles, which sets the limit of ``PM_TIMERS.REFRESH`` (`Idle
+Registers`_).
 
 Moves in Idle
 -------------
@@ -435,7 +442,11 @@ PM_ENTRY      15:0     TIME              256      Quiet cycles before entry,
                                                   0 turns idle off, 1 to 15
                                                   are taken as 16
 PM_TIMERS     15:0     REFRESH           6144     Cycles in IDLE before a
-                                                  refresh exit
+                                                  refresh exit. At most 6,400
+                                                  less 16 for each exit block
+                                                  above 5 that the partner
+                                                  asks for, or the drift
+                                                  bound can fail.
 PM_TIMERS     31:16    STAY              1536     Cycles after an exit before
                                                   the next entry
 PM_STATUS     2:0      TX_STATE          0        Transmit state

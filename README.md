@@ -249,7 +249,8 @@ windows where `dv/top/shorter.tsv` says so.
 | Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.79% and 99.80%, 2.24 and 2.12 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst distance from the eye centre 0.94 codes in both directions, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | below 2 codes, no CRC error | `make drift` |
 | Exit latency from low-power idle, from the first request taken at a fabric port of the idle transmitting die to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
-| Data code against an eye centre that drifts continuously at one code per 8,192 cycles, in the unit testbench of `hsd_dll_ctl`: lane centres spread over one code and drift from reset (`dll_drift_link_up`), and random eyes with idle periods up to the refresh bound (`dll_drift_idle`, four seeds) | worst distance of the applied data code from the eye centre 0.93 codes from link-up, 1.68 codes across idle | within 2 codes | `make test ONLY='^dll_drift_(link|idle)'` |
+| Data code against an eye centre that drifts continuously at one code per 8,192 cycles, in the unit testbench of `hsd_dll_ctl`: lane centres spread over one code and drift from reset (`dll_drift_link_up`), and random eyes with idle periods up to the refresh bound (`dll_drift_idle`, four seeds) | worst distance of the applied data code from the eye centre 0.97 codes from link-up, 1.37 codes across idle | within 2 codes | `make test ONLY='^dll_drift_(link|idle)'` |
+| The same with a drift that turns just after an update, eyes of even and odd width, and idle of the default refresh time and the longest exit entered at every phase of the update period (`dll_drift_turn`, `dll_drift_turn_fine`) or after the last move of a batch (`dll_drift_turn_move`), and again at the refresh limit of `PM_TIMERS` with the default exit (`dll_drift_turn_limit`, `dll_drift_turn_move_limit`) | worst distance 1.90 codes across idle (1.40 for odd widths), 1.07 in traffic, 1.96 after the move (1.13 in traffic); at the refresh limit 1.91 and 1.97 | within 2 codes | `make test ONLY='^dll_drift_turn'` |
 | Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.44 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
 | Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,521 cycles (`top_idle_drift`) | worst distance from the eye centre 1.41 and 1.42 codes, no CRC error, no retrain, 48 and 47 idle periods, 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
 | HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 0.97 and 0.96 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
