@@ -284,38 +284,49 @@ Repeated runs vary by one or two flits per error.
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros and the clock
-gates on the PDK's integrated clock-gate cell. It has 446,082 cells, 95,954
-registers and 87,681 um2, and no path has negative setup slack (worst
-+125.5 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
-`hsd_rx`). No input port reaches an output port through logic. The figures
-per unit are listed below, with the worst setup slack of paths ending in the
-unit and of those starting at a register. They are those of the
-single-module build of this release, whose units take `NUM_MODULES` = 1.
+gates on the PDK's integrated clock-gate cell. It has 445,738 cells, 95,954
+registers and 87,622 um2, and no path has negative setup slack (worst
++94.9 ps, from `stage_req_r[81]` in the read subordinate of `hsd_axi` to the
+output port `o_s_axi_arready`). That path ends at a port of `hsd_top`, so
+it does not appear in the table below, whose worst path ends in `hsd_axi`
+at +140.6 ps. No input port reaches an output port through logic. The
+figures per unit are listed below, with the worst setup slack of paths
+ending in the unit and of those starting at a register. They are those of
+the single-module build of this release, whose units take `NUM_MODULES` = 1.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,102 | 836 | 0 | 457 | 1366.8 | 1366.8 |
-| `hsd_ltsm` | 1,543 | 363 | 0 | 210 | 991.4 | 991.4 |
-| `hsd_dll_ctl` | 46,749 | 9,483 | 0 | 6,666 | 396.2 | 396.2 |
-| `hsd_align` | 40,727 | 10,353 | 0 | 5,784 | 834.8 | 834.8 |
-| `hsd_lane_map` | 6,106 | 1,417 | 0 | 905 | 646.4 | 646.4 |
-| `hsd_tx` | 24,634 | 4,300 | 0 | 3,598 | 1000.9 | 1000.9 |
-| `hsd_rx` | 31,971 | 6,144 | 8 | 6,784 | 125.5 | 125.5 |
-| `hsd_replay` | 2,774 | 648 | 2 | 5,889 | 389.4 | 389.4 |
-| `hsd_credit` | 3,517 | 664 | 0 | 486 | 862.0 | 862.0 |
-| `hsd_pm` | 880 | 118 | 0 | 105 | 808.7 | 1058.1 |
-| `hsd_axi` | 194,878 | 44,960 | 51 | 37,403 | 176.9 | 324.1 |
-| `hsd_msg` | 72,289 | 13,472 | 42 | 17,160 | 336.7 | 336.7 |
-| `hsd_csr` | 16,827 | 3,182 | 0 | 2,221 | 254.4 | 254.4 |
-| `hsd_top` (reset copies and glue) | 85 | 14 | 0 | 12 | | |
+| `hsd_sb` | 3,099 | 836 | 0 | 457 | 1284.1 | 1284.1 |
+| `hsd_ltsm` | 1,540 | 363 | 0 | 210 | 943.9 | 943.9 |
+| `hsd_dll_ctl` | 46,905 | 9,483 | 0 | 6,678 | 330.2 | 330.2 |
+| `hsd_align` | 40,621 | 10,353 | 0 | 5,781 | 832.7 | 832.7 |
+| `hsd_lane_map` | 6,091 | 1,417 | 0 | 903 | 594.8 | 594.8 |
+| `hsd_tx` | 24,830 | 4,300 | 0 | 3,615 | 941.0 | 941.0 |
+| `hsd_rx` | 31,852 | 6,144 | 8 | 6,777 | 194.6 | 194.6 |
+| `hsd_replay` | 2,760 | 648 | 2 | 5,888 | 445.5 | 445.5 |
+| `hsd_credit` | 3,529 | 664 | 0 | 486 | 866.2 | 866.2 |
+| `hsd_pm` | 872 | 118 | 0 | 105 | 800.7 | 951.5 |
+| `hsd_axi` | 194,844 | 44,960 | 51 | 37,354 | 140.6 | 231.7 |
+| `hsd_msg` | 72,135 | 13,472 | 42 | 17,159 | 255.3 | 255.3 |
+| `hsd_csr` | 16,574 | 3,182 | 0 | 2,197 | 229.0 | 229.0 |
+| `hsd_top` (reset copies and glue) | 86 | 14 | 0 | 12 | | |
 
 The DLL controller grew by some 4,700 cells with the second calibration
-walk, the lean of the data step and the lanes in use. The worst path of
-release 1.3 was the same path at +81.0 ps, with 443,978 cells in all.
+walk, the lean of the data step and the lanes in use, and by 156 more with
+the tracking update period of 512 cycles. Its register count is unchanged
+by the shorter period, because the update timer lost 3 bits and the count
+of missed periods gained 3. The worst path of release 1.3 ran from
+`release_r[0]` to `wr_busy_r` in the reorder buffer of `hsd_rx`, at
++81.0 ps, with 443,978 cells in all.
 
-Slack moves by up to a few hundred picoseconds between runs of nearly the
-same RTL, because the cell choices of synthesis change with small edits
-elsewhere in the design.
+Synthesis is repeatable. The run for the gate-level netlist, on one thread
+and without the unit groups, wrote the same netlist and the same timing
+report as `make synth` on four threads. An edit in one unit still changes
+the cell choices elsewhere. The RTL before the shorter update period gives
+446,082 cells and a worst path of +125.5 ps in `hsd_rx` again, and the
+edit of the DLL controller alone moved the worst slack of every other unit
+by 2 to 83 ps in either direction (`hsd_rx` by +69.1 ps, `hsd_sb` by
+-82.7 ps), and that of the paths of `hsd_pm` from registers by -106.6 ps.
 
 ### Layout
 
@@ -326,7 +337,7 @@ proves each routed netlist equal to its RTL. `hsd_axi`, `hsd_msg`,
 laid out as the parts listed in the Makefile (`PNR_PARTS_hsd_axi`,
 `PNR_PARTS_hsd_msg`, `PNR_PARTS_hsd_dll_ctl` and `PNR_PARTS_hsd_align`). One
 lane of `hsd_dll_ctl` stands for its 18. Parameters are shown where a part is
-laid out at a smaller size than in the adapter. `hsd_align` has 40,727 cells
+laid out at a smaller size than in the adapter. `hsd_align` has 40,621 cells
 at full size in whole-design synthesis and is laid out whole with a deskew
 depth (`MAX_DELAY`) of 7 words in place of 8, which gives 38,224 cells after
 synthesis. In `hsd_tx`
@@ -369,14 +380,21 @@ share of the cycle. The unit layouts do not time:
 Whole-design synthesis (`make synth`) times the glue and the paths between
 units, without wires or a clock tree.
 
-The table below gives the figures of `make pnr` (cells, area, slack and router
-DRC violations) and `make equiv` (equivalence) on these constraints. Every
-layout top was laid out and proved again on the RTL of this release. Cells
-include the buffers added in layout, and area includes the RAM macros. The
-targets are no DRC violation and no negative slack, and every row meets
-them. The RAM macros of the parts that hold `fakeregfile_128x64` are
-placed by `syn/macro_columns.tcl` in columns, with each pin edge between two
-M5 tracks and the M5 track over the pins blocked.
+The table below gives the figures of `make pnr` (cells, area, slack and
+router DRC violations) and `make equiv` (equivalence) on these constraints.
+Every layout top was laid out and proved again on the RTL of this release.
+The tracking update period of 512 cycles lies in the training sequencer of
+`hsd_dll_ctl`, which no layout top holds, and its two parts
+(`hsd_dll_ctl_lane` and `hsd_dll_ctl_move`) were laid out and proved again
+on that RTL with the figures of the table unchanged. The changed sequencer
+is therefore timed by whole-design synthesis only, as is the rest of the
+glue. There the worst path of `hsd_dll_ctl` starts at the sequencer's phase
+register and meets setup by 330.2 ps. Cells include the buffers added in
+layout, and area includes the RAM macros. The targets are no DRC violation
+and no negative slack, and every row meets them. The RAM macros of the parts
+that hold `fakeregfile_128x64` are placed by `syn/macro_columns.tcl` in
+columns, with each pin edge between two M5 tracks and the M5 track over the
+pins blocked.
 
 | Layout top | Part of | Parameters | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalent |
 |---|---|---|---:|---:|---:|---:|---:|---|
@@ -454,15 +472,18 @@ at one module.
 full-size netlist, `make gate-fec` runs `top_fec_both` (FEC in both
 directions with random bit errors) on the same netlist, and `make
 gate-reset` holds one die in reset from unknown register state and checks
-every output that is not data, the lane power outputs
-`o_phy_tx_elec_idle` and `o_phy_rx_low_power` among them, in each of the
-2,000 cycles that follow, with `i_phy_rx_elec_idle` high as for undriven
-lanes. Every register of the netlist starts unknown in all three. All pass
-on the netlist of this release: 602,720 checks of `top_basic`, 818,536 of
-`top_fec_both` (15,388 and 15,390 parity words checked, 55 and 56 corrected
-codewords and one uncorrectable codeword, equal to the prediction) and all
-48,000 of the reset test. The macro models check their controls from the
-fourth clock edge, once the reset has reached the registers that drive
-them.
+every output that is not data, the lane power outputs `o_phy_tx_elec_idle`
+and `o_phy_rx_low_power` among them, in each of the 2,000 cycles that
+follow, with `i_phy_rx_elec_idle` high as for undriven lanes. Every register
+of the netlist starts unknown in all three. All pass on the netlist of this
+release: 602,720 checks of `top_basic`, 821,514 of `top_fec_both` (15,388
+and 15,390 parity words checked, 69 and 68 corrected codewords and no
+uncorrectable codeword, equal to the prediction) and all 48,000 of the reset
+test. The counts of `top_fec_both` changed with the tracking update period
+of 512 cycles. RTL simulation of the same test on the seed of the gate-level
+run gives the same counts as the netlist, and on the RTL before the change
+it gives the former 818,536 checks with 55 and 56 corrected codewords and
+one uncorrectable. The macro models check their controls from the fourth
+clock edge, once the reset has reached the registers that drive them.
 
 What was not run or failed is listed in `doc/known_issues.rst`.
