@@ -200,10 +200,13 @@ set of lanes within 8 words of each other, so a lane beyond the deskew
 range or without lock is repaired by the lane map instead of holding
 training in alignment. The DLL controller calibrates each lane with two
 walks and keeps one whose data and monitor edges agree, runs its tracking
-updates from the end of training, and steps the data code to the whole
-code nearest its target. The data code therefore stays within two codes of
-an eye centre that drifts continuously at the limit, from link-up on and
-across low-power idle. A lane outside the receive good set is still
+updates every 512 cycles from the end of training, and steps the data code
+to the whole code nearest its target. The data code therefore stays within
+two codes of an eye centre that drifts continuously at the limit, in either
+direction and with any change of direction, from link-up on and across
+low-power idle at the default idle timers. With updates every 4,096 cycles
+a drift that turned just after an update could take the code 2.3 codes
+from the centre after idle. A lane outside the receive good set is still
 tracked but never falls due for a move, requests a retrain or raises HOLD.
 These change the single-module build as the specification describes.
 Training from reset takes some 2,600 cycles longer for the second walk.
@@ -224,18 +227,23 @@ open items, none of them a data corruption or a hang, are listed in
 
 ## Measured results
 
-The figures below were measured in simulation of two instances joined by
-the channel model, on the fixed seeds of the test lists. Each names the make
-target that measured it. The specification's target is given beside it.
-The distance of the data code from the eye centre in the drift rows is
-taken against the continuous eye centre of the channel model in every cycle
-in which a lane's word arrives valid at an active receiver. The rows of
-training, throughput, goodput, drift, idle, HOLD, exit latency, FEC
-training, the deskew range, coverage, mutants and proofs were measured on
-the RTL of this release. The other FEC rows and the round trip and losses
-at a link-down are those of release 1.3 and were not run again in full,
-except as the tests of `make test`, which check their targets on shorter
-windows where `dv/top/shorter.tsv` says so.
+The figures below were measured in simulation of two instances joined by the
+channel model, on the fixed seeds of the test lists. Each names the make
+target that measured it. The specification's target is given beside it. The
+distance of the data code from the eye centre in the drift rows is taken
+against the continuous eye centre of the channel model in every cycle in
+which a lane's word arrives valid at an active receiver. The rows of
+training, throughput, goodput, drift (`make drift`), idle residency, idle
+drift, HOLD, exit latency and FEC training were measured on the RTL of this
+release with the tracking update period of 512 cycles, and so were the unit
+rows of the drift testbench of `hsd_dll_ctl`. The rows of the deskew range,
+of drift from reset (`top_drift_link_up`, `top_drift_idle`), of
+`top_idle_saturated`, coverage, mutants and proofs were measured before the
+period was shortened from 4,096 cycles, and their figures were not measured
+again. The other FEC rows and the round trip and losses at a link-down are
+those of release 1.3 and were not run again in full, except as the tests of
+`make test`, which check their targets on shorter windows where
+`dv/top/shorter.tsv` says so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -251,10 +259,10 @@ windows where `dv/top/shorter.tsv` says so.
 | Exit latency from low-power idle, from the first request taken at a fabric port of the idle transmitting die to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
 | Data code against an eye centre that drifts continuously at one code per 8,192 cycles, in the unit testbench of `hsd_dll_ctl`: lane centres spread over one code and drift from reset (`dll_drift_link_up`), and random eyes with idle periods up to the refresh bound (`dll_drift_idle`, four seeds) | worst distance of the applied data code from the eye centre 0.97 codes from link-up, 1.37 codes across idle | within 2 codes | `make test ONLY='^dll_drift_(link|idle)'` |
 | The same with a drift that turns just after an update, eyes of even and odd width, and idle of the default refresh time and the longest exit entered at every phase of the update period (`dll_drift_turn`, `dll_drift_turn_fine`) or after the last move of a batch (`dll_drift_turn_move`), and again at the refresh limit of `PM_TIMERS` with the default exit (`dll_drift_turn_limit`, `dll_drift_turn_move_limit`) | worst distance 1.90 codes across idle (1.40 for odd widths), 1.07 in traffic, 1.96 after the move (1.13 in traffic); at the refresh limit 1.91 and 1.97 | within 2 codes | `make test ONLY='^dll_drift_turn'` |
-| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.44 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
-| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,521 cycles (`top_idle_drift`) | worst distance from the eye centre 1.41 and 1.42 codes, no CRC error, no retrain, 48 and 47 idle periods, 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
+| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.29 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
+| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,521 cycles (`top_idle_drift`) | worst distance from the eye centre 1.29 and 1.30 codes, no CRC error, no retrain, 47 idle periods and 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
 | HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 0.97 and 0.96 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
-| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 1.66 codes in both directions, nearest edge 3 codes from the range end, residency 74.5% and 74.6% (69.7% and 69.8% in the window of the batch of moves), below the target and listed in `doc/known_issues.rst` | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 0.97 codes in both directions, nearest edge 4 codes from the range end, residency 74.5% in both directions (69.7% in the window of the batch of moves), below the target and listed in `doc/known_issues.rst` | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
 | Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 0.95 codes, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
 | Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 1.40 to 1.58 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make idle-saturated` |
