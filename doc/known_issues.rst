@@ -124,7 +124,7 @@ yet built. Each has a line and its reason.
        catch-up update after the next exit, so when it was the only lane
        due its move waits one idle round of the partner (about 7,900 cycles,
        one code of drift at the limit). The nearest edge stayed 4 codes from
-       the range end in ``top_idle_hold_one_end`` and 3 codes in
+       the range end in both ``top_idle_hold_one_end`` and
        ``top_idle_hold_both_ends`` (``make idle-hold``). Keeping the cut lane
        due would hold the partner awake.
    * - In the HOLD run with half of the lanes drifting to each end, each
@@ -133,8 +133,8 @@ yet built. Each has a line and its reason.
      - ``top_idle_hold_both_ends`` reports the residency beside the target
        and does not check it (``make idle-hold``). It was 75.3% with a
        channel model whose eye centre moved a whole code at a time. With the
-       continuous centre the 400,000 cycles hold 58 idle periods and about
-       2,390 flits with ``hold`` set in each direction, and the first
+       continuous centre the 400,000 cycles hold 58 idle periods and 2,302
+       flits with ``hold`` set in each direction, and the first
        100,000-cycle window, which holds the batch of moves, is at 69.7%.
        The residency target itself is measured without moves by
        ``top_idle_residency`` (79.9% and 79.8%). With every lane drifting to
