@@ -270,6 +270,9 @@ module hsd_tb_channel
   //   set_drift(dir, lane, period, step)      eye moves step codes per period,
   //                                           evenly in every cycle
   //   set_drift_all(dir, period)              random step of +1 or -1 per lane
+  //   set_drift_turns(dir, lane, cycles)      drift reverses at each cycle of
+  //                                           the list, at the same rate
+  //   add_drift_turn(dir, lane, cycle)        one more such cycle
   //   set_ber(dir, rate)                      bit error rate on the wire
   //   set_flit_error_rate(dir, rate)          rate per 2,048-bit flit
   //   set_error_seed(dir, seed)               own random stream for the wire
@@ -347,8 +350,9 @@ module hsd_tb_channel
   // mon_sel_clean (of these, not hit on the wire), mon_retransmits,
   // aim_hits, with the last hit in aim_hit_hdr and aim_hit_flit (mon_flits
   // before the hit flit),
-  // bit_errors, markers_hit, drift_moves, sb_frames, sb_flips, sb_drops and
-  // sb_corrupted (frames with at least one flip or drop).
+  // bit_errors, markers_hit, drift_moves, drift_turns_done, sb_frames,
+  // sb_flips, sb_drops and sb_corrupted (frames with at least one flip or
+  // drop).
   //
   // Lane power follows the PHY contract. A lane carries no word while its
   // driver is off or waking, nor while it is dead, and the receiver then
@@ -381,6 +385,7 @@ module hsd_tb_channel
   lane_mode_e                      lane_mode       [NUM_DIRS] [LANES];
   int                              drift_period    [NUM_DIRS] [LANES];
   int                              drift_step      [NUM_DIRS] [LANES];
+  longint                          drift_turns     [NUM_DIRS] [LANES] [$];
   real                             ber             [NUM_DIRS];
   bit                              err_seeded      [NUM_DIRS];
   longint unsigned                 err_state       [NUM_DIRS];
@@ -392,6 +397,7 @@ module hsd_tb_channel
   longint unsigned                 cycle;
   longint unsigned                 bit_errors      [NUM_DIRS];
   longint unsigned                 drift_moves     [NUM_DIRS];
+  longint unsigned                 drift_turns_done[NUM_DIRS];
   int unsigned                     sb_frames       [NUM_DIRS];
   int unsigned                     sb_flips        [NUM_DIRS];
   int unsigned                     sb_drops        [NUM_DIRS];
@@ -457,6 +463,18 @@ module hsd_tb_channel
     for (int l = 0; l < LANES; l++) begin
       set_drift(dir, l, period, ($urandom_range(1) != 0) ? 1 : -1);
     end
+  endfunction
+
+  // The eye moves in the new direction from the step of the turn's cycle on.
+  // A cycle already past is taken in the next step.
+  function automatic void set_drift_turns(int dir, int lane, longint cycles[$]);
+    drift_turns[dir][lane] = cycles;
+    drift_turns[dir][lane].sort();
+  endfunction
+
+  function automatic void add_drift_turn(int dir, int lane, longint turn_cycle);
+    drift_turns[dir][lane].push_back(turn_cycle);
+    drift_turns[dir][lane].sort();
   endfunction
 
   function automatic void set_ber(int dir, real rate);
@@ -726,6 +744,7 @@ module hsd_tb_channel
       sb_corrupt_left[d]  = 0;
       bit_errors[d]       = 0;
       drift_moves[d]      = 0;
+      drift_turns_done[d] = 0;
       sb_frames[d]        = 0;
       sb_flips[d]         = 0;
       sb_drops[d]         = 0;
@@ -751,6 +770,7 @@ module hsd_tb_channel
         lane_mode[d][l] = LANE_OK;
         drift_period[d][l] = 0;
         drift_step[d][l] = 0;
+        drift_turns[d][l].delete();
         hist[d][l] = '0;
         hist_on[d][l] = '1;
         tx_wake_left[d][l] = 0;
@@ -880,6 +900,13 @@ module hsd_tb_channel
       end
       data_code_q[dir][l][0] = data_code[l];
       mon_code_q[dir][l][0]  = mon_code[l];
+
+      // Drift turns due by this step
+      while (drift_turns[dir][l].size() > 0 && drift_turns[dir][l][0] <= longint'(cycle)) begin
+        void'(drift_turns[dir][l].pop_front());
+        drift_step[dir][l] = -drift_step[dir][l];
+        drift_turns_done[dir]++;
+      end
 
       // Drift moves the eye by a fraction of a code in every cycle, and a
       // drift step is counted where the centre crosses a whole code
@@ -2286,10 +2313,11 @@ module hsd_tb_channel
                mon_streams[d], mon_stream_ends[d], mon_replays[d], mon_naks[d], mon_errors_dir[d]);
       $display("  selective NAKs %0d (%0d clean), retransmissions %0d, aimed errors %0d,",
                mon_sel_naks[d], mon_sel_clean[d], mon_retransmits[d], aim_hits[d]);
-      $display("  bit errors %0d, markers hit %0d, drift steps %0d, sideband frames %0d, %s",
-               bit_errors[d], markers_hit[d], drift_moves[d], sb_frames[d],
-               $sformatf("flips %0d, drops %0d, corrupted frames %0d", sb_flips[d], sb_drops[d],
-                         sb_corrupted[d]));
+      $display(
+          "  bit errors %0d, markers hit %0d, drift steps %0d (turns %0d), sideband frames %0d, %s",
+          bit_errors[d], markers_hit[d], drift_moves[d], drift_turns_done[d], sb_frames[d],
+          $sformatf("flips %0d, drops %0d, corrupted frames %0d", sb_flips[d], sb_drops[d],
+                    sb_corrupted[d]));
       $display(
           "  IDLE flits %0d, hold flits %0d, entries %0d, idle periods %0d (%0d cycles), exits %0d, %s",
           mon_idle_flits[d], mon_hold_flits[d], mon_entries[d], mon_idles[d], mon_idle_cycles[d],

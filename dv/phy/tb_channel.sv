@@ -380,6 +380,129 @@ module tb_channel;
   endtask
 
   // --------------------------------------------------------------------------
+  // Drift that turns
+  // --------------------------------------------------------------------------
+  // Lane 4 drifts up and turns at the two cycles of its list, lane 11 drifts
+  // down and gets one turn while it drifts. The centre of each is checked
+  // against its path in every cycle, and a sweep after the drift finds each
+  // eye where the turns left it, 15 and 13 codes on, where a drift without
+  // turns would have left it 25 codes on either way.
+  localparam int TURN_PERIOD = 16;
+  localparam int TURN_WIDTH = 30;
+  localparam int TURN_CYCLES = 400;
+  localparam int TURN_LANES = 2;
+  localparam int TURN_LANE[TURN_LANES] = '{4, 11};
+  localparam int TURN_STEP[TURN_LANES] = '{1, -1};
+  localparam int TURN_FIRST = 160;
+  localparam int TURN_SECOND = 240;
+  localparam int TURN_LATE = 97;
+  localparam int TURN_LATE_CALL = 50;
+  localparam int TURN_SHIFT[TURN_LANES] = '{15, 13};
+
+  // Centre movement of a lane since the start, wrapped to half a UI
+  function automatic real turn_moved(int lane, real start_offset);
+    real moved;
+    moved = start_offset - u_channel.centre_offset(DIR_AB, lane, 0);
+    while (moved > real'(CODES_PER_UI / 2)) moved -= real'(CODES_PER_UI);
+    while (moved <= -real'(CODES_PER_UI / 2)) moved += real'(CODES_PER_UI);
+    return moved;
+  endfunction
+
+  task automatic test_drift_turn();
+    bit     pass        [     LANES] [NUM_CODES];
+    int     delay       [     LANES] [NUM_CODES];
+    int     first       [         $];
+    int     len         [         $];
+    int     start_centre[     LANES];
+    real    start_offset[TURN_LANES];
+    real    expected    [TURN_LANES];
+    int     direction   [TURN_LANES];
+    longint start;
+    longint turns       [         $];
+    int     bad;
+
+    for (int l = 0; l < LANES; l++) begin
+      prbs_state[l]   = 23'h3456 + 23'(l * 389);
+      start_centre[l] = $urandom_range(63);
+      u_channel.set_skew(DIR_AB, l, $urandom_range(200));
+      u_channel.set_eye(DIR_AB, l, start_centre[l], TURN_WIDTH);
+      u_channel.set_code_delay(DIR_AB, l, 0);
+    end
+    prbs_on = 1'b1;
+    repeat (LOG_WORDS) @(posedge clk);
+
+    // Drift from the step after this edge on
+    @(negedge clk);
+    start = longint'(u_channel.cycle);
+    turns = '{start + TURN_FIRST, start + TURN_SECOND};
+    u_channel.set_drift_turns(DIR_AB, TURN_LANE[0], turns);
+    for (int i = 0; i < TURN_LANES; i++) begin
+      start_offset[i] = u_channel.centre_offset(DIR_AB, TURN_LANE[i], 0);
+      expected[i]     = 0.0;
+      direction[i]    = TURN_STEP[i];
+      u_channel.set_drift(DIR_AB, TURN_LANE[i], TURN_PERIOD, TURN_STEP[i]);
+    end
+
+    // Path of each centre, one step per cycle
+    bad = 0;
+    for (int n = 1; n <= TURN_CYCLES; n++) begin
+      @(negedge clk);
+      if (n == TURN_LATE_CALL) u_channel.add_drift_turn(DIR_AB, TURN_LANE[1], start + TURN_LATE);
+      if (n == TURN_FIRST || n == TURN_SECOND) direction[0] = -direction[0];
+      if (n == TURN_LATE) direction[1] = -direction[1];
+      for (int i = 0; i < TURN_LANES; i++) begin
+        real moved;
+        expected[i] += real'(direction[i]) / real'(TURN_PERIOD);
+        moved = turn_moved(TURN_LANE[i], start_offset[i]);
+        if (moved - expected[i] > 1.0e-6 || expected[i] - moved > 1.0e-6) begin
+          bad++;
+          if (bad <= 5) begin
+            check(1'b0, $sformatf(
+                  "lane %0d: centre moved %0.4f codes after %0d cycles, %0.4f expected",
+                  TURN_LANE[i],
+                  moved,
+                  n,
+                  expected[i]
+                  ));
+          end
+        end
+      end
+    end
+    check(bad == 0, $sformatf("%0d lane cycles off the drift path", bad));
+    check(u_channel.drift_turns_done[DIR_AB] == 3, $sformatf(
+          "%0d drift turns taken, 3 expected", u_channel.drift_turns_done[DIR_AB]));
+    for (int i = 0; i < TURN_LANES; i++) u_channel.set_drift(DIR_AB, TURN_LANE[i], 0, 0);
+
+    // Windows of the drifted eyes
+    sweep(1'b0, pass, delay);
+    for (int i = 0; i < TURN_LANES; i++) begin
+      int lane;
+      int target;
+      bit found;
+      lane   = TURN_LANE[i];
+      target = start_centre[lane] + TURN_SHIFT[i];
+      found  = 1'b0;
+      windows(pass[lane], first, len);
+      for (int w = 0; w < first.size(); w++) begin
+        if (first[w] != 0 && first[w] + len[w] != NUM_CODES && wrap_dist(
+                first[w] + len[w] / 2, target
+            ) == 0) begin
+          found = 1'b1;
+        end
+      end
+      check(found, $sformatf(
+            "lane %0d: no eye centred %0d codes on from %0d after the turns",
+            lane,
+            TURN_SHIFT[i],
+            start_centre[lane]
+            ));
+      $display("RESULT channel drift turn lane %0d: moved %0.4f codes, %0d expected", lane,
+               turn_moved(lane, start_offset[i]), TURN_SHIFT[i]);
+    end
+    prbs_on = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Lane power
   // --------------------------------------------------------------------------
   // Every change is driven between two edges, so the PHY sees it first at
@@ -1225,6 +1348,7 @@ module tb_channel;
 
     if ($test$plusargs("phy")) test_phy();
     if ($test$plusargs("power")) test_power();
+    if ($test$plusargs("drift_turn")) test_drift_turn();
     if ($test$plusargs("sideband")) test_sideband();
     if ($test$plusargs("ber_statistics")) test_ber_statistics();
     if ($test$plusargs("monitor")) begin
