@@ -11,7 +11,7 @@ Known Issues
 Failing Tests
 =============
 
-Two tests are known to fail. A test that fails is listed in the table below
+Six tests are known to fail. A test that fails is listed in the table below
 with its reason. It stays in its list and is reported by its make target,
 but it does not fail that target or continuous integration.
 
@@ -35,6 +35,19 @@ Test                                   Reason
 ``top_idle_drift_s116``                As ``top_idle_drift_s112``, with the
                                        move picked after the catch-up
                                        update that follows a wake.
+``top_drift_turn``                     The data code of the lane whose
+                                       drift turns is 2.22 codes from the
+                                       eye centre for 416 cycles after the
+                                       refresh wake, until the catch-up
+                                       update steps it (2.0 allowed). This
+                                       is the open item of a drift that
+                                       changes direction below.
+``top_drift_turn_s146``                As ``top_drift_turn`` on other
+                                       channels, with 2.24 codes.
+``top_drift_turn_s147``                As ``top_drift_turn`` on other
+                                       channels, with 2.20 codes.
+``top_drift_turn_s149``                As ``top_drift_turn`` on other
+                                       channels, with 2.21 codes.
 =====================================  ======================================
 
 Open Items
@@ -128,8 +141,9 @@ yet built. Each has a line and its reason.
        2.3 codes after an idle period of 6,144 cycles with the catch-up
        update. Eyes of odd width reach about 1.77 codes after such an idle
        period even with a steady drift. A shorter update period or refresh
-       time would cut the drift term. The unit tests and the top-level
-       channel model drift in one direction per lane.
+       time would cut the drift term. The unit tests drift in one
+       direction per lane, and ``top_drift_turn`` and its variants turn
+       the drift of one lane in this way.
    * - A move cut by the partner's idle entry clears the due flag of its
        lane, so HOLD can fall while the receiver is idle.
      - The partner can decide to enter idle in the cycles before the first

@@ -280,6 +280,178 @@ task automatic test_drift_idle();
   drift_link_checks("drift_idle");
 endtask
 
+// ============================================================================
+// Drift that turns before an idle period
+// ============================================================================
+// Every lane of both directions drifts up or down at the specified limit from
+// reset, with eyes 20 to 40 codes wide and monitor offsets of -4 to 4 as in the
+// drift across idle above, and the registers stay at their defaults. One lane
+// of direction A to B (+TURN_LANE, lane 0 by default) has an eye 30 codes wide,
+// a monitor offset of -2 and a centre that drifts down through 86.45 codes in
+// cycle 32,090. Each die sends one message, one single-beat stream frame and
+// one single-beat AXI access per 20 cycles or so from link-up on. The lane's
+// drift turns up in the cycle in which a tracking update of die B first steps
+// its data code down after link-up, and the traffic stops 3,800 cycles after
+// the start of the next update. Idle then begins before the update after that
+// takes its results, and the refresh wakes the direction a whole refresh period
+// later. The run ends 1,000 cycles after that wake, past the catch-up updates.
+//
+// Update starts are taken from die B's monitor code of the lane, which leaves
+// its park code in the first cycle of an update and then changes every 25
+// cycles until it parks again (Physical Layer, Eye Training, Tracking).
+localparam int TURN_WIDTH = 30;
+localparam int TURN_OFFSET = -2;
+localparam real TURN_CENTRE = 86.45;
+localparam int TURN_CENTRE_CYCLE = 32_090;
+localparam int TURN_STOP_AFTER = 3_800;
+localparam int TURN_GAP_MIN = 10;
+localparam int TURN_GAP_MAX = 30;
+localparam int TURN_UPDATE_QUIET = 100;
+localparam int TURN_AFTER_WAKE = 1_000;
+localparam int TURN_LIMIT = 40_000;
+
+int turn_lane;
+bit turn_watch_on;
+longint turn_update_start;
+
+// Update starts of die B's lane
+task automatic turn_watch_updates();
+  logic [6:0] code;
+  int         quiet;
+  code  = b_phy_mon_code[turn_lane];
+  quiet = 0;
+  while (turn_watch_on) begin
+    @(negedge clk);
+    if (b_phy_mon_code[turn_lane] != code) begin
+      if (quiet >= TURN_UPDATE_QUIET) begin
+        turn_update_start = g_cycle;
+      end
+      quiet = 0;
+    end else begin
+      quiet++;
+    end
+    code = b_phy_mon_code[turn_lane];
+  end
+endtask
+
+task automatic turn_traffic(input int d, input int kind);
+  while (!gen_stop) begin
+    wait_cycles($urandom_range(TURN_GAP_MAX, TURN_GAP_MIN));
+    if (gen_stop) break;
+    idle_push_one(d, kind);
+  end
+endtask
+
+task automatic test_drift_turn();
+  real           centre;
+  longint        turn_cycle;
+  longint        step_update;
+  longint        stop_cycle;
+  longint        sleep_cycle;
+  longint        wake_cycle;
+  longint        start;
+  logic   [ 6:0] code;
+  logic   [31:0] data;
+  turn_lane = link_plusarg("TURN_LANE", 0);
+  cfg.st_max_beats = 1;
+  wait_configured();
+  for (int dir = 0; dir < 2; dir++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      u_channel.eye_width[dir][l] = $urandom_range(DRIFT_IDLE_WIDTH_MAX, DRIFT_IDLE_WIDTH_MIN);
+      u_channel.set_mon_offset(dir, l, $urandom_range(2 * DRIFT_IDLE_OFFSET) - DRIFT_IDLE_OFFSET);
+    end
+    u_channel.set_drift_all(dir, LINK_DRIFT_PERIOD);
+  end
+  centre = TURN_CENTRE + real'(TURN_CENTRE_CYCLE - g_cycle) / real'(LINK_DRIFT_PERIOD);
+  u_channel.set_eye_fine(0, turn_lane, centre, TURN_WIDTH);
+  u_channel.set_mon_offset(0, turn_lane, TURN_OFFSET);
+  u_channel.set_drift(0, turn_lane, LINK_DRIFT_PERIOD, -1);
+
+  // Starts seen in training are never used, because the turn comes after
+  // link-up and the monitor code is quiet before every update
+  turn_update_start = -1;
+  turn_watch_on     = 1'b1;
+  fork
+    turn_watch_updates();
+  join_none
+  drift_meter_start();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  tb_note($sformatf("link up in cycle %0d", g_cycle));
+  fork
+    turn_traffic(0, 0);
+    turn_traffic(0, 1);
+    turn_traffic(0, 3);
+    turn_traffic(1, 0);
+    turn_traffic(1, 1);
+    turn_traffic(1, 3);
+  join_none
+
+  // Turn at the first step down of the data code
+  start      = g_cycle;
+  code       = b_phy_data_code[turn_lane];
+  turn_cycle = -1;
+  while (turn_cycle < 0 && g_cycle - start < TURN_LIMIT) begin
+    @(negedge clk);
+    if (b_phy_data_code[turn_lane] < code) begin
+      turn_cycle  = g_cycle;
+      step_update = turn_update_start;
+      u_channel.add_drift_turn(0, turn_lane, turn_cycle);
+    end
+    code = b_phy_data_code[turn_lane];
+  end
+  tb_check(turn_cycle >= 0, $sformatf(
+           "no step down of lane %0d's data code in %0d cycles", turn_lane, TURN_LIMIT));
+  tb_note($sformatf(
+          "lane %0d: the update of cycle %0d steps the data code to %0d, centre %0.2f, and the drift turns up",
+          turn_lane,
+          step_update,
+          code,
+          real'(code) - u_channel.centre_offset(
+              0, turn_lane, int'(code)
+          )
+          ));
+
+  // Traffic stops a set time into the next update
+  while (turn_update_start <= turn_cycle && g_cycle - start < TURN_LIMIT) @(negedge clk);
+  stop_cycle = turn_update_start + TURN_STOP_AFTER;
+  tb_note(
+      $sformatf(
+      "next update starts in cycle %0d, traffic stops in cycle %0d", turn_update_start, stop_cycle
+      ));
+  while (g_cycle < stop_cycle) @(negedge clk);
+  gen_stop = 1'b1;
+
+  // Die B's samplers of the lane sleep and wake for the refresh
+  sleep_cycle = -1;
+  wake_cycle = -1;
+  while (wake_cycle < 0 && g_cycle - stop_cycle < TURN_LIMIT) begin
+    @(negedge clk);
+    if (sleep_cycle < 0 && b_phy_rx_low_power[turn_lane] === 1'b1) sleep_cycle = g_cycle;
+    if (sleep_cycle >= 0 && b_phy_rx_low_power[turn_lane] === 1'b0) wake_cycle = g_cycle;
+  end
+  tb_check(wake_cycle >= 0, "die 1's receiver did not sleep and wake after the traffic stopped");
+  tb_note($sformatf(
+          "die 1's samplers of lane %0d off in cycle %0d, on again in cycle %0d",
+          turn_lane,
+          sleep_cycle,
+          wake_cycle
+          ));
+  wait_cycles(TURN_AFTER_WAKE);
+  turn_watch_on = 1'b0;
+  drift_meter_check("drift_turn");
+
+  for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
+  gen_stop = 1'b0;
+  for (int d = 0; d < 2; d++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      read_reg(d, LINK_REG_LANE_STATUS0 + 16'(8 * l), data);
+      tb_check(data[1], $sformatf("die %0d: lane %0d failed eye training", d, l));
+    end
+  end
+  drift_link_checks("drift_turn");
+endtask
+
 // No CRC error, retrain or link-down on either die, on the wire or in the
 // registers
 task automatic drift_link_checks(input string label);

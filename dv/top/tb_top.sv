@@ -2298,6 +2298,7 @@ module tb_top;
       "drift":              test_drift();
       "drift_link_up":      test_drift_link_up();
       "drift_idle":         test_drift_idle();
+      "drift_turn":         test_drift_turn();
       "retrain_fail":       test_retrain_fail();
       "replay_errors":      test_replay_errors();
       "drift_retrain":      test_drift_retrain();
