@@ -11,7 +11,7 @@ Known Issues
 Failing Tests
 =============
 
-Six tests are known to fail. A test that fails is listed in the table below
+Two tests are known to fail. A test that fails is listed in the table below
 with its reason. It stays in its list and is reported by its make target,
 but it does not fail that target or continuous integration.
 
@@ -35,19 +35,6 @@ Test                                   Reason
 ``top_idle_drift_s116``                As ``top_idle_drift_s112``, with the
                                        move picked after the catch-up
                                        update that follows a wake.
-``top_drift_turn``                     The data code of the lane whose
-                                       drift turns is 2.22 codes from the
-                                       eye centre for 416 cycles after the
-                                       refresh wake, until the catch-up
-                                       update steps it (2.0 allowed). This
-                                       is the open item of a drift that
-                                       changes direction below.
-``top_drift_turn_s146``                As ``top_drift_turn`` on other
-                                       channels, with 2.24 codes.
-``top_drift_turn_s147``                As ``top_drift_turn`` on other
-                                       channels, with 2.20 codes.
-``top_drift_turn_s149``                As ``top_drift_turn`` on other
-                                       channels, with 2.21 codes.
 =====================================  ======================================
 
 Open Items
