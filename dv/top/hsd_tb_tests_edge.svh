@@ -16,19 +16,23 @@ localparam int EDGE_CENTRE_LOW = 33;
 localparam int EDGE_WIDTH = 44;
 localparam int EDGE_HALF = (EDGE_WIDTH - 2) / 2;
 
-// The eye drifts one code per 2,048 cycles, four times the specified rate.
-// Much faster drift would carry the copy of a late move outside its copy
-// walk. The drift stops one code short of the due edge until an update has
+// The eye drifts one code per 1,024 cycles, eight times the specified rate.
+// The drift stops one code short of the due edge until an update has
 // measured it there, and the eyes then step over it, so that the next update
-// finds the lanes due with the edges about 2 codes past it. At that rate the
-// edges reach the range end two updates later, before the queue of 18 moves
-// is through.
-localparam int EDGE_DRIFT_PERIOD = 2_048;
+// finds every lane due with its high edge just past code 122. The edges reach
+// the range end about five codes of drift later, while lanes still wait in
+// the queue of 18 moves. A waiting lane is measured by every update, so a move
+// walks its copy at most about 860 cycles after the lane's last edges, which
+// this drift moves by less than one code of the copy walk's three.
+localparam int EDGE_DRIFT_PERIOD = 1_024;
 localparam int EDGE_DUE_GAP = 5;
 
 // An update starts with a monitor code change after this many quiet cycles,
-// and is over 360 cycles later
-localparam int EDGE_UPDATE_QUIET = 1_000;
+// more than a walk step and less than the park between two updates, and is
+// over 360 cycles later
+localparam int EDGE_UPDATE_PERIOD = 512;
+localparam int EDGE_UPDATE_CYCLES = 356;
+localparam int EDGE_UPDATE_QUIET = (EDGE_UPDATE_PERIOD - EDGE_UPDATE_CYCLES) / 2;
 localparam int EDGE_UPDATE_END = 360;
 
 // A move down at offset 31 needs a deskew delay of at least one word. Lanes 0
@@ -39,15 +43,13 @@ localparam int EDGE_LATE_LANE = NUM_PHY_LANES - 1;
 localparam int EDGE_LATE_SKEW_UI = 200;
 localparam int EDGE_EARLY_SKEW_UI = 120;
 
-// A move holds its lane for 507 cycles, takes a cycle or two to start and
-// cannot start during the 356 cycles of an update, so 7 or 8 moves fit
-// between two updates. The retrain comes at the first or second update after
-// the lanes fall due.
-localparam int EDGE_UPDATE_PERIOD = 4_096;
-localparam int EDGE_UPDATE_CYCLES = 356;
-localparam int EDGE_MOVE_CYCLES = 507;
-localparam int EDGE_MOVES_MIN = (EDGE_UPDATE_PERIOD - EDGE_UPDATE_CYCLES) / (EDGE_MOVE_CYCLES + 2);
-localparam int EDGE_MOVES_MAX = 2 * ((EDGE_UPDATE_PERIOD - EDGE_UPDATE_CYCLES) / EDGE_MOVE_CYCLES + 1);
+// The edges go from code 122 to the range end in EDGE_DUE_GAP codes of
+// drift, and the update that finds them due can come up to half a period
+// after they pass 122. A queue of moves starts one per update period, so one
+// move ends per period until the retrain, with one more or less for the phase.
+localparam int EDGE_MOVES_MIN = (EDGE_DUE_GAP * EDGE_DRIFT_PERIOD - EDGE_UPDATE_PERIOD / 2) /
+    EDGE_UPDATE_PERIOD - 1;
+localparam int EDGE_MOVES_MAX = EDGE_DUE_GAP * EDGE_DRIFT_PERIOD / EDGE_UPDATE_PERIOD + 1;
 
 // Limits
 localparam int EDGE_DRIFT_LIMIT = 60_000;

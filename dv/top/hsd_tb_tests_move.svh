@@ -167,8 +167,9 @@ endtask
 localparam int MOVE_FAIL_LANE = 3;
 localparam int MOVE_FAIL_WIDTH = 4;
 
-// Two tracking updates, or four codes of this drift, before the range guard
-localparam int MOVE_FAIL_CLOSE_EDGE = NUM_CODES - 1 - 2 - 4;
+// One code short of the due edge of code 122, so that no update can have
+// found the lane due before the copy closes
+localparam int MOVE_FAIL_CLOSE_EDGE = NUM_CODES - 1 - 5 - 1;
 
 task automatic test_move_fail();
   logic        [31:0] data;
