@@ -257,6 +257,7 @@ windows where `dv/top/shorter.tsv` says so.
 | The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 1.66 codes in both directions, nearest edge 3 codes from the range end, residency 74.5% and 74.6% (69.7% and 69.8% in the window of the batch of moves), below the target and listed in `doc/known_issues.rst` | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
 | Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 0.95 codes, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
 | Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 1.40 to 1.58 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
+| The same channel with a drift that turns: lane 0 of direction A to B (lanes 10, 15 and 7 in the variants) has an eye 30 codes wide and a monitor offset of -2, drifts down until the first tracking update after link-up steps its data code down and up from then on, each die sends one message, stream beat and AXI access per 20 cycles or so until 3,800 cycles after the start of the next update, and idle then lasts a whole refresh period (`top_drift_turn`, `top_drift_turn_s146`, `top_drift_turn_s147`, `top_drift_turn_s149`) | worst distance from the eye centre 1.01 to 1.06 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_turn` |
 | All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make idle-saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
