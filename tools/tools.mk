@@ -10,9 +10,13 @@ SIM_ONE_THREAD := --threads 1 --build-threads 1
 SIM_CMD ?= poppy sim $(SIM_ONE_THREAD) --cache build/simcache -f {files} --top {top} --seed {seed} -sv_lib {dpi} {args}
 
 # Slots of one run in the runners. Held to one simulation thread, Poppy still
-# keeps a second thread busy for much of a long run (top_retrain_offsets_half_gbn
-# took 112 s of processor time in 64 s of wall time), so a run takes two.
-SIM_SLOTS ?= 2
+# starts a helper thread whenever its processor set holds more than one
+# processor. The results are the same, but on top_sb_remote the helper cost
+# 50 s of processor time in place of 34 s for a run of 26 s in place of 34 s,
+# so every run is bound to one processor of its own (SIM_ONE_CPU) and takes
+# one slot. Poppy then runs a single thread.
+SIM_SLOTS   ?= 1
+SIM_ONE_CPU ?= 1
 
 # Simulator from random register state: {module} is the design top
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
