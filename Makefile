@@ -5,7 +5,7 @@
 SHELL := /bin/bash
 
 include tools/tools.mk
-export SIM_CMD SIM_CHECK_CMD SIM_RANDOM_INIT SIM_SLOTS
+export SIM_CMD SIM_CHECK_CMD SIM_RANDOM_INIT SIM_SLOTS SIM_ONE_CPU
 
 RTL_LIST   := rtl/hsd.f
 TOP        := hsd_top

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import fcntl
 import glob
 import heapq
 import json
@@ -11,16 +12,21 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 
 COSTS_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'costs.tsv')
 QUIET_CORES = 8
 
-# Slots of one simulator run. The simulator keeps a second thread busy for
-# much of a long run even when held to one simulation thread, so the make
-# include of the team's tools sets how many cores a run takes.
+# Slots of one simulator run, and whether each run is bound to one processor
+# of its own, both set by the make include of the team's tools
 SIM_SLOTS = max(1, int(os.environ.get('SIM_SLOTS', '1')))
+SIM_ONE_CPU = os.environ.get('SIM_ONE_CPU', '') not in ('', '0')
+
+# Lock files of the processors bound to simulator runs, shared by every
+# runner on the machine
+PIN_DIR = os.path.join(tempfile.gettempdir(), 'hsd_cpu_pins')
 
 # A guard against hangs only, well above the longest job on a loaded machine.
 # The cycle watchdogs of the testbenches end a stuck test first.
@@ -120,16 +126,43 @@ def expand_args(test):
 # ----------------------------------------------------------------------------
 # Processes
 # ----------------------------------------------------------------------------
+# A processor of this process's set that no other simulator run holds, as
+# (processor, open lock file), or (None, None) when every one is held. The
+# lock is let go when its file is closed, or when the process ends.
+def take_cpu():
+    os.makedirs(PIN_DIR, exist_ok=True)
+    for cpu in sorted(os.sched_getaffinity(0)):
+        handle = os.open(os.path.join(PIN_DIR, f'{cpu}.lock'), os.O_CREAT | os.O_RDWR, 0o666)
+        try:
+            fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            return cpu, handle
+        except OSError:
+            os.close(handle)
+    return None, None
+
+
 # Runs a command into a log and returns its exit code, or -1 past the
-# timeout, with the processor time of the command and its children.
-def run_logged(command, log_path, timeout=None, env=None, cwd=None):
+# timeout, with the processor time of the command and its children. A
+# simulator run (sim) is bound to a free processor when SIM_ONE_CPU is set,
+# and runs unbound when none is free.
+def run_logged(command, log_path, timeout=None, env=None, cwd=None, sim=False):
     shell = isinstance(command, str)
+    cpu, pin = take_cpu() if sim and SIM_ONE_CPU else (None, None)
+    try:
+        return run_pinned(command, shell, cpu, log_path, timeout, env, cwd)
+    finally:
+        if pin is not None:
+            os.close(pin)
+
+
+def run_pinned(command, shell, cpu, log_path, timeout, env, cwd):
     start = time.monotonic()
+    bind = None if cpu is None else (lambda: os.sched_setaffinity(0, {cpu}))
     with open(log_path, 'w') as log:
         log.write((command if shell else ' '.join(command)) + '\n')
         log.flush()
         process = subprocess.Popen(command, shell=shell, stdout=log, stderr=subprocess.STDOUT,
-                                   env=env, cwd=cwd)
+                                   env=env, cwd=cwd, preexec_fn=bind)
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
@@ -359,7 +392,7 @@ def run_one(test, template, dpi, out_dir, timeout):
                               dpi=dpi, args=expand_args(test))
     log_path = os.path.join(out_dir, test['name'] + '.log')
     start = time.monotonic()
-    code, cpu = run_logged(command, log_path, timeout)
+    code, cpu = run_logged(command, log_path, timeout, sim=True)
     reason = f'wall-clock limit of {timeout} s' if code == -1 else None
     elapsed = time.monotonic() - start
     with open(log_path, errors='replace') as log:

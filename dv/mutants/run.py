@@ -91,7 +91,8 @@ def main():
         if test_line is None:
             return row, 'NO TEST', 0.0
         check = check_template.format(files=test_line[1], top=test_line[2])
-        code, check_cpu = run_tests.run_logged(check, os.path.join(work, 'check.log'), cwd=work)
+        code, check_cpu = run_tests.run_logged(check, os.path.join(work, 'check.log'), cwd=work,
+                                               sim=True)
         if code != 0:
             return row, 'NO BUILD', check_cpu
 
