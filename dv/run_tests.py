@@ -308,9 +308,13 @@ class JobServer:
 # job ends, and none is taken for a short pause after that, so that the other
 # runners of make ci get their turn. A job that waits for slots keeps the
 # ones it has, and a smaller job runs in them only while the runner has
-# nothing else running.
+# nothing else running. With nothing running for STALL seconds, the first
+# job starts on the slots that the runner holds. Two runners that each hold
+# one of two slots and wait for a second would otherwise wait for ever, as
+# make ci did on two cores with two slots for every simulator run.
 class Scheduler:
     PAUSE = 0.05
+    STALL = 5.0
 
     def __init__(self, slots, folder):
         self.slots = max(1, slots)
@@ -322,6 +326,7 @@ class Scheduler:
         self.ready = []
         self.errors = []
         self.resume = 0.0
+        self.last_end = time.monotonic()
         self.cond = threading.Condition()
 
     def submit(self, priority, job, slots=1):
@@ -336,7 +341,10 @@ class Scheduler:
             return self.ready[0]
         if self.running:
             return None
-        return next((entry for entry in sorted(self.ready) if entry[2] <= self.free), None)
+        entry = next((entry for entry in sorted(self.ready) if entry[2] <= self.free), None)
+        if entry is None and time.monotonic() - self.last_end >= self.STALL:
+            entry = self.ready[0]
+        return entry
 
     def run(self):
         threads = []
@@ -352,6 +360,7 @@ class Scheduler:
                         self.ready.remove(entry)
                         heapq.heapify(self.ready)
                         _, _, need, job = entry
+                        need = min(need, self.free)
                         self.free -= need
                         self.running += 1
                         thread = threading.Thread(target=self.start, args=(job, need))
@@ -375,6 +384,7 @@ class Scheduler:
         finally:
             with self.cond:
                 self.running -= 1
+                self.last_end = time.monotonic()
                 for _ in range(need):
                     if self.server.tokens:
                         self.server.give()
