@@ -70,8 +70,8 @@ def load_module(name, path):
 # Jobs of every target of make ci, as the runners submit them: (priority,
 # (name, slots, seconds, followers)). Every job lasts its processor time in
 # the table, and a job without a row counts as none, which is reported. The
-# tests of make formal are entered beside its proofs, not after them, which
-# shortens the formal chain by the longest proof.
+# tests of make formal follow the last of its proofs, as the target runs
+# them.
 def ci_jobs(options, table):
     coverage = load_module('coverage_run', 'dv/coverage/run.py')
     formal = load_module('formal_run', 'formal/run.py')
@@ -109,7 +109,12 @@ def ci_jobs(options, table):
               for job in options.proofs]
     bound = [(cost('simulator', t['name']), (t['name'], run_tests.SIM_SLOTS, cost('simulator', t['name']), []))
              for t in run_tests.read_lists(options.formal_lists)]
-    targets['formal'] = proofs + bound
+    if proofs:
+        gate = run_tests.Barrier(len(proofs), bound)
+        targets['formal'] = [(priority, (name, slots, seconds, gate))
+                             for priority, (name, slots, seconds, _) in proofs]
+    else:
+        targets['formal'] = bound
 
     with open('dv/mutants/mutants.tsv') as handle:
         lines = [line for line in handle if not line.startswith('#')]
@@ -123,18 +128,33 @@ def ci_jobs(options, table):
     return targets, missing
 
 
+# Every job of a target once, followers included
+def all_jobs(jobs):
+    found = []
+    groups = set()
+    for job in jobs:
+        found.append(job)
+        followers = job[1][3]
+        if isinstance(followers, run_tests.Barrier):
+            if id(followers) in groups:
+                continue
+            groups.add(id(followers))
+        found += all_jobs(run_tests.followers_of(followers))
+    return found
+
+
 # A build on BUILD_SPEEDUP slots is entered at its share of the processor
 # time, so its whole time is counted back here
 def target_time(name, jobs):
     if name != 'coverage':
-        return sum(seconds for _, (_, _, seconds, _) in jobs)
+        return sum(seconds for _, (_, _, seconds, _) in all_jobs(jobs))
     return sum(seconds * slots + sum(s for _, (_, _, s, _) in followers)
                for _, (_, slots, seconds, followers) in jobs)
 
 
 def longest_chain(jobs):
-    return max((seconds + longest_chain(followers) for _, (_, _, seconds, followers) in jobs),
-               default=0.0)
+    return max((seconds + longest_chain(run_tests.followers_of(followers))
+                for _, (_, _, seconds, followers) in jobs), default=0.0)
 
 
 def estimate(options, table):
@@ -145,7 +165,7 @@ def estimate(options, table):
     for name, jobs in targets.items():
         seconds = target_time(name, jobs)
         total += seconds
-        count = len(jobs) + sum(len(followers) for _, (_, _, _, followers) in jobs)
+        count = len(all_jobs(jobs))
         print(f'{name:10s} {count:6d} {seconds:12.0f}')
         everything += jobs
     print(f'{"all":10s} {"":6s} {total:12.0f}')

@@ -226,14 +226,28 @@ def write_record(path, name, seconds):
     os.replace(path + '.tmp', path)
 
 
+# Followers that become ready only once count jobs have ended, as the tests
+# of make formal wait for the last of its proofs
+class Barrier:
+    def __init__(self, count, followers):
+        self.count = count
+        self.followers = followers
+
+
+def followers_of(followers):
+    return followers.followers if isinstance(followers, Barrier) else followers
+
+
 # Replays a run on quiet cores, with every job lasting its processor time,
 # which leaves out how far a loaded machine stretches the wall time. Each job
-# is (name, slots, seconds, followers), and its followers become ready when
-# it ends. Jobs start by priority, the highest first.
+# is (name, slots, seconds, followers), and its followers (a list, or a
+# Barrier shared by several jobs) become ready when it ends. Jobs start by
+# priority, the highest first.
 def estimate_wall(jobs, slots=QUIET_CORES):
     ready = [(-priority, order, job) for order, (priority, job) in enumerate(jobs)]
     heapq.heapify(ready)
     order = len(ready)
+    waiting = {id(job[3]): job[3].count for _, job in jobs if isinstance(job[3], Barrier)}
     now = 0.0
     free = slots
     running = []
@@ -242,11 +256,16 @@ def estimate_wall(jobs, slots=QUIET_CORES):
             _, _, (name, need, seconds, followers) = heapq.heappop(ready)
             need = min(need, slots)
             free -= need
-            heapq.heappush(running, (now + seconds, name, need, followers))
+            heapq.heappush(running, (now + seconds, order, need, followers))
+            order += 1
         end, _, need, followers = heapq.heappop(running)
         now = end
         free += need
-        for priority, job in followers:
+        if isinstance(followers, Barrier):
+            waiting[id(followers)] -= 1
+            if waiting[id(followers)]:
+                continue
+        for priority, job in followers_of(followers):
             heapq.heappush(ready, (-priority, order, job))
             order += 1
     return now
