@@ -19,6 +19,13 @@ import points  # noqa: E402
 VERILATOR_FLAGS = ['--cc', '--exe', '--main', '--timing', '--assert', '--coverage-line',
                    '--coverage-user', '-Wno-fatal', '-Wno-lint', '-Wno-style', '-Wno-WIDTH']
 BUILD_SPEEDUP = 2
+
+# Flags of single testbenches. Verilator inlines every task of
+# tb_hsd_dll_ctl into one coroutine of about 90 MB of C++, and its gate
+# optimizer walks that coroutine again for each signal that it substitutes
+# there. That took 1,225 s of the 1,250 s of verilating, where the other
+# passes take about 25 s, so the gate optimizer is turned off there.
+BENCH_FLAGS = {'tb_hsd_dll_ctl': ['-fno-gate']}
 LARGE_FILES_MK = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'large_files.mk')
 
 
@@ -83,7 +90,7 @@ class Runner:
         fresh = not os.path.exists(obj_dir)
         os.makedirs(bench_dir, exist_ok=True)
         dpi = os.path.abspath(self.options.dpi)
-        verilate = (['verilator'] + VERILATOR_FLAGS +
+        verilate = (['verilator'] + VERILATOR_FLAGS + BENCH_FLAGS.get(bench, []) +
                     ['--top-module', test['top'], '-f', test['files'], '-Mdir', obj_dir,
                      '-o', 'sim', '-LDFLAGS', f'{dpi} -Wl,-rpath,{os.path.dirname(dpi)} -lz'])
         make = ['make', '-C', obj_dir, '-f', f'V{test["top"]}.mk']
