@@ -26,6 +26,11 @@ BUILD_SPEEDUP = 2
 # there. That took 1,225 s of the 1,250 s of verilating, where the other
 # passes take about 25 s, so the gate optimizer is turned off there.
 BENCH_FLAGS = {'tb_hsd_dll_ctl': ['-fno-gate']}
+
+# Testbench code gets no line or branch points, because the report counts
+# only those of rtl/
+CONTROL_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'testbench.vlt')
+
 LARGE_FILES_MK = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'large_files.mk')
 
 
@@ -91,7 +96,8 @@ class Runner:
         os.makedirs(bench_dir, exist_ok=True)
         dpi = os.path.abspath(self.options.dpi)
         verilate = (['verilator'] + VERILATOR_FLAGS + BENCH_FLAGS.get(bench, []) +
-                    ['--top-module', test['top'], '-f', test['files'], '-Mdir', obj_dir,
+                    [CONTROL_FILE, '--top-module', test['top'], '-f', test['files'],
+                     '-Mdir', obj_dir,
                      '-o', 'sim', '-LDFLAGS', f'{dpi} -Wl,-rpath,{os.path.dirname(dpi)} -lz'])
         make = ['make', '-C', obj_dir, '-f', f'V{test["top"]}.mk']
         steps = [shlex.join(verilate)]
