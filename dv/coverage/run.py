@@ -20,6 +20,12 @@ VERILATOR_FLAGS = ['--cc', '--exe', '--main', '--timing', '--assert', '--coverag
                    '--coverage-user', '-Wno-fatal', '-Wno-lint', '-Wno-style', '-Wno-WIDTH']
 BUILD_SPEEDUP = 2
 
+# Loops are unrolled up to 3,000 statements in place of Verilator's default
+# limit. The bonded aligner's testbench calls the LFSR functions of hsd_pkg
+# in a loop over its 36 lanes, and that loop unrolled whole, with the bit
+# loops of the functions inside it, gave 162 MB of C++.
+UNROLL_FLAGS = ['--unroll-stmts', '3000']
+
 # Flags of single testbenches. Verilator inlines every task of
 # tb_hsd_dll_ctl into one coroutine of about 90 MB of C++, and its gate
 # optimizer walks that coroutine again for each signal that it substitutes
@@ -95,7 +101,7 @@ class Runner:
         fresh = not os.path.exists(obj_dir)
         os.makedirs(bench_dir, exist_ok=True)
         dpi = os.path.abspath(self.options.dpi)
-        verilate = (['verilator'] + VERILATOR_FLAGS + BENCH_FLAGS.get(bench, []) +
+        verilate = (['verilator'] + VERILATOR_FLAGS + UNROLL_FLAGS + BENCH_FLAGS.get(bench, []) +
                     [CONTROL_FILE, '--top-module', test['top'], '-f', test['files'],
                      '-Mdir', obj_dir,
                      '-o', 'sim', '-LDFLAGS', f'{dpi} -Wl,-rpath,{os.path.dirname(dpi)} -lz'])
