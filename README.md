@@ -118,44 +118,49 @@ its processor time is held under 12,000 s. It starts its six targets
 together, and they share `JOBS` slots (all cores by default) through make's
 job server. The runners of tests, mutants and proofs give each job one slot
 for every process or thread that it runs, and give the slots back when the
-job ends. Every simulator run is held to one simulation thread, but the
-simulator keeps a second thread busy for much of a long run (one long
-top-level test took 112 s of processor time in 64 s), so a simulator run
-takes two slots (`SIM_SLOTS` in `tools/tools.mk`). The Verilator models of
-the coverage run are built without threads, so a coverage test takes one
-slot. A proof by k-induction runs its base case and its induction step at
-once, each with its own solver, and takes two slots. Verilator's compiles
-take one slot each from the same server. Each runner starts its longest
-jobs first, by the processor times in `dv/costs.tsv`, which `dv/costs.py`
-writes from the records that the runners and `make ci` leave in `build/`. A
-job that runs for more than an hour is stopped and fails, as a guard
-against a hang, and the cycle watchdogs of the testbenches stop a stuck
-test long before that. Each target prints its output when it ends, and a
-failed target fails `make ci`.
+job ends. Every simulator run is held to one simulation thread and bound to
+a processor that no other simulator run holds, and takes one slot
+(`SIM_SLOTS` and `SIM_ONE_CPU` in `tools/tools.mk`). Free to use a second
+processor, the simulator starts a helper thread that costs more processor
+time than it saves in wall time (one top-level test took 50 s of processor
+time in place of 34 s). The Verilator models of the coverage run are built
+without threads, so a coverage test takes one slot. A proof by k-induction
+runs its base case and its induction step at once, each with its own
+solver, and takes two slots. A runner that has had nothing running for five
+seconds starts its next job on the slots that it holds, because two runners
+that each hold one of two slots and wait for a second would wait for ever.
+Verilator's compiles take one slot each from the same server. Each runner
+starts its longest jobs first, by the processor times in `dv/costs.tsv`,
+which `dv/costs.py` writes from the records that the runners and `make ci`
+leave in `build/`. A job that runs for more than an hour is stopped and
+fails, as a guard against a hang, and the cycle watchdogs of the testbenches
+stop a stuck test long before that. Each target prints its output when it
+ends, and a failed target fails `make ci`.
 
 At the end `make ci` prints the wall time and the processor time (user and
 system, with every child process) of each target, and their total. `make
 ci-estimate` adds up the processor time of each target from
 `dv/costs.tsv` and replays its jobs in the order of the runners on 2 and 8
-quiet cores, which gives the wall time that a machine without other load
-would take. The targets are listed in the table below, with the processor
-time of each in a run of `.ci/run` in a clean clone with an empty home
-folder on an 8-core machine. That run passed in 1,940 s (32.3 minutes) of
-wall time and 10,316 s (172 minutes) of processor time, with 720 of 722
+quiet cores, with the tests of `make formal` after its last proof, which
+gives the wall time that a machine without other load would take. The
+targets are listed in the table below, with the processor time of each in
+a run of `make ci JOBS=2` on a shared 8-core machine, from whose records
+`dv/costs.tsv` was written. That run passed in 3,720 s (62.0 minutes) of
+wall time and 7,265 s (121 minutes) of processor time, with 720 of 722
 tests passing in the simulator (the two failures are listed in
 `doc/known_issues.rst`) and all 454 coverage tests passing in Verilator.
-Nothing else ran on the machine. `make ci-estimate` gives 139 minutes on 2
-quiet cores, over the 120 minutes allowed, and 34 minutes on 8, as listed in
-`doc/known_issues.rst`.
+`make ci-estimate` gives 65.8 minutes on 2 quiet cores and 15.9 minutes on
+8. The last run of `.ci/run` in a clean clone on 8 cores, before these
+settings, took 10,316 s of processor time.
 
 | Target | Content | Processor time | Make target |
 |---|---|---:|---|
-| Lint | Verilator and slang on the whole design | 11 s | `make lint` |
-| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 5,014 s | `make test` |
+| Lint | Verilator and slang on the whole design | 13 s | `make lint` |
+| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 4,111 s | `make test` |
 | Elaboration check | Both builds of the RAM wrappers | 2 s | `make elab` |
-| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 204 s | `make mutants` |
-| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 4,612 s | `make coverage` |
-| Formal | The proof jobs, then the unit tests with the properties bound in | 473 s | `make formal` |
+| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 197 s | `make mutants` |
+| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 2,428 s | `make coverage` |
+| Formal | The proof jobs, then the unit tests with the properties bound in | 514 s | `make formal` |
 
 Some tests run in `make ci` with a shorter window, or not at all, because
 their length serves only to measure a target or because they need the
