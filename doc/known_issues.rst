@@ -59,17 +59,6 @@ yet built. Each has a line and its reason.
        yet, so the bonded top-level testbench, its tests and
        targets, the bonded synthesis and layout, and the top-level runs of
        the review findings DR-36 to DR-40 are not yet done.
-   * - ``make ci-estimate`` gives 139 minutes for continuous integration on
-       2 quiet cores, over the 120 minutes allowed there.
-     - The clean-clone run took 10,316 s of processor time (172 minutes),
-       under the budget of 200 minutes, and 32.3 minutes on 8 cores. The
-       Verilator build of the DLL controller's testbench for coverage rose
-       from 379 s to 1,717 s of processor time with the second calibration
-       walk and the lanes in use, and the new top-level tests of drift and
-       of the deskew range add about 1,400 s to ``make test``. The build of
-       that testbench has not been analysed. A machine with 2 cores would
-       need that build cut, or the coverage tests of the DLL controller
-       split into a model of their own, before the run fits.
    * - The selective model of the bonded ratios takes 211 s of the five
        minutes allowed to a model.
      - It ran in 211 s at a load average of 13 to 21 on 8 cores (``make
