@@ -127,12 +127,16 @@ def expand_args(test):
 # Processes
 # ----------------------------------------------------------------------------
 # A processor of this process's set that no other simulator run holds, as
-# (processor, open lock file), or (None, None) when every one is held. The
-# lock is let go when its file is closed, or when the process ends.
+# (processor, open lock file), or (None, None) when every one is held or no
+# lock file can be opened. The lock is let go when its file is closed, or
+# when the process ends.
 def take_cpu():
-    os.makedirs(PIN_DIR, exist_ok=True)
     for cpu in sorted(os.sched_getaffinity(0)):
-        handle = os.open(os.path.join(PIN_DIR, f'{cpu}.lock'), os.O_CREAT | os.O_RDWR, 0o666)
+        try:
+            os.makedirs(PIN_DIR, exist_ok=True)
+            handle = os.open(os.path.join(PIN_DIR, f'{cpu}.lock'), os.O_CREAT | os.O_RDWR, 0o666)
+        except OSError:
+            continue
         try:
             fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
             return cpu, handle
