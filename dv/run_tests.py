@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import fcntl
 import glob
 import heapq
 import json
@@ -11,16 +12,21 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 
 COSTS_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'costs.tsv')
 QUIET_CORES = 8
 
-# Slots of one simulator run. The simulator keeps a second thread busy for
-# much of a long run even when held to one simulation thread, so the make
-# include of the team's tools sets how many cores a run takes.
+# Slots of one simulator run, and whether each run is bound to one processor
+# of its own, both set by the make include of the team's tools
 SIM_SLOTS = max(1, int(os.environ.get('SIM_SLOTS', '1')))
+SIM_ONE_CPU = os.environ.get('SIM_ONE_CPU', '') not in ('', '0')
+
+# Lock files of the processors bound to simulator runs, shared by every
+# runner on the machine
+PIN_DIR = os.path.join(tempfile.gettempdir(), 'hsd_cpu_pins')
 
 # A guard against hangs only, well above the longest job on a loaded machine.
 # The cycle watchdogs of the testbenches end a stuck test first.
@@ -120,16 +126,47 @@ def expand_args(test):
 # ----------------------------------------------------------------------------
 # Processes
 # ----------------------------------------------------------------------------
+# A processor of this process's set that no other simulator run holds, as
+# (processor, open lock file), or (None, None) when every one is held or no
+# lock file can be opened. The lock is let go when its file is closed, or
+# when the process ends.
+def take_cpu():
+    for cpu in sorted(os.sched_getaffinity(0)):
+        try:
+            os.makedirs(PIN_DIR, exist_ok=True)
+            handle = os.open(os.path.join(PIN_DIR, f'{cpu}.lock'), os.O_CREAT | os.O_RDWR, 0o666)
+        except OSError:
+            continue
+        try:
+            fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            return cpu, handle
+        except OSError:
+            os.close(handle)
+    return None, None
+
+
 # Runs a command into a log and returns its exit code, or -1 past the
-# timeout, with the processor time of the command and its children.
-def run_logged(command, log_path, timeout=None, env=None, cwd=None):
+# timeout, with the processor time of the command and its children. A
+# simulator run (sim) is bound to a free processor when SIM_ONE_CPU is set,
+# and runs unbound when none is free.
+def run_logged(command, log_path, timeout=None, env=None, cwd=None, sim=False):
     shell = isinstance(command, str)
+    cpu, pin = take_cpu() if sim and SIM_ONE_CPU else (None, None)
+    try:
+        return run_pinned(command, shell, cpu, log_path, timeout, env, cwd)
+    finally:
+        if pin is not None:
+            os.close(pin)
+
+
+def run_pinned(command, shell, cpu, log_path, timeout, env, cwd):
     start = time.monotonic()
+    bind = None if cpu is None else (lambda: os.sched_setaffinity(0, {cpu}))
     with open(log_path, 'w') as log:
         log.write((command if shell else ' '.join(command)) + '\n')
         log.flush()
         process = subprocess.Popen(command, shell=shell, stdout=log, stderr=subprocess.STDOUT,
-                                   env=env, cwd=cwd)
+                                   env=env, cwd=cwd, preexec_fn=bind)
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
@@ -193,14 +230,28 @@ def write_record(path, name, seconds):
     os.replace(path + '.tmp', path)
 
 
+# Followers that become ready only once count jobs have ended, as the tests
+# of make formal wait for the last of its proofs
+class Barrier:
+    def __init__(self, count, followers):
+        self.count = count
+        self.followers = followers
+
+
+def followers_of(followers):
+    return followers.followers if isinstance(followers, Barrier) else followers
+
+
 # Replays a run on quiet cores, with every job lasting its processor time,
 # which leaves out how far a loaded machine stretches the wall time. Each job
-# is (name, slots, seconds, followers), and its followers become ready when
-# it ends. Jobs start by priority, the highest first.
+# is (name, slots, seconds, followers), and its followers (a list, or a
+# Barrier shared by several jobs) become ready when it ends. Jobs start by
+# priority, the highest first.
 def estimate_wall(jobs, slots=QUIET_CORES):
     ready = [(-priority, order, job) for order, (priority, job) in enumerate(jobs)]
     heapq.heapify(ready)
     order = len(ready)
+    waiting = {id(job[3]): job[3].count for _, job in jobs if isinstance(job[3], Barrier)}
     now = 0.0
     free = slots
     running = []
@@ -209,11 +260,16 @@ def estimate_wall(jobs, slots=QUIET_CORES):
             _, _, (name, need, seconds, followers) = heapq.heappop(ready)
             need = min(need, slots)
             free -= need
-            heapq.heappush(running, (now + seconds, name, need, followers))
+            heapq.heappush(running, (now + seconds, order, need, followers))
+            order += 1
         end, _, need, followers = heapq.heappop(running)
         now = end
         free += need
-        for priority, job in followers:
+        if isinstance(followers, Barrier):
+            waiting[id(followers)] -= 1
+            if waiting[id(followers)]:
+                continue
+        for priority, job in followers_of(followers):
             heapq.heappush(ready, (-priority, order, job))
             order += 1
     return now
@@ -275,9 +331,13 @@ class JobServer:
 # job ends, and none is taken for a short pause after that, so that the other
 # runners of make ci get their turn. A job that waits for slots keeps the
 # ones it has, and a smaller job runs in them only while the runner has
-# nothing else running.
+# nothing else running. With nothing running for STALL seconds, the first
+# job starts on the slots that the runner holds. Two runners that each hold
+# one of two slots and wait for a second would otherwise wait for ever, as
+# make ci did on two cores with two slots for every simulator run.
 class Scheduler:
     PAUSE = 0.05
+    STALL = 5.0
 
     def __init__(self, slots, folder):
         self.slots = max(1, slots)
@@ -289,6 +349,7 @@ class Scheduler:
         self.ready = []
         self.errors = []
         self.resume = 0.0
+        self.last_end = time.monotonic()
         self.cond = threading.Condition()
 
     def submit(self, priority, job, slots=1):
@@ -303,7 +364,10 @@ class Scheduler:
             return self.ready[0]
         if self.running:
             return None
-        return next((entry for entry in sorted(self.ready) if entry[2] <= self.free), None)
+        entry = next((entry for entry in sorted(self.ready) if entry[2] <= self.free), None)
+        if entry is None and time.monotonic() - self.last_end >= self.STALL:
+            entry = self.ready[0]
+        return entry
 
     def run(self):
         threads = []
@@ -319,6 +383,7 @@ class Scheduler:
                         self.ready.remove(entry)
                         heapq.heapify(self.ready)
                         _, _, need, job = entry
+                        need = min(need, self.free)
                         self.free -= need
                         self.running += 1
                         thread = threading.Thread(target=self.start, args=(job, need))
@@ -342,6 +407,7 @@ class Scheduler:
         finally:
             with self.cond:
                 self.running -= 1
+                self.last_end = time.monotonic()
                 for _ in range(need):
                     if self.server.tokens:
                         self.server.give()
@@ -359,7 +425,7 @@ def run_one(test, template, dpi, out_dir, timeout):
                               dpi=dpi, args=expand_args(test))
     log_path = os.path.join(out_dir, test['name'] + '.log')
     start = time.monotonic()
-    code, cpu = run_logged(command, log_path, timeout)
+    code, cpu = run_logged(command, log_path, timeout, sim=True)
     reason = f'wall-clock limit of {timeout} s' if code == -1 else None
     elapsed = time.monotonic() - start
     with open(log_path, errors='replace') as log:
