@@ -238,17 +238,14 @@ target that measured it. The specification's target is given beside it. The
 distance of the data code from the eye centre in the drift rows is taken
 against the continuous eye centre of the channel model in every cycle in
 which a lane's word arrives valid at an active receiver. The rows of
-training, throughput, goodput, drift (`make drift`), idle residency, idle
-drift, HOLD, exit latency and FEC training were measured on the RTL of this
-release with the tracking update period of 512 cycles, and so were the unit
-rows of the drift testbench of `hsd_dll_ctl`. The rows of the deskew range,
-of drift from reset (`top_drift_link_up`, `top_drift_idle`), of
-`top_idle_saturated`, coverage, mutants and proofs were measured before the
-period was shortened from 4,096 cycles, and their figures were not measured
-again. The other FEC rows and the round trip and losses at a link-down are
-those of release 1.3 and were not run again in full, except as the tests of
-`make test`, which check their targets on shorter windows where
-`dv/top/shorter.tsv` says so.
+training, the deskew range, throughput, goodput, drift, idle, HOLD, exit
+latency and FEC training, and the unit rows of the drift testbench of
+`hsd_dll_ctl`, were measured on the RTL of this release, with the tracking
+update period of 512 cycles. Coverage, mutants and proofs come from the run
+of continuous integration on the same RTL. The other FEC rows and the round
+trip and losses at a link-down are those of release 1.3 and were not run
+again in full, except as the tests of `make test`, which check their targets
+on shorter windows where `dv/top/shorter.tsv` says so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -268,10 +265,10 @@ those of release 1.3 and were not run again in full, except as the tests of
 | Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,521 cycles (`top_idle_drift`) | worst distance from the eye centre 1.29 and 1.30 codes, no CRC error, no retrain, 47 idle periods and 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
 | HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 0.97 and 0.96 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
 | The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 0.97 codes in both directions, nearest edge 4 codes from the range end, residency 74.5% in both directions (69.7% in the window of the batch of moves), below the target and listed in `doc/known_issues.rst` | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
-| Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 0.95 codes, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
-| Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 1.40 to 1.58 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
+| Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 0.96 codes, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
+| Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 0.96 to 1.11 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
 | The same channel with a drift that turns: lane 0 of direction A to B (lanes 10, 15 and 7 in the variants) has an eye 30 codes wide and a monitor offset of -2, drifts down until the first tracking update after link-up steps its data code down and up from then on, each die sends one message, stream beat and AXI access per 20 cycles or so until 3,800 cycles after the start of the next update, and idle then lasts a whole refresh period (`top_drift_turn`, `top_drift_turn_s146`, `top_drift_turn_s147`, `top_drift_turn_s149`) | worst distance from the eye centre 1.01 to 1.06 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_turn` |
-| All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.85% of slot capacity | throughput unchanged | `make idle-saturated` |
+| All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.86% of slot capacity | throughput unchanged | `make idle-saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
 | Slot use with FEC in both directions, all protocols saturated, 100,000 cycles (`top_fec_throughput`) | 99.90% and 99.84% of slot capacity, user data 163.9 and 159.8 Gb/s, FEC counters zero as predicted | at least 97% | `make fec-throughput` |
