@@ -199,22 +199,20 @@ idle for its own HOLD only when the HOLD is urgent (two due lanes in a
 module, or an edge within 3 codes of the range end), and the register map
 decodes the registers of the bonded link from 0x0260 on.
 
-The aligner ends alignment once every enabled lane has measured its
-arrival, or 256 cycles after the first lane did, and deskews the largest
-set of lanes within 8 words of each other, so a lane beyond the deskew
-range or without lock is repaired by the lane map instead of holding
-training in alignment. The DLL controller calibrates each lane with two
-walks and keeps one whose data and monitor edges agree, runs its tracking
-updates every 512 cycles from the end of training, and steps the data code
-to the whole code nearest its target. The data code therefore stays within
-two codes of an eye centre that drifts continuously at the limit, in either
-direction and with any change of direction, from link-up on and across
-low-power idle at the default idle timers. With updates every 4,096 cycles
-a drift that turned just after an update could take the code 2.3 codes
-from the centre after idle. A lane outside the receive good set is still
-tracked but never falls due for a move, requests a retrain or raises HOLD.
-These change the single-module build as the specification describes.
-Training from reset takes some 2,600 cycles longer for the second walk.
+The aligner ends alignment once every enabled lane has measured its arrival,
+or 256 cycles after the first lane did, and deskews the largest set of lanes
+within 8 words of each other, so a lane beyond the deskew range or without
+lock is repaired by the lane map instead of holding training in alignment.
+The DLL controller calibrates each lane with two walks and keeps one whose
+data and monitor edges agree, runs its tracking updates every 512 cycles
+from the end of training, and steps the data code to the whole code nearest
+its target. The data code therefore stays within two codes of an eye centre
+that drifts continuously at the limit, in either direction and with any
+change of direction, from link-up on and across low-power idle at the
+default idle timers. A lane outside the receive good set is still tracked
+but never falls due for a move, requests a retrain or raises HOLD. These
+change the single-module build as the specification describes. Training from
+reset takes some 2,600 cycles longer for the second walk.
 
 Bonding of two modules into one 32-lane link is specified (Bonded Link
 chapter of `doc/interface.rst`) and under construction. The replay models
