@@ -329,13 +329,11 @@ of missed periods gained 3. The worst path of release 1.3 ran from
 +81.0 ps, with 443,978 cells in all.
 
 Synthesis is repeatable. The run for the gate-level netlist, on one thread
-and without the unit groups, wrote the same netlist and the same timing
+and without the unit groups, writes the same netlist and the same timing
 report as `make synth` on four threads. An edit in one unit still changes
-the cell choices elsewhere. The RTL before the shorter update period gives
-446,082 cells and a worst path of +125.5 ps in `hsd_rx` again, and the
-edit of the DLL controller alone moved the worst slack of every other unit
-by 2 to 83 ps in either direction (`hsd_rx` by +69.1 ps, `hsd_sb` by
--82.7 ps), and that of the paths of `hsd_pm` from registers by -106.6 ps.
+the cell choices elsewhere, and with the last edit of the DLL controller the
+worst slack of the other units moved by up to about 100 ps in either
+direction.
 
 ### Layout
 
@@ -488,11 +486,8 @@ of the netlist starts unknown in all three. All pass on the netlist of this
 release: 602,720 checks of `top_basic`, 821,514 of `top_fec_both` (15,388
 and 15,390 parity words checked, 69 and 68 corrected codewords and no
 uncorrectable codeword, equal to the prediction) and all 48,000 of the reset
-test. The counts of `top_fec_both` changed with the tracking update period
-of 512 cycles. RTL simulation of the same test on the seed of the gate-level
-run gives the same counts as the netlist, and on the RTL before the change
-it gives the former 818,536 checks with 55 and 56 corrected codewords and
-one uncorrectable. The macro models check their controls from the fourth
+test. RTL simulation of the same test on the seed of the gate-level run
+gives the same counts. The macro models check their controls from the fourth
 clock edge, once the reset has reached the registers that drive them.
 
 What was not run or failed is listed in `doc/known_issues.rst`.
