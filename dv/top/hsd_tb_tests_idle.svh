@@ -224,8 +224,11 @@ function automatic bit idle_cause_by_exit(input int d);
   return idle_period_cause[d] && idle_period_cause_at[d] <= idle_tx_fall[d] - IDLE_EXIT_PIPE;
 endfunction
 
+// A refresh exit ends at the port IDLE_EXIT_PIPE cycles after the refresh
+// interval. An exit for another cause a few cycles before the interval ends
+// is shorter by more than the port slack.
 function automatic bit idle_refresh_length(input int d);
-  return idle_tx_fall[d] - idle_tx_rise[d] >= idle_refresh[d] - IDLE_PORT_SLACK;
+  return idle_tx_fall[d] - idle_tx_rise[d] >= idle_refresh[d] + IDLE_EXIT_PIPE - IDLE_PORT_SLACK;
 endfunction
 
 // An exit of refresh length that the observer counts as a refresh
