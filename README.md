@@ -139,28 +139,27 @@ ends, and a failed target fails `make ci`.
 
 At the end `make ci` prints the wall time and the processor time (user and
 system, with every child process) of each target, and their total. `make
-ci-estimate` adds up the processor time of each target from
-`dv/costs.tsv` and replays its jobs in the order of the runners on 2 and 8
-quiet cores, with the tests of `make formal` after its last proof, which
-gives the wall time that a machine without other load would take. The
-targets are listed in the table below, with the processor time of each in
-a run of `make ci JOBS=2` on a shared 8-core machine, from whose records
-`dv/costs.tsv` was written. That run passed in 3,720 s (62.0 minutes) of
-wall time and 7,265 s (121 minutes) of processor time, with 720 of 722
-tests passing in the simulator (the two failures are listed in
-`doc/known_issues.rst`) and all 454 coverage tests passing in Verilator.
-`make ci-estimate` gives 65.8 minutes on 2 quiet cores and 15.9 minutes on
-8. The last run of `.ci/run` in a clean clone on 8 cores, before these
-settings, took 10,316 s of processor time.
+ci-estimate` adds up the processor time of each target from `dv/costs.tsv`
+and replays its jobs in the order of the runners on 2 and 8 quiet cores,
+with the tests of `make formal` after its last proof, which gives the wall
+time that a machine without other load would take. The targets are listed in
+the table below, with the processor time of each in the last run of
+`.ci/run` in a clean clone with an empty home directory on a shared 8-core
+machine, from whose records `dv/costs.tsv` was written. That run passed in
+818 s (13.6 minutes) of wall time and 6,115 s (102 minutes) of processor
+time, with 730 of 732 tests passing in the simulator (the two failures are
+listed in `doc/known_issues.rst`) and all 454 coverage tests passing in
+Verilator. `make ci-estimate` gives 55.1 minutes on 2 quiet cores and 13.4
+minutes on 8.
 
 | Target | Content | Processor time | Make target |
 |---|---|---:|---|
-| Lint | Verilator and slang on the whole design | 13 s | `make lint` |
-| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 4,111 s | `make test` |
+| Lint | Verilator and slang on the whole design | 11 s | `make lint` |
+| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 3,628 s | `make test` |
 | Elaboration check | Both builds of the RAM wrappers | 2 s | `make elab` |
-| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 197 s | `make mutants` |
-| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 2,428 s | `make coverage` |
-| Formal | The proof jobs, then the unit tests with the properties bound in | 514 s | `make formal` |
+| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 132 s | `make mutants` |
+| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 1,970 s | `make coverage` |
+| Formal | The proof jobs, then the unit tests with the properties bound in | 372 s | `make formal` |
 
 Some tests run in `make ci` with a shorter window, or not at all, because
 their length serves only to measure a target or because they need the
