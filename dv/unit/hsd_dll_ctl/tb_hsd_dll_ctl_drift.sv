@@ -144,13 +144,7 @@ module tb_hsd_dll_ctl_drift;
     endfunction
 
     function automatic void apply_turns(input longint t);
-      while (turns.size() > 0 && turns[0] <= t) begin
-        longint at;
-        at          = turns.pop_front();
-        base_centre = centre(at);
-        base_cycle  = at;
-        rate        = -rate;
-      end
+      while (turns.size() > 0 && turns[0] <= t) set_rate(turns.pop_front(), -rate);
     endfunction
 
     function automatic bit in_eye(input int code, input longint t, output int copy);
