@@ -204,10 +204,10 @@ its eye outputs at zero.
 in effect. With eyes up to 60 codes wide, training from
 ``i_sweep_start`` to ``o_sweep_done`` takes at most 24,000 cycles.
 
-**Tracking.** Tracking updates run from the end of training, so that the
-drift since calibration is taken out before the link comes up. The first
-update starts 512 cycles after ``o_sweep_done`` rises, and the next every
-512 cycles after the start of the last, whether or not ``i_track_en`` is
+**Tracking.** Tracking updates run from the end of training. The first
+update starts 512 cycles after ``o_sweep_done`` rises, so that the drift
+since calibration is taken out before the link comes up, and the next every
+4,096 cycles after the start of the last, whether or not ``i_track_en`` is
 high. In an update, the monitor of every passing lane walks 7 codes centred
 on its last measured low edge, then 7 codes centred on its last measured high
 edge. Each monitor word is compared with the data word of the same cycle, so
@@ -220,7 +220,7 @@ update takes 356 cycles.
 Cycles of an update are counted from the first cycle in which
 ``o_phy_mon_code`` shows the code of the first walk step (cycle 0). Cycle 0
 of the first update is cycle *D* + 513, where *D* is the first cycle with
-``o_sweep_done`` high, and cycle 0 of each later one is 512 cycles after
+``o_sweep_done`` high, and cycle 0 of each later one is 4,096 cycles after
 that of the last update. Walk step
 *s* (0 to 13) shows its code from cycle 25\ *s*, the monitor's park code
 appears in cycle 351, and the data code's step and the lane's due flag (below)
@@ -261,27 +261,35 @@ finds at a range end is retrained by the first update after link-up.
 With the eye drifting up to one code per 8,192 cycles, in either direction
 and with any change of direction, the applied data code stays within two
 codes of the eye centre and inside the eye whenever the lanes carry flits,
-from a link-up that follows the first update on and across idle periods at
-the default idle timers (Low-Power Idle, Idle Registers). The passing codes
-of an eye of even width place its centre anywhere in an open interval of one
-code, so whichever way the code leans it can be almost one code from the
-centre when an update decides it. The error is therefore below one code plus
-the drift since the edges that decided the code were measured for an even
-width, and half a code plus that drift for an odd width.
+from a link-up that follows the first update on and across idle periods,
+with the idle registers within their limits (Low-Power Idle, Refresh
+Interval, Idle Registers). The passing codes of an eye of even width place
+its centre anywhere in an open interval of one code, so whichever way the
+code leans it can be almost one code from the centre when an update decides
+it. The error is therefore below one code plus the drift since the edges
+that decided the code were measured for an even width, and half a code plus
+that drift for an odd width. The bound thus needs those edges to be less
+than 8,192 cycles old in every cycle that carries flits.
 
 That drift is largest when the centre crosses a code boundary just after the
 high walk of an update has passed it (about cycle 280). In traffic the next
-update corrects the code, so the drift is at most about 580 cycles (0.07
-codes), and about 1,080 cycles (0.13 codes) for a lane whose eye-copy move
-made it sit out that update. Idle that starts in cycle 348 of an update stops
-it, and the step of the first catch-up update reaches the PHY 358 cycles
-after ``i_pm_catch_up``. Across idle the drift is thus the receiver's idle
-period plus about 940 cycles, or plus about 1,450 cycles for a lane whose
-move ended just before the idle period. At the default timers the receiver
-is idle for 6,233 cycles, which gives an error of at most 1.88 codes, and
-1.94 codes after such a move, for an even width, and 0.5 codes less for an
-odd width. The longest exit adds 160 cycles (0.02 codes), and the limit of
-``PM_TIMERS.REFRESH`` keeps the error below 1.97 codes.
+update corrects the code, so the drift is at most about 4,170 cycles (0.51
+codes). Every lane in use takes part in every update in traffic, because no
+eye-copy move runs across the start of an update (Eye-copy move). Idle that
+starts in cycle 348 of an update stops it, so the edges in effect at an
+idle entry can be about 4,164 cycles old, and the step of the first
+catch-up update reaches the PHY 358 cycles after ``i_pm_catch_up``. The
+partner's transmitter bounds the idle period so that the sum stays below
+8,192 cycles (Low-Power Idle, Refresh Interval). An idle period entered at
+any phase of the update period lasts at most 3,072 cycles of the partner's
+transmitter, for which the receiver is idle for 3,161 cycles at the default
+exit, so the drift is at most about 7,690 cycles and the error below 1.94
+codes for an even width (1.96 with the longest exit). The full refresh
+interval follows only an entry that comes soon after the partner's last
+exit, when the edges in effect are those of the catch-up updates after that
+exit. The drift is then at most about 7,920 cycles at the default exit, an
+error below 1.97 codes, and about 8,080 cycles with the longest exit, below
+1.99 codes. For an odd width every error is half a code less.
 
 **Tracking around idle.** While ``i_pm_idle`` is high no update and no
 eye-copy move starts. An update that is still in its walks when ``i_pm_idle``
@@ -305,7 +313,7 @@ Each further 4,096                  One more, at most 31 in all
 ==================================  ==================================
 
 An update stopped by idle does not count as completed. The next update starts
-512 cycles after the start of the last catch-up update, and no eye-copy move
+4,096 cycles after the start of the last catch-up update, and no eye-copy move
 starts before the catch-up updates are done.
 
 Eye-copy move
@@ -380,7 +388,7 @@ starts, and it is 0 in every cycle after one in which ``i_sweep_start`` is
 high or ``i_track_en`` is low, so no update can set it then. A due lane that
 waits behind other moves keeps tracking, so an edge that reaches code 0 or 127
 before its move starts ends in a retrain with cause EYE_EDGE. A queue of all
-18 lanes takes about 9,200 cycles, and at a drift of one code per 8,192 cycles
+18 lanes takes about 10,600 cycles, and at a drift of one code per 8,192 cycles
 an edge needs more than 40,000 cycles to go from code 122 to code 127 (or from
 5 to 0), so this happens only when drift is far faster than the limit.
 
@@ -402,22 +410,24 @@ A move to a copy 64 codes away changes *L* + *H* by 128, so the lane is not due
 again in the other direction.
 
 **Order.** A move can start when ``i_track_en`` is high, no tracking update
-occupies the cycle, no other move of its module is in progress and at least
-one lane is due.
-Once these have held for three cycles in a row, ``o_move_active`` rises in the
-next cycle. The first move after an update that finds a lane due therefore
-starts in cycle 358 of that update. A completed move that starts there keeps
-``o_move_active`` high up to cycle 352 of the next update, so a queue of moves
-starts one every 512 cycles, each in cycle 358 of an update, with
-``o_move_active`` low in cycles 353 to 357 between them. After a move that
-ends outside an update the next starts with ``o_move_active`` low for three
-cycles. The lane taken is the due lane whose near edge is closest to its
-range end, as recorded at the end of its last update. For a move up that
-distance is the near low edge, and for a move down it is 127 minus the near
-high edge. Of lanes at the same distance the lowest-numbered is taken. A lane
-that is moving when an update starts takes no part in that update, and every
-other lane tracks as usual, so a completed move costs its lane one update.
-The moving lane's data code changes only by the jump and its return.
+occupies the cycle, the longest move would end before the next update
+occupies a cycle, no other move of its module is in progress and at least
+one lane is due. Once these have held for three cycles in a row,
+``o_move_active`` rises in the next cycle. It rises only in cycles 358 to
+3,575 of an update period, counted as the cycles of the last update, so
+that even a move that fails after the jump (last active cycle 518) ends by
+cycle 4,093, before cycle −2 of the next update. The first move after an
+update that finds a lane due therefore starts in cycle 358 of that update,
+and a queue of completed moves starts one every 510 cycles, with
+``o_move_active`` low for three cycles between them: seven moves in cycles
+358, 868, 1,378, 1,888, 2,398, 2,908 and 3,418 of an update period, and the
+next in cycle 358 of the next update. The lane taken is the due lane whose
+near edge is closest to its range end, as recorded at the end of its last
+update. For a move up that distance is the near low edge, and for a move
+down it is 127 minus the near high edge. Of lanes at the same distance the
+lowest-numbered is taken. No lane is moving when an update starts, so every
+lane in use takes part in every update. The moving lane's data code changes
+only by the jump and its return.
 
 A retrain request bars every move start from the cycle in which
 ``o_retrain_req`` is high until a cycle in which ``i_track_en`` is low or

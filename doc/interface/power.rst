@@ -140,8 +140,9 @@ Cause       Condition
 2 REPLAY    A replay or selective retransmission is requested
 3 ACK_NAK   An ack or a NAK is owed
 4 CREDIT    A credit return is waiting to be reported
-5 REFRESH   ``PM_TIMERS.REFRESH`` cycles (default 6,144) have passed since the
-            state became IDLE
+5 REFRESH   The refresh interval of the idle period (`Refresh Interval`_,
+            at most ``PM_TIMERS.REFRESH``, default 6,144) has passed since
+            the state became IDLE
 6 SOFTWARE  ``PM_CTRL.EXIT`` was written with 1
 7 HOLD      Its own HOLD is urgent, or the partner's HOLD is set (`Moves
             in Idle`_)
@@ -159,6 +160,23 @@ that finds nothing outstanding starts no replay, but it costs one null flit as
 described in the reliability chapter, so it is an exit cause (REPLAY). That
 null flit names the next number and closes the partner's NAK episode, which is
 how a receiver that lost both IDLE flits in go-back-N mode stops its NAKs.
+
+Refresh Interval
+----------------
+
+The refresh interval of an idle period is chosen at its entry decision. The
+transmitter counts *F*, the cycles since the first flit after its last exit:
+*F* is 0 in the cycle in which ``i_tx_exit_done`` is high, grows by one in
+each later cycle and saturates at 65,535, and it is 65,535 from the cycle
+after one in which the link is not active until the first exit. The interval
+is ``PM_TIMERS.REFRESH`` when *F* + ``PM_TIMERS.REFRESH`` is at most 7,744
+in the cycle of the decision, and the smaller of ``PM_TIMERS.REFRESH`` and
+3,072 otherwise. The rule is fixed at the decision, and the interval
+follows later writes of ``PM_TIMERS.REFRESH`` as the timer runs. At the
+default timers an entry decision in the first cycle of ACTIVE after the stay
+has *F* = 1,536 and gets the whole 6,144 cycles. The first idle period after
+the link becomes active, and one entered after traffic that ran on past the
+stay, get 3,072 cycles. The reason is given in `Drift Tracking Around Idle`_.
 
 Receive State Machine
 ---------------------
@@ -236,15 +254,29 @@ The replay timer keeps running while the partner is idle, because a lost ack
 of an idle receiver is recovered only by a replay. With idle enabled,
 ``TIMERS.REPLAY_TIMEOUT`` must not be 0.
 
-The refresh timer bounds every idle period at 6,144 cycles by default and the
-stay time keeps the link out of idle for 1,536 cycles after every exit, which
-covers the catch-up updates and one eye-copy move. A refresh keeps the
+The stay time keeps the link out of idle for 1,536 cycles after every exit,
+which covers the catch-up updates and one eye-copy move. A refresh keeps the
 receiver idle (``i_pm_idle`` of ``hsd_dll_ctl`` high) for the partner's
-``PM_TIMERS.REFRESH`` plus 89 cycles at the default exit length of 5 blocks,
-and 16 cycles more for each further block that the receiver asks for. The
-drift bound of Physical Layer, Eye Training holds while that time is at most
-6,489 cycles, which sets the limit of ``PM_TIMERS.REFRESH`` (`Idle
-Registers`_).
+refresh interval plus 89 cycles at the default exit length of 5 blocks, and
+16 cycles more for each further block that the receiver asks for.
+
+The drift bound of Physical Layer, Eye Training needs the eye edges in effect
+to be less than 8,192 cycles of drift old whenever flits flow, and the
+partner's transmitter keeps them so by the length it gives each idle period
+(`Refresh Interval`_). At an entry the receiver's edges come either from the
+catch-up updates that followed the partner's last exit, or from a tracking
+update at most one update period and a walk before the entry (about 4,164
+cycles, when the entry stops the next update). The partner's transmitter
+cannot see which, but it knows when its last exit was. An entry with *F* +
+``PM_TIMERS.REFRESH`` at most 7,744 follows the catch-up updates closely
+enough to idle for the whole refresh interval: the drift up to the step of
+the first catch-up update after it is then at most about 7,920 cycles at the
+default exit and 8,080 with the longest. Any other entry idles for at most
+3,072 cycles, which gives at most about 7,690 cycles at the default exit and
+7,850 with the longest. Both hold for every value of ``PM_TIMERS.REFRESH``
+and every exit length. They need the receiver's catch-up updates to end
+before the partner's next entry, which ``PM_TIMERS.STAY`` of at least 1,024
+cycles ensures (`Idle Registers`_).
 
 Moves in Idle
 -------------
@@ -276,9 +308,10 @@ the bit clear ends the hold, and the entry count then starts again from 0.
 Leaving the active state clears both holds. A corrupted flit changes nothing,
 because the bit is taken only from CRC-good flits, and every flit repeats it.
 
-With every lane of a direction due, the partner stays awake for about 18 moves
-of some 500 cycles each, in the bonded build as well, where the two modules
-move at once. A lane falls due when an edge comes within 5 codes of
+With every lane of a direction due, the partner stays awake for a queue of
+18 moves of some 500 cycles each, seven to an update period, about 10,600
+cycles in all, in the bonded build as well, where the two modules move at
+once. A lane falls due when an edge comes within 5 codes of
 a range end and the move gains room, and the lane nearest its range end moves
 first (Physical Layer,
 Eye-copy move), so every move of such a batch starts at least about 2.5 codes
@@ -442,13 +475,14 @@ PM_ENTRY      15:0     TIME              256      Quiet cycles before entry,
                                                   0 turns idle off, 1 to 15
                                                   are taken as 16
 PM_TIMERS     15:0     REFRESH           6144     Cycles in IDLE before a
-                                                  refresh exit. At most 6,400
-                                                  less 16 for each exit block
-                                                  above 5 that the partner
-                                                  asks for, or the drift
-                                                  bound can fail.
+                                                  refresh exit, for an entry
+                                                  soon after an exit, and at
+                                                  most 3,072 for any other
+                                                  (`Refresh Interval`_)
 PM_TIMERS     31:16    STAY              1536     Cycles after an exit before
-                                                  the next entry
+                                                  the next entry. At least
+                                                  1,024, or the drift bound
+                                                  can fail.
 PM_STATUS     2:0      TX_STATE          0        Transmit state
 PM_STATUS     6:4      RX_STATE          0        Receive state
 PM_STATUS     10:8     EXIT_CAUSE        0        Cause of the last transmit
