@@ -208,7 +208,9 @@ in effect. With eyes up to 60 codes wide, training from
 update starts 512 cycles after ``o_sweep_done`` rises, so that the drift
 since calibration is taken out before the link comes up, and the next every
 4,096 cycles after the start of the last, whether or not ``i_track_en`` is
-high. In an update, the monitor of every passing lane walks 7 codes centred
+high. The receiver cannot measure while it is in low-power idle, so after
+every idle period it runs a catch-up update at once and counts the period on
+from that (Tracking around idle). In an update, the monitor of every passing lane walks 7 codes centred
 on its last measured low edge, then 7 codes centred on its last measured high
 edge. Each monitor word is compared with the data word of the same cycle, so
 the traffic content does not matter. The new low edge is one above the last
@@ -271,32 +273,36 @@ that decided the code were measured for an even width, and half a code plus
 that drift for an odd width. The bound thus needs those edges to be less
 than 8,192 cycles old in every cycle that carries flits.
 
-That drift is largest when the centre crosses a code boundary just after the
-high walk of an update has passed it (about cycle 280). In traffic the next
-update corrects the code, so the drift is at most about 4,170 cycles (0.51
+The code follows the centre of the two measured edges, and the low walk
+measures its edge about 200 cycles before the high walk does, so that drift
+counts from the middle of the two measurements, as early as about cycle 170
+of the update that decided the code. In traffic the next update corrects the
+code in its cycle 352, so the drift is at most about 4,280 cycles (0.53
 codes). Every lane in use takes part in every update in traffic, because no
 eye-copy move runs across the start of an update (Eye-copy move). Idle that
-starts in cycle 348 of an update stops it, so the edges in effect at an
-idle entry can be about 4,164 cycles old, and the step of the first
-catch-up update reaches the PHY 358 cycles after ``i_pm_catch_up``. The
-partner's transmitter bounds the idle period so that the sum stays below
-8,192 cycles (Low-Power Idle, Refresh Interval). An idle period entered at
-any phase of the update period lasts at most 3,072 cycles of the partner's
+starts in cycle 348 of an update stops it, so the edges in effect at an idle
+entry can be about 4,280 cycles old, and the step of the first catch-up
+update reaches the PHY 358 cycles after ``i_pm_catch_up``. The partner's
+transmitter bounds the idle period so that the sum stays below 8,192 cycles
+(Low-Power Idle, Refresh Interval). An idle period whose entry may find
+edges of any age up to that is given at most 3,072 cycles of the partner's
 transmitter, for which the receiver is idle for 3,161 cycles at the default
-exit, so the drift is at most about 7,690 cycles and the error below 1.94
-codes for an even width (1.96 with the longest exit). The full refresh
-interval follows only an entry that comes soon after the partner's last
-exit, when the edges in effect are those of the catch-up updates after that
-exit. The drift is then at most about 7,920 cycles at the default exit, an
-error below 1.97 codes, and about 8,080 cycles with the longest exit, below
-1.99 codes. For an odd width every error is half a code less.
+exit. The drift is then at most about 7,800 cycles, an error below 1.96
+codes for an even width, and about 7,960 cycles with the longest exit (1.98
+codes). A longer idle period follows only an entry soon after the partner's
+last exit, when the edges in effect are those of the catch-up update after
+that exit, and its length is cut so that the drift is at most about 8,040
+cycles at any exit length (1.99 codes). For an odd width every error is half
+a code less. The figures are for the full link width; at half width the two
+IDLE flits take 8 cycles more, which adds them to the drift.
 
 **Tracking around idle.** While ``i_pm_idle`` is high no update and no
 eye-copy move starts. An update that is still in its walks when ``i_pm_idle``
 rises is stopped in that cycle. Its measurements are dropped, the data code
 and the edges keep their values, and the monitor parks again at the centre of
 its last measured edges. An update whose walks are done completes. The update
-period runs on in idle and is counted from the start of the last update.
+period runs on in idle and is counted from the start of the last update,
+whether it completed or was stopped.
 
 An ``i_pm_catch_up`` pulse starts the catch-up updates in the next cycle in
 which ``i_pm_idle`` is low. They run back to back, each as a normal update

@@ -164,19 +164,22 @@ how a receiver that lost both IDLE flits in go-back-N mode stops its NAKs.
 Refresh Interval
 ----------------
 
-The refresh interval of an idle period is chosen at its entry decision. The
-transmitter counts *F*, the cycles since the first flit after its last exit:
-*F* is 0 in the cycle in which ``i_tx_exit_done`` is high, grows by one in
-each later cycle and saturates at 65,535, and it is 65,535 from the cycle
-after one in which the link is not active until the first exit. The interval
-is ``PM_TIMERS.REFRESH`` when *F* + ``PM_TIMERS.REFRESH`` is at most 7,744
-in the cycle of the decision, and the smaller of ``PM_TIMERS.REFRESH`` and
-3,072 otherwise. The rule is fixed at the decision, and the interval
-follows later writes of ``PM_TIMERS.REFRESH`` as the timer runs. At the
-default timers an entry decision in the first cycle of ACTIVE after the stay
-has *F* = 1,536 and gets the whole 6,144 cycles. The first idle period after
-the link becomes active, and one entered after traffic that ran on past the
-stay, get 3,072 cycles. The reason is given in `Drift Tracking Around Idle`_.
+The refresh interval of an idle period is bounded at its entry decision. The
+transmitter keeps a budget count *B*. It is loaded with 7,824 − 16 × *E*,
+where *E* is the number of exit blocks that the partner asked for, in the
+cycle in which the first flit after an exit starts (``i_tx_exit_done``
+high). It falls by one in each later cycle down to 0, and it is 0 after
+reset and from the cycle after one in which the link is not active. At the
+entry decision the transmitter latches the cap of the idle period: *B* when
+*B* is at least 3,072, and 3,072 otherwise. The refresh interval is the
+smaller of ``PM_TIMERS.REFRESH``, read as the timer runs, and that cap.
+
+At the default timers and exit length an entry decision in the first cycle of
+ACTIVE after the stay finds *B* = 6,208 and gets the whole 6,144 cycles. With
+the longest exit of 15 blocks it finds 6,048 and gets that. The first idle
+period after the link becomes active gets 3,072 cycles, and so does one
+entered more than 4,752 − 16 × *E* cycles after the first flit of the last
+exit. The reason is given in `Drift Tracking Around Idle`_.
 
 Receive State Machine
 ---------------------
@@ -262,19 +265,22 @@ refresh interval plus 89 cycles at the default exit length of 5 blocks, and
 
 The drift bound of Physical Layer, Eye Training needs the eye edges in effect
 to be less than 8,192 cycles of drift old whenever flits flow, and the
-partner's transmitter keeps them so by the length it gives each idle period
-(`Refresh Interval`_). At an entry the receiver's edges come either from the
-catch-up updates that followed the partner's last exit, or from a tracking
-update at most one update period and a walk before the entry (about 4,164
-cycles, when the entry stops the next update). The partner's transmitter
-cannot see which, but it knows when its last exit was. An entry with *F* +
-``PM_TIMERS.REFRESH`` at most 7,744 follows the catch-up updates closely
-enough to idle for the whole refresh interval: the drift up to the step of
-the first catch-up update after it is then at most about 7,920 cycles at the
-default exit and 8,080 with the longest. Any other entry idles for at most
-3,072 cycles, which gives at most about 7,690 cycles at the default exit and
-7,850 with the longest. Both hold for every value of ``PM_TIMERS.REFRESH``
-and every exit length. They need the receiver's catch-up updates to end
+partner's transmitter keeps them so by the refresh interval of each idle
+period (`Refresh Interval`_). At an entry the receiver's edges come either
+from the catch-up update that followed the partner's last exit, or from a
+tracking update at most one update period and a walk before the entry
+(about 4,280 cycles, when the entry stops the next update). The partner's
+transmitter cannot see which, but it knows when its last exit was. The
+drift from the catch-up update to the step of the first catch-up update
+after the next idle period is about the cycles from the first flit after the
+exit to the entry decision, plus the refresh interval, plus 209 cycles and
+16 for each exit block: the receiver's idle period exceeds the interval by
+the exit, and the catch-up's step comes 358 cycles after its wake. The cap
+loaded into *B* keeps that sum at most about 8,040 cycles at any exit
+length. The floor of 3,072 cycles covers an entry at any age of the edges up
+to 4,280 cycles: about 7,800 cycles at the default exit and 7,960 with the
+longest. Both hold for every value of ``PM_TIMERS.REFRESH``, and for writes
+to it in an idle period. They need the receiver's catch-up update to end
 before the partner's next entry, which ``PM_TIMERS.STAY`` of at least 1,024
 cycles ensures (`Idle Registers`_).
 
@@ -309,8 +315,8 @@ Leaving the active state clears both holds. A corrupted flit changes nothing,
 because the bit is taken only from CRC-good flits, and every flit repeats it.
 
 With every lane of a direction due, the partner stays awake for a queue of
-18 moves of some 500 cycles each, seven to an update period, about 10,600
-cycles in all, in the bonded build as well, where the two modules move at
+18 moves of some 500 cycles each, seven to an update period, about 10,250
+cycles from the update that makes them due, in the bonded build as well, where the two modules move at
 once. A lane falls due when an edge comes within 5 codes of
 a range end and the move gains room, and the lane nearest its range end moves
 first (Physical Layer,
@@ -474,11 +480,10 @@ PM_CTRL       8        EXIT              0        Writing 1 requests one
 PM_ENTRY      15:0     TIME              256      Quiet cycles before entry,
                                                   0 turns idle off, 1 to 15
                                                   are taken as 16
-PM_TIMERS     15:0     REFRESH           6144     Cycles in IDLE before a
-                                                  refresh exit, for an entry
-                                                  soon after an exit, and at
-                                                  most 3,072 for any other
-                                                  (`Refresh Interval`_)
+PM_TIMERS     15:0     REFRESH           6144     Most cycles in IDLE before
+                                                  a refresh exit. An idle
+                                                  period may be cut shorter
+                                                  (`Refresh Interval`_).
 PM_TIMERS     31:16    STAY              1536     Cycles after an exit before
                                                   the next entry. At least
                                                   1,024, or the drift bound
