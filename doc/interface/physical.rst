@@ -305,7 +305,9 @@ period runs on in idle and is counted from the start of the last update,
 whether it completed or was stopped.
 
 An ``i_pm_catch_up`` pulse starts the catch-up updates in the next cycle in
-which ``i_pm_idle`` is low. They run back to back, each as a normal update
+which ``i_pm_idle`` is low. ``hsd_pm`` gives the pulse in the first cycle of
+every wake with ``i_pm_idle`` low, so no move starts between the wake and
+the catch-up. They run back to back, each as a normal update
 that moves the data code by at most one step. Their number depends on the
 time since the start of the last update that completed, as given below.
 
