@@ -54,7 +54,8 @@ module hsd_dll_ctl
   localparam int unsigned CAL_WORDS = 32;
   localparam int unsigned TRACK_WORDS = 16;
   localparam int unsigned MOVE_WORDS = 64;
-  localparam int unsigned TRACK_PERIOD = 512;
+  localparam int unsigned TRACK_PERIOD = 4096;
+  localparam int unsigned FIRST_PERIOD = 512;
   localparam int unsigned TRACK_SPAN = 3;
   localparam int unsigned CAL_MARGIN = 8;
   localparam int unsigned EDGE_GUARD = 2;
@@ -63,11 +64,18 @@ module hsd_dll_ctl
   localparam int unsigned DWELL_W = $clog2(SETTLE_WORDS + SWEEP_WORDS);
   localparam int unsigned TIMER_W = $clog2(TRACK_PERIOD);
   localparam int unsigned CATCH_UP_W = 5;
-  localparam int unsigned CATCH_UP_UNIT = 4096;
-  localparam int unsigned UNIT_PERIODS = CATCH_UP_UNIT / TRACK_PERIOD;
-  localparam int unsigned MISSED_W = CATCH_UP_W + $clog2(UNIT_PERIODS);
   localparam int unsigned AUX_W = 3;
   localparam code_t TRACK_STEPS = code_t'(2 * TRACK_SPAN + 1);
+
+  // Longest move, one whose compare after the jump fails: the copy walk, the
+  // park, the jump, the compare and the restore, as the move unit runs them.
+  // An update takes the sequencer two cycles before its first walk step.
+  localparam int unsigned MOVE_WALK = 2 * (2 * TRACK_SPAN + 1) * (1 + SETTLE_WORDS + TRACK_WORDS);
+  localparam int unsigned MOVE_RESTORE = CODE_LATENCY + SETTLE_WORDS;
+  localparam int unsigned MOVE_CYCLES = 4 + MOVE_WALK + (SETTLE_WORDS + MOVE_WORDS) + 1 +
+      (MOVE_RESTORE + 3 + MOVE_WORDS) + MOVE_RESTORE + 1;
+  localparam int unsigned UPDATE_LEAD = 2;
+  localparam int unsigned MOVE_LAST_PICK = TRACK_PERIOD - UPDATE_LEAD - MOVE_CYCLES;
   localparam code_t CODE_MAX = code_t'(NUM_CODES - 1);
 
   typedef enum logic [2:0] {
@@ -239,9 +247,13 @@ module hsd_dll_ctl
     end
   end
 
-  // Update period, from the end of training and restarted by every update
+  // Update period, restarted by every update. The first update comes
+  // FIRST_PERIOD cycles after training, so that calibration results a whole
+  // period old are never carried into an idle period right after link-up.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !done_r || track_start) begin
+    if (!i_rst_n || !done_r) begin
+      timer_r <= TIMER_W'(TRACK_PERIOD - FIRST_PERIOD);
+    end else if (track_start) begin
       timer_r <= '0;
     end else begin
       timer_r <= timer_r + 1'b1;
@@ -295,16 +307,15 @@ module hsd_dll_ctl
   // --------------------------------------------------------------------------
   // Catch-up after idle
   // --------------------------------------------------------------------------
-  // periods_r counts the update periods missed in idle, including an update
-  // that idle stopped, and saturates. The catch-up runs one update per
-  // CATCH_UP_UNIT cycles of them, and at least one.
-  logic [  MISSED_W-1:0] periods_r;
+  // periods_r counts the whole update periods missed in idle, including an
+  // update that idle stopped, and saturates. The catch-up runs that many
+  // updates, and at least one.
+  logic [CATCH_UP_W-1:0] periods_r;
   logic [CATCH_UP_W-1:0] catch_up_count;
   logic                  period_missed;
 
-  assign period_missed = track_abort || (i_pm_idle && timer_r == '1);
-  assign catch_up_count = (periods_r < MISSED_W'(UNIT_PERIODS)) ? CATCH_UP_W'(1) :
-      CATCH_UP_W'(periods_r / MISSED_W'(UNIT_PERIODS));
+  assign period_missed  = track_abort || (i_pm_idle && timer_r == '1);
+  assign catch_up_count = (periods_r == '0) ? CATCH_UP_W'(1) : periods_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_track_en || i_sweep_start) begin
@@ -367,6 +378,7 @@ module hsd_dll_ctl
   // --------------------------------------------------------------------------
   // Eye-copy moves
   // --------------------------------------------------------------------------
+  logic                        move_fits;
   logic                        move_idle;
   logic      [NUM_MODULES-1:0] move_track_en;
   phy_mask_t [NUM_MODULES-1:0] move_retrain;
@@ -374,7 +386,12 @@ module hsd_dll_ctl
   logic      [NUM_MODULES-1:0] module_retrain_req;
   logic      [NUM_MODULES-1:0] module_retrain_move;
 
-  assign move_idle = (state_r == SQ_READY) && (timer_r != '1) && (pending_r == '0) && !i_pm_idle;
+  // A lane that moves sits out every update that starts during its move, so
+  // a move is only picked when even the longest one ends before the next
+  // update. The move unit picks after three free cycles, all inside the
+  // window, and its move is active from the next cycle on.
+  assign move_fits = (timer_r <= TIMER_W'(MOVE_LAST_PICK));
+  assign move_idle = (state_r == SQ_READY) && move_fits && (pending_r == '0) && !i_pm_idle;
 
   // A retrain trains every lane of the link, so a cause in one module must bar
   // the move starts of every module. Each move unit therefore sees the causes
@@ -542,8 +559,14 @@ module hsd_dll_ctl
     (o_move_fail != '0) |=> o_retrain_req && o_retrain_move)
     else $error("hsd_dll_ctl: failed move without a move retrain request");
   a_period_from_done: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    $rose(done_r) |-> timer_r == '0)
-    else $error("hsd_dll_ctl: update period not started at the end of training");
+    $rose(done_r) |-> timer_r == TIMER_W'(TRACK_PERIOD - FIRST_PERIOD))
+    else $error("hsd_dll_ctl: first update period not started at the end of training");
+  a_period_restart: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    track_start |=> timer_r == '0)
+    else $error("hsd_dll_ctl: update period not restarted by an update");
+  a_no_move_in_update: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_move_active != '0 |-> !track_start && (state_r == SQ_READY || !done_r))
+    else $error("hsd_dll_ctl: eye-copy move active while an update runs");
   a_update_when_due: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     state_r == SQ_READY && timer_r == '1 && !i_pm_idle && !i_sweep_start |=> state_r == SQ_LOAD)
     else $error("hsd_dll_ctl: due tracking update did not start");
@@ -565,6 +588,9 @@ module hsd_dll_ctl
     a_move_in_use: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       $rose(o_move_active[m]) |-> good_r[m][o_move_lane[m]])
       else $error("hsd_dll_ctl: move of a lane outside the good set");
+    a_move_fits: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      $rose(o_move_active[m]) |-> timer_r <= TIMER_W'(MOVE_LAST_PICK + 1))
+      else $error("hsd_dll_ctl: move started too late to end before the next update");
     // verilog_format: on
   end
   if (NUM_MODULES > 1) begin : g_bonded_covers

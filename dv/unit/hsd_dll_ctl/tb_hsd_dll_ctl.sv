@@ -11,8 +11,7 @@ module tb_hsd_dll_ctl;
   localparam int unsigned UI_SUB = CODES_PER_UI * SUB;
   localparam int unsigned DRIFT_CYCLES = 8192;
   localparam int unsigned TRAIN_BOUND = 24_000;
-  localparam int unsigned TRACK_PERIOD = 512;
-  localparam int unsigned CATCH_UP_UNIT = 4096;
+  localparam int unsigned TRACK_PERIOD = 4096;
   localparam int unsigned CENTRE_LIMIT = 2;
   localparam int unsigned EDGE_GUARD = 2;
   localparam int unsigned DUE_DISTANCE = 5;
@@ -676,6 +675,7 @@ module tb_hsd_dll_ctl;
   int unsigned       queue_waits;
   int unsigned       last_fail_cycle;
   int                move_order         [            $];
+  int unsigned       move_starts        [            $];
   int                lane_moves         [NUM_PHY_LANES];
   int                idle_cut_lane = -1;
   int unsigned       idle_cut_cycle;
@@ -733,6 +733,7 @@ module tb_hsd_dll_ctl;
     mv_commit   = 1'b0;
     mv_code     = data_code[p];
     move_order.push_back(p);
+    move_starts.push_back(cycle);
     need_cycles[p] = 0;
     $display("cycle %0d: move %s of lane %0d from code %0d", cycle, mv_down ? "down" : "up", p,
              mv_code);
@@ -1322,11 +1323,38 @@ module tb_hsd_dll_ctl;
     end
   endtask
 
-  // Idle periods after which 0, 1, 2 and 3 catch-up units have passed since
+  // Idle periods after which 0, 1, 2 and 3 update periods have passed since
   // the last completed update, twice each in random order. With
   // +idle_case=stop the idle starts inside an update, and the pulse comes
-  // less than one period after a whole number of units, so that counting
-  // from the stopped update would give one catch-up update too few.
+  // less than one period after a whole number of periods, so that counting
+  // from the stopped update would give one catch-up update too few. With
+  // +idle_case=edge the pulses come on both sides of the first three steps
+  // of the catch-up table, six after a completed update and two with the
+  // idle inside an update.
+  localparam int unsigned EDGE_CASES = 8;
+  localparam int unsigned EDGE_STOPS = 2;
+  localparam int unsigned EDGE_OFFSETS[EDGE_CASES] = '{
+      8190,
+      8191,
+      12286,
+      12287,
+      16382,
+      16383,
+      8190,
+      8191
+  };
+
+  // Catch-up updates for a pulse in cycle c of the last completed update,
+  // by the table of catch-up updates, whose cycles count from cycle -1
+  function automatic int unsigned catch_up_expected(input int unsigned c);
+    int unsigned since;
+    int unsigned count;
+    since = c + 1;
+    if (since < 2 * TRACK_PERIOD) return 1;
+    count = 2 + (since - 2 * TRACK_PERIOD) / TRACK_PERIOD;
+    return (count > 31) ? 31 : count;
+  endfunction
+
   task automatic run_idle_cases();
     int unsigned cases[$];
     start_tracking();
@@ -1338,6 +1366,7 @@ module tb_hsd_dll_ctl;
     end
     watch_start();
     for (int k = 0; k < 8; k++) cases.push_back(k % 4);
+    if (idle_case == "edge") foreach (cases[k]) cases[k] = k;
     cases.shuffle();
     if (idle_case == "stop") foreach (cases[i]) cases[i] = 1 + (cases[i] % 3);
     foreach (cases[i]) begin
@@ -1346,23 +1375,31 @@ module tb_hsd_dll_ctl;
       int unsigned idle_at;
       int unsigned pulse;
       int unsigned due;
+      bit          stop;
       next_update(last_start(), start);
-      due = cases[i];
-      if (idle_case == "stop") begin
+      due  = cases[i];
+      stop = (idle_case == "stop") || (idle_case == "edge" && due >= EDGE_CASES - EDGE_STOPS);
+      if (idle_case == "edge") begin
+        // A stop needs a completed update before the stopped one
+        if (stop && update_starts[ref_lane].size() < 2) next_update(start, start);
+        idle_at = start + (stop ? $urandom_range(300, 40) : $urandom_range(500, 360));
+        base = stop ? update_starts[ref_lane][update_starts[ref_lane].size()-2] : start;
+        pulse = base + EDGE_OFFSETS[due];
+      end else if (idle_case == "stop") begin
         // Idle inside the update, whose results are dropped, so the
         // periods count from the update before it
         idle_at = start + $urandom_range(300, 40);
         base = (update_starts[ref_lane].size() > 1) ?
             update_starts[ref_lane][update_starts[ref_lane].size()-2] : start - TRACK_PERIOD;
-        pulse = base + due * CATCH_UP_UNIT + $urandom_range(TRACK_PERIOD - 40, 100);
+        pulse = base + due * TRACK_PERIOD + $urandom_range(3900, (due == 1) ? 800 : 100);
       end else begin
         idle_at = start + $urandom_range(500, 360);
         base    = start;
-        pulse   = base + due * CATCH_UP_UNIT + $urandom_range(3900, (due == 0) ? 1200 : 100);
+        pulse   = base + due * TRACK_PERIOD + $urandom_range(3900, (due == 0) ? 1200 : 100);
       end
       while (cycle + 1 < idle_at) run_cycles(1);
       @(negedge clk);
-      if (idle_case == "stop") begin
+      if (stop) begin
         for (int p = 0; p < NUM_PHY_LANES; p++) begin
           park_code[p] = mon_hist[p][(start-1)%CODE_HIST];
           held_code[p] = data_code[p];
@@ -1370,8 +1407,14 @@ module tb_hsd_dll_ctl;
         stop_check = 1'b1;
       end
       idle_until(pulse, 1'b0);
-      check_catch_up(pulse, (due == 0) ? 1 : due);
-      catch_up_counts[due]++;
+      if (idle_case == "edge") begin
+        $display("cycle %0d: pulse in cycle %0d of the update of cycle %0d", cycle, pulse - base,
+                 base);
+        check_catch_up(pulse, catch_up_expected(pulse - base));
+      end else begin
+        check_catch_up(pulse, (due == 0) ? 1 : due);
+        catch_up_counts[due]++;
+      end
     end
 
     // Every passing lane runs every update
@@ -1396,12 +1439,23 @@ module tb_hsd_dll_ctl;
   // monitor parks, and cleared at its move start, while tracking is off and
   // by a sweep start. HOLD follows the flags and o_move_active one cycle
   // later, and so does its urgency, which needs two due lanes or one due
-  // lane within URGENT_CODES of its range end. A move starts three cycles after it is free to, and takes the due
-  // lane nearest its range end, the lowest-numbered on a tie.
+  // lane within URGENT_CODES of its range end. A move starts three cycles
+  // after it is free to, and takes the due lane nearest its range end, the
+  // lowest-numbered on a tie.
+  //
+  // An update occupies its cycles -2 to UPDATE_LAST, counted from its first
+  // walk step. A move starts only when even the longest one, whose compare
+  // after the jump fails (last active cycle 518), ends before the next
+  // update occupies a cycle, so the last start is in cycle MOVE_LAST_START
+  // of an update and a queue of moves runs seven per period.
 
   localparam int unsigned DUE_CYCLE = 352;
+  localparam int unsigned UPDATE_BEFORE = 2;
   localparam int unsigned UPDATE_LAST = 354;
   localparam int unsigned START_DELAY = 3;
+  localparam int unsigned MOVE_FIRST_START = UPDATE_LAST + 1 + START_DELAY;
+  localparam int unsigned MOVE_LONGEST = 519;
+  localparam int unsigned MOVE_LAST_START = TRACK_PERIOD - UPDATE_BEFORE - MOVE_LONGEST;
   localparam int unsigned LANE_HIST = 1024;
   localparam int URGENT_CODES = 3;
   localparam int unsigned URGENT_IDLE = 3000;
@@ -1432,6 +1486,7 @@ module tb_hsd_dll_ctl;
   int unsigned       hold_falls_sweep;
   int unsigned       order_checks;
   int unsigned       latency_checks;
+  int unsigned       update_checks;
 
   // Lane plan of the due modes: distance of the near edge (0 for an eye in
   // the middle of the range) and its side
@@ -1532,6 +1587,32 @@ module tb_hsd_dll_ctl;
       if (move_active && !active_seen && move_hold !== 1'b1) fail("move started without own HOLD");
     end
 
+    // Every update runs clear of moves, and every lane in use takes part:
+    // its monitor leaves the park for the first walk step in cycle 0
+    if (settled && watch_updates && ref_lane >= 0 && update_starts[ref_lane].size() > 0 &&
+        cycle == last_start() + UPDATE_LAST) begin
+      int unsigned start;
+      start = last_start();
+      update_checks++;
+      for (int unsigned c = start - UPDATE_BEFORE; c <= cycle; c++) begin
+        if (active_lane_hist[c%LANE_HIST] >= 0) begin
+          fail($sformatf(
+               "move of lane %0d active in cycle %0d of the update starting in cycle %0d",
+               active_lane_hist[c%LANE_HIST],
+               int'(c - start),
+               start
+               ));
+          break;
+        end
+      end
+      for (int p = 0; p < lane_count; p++) begin
+        if (chosen[p].pass && rx_good[p] &&
+            mon_hist[p][start%CODE_HIST] == mon_hist[p][(start-1)%CODE_HIST]) begin
+          fail($sformatf("lane %0d sat out the update starting in cycle %0d", p, start));
+        end
+      end
+    end
+
     if (model_on && settled) begin
       checks++;
       if (move_hold !== hold_expect) begin
@@ -1544,10 +1625,8 @@ module tb_hsd_dll_ctl;
 
       // Update ends, then clears, then the move start
       if (update_starts[ref_lane].size() > 0 && cycle == last_start() + DUE_CYCLE) begin
-        int sitting;
-        sitting = active_lane_hist[(last_start()-1)%LANE_HIST];
         for (int p = 0; p < NUM_PHY_LANES; p++) begin
-          if (chosen[p].pass && rx_good[p] && p != sitting) begin
+          if (chosen[p].pass && rx_good[p]) begin
             bit retrain;
             due_rule(p, model_due[p], model_down[p], model_distance[p], retrain);
             if (retrain) fail($sformatf("lane %0d placed for a retrain", p));
@@ -1579,9 +1658,17 @@ module tb_hsd_dll_ctl;
           int unsigned expected;
           from     = (due_since > last_move_end) ? due_since : last_move_end;
           expected = from + START_DELAY;
-          if (update_starts[ref_lane].size() > 0 && from + 4 >= last_start() &&
-              from <= last_start() + UPDATE_LAST) begin
-            expected = last_start() + UPDATE_LAST + 1 + START_DELAY;
+          if (update_starts[ref_lane].size() > 0) begin
+            // Held back by the last update, or by the one before it when a
+            // move would not have ended before the last one
+            if (expected + TRACK_PERIOD > last_start() + MOVE_LAST_START &&
+                expected < last_start() + MOVE_FIRST_START) begin
+              expected = last_start() + MOVE_FIRST_START;
+            end
+            // Too late for this period: the next update's slot
+            if (expected > last_start() + MOVE_LAST_START) begin
+              expected = last_start() + TRACK_PERIOD + MOVE_FIRST_START;
+            end
           end
           latency_checks++;
           if (cycle != expected) begin
@@ -1709,6 +1796,10 @@ module tb_hsd_dll_ctl;
         end
         "hold": begin
           if (i < 5) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
+        end
+        // A queue of moves longer than one update period
+        "queue": begin
+          if (i < NUM_PHY_LANES - 1) plan_distance[p] = $urandom_range(DUE_DISTANCE, 1);
         end
         // Due lanes in use, and one due lane out of use that drifts off its end
         "unused": begin
@@ -1839,10 +1930,59 @@ module tb_hsd_dll_ctl;
     checks += 2;
     if (order_checks == 0) fail("no move order checked");
     if (move_hold !== 1'b0 || model_any_due()) fail("own HOLD or a due lane left after the moves");
-    $display("%0d moves in model order, %0d start times checked", order_checks, latency_checks);
+    if (due_set == "queue") check_queue();
+    $display("%0d moves in model order, %0d start times checked, %0d updates checked",
+             order_checks, latency_checks, update_checks);
     tracking_check = 1'b0;
     align_check    = 1'b0;
   endtask
+
+  // A queue that an update finds due starts QUEUE_PER_PERIOD moves in its
+  // period, each QUEUE_SPACING cycles after the one before, and the rest
+  // from cycle MOVE_FIRST_START of the next updates, which come one period
+  // apart and run with every lane
+  localparam int unsigned QUEUE_PER_PERIOD = 7;
+  localparam int unsigned QUEUE_SPACING = 510;
+
+  function automatic void check_queue();
+    int unsigned first_update;
+    checks += 2;
+    if (move_starts.size() <= QUEUE_PER_PERIOD) begin
+      fail($sformatf(
+           "queue of %0d moves, more than %0d needed", move_starts.size(), QUEUE_PER_PERIOD));
+      return;
+    end
+    first_update = move_starts[0] - MOVE_FIRST_START;
+    foreach (move_starts[k]) begin
+      int unsigned expected;
+      expected = first_update + (k / QUEUE_PER_PERIOD) * TRACK_PERIOD + MOVE_FIRST_START +
+          (k % QUEUE_PER_PERIOD) * QUEUE_SPACING;
+      checks++;
+      if (move_starts[k] != expected) begin
+        fail($sformatf(
+             "move %0d of the queue started in cycle %0d, expected %0d (cycle %0d of the update)",
+             k + 1,
+             move_starts[k],
+             expected,
+             expected - first_update - (k / QUEUE_PER_PERIOD) * TRACK_PERIOD
+             ));
+      end
+    end
+    for (int u = 0; u <= (move_starts.size() - 1) / QUEUE_PER_PERIOD; u++) begin
+      checks++;
+      if (!((first_update + u * TRACK_PERIOD) inside {update_starts[ref_lane]})) begin
+        fail($sformatf(
+             "no update started in cycle %0d (starts %p)",
+             first_update + u * TRACK_PERIOD,
+             update_starts[ref_lane]
+             ));
+      end
+    end
+    if (update_checks < 3) fail($sformatf("%0d updates checked", update_checks));
+    $display("queue: %0d moves after the update of cycle %0d, the eighth in cycle %0d of the next",
+             move_starts.size(), first_update,
+             move_starts[QUEUE_PER_PERIOD] - first_update - TRACK_PERIOD);
+  endfunction
 
   // A lane that passed training but is out of the good set drifts off its
   // range end. It never falls due, moves or requests a retrain, and the due
@@ -3005,7 +3145,7 @@ module tb_hsd_dll_ctl;
     if (mode == "idle") begin
       $display("catch-up cases by updates due: %p", catch_up_counts);
       foreach (catch_up_counts[k]) begin
-        if (idle_case != "stop" && catch_up_counts[k] == 0)
+        if (idle_case == "due" && catch_up_counts[k] == 0)
           fail($sformatf("no case with %0d due", k));
       end
     end

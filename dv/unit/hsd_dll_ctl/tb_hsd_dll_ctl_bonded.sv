@@ -26,12 +26,19 @@ module tb_hsd_dll_ctl_bonded;
   localparam int unsigned BAR_WATCH = 3000;
 
   // Tracking updates, counted from the first cycle with o_sweep_done high:
-  // cycle 0 of the first in D + 513 and of each later one 512 cycles after
-  // the last, each occupying its cycles -2 to 354
+  // cycle 0 of the first in D + 513 and of each later one 4,096 cycles after
+  // the last, each occupying its cycles -2 to 354. A move starts no later
+  // than the cycle of an update from which even the longest move (519
+  // cycles) ends before the next update occupies a cycle.
   localparam int unsigned UPDATE_FIRST = 513;
-  localparam int unsigned UPDATE_PERIOD = 512;
+  localparam int unsigned UPDATE_PERIOD = 4096;
   localparam int unsigned UPDATE_BEFORE = 2;
   localparam int unsigned UPDATE_LAST = 354;
+  localparam int unsigned MOVE_LONGEST = 519;
+  localparam int unsigned MOVE_LAST_START = UPDATE_PERIOD - UPDATE_BEFORE - MOVE_LONGEST;
+  localparam int unsigned MOVE_FIRST_START = UPDATE_LAST + 1 + START_DELAY;
+  localparam int unsigned QUEUE_LANES = 9;
+  localparam int unsigned QUEUE_PER_PERIOD = 7;
   localparam int unsigned END_BOUND = 40_000;
 
   // ==========================================================================
@@ -254,15 +261,24 @@ module tb_hsd_dll_ctl_bonded;
     return offset >= 0 && offset % UPDATE_PERIOD <= UPDATE_BEFORE + UPDATE_LAST;
   endfunction
 
+  // Cycle of the update period, from cycle 0 of the last update, or -1
+  // before the first update
+  function automatic longint update_cycle(input longint c);
+    longint offset;
+    if (done_cycle < 0) return -1;
+    offset = c - (done_cycle + UPDATE_FIRST);
+    return (offset < 0) ? -1 : offset % UPDATE_PERIOD;
+  endfunction
+
   // A move starts once its module has been free of moves and updates for
-  // START_DELAY cycles
+  // START_DELAY cycles, no later than MOVE_LAST_START of an update
   function automatic longint next_start(input longint free_from);
     longint start;
     bit     busy;
     start = free_from + START_DELAY - 1;
     do begin
       start++;
-      busy = 1'b0;
+      busy = update_cycle(start) < 0 || update_cycle(start) > MOVE_LAST_START;
       for (int c = 1; c <= START_DELAY; c++) busy |= update_busy(start - c);
     end while (busy);
     return start;
@@ -273,6 +289,35 @@ module tb_hsd_dll_ctl_bonded;
     for (int l = 0; l < NUM_PHY_LANES; l++) if (mask[l]) return l;
     return -2;
   endfunction
+
+  // Every update runs clear of moves, and every lane in use takes part: its
+  // monitor leaves the park for the first walk step in cycle 0
+  phy_codes_t  [NUM_MODULES-1:0] mon_before;
+  int unsigned                   update_checks;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && done_cycle >= 0) begin
+      checks++;
+      if (update_busy(cycle) && move_active != '0) begin
+        int phase;
+        phase = int'(update_cycle(cycle + UPDATE_BEFORE)) - int'(UPDATE_BEFORE);
+        fail($sformatf("move active in cycle %0d of an update", phase));
+      end
+      if (update_cycle(cycle) == 0) begin
+        update_checks++;
+        for (int p = 0; p < NUM_LANES; p++) begin
+          int m;
+          int l;
+          m = p / NUM_PHY_LANES;
+          l = p % NUM_PHY_LANES;
+          if (rx_good[m][l] && mon_code[m][l] == mon_before[m][l]) begin
+            fail($sformatf("module %0d lane %0d sat out the update", m, l));
+          end
+        end
+      end
+    end
+    mon_before = mon_code;
+  end
 
   always @(negedge clk) begin
     if (rst_n === 1'b1) begin
@@ -356,11 +401,14 @@ module tb_hsd_dll_ctl_bonded;
   // lane sits still, centred on its copy. In mode bar, module 1 has no aligner
   // room for its lanes. In mode unused, the first drifting lane of module 1 is
   // outside the good set, has no aligner room and drifts on to its range end.
+  // In mode queue, QUEUE_LANES lanes of each module drift, more than move in
+  // one update period.
 
   string mode = "moves";
   string direction = "down";
   int    first_lane         [NUM_MODULES];
   int    second_lane        [NUM_MODULES];
+  int    queue              [NUM_MODULES] [$];
   int    drift_dir;
   int    eye_centre;
   int    eye_mon_offset;
@@ -374,6 +422,7 @@ module tb_hsd_dll_ctl_bonded;
   endtask
 
   function automatic bit drifting(input int m, input int l);
+    if (mode == "queue") return l inside {queue[m]};
     return l == first_lane[m] || l == second_lane[m];
   endfunction
 
@@ -387,6 +436,15 @@ module tb_hsd_dll_ctl_bonded;
     for (int m = 0; m < NUM_MODULES; m++) begin
       first_lane[m]  = $urandom_range(NUM_PHY_LANES - 2);
       second_lane[m] = $urandom_range(NUM_PHY_LANES - 1, first_lane[m] + 1);
+      if (mode == "queue") begin
+        int order[NUM_PHY_LANES];
+        foreach (order[l]) order[l] = l;
+        order.shuffle();
+        for (int k = 0; k < QUEUE_LANES; k++) queue[m].push_back(order[k]);
+        queue[m].sort();
+        first_lane[m]  = queue[m][0];
+        second_lane[m] = queue[m][1];
+      end
       for (int l = 0; l < NUM_PHY_LANES; l++) begin
         lane_model lane;
         lane = lanes[m*NUM_PHY_LANES+l];
@@ -403,7 +461,14 @@ module tb_hsd_dll_ctl_bonded;
           lane.latency    = $urandom_range(CODE_LATENCY, 1);
         end
       end
-      $display("module %0d: lanes %0d and %0d drift", m, first_lane[m], second_lane[m]);
+      if (mode == "queue") begin
+        string names;
+        names = "";
+        foreach (queue[m][k]) names = {names, $sformatf(" %0d", queue[m][k])};
+        $display("module %0d: lanes%s drift", m, names);
+      end else begin
+        $display("module %0d: lanes %0d and %0d drift", m, first_lane[m], second_lane[m]);
+      end
     end
   endtask
 
@@ -582,6 +647,52 @@ module tb_hsd_dll_ctl_bonded;
              end_cycles);
   endtask
 
+  // Each module moves its queue in lane order, QUEUE_PER_PERIOD lanes from
+  // cycle MOVE_FIRST_START of the update that finds them due and the rest
+  // from that cycle of the next update, at the same time as the other module
+  task automatic run_queue();
+    run_cycles(2 * UPDATE_PERIOD + 100);
+    for (int m = 0; m < NUM_MODULES; m++) begin
+      checks += 2;
+      if (moves[m].size() != QUEUE_LANES) begin
+        fail($sformatf("module %0d: %0d moves, %0d expected", m, moves[m].size(), QUEUE_LANES));
+        continue;
+      end
+      if (update_cycle(moves[m][0].start) != MOVE_FIRST_START) begin
+        fail($sformatf(
+             "module %0d: first move in cycle %0d of an update", m, update_cycle(moves[m][0].start)
+             ));
+      end
+      for (int k = 0; k < QUEUE_LANES; k++) begin
+        longint expected;
+        longint phase;
+        check_move(m, k, queue[m][k], 1'b1);
+        phase = update_cycle(moves[m][k].start);
+        expected = moves[m][0].start + (k / QUEUE_PER_PERIOD) * UPDATE_PERIOD +
+            (k % QUEUE_PER_PERIOD) * (MOVE_LENGTH + START_DELAY);
+        checks += 2;
+        if (moves[m][k].start != expected) begin
+          fail($sformatf(
+               "module %0d move %0d: started in cycle %0d (%0d of an update), %0d expected",
+               m,
+               k,
+               moves[m][k].start,
+               phase,
+               expected
+               ));
+        end
+        if (moves[m][k].start != moves[0][k].start)
+          fail($sformatf("module %0d move %0d late", m, k));
+      end
+      $display("module %0d: queue of %0d moves, the eighth in cycle %0d of the next update", m,
+               moves[m].size(), update_cycle(moves[m][QUEUE_PER_PERIOD].start));
+    end
+    checks += 3;
+    if (update_checks < 3) fail($sformatf("%0d updates checked", update_checks));
+    if (retrain_cycles.size() != 0) fail("retrain request during the moves");
+    if (move_hold !== 1'b0) fail("own HOLD high with no lane due and no move");
+  endtask
+
   task automatic run_moves();
     int unsigned waited;
     waited = 0;
@@ -598,6 +709,8 @@ module tb_hsd_dll_ctl_bonded;
     $display("cycle %0d: first move started", cycle);
     if (mode == "unused") begin
       run_unused();
+    end else if (mode == "queue") begin
+      run_queue();
     end else if (mode == "moves") begin
       run_cycles(2 * UPDATE_PERIOD + 100);
       checks += 3;

@@ -10,18 +10,30 @@ module tb_hsd_dll_ctl_drift;
   localparam real RATE = 1.0 / real'(DRIFT_CYCLES);
   localparam int unsigned TRAIN_BOUND = 60_000;
   localparam int unsigned LINK_DELAY = 7_000;
-  localparam int unsigned STAY = 1_536;
   localparam int unsigned VALID_LAG = 8;
   localparam real CENTRE_LIMIT = 2.0;
   localparam int unsigned HIST = CODE_LATENCY + 1;
 
   // Tracking updates (Physical Layer, Eye Training): the first walk step
-  // shows in cycle D + 513, later ones every 512 cycles after the start of
+  // shows in cycle D + 513, later ones every 4,096 cycles after the start of
   // the last, and idle from cycle 349 of an update on no longer stops it
   localparam int unsigned FIRST_UPDATE = 513;
-  localparam int unsigned UPDATE_PERIOD = 512;
+  localparam int unsigned UPDATE_PERIOD = 4096;
   localparam int unsigned WALKS_DONE = 349;
   localparam int unsigned CATCH_UP_SPACING = 400;
+
+  // Idle intervals of the partner (Low-Power Idle): the refresh interval for
+  // an entry that comes at most FRESH_BUDGET - REFRESH cycles after the
+  // first flit of the last exit, else the shorter of the refresh interval and
+  // SHORT_IDLE. The receiver is idle for the interval plus the exit, which
+  // is 89 cycles at 5 blocks and 16 more for each further block.
+  localparam int unsigned STAY = 1_536;
+  localparam int unsigned FRESH_BUDGET = 7_744;
+  localparam int unsigned SHORT_IDLE = 3_072;
+  localparam int unsigned FRESH_MAX = 65_535;
+  localparam int unsigned EXIT_CYCLES = 89;
+  localparam int unsigned EXIT_BLOCKS = 5;
+  localparam int unsigned BLOCK_CYCLES = 16;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -207,13 +219,17 @@ module tb_hsd_dll_ctl_drift;
   string       scenario;
   int unsigned run_length;
   int unsigned refresh;
-  int unsigned wake_cycles;
+  int unsigned exit_blocks;
+  int unsigned exit_cycles;
   int unsigned idle_periods;
+  int unsigned long_idles;
+  int unsigned short_idles;
   real         worst;
   int          worst_lane;
   longint      worst_cycle;
   real         worst_wake;
   real         worst_traffic;
+  real         worst_even;
   real         worst_odd;
   real         worst_round;
   int          worst_round_lane;
@@ -234,6 +250,9 @@ module tb_hsd_dll_ctl_drift;
   longint      pulse_cycle;
   int unsigned starts_checked;
   bit          watch_on;
+
+  // The partner's first flit after its last exit, -1 before the first exit
+  longint      first_flit;
 
   function automatic void fail(input string msg);
     errors++;
@@ -281,6 +300,35 @@ module tb_hsd_dll_ctl_drift;
     mon_change        = cycle;
   endfunction
 
+  // Updates on a known timeline, while lane 0 may move: no move is active in
+  // cycles -2 to 354 of an update, and every lane leaves its park for the
+  // first walk step in cycle 0
+  localparam int unsigned UPDATE_BEFORE = 2;
+  localparam int unsigned UPDATE_LAST = 354;
+
+  longint      grid_start;
+  code_t       mon_before  [NUM_PHY_LANES];
+  int unsigned grid_checks;
+
+  function automatic void check_grid();
+    longint offset;
+    if (grid_start < 0) return;
+    offset = (cycle - grid_start + UPDATE_BEFORE) % UPDATE_PERIOD;
+    if (offset <= UPDATE_BEFORE + UPDATE_LAST && move_active) begin
+      fail($sformatf(
+           "move of lane %0d in cycle %0d of an update",
+           move_lane,
+           int'(offset) - int'(UPDATE_BEFORE)
+           ));
+    end
+    if (offset == UPDATE_BEFORE) begin
+      grid_checks++;
+      for (int p = 0; p < NUM_PHY_LANES; p++) begin
+        if (mon_code[p] == mon_before[p]) fail($sformatf("lane %0d sat out an update", p));
+      end
+    end
+  endfunction
+
   // One cycle of the PHY and of the distance check
   task automatic phy_step();
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
@@ -299,6 +347,7 @@ module tb_hsd_dll_ctl_drift;
           worst_cycle = cycle;
         end
         if (lanes[p].width % 2 == 1 && gap > worst_odd) worst_odd = gap;
+        if (lanes[p].width % 2 == 0 && gap > worst_even) worst_even = gap;
         if (gap > worst_round) begin
           worst_round       = gap;
           worst_round_lane  = p;
@@ -318,6 +367,8 @@ module tb_hsd_dll_ctl_drift;
       mon_change_before = cycle;
     end
     if (done_cycle >= 0) watch_updates();
+    check_grid();
+    for (int p = 0; p < NUM_PHY_LANES; p++) mon_before[p] = mon_code[p];
     if (retrain_req) fail("retrain request");
     if (move_active && scenario != "move") fail("eye-copy move started");
   endtask
@@ -337,8 +388,8 @@ module tb_hsd_dll_ctl_drift;
   // offset 0, lane p centred at 40 + p/18 in cycle 21,000.
   // idle: every lane drifts up or down at the limit, widths 20 to 40,
   // monitor offsets -4 to 4, centres 56 to 72 in cycle 21,000.
-  // turn: as idle, with even widths on the even lanes and odd widths on the
-  // others, and centres on the 1/8192 grid of the drift.
+  // turn, stay: as idle, with even widths on the even lanes and odd widths
+  // on the others, and centres on the 1/8192 grid of the drift.
   // move: width 50, monitor offset 0, still at 95 to 95.27 in training, so
   // that the sweep takes the copy that later drifts toward code 127.
 
@@ -355,7 +406,7 @@ module tb_hsd_dll_ctl_drift;
         lanes[p].width       = 50;
         lanes[p].mon_offset  = 0;
         lanes[p].base_centre = 95.0 + real'(p) / 64.0;
-      end else if (scenario == "turn") begin
+      end else if (scenario inside {"turn", "stay"}) begin
         lanes[p].rate        = $urandom_range(1) ? RATE : -RATE;
         lanes[p].width       = 2 * int'($urandom_range(20, 10)) + (p % 2);
         lanes[p].mon_offset  = int'($urandom_range(8)) - 4;
@@ -376,12 +427,42 @@ module tb_hsd_dll_ctl_drift;
   // Idle pattern
   // ==========================================================================
   // The receiver's idle, from i_pm_idle high to the catch-up pulse in its
-  // first active cycle, lasts the partner's refresh time plus the exit, which
-  // is 89 cycles at the default exit length of 5 blocks and 249 at the
-  // longest of 15. RX valid falls a few cycles into idle and returns before
-  // its end.
+  // first active cycle, lasts the partner's idle interval plus the exit. RX
+  // valid falls a few cycles into idle and returns before its end.
+  //
+  // The partner's entry decision is taken to fall in the cycle in which
+  // i_pm_idle rises, and its first flit after an exit in the cycle of the
+  // catch-up pulse, the latest of the 0 to 30 cycles before the pulse in
+  // which it can come. That gives each entry the smallest F, and so the
+  // longest interval that the rule allows it.
 
-  task automatic idle_period(input int unsigned idle);
+  function automatic int unsigned fresh_cycles(input longint entry);
+    if (first_flit < 0 || entry - first_flit > FRESH_MAX) return FRESH_MAX;
+    return int'(entry - first_flit);
+  endfunction
+
+  function automatic int unsigned idle_interval(input longint entry);
+    if (fresh_cycles(entry) + refresh <= FRESH_BUDGET) return refresh;
+    return (refresh < SHORT_IDLE) ? refresh : SHORT_IDLE;
+  endfunction
+
+  function automatic bit long_interval(input longint entry);
+    return fresh_cycles(entry) + refresh <= FRESH_BUDGET;
+  endfunction
+
+  // Idle from the next cycle on for the interval of the rule plus the exit,
+  // or for cap cycles when an earlier wake ends it first
+  task automatic idle_period(input int unsigned cap = 0);
+    longint      entry;
+    int unsigned idle;
+    entry = cycle + 1;
+    idle  = idle_interval(entry) + exit_cycles;
+    if (cap != 0 && cap < idle) idle = cap;
+    if (long_interval(entry)) long_idles++;
+    else short_idles++;
+    $display("cycle %0d: idle for %0d cycles, %0d cycles after the first flit", entry, idle,
+             fresh_cycles(entry));
+    grid_start = -1;
     @(negedge clk);
     cycle++;
     pm_idle = 1'b1;
@@ -396,6 +477,7 @@ module tb_hsd_dll_ctl_drift;
     pm_idle     = 1'b0;
     pm_catch_up = 1'b1;
     pulse_cycle = cycle;
+    first_flit  = cycle;
     phy_step();
     @(negedge clk);
     cycle++;
@@ -404,15 +486,22 @@ module tb_hsd_dll_ctl_drift;
     idle_periods++;
   endtask
 
-  // Active stretches of at least the stay time, and idle periods up to the
-  // refresh bound plus the wake
+  // Active stretches from the stay time on, half of them short enough for
+  // the refresh interval, and idle periods of the rule or cut short by a
+  // wake
   task automatic idle_round();
-    int unsigned active;
+    int unsigned fresh;
+    int unsigned full;
     int unsigned idle;
-    active = $urandom_range(STAY + 2_500, STAY + 100);
-    idle = $urandom_range(3) == 0 ? $urandom_range(refresh + wake_cycles, 1_000) :
-        refresh + wake_cycles - $urandom_range(40);
-    run_cycles(active);
+    if (first_flit >= 0 && $urandom_range(1) && FRESH_BUDGET >= refresh + STAY) begin
+      fresh = $urandom_range(FRESH_BUDGET - refresh, STAY);
+    end else begin
+      fresh = $urandom_range(STAY + 2_500, STAY);
+    end
+    if (first_flit < 0) run_cycles(fresh);
+    else while (cycle + 1 < first_flit + fresh) run_cycles(1);
+    full = idle_interval(cycle + 1) + exit_cycles;
+    idle = $urandom_range(3) == 0 ? $urandom_range(full, 1_000) : full - $urandom_range(40);
     idle_period(idle);
   endtask
 
@@ -426,9 +515,15 @@ module tb_hsd_dll_ctl_drift;
   // codes beyond it, after crossing it the other way, so for an even width
   // the data code trails the centre by a whole code and the lean of its step
   // points the wrong way. It goes on in the same direction through idle and
-  // until the catch-up step. Idle starts at the round's phase of the update
-  // period, counted from cycle 0 of an update, on the timeline of the
-  // updates seen so far.
+  // until the catch-up step.
+  //
+  // turn: idle starts at the round's phase of the update period, counted from
+  // cycle 0 of an update, on the timeline of the updates seen so far. It
+  // comes long after the last exit, so it lasts the short interval.
+  // stay: each round first makes an exit, then crosses the level after the
+  // high walk of its catch-up update and enters idle the given number of
+  // cycles after the first flit of that exit, which gives the refresh
+  // interval.
   //
   // Lanes 2k and 2k + 1 have an even and an odd width, the same turn
   // a = 0.1 to 0.9 by k and the round, and both cross upward or both
@@ -439,6 +534,7 @@ module tb_hsd_dll_ctl_drift;
   localparam int unsigned WAKE_HOLD = 400;
   localparam int unsigned PSI_FIRST = 256;
   localparam int unsigned PSI_STEPS = 20;
+  localparam int unsigned CATCH_UP_START = 3;
 
   int unsigned phases[$];
 
@@ -467,6 +563,22 @@ module tb_hsd_dll_ctl_drift;
         now, p, lanes[p].width, turn, a, (dir > 0) ? "below" : "above", level, crossing);
   endfunction
 
+  function automatic void plan_round(input int round, input longint now, input longint last_done);
+    worst_round      = 0.0;
+    worst_round_lane = -1;
+    for (int p = 0; p < NUM_PHY_LANES; p++) begin
+      int  pair;
+      int  dir;
+      real a;
+      int  psi;
+      pair = p / 2;
+      dir  = ((pair / 2 + round) % 2 == 0) ? 1 : -1;
+      a    = 0.1 * real'(1 + (pair + round) % 9);
+      psi  = PSI_FIRST + 4 * ((p + 7 * round) % PSI_STEPS);
+      plan_lane(p, now, last_done + psi, dir, a);
+    end
+  endfunction
+
   task automatic turn_round(input int round, input int unsigned phase);
     longint start;
     longint last_done;
@@ -481,43 +593,69 @@ module tb_hsd_dll_ctl_drift;
     entry = start + phase;
     $display("round %0d: last update before idle in cycle %0d, idle in cycle %0d", round,
              last_done, entry);
-    worst_round      = 0.0;
-    worst_round_lane = -1;
-    for (int p = 0; p < NUM_PHY_LANES; p++) begin
-      int  pair;
-      int  dir;
-      real a;
-      int  psi;
-      pair = p / 2;
-      dir  = ((pair / 2 + round) % 2 == 0) ? 1 : -1;
-      a    = 0.1 * real'(1 + (pair + round) % 9);
-      psi  = PSI_FIRST + 4 * ((p + 7 * round) % PSI_STEPS);
-      plan_lane(p, now, last_done + psi, dir, a);
-    end
+    plan_round(round, now, last_done);
     while (cycle + 1 < entry) run_cycles(1);
-    idle_period(refresh + wake_cycles);
+    if (long_interval(entry)) fail($sformatf("round %0d: idle entry within the budget", round));
+    idle_period();
     run_cycles(WAKE_HOLD);
     $display(
         "round %0d: idle in cycle %0d of an update (cycle %0d), worst %.3f codes, lane %0d, %0d cycles after the pulse",
         round, phase, entry, worst_round, worst_round_lane, worst_round_cycle - pulse_cycle);
   endtask
 
+  task automatic stay_round(input int round, input int unsigned fresh);
+    longint      now;
+    longint      exit_entry;
+    longint      pulse;
+    longint      entry;
+    int unsigned exit_idle;
+    now        = cycle;
+    exit_entry = now + 1;
+    exit_idle  = idle_interval(exit_entry) + exit_cycles;
+    if (exit_entry + exit_idle + CATCH_UP_START + PSI_FIRST < now + PLAN_LEAD) begin
+      exit_entry = now + PLAN_LEAD - exit_idle - CATCH_UP_START - PSI_FIRST;
+      exit_idle  = idle_interval(exit_entry) + exit_cycles;
+    end
+    pulse = exit_entry + exit_idle;
+    entry = pulse + fresh;
+    $display("round %0d: exit in cycle %0d, catch-up update in cycle %0d, idle in cycle %0d",
+             round, pulse, pulse + CATCH_UP_START, entry);
+    plan_round(round, now, pulse + CATCH_UP_START);
+    while (cycle + 1 < exit_entry) run_cycles(1);
+    idle_period();
+    if (pulse_cycle != pulse) fail($sformatf("round %0d: exit in cycle %0d", round, pulse_cycle));
+    while (cycle + 1 < entry) run_cycles(1);
+    if (!long_interval(entry)) fail($sformatf("round %0d: idle entry outside the budget", round));
+    if (update_start < pulse + CATCH_UP_START - 1 || update_start > pulse + CATCH_UP_START) begin
+      fail($sformatf("round %0d: catch-up update in cycle %0d", round, update_start));
+    end
+    idle_period();
+    run_cycles(WAKE_HOLD);
+    $display(
+        "round %0d: idle %0d cycles after the first flit (cycle %0d), worst %.3f codes, lane %0d, %0d cycles after the pulse",
+        round, fresh, entry, worst_round, worst_round_lane, worst_round_cycle - pulse_cycle);
+  endtask
+
   // ==========================================================================
   // Turning drift around a move
   // ==========================================================================
-  // A lane that moves sits out the update that starts during its move, so
-  // its data code follows the results of the update before the move until
-  // its next update. Here every lane drifts up after training and stops
-  // with its high edge 1 to 3 codes from code 127, except lane 17, which
-  // stops at 4 or 5 codes and so moves last, in the 18th update after
-  // link-up. Lane 17 then turns as in a round of the turning drift, with
-  // its crossing psi cycles into that update, and idle starts at the given
-  // phase of the second update after it, at least ENTRY_QUIET cycles after
-  // own HOLD falls, as the partner's entry time allows.
+  // Here every lane drifts up after training and stops with its high edge 1 to
+  // 3 codes from code 127, except lane 17, which stops at 4 or 5 codes and so
+  // moves last. The update after link-up makes every lane due, and the queue
+  // runs seven moves per update period, so lane 17 moves in cycle MOVE_LAST
+  // (1,888) of the third update. It takes part in that update and in the next,
+  // and turns as in a round of the turning drift, with its crossing psi cycles
+  // into the update of its move. Idle starts at the given phase of the next
+  // update, at least ENTRY_QUIET cycles after own HOLD falls, as the partner's
+  // entry time allows.
 
   localparam int unsigned BATCH = NUM_PHY_LANES;
+  localparam int unsigned QUEUE_PER_PERIOD = 7;
+  localparam int unsigned MOVE_FIRST = 358;
+  localparam int unsigned MOVE_SPACING = 510;
+  localparam int unsigned QUEUE_PERIODS = (BATCH - 1) / QUEUE_PER_PERIOD + 1;
+  localparam int unsigned MOVE_LAST = MOVE_FIRST + ((BATCH - 1) % QUEUE_PER_PERIOD) * MOVE_SPACING;
   localparam int unsigned LINK_PHASE = 400;
-  localparam int unsigned MOVE_START = 358;
   localparam int unsigned ENTRY_QUIET = 256;
   localparam int LAST_LANE = NUM_PHY_LANES - 1;
   localparam real LAST_LEVEL = 99.0;
@@ -532,8 +670,8 @@ module tb_hsd_dll_ctl_drift;
     real         a;
     int unsigned moves;
     bit          was_active;
-    last_update = update_start + UPDATE_PERIOD * BATCH;
-    entry = last_update + 2 * UPDATE_PERIOD + phase;
+    last_update = update_start + UPDATE_PERIOD * QUEUE_PERIODS;
+    entry = last_update + UPDATE_PERIOD + phase;
     lanes[LAST_LANE].set_rate(cycle, RATE);
     aim = lanes[LAST_LANE].centre(cycle) - RATE * real'(last_update + psi - cycle);
     a   = (LAST_LEVEL - aim) / 2.0 - RATE * real'(LAST_HOLD);
@@ -546,6 +684,7 @@ module tb_hsd_dll_ctl_drift;
     last_start = -1;
     hold_low   = -1;
     was_active = 1'b0;
+    grid_start = update_start;
     while (cycle + 1 < entry) begin
       run_cycles(1);
       if (move_active && !was_active) begin
@@ -557,19 +696,23 @@ module tb_hsd_dll_ctl_drift;
       if (move_hold) hold_low = -1;
       else if (hold_low < 0) hold_low = cycle;
     end
-    if (moves != BATCH || last_start != last_update + MOVE_START) begin
+    if (moves != BATCH || last_start != last_update + MOVE_LAST || move_lane != LAST_LANE) begin
       fail($sformatf(
-           "%0d moves, the last in cycle %0d, %0d moves and the last in %0d planned",
+           "%0d moves, the last of lane %0d in cycle %0d, %0d moves and the last in %0d planned",
            moves,
+           move_lane,
            last_start,
            BATCH,
-           last_update + MOVE_START
+           last_update + MOVE_LAST
            ));
     end
     if (hold_low < 0 || hold_low + ENTRY_QUIET > entry) begin
       fail($sformatf("own HOLD low from cycle %0d, idle planned in cycle %0d", hold_low, entry));
     end
-    idle_period(refresh + wake_cycles);
+    if (grid_checks != QUEUE_PERIODS + 1) begin
+      fail($sformatf("%0d updates checked, %0d expected", grid_checks, QUEUE_PERIODS + 1));
+    end
+    idle_period();
     run_cycles(WAKE_HOLD);
   endtask
 
@@ -605,12 +748,18 @@ module tb_hsd_dll_ctl_drift;
   initial begin
     int unsigned waited;
     int unsigned link_cycle;
+    int unsigned rounds;
+    int unsigned fresh;
     string       phase_set;
+    string       entry_at;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "link";
     if (!$value$plusargs("cycles=%d", run_length)) run_length = 100_000;
     if (!$value$plusargs("refresh=%d", refresh)) refresh = 6_144;
-    if (!$value$plusargs("wake=%d", wake_cycles)) wake_cycles = 200;
+    if (!$value$plusargs("exit_blocks=%d", exit_blocks)) exit_blocks = EXIT_BLOCKS;
     if (!$value$plusargs("phases=%s", phase_set)) phase_set = "coarse";
+    if (!$value$plusargs("entry=%s", entry_at)) entry_at = "stay";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 20;
+    exit_cycles    = EXIT_CYCLES + BLOCK_CYCLES * (exit_blocks - EXIT_BLOCKS);
     errors         = 0;
     cycle          = 0;
     quiet          = 0;
@@ -619,6 +768,7 @@ module tb_hsd_dll_ctl_drift;
     worst_cycle    = 0;
     worst_wake     = 0.0;
     worst_traffic  = 0.0;
+    worst_even     = 0.0;
     worst_odd      = 0.0;
     measure        = 1'b0;
     done_cycle     = -1;
@@ -626,9 +776,14 @@ module tb_hsd_dll_ctl_drift;
     update_start   = -1;
     period_seen    = UPDATE_PERIOD;
     pulse_cycle    = -1;
+    first_flit     = -1;
     starts_checked = 0;
     watch_on       = 1'b1;
+    grid_start     = -1;
+    grid_checks    = 0;
     idle_periods   = 0;
+    long_idles     = 0;
+    short_idles    = 0;
     prbs_mode      = 1'b1;
     rst_n          = 1'b0;
     sweep_start    = 1'b0;
@@ -636,6 +791,8 @@ module tb_hsd_dll_ctl_drift;
     rx_good        = '1;
     pm_idle        = 1'b0;
     pm_catch_up    = 1'b0;
+    $display("refresh %0d cycles, exit of %0d blocks (%0d cycles)", refresh, exit_blocks,
+             exit_cycles);
     setup_lanes();
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       rx_word[p]  = '0;
@@ -688,7 +845,8 @@ module tb_hsd_dll_ctl_drift;
       int unsigned phase;
       if (!$value$plusargs("psi=%d", psi)) psi = 280;
       if (!$value$plusargs("phase=%d", phase)) phase = WALKS_DONE - 1;
-      // Moving lanes sit out updates, which lane 0 then does not show
+      // Moving lanes show a walk of their own, so lane 0 no longer tells
+      // update starts
       watch_on = 1'b0;
       move_round(psi, phase);
     end else if (scenario == "turn") begin
@@ -696,8 +854,12 @@ module tb_hsd_dll_ctl_drift;
       // the last cycles of the walks, where idle stops an update
       if (phase_set == "fine") phases = '{320, 332, 340, 344, 346, 347, 348, 349, 350, 351};
       else for (int unsigned phase = 0; phase < UPDATE_PERIOD; phase += 32) phases.push_back(phase);
-      if (phase_set != "fine") phases = {phases, 510, 511};
+      if (phase_set != "fine") phases = {phases, UPDATE_PERIOD - 2, UPDATE_PERIOD - 1};
       foreach (phases[i]) turn_round(i, phases[i]);
+    end else if (scenario == "stay") begin
+      // At the end of the default stay, or as late as the budget allows
+      fresh = (entry_at == "budget") ? FRESH_BUDGET - refresh : STAY;
+      for (int round = 0; round < rounds; round++) stay_round(round, fresh);
     end else begin
       run_cycles(run_length);
     end
@@ -710,7 +872,10 @@ module tb_hsd_dll_ctl_drift;
              worst_lane, worst_cycle, idle_periods);
     $display("worst distance %.3f codes within 1,000 cycles of a catch-up pulse, %.3f elsewhere",
              worst_wake, worst_traffic);
-    $display("worst distance %.3f codes on a lane of odd width", worst_odd);
+    $display("worst distance %.3f codes on a lane of even width, %.3f on one of odd width",
+             worst_even, worst_odd);
+    $display("%0d idle periods of the refresh interval, %0d of the short one", long_idles,
+             short_idles);
     $display("%0d update starts checked", starts_checked);
     if (starts_checked == 0) fail("no update start checked");
     if (worst >= CENTRE_LIMIT) begin
