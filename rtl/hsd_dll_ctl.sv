@@ -386,10 +386,10 @@ module hsd_dll_ctl
   logic      [NUM_MODULES-1:0] module_retrain_req;
   logic      [NUM_MODULES-1:0] module_retrain_move;
 
-  // A lane that moves sits out every update that starts during its move, so
-  // a move is only picked when even the longest one ends before the next
-  // update. The move unit picks after three free cycles, all inside the
-  // window, and its move is active from the next cycle on.
+  // A moving lane cannot take part in an update, so a move is only picked
+  // when even the longest one ends before the next update. The move unit
+  // picks after three free cycles, all inside the window, and its move is
+  // active from the next cycle on.
   assign move_fits = (timer_r <= TIMER_W'(MOVE_LAST_PICK));
   assign move_idle = (state_r == SQ_READY) && move_fits && (pending_r == '0) && !i_pm_idle;
 

@@ -358,24 +358,6 @@ module hsd_dll_ctl_lane
   end
 
   // --------------------------------------------------------------------------
-  // Sitting out updates
-  // --------------------------------------------------------------------------
-  // A lane that is moving when an update starts ignores the whole update,
-  // even if its move ends before the update does.
-  logic sit_out_r;
-  logic tracking;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sit_out_r <= 1'b0;
-    end else if (i_ctl.start && i_ctl.phase == PH_SWEEP) begin
-      sit_out_r <= 1'b0;
-    end else if (i_ctl.start && i_ctl.phase == PH_TRACK_LO) begin
-      sit_out_r <= i_move_sel;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Trained and tracked eye
   // --------------------------------------------------------------------------
   // Calibration keeps the data eye and the monitor eye measured in the same
@@ -442,7 +424,6 @@ module hsd_dll_ctl_lane
       (data_code_r != CODE_MAX);
   assign step_down = (target_offset < -wide_t'(1) || (target_offset == -wide_t'(1) && !lean_up)) &&
       (data_code_r != '0);
-  assign tracking = pass_r && !sit_out_r && !i_move_sel;
   assign mon_centre = code_t'((SUM_W'(mon_lo_r) + SUM_W'(mon_hi_r)) >> 1);
 
   // Range ends and guards after an update
@@ -540,12 +521,12 @@ module hsd_dll_ctl_lane
             end
           end
           PH_TRACK_LO: begin
-            if (tracking) begin
+            if (pass_r) begin
               mon_code_r <= code_add(mon_lo_r, wide_t'(i_ctl.index) - wide_t'(TRACK_SPAN));
             end
           end
           PH_TRACK_HI: begin
-            if (tracking) begin
+            if (pass_r) begin
               mon_code_r <= code_add(mon_hi_r, wide_t'(i_ctl.index) - wide_t'(TRACK_SPAN));
             end
           end
@@ -554,7 +535,7 @@ module hsd_dll_ctl_lane
       end
 
       // An update stopped by idle parks the monitor at its last centre
-      if (i_ctl.track_stop && tracking) mon_code_r <= mon_centre;
+      if (i_ctl.track_stop && pass_r) mon_code_r <= mon_centre;
 
       if (i_ctl.start && i_ctl.phase == PH_SWEEP) begin
         pass_r   <= 1'b0;
@@ -586,7 +567,7 @@ module hsd_dll_ctl_lane
       end
 
       // End of a tracking update: new edges, then estimates, then the step
-      if (tracking) begin
+      if (pass_r) begin
         if (i_ctl.finish && i_ctl.phase == PH_TRACK_HI) begin
           mon_lo_r <= new_lo;
           mon_hi_r <= new_hi;
@@ -654,13 +635,13 @@ module hsd_dll_ctl_lane
     pass_r |-> cal_data_lo_r <= cal_data_hi_r)
     else $error("hsd_dll_ctl_lane: passed lane without an eye");
   a_nearest_code: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    tracking && i_ctl.apply && i_ctl.phase == PH_TRACK_HI && !i_move_sel &&
+    pass_r && i_ctl.apply && i_ctl.phase == PH_TRACK_HI &&
       target_offset >= -wide_t'(2) && target_offset <= wide_t'(2) &&
       data_code_r != '0 && data_code_r != CODE_MAX |=>
       target2_r - twice_code >= -wide_t'(1) && target2_r - twice_code <= wide_t'(1))
     else $error("hsd_dll_ctl_lane: data code not at the nearest code to its target");
   a_tie_lean: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    tracking && i_ctl.apply && i_ctl.phase == PH_TRACK_HI && !i_move_sel &&
+    pass_r && i_ctl.apply && i_ctl.phase == PH_TRACK_HI &&
       target_offset >= -wide_t'(2) && target_offset <= wide_t'(2) &&
       data_code_r != '0 && data_code_r != CODE_MAX |=>
       (target2_r - twice_code != wide_t'(1) || !lean_up_r) &&
@@ -677,6 +658,10 @@ module hsd_dll_ctl_lane
   a_unused_quiet: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     !i_use |=> !due_r && !retrain_r)
     else $error("hsd_dll_ctl_lane: due flag or retrain request of a lane out of use");
+  a_no_move_in_update: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    track_phase && (i_ctl.load || i_ctl.accumulate || i_ctl.latch || i_ctl.finish ||
+      i_ctl.settle || i_ctl.apply || i_ctl.track_stop) |-> !i_move_sel)
+    else $error("hsd_dll_ctl_lane: lane selected for a move during a tracking update");
   // verilog_format: on
 `endif
 
