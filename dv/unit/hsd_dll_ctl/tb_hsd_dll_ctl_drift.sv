@@ -22,18 +22,19 @@ module tb_hsd_dll_ctl_drift;
   localparam int unsigned WALKS_DONE = 349;
   localparam int unsigned CATCH_UP_SPACING = 400;
 
-  // Idle intervals of the partner (Low-Power Idle): the refresh interval for
-  // an entry that comes at most FRESH_BUDGET - REFRESH cycles after the
-  // first flit of the last exit, else the shorter of the refresh interval and
-  // SHORT_IDLE. The receiver is idle for the interval plus the exit, which
-  // is 89 cycles at 5 blocks and 16 more for each further block.
+  // Idle intervals of the partner (Low-Power Idle, Refresh Interval): a
+  // budget loaded with BUDGET_BASE less 16 per exit block at the first flit
+  // after an exit falls by one per cycle, and the entry decision caps the
+  // interval at the budget, or at SHORT_IDLE when the budget is lower. The
+  // receiver is idle for the interval plus the exit, which is 89 cycles at 5
+  // blocks and 16 more for each further block.
   localparam int unsigned STAY = 1_536;
-  localparam int unsigned FRESH_BUDGET = 7_744;
+  localparam int unsigned BUDGET_BASE = 7_824;
   localparam int unsigned SHORT_IDLE = 3_072;
-  localparam int unsigned FRESH_MAX = 65_535;
   localparam int unsigned EXIT_CYCLES = 89;
   localparam int unsigned EXIT_BLOCKS = 5;
   localparam int unsigned BLOCK_CYCLES = 16;
+  localparam int unsigned ENTRY_LEAD = 30;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -219,11 +220,12 @@ module tb_hsd_dll_ctl_drift;
   string       scenario;
   int unsigned run_length;
   int unsigned refresh;
+  int unsigned refresh_write;
   int unsigned exit_blocks;
   int unsigned exit_cycles;
   int unsigned idle_periods;
-  int unsigned long_idles;
-  int unsigned short_idles;
+  int unsigned budget_idles;
+  int unsigned floor_idles;
   real         worst;
   int          worst_lane;
   longint      worst_cycle;
@@ -430,38 +432,62 @@ module tb_hsd_dll_ctl_drift;
   // first active cycle, lasts the partner's idle interval plus the exit. RX
   // valid falls a few cycles into idle and returns before its end.
   //
-  // The partner's entry decision is taken to fall in the cycle in which
-  // i_pm_idle rises, and its first flit after an exit in the cycle of the
-  // catch-up pulse, the latest of the 0 to 30 cycles before the pulse in
-  // which it can come. That gives each entry the smallest F, and so the
-  // longest interval that the rule allows it.
+  // The partner's entry decision is taken ENTRY_LEAD cycles before i_pm_idle
+  // rises, and its first flit after an exit in the cycle of the catch-up
+  // pulse. In the link at full width the receiver enters idle 30 cycles after
+  // the decision, and the first flit starts 17 cycles before the pulse.
+  // Taking the flit at the pulse leaves the budget 17 cycles fuller at each
+  // decision than in the link, so every capped idle period here is at least
+  // as long as the rule allows it.
 
-  function automatic int unsigned fresh_cycles(input longint entry);
-    if (first_flit < 0 || entry - first_flit > FRESH_MAX) return FRESH_MAX;
-    return int'(entry - first_flit);
+  function automatic int unsigned budget_at(input longint decision);
+    longint left;
+    if (first_flit < 0) return 0;
+    left = longint'(BUDGET_BASE - BLOCK_CYCLES * exit_blocks) - (decision - first_flit);
+    return (left > 0) ? int'(left) : 0;
   endfunction
 
-  function automatic int unsigned idle_interval(input longint entry);
-    if (fresh_cycles(entry) + refresh <= FRESH_BUDGET) return refresh;
-    return (refresh < SHORT_IDLE) ? refresh : SHORT_IDLE;
+  // Cap of an idle period whose i_pm_idle rises in cycle entry
+  function automatic int unsigned idle_cap(input longint entry);
+    int unsigned left;
+    left = budget_at(entry - ENTRY_LEAD);
+    return (left >= SHORT_IDLE) ? left : SHORT_IDLE;
   endfunction
 
-  function automatic bit long_interval(input longint entry);
-    return fresh_cycles(entry) + refresh <= FRESH_BUDGET;
+  function automatic bit within_budget(input longint entry);
+    return budget_at(entry - ENTRY_LEAD) >= SHORT_IDLE;
+  endfunction
+
+  // REFRESH is read as the timer runs, so a write of refresh_write
+  // WRITE_DELAY cycles into the idle period moves its end, within the cap
+  localparam int unsigned WRITE_DELAY = 2_000;
+
+  function automatic int unsigned idle_interval(input longint entry, input bit rewrite = 1'b0);
+    int unsigned cap;
+    int unsigned interval;
+    cap      = idle_cap(entry);
+    interval = (refresh < cap) ? refresh : cap;
+    if (rewrite && WRITE_DELAY < interval) begin
+      interval = (refresh_write < cap) ? refresh_write : cap;
+      if (interval < WRITE_DELAY) interval = WRITE_DELAY;
+    end
+    return interval;
   endfunction
 
   // Idle from the next cycle on for the interval of the rule plus the exit,
   // or for cap cycles when an earlier wake ends it first
-  task automatic idle_period(input int unsigned cap = 0);
+  task automatic idle_period(input int unsigned cap = 0, input bit rewrite = 1'b0);
     longint      entry;
+    longint      decision;
     int unsigned idle;
-    entry = cycle + 1;
-    idle  = idle_interval(entry) + exit_cycles;
+    entry    = cycle + 1;
+    decision = entry - ENTRY_LEAD;
+    idle     = idle_interval(entry, rewrite) + exit_cycles;
     if (cap != 0 && cap < idle) idle = cap;
-    if (long_interval(entry)) long_idles++;
-    else short_idles++;
-    $display("cycle %0d: idle for %0d cycles, %0d cycles after the first flit", entry, idle,
-             fresh_cycles(entry));
+    if (within_budget(entry)) budget_idles++;
+    else floor_idles++;
+    $display("cycle %0d: idle for %0d cycles, decision %0d cycles after the first flit, budget %0d",
+             entry, idle, (first_flit < 0) ? -1 : decision - first_flit, budget_at(decision));
     grid_start = -1;
     @(negedge clk);
     cycle++;
@@ -469,7 +495,13 @@ module tb_hsd_dll_ctl_drift;
     phy_step();
     run_cycles(VALID_LAG);
     quiet = 1;
-    run_cycles(idle - VALID_LAG - 40);
+    if (rewrite) begin
+      run_cycles(WRITE_DELAY - VALID_LAG - 1);
+      refresh = refresh_write;
+      run_cycles(idle - WRITE_DELAY - 40);
+    end else begin
+      run_cycles(idle - VALID_LAG - 40);
+    end
     quiet = 0;
     run_cycles(39);
     @(negedge clk);
@@ -486,20 +518,19 @@ module tb_hsd_dll_ctl_drift;
     idle_periods++;
   endtask
 
-  // Active stretches from the stay time on, half of them short enough for
-  // the refresh interval, and idle periods of the rule or cut short by a
-  // wake
+  // Active stretches from the stay time on with the entry decision inside the
+  // budget, or up to 2,500 cycles past it, and idle periods of the rule or
+  // cut short by a wake
   task automatic idle_round();
     int unsigned fresh;
+    int unsigned last;
     int unsigned full;
     int unsigned idle;
-    if (first_flit >= 0 && $urandom_range(1) && FRESH_BUDGET >= refresh + STAY) begin
-      fresh = $urandom_range(FRESH_BUDGET - refresh, STAY);
-    end else begin
-      fresh = $urandom_range(STAY + 2_500, STAY);
-    end
+    last = BUDGET_BASE - BLOCK_CYCLES * exit_blocks - SHORT_IDLE;
+    if (first_flit >= 0 && $urandom_range(1)) fresh = $urandom_range(last, STAY);
+    else fresh = $urandom_range(last + 2_500, last + 1);
     if (first_flit < 0) run_cycles(fresh);
-    else while (cycle + 1 < first_flit + fresh) run_cycles(1);
+    else while (cycle + 1 < first_flit + fresh + ENTRY_LEAD) run_cycles(1);
     full = idle_interval(cycle + 1) + exit_cycles;
     idle = $urandom_range(3) == 0 ? $urandom_range(full, 1_000) : full - $urandom_range(40);
     idle_period(idle);
@@ -521,9 +552,11 @@ module tb_hsd_dll_ctl_drift;
   // cycle 0 of an update, on the timeline of the updates seen so far. It
   // comes long after the last exit, so it lasts the short interval.
   // stay: each round first makes an exit, then crosses the level after the
-  // high walk of its catch-up update and enters idle the given number of
-  // cycles after the first flit of that exit, which gives the refresh
-  // interval.
+  // high walk of its catch-up update and takes the entry decision F cycles
+  // after the first flit of that exit, inside the budget. F is the stay time,
+  // BUDGET_FRESH, where the cap cuts the default interval, or late, where
+  // idle stops the first update after the catch-up update in its last walk
+  // step and so keeps the catch-up edges in effect.
   //
   // Lanes 2k and 2k + 1 have an even and an odd width, the same turn
   // a = 0.1 to 0.9 by k and the round, and both cross upward or both
@@ -535,6 +568,8 @@ module tb_hsd_dll_ctl_drift;
   localparam int unsigned PSI_FIRST = 256;
   localparam int unsigned PSI_STEPS = 20;
   localparam int unsigned CATCH_UP_START = 3;
+  localparam int unsigned STEP_CYCLES = 25;
+  localparam int unsigned BUDGET_FRESH = 1_700;
 
   int unsigned phases[$];
 
@@ -595,7 +630,7 @@ module tb_hsd_dll_ctl_drift;
              last_done, entry);
     plan_round(round, now, last_done);
     while (cycle + 1 < entry) run_cycles(1);
-    if (long_interval(entry)) fail($sformatf("round %0d: idle entry within the budget", round));
+    if (within_budget(entry)) fail($sformatf("round %0d: idle entry within the budget", round));
     idle_period();
     run_cycles(WAKE_HOLD);
     $display(
@@ -603,12 +638,15 @@ module tb_hsd_dll_ctl_drift;
         round, phase, entry, worst_round, worst_round_lane, worst_round_cycle - pulse_cycle);
   endtask
 
-  task automatic stay_round(input int round, input int unsigned fresh);
+  task automatic stay_round(input int round, input string entry_at, input int unsigned base);
     longint      now;
     longint      exit_entry;
     longint      pulse;
     longint      entry;
     int unsigned exit_idle;
+    int unsigned fresh;
+    // Undo a write of the last idle period
+    refresh    = base;
     now        = cycle;
     exit_entry = now + 1;
     exit_idle  = idle_interval(exit_entry) + exit_cycles;
@@ -617,22 +655,26 @@ module tb_hsd_dll_ctl_drift;
       exit_idle  = idle_interval(exit_entry) + exit_cycles;
     end
     pulse = exit_entry + exit_idle;
-    entry = pulse + fresh;
-    $display("round %0d: exit in cycle %0d, catch-up update in cycle %0d, idle in cycle %0d",
-             round, pulse, pulse + CATCH_UP_START, entry);
+    $display("round %0d: exit in cycle %0d, catch-up update in cycle %0d", round, pulse,
+             pulse + CATCH_UP_START);
     plan_round(round, now, pulse + CATCH_UP_START);
     while (cycle + 1 < exit_entry) run_cycles(1);
     idle_period();
     if (pulse_cycle != pulse) fail($sformatf("round %0d: exit in cycle %0d", round, pulse_cycle));
-    while (cycle + 1 < entry) run_cycles(1);
-    if (!long_interval(entry)) fail($sformatf("round %0d: idle entry outside the budget", round));
+    while (cycle < pulse + CATCH_UP_START + 2 * STEP_CYCLES) run_cycles(1);
     if (update_start < pulse + CATCH_UP_START - 1 || update_start > pulse + CATCH_UP_START) begin
       fail($sformatf("round %0d: catch-up update in cycle %0d", round, update_start));
     end
-    idle_period();
+    if (entry_at == "late") entry = update_start + UPDATE_PERIOD + WALKS_DONE - 1;
+    else if (entry_at == "budget") entry = pulse + BUDGET_FRESH + ENTRY_LEAD;
+    else entry = pulse + STAY + ENTRY_LEAD;
+    fresh = int'(entry - ENTRY_LEAD - pulse);
+    while (cycle + 1 < entry) run_cycles(1);
+    if (!within_budget(entry)) fail($sformatf("round %0d: idle entry outside the budget", round));
+    idle_period(0, refresh_write != 0);
     run_cycles(WAKE_HOLD);
     $display(
-        "round %0d: idle %0d cycles after the first flit (cycle %0d), worst %.3f codes, lane %0d, %0d cycles after the pulse",
+        "round %0d: entry decision %0d cycles after the first flit (idle in cycle %0d), worst %.3f codes, lane %0d, %0d cycles after the pulse",
         round, fresh, entry, worst_round, worst_round_lane, worst_round_cycle - pulse_cycle);
   endtask
 
@@ -749,12 +791,13 @@ module tb_hsd_dll_ctl_drift;
     int unsigned waited;
     int unsigned link_cycle;
     int unsigned rounds;
-    int unsigned fresh;
+    int unsigned refresh_base;
     string       phase_set;
     string       entry_at;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "link";
     if (!$value$plusargs("cycles=%d", run_length)) run_length = 100_000;
     if (!$value$plusargs("refresh=%d", refresh)) refresh = 6_144;
+    if (!$value$plusargs("refresh_write=%d", refresh_write)) refresh_write = 0;
     if (!$value$plusargs("exit_blocks=%d", exit_blocks)) exit_blocks = EXIT_BLOCKS;
     if (!$value$plusargs("phases=%s", phase_set)) phase_set = "coarse";
     if (!$value$plusargs("entry=%s", entry_at)) entry_at = "stay";
@@ -782,8 +825,8 @@ module tb_hsd_dll_ctl_drift;
     grid_start     = -1;
     grid_checks    = 0;
     idle_periods   = 0;
-    long_idles     = 0;
-    short_idles    = 0;
+    budget_idles   = 0;
+    floor_idles    = 0;
     prbs_mode      = 1'b1;
     rst_n          = 1'b0;
     sweep_start    = 1'b0;
@@ -791,8 +834,9 @@ module tb_hsd_dll_ctl_drift;
     rx_good        = '1;
     pm_idle        = 1'b0;
     pm_catch_up    = 1'b0;
-    $display("refresh %0d cycles, exit of %0d blocks (%0d cycles)", refresh, exit_blocks,
-             exit_cycles);
+    $display("refresh %0d cycles, rewritten to %0d in idle, exit of %0d blocks (%0d cycles)",
+             refresh, refresh_write, exit_blocks, exit_cycles);
+    refresh_base = refresh;
     setup_lanes();
     for (int p = 0; p < NUM_PHY_LANES; p++) begin
       rx_word[p]  = '0;
@@ -857,9 +901,7 @@ module tb_hsd_dll_ctl_drift;
       if (phase_set != "fine") phases = {phases, UPDATE_PERIOD - 2, UPDATE_PERIOD - 1};
       foreach (phases[i]) turn_round(i, phases[i]);
     end else if (scenario == "stay") begin
-      // At the end of the default stay, or as late as the budget allows
-      fresh = (entry_at == "budget") ? FRESH_BUDGET - refresh : STAY;
-      for (int round = 0; round < rounds; round++) stay_round(round, fresh);
+      for (int round = 0; round < rounds; round++) stay_round(round, entry_at, refresh_base);
     end else begin
       run_cycles(run_length);
     end
@@ -874,8 +916,8 @@ module tb_hsd_dll_ctl_drift;
              worst_wake, worst_traffic);
     $display("worst distance %.3f codes on a lane of even width, %.3f on one of odd width",
              worst_even, worst_odd);
-    $display("%0d idle periods of the refresh interval, %0d of the short one", long_idles,
-             short_idles);
+    $display("%0d idle periods entered inside the budget, %0d at the floor", budget_idles,
+             floor_idles);
     $display("%0d update starts checked", starts_checked);
     if (starts_checked == 0) fail("no update start checked");
     if (worst >= CENTRE_LIMIT) begin
