@@ -259,7 +259,7 @@ the top-level tests after the logic was written.
    * - DR-22
      - No traffic and drift at one code per 8,192 cycles. Each idle period of 8,192 cycles and about 1,350 cycles out of idle allows one tracking update of one step while the eye drifts 1.17 codes, so the error grows by 0.17 code per period and passes two codes after about 65,000 cycles.
      - Serious
-     - The refresh timer ends every idle period after 6,144 cycles when its entry follows the first flit after an exit by at most 7,744 cycles less the refresh interval, and after 3,072 cycles otherwise, and the stay time keeps the link out of idle for 1,536 cycles. After every wake the receiver runs its catch-up updates at once, one when fewer than 8,192 cycles have passed since the start of its last completed update and one more for each further 4,096 cycles, each one step.
+     - The refresh timer ends every idle period after 6,144 cycles, or sooner where the budget counted from the first flit after the last exit runs out, but never before 3,072 cycles, and the stay time keeps the link out of idle for 1,536 cycles. After every wake the receiver runs its catch-up updates at once, one when fewer than 8,192 cycles have passed since the start of its last completed update and one more for each further 4,096 cycles, each one step.
      - pm_refresh_stay, dll_idle_catch_up, dll_idle_stop_update, top_idle_drift (make idle-drift), top_idle_residency (make idle-residency)
 
    * - DR-23
