@@ -9,7 +9,9 @@ module hsd_pm
     parameter int unsigned MIN_HOLD      = PM_MIN_HOLD,
     parameter int unsigned MIN_QUIET     = PM_MIN_QUIET,
     parameter int unsigned INVALID_ENTRY = PM_INVALID_ENTRY,
-    parameter int unsigned FRAME_MARGIN  = PM_FRAME_MARGIN
+    parameter int unsigned FRAME_MARGIN  = PM_FRAME_MARGIN,
+    parameter int unsigned FRESH_BUDGET  = PM_FRESH_BUDGET,
+    parameter int unsigned REFRESH_SHORT = PM_REFRESH_SHORT
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -75,6 +77,7 @@ module hsd_pm
   localparam int unsigned FRAME_W = $clog2(FRAME_MAX + 1);
 
   localparam int unsigned NUM_LINK_LANES = NUM_MODULES * NUM_PHY_LANES;
+  localparam int unsigned SHORT_LAST = (REFRESH_SHORT > HOLD_LAST) ? REFRESH_SHORT : HOLD_LAST;
 
   typedef logic [INVALID_W-1:0] invalid_count_t;
   typedef logic [NUM_LINK_LANES-1:0] link_mask_t;
@@ -103,6 +106,16 @@ module hsd_pm
   logic           exit_go;
   pm_exit_cause_e cause;
   logic           refresh_alone;
+
+  // Refresh interval
+  pm_time_t       fresh_time_r;
+  pm_time_t       fresh_time_nxt;
+  logic           fresh_clear;
+  logic           fresh_fits;
+  logic           refresh_long_r;
+  logic           refresh_long_nxt;
+  logic           refresh_full;
+  logic           refresh_short;
 
   // Exit causes
   logic           cause_chunk;
@@ -191,6 +204,29 @@ module hsd_pm
   end
 
   // --------------------------------------------------------------------------
+  // Refresh interval
+  // --------------------------------------------------------------------------
+  // The partner's receiver runs its catch-up update right after every exit
+  // of this transmitter, so only an idle period that starts soon enough
+  // after the first flit of that exit may take the whole refresh interval.
+  // The choice is latched at the entry decision, which keeps the sum off the
+  // exit decision.
+  assign fresh_clear = (tx_state_r == PM_TX_EXIT) && i_tx_exit_done;
+
+  always_comb begin
+    fresh_time_nxt = (fresh_time_r == '1) ? fresh_time_r : fresh_time_r + PM_TIME_W'(1);
+    if (fresh_clear) fresh_time_nxt = '0;
+    if (!i_active) fresh_time_nxt = '1;
+  end
+
+  assign fresh_fits = ({1'b0, fresh_time_r} + {1'b0, i_refresh}) <= (PM_TIME_W + 1)'(FRESH_BUDGET);
+  assign refresh_long_nxt = entry_go ? fresh_fits : refresh_long_r;
+
+  // A short interval is the lower of REFRESH and REFRESH_SHORT
+  assign refresh_full = (tx_timer_r >= i_refresh);
+  assign refresh_short = !refresh_long_r && (tx_timer_r >= PM_TIME_W'(REFRESH_SHORT));
+
+  // --------------------------------------------------------------------------
   // Exit causes
   // --------------------------------------------------------------------------
   // The own HOLD blocks an entry as soon as it is set, but takes IDLE out
@@ -199,7 +235,7 @@ module hsd_pm
   assign cause_replay = i_replay_busy;
   assign cause_ack_nak = i_ack_owed || i_nak_owed;
   assign cause_credit = i_cred_owed;
-  assign cause_refresh = (tx_timer_r >= i_refresh);
+  assign cause_refresh = refresh_full || refresh_short;
   assign cause_software = sw_pending_r || i_sw_exit;
   assign cause_hold = i_own_urgent || i_partner_hold;
   assign cause_any = cause_chunk || cause_replay || cause_ack_nak || cause_credit ||
@@ -263,26 +299,30 @@ module hsd_pm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tx_state_r    <= PM_TX_ACTIVE;
-      entry_limit_r <= pm_time_t'(PM_ENTRY_DEFAULT);
-      quiet_count_r <= '0;
-      tx_timer_r    <= '0;
-      sw_pending_r  <= 1'b0;
-      idle_req_r    <= 1'b0;
-      exit_req_r    <= 1'b0;
-      tx_hold_r     <= 1'b0;
-      exit_cause_r  <= PX_NONE;
-      evt_refresh_r <= 1'b0;
+      tx_state_r     <= PM_TX_ACTIVE;
+      entry_limit_r  <= pm_time_t'(PM_ENTRY_DEFAULT);
+      quiet_count_r  <= '0;
+      tx_timer_r     <= '0;
+      sw_pending_r   <= 1'b0;
+      fresh_time_r   <= '1;
+      refresh_long_r <= 1'b0;
+      idle_req_r     <= 1'b0;
+      exit_req_r     <= 1'b0;
+      tx_hold_r      <= 1'b0;
+      exit_cause_r   <= PX_NONE;
+      evt_refresh_r  <= 1'b0;
     end else begin
-      tx_state_r    <= tx_state_nxt;
-      entry_limit_r <= entry_limit_nxt;
-      quiet_count_r <= quiet_count_nxt;
-      tx_timer_r    <= tx_timer_nxt;
-      sw_pending_r  <= sw_pending_nxt;
-      idle_req_r    <= entry_go;
-      exit_req_r    <= exit_go;
-      tx_hold_r     <= tx_hold_nxt;
-      evt_refresh_r <= exit_go && refresh_alone;
+      tx_state_r     <= tx_state_nxt;
+      entry_limit_r  <= entry_limit_nxt;
+      quiet_count_r  <= quiet_count_nxt;
+      tx_timer_r     <= tx_timer_nxt;
+      sw_pending_r   <= sw_pending_nxt;
+      fresh_time_r   <= fresh_time_nxt;
+      refresh_long_r <= refresh_long_nxt;
+      idle_req_r     <= entry_go;
+      exit_req_r     <= exit_go;
+      tx_hold_r      <= tx_hold_nxt;
+      evt_refresh_r  <= exit_go && refresh_alone;
       if (exit_go) exit_cause_r <= cause;
     end
   end
@@ -528,6 +568,55 @@ module hsd_pm
   a_one_tx_request :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(idle_req_r && exit_req_r))
   else $error("hsd_pm: entry and exit requested together");
+
+  // Refresh interval of the current idle period, for the checks below
+  pm_time_t refresh_interval;
+  assign refresh_interval = (refresh_long_r || (i_refresh < PM_TIME_W'(REFRESH_SHORT))) ?
+                            i_refresh : PM_TIME_W'(REFRESH_SHORT);
+
+  a_short_period :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (tx_state_r == PM_TX_IDLE) && !refresh_long_r |-> (tx_timer_r <= PM_TIME_W'(SHORT_LAST)))
+  else $error("hsd_pm: short idle period held %0d cycles", tx_timer_r);
+
+  // A write of REFRESH can end the interval at once, so the check skips
+  // the cycle of a change
+  a_refresh_interval :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    exit_go && refresh_alone && $stable(
+      i_refresh
+  ) |-> (tx_timer_r >= refresh_interval) &&
+      ((tx_timer_r == PM_TIME_W'(HOLD_LAST)) || (tx_timer_r == refresh_interval)))
+  else $error("hsd_pm: refresh exit after %0d cycles, interval %0d", tx_timer_r, refresh_interval);
+
+  a_long_at_entry :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !entry_go |=> $stable(
+      refresh_long_r
+  ))
+  else $error("hsd_pm: refresh interval choice changed outside an entry decision");
+
+  a_fresh_clear :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    fresh_clear && i_active |=> (fresh_time_r == '0))
+  else $error("hsd_pm: freshness count not cleared after the exit");
+
+  a_fresh_link :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    !i_active |=> (fresh_time_r == '1))
+  else $error("hsd_pm: freshness count not saturated outside the active state");
+
+  a_fresh_saturate :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (fresh_time_r == '1) && !fresh_clear |=> (fresh_time_r == '1))
+  else $error("hsd_pm: freshness count wrapped");
+
+  a_fresh_step :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    (fresh_time_r != '1) && i_active && !fresh_clear |=>
+      (fresh_time_r == $past(
+      fresh_time_r
+  ) + PM_TIME_W'(1)))
+  else $error("hsd_pm: freshness count went from %0d to %0d", $past(fresh_time_r), fresh_time_r);
 `endif
 
 endmodule

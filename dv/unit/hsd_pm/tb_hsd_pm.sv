@@ -18,6 +18,7 @@ module tb_hsd_pm;
   localparam int HOLD = PM_MIN_HOLD;
   localparam int NUM_CAUSES = 7;
   localparam lane_idx_t NO_LANE = '1;
+  localparam int FRESH_TOP = 65535;
 
   int unsigned                        error_count;
   int unsigned                        check_count;
@@ -164,6 +165,8 @@ module tb_hsd_pm;
   int             m_quiet_run;
   int             m_entry_limit;
   bit             m_sw_owed;
+  int             m_fresh;
+  bit             m_long;
 
   // Receive side
   pm_rx_state_e   m_rx;
@@ -211,12 +214,22 @@ module tb_hsd_pm;
     return TBLOCK_WORDS * b + PM_FRAME_MARGIN;
   endfunction
 
+  // Refresh interval of an idle period: the whole REFRESH when the partner's
+  // catch-up is fresh enough at the entry decision, else at most
+  // PM_REFRESH_SHORT
+  function automatic int refresh_interval(input bit long_period, input int value);
+    if (long_period || value < PM_REFRESH_SHORT) return value;
+    return PM_REFRESH_SHORT;
+  endfunction
+
   task automatic model_reset();
     m_tx          = PM_TX_ACTIVE;
     m_tx_first    = cyc;
     m_quiet_run   = 0;
     m_entry_limit = PM_ENTRY_DEFAULT;
     m_sw_owed     = 0;
+    m_fresh       = FRESH_TOP;
+    m_long        = 0;
     m_rx          = PM_RX_ACTIVE;
     m_rx_first    = cyc;
     m_invalid_run = 0;
@@ -261,6 +274,9 @@ module tb_hsd_pm;
     // Shorter entry times are raised to PM_MIN_QUIET, one cycle after a change
     m_entry_limit = (int'(entry_time) < PM_MIN_QUIET) ? PM_MIN_QUIET : int'(entry_time);
 
+    // The interval is chosen at the entry decision and REFRESH read live
+    if (decide) m_long = (m_fresh + int'(refresh) <= PM_FRESH_BUDGET);
+
     // Causes by number, present in this cycle
     in_state = int'(n - m_tx_first) + 1;
     causes = '0;
@@ -268,7 +284,7 @@ module tb_hsd_pm;
     causes[PX_REPLAY] = replay_busy;
     causes[PX_ACK_NAK] = ack_owed || nak_owed;
     causes[PX_CREDIT] = cred_owed;
-    causes[PX_REFRESH] = (in_state - 1 >= int'(refresh));
+    causes[PX_REFRESH] = (in_state - 1 >= refresh_interval(m_long, int'(refresh)));
     causes[PX_SOFTWARE] = sw_exit || m_sw_owed;
     causes[PX_HOLD] = own_urgent || partner_hold;
     leave = active && (m_tx == PM_TX_IDLE) && (in_state >= HOLD) && (causes != '0);
@@ -293,6 +309,13 @@ module tb_hsd_pm;
       default:      next = PM_TX_ACTIVE;
     endcase
     if (!active) next = PM_TX_ACTIVE;
+
+    // Cycles since the first flit after the last exit, from 0 in the cycle
+    // after the exit is done, saturated outside the active state
+    if (!active) m_fresh = FRESH_TOP;
+    else if (m_tx == PM_TX_EXIT && tx_exit_done) m_fresh = 0;
+    else if (m_fresh < FRESH_TOP) m_fresh++;
+
     if (next != m_tx) m_tx_first = n + 1;
     m_tx = next;
     e_tx_state = next;
@@ -508,6 +531,69 @@ module tb_hsd_pm;
       if (tx_exit_done) t_exit_done = now;
     end
     ->monitored;
+  end
+
+  // ==========================================================================
+  // Refresh interval monitor
+  // ==========================================================================
+  // Takes the age of the partner's catch-up at each entry decision from the
+  // times of the last exit done and of the last cycle outside the active
+  // state. IDLE must end in the first cycle in which the refresh is due, and
+  // an exit by the refresh alone must fall in such a cycle. Runs at each
+  // rising edge on the values of the cycle that it closes.
+  longint       r_done_at;
+  longint       r_low_at;
+  int           r_refresh_last;
+  pm_tx_state_e r_state_last;
+  longint       r_idle_first;
+  int           r_fresh;
+  bit           r_long;
+  bit           r_due;
+  int           r_due_interval;
+  int           r_due_refresh;
+  int           n_refresh_long;
+  int           n_refresh_capped;
+
+  always @(posedge clk) begin
+    longint n;
+    longint since;
+    int     in_idle;
+    n = cyc + 1;
+    if (m_ready && rst_n) begin
+      // A cycle in which the refresh was due ends IDLE
+      if (r_due) begin
+        `CHECK(
+            tx_exit_req,
+            ("refresh due after %0d IDLE cycles, interval %0d, and no exit", n - 1 - r_idle_first, r_due_interval))
+      end
+      if (tx_exit_req && evt_refresh) begin
+        `CHECK(
+            r_due,
+            ("exit by the refresh alone after %0d IDLE cycles, before its interval", n - 1 - r_idle_first))
+        if (r_due && r_long && r_due_interval > PM_REFRESH_SHORT) n_refresh_long++;
+        if (r_due && !r_long && r_due_refresh > PM_REFRESH_SHORT) n_refresh_capped++;
+      end
+
+      // Entry decision in the cycle before
+      if (tx_idle_req) begin
+        since   = n - 1 - r_done_at - 1;
+        r_fresh = (r_low_at >= r_done_at || since > FRESH_TOP) ? FRESH_TOP : int'(since);
+        r_long  = (r_fresh + r_refresh_last <= PM_FRESH_BUDGET);
+      end
+
+      r_due = 0;
+      if (tx_state == PM_TX_IDLE) begin
+        if (r_state_last != PM_TX_IDLE) r_idle_first = n;
+        in_idle        = int'(n - r_idle_first);
+        r_due_refresh  = int'(refresh);
+        r_due_interval = refresh_interval(r_long, r_due_refresh);
+        r_due          = active && (in_idle >= HOLD - 1) && (in_idle >= r_due_interval);
+      end
+    end
+    if (!rst_n || !active) r_low_at = n;
+    if (tx_exit_done && tx_state == PM_TX_EXIT) r_done_at = n;
+    r_refresh_last = int'(refresh);
+    r_state_last   = tx_state;
   end
 
   // ==========================================================================
@@ -1135,6 +1221,187 @@ module tb_hsd_pm;
     tx_leave();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Refresh interval by the age of the partner's catch-up
+  // --------------------------------------------------------------------------
+  // Interval of an idle period entered with F and REFRESH as given
+  function automatic int planned_interval(input int fresh, input int value);
+    return refresh_interval(fresh + value <= PM_FRESH_BUDGET, value);
+  endfunction
+
+  // Waits for the refresh exit of the idle period that starts at first_idle
+  task automatic expect_refresh_exit(input longint first_idle, input int interval,
+                                     input string what);
+    int refreshes;
+    refreshes = n_refresh;
+    wait_tx_state(PM_TX_EXIT, interval + HOLD + 8, {what, ": refresh exit"});
+    `CHECK(
+        t_exit_req == first_idle + interval + 1 && exit_cause == PX_REFRESH && n_refresh == refreshes + 1,
+        ("%s: exit request %0d cycles after the start of IDLE with cause %s, expected %0d", what, t_exit_req - first_idle, exit_cause.name(), interval + 1))
+  endtask
+
+  // One idle period after the exit in progress: the timers are set in EXIT,
+  // the entry follows the stay and the entry time with nothing else to do,
+  // and REFRESH is written again after write_at IDLE cycles when write_at is
+  // not negative. F at the decision is the longer of the stay and the entry
+  // time less one.
+  task automatic fresh_round(input int refresh_value, input int entry_value, input int stay_value,
+                             input int write_at, input int new_refresh, input string what);
+    longint first_idle;
+    int     fresh;
+    int     interval;
+    bit     long_period;
+    `CHECK(tx_state == PM_TX_EXIT, ("%s: round started in %s", what, tx_state.name()))
+    refresh    = pm_time_t'(refresh_value);
+    entry_time = pm_time_t'(entry_value);
+    stay       = pm_time_t'(stay_value);
+    fresh      = (stay_value > entry_value - 1) ? stay_value : entry_value - 1;
+    tx_enter(first_idle);
+    `CHECK(
+        t_idle_req - t_exit_done - 2 == fresh && r_fresh == fresh,
+        ("%s: entry decision %0d cycles after the exit, F %0d, expected %0d", what, t_idle_req - t_exit_done, r_fresh, fresh))
+    long_period = (fresh + refresh_value <= PM_FRESH_BUDGET);
+    interval    = planned_interval(fresh, refresh_value);
+    if (write_at >= 0) begin
+      step(int'(first_idle + write_at - now_cycle()));
+      refresh  = pm_time_t'(new_refresh);
+      interval = refresh_interval(long_period, new_refresh);
+      if (interval < write_at) interval = write_at;
+    end
+    expect_refresh_exit(first_idle, interval, what);
+  endtask
+
+  // The first idle period after reset and after each return of the link is
+  // short, even right after an exit
+  task automatic run_refresh_short();
+    longint first_idle;
+    int     values     [8] = '{6144, 100, 3071, 3072, 3073, 4000, 7000, 65535};
+    int     interval;
+    entry_time = 50;
+    stay       = 0;
+    foreach (values[v]) begin
+      refresh = pm_time_t'(values[v]);
+      if (v > 0) begin
+        link_down(3);
+        step(2);
+      end
+      tx_enter(first_idle);
+      `CHECK(r_fresh == FRESH_TOP,
+             ("REFRESH %0d: F %0d at the first entry of the link", values[v], r_fresh))
+      interval = (values[v] < PM_REFRESH_SHORT) ? values[v] : PM_REFRESH_SHORT;
+      expect_refresh_exit(first_idle, interval, $sformatf("REFRESH %0d after link-up", values[v]));
+      unacked = 1;
+      wait_tx_state(PM_TX_ACTIVE, 400, "return");
+      step();
+    end
+
+    // The link leaves the active state in STAY after an exit
+    refresh = pm_time_t'(PM_REFRESH_DEFAULT);
+    stay    = pm_time_t'(PM_STAY_DEFAULT);
+    tx_enter(first_idle);
+    step(HOLD + 10);
+    sw_exit = 1;
+    step();
+    sw_exit = 0;
+    wait_tx_state(PM_TX_STAY, 400, "stay");
+    step(20);
+    link_down(2);
+    step(2);
+    tx_enter(first_idle);
+    `CHECK(r_fresh == FRESH_TOP, ("F %0d at the first entry after the link left in STAY", r_fresh))
+    expect_refresh_exit(first_idle, PM_REFRESH_SHORT, "link lost in STAY");
+
+    // After that exit, with the link kept, the next period is long
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, "link kept");
+  endtask
+
+  // Idle periods that start in the first ACTIVE cycle after the stay, with
+  // F + REFRESH on both sides of the budget, and REFRESH written in IDLE
+  task automatic run_refresh_fresh();
+    longint first_idle;
+    entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
+    refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
+    stay       = pm_time_t'(PM_STAY_DEFAULT);
+
+    // The short period after link-up gives the first exit
+    tx_enter(first_idle);
+    expect_refresh_exit(first_idle, PM_REFRESH_SHORT, "after link-up");
+
+    // Defaults, then REFRESH at the budget and one above
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, "defaults");
+    fresh_round(PM_FRESH_BUDGET - PM_STAY_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "F + REFRESH at the budget");
+    fresh_round(PM_FRESH_BUDGET - PM_STAY_DEFAULT + 1, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "F + REFRESH one above the budget");
+
+    // F at the budget and one above, by a longer entry time
+    fresh_round(PM_REFRESH_DEFAULT, PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 1, PM_STAY_DEFAULT, -1,
+                0, "F at the budget less REFRESH");
+    fresh_round(PM_REFRESH_DEFAULT, PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 2, PM_STAY_DEFAULT, -1,
+                0, "F one above the budget less REFRESH");
+
+    // The longest whole interval: no stay and the shortest entry time
+    fresh_round(PM_FRESH_BUDGET - PM_MIN_QUIET + 1, PM_MIN_QUIET, 0, -1, 0,
+                "no stay, REFRESH at the budget");
+    fresh_round(PM_FRESH_BUDGET - PM_MIN_QUIET + 2, PM_MIN_QUIET, 0, -1, 0,
+                "no stay, REFRESH one above the budget");
+
+    // REFRESH written in IDLE is read at once, and the choice made at the
+    // entry holds
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 7000,
+                "long, raised to 7000");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 4000,
+                "long, lowered to 4000");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 500,
+                "long, lowered below the IDLE time");
+    fresh_round(PM_REFRESH_DEFAULT, PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 2, PM_STAY_DEFAULT, 1000,
+                2000, "short, lowered to 2000");
+    fresh_round(PM_REFRESH_DEFAULT, PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 2, PM_STAY_DEFAULT, 1000,
+                5000, "short, lowered to 5000");
+    fresh_round(2000, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 5000, "long, raised to 5000");
+    fresh_round(2000, 6000, PM_STAY_DEFAULT, 1000, 5000, "short, raised to 5000");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 2000, 65535,
+                "long, raised to the top");
+  endtask
+
+  // An exit, traffic until F reaches a given age at the entry decision, and
+  // the idle period that follows
+  task automatic traffic_round(input longint fresh, input string what);
+    longint first_idle;
+    longint release_at;
+    int     fresh_seen;
+    int     limit;
+    `CHECK(tx_state == PM_TX_EXIT, ("%s: round started in %s", what, tx_state.name()))
+    limit = int'(entry_time);
+    set_cause(PX_CHUNK, 1);
+    wait_tx_state(PM_TX_STAY, 400, {what, ": stay"});
+    release_at = t_exit_done + fresh - limit + 2;
+    while (now_cycle() < release_at) step();
+    tx_enter(first_idle);
+    fresh_seen = (fresh > FRESH_TOP) ? FRESH_TOP : int'(fresh);
+    `CHECK(
+        t_idle_req - t_exit_done - 2 == fresh && r_fresh == fresh_seen,
+        ("%s: entry decision %0d cycles after the exit, F %0d, expected %0d", what, t_idle_req - t_exit_done, r_fresh, fresh_seen))
+    expect_refresh_exit(first_idle, planned_interval(fresh_seen, int'(refresh)), what);
+  endtask
+
+  task automatic run_refresh_after_traffic();
+    longint first_idle;
+    entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
+    refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
+    stay       = pm_time_t'(PM_STAY_DEFAULT);
+    tx_enter(first_idle);
+    expect_refresh_exit(first_idle, PM_REFRESH_SHORT, "after link-up");
+
+    traffic_round(PM_FRESH_BUDGET + 256, "traffic past the budget");
+    traffic_round(PM_FRESH_BUDGET - PM_REFRESH_DEFAULT, "traffic to the budget less REFRESH");
+    traffic_round(PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 1, "traffic to one above");
+    traffic_round(60000, "traffic until F + REFRESH needs 17 bits");
+    traffic_round(FRESH_TOP + 1 + 300, "traffic past the top of F");
+    traffic_round(2 * (FRESH_TOP + 1) + 1600, "traffic past twice the top of F");
+    traffic_round(1700, "traffic shorter than the budget");
+  endtask
+
   task automatic expect_at_refresh(input longint first_idle, input int value);
     longint expect_at;
     expect_at = first_idle + ((value >= HOLD - 1) ? value + 1 : HOLD);
@@ -1369,8 +1636,9 @@ module tb_hsd_pm;
     end
   endtask
 
-  // Counters at their limits: a long quiet run, a long ENTRY, the longest
-  // refresh interval, and a failed exit held in WAKE
+  // Counters at their limits: a long quiet run, a long ENTRY, REFRESH at its
+  // top, which the entry after so long a quiet run caps to the short
+  // interval, and a failed exit held in WAKE
   task automatic run_limits();
     longint first_idle;
     int     limit;
@@ -1391,8 +1659,8 @@ module tb_hsd_pm;
     idle_delay = 9;
     wait_tx_state(PM_TX_EXIT, 70000, "refresh exit");
     `CHECK(
-        t_exit_req == first_idle + 65536 && exit_cause == PX_REFRESH,
-        ("longest refresh: exit request %0d cycles after the start of IDLE", t_exit_req - first_idle))
+        t_exit_req == first_idle + PM_REFRESH_SHORT + 1 && exit_cause == PX_REFRESH,
+        ("REFRESH at its top: exit request %0d cycles after the start of IDLE", t_exit_req - first_idle))
     unacked = 1;
     wait_tx_state(PM_TX_ACTIVE, 400, "return");
 
@@ -1428,6 +1696,44 @@ module tb_hsd_pm;
   longint   p_low_power_off;
   int       p_skew          [NUM_PHY_LANES];
   int       p_marker_in;
+
+  // Calm stretches, with no exit cause, the partner awake and the link up,
+  // let idle periods run to their refresh exits at REFRESH values on both
+  // sides of PM_REFRESH_SHORT and of the budget. Their draws take a seed of
+  // their own.
+  localparam int CALM_EVERY = 25000;
+  localparam int CALM_MIN = 7000;
+  localparam int CALM_MAX = 12000;
+
+  int       calm_seed = 1;
+  int       calm_left;
+  int       calm_count;
+  pm_time_t calm_refresh;
+  pm_time_t refresh_base;
+
+  task automatic calm_start(input int k);
+    int limit;
+    int fresh;
+    int value;
+    if (k % CALM_EVERY != CALM_EVERY / 2) return;
+    calm_left = CALM_MIN + {$random(calm_seed)} % (CALM_MAX - CALM_MIN + 1);
+    enable = 1;
+    partner_support = 1;
+    if (entry_time == 0) entry_time = pm_time_t'(1 + {$random(calm_seed)} % 60);
+
+    // F after a refresh exit is the longer of the stay and the entry limit
+    // less one
+    limit = (int'(entry_time) < PM_MIN_QUIET) ? PM_MIN_QUIET : int'(entry_time);
+    fresh = (int'(stay) > limit - 1) ? int'(stay) : limit - 1;
+    case (calm_count % 4)
+      0: value = PM_FRESH_BUDGET + {$random(calm_seed)} % 2000;
+      1: value = PM_REFRESH_SHORT + 1 + {$random(calm_seed)} % 3000;
+      2: value = PM_FRESH_BUDGET - fresh - 2 + {$random(calm_seed)} % 5;
+      default: value = 1000 + {$random(calm_seed)} % 2000;
+    endcase
+    calm_refresh = pm_time_t'(value);
+    calm_count++;
+  endtask
 
   task automatic random_tx_inputs();
     logic [7:0] level;
@@ -1469,13 +1775,28 @@ module tb_hsd_pm;
     if (partner_hold) partner_hold = ($urandom_range(255) != 0);
     else partner_hold = ($urandom_range(40 * cause_rate - 1) == 0);
     sw_exit = ($urandom_range(cause_rate * 5) == 0);
-    if ($urandom_range(4000) == 0) enable = !enable || ($urandom_range(3) != 0);
-    if ($urandom_range(4000) == 0) partner_support = !partner_support || ($urandom_range(3) != 0);
-    if ($urandom_range(3000) == 0)
+    if ($urandom_range(4000) == 0 && calm_left == 0) enable = !enable || ($urandom_range(3) != 0);
+    if ($urandom_range(4000) == 0 && calm_left == 0)
+      partner_support = !partner_support || ($urandom_range(3) != 0);
+    if ($urandom_range(3000) == 0 && calm_left == 0)
       entry_time = pm_time_t'($urandom_range(3) == 0 ? 0 : $urandom_range(1, 60));
-    if ($urandom_range(3000) == 0) refresh = pm_time_t'($urandom_range(300));
+    if ($urandom_range(3000) == 0) refresh_base = pm_time_t'($urandom_range(300));
     if ($urandom_range(3000) == 0) stay = pm_time_t'($urandom_range(120));
     if ($urandom_range(3000) == 0) own_blocks = pm_exit_t'($urandom_range(15));
+
+    // No exit cause in a calm stretch
+    refresh = refresh_base;
+    if (calm_left > 0) begin
+      calm_left--;
+      {egr_valid, replay_busy, unacked, ack_owed, nak_owed, cred_owed} = '0;
+
+      flit_busy                                                        = 0;
+      own_hold                                                         = 0;
+      own_urgent                                                       = 0;
+      partner_hold                                                     = 0;
+      sw_exit                                                          = 0;
+      refresh                                                          = calm_refresh;
+    end
   endtask
 
   task automatic partner_down();
@@ -1509,13 +1830,13 @@ module tb_hsd_pm;
       P_LINK: begin
         rx_valid         = '1;
         phy_rx_elec_idle = '0;
-        if ($urandom_range(idle_rate) == 0) begin
+        if ($urandom_range(idle_rate) == 0 && calm_left == 0) begin
           p_state = P_GOING;
           p_wait = $urandom_range(8, 14);
           p_fate = $urandom_range(9);
           rx_idle_flit = (p_fate != 0);
           for (int l = 0; l < NUM_PHY_LANES; l++) p_skew[l] = $urandom_range(3);
-        end else if ($urandom_range(idle_rate * 2) == 0) begin
+        end else if ($urandom_range(idle_rate * 2) == 0 && calm_left == 0) begin
           // Short loss of every map lane
           p_state = P_GLITCH;
           p_wait  = $urandom_range(1, PM_INVALID_ENTRY + 1);
@@ -1595,23 +1916,26 @@ module tb_hsd_pm;
     endcase
 
     // A failed exit retrains, and the link sometimes leaves on its own
-    if (p_state != P_DOWN && (retrain_req || $urandom_range(6000) == 0)) partner_down();
+    if (p_state != P_DOWN && (retrain_req || ($urandom_range(6000) == 0 && calm_left == 0)))
+      partner_down();
   endtask
 
   task automatic run_random();
     logic half;
-    idle_delay = 9;
-    entry_time = pm_time_t'($urandom_range(5, 40));
-    refresh    = pm_time_t'($urandom_range(30, 250));
-    stay       = pm_time_t'($urandom_range(0, 80));
-    own_blocks = pm_exit_t'($urandom_range(2, 6));
-    rx_map     = pick_map($urandom_range(5), half);
-    rx_half    = half;
-    p_state    = P_LINK;
-    p_wait     = 0;
+    idle_delay   = 9;
+    entry_time   = pm_time_t'($urandom_range(5, 40));
+    refresh      = pm_time_t'($urandom_range(30, 250));
+    stay         = pm_time_t'($urandom_range(0, 80));
+    own_blocks   = pm_exit_t'($urandom_range(2, 6));
+    rx_map       = pick_map($urandom_range(5), half);
+    refresh_base = refresh;
+    rx_half      = half;
+    p_state      = P_LINK;
+    p_wait       = 0;
     for (int k = 0; k < cycles; k++) begin
       idle_delay = $urandom_range(5, 12);
       flit_wait  = $urandom_range(0, 7);
+      calm_start(k);
       random_tx_inputs();
       random_rx_inputs();
       step();
@@ -1656,6 +1980,9 @@ module tb_hsd_pm;
     done_due         = -1;
     lanes_idle_last  = 0;
     exit_seen_last   = 0;
+    r_done_at        = -1;
+    r_low_at         = 0;
+    r_state_last     = PM_TX_ACTIVE;
     active_last      = 0;
     t_wake           = -1;
     quiet_all();
@@ -1667,19 +1994,22 @@ module tb_hsd_pm;
     step(2);
 
     case (scenario)
-      "entry_conditions": run_entry_conditions();
-      "exit_causes":      run_exit_causes();
-      "exit_in_entry":    run_exit_in_entry();
-      "min_hold":         run_min_hold();
-      "refresh_stay":     run_refresh_stay();
-      "rx_invalid":       run_rx_invalid();
-      "rx_exit":          run_rx_exit();
-      "leave_active":     run_leave_active();
-      "limits":           run_limits();
-      "hold":             run_hold();
-      "hold_urgent":      run_hold_urgent();
-      "random":           run_random();
-      default:            fail($sformatf("unknown scenario %s", scenario));
+      "entry_conditions":      run_entry_conditions();
+      "exit_causes":           run_exit_causes();
+      "exit_in_entry":         run_exit_in_entry();
+      "min_hold":              run_min_hold();
+      "refresh_stay":          run_refresh_stay();
+      "rx_invalid":            run_rx_invalid();
+      "rx_exit":               run_rx_exit();
+      "leave_active":          run_leave_active();
+      "limits":                run_limits();
+      "hold":                  run_hold();
+      "hold_urgent":           run_hold_urgent();
+      "refresh_short":         run_refresh_short();
+      "refresh_fresh":         run_refresh_fresh();
+      "refresh_after_traffic": run_refresh_after_traffic();
+      "random":                run_random();
+      default:                 fail($sformatf("unknown scenario %s", scenario));
     endcase
     step(5);
 
@@ -1690,13 +2020,16 @@ module tb_hsd_pm;
           ("random run missed an event: entries %0d false wakes %0d fails %0d catch-ups %0d refreshes %0d", n_entries, n_false_wakes, n_fails, n_catch_ups, n_refresh))
       for (int c = 1; c <= NUM_CAUSES; c++)
         `CHECK(n_exits[c] > 0, ("random run made no exit with cause %0d", c))
+      `CHECK(
+          n_refresh_long > 0 && n_refresh_capped > 0,
+          ("random run missed a refresh exit: %0d long above PM_REFRESH_SHORT, %0d short with REFRESH above it", n_refresh_long, n_refresh_capped))
     end
 
     $display(
-        "RESULT entries=%0d exits=%0d/%0d/%0d/%0d/%0d/%0d/%0d refreshes=%0d wakes=%0d false_wakes=%0d fails=%0d catch_ups=%0d tx_idle_cycles=%0d checks=%0d",
+        "RESULT entries=%0d exits=%0d/%0d/%0d/%0d/%0d/%0d/%0d refreshes=%0d long=%0d capped=%0d wakes=%0d false_wakes=%0d fails=%0d catch_ups=%0d tx_idle_cycles=%0d checks=%0d",
         n_entries, n_exits[1], n_exits[2], n_exits[3], n_exits[4], n_exits[5], n_exits[6],
-        n_exits[7], n_refresh, n_wakes, n_false_wakes, n_fails, n_catch_ups, n_tx_idle_cycles,
-        check_count);
+        n_exits[7], n_refresh, n_refresh_long, n_refresh_capped, n_wakes, n_false_wakes, n_fails,
+        n_catch_ups, n_tx_idle_cycles, check_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
     $finish;
