@@ -5,8 +5,10 @@
 module hsd_pm_props
   import hsd_pkg::*;
 #(
-    parameter int unsigned MIN_HOLD  = PM_MIN_HOLD,
-    parameter int unsigned MIN_QUIET = PM_MIN_QUIET
+    parameter int unsigned MIN_HOLD      = PM_MIN_HOLD,
+    parameter int unsigned MIN_QUIET     = PM_MIN_QUIET,
+    parameter int unsigned FRESH_BUDGET  = PM_FRESH_BUDGET,
+    parameter int unsigned REFRESH_SHORT = PM_REFRESH_SHORT
 ) (
     input logic                             i_clk,
     input logic                             i_rst_n,
@@ -28,6 +30,7 @@ module hsd_pm_props
     input logic                             i_nak_owed,
     input logic                             i_cred_owed,
     input logic                             i_tx_idle_start,
+    input logic                             i_tx_exit_done,
     input logic                             o_tx_idle_req,
     input logic                             o_tx_exit_req,
     input logic                             o_tx_hold,
@@ -35,7 +38,9 @@ module hsd_pm_props
     input pm_time_t                         tx_timer_r,
     input logic                             sw_pending_r,
     input pm_time_t                         quiet_count_r,
-    input pm_time_t                         entry_limit_r
+    input pm_time_t                         entry_limit_r,
+    input pm_time_t                         fresh_time_r,
+    input logic                             refresh_long_r
 );
 
   logic clear;
@@ -61,6 +66,36 @@ module hsd_pm_props
   assign entry_allowed = quiet && i_active && i_enable && i_partner_support &&
                          (i_entry_time != '0) && (tx_state_r == PM_TX_ACTIVE);
 
+  // Cycles since the first flit after the last exit, all ones after a cycle
+  // outside the active state, and the interval choice of the entry decision
+  // in the cycle before: the whole REFRESH when F + REFRESH is within the
+  // budget, else the lower of REFRESH and the short interval
+  pm_time_t fresh_r;
+  logic     fits;
+  logic     fits_d1_r;
+  logic     long_d1_r;
+  logic     long_period;
+  pm_time_t interval;
+
+  assign fits = ({1'b0, fresh_r} + {1'b0, i_refresh}) <= (PM_TIME_W + 1)'(FRESH_BUDGET);
+  assign long_period = o_tx_idle_req ? fits_d1_r : long_d1_r;
+  assign interval = (long_period || (i_refresh < pm_time_t'(REFRESH_SHORT))) ? i_refresh :
+                    pm_time_t'(REFRESH_SHORT);
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      fresh_r   <= '1;
+      fits_d1_r <= 1'b0;
+      long_d1_r <= 1'b0;
+    end else begin
+      if (!i_active) fresh_r <= '1;
+      else if ((tx_state_r == PM_TX_EXIT) && i_tx_exit_done) fresh_r <= '0;
+      else if (fresh_r != '1) fresh_r <= fresh_r + 1'b1;
+      fits_d1_r <= fits;
+      long_d1_r <= long_period;
+    end
+  end
+
   // IDLE cycles before the current one, a software request seen since the
   // entry decision, and the run of IDLE cycles with an exit cause. The own
   // HOLD is a cause only once it is urgent.
@@ -74,10 +109,13 @@ module hsd_pm_props
   logic         prompt;
   logic         prompt_d1_r;
   logic         cause_d1_r;
+  logic         refresh_due;
+  logic         other_cause;
 
-  assign cause = (i_egr_valid != '0) || i_replay_busy || i_ack_owed || i_nak_owed ||
-                 i_cred_owed || i_sw_exit || sw_owed_r || (idle_count_r >= i_refresh) ||
-                 i_own_urgent || i_partner_hold;
+  assign refresh_due = (idle_count_r >= interval);
+  assign other_cause = (i_egr_valid != '0) || i_replay_busy || i_ack_owed || i_nak_owed ||
+                       i_cred_owed || i_sw_exit || sw_owed_r || i_own_urgent || i_partner_hold;
+  assign cause = other_cause || refresh_due;
   assign prompt = in_idle && i_active && cause && (idle_count_r >= pm_time_t'(MIN_HOLD - 1));
 
   always_ff @(posedge i_clk) begin
@@ -100,6 +138,31 @@ module hsd_pm_props
                       (cause_run_r == '1) ? cause_run_r : cause_run_r + 1'b1;
       prompt_d1_r <= prompt;
       cause_d1_r <= in_idle && i_active && cause;
+    end
+  end
+
+  // An IDLE cycle with the refresh as the only cause and REFRESH as in the
+  // cycle before, with its IDLE count and interval
+  pm_time_t refresh_d1_r;
+  logic     refresh_only_d1_r;
+  pm_time_t count_d1_r;
+  pm_time_t interval_d1_r;
+  logic     long_exit_d1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      refresh_d1_r      <= '0;
+      refresh_only_d1_r <= 1'b0;
+      count_d1_r        <= '0;
+      interval_d1_r     <= '0;
+      long_exit_d1_r    <= 1'b0;
+    end else begin
+      refresh_d1_r <= i_refresh;
+      refresh_only_d1_r <= in_idle && i_active && refresh_due && !other_cause &&
+                           (i_refresh == refresh_d1_r);
+      count_d1_r <= idle_count_r;
+      interval_d1_r <= interval;
+      long_exit_d1_r <= long_period;
     end
   end
 
@@ -156,6 +219,8 @@ module hsd_pm_props
   logic partner_exit_ok;
   logic exit_cause_ok;
   logic urgent_exit_ok;
+  logic short_ok;
+  logic interval_ok;
 
   // The entry decision is taken only in a quiet cycle, ENTRY starts only
   // with it, and IDLE follows only ENTRY and the idle start
@@ -186,6 +251,16 @@ module hsd_pm_props
   assign exit_cause_ok = !o_tx_exit_req || cause_d1_r;
   assign urgent_exit_ok = !(in_idle && i_active && i_own_urgent) ||
                           (urgent_run_r < pm_time_t'(MIN_HOLD));
+
+  // A short period ends by the short interval, and an exit by the refresh
+  // alone falls exactly at the interval or the end of the hold, unless
+  // REFRESH was written in the cycle before
+  assign short_ok = !in_idle || long_period ||
+                    (idle_count_r <= pm_time_t'(REFRESH_SHORT)) ||
+                    (idle_count_r <= pm_time_t'(MIN_HOLD - 1));
+  assign interval_ok = !(o_tx_exit_req && refresh_only_d1_r) ||
+                       (count_d1_r == ((interval_d1_r > pm_time_t'(MIN_HOLD - 1)) ? interval_d1_r :
+                                       pm_time_t'(MIN_HOLD - 1)));
 
 `ifdef FORMAL
   // ==========================================================================
@@ -260,6 +335,8 @@ module hsd_pm_props
       p_exit_cause : assert (exit_cause_ok);
       p_own_urgent_exit : assert (urgent_exit_ok);
       p_flit_acked : assert (!(in_entry || in_idle) || (!open_r && !counted_r));
+      p_short_period : assert (short_ok);
+      p_refresh_interval : assert (interval_ok);
     end
   end
 
@@ -281,6 +358,8 @@ module hsd_pm_props
       h_cause_idle : assert (!cause_d1_r || state_d1_r == PM_TX_IDLE);
       h_quiet_offer : assert (quiet_count_r == '0 || !offered_r);
       h_request_offer : assert (!o_tx_idle_req || !offered_r);
+      h_fresh : assert (fresh_time_r == fresh_r);
+      h_long : assert (refresh_long_r == long_period);
     end
   end
 
@@ -303,6 +382,12 @@ module hsd_pm_props
       cover (in_idle && i_active && i_own_urgent && !i_partner_hold &&
              urgent_run_r == pm_time_t'(MIN_HOLD - 1));
       c_plain_stays : cover (in_idle && i_active && plain_run_r == pm_time_t'(MIN_HOLD + 2));
+      c_refresh_long :
+      cover (o_tx_exit_req && refresh_only_d1_r && long_exit_d1_r &&
+             interval_d1_r > pm_time_t'(REFRESH_SHORT));
+      c_refresh_capped :
+      cover (o_tx_exit_req && refresh_only_d1_r && !long_exit_d1_r &&
+             refresh_d1_r > pm_time_t'(REFRESH_SHORT));
     end
   end
 `endif
@@ -347,11 +432,20 @@ module hsd_pm_props
   a_own_urgent_exit :
   assert property (@(posedge i_clk) disable iff (clear) urgent_exit_ok)
   else $error("hsd_pm_props: urgent own HOLD held %0d cycles in IDLE", urgent_run_r);
+  a_short_period :
+  assert property (@(posedge i_clk) disable iff (clear) short_ok)
+  else $error("hsd_pm_props: short idle period held %0d cycles", idle_count_r);
+  a_refresh_interval :
+  assert property (@(posedge i_clk) disable iff (clear) interval_ok)
+  else
+    $error("hsd_pm_props: refresh exit after %0d cycles, interval %0d", count_d1_r, interval_d1_r);
 `endif
 
 endmodule
 
 bind hsd_pm hsd_pm_props #(
-    .MIN_HOLD (MIN_HOLD),
-    .MIN_QUIET(MIN_QUIET)
+    .MIN_HOLD     (MIN_HOLD),
+    .MIN_QUIET    (MIN_QUIET),
+    .FRESH_BUDGET (FRESH_BUDGET),
+    .REFRESH_SHORT(REFRESH_SHORT)
 ) u_props (.*);
