@@ -332,10 +332,10 @@ package hsd_pkg;
   localparam int unsigned PM_INVALID_ENTRY = 8;
   localparam int unsigned PM_FRAME_MARGIN = 64;
   localparam int unsigned PM_IDLE_FLITS = 2;
-  // Cycles from the first flit after an exit to a refresh exit that the partner's catch-up covers
-  localparam int unsigned PM_FRESH_BUDGET = 7744;
-  // Refresh interval of an idle period entered too late for that budget
-  localparam int unsigned PM_REFRESH_SHORT = 3072;
+  // Budget count loaded at the first flit after an exit, less 16 per exit block
+  localparam int unsigned PM_REFRESH_BUDGET = 7824;
+  // Lowest refresh cap, which covers an entry at any age of the partner's eye edges
+  localparam int unsigned PM_REFRESH_FLOOR = 3072;
 
   // PHY power timing, in cycles
   localparam int unsigned PHY_TX_WAKE = 8;

@@ -5,13 +5,13 @@
 module hsd_pm
   import hsd_pkg::*;
 #(
-    parameter int unsigned NUM_MODULES   = 1,
-    parameter int unsigned MIN_HOLD      = PM_MIN_HOLD,
-    parameter int unsigned MIN_QUIET     = PM_MIN_QUIET,
-    parameter int unsigned INVALID_ENTRY = PM_INVALID_ENTRY,
-    parameter int unsigned FRAME_MARGIN  = PM_FRAME_MARGIN,
-    parameter int unsigned FRESH_BUDGET  = PM_FRESH_BUDGET,
-    parameter int unsigned REFRESH_SHORT = PM_REFRESH_SHORT
+    parameter int unsigned NUM_MODULES    = 1,
+    parameter int unsigned MIN_HOLD       = PM_MIN_HOLD,
+    parameter int unsigned MIN_QUIET      = PM_MIN_QUIET,
+    parameter int unsigned INVALID_ENTRY  = PM_INVALID_ENTRY,
+    parameter int unsigned FRAME_MARGIN   = PM_FRAME_MARGIN,
+    parameter int unsigned REFRESH_BUDGET = PM_REFRESH_BUDGET,
+    parameter int unsigned REFRESH_FLOOR  = PM_REFRESH_FLOOR
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -77,9 +77,12 @@ module hsd_pm
   localparam int unsigned FRAME_W = $clog2(FRAME_MAX + 1);
 
   localparam int unsigned NUM_LINK_LANES = NUM_MODULES * NUM_PHY_LANES;
-  localparam int unsigned SHORT_LAST = (REFRESH_SHORT > HOLD_LAST) ? REFRESH_SHORT : HOLD_LAST;
+  localparam int unsigned BUDGET_W = $clog2(REFRESH_BUDGET + 1);
+  localparam int unsigned BUDGET_TOP = REFRESH_BUDGET - PM_EXIT_MIN * TBLOCK_WORDS;
+  localparam int unsigned CAP_TOP = (BUDGET_TOP > REFRESH_FLOOR) ? BUDGET_TOP : REFRESH_FLOOR;
 
   typedef logic [INVALID_W-1:0] invalid_count_t;
+  typedef logic [BUDGET_W-1:0] budget_t;
   typedef logic [NUM_LINK_LANES-1:0] link_mask_t;
   typedef logic [FRAME_W-1:0] frame_time_t;
 
@@ -108,14 +111,13 @@ module hsd_pm
   logic           refresh_alone;
 
   // Refresh interval
-  pm_time_t       fresh_time_r;
-  pm_time_t       fresh_time_nxt;
-  logic           fresh_clear;
-  logic           fresh_fits;
-  logic           refresh_long_r;
-  logic           refresh_long_nxt;
-  logic           refresh_full;
-  logic           refresh_short;
+  pm_exit_t       partner_blocks;
+  budget_t        budget_load;
+  logic           budget_go;
+  budget_t        budget_r;
+  budget_t        budget_nxt;
+  budget_t        cap_r;
+  budget_t        cap_nxt;
 
   // Exit causes
   logic           cause_chunk;
@@ -204,27 +206,30 @@ module hsd_pm
   end
 
   // --------------------------------------------------------------------------
-  // Refresh interval
+  // Refresh cap
   // --------------------------------------------------------------------------
   // The partner's receiver runs its catch-up update right after every exit
-  // of this transmitter, so only an idle period that starts soon enough
-  // after the first flit of that exit may take the whole refresh interval.
-  // The choice is latched at the entry decision, which keeps the sum off the
-  // exit decision.
-  assign fresh_clear = (tx_state_r == PM_TX_EXIT) && i_tx_exit_done;
+  // of this transmitter. The budget counts down from the first flit after
+  // the exit, and the entry decision latches it as the cap of the idle
+  // period, never below the floor. REFRESH is still read live, so only the
+  // cap keeps a write of REFRESH in IDLE from lengthening the period.
+  assign partner_blocks = (i_partner_exit_blocks < pm_exit_t'(PM_EXIT_MIN)) ?
+                          pm_exit_t'(PM_EXIT_MIN) : i_partner_exit_blocks;
+  assign budget_load = budget_t'(REFRESH_BUDGET) - (budget_t'(partner_blocks) << BLOCK_SH);
+  assign budget_go = (tx_state_r == PM_TX_EXIT) && i_tx_exit_done;
 
   always_comb begin
-    fresh_time_nxt = (fresh_time_r == '1) ? fresh_time_r : fresh_time_r + PM_TIME_W'(1);
-    if (fresh_clear) fresh_time_nxt = '0;
-    if (!i_active) fresh_time_nxt = '1;
+    budget_nxt = (budget_r == '0) ? budget_r : budget_r - budget_t'(1);
+    if (budget_go) budget_nxt = budget_load;
+    if (!i_active) budget_nxt = '0;
   end
 
-  assign fresh_fits = ({1'b0, fresh_time_r} + {1'b0, i_refresh}) <= (PM_TIME_W + 1)'(FRESH_BUDGET);
-  assign refresh_long_nxt = entry_go ? fresh_fits : refresh_long_r;
-
-  // A short interval is the lower of REFRESH and REFRESH_SHORT
-  assign refresh_full = (tx_timer_r >= i_refresh);
-  assign refresh_short = !refresh_long_r && (tx_timer_r >= PM_TIME_W'(REFRESH_SHORT));
+  always_comb begin
+    cap_nxt = cap_r;
+    if (entry_go) begin
+      cap_nxt = (budget_r >= budget_t'(REFRESH_FLOOR)) ? budget_r : budget_t'(REFRESH_FLOOR);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Exit causes
@@ -235,7 +240,7 @@ module hsd_pm
   assign cause_replay = i_replay_busy;
   assign cause_ack_nak = i_ack_owed || i_nak_owed;
   assign cause_credit = i_cred_owed;
-  assign cause_refresh = refresh_full || refresh_short;
+  assign cause_refresh = (tx_timer_r >= i_refresh) || (tx_timer_r >= PM_TIME_W'(cap_r));
   assign cause_software = sw_pending_r || i_sw_exit;
   assign cause_hold = i_own_urgent || i_partner_hold;
   assign cause_any = cause_chunk || cause_replay || cause_ack_nak || cause_credit ||
@@ -299,30 +304,30 @@ module hsd_pm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tx_state_r     <= PM_TX_ACTIVE;
-      entry_limit_r  <= pm_time_t'(PM_ENTRY_DEFAULT);
-      quiet_count_r  <= '0;
-      tx_timer_r     <= '0;
-      sw_pending_r   <= 1'b0;
-      fresh_time_r   <= '1;
-      refresh_long_r <= 1'b0;
-      idle_req_r     <= 1'b0;
-      exit_req_r     <= 1'b0;
-      tx_hold_r      <= 1'b0;
-      exit_cause_r   <= PX_NONE;
-      evt_refresh_r  <= 1'b0;
+      tx_state_r    <= PM_TX_ACTIVE;
+      entry_limit_r <= pm_time_t'(PM_ENTRY_DEFAULT);
+      quiet_count_r <= '0;
+      tx_timer_r    <= '0;
+      sw_pending_r  <= 1'b0;
+      budget_r      <= '0;
+      cap_r         <= budget_t'(REFRESH_FLOOR);
+      idle_req_r    <= 1'b0;
+      exit_req_r    <= 1'b0;
+      tx_hold_r     <= 1'b0;
+      exit_cause_r  <= PX_NONE;
+      evt_refresh_r <= 1'b0;
     end else begin
-      tx_state_r     <= tx_state_nxt;
-      entry_limit_r  <= entry_limit_nxt;
-      quiet_count_r  <= quiet_count_nxt;
-      tx_timer_r     <= tx_timer_nxt;
-      sw_pending_r   <= sw_pending_nxt;
-      fresh_time_r   <= fresh_time_nxt;
-      refresh_long_r <= refresh_long_nxt;
-      idle_req_r     <= entry_go;
-      exit_req_r     <= exit_go;
-      tx_hold_r      <= tx_hold_nxt;
-      evt_refresh_r  <= exit_go && refresh_alone;
+      tx_state_r    <= tx_state_nxt;
+      entry_limit_r <= entry_limit_nxt;
+      quiet_count_r <= quiet_count_nxt;
+      tx_timer_r    <= tx_timer_nxt;
+      sw_pending_r  <= sw_pending_nxt;
+      budget_r      <= budget_nxt;
+      cap_r         <= cap_nxt;
+      idle_req_r    <= entry_go;
+      exit_req_r    <= exit_go;
+      tx_hold_r     <= tx_hold_nxt;
+      evt_refresh_r <= exit_go && refresh_alone;
       if (exit_go) exit_cause_r <= cause;
     end
   end
@@ -486,6 +491,11 @@ module hsd_pm
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  // Budget load at the longest exit
+  if (REFRESH_BUDGET <= ((1 << PM_EXIT_W) - 1) * TBLOCK_WORDS) begin : g_bad_budget
+    $error("hsd_pm: REFRESH_BUDGET must exceed the cycles of 15 exit blocks");
+  end
+
 `ifndef SYNTHESIS
   // Longest EXIT: the request cycle, the exit blocks, the marker and up to
   // one flit of waiting for the first flit start
@@ -571,13 +581,19 @@ module hsd_pm
 
   // Refresh interval of the current idle period, for the checks below
   pm_time_t refresh_interval;
-  assign refresh_interval = (refresh_long_r || (i_refresh < PM_TIME_W'(REFRESH_SHORT))) ?
-                            i_refresh : PM_TIME_W'(REFRESH_SHORT);
+  budget_t  budget_expect;
+  assign refresh_interval = (i_refresh < PM_TIME_W'(cap_r)) ? i_refresh : PM_TIME_W'(cap_r);
+  assign budget_expect = budget_t'(REFRESH_BUDGET - TBLOCK_WORDS * int'(partner_blocks));
 
-  a_short_period :
+  // A lowered REFRESH ends the period in the cycle of the write, so the
+  // timer is held to REFRESH of the cycle before
+  a_refresh_cap :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    (tx_state_r == PM_TX_IDLE) && !refresh_long_r |-> (tx_timer_r <= PM_TIME_W'(SHORT_LAST)))
-  else $error("hsd_pm: short idle period held %0d cycles", tx_timer_r);
+    (tx_state_r == PM_TX_IDLE) && (tx_timer_r > PM_TIME_W'(HOLD_LAST)) |->
+      (tx_timer_r <= PM_TIME_W'(cap_r)) && (tx_timer_r <= $past(
+      i_refresh
+  )))
+  else $error("hsd_pm: idle period held %0d cycles, cap %0d", tx_timer_r, cap_r);
 
   // A write of REFRESH can end the interval at once, so the check skips
   // the cycle of a change
@@ -589,34 +605,47 @@ module hsd_pm
       ((tx_timer_r == PM_TIME_W'(HOLD_LAST)) || (tx_timer_r == refresh_interval)))
   else $error("hsd_pm: refresh exit after %0d cycles, interval %0d", tx_timer_r, refresh_interval);
 
-  a_long_at_entry :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !entry_go |=> $stable(
-      refresh_long_r
-  ))
-  else $error("hsd_pm: refresh interval choice changed outside an entry decision");
+  a_cap_at_entry :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !entry_go |=> $stable(cap_r))
+  else $error("hsd_pm: refresh cap changed outside an entry decision");
 
-  a_fresh_clear :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    fresh_clear && i_active |=> (fresh_time_r == '0))
-  else $error("hsd_pm: freshness count not cleared after the exit");
+  a_cap_value :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) entry_go |=> (cap_r == (($past(
+      budget_r
+  ) >= budget_t'(REFRESH_FLOOR)) ? $past(
+      budget_r
+  ) : budget_t'(REFRESH_FLOOR))))
+  else $error("hsd_pm: refresh cap %0d latched from budget %0d", cap_r, $past(budget_r));
 
-  a_fresh_link :
+  a_cap_range :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    !i_active |=> (fresh_time_r == '1))
-  else $error("hsd_pm: freshness count not saturated outside the active state");
+    (cap_r >= budget_t'(REFRESH_FLOOR)) && (cap_r <= budget_t'(CAP_TOP)))
+  else $error("hsd_pm: refresh cap %0d out of range", cap_r);
 
-  a_fresh_saturate :
+  a_budget_load :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    (fresh_time_r == '1) && !fresh_clear |=> (fresh_time_r == '1))
-  else $error("hsd_pm: freshness count wrapped");
+    budget_go && i_active |=> (budget_r == $past(
+      budget_expect
+  )))
+  else $error("hsd_pm: budget %0d after the exit, expected %0d", budget_r, $past(budget_expect));
 
-  a_fresh_step :
+  a_budget_link :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !i_active |=> (budget_r == '0))
+  else $error("hsd_pm: budget %0d after a cycle outside the active state", budget_r);
+
+  a_budget_step :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    (fresh_time_r != '1) && i_active && !fresh_clear |=>
-      (fresh_time_r == $past(
-      fresh_time_r
-  ) + PM_TIME_W'(1)))
-  else $error("hsd_pm: freshness count went from %0d to %0d", $past(fresh_time_r), fresh_time_r);
+    i_active && !budget_go |=> (budget_r == (($past(
+      budget_r
+  ) == '0) ? '0 : $past(
+      budget_r
+  ) - budget_t'(1))))
+  else $error("hsd_pm: budget went from %0d to %0d", $past(budget_r), budget_r);
+
+  a_budget_range :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    budget_r <= budget_t'(BUDGET_TOP))
+  else $error("hsd_pm: budget %0d above its load", budget_r);
 `endif
 
 endmodule

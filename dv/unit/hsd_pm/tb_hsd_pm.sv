@@ -18,7 +18,11 @@ module tb_hsd_pm;
   localparam int HOLD = PM_MIN_HOLD;
   localparam int NUM_CAUSES = 7;
   localparam lane_idx_t NO_LANE = '1;
-  localparam int FRESH_TOP = 65535;
+
+  // Refresh cap
+  localparam int REFRESH_BUDGET = 7_824;
+  localparam int REFRESH_FLOOR = 3_072;
+  localparam int BLOCK_COST = 16;
 
   int unsigned                        error_count;
   int unsigned                        check_count;
@@ -165,8 +169,8 @@ module tb_hsd_pm;
   int             m_quiet_run;
   int             m_entry_limit;
   bit             m_sw_owed;
-  int             m_fresh;
-  bit             m_long;
+  int             m_budget;
+  int             m_cap;
 
   // Receive side
   pm_rx_state_e   m_rx;
@@ -214,12 +218,22 @@ module tb_hsd_pm;
     return TBLOCK_WORDS * b + PM_FRAME_MARGIN;
   endfunction
 
-  // Refresh interval of an idle period: the whole REFRESH when the partner's
-  // catch-up is fresh enough at the entry decision, else at most
-  // PM_REFRESH_SHORT
-  function automatic int refresh_interval(input bit long_period, input int value);
-    if (long_period || value < PM_REFRESH_SHORT) return value;
-    return PM_REFRESH_SHORT;
+  // Budget loaded at the first flit after an exit, with the exit length
+  // raised to the shortest one as the exit does
+  function automatic int budget_load(input pm_exit_t blocks);
+    int b;
+    b = (int'(blocks) < PM_EXIT_MIN) ? PM_EXIT_MIN : int'(blocks);
+    return REFRESH_BUDGET - BLOCK_COST * b;
+  endfunction
+
+  // Cap latched at the entry decision from the budget of that cycle
+  function automatic int refresh_cap(input int budget);
+    return (budget >= REFRESH_FLOOR) ? budget : REFRESH_FLOOR;
+  endfunction
+
+  // Refresh interval of an idle period: REFRESH as it reads now, at most the cap
+  function automatic int refresh_interval(input int cap, input int value);
+    return (value < cap) ? value : cap;
   endfunction
 
   task automatic model_reset();
@@ -228,8 +242,8 @@ module tb_hsd_pm;
     m_quiet_run   = 0;
     m_entry_limit = PM_ENTRY_DEFAULT;
     m_sw_owed     = 0;
-    m_fresh       = FRESH_TOP;
-    m_long        = 0;
+    m_budget      = 0;
+    m_cap         = REFRESH_FLOOR;
     m_rx          = PM_RX_ACTIVE;
     m_rx_first    = cyc;
     m_invalid_run = 0;
@@ -274,8 +288,8 @@ module tb_hsd_pm;
     // Shorter entry times are raised to PM_MIN_QUIET, one cycle after a change
     m_entry_limit = (int'(entry_time) < PM_MIN_QUIET) ? PM_MIN_QUIET : int'(entry_time);
 
-    // The interval is chosen at the entry decision and REFRESH read live
-    if (decide) m_long = (m_fresh + int'(refresh) <= PM_FRESH_BUDGET);
+    // The cap is latched at the entry decision and REFRESH read live
+    if (decide) m_cap = refresh_cap(m_budget);
 
     // Causes by number, present in this cycle
     in_state = int'(n - m_tx_first) + 1;
@@ -284,7 +298,7 @@ module tb_hsd_pm;
     causes[PX_REPLAY] = replay_busy;
     causes[PX_ACK_NAK] = ack_owed || nak_owed;
     causes[PX_CREDIT] = cred_owed;
-    causes[PX_REFRESH] = (in_state - 1 >= refresh_interval(m_long, int'(refresh)));
+    causes[PX_REFRESH] = (in_state - 1 >= refresh_interval(m_cap, int'(refresh)));
     causes[PX_SOFTWARE] = sw_exit || m_sw_owed;
     causes[PX_HOLD] = own_urgent || partner_hold;
     leave = active && (m_tx == PM_TX_IDLE) && (in_state >= HOLD) && (causes != '0);
@@ -310,11 +324,11 @@ module tb_hsd_pm;
     endcase
     if (!active) next = PM_TX_ACTIVE;
 
-    // Cycles since the first flit after the last exit, from 0 in the cycle
-    // after the exit is done, saturated outside the active state
-    if (!active) m_fresh = FRESH_TOP;
-    else if (m_tx == PM_TX_EXIT && tx_exit_done) m_fresh = 0;
-    else if (m_fresh < FRESH_TOP) m_fresh++;
+    // Budget count: loaded when the first flit after an exit starts, then
+    // down by one per cycle to 0, and 0 after a cycle outside the active state
+    if (!active) m_budget = 0;
+    else if (m_tx == PM_TX_EXIT && tx_exit_done) m_budget = budget_load(partner_blocks);
+    else if (m_budget > 0) m_budget--;
 
     if (next != m_tx) m_tx_first = n + 1;
     m_tx = next;
@@ -536,22 +550,22 @@ module tb_hsd_pm;
   // ==========================================================================
   // Refresh interval monitor
   // ==========================================================================
-  // Takes the age of the partner's catch-up at each entry decision from the
-  // times of the last exit done and of the last cycle outside the active
-  // state. IDLE must end in the first cycle in which the refresh is due, and
+  // Takes the budget at each entry decision from the time and exit length of
+  // the last exit done and the last cycle outside the active state or in
+  // reset. IDLE must end in the first cycle in which the refresh is due, and
   // an exit by the refresh alone must fall in such a cycle. Runs at each
   // rising edge on the values of the cycle that it closes.
   longint       r_done_at;
   longint       r_low_at;
-  int           r_refresh_last;
+  int           r_load;
   pm_tx_state_e r_state_last;
   longint       r_idle_first;
-  int           r_fresh;
-  bit           r_long;
+  int           r_budget;
+  int           r_cap;
   bit           r_due;
   int           r_due_interval;
   int           r_due_refresh;
-  int           n_refresh_long;
+  int           n_refresh_full;
   int           n_refresh_capped;
 
   always @(posedge clk) begin
@@ -570,15 +584,17 @@ module tb_hsd_pm;
         `CHECK(
             r_due,
             ("exit by the refresh alone after %0d IDLE cycles, before its interval", n - 1 - r_idle_first))
-        if (r_due && r_long && r_due_interval > PM_REFRESH_SHORT) n_refresh_long++;
-        if (r_due && !r_long && r_due_refresh > PM_REFRESH_SHORT) n_refresh_capped++;
+        if (r_due && r_due_refresh <= r_cap && r_due_interval > REFRESH_FLOOR) n_refresh_full++;
+        if (r_due && r_due_refresh > r_cap) n_refresh_capped++;
       end
 
-      // Entry decision in the cycle before
+      // Entry decision in the cycle before, the budget loaded in the cycle
+      // after the exit done
       if (tx_idle_req) begin
-        since   = n - 1 - r_done_at - 1;
-        r_fresh = (r_low_at >= r_done_at || since > FRESH_TOP) ? FRESH_TOP : int'(since);
-        r_long  = (r_fresh + r_refresh_last <= PM_FRESH_BUDGET);
+        since = n - 1 - r_done_at - 1;
+        if (r_done_at < 0 || r_low_at >= r_done_at || since >= r_load) r_budget = 0;
+        else r_budget = r_load - int'(since);
+        r_cap = refresh_cap(r_budget);
       end
 
       r_due = 0;
@@ -586,14 +602,17 @@ module tb_hsd_pm;
         if (r_state_last != PM_TX_IDLE) r_idle_first = n;
         in_idle        = int'(n - r_idle_first);
         r_due_refresh  = int'(refresh);
-        r_due_interval = refresh_interval(r_long, r_due_refresh);
+        r_due_interval = refresh_interval(r_cap, r_due_refresh);
         r_due          = active && (in_idle >= HOLD - 1) && (in_idle >= r_due_interval);
       end
     end
     if (!rst_n || !active) r_low_at = n;
-    if (tx_exit_done && tx_state == PM_TX_EXIT) r_done_at = n;
-    r_refresh_last = int'(refresh);
-    r_state_last   = tx_state;
+    if (tx_exit_done && tx_state == PM_TX_EXIT) begin
+      r_done_at = n;
+      r_load    = REFRESH_BUDGET - BLOCK_COST * ((int'(partner_blocks) < PM_EXIT_MIN) ?
+                                                 PM_EXIT_MIN : int'(partner_blocks));
+    end
+    r_state_last = tx_state;
   end
 
   // ==========================================================================
@@ -1222,11 +1241,14 @@ module tb_hsd_pm;
   endtask
 
   // --------------------------------------------------------------------------
-  // Refresh interval by the age of the partner's catch-up
+  // Refresh cap from the budget count
   // --------------------------------------------------------------------------
-  // Interval of an idle period entered with F and REFRESH as given
-  function automatic int planned_interval(input int fresh, input int value);
-    return refresh_interval(fresh + value <= PM_FRESH_BUDGET, value);
+  // Budget at an entry decision fresh cycles after the cycle that follows
+  // the exit done
+  function automatic int budget_after(input int fresh);
+    int left;
+    left = budget_load(partner_blocks) - fresh;
+    return (left > 0) ? left : 0;
   endfunction
 
   // Waits for the refresh exit of the idle period that starts at first_idle
@@ -1240,43 +1262,74 @@ module tb_hsd_pm;
         ("%s: exit request %0d cycles after the start of IDLE with cause %s, expected %0d", what, t_exit_req - first_idle, exit_cause.name(), interval + 1))
   endtask
 
+  // The entry decision came fresh cycles after the exit done, with the
+  // budget as planned
+  task automatic expect_decision(input longint fresh, input int budget, input string what);
+    `CHECK(
+        t_idle_req - t_exit_done - 2 == fresh && r_budget == budget,
+        ("%s: entry decision %0d cycles after the exit done, budget %0d, expected %0d and %0d", what, t_idle_req - t_exit_done - 1, r_budget, fresh + 1, budget))
+  endtask
+
   // One idle period after the exit in progress: the timers are set in EXIT,
   // the entry follows the stay and the entry time with nothing else to do,
   // and REFRESH is written again after write_at IDLE cycles when write_at is
-  // not negative. F at the decision is the longer of the stay and the entry
-  // time less one.
+  // not negative. The decision comes the longer of the stay and the entry
+  // time less one after the cycle that follows the exit done.
   task automatic fresh_round(input int refresh_value, input int entry_value, input int stay_value,
                              input int write_at, input int new_refresh, input string what);
     longint first_idle;
     int     fresh;
+    int     budget;
+    int     cap;
     int     interval;
-    bit     long_period;
     `CHECK(tx_state == PM_TX_EXIT, ("%s: round started in %s", what, tx_state.name()))
     refresh    = pm_time_t'(refresh_value);
     entry_time = pm_time_t'(entry_value);
     stay       = pm_time_t'(stay_value);
     fresh      = (stay_value > entry_value - 1) ? stay_value : entry_value - 1;
+    budget     = budget_after(fresh);
+    cap        = refresh_cap(budget);
+    interval   = refresh_interval(cap, refresh_value);
     tx_enter(first_idle);
-    `CHECK(
-        t_idle_req - t_exit_done - 2 == fresh && r_fresh == fresh,
-        ("%s: entry decision %0d cycles after the exit, F %0d, expected %0d", what, t_idle_req - t_exit_done, r_fresh, fresh))
-    long_period = (fresh + refresh_value <= PM_FRESH_BUDGET);
-    interval    = planned_interval(fresh, refresh_value);
+    expect_decision(fresh, budget, what);
     if (write_at >= 0) begin
       step(int'(first_idle + write_at - now_cycle()));
       refresh  = pm_time_t'(new_refresh);
-      interval = refresh_interval(long_period, new_refresh);
+      interval = refresh_interval(cap, new_refresh);
       if (interval < write_at) interval = write_at;
     end
     expect_refresh_exit(first_idle, interval, what);
   endtask
 
-  // The first idle period after reset and after each return of the link is
-  // short, even right after an exit
+  // Link down and up with a new exit length of the partner, and the first
+  // idle period after it, which takes the floor
+  task automatic new_exit_length(input int blocks);
+    longint first_idle;
+    link_down(3);
+    partner_blocks = pm_exit_t'(blocks);
+    step(2);
+    tx_enter(first_idle);
+    expect_refresh_exit(first_idle, refresh_interval(REFRESH_FLOOR, int'(refresh)), $sformatf(
+                        "after link-up with %0d exit blocks", blocks));
+  endtask
+
+  // Exit by software after the hold and on to STAY
+  task automatic exit_to_stay();
+    longint first_idle;
+    tx_enter(first_idle);
+    step(HOLD + 10);
+    sw_exit = 1;
+    step();
+    sw_exit = 0;
+    wait_tx_state(PM_TX_STAY, 400, "stay");
+  endtask
+
+  // The first idle period after reset, after each return of the link, and
+  // after a reset or link loss in STAY takes the floor
   task automatic run_refresh_short();
     longint first_idle;
+    longint done_at;
     int     values     [8] = '{6144, 100, 3071, 3072, 3073, 4000, 7000, 65535};
-    int     interval;
     entry_time = 50;
     stay       = 0;
     foreach (values[v]) begin
@@ -1286,90 +1339,142 @@ module tb_hsd_pm;
         step(2);
       end
       tx_enter(first_idle);
-      `CHECK(r_fresh == FRESH_TOP,
-             ("REFRESH %0d: F %0d at the first entry of the link", values[v], r_fresh))
-      interval = (values[v] < PM_REFRESH_SHORT) ? values[v] : PM_REFRESH_SHORT;
-      expect_refresh_exit(first_idle, interval, $sformatf("REFRESH %0d after link-up", values[v]));
+      `CHECK(r_budget == 0,
+             ("REFRESH %0d: budget %0d at the first entry of the link", values[v], r_budget))
+      expect_refresh_exit(first_idle, refresh_interval(REFRESH_FLOOR, values[v]), $sformatf(
+                          "REFRESH %0d after link-up", values[v]));
       unacked = 1;
       wait_tx_state(PM_TX_ACTIVE, 400, "return");
       step();
     end
 
-    // The link leaves the active state in STAY after an exit
+    // The link leaves the active state in STAY after an exit, then is kept
     refresh = pm_time_t'(PM_REFRESH_DEFAULT);
     stay    = pm_time_t'(PM_STAY_DEFAULT);
-    tx_enter(first_idle);
-    step(HOLD + 10);
-    sw_exit = 1;
-    step();
-    sw_exit = 0;
-    wait_tx_state(PM_TX_STAY, 400, "stay");
+    exit_to_stay();
     step(20);
     link_down(2);
     step(2);
     tx_enter(first_idle);
-    `CHECK(r_fresh == FRESH_TOP, ("F %0d at the first entry after the link left in STAY", r_fresh))
-    expect_refresh_exit(first_idle, PM_REFRESH_SHORT, "link lost in STAY");
-
-    // After that exit, with the link kept, the next period is long
+    `CHECK(r_budget == 0, ("budget %0d at the first entry after the link left in STAY", r_budget))
+    expect_refresh_exit(first_idle, REFRESH_FLOOR, "link lost in STAY");
     fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, "link kept");
+
+    // Reset in STAY with the link up
+    unacked = 1;
+    wait_tx_state(PM_TX_ACTIVE, 400 + int'(stay), "return");
+    exit_to_stay();
+    step(20);
+    rst_n = 0;
+    step(3);
+    rst_n = 1;
+    step(2);
+    tx_enter(first_idle);
+    `CHECK(r_budget == 0, ("budget %0d at the first entry after a reset in STAY", r_budget))
+    expect_refresh_exit(first_idle, REFRESH_FLOOR, "reset in STAY");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "link kept after the reset");
+
+    // The link leaves in the cycle of the first flit after the exit, so the
+    // budget is not loaded
+    wait_tx_state(PM_TX_EXIT, 10, "exit");
+    done_at = t_exit_req + TBLOCK_WORDS * int'(partner_blocks) + 2 + flit_wait;
+    step(int'(done_at - now_cycle()));
+    active = 0;
+    step();
+    `CHECK(t_exit_done == done_at, ("first flit in cycle %0d, expected %0d", t_exit_done, done_at))
+    active = 1;
+    step(2);
+    tx_enter(first_idle);
+    `CHECK(r_budget == 0, ("budget %0d after the link left with the first flit", r_budget))
+    expect_refresh_exit(first_idle, REFRESH_FLOOR, "link lost with the first flit");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "link kept after the first flit");
   endtask
 
-  // Idle periods that start in the first ACTIVE cycle after the stay, with
-  // F + REFRESH on both sides of the budget, and REFRESH written in IDLE
+  // Idle periods that start in the first ACTIVE cycle after the stay or
+  // later, with the budget on both sides of REFRESH and of the floor, at
+  // several exit lengths, and with REFRESH written in IDLE
   task automatic run_refresh_fresh();
-    longint first_idle;
+    int load;
+    int short_lengths[2] = '{4, 2};
     entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
     refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
     stay       = pm_time_t'(PM_STAY_DEFAULT);
+    new_exit_length(PM_EXIT_DEFAULT);
+    load = budget_load(partner_blocks);
 
-    // The short period after link-up gives the first exit
-    tx_enter(first_idle);
-    expect_refresh_exit(first_idle, PM_REFRESH_SHORT, "after link-up");
-
-    // Defaults, then REFRESH at the budget and one above
+    // Defaults, then REFRESH at the budget, one above and far above
     fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, "defaults");
-    fresh_round(PM_FRESH_BUDGET - PM_STAY_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
-                "F + REFRESH at the budget");
-    fresh_round(PM_FRESH_BUDGET - PM_STAY_DEFAULT + 1, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
-                "F + REFRESH one above the budget");
+    fresh_round(load - PM_STAY_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "REFRESH at the budget");
+    fresh_round(load - PM_STAY_DEFAULT + 1, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "REFRESH one above the budget");
+    fresh_round(65535, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, "REFRESH at its top");
 
-    // F at the budget and one above, by a longer entry time
-    fresh_round(PM_REFRESH_DEFAULT, PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 1, PM_STAY_DEFAULT, -1,
-                0, "F at the budget less REFRESH");
-    fresh_round(PM_REFRESH_DEFAULT, PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 2, PM_STAY_DEFAULT, -1,
-                0, "F one above the budget less REFRESH");
+    // The budget around the floor, by a longer entry time
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR, PM_STAY_DEFAULT, -1, 0,
+                "budget one above the floor");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR + 1, PM_STAY_DEFAULT, -1, 0,
+                "budget at the floor");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, -1, 0,
+                "budget one below the floor");
+    fresh_round(2000, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, -1, 0,
+                "budget below the floor, REFRESH lower");
 
-    // The longest whole interval: no stay and the shortest entry time
-    fresh_round(PM_FRESH_BUDGET - PM_MIN_QUIET + 1, PM_MIN_QUIET, 0, -1, 0,
-                "no stay, REFRESH at the budget");
-    fresh_round(PM_FRESH_BUDGET - PM_MIN_QUIET + 2, PM_MIN_QUIET, 0, -1, 0,
-                "no stay, REFRESH one above the budget");
+    // The longest cap: no stay and the shortest entry time
+    fresh_round(65535, PM_MIN_QUIET, 0, -1, 0, "no stay, REFRESH at its top");
+    fresh_round(load - PM_MIN_QUIET, PM_MIN_QUIET, 0, -1, 0,
+                "no stay, REFRESH one below the budget");
 
-    // REFRESH written in IDLE is read at once, and the choice made at the
-    // entry holds
-    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 7000,
-                "long, raised to 7000");
-    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 4000,
-                "long, lowered to 4000");
-    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 500,
-                "long, lowered below the IDLE time");
-    fresh_round(PM_REFRESH_DEFAULT, PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 2, PM_STAY_DEFAULT, 1000,
-                2000, "short, lowered to 2000");
-    fresh_round(PM_REFRESH_DEFAULT, PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 2, PM_STAY_DEFAULT, 1000,
-                5000, "short, lowered to 5000");
-    fresh_round(2000, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 5000, "long, raised to 5000");
-    fresh_round(2000, 6000, PM_STAY_DEFAULT, 1000, 5000, "short, raised to 5000");
+    // REFRESH written in IDLE is read at once, up to the cap latched at the
+    // entry
+    fresh_round(4000, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 7000, "raised past the cap");
     fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 2000, 65535,
-                "long, raised to the top");
+                "raised to the top");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 4000,
+                "lowered to 4000");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 500,
+                "lowered below the IDLE time");
+    fresh_round(2000, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, 1000, 5000,
+                "floor, raised past it");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, 1000, 2000,
+                "floor, lowered below it");
+
+    // The longest exit
+    entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
+    refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
+    stay       = pm_time_t'(PM_STAY_DEFAULT);
+    new_exit_length(15);
+    load = budget_load(partner_blocks);
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "15 blocks, defaults");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR, PM_STAY_DEFAULT, -1, 0,
+                "15 blocks, budget one above the floor");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, -1, 0,
+                "15 blocks, budget one below the floor");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 7000,
+                "15 blocks, raised past the cap");
+
+    // The shortest exit, and a request below it, which the exit raises
+    foreach (short_lengths[k]) begin
+      entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
+      refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
+      stay       = pm_time_t'(PM_STAY_DEFAULT);
+      new_exit_length(short_lengths[k]);
+      fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, $sformatf(
+                  "%0d blocks, defaults", short_lengths[k]));
+      fresh_round(7000, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, $sformatf(
+                  "%0d blocks, REFRESH above the budget", short_lengths[k]));
+    end
   endtask
 
-  // An exit, traffic until F reaches a given age at the entry decision, and
-  // the idle period that follows
+  // An exit, traffic until the entry decision falls a given number of
+  // cycles after the exit done, and the idle period that follows
   task automatic traffic_round(input longint fresh, input string what);
     longint first_idle;
     longint release_at;
-    int     fresh_seen;
+    int     budget;
     int     limit;
     `CHECK(tx_state == PM_TX_EXIT, ("%s: round started in %s", what, tx_state.name()))
     limit = int'(entry_time);
@@ -1377,29 +1482,32 @@ module tb_hsd_pm;
     wait_tx_state(PM_TX_STAY, 400, {what, ": stay"});
     release_at = t_exit_done + fresh - limit + 2;
     while (now_cycle() < release_at) step();
+    budget = budget_after(int'(fresh));
     tx_enter(first_idle);
-    fresh_seen = (fresh > FRESH_TOP) ? FRESH_TOP : int'(fresh);
-    `CHECK(
-        t_idle_req - t_exit_done - 2 == fresh && r_fresh == fresh_seen,
-        ("%s: entry decision %0d cycles after the exit, F %0d, expected %0d", what, t_idle_req - t_exit_done, r_fresh, fresh_seen))
-    expect_refresh_exit(first_idle, planned_interval(fresh_seen, int'(refresh)), what);
+    expect_decision(fresh, budget, what);
+    expect_refresh_exit(first_idle, refresh_interval(refresh_cap(budget), int'(refresh)), what);
   endtask
 
   task automatic run_refresh_after_traffic();
-    longint first_idle;
+    int load;
     entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
     refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
     stay       = pm_time_t'(PM_STAY_DEFAULT);
-    tx_enter(first_idle);
-    expect_refresh_exit(first_idle, PM_REFRESH_SHORT, "after link-up");
+    new_exit_length(PM_EXIT_DEFAULT);
+    load = budget_load(partner_blocks);
 
-    traffic_round(PM_FRESH_BUDGET + 256, "traffic past the budget");
-    traffic_round(PM_FRESH_BUDGET - PM_REFRESH_DEFAULT, "traffic to the budget less REFRESH");
-    traffic_round(PM_FRESH_BUDGET - PM_REFRESH_DEFAULT + 1, "traffic to one above");
-    traffic_round(60000, "traffic until F + REFRESH needs 17 bits");
-    traffic_round(FRESH_TOP + 1 + 300, "traffic past the top of F");
-    traffic_round(2 * (FRESH_TOP + 1) + 1600, "traffic past twice the top of F");
-    traffic_round(1700, "traffic shorter than the budget");
+    traffic_round(1700, "short traffic");
+    traffic_round(load - PM_REFRESH_DEFAULT, "traffic to the budget at REFRESH");
+    traffic_round(load - PM_REFRESH_DEFAULT + 1, "traffic to the budget one below REFRESH");
+    traffic_round(load - REFRESH_FLOOR - 1, "traffic to the budget one above the floor");
+    traffic_round(load - REFRESH_FLOOR, "traffic to the budget at the floor");
+    traffic_round(load - REFRESH_FLOOR + 1, "traffic to the budget one below the floor");
+    traffic_round(load - 1, "traffic to the budget at 1");
+    traffic_round(load, "traffic to the budget at 0");
+    traffic_round(load + 256, "traffic past the budget");
+    traffic_round(8192 + 300, "traffic past the 13-bit range");
+    traffic_round(70000, "traffic past the 16-bit range");
+    traffic_round(1536, "traffic as long as the stay");
   endtask
 
   task automatic expect_at_refresh(input longint first_idle, input int value);
@@ -1637,8 +1745,8 @@ module tb_hsd_pm;
   endtask
 
   // Counters at their limits: a long quiet run, a long ENTRY, REFRESH at its
-  // top, which the entry after so long a quiet run caps to the short
-  // interval, and a failed exit held in WAKE
+  // top, which the entry after so long a quiet run caps to the floor, and a
+  // failed exit held in WAKE
   task automatic run_limits();
     longint first_idle;
     int     limit;
@@ -1659,7 +1767,7 @@ module tb_hsd_pm;
     idle_delay = 9;
     wait_tx_state(PM_TX_EXIT, 70000, "refresh exit");
     `CHECK(
-        t_exit_req == first_idle + PM_REFRESH_SHORT + 1 && exit_cause == PX_REFRESH,
+        t_exit_req == first_idle + REFRESH_FLOOR + 1 && exit_cause == PX_REFRESH,
         ("REFRESH at its top: exit request %0d cycles after the start of IDLE", t_exit_req - first_idle))
     unacked = 1;
     wait_tx_state(PM_TX_ACTIVE, 400, "return");
@@ -1699,8 +1807,7 @@ module tb_hsd_pm;
 
   // Calm stretches, with no exit cause, the partner awake and the link up,
   // let idle periods run to their refresh exits at REFRESH values on both
-  // sides of PM_REFRESH_SHORT and of the budget. Their draws take a seed of
-  // their own.
+  // sides of the floor and of the cap. Their draws take a seed of their own.
   localparam int CALM_EVERY = 25000;
   localparam int CALM_MIN = 7000;
   localparam int CALM_MAX = 12000;
@@ -1714,6 +1821,7 @@ module tb_hsd_pm;
   task automatic calm_start(input int k);
     int limit;
     int fresh;
+    int budget;
     int value;
     if (k % CALM_EVERY != CALM_EVERY / 2) return;
     calm_left = CALM_MIN + {$random(calm_seed)} % (CALM_MAX - CALM_MIN + 1);
@@ -1721,14 +1829,15 @@ module tb_hsd_pm;
     partner_support = 1;
     if (entry_time == 0) entry_time = pm_time_t'(1 + {$random(calm_seed)} % 60);
 
-    // F after a refresh exit is the longer of the stay and the entry limit
-    // less one
-    limit = (int'(entry_time) < PM_MIN_QUIET) ? PM_MIN_QUIET : int'(entry_time);
-    fresh = (int'(stay) > limit - 1) ? int'(stay) : limit - 1;
+    // Budget at an entry after a refresh exit, which comes the longer of
+    // the stay and the entry limit less one after the first flit
+    limit  = (int'(entry_time) < PM_MIN_QUIET) ? PM_MIN_QUIET : int'(entry_time);
+    fresh  = (int'(stay) > limit - 1) ? int'(stay) : limit - 1;
+    budget = budget_after(fresh);
     case (calm_count % 4)
-      0: value = PM_FRESH_BUDGET + {$random(calm_seed)} % 2000;
-      1: value = PM_REFRESH_SHORT + 1 + {$random(calm_seed)} % 3000;
-      2: value = PM_FRESH_BUDGET - fresh - 2 + {$random(calm_seed)} % 5;
+      0: value = budget + 1 + {$random(calm_seed)} % 2000;
+      1: value = REFRESH_FLOOR + 1 + {$random(calm_seed)} % 3000;
+      2: value = budget - 2 + {$random(calm_seed)} % 5;
       default: value = 1000 + {$random(calm_seed)} % 2000;
     endcase
     calm_refresh = pm_time_t'(value);
@@ -1788,14 +1897,8 @@ module tb_hsd_pm;
     refresh = refresh_base;
     if (calm_left > 0) begin
       calm_left--;
-      {egr_valid, replay_busy, unacked, ack_owed, nak_owed, cred_owed} = '0;
-
-      flit_busy                                                        = 0;
-      own_hold                                                         = 0;
-      own_urgent                                                       = 0;
-      partner_hold                                                     = 0;
-      sw_exit                                                          = 0;
-      refresh                                                          = calm_refresh;
+      quiet_all();
+      refresh = calm_refresh;
     end
   endtask
 
@@ -2021,14 +2124,14 @@ module tb_hsd_pm;
       for (int c = 1; c <= NUM_CAUSES; c++)
         `CHECK(n_exits[c] > 0, ("random run made no exit with cause %0d", c))
       `CHECK(
-          n_refresh_long > 0 && n_refresh_capped > 0,
-          ("random run missed a refresh exit: %0d long above PM_REFRESH_SHORT, %0d short with REFRESH above it", n_refresh_long, n_refresh_capped))
+          n_refresh_full > 0 && n_refresh_capped > 0,
+          ("random run missed a refresh exit: %0d of a whole REFRESH above the floor, %0d capped below REFRESH", n_refresh_full, n_refresh_capped))
     end
 
     $display(
-        "RESULT entries=%0d exits=%0d/%0d/%0d/%0d/%0d/%0d/%0d refreshes=%0d long=%0d capped=%0d wakes=%0d false_wakes=%0d fails=%0d catch_ups=%0d tx_idle_cycles=%0d checks=%0d",
+        "RESULT entries=%0d exits=%0d/%0d/%0d/%0d/%0d/%0d/%0d refreshes=%0d full=%0d capped=%0d wakes=%0d false_wakes=%0d fails=%0d catch_ups=%0d tx_idle_cycles=%0d checks=%0d",
         n_entries, n_exits[1], n_exits[2], n_exits[3], n_exits[4], n_exits[5], n_exits[6],
-        n_exits[7], n_refresh, n_refresh_long, n_refresh_capped, n_wakes, n_false_wakes, n_fails,
+        n_exits[7], n_refresh, n_refresh_full, n_refresh_capped, n_wakes, n_false_wakes, n_fails,
         n_catch_ups, n_tx_idle_cycles, check_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
