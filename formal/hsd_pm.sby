@@ -17,9 +17,9 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-small: read_slang -D FORMAL -D SYNTHESIS -D PM_NARROW -G MIN_HOLD=4 -G MIN_QUIET=2 -G FRESH_BUDGET=14 -G REFRESH_SHORT=6 --top hsd_pm hsd_pkg.sv hsd_pm.sv hsd_pm_props.sv
+small: read_slang -D FORMAL -D SYNTHESIS -D PM_NARROW -G MIN_HOLD=4 -G MIN_QUIET=2 -G REFRESH_BUDGET=252 -G REFRESH_FLOOR=6 --top hsd_pm hsd_pkg.sv hsd_pm.sv hsd_pm_props.sv
 full: read_slang -D FORMAL -D SYNTHESIS --top hsd_pm hsd_pkg.sv hsd_pm.sv hsd_pm_props.sv
-cover: read_slang -D FORMAL -D SYNTHESIS -D PM_NARROW -D PM_COVER -G MIN_HOLD=4 -G MIN_QUIET=2 -G FRESH_BUDGET=14 -G REFRESH_SHORT=6 --top hsd_pm hsd_pkg.sv hsd_pm.sv hsd_pm_props.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -D PM_NARROW -D PM_COVER -G MIN_HOLD=4 -G MIN_QUIET=2 -G REFRESH_BUDGET=252 -G REFRESH_FLOOR=6 --top hsd_pm hsd_pkg.sv hsd_pm.sv hsd_pm_props.sv
 setundef -anyseq
 prep -top hsd_pm
 

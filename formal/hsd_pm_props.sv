@@ -5,16 +5,18 @@
 module hsd_pm_props
   import hsd_pkg::*;
 #(
-    parameter int unsigned MIN_HOLD      = PM_MIN_HOLD,
-    parameter int unsigned MIN_QUIET     = PM_MIN_QUIET,
-    parameter int unsigned FRESH_BUDGET  = PM_FRESH_BUDGET,
-    parameter int unsigned REFRESH_SHORT = PM_REFRESH_SHORT
+    parameter int unsigned MIN_HOLD       = PM_MIN_HOLD,
+    parameter int unsigned MIN_QUIET      = PM_MIN_QUIET,
+    parameter int unsigned REFRESH_BUDGET = PM_REFRESH_BUDGET,
+    parameter int unsigned REFRESH_FLOOR  = PM_REFRESH_FLOOR,
+    parameter int unsigned BUDGET_W       = $clog2(REFRESH_BUDGET + 1)
 ) (
     input logic                             i_clk,
     input logic                             i_rst_n,
     input logic                             i_active,
     input logic                             i_enable,
     input logic                             i_partner_support,
+    input pm_exit_t                         i_partner_exit_blocks,
     input pm_time_t                         i_entry_time,
     input pm_time_t                         i_refresh,
     input pm_time_t                         i_stay,
@@ -39,8 +41,8 @@ module hsd_pm_props
     input logic                             sw_pending_r,
     input pm_time_t                         quiet_count_r,
     input pm_time_t                         entry_limit_r,
-    input pm_time_t                         fresh_time_r,
-    input logic                             refresh_long_r
+    input logic         [     BUDGET_W-1:0] budget_r,
+    input logic         [     BUDGET_W-1:0] cap_r
 );
 
   logic clear;
@@ -66,33 +68,40 @@ module hsd_pm_props
   assign entry_allowed = quiet && i_active && i_enable && i_partner_support &&
                          (i_entry_time != '0) && (tx_state_r == PM_TX_ACTIVE);
 
-  // Cycles since the first flit after the last exit, all ones after a cycle
-  // outside the active state, and the interval choice of the entry decision
-  // in the cycle before: the whole REFRESH when F + REFRESH is within the
-  // budget, else the lower of REFRESH and the short interval
-  pm_time_t fresh_r;
-  logic     fits;
-  logic     fits_d1_r;
-  logic     long_d1_r;
-  logic     long_period;
-  pm_time_t interval;
+  // Budget count: loaded with the budget less 16 per exit block when the
+  // first flit after an exit starts, down by one per cycle to 0, and 0 after
+  // a cycle outside the active state. The cap of the idle period is the
+  // budget of the entry decision, at least the floor, and the interval is
+  // the lower of the cap and REFRESH as it reads now.
+  localparam int unsigned BUDGET_TOP = REFRESH_BUDGET - PM_EXIT_MIN * TBLOCK_WORDS;
+  localparam int unsigned CAP_TOP = (BUDGET_TOP > REFRESH_FLOOR) ? BUDGET_TOP : REFRESH_FLOOR;
 
-  assign fits = ({1'b0, fresh_r} + {1'b0, i_refresh}) <= (PM_TIME_W + 1)'(FRESH_BUDGET);
-  assign long_period = o_tx_idle_req ? fits_d1_r : long_d1_r;
-  assign interval = (long_period || (i_refresh < pm_time_t'(REFRESH_SHORT))) ? i_refresh :
-                    pm_time_t'(REFRESH_SHORT);
+  int unsigned                exit_blocks;
+  logic        [BUDGET_W-1:0] budget_ref_r;
+  logic        [BUDGET_W-1:0] cap_next;
+  logic        [BUDGET_W-1:0] cap_next_d1_r;
+  logic        [BUDGET_W-1:0] cap_d1_r;
+  logic        [BUDGET_W-1:0] cap_period;
+  pm_time_t                   interval;
+
+  assign exit_blocks = (int'(i_partner_exit_blocks) < PM_EXIT_MIN) ? PM_EXIT_MIN :
+                       int'(i_partner_exit_blocks);
+  assign cap_next = (int'(budget_ref_r) >= REFRESH_FLOOR) ? budget_ref_r : BUDGET_W'(REFRESH_FLOOR);
+  assign cap_period = o_tx_idle_req ? cap_next_d1_r : cap_d1_r;
+  assign interval = (int'(i_refresh) < int'(cap_period)) ? i_refresh : pm_time_t'(cap_period);
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
-      fresh_r   <= '1;
-      fits_d1_r <= 1'b0;
-      long_d1_r <= 1'b0;
+      budget_ref_r  <= '0;
+      cap_next_d1_r <= BUDGET_W'(REFRESH_FLOOR);
+      cap_d1_r      <= BUDGET_W'(REFRESH_FLOOR);
     end else begin
-      if (!i_active) fresh_r <= '1;
-      else if ((tx_state_r == PM_TX_EXIT) && i_tx_exit_done) fresh_r <= '0;
-      else if (fresh_r != '1) fresh_r <= fresh_r + 1'b1;
-      fits_d1_r <= fits;
-      long_d1_r <= long_period;
+      if (!i_active) budget_ref_r <= '0;
+      else if ((tx_state_r == PM_TX_EXIT) && i_tx_exit_done)
+        budget_ref_r <= BUDGET_W'(REFRESH_BUDGET - TBLOCK_WORDS * exit_blocks);
+      else if (budget_ref_r != '0) budget_ref_r <= budget_ref_r - 1'b1;
+      cap_next_d1_r <= cap_next;
+      cap_d1_r      <= cap_period;
     end
   end
 
@@ -142,12 +151,13 @@ module hsd_pm_props
   end
 
   // An IDLE cycle with the refresh as the only cause and REFRESH as in the
-  // cycle before, with its IDLE count and interval
-  pm_time_t refresh_d1_r;
-  logic     refresh_only_d1_r;
-  pm_time_t count_d1_r;
-  pm_time_t interval_d1_r;
-  logic     long_exit_d1_r;
+  // cycle before, with its IDLE count, interval and cap
+  pm_time_t                refresh_d1_r;
+  logic                    refresh_only_d1_r;
+  pm_time_t                count_d1_r;
+  pm_time_t                interval_d1_r;
+  logic     [BUDGET_W-1:0] cap_exit_d1_r;
+  logic     [BUDGET_W-1:0] cap_seen_d1_r;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -155,14 +165,16 @@ module hsd_pm_props
       refresh_only_d1_r <= 1'b0;
       count_d1_r        <= '0;
       interval_d1_r     <= '0;
-      long_exit_d1_r    <= 1'b0;
+      cap_exit_d1_r     <= BUDGET_W'(REFRESH_FLOOR);
+      cap_seen_d1_r     <= BUDGET_W'(REFRESH_FLOOR);
     end else begin
       refresh_d1_r <= i_refresh;
       refresh_only_d1_r <= in_idle && i_active && refresh_due && !other_cause &&
                            (i_refresh == refresh_d1_r);
       count_d1_r <= idle_count_r;
       interval_d1_r <= interval;
-      long_exit_d1_r <= long_period;
+      cap_exit_d1_r <= cap_period;
+      cap_seen_d1_r <= cap_r;
     end
   end
 
@@ -219,7 +231,9 @@ module hsd_pm_props
   logic partner_exit_ok;
   logic exit_cause_ok;
   logic urgent_exit_ok;
-  logic short_ok;
+  logic budget_ok;
+  logic cap_ok;
+  logic period_ok;
   logic interval_ok;
 
   // The entry decision is taken only in a quiet cycle, ENTRY starts only
@@ -252,12 +266,19 @@ module hsd_pm_props
   assign urgent_exit_ok = !(in_idle && i_active && i_own_urgent) ||
                           (urgent_run_r < pm_time_t'(MIN_HOLD));
 
-  // A short period ends by the short interval, and an exit by the refresh
-  // alone falls exactly at the interval or the end of the hold, unless
-  // REFRESH was written in the cycle before
-  assign short_ok = !in_idle || long_period ||
-                    (idle_count_r <= pm_time_t'(REFRESH_SHORT)) ||
-                    (idle_count_r <= pm_time_t'(MIN_HOLD - 1));
+  // The budget follows its count without wrapping, and the cap changes
+  // only with an entry request and stays between the floor and the largest
+  // load
+  assign budget_ok = (budget_r == budget_ref_r) && (int'(budget_r) <= BUDGET_TOP);
+  assign cap_ok = (o_tx_idle_req || (cap_r == cap_seen_d1_r)) && (int'(cap_r) >= REFRESH_FLOOR) &&
+                  (int'(cap_r) <= CAP_TOP);
+
+  // IDLE past the hold ends by the cap and by REFRESH of the cycle before,
+  // whatever is written to REFRESH, and an exit by the refresh alone falls
+  // exactly at the interval or the end of the hold, unless REFRESH was
+  // written in the cycle before
+  assign period_ok = !in_idle || (idle_count_r <= pm_time_t'(MIN_HOLD - 1)) ||
+                     ((int'(idle_count_r) <= int'(cap_period)) && (idle_count_r <= refresh_d1_r));
   assign interval_ok = !(o_tx_exit_req && refresh_only_d1_r) ||
                        (count_d1_r == ((interval_d1_r > pm_time_t'(MIN_HOLD - 1)) ? interval_d1_r :
                                        pm_time_t'(MIN_HOLD - 1)));
@@ -335,7 +356,9 @@ module hsd_pm_props
       p_exit_cause : assert (exit_cause_ok);
       p_own_urgent_exit : assert (urgent_exit_ok);
       p_flit_acked : assert (!(in_entry || in_idle) || (!open_r && !counted_r));
-      p_short_period : assert (short_ok);
+      p_budget : assert (budget_ok);
+      p_cap : assert (cap_ok);
+      p_refresh_cap : assert (period_ok);
       p_refresh_interval : assert (interval_ok);
     end
   end
@@ -358,8 +381,7 @@ module hsd_pm_props
       h_cause_idle : assert (!cause_d1_r || state_d1_r == PM_TX_IDLE);
       h_quiet_offer : assert (quiet_count_r == '0 || !offered_r);
       h_request_offer : assert (!o_tx_idle_req || !offered_r);
-      h_fresh : assert (fresh_time_r == fresh_r);
-      h_long : assert (refresh_long_r == long_period);
+      h_cap : assert (cap_r == cap_period);
     end
   end
 
@@ -382,12 +404,15 @@ module hsd_pm_props
       cover (in_idle && i_active && i_own_urgent && !i_partner_hold &&
              urgent_run_r == pm_time_t'(MIN_HOLD - 1));
       c_plain_stays : cover (in_idle && i_active && plain_run_r == pm_time_t'(MIN_HOLD + 2));
-      c_refresh_long :
-      cover (o_tx_exit_req && refresh_only_d1_r && long_exit_d1_r &&
-             interval_d1_r > pm_time_t'(REFRESH_SHORT));
+      c_refresh_whole :
+      cover (o_tx_exit_req && refresh_only_d1_r && int'(refresh_d1_r) <= int'(cap_exit_d1_r) &&
+             int'(refresh_d1_r) > REFRESH_FLOOR);
       c_refresh_capped :
-      cover (o_tx_exit_req && refresh_only_d1_r && !long_exit_d1_r &&
-             refresh_d1_r > pm_time_t'(REFRESH_SHORT));
+      cover (o_tx_exit_req && refresh_only_d1_r && int'(refresh_d1_r) > int'(cap_exit_d1_r) &&
+             int'(cap_exit_d1_r) > REFRESH_FLOOR);
+      c_refresh_floor :
+      cover (o_tx_exit_req && refresh_only_d1_r && int'(refresh_d1_r) > int'(cap_exit_d1_r) &&
+             int'(cap_exit_d1_r) == REFRESH_FLOOR);
     end
   end
 `endif
@@ -432,9 +457,15 @@ module hsd_pm_props
   a_own_urgent_exit :
   assert property (@(posedge i_clk) disable iff (clear) urgent_exit_ok)
   else $error("hsd_pm_props: urgent own HOLD held %0d cycles in IDLE", urgent_run_r);
-  a_short_period :
-  assert property (@(posedge i_clk) disable iff (clear) short_ok)
-  else $error("hsd_pm_props: short idle period held %0d cycles", idle_count_r);
+  a_budget :
+  assert property (@(posedge i_clk) disable iff (clear) budget_ok)
+  else $error("hsd_pm_props: budget %0d, expected %0d", budget_r, budget_ref_r);
+  a_cap :
+  assert property (@(posedge i_clk) disable iff (clear) cap_ok)
+  else $error("hsd_pm_props: refresh cap %0d, %0d before", cap_r, cap_seen_d1_r);
+  a_refresh_cap :
+  assert property (@(posedge i_clk) disable iff (clear) period_ok)
+  else $error("hsd_pm_props: idle period held %0d cycles, cap %0d", idle_count_r, cap_period);
   a_refresh_interval :
   assert property (@(posedge i_clk) disable iff (clear) interval_ok)
   else
@@ -444,8 +475,8 @@ module hsd_pm_props
 endmodule
 
 bind hsd_pm hsd_pm_props #(
-    .MIN_HOLD     (MIN_HOLD),
-    .MIN_QUIET    (MIN_QUIET),
-    .FRESH_BUDGET (FRESH_BUDGET),
-    .REFRESH_SHORT(REFRESH_SHORT)
+    .MIN_HOLD      (MIN_HOLD),
+    .MIN_QUIET     (MIN_QUIET),
+    .REFRESH_BUDGET(REFRESH_BUDGET),
+    .REFRESH_FLOOR (REFRESH_FLOOR)
 ) u_props (.*);
