@@ -19,6 +19,11 @@ module tb_hsd_pm;
   localparam int NUM_CAUSES = 7;
   localparam lane_idx_t NO_LANE = '1;
 
+  // Refresh cap
+  localparam int REFRESH_BUDGET = 7_824;
+  localparam int REFRESH_FLOOR = 3_072;
+  localparam int BLOCK_COST = 16;
+
   int unsigned                        error_count;
   int unsigned                        check_count;
   longint                             cyc;
@@ -164,6 +169,8 @@ module tb_hsd_pm;
   int             m_quiet_run;
   int             m_entry_limit;
   bit             m_sw_owed;
+  int             m_budget;
+  int             m_cap;
 
   // Receive side
   pm_rx_state_e   m_rx;
@@ -211,12 +218,32 @@ module tb_hsd_pm;
     return TBLOCK_WORDS * b + PM_FRAME_MARGIN;
   endfunction
 
+  // Budget loaded at the first flit after an exit, with the exit length
+  // raised to the shortest one as the exit does
+  function automatic int budget_load(input pm_exit_t blocks);
+    int b;
+    b = (int'(blocks) < PM_EXIT_MIN) ? PM_EXIT_MIN : int'(blocks);
+    return REFRESH_BUDGET - BLOCK_COST * b;
+  endfunction
+
+  // Cap latched at the entry decision from the budget of that cycle
+  function automatic int refresh_cap(input int budget);
+    return (budget >= REFRESH_FLOOR) ? budget : REFRESH_FLOOR;
+  endfunction
+
+  // Refresh interval of an idle period: REFRESH as it reads now, at most the cap
+  function automatic int refresh_interval(input int cap, input int value);
+    return (value < cap) ? value : cap;
+  endfunction
+
   task automatic model_reset();
     m_tx          = PM_TX_ACTIVE;
     m_tx_first    = cyc;
     m_quiet_run   = 0;
     m_entry_limit = PM_ENTRY_DEFAULT;
     m_sw_owed     = 0;
+    m_budget      = 0;
+    m_cap         = REFRESH_FLOOR;
     m_rx          = PM_RX_ACTIVE;
     m_rx_first    = cyc;
     m_invalid_run = 0;
@@ -261,6 +288,9 @@ module tb_hsd_pm;
     // Shorter entry times are raised to PM_MIN_QUIET, one cycle after a change
     m_entry_limit = (int'(entry_time) < PM_MIN_QUIET) ? PM_MIN_QUIET : int'(entry_time);
 
+    // The cap is latched at the entry decision and REFRESH read live
+    if (decide) m_cap = refresh_cap(m_budget);
+
     // Causes by number, present in this cycle
     in_state = int'(n - m_tx_first) + 1;
     causes = '0;
@@ -268,7 +298,7 @@ module tb_hsd_pm;
     causes[PX_REPLAY] = replay_busy;
     causes[PX_ACK_NAK] = ack_owed || nak_owed;
     causes[PX_CREDIT] = cred_owed;
-    causes[PX_REFRESH] = (in_state - 1 >= int'(refresh));
+    causes[PX_REFRESH] = (in_state - 1 >= refresh_interval(m_cap, int'(refresh)));
     causes[PX_SOFTWARE] = sw_exit || m_sw_owed;
     causes[PX_HOLD] = own_urgent || partner_hold;
     leave = active && (m_tx == PM_TX_IDLE) && (in_state >= HOLD) && (causes != '0);
@@ -293,6 +323,13 @@ module tb_hsd_pm;
       default:      next = PM_TX_ACTIVE;
     endcase
     if (!active) next = PM_TX_ACTIVE;
+
+    // Budget count: loaded when the first flit after an exit starts, then
+    // down by one per cycle to 0, and 0 after a cycle outside the active state
+    if (!active) m_budget = 0;
+    else if (m_tx == PM_TX_EXIT && tx_exit_done) m_budget = budget_load(partner_blocks);
+    else if (m_budget > 0) m_budget--;
+
     if (next != m_tx) m_tx_first = n + 1;
     m_tx = next;
     e_tx_state = next;
@@ -508,6 +545,74 @@ module tb_hsd_pm;
       if (tx_exit_done) t_exit_done = now;
     end
     ->monitored;
+  end
+
+  // ==========================================================================
+  // Refresh interval monitor
+  // ==========================================================================
+  // Takes the budget at each entry decision from the time and exit length of
+  // the last exit done and the last cycle outside the active state or in
+  // reset. IDLE must end in the first cycle in which the refresh is due, and
+  // an exit by the refresh alone must fall in such a cycle. Runs at each
+  // rising edge on the values of the cycle that it closes.
+  longint       r_done_at;
+  longint       r_low_at;
+  int           r_load;
+  pm_tx_state_e r_state_last;
+  longint       r_idle_first;
+  int           r_budget;
+  int           r_cap;
+  bit           r_due;
+  int           r_due_interval;
+  int           r_due_refresh;
+  int           n_refresh_full;
+  int           n_refresh_capped;
+
+  always @(posedge clk) begin
+    longint n;
+    longint since;
+    int     in_idle;
+    n = cyc + 1;
+    if (m_ready && rst_n) begin
+      // A cycle in which the refresh was due ends IDLE
+      if (r_due) begin
+        `CHECK(
+            tx_exit_req,
+            ("refresh due after %0d IDLE cycles, interval %0d, and no exit", n - 1 - r_idle_first, r_due_interval))
+      end
+      if (tx_exit_req && evt_refresh) begin
+        `CHECK(
+            r_due,
+            ("exit by the refresh alone after %0d IDLE cycles, before its interval", n - 1 - r_idle_first))
+        if (r_due && r_due_refresh <= r_cap && r_due_interval > REFRESH_FLOOR) n_refresh_full++;
+        if (r_due && r_due_refresh > r_cap) n_refresh_capped++;
+      end
+
+      // Entry decision in the cycle before, the budget loaded in the cycle
+      // after the exit done
+      if (tx_idle_req) begin
+        since = n - 1 - r_done_at - 1;
+        if (r_done_at < 0 || r_low_at >= r_done_at || since >= r_load) r_budget = 0;
+        else r_budget = r_load - int'(since);
+        r_cap = refresh_cap(r_budget);
+      end
+
+      r_due = 0;
+      if (tx_state == PM_TX_IDLE) begin
+        if (r_state_last != PM_TX_IDLE) r_idle_first = n;
+        in_idle        = int'(n - r_idle_first);
+        r_due_refresh  = int'(refresh);
+        r_due_interval = refresh_interval(r_cap, r_due_refresh);
+        r_due          = active && (in_idle >= HOLD - 1) && (in_idle >= r_due_interval);
+      end
+    end
+    if (!rst_n || !active) r_low_at = n;
+    if (tx_exit_done && tx_state == PM_TX_EXIT) begin
+      r_done_at = n;
+      r_load    = REFRESH_BUDGET - BLOCK_COST * ((int'(partner_blocks) < PM_EXIT_MIN) ?
+                                                 PM_EXIT_MIN : int'(partner_blocks));
+    end
+    r_state_last = tx_state;
   end
 
   // ==========================================================================
@@ -1135,6 +1240,276 @@ module tb_hsd_pm;
     tx_leave();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Refresh cap from the budget count
+  // --------------------------------------------------------------------------
+  // Budget at an entry decision fresh cycles after the cycle that follows
+  // the exit done
+  function automatic int budget_after(input int fresh);
+    int left;
+    left = budget_load(partner_blocks) - fresh;
+    return (left > 0) ? left : 0;
+  endfunction
+
+  // Waits for the refresh exit of the idle period that starts at first_idle
+  task automatic expect_refresh_exit(input longint first_idle, input int interval,
+                                     input string what);
+    int refreshes;
+    refreshes = n_refresh;
+    wait_tx_state(PM_TX_EXIT, interval + HOLD + 8, {what, ": refresh exit"});
+    `CHECK(
+        t_exit_req == first_idle + interval + 1 && exit_cause == PX_REFRESH && n_refresh == refreshes + 1,
+        ("%s: exit request %0d cycles after the start of IDLE with cause %s, expected %0d", what, t_exit_req - first_idle, exit_cause.name(), interval + 1))
+  endtask
+
+  // The entry decision came fresh cycles after the exit done, with the
+  // budget as planned
+  task automatic expect_decision(input longint fresh, input int budget, input string what);
+    `CHECK(
+        t_idle_req - t_exit_done - 2 == fresh && r_budget == budget,
+        ("%s: entry decision %0d cycles after the exit done, budget %0d, expected %0d and %0d", what, t_idle_req - t_exit_done - 1, r_budget, fresh + 1, budget))
+  endtask
+
+  // One idle period after the exit in progress: the timers are set in EXIT,
+  // the entry follows the stay and the entry time with nothing else to do,
+  // and REFRESH is written again after write_at IDLE cycles when write_at is
+  // not negative. The decision comes the longer of the stay and the entry
+  // time less one after the cycle that follows the exit done.
+  task automatic fresh_round(input int refresh_value, input int entry_value, input int stay_value,
+                             input int write_at, input int new_refresh, input string what);
+    longint first_idle;
+    int     fresh;
+    int     budget;
+    int     cap;
+    int     interval;
+    `CHECK(tx_state == PM_TX_EXIT, ("%s: round started in %s", what, tx_state.name()))
+    refresh    = pm_time_t'(refresh_value);
+    entry_time = pm_time_t'(entry_value);
+    stay       = pm_time_t'(stay_value);
+    fresh      = (stay_value > entry_value - 1) ? stay_value : entry_value - 1;
+    budget     = budget_after(fresh);
+    cap        = refresh_cap(budget);
+    interval   = refresh_interval(cap, refresh_value);
+    tx_enter(first_idle);
+    expect_decision(fresh, budget, what);
+    if (write_at >= 0) begin
+      step(int'(first_idle + write_at - now_cycle()));
+      refresh  = pm_time_t'(new_refresh);
+      interval = refresh_interval(cap, new_refresh);
+      if (interval < write_at) interval = write_at;
+    end
+    expect_refresh_exit(first_idle, interval, what);
+  endtask
+
+  // Link down and up with a new exit length of the partner, and the first
+  // idle period after it, which takes the floor
+  task automatic new_exit_length(input int blocks);
+    longint first_idle;
+    link_down(3);
+    partner_blocks = pm_exit_t'(blocks);
+    step(2);
+    tx_enter(first_idle);
+    expect_refresh_exit(first_idle, refresh_interval(REFRESH_FLOOR, int'(refresh)), $sformatf(
+                        "after link-up with %0d exit blocks", blocks));
+  endtask
+
+  // Exit by software after the hold and on to STAY
+  task automatic exit_to_stay();
+    longint first_idle;
+    tx_enter(first_idle);
+    step(HOLD + 10);
+    sw_exit = 1;
+    step();
+    sw_exit = 0;
+    wait_tx_state(PM_TX_STAY, 400, "stay");
+  endtask
+
+  // The first idle period after reset, after each return of the link, and
+  // after a reset or link loss in STAY takes the floor
+  task automatic run_refresh_short();
+    longint first_idle;
+    longint done_at;
+    int     values     [8] = '{6144, 100, 3071, 3072, 3073, 4000, 7000, 65535};
+    entry_time = 50;
+    stay       = 0;
+    foreach (values[v]) begin
+      refresh = pm_time_t'(values[v]);
+      if (v > 0) begin
+        link_down(3);
+        step(2);
+      end
+      tx_enter(first_idle);
+      `CHECK(r_budget == 0,
+             ("REFRESH %0d: budget %0d at the first entry of the link", values[v], r_budget))
+      expect_refresh_exit(first_idle, refresh_interval(REFRESH_FLOOR, values[v]), $sformatf(
+                          "REFRESH %0d after link-up", values[v]));
+      unacked = 1;
+      wait_tx_state(PM_TX_ACTIVE, 400, "return");
+      step();
+    end
+
+    // The link leaves the active state in STAY after an exit, then is kept
+    refresh = pm_time_t'(PM_REFRESH_DEFAULT);
+    stay    = pm_time_t'(PM_STAY_DEFAULT);
+    exit_to_stay();
+    step(20);
+    link_down(2);
+    step(2);
+    tx_enter(first_idle);
+    `CHECK(r_budget == 0, ("budget %0d at the first entry after the link left in STAY", r_budget))
+    expect_refresh_exit(first_idle, REFRESH_FLOOR, "link lost in STAY");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, "link kept");
+
+    // Reset in STAY with the link up
+    unacked = 1;
+    wait_tx_state(PM_TX_ACTIVE, 400 + int'(stay), "return");
+    exit_to_stay();
+    step(20);
+    rst_n = 0;
+    step(3);
+    rst_n = 1;
+    step(2);
+    tx_enter(first_idle);
+    `CHECK(r_budget == 0, ("budget %0d at the first entry after a reset in STAY", r_budget))
+    expect_refresh_exit(first_idle, REFRESH_FLOOR, "reset in STAY");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "link kept after the reset");
+
+    // The link leaves in the cycle of the first flit after the exit, so the
+    // budget is not loaded
+    wait_tx_state(PM_TX_EXIT, 10, "exit");
+    done_at = t_exit_req + TBLOCK_WORDS * int'(partner_blocks) + 2 + flit_wait;
+    step(int'(done_at - now_cycle()));
+    active = 0;
+    step();
+    `CHECK(t_exit_done == done_at, ("first flit in cycle %0d, expected %0d", t_exit_done, done_at))
+    active = 1;
+    step(2);
+    tx_enter(first_idle);
+    `CHECK(r_budget == 0, ("budget %0d after the link left with the first flit", r_budget))
+    expect_refresh_exit(first_idle, REFRESH_FLOOR, "link lost with the first flit");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "link kept after the first flit");
+  endtask
+
+  // Idle periods that start in the first ACTIVE cycle after the stay or
+  // later, with the budget on both sides of REFRESH and of the floor, at
+  // several exit lengths, and with REFRESH written in IDLE
+  task automatic run_refresh_fresh();
+    int load;
+    int short_lengths[2] = '{4, 2};
+    entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
+    refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
+    stay       = pm_time_t'(PM_STAY_DEFAULT);
+    new_exit_length(PM_EXIT_DEFAULT);
+    load = budget_load(partner_blocks);
+
+    // Defaults, then REFRESH at the budget, one above and far above
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, "defaults");
+    fresh_round(load - PM_STAY_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "REFRESH at the budget");
+    fresh_round(load - PM_STAY_DEFAULT + 1, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "REFRESH one above the budget");
+    fresh_round(65535, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, "REFRESH at its top");
+
+    // The budget around the floor, by a longer entry time
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR, PM_STAY_DEFAULT, -1, 0,
+                "budget one above the floor");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR + 1, PM_STAY_DEFAULT, -1, 0,
+                "budget at the floor");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, -1, 0,
+                "budget one below the floor");
+    fresh_round(2000, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, -1, 0,
+                "budget below the floor, REFRESH lower");
+
+    // The longest cap: no stay and the shortest entry time
+    fresh_round(65535, PM_MIN_QUIET, 0, -1, 0, "no stay, REFRESH at its top");
+    fresh_round(load - PM_MIN_QUIET, PM_MIN_QUIET, 0, -1, 0,
+                "no stay, REFRESH one below the budget");
+
+    // REFRESH written in IDLE is read at once, up to the cap latched at the
+    // entry
+    fresh_round(4000, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 7000, "raised past the cap");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 2000, 65535,
+                "raised to the top");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 4000,
+                "lowered to 4000");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 500,
+                "lowered below the IDLE time");
+    fresh_round(2000, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, 1000, 5000,
+                "floor, raised past it");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, 1000, 2000,
+                "floor, lowered below it");
+
+    // The longest exit
+    entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
+    refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
+    stay       = pm_time_t'(PM_STAY_DEFAULT);
+    new_exit_length(15);
+    load = budget_load(partner_blocks);
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0,
+                "15 blocks, defaults");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR, PM_STAY_DEFAULT, -1, 0,
+                "15 blocks, budget one above the floor");
+    fresh_round(PM_REFRESH_DEFAULT, load - REFRESH_FLOOR + 2, PM_STAY_DEFAULT, -1, 0,
+                "15 blocks, budget one below the floor");
+    fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, 1000, 7000,
+                "15 blocks, raised past the cap");
+
+    // The shortest exit, and a request below it, which the exit raises
+    foreach (short_lengths[k]) begin
+      entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
+      refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
+      stay       = pm_time_t'(PM_STAY_DEFAULT);
+      new_exit_length(short_lengths[k]);
+      fresh_round(PM_REFRESH_DEFAULT, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, $sformatf(
+                  "%0d blocks, defaults", short_lengths[k]));
+      fresh_round(7000, PM_ENTRY_DEFAULT, PM_STAY_DEFAULT, -1, 0, $sformatf(
+                  "%0d blocks, REFRESH above the budget", short_lengths[k]));
+    end
+  endtask
+
+  // An exit, traffic until the entry decision falls a given number of
+  // cycles after the exit done, and the idle period that follows
+  task automatic traffic_round(input longint fresh, input string what);
+    longint first_idle;
+    longint release_at;
+    int     budget;
+    int     limit;
+    `CHECK(tx_state == PM_TX_EXIT, ("%s: round started in %s", what, tx_state.name()))
+    limit = int'(entry_time);
+    set_cause(PX_CHUNK, 1);
+    wait_tx_state(PM_TX_STAY, 400, {what, ": stay"});
+    release_at = t_exit_done + fresh - limit + 2;
+    while (now_cycle() < release_at) step();
+    budget = budget_after(int'(fresh));
+    tx_enter(first_idle);
+    expect_decision(fresh, budget, what);
+    expect_refresh_exit(first_idle, refresh_interval(refresh_cap(budget), int'(refresh)), what);
+  endtask
+
+  task automatic run_refresh_after_traffic();
+    int load;
+    entry_time = pm_time_t'(PM_ENTRY_DEFAULT);
+    refresh    = pm_time_t'(PM_REFRESH_DEFAULT);
+    stay       = pm_time_t'(PM_STAY_DEFAULT);
+    new_exit_length(PM_EXIT_DEFAULT);
+    load = budget_load(partner_blocks);
+
+    traffic_round(1700, "short traffic");
+    traffic_round(load - PM_REFRESH_DEFAULT, "traffic to the budget at REFRESH");
+    traffic_round(load - PM_REFRESH_DEFAULT + 1, "traffic to the budget one below REFRESH");
+    traffic_round(load - REFRESH_FLOOR - 1, "traffic to the budget one above the floor");
+    traffic_round(load - REFRESH_FLOOR, "traffic to the budget at the floor");
+    traffic_round(load - REFRESH_FLOOR + 1, "traffic to the budget one below the floor");
+    traffic_round(load - 1, "traffic to the budget at 1");
+    traffic_round(load, "traffic to the budget at 0");
+    traffic_round(load + 256, "traffic past the budget");
+    traffic_round(8192 + 300, "traffic past the 13-bit range");
+    traffic_round(70000, "traffic past the 16-bit range");
+    traffic_round(1536, "traffic as long as the stay");
+  endtask
+
   task automatic expect_at_refresh(input longint first_idle, input int value);
     longint expect_at;
     expect_at = first_idle + ((value >= HOLD - 1) ? value + 1 : HOLD);
@@ -1369,8 +1744,9 @@ module tb_hsd_pm;
     end
   endtask
 
-  // Counters at their limits: a long quiet run, a long ENTRY, the longest
-  // refresh interval, and a failed exit held in WAKE
+  // Counters at their limits: a long quiet run, a long ENTRY, REFRESH at its
+  // top, which the entry after so long a quiet run caps to the floor, and a
+  // failed exit held in WAKE
   task automatic run_limits();
     longint first_idle;
     int     limit;
@@ -1391,8 +1767,8 @@ module tb_hsd_pm;
     idle_delay = 9;
     wait_tx_state(PM_TX_EXIT, 70000, "refresh exit");
     `CHECK(
-        t_exit_req == first_idle + 65536 && exit_cause == PX_REFRESH,
-        ("longest refresh: exit request %0d cycles after the start of IDLE", t_exit_req - first_idle))
+        t_exit_req == first_idle + REFRESH_FLOOR + 1 && exit_cause == PX_REFRESH,
+        ("REFRESH at its top: exit request %0d cycles after the start of IDLE", t_exit_req - first_idle))
     unacked = 1;
     wait_tx_state(PM_TX_ACTIVE, 400, "return");
 
@@ -1428,6 +1804,45 @@ module tb_hsd_pm;
   longint   p_low_power_off;
   int       p_skew          [NUM_PHY_LANES];
   int       p_marker_in;
+
+  // Calm stretches, with no exit cause, the partner awake and the link up,
+  // let idle periods run to their refresh exits at REFRESH values on both
+  // sides of the floor and of the cap. Their draws take a seed of their own.
+  localparam int CALM_EVERY = 25000;
+  localparam int CALM_MIN = 7000;
+  localparam int CALM_MAX = 12000;
+
+  int       calm_seed = 1;
+  int       calm_left;
+  int       calm_count;
+  pm_time_t calm_refresh;
+  pm_time_t refresh_base;
+
+  task automatic calm_start(input int k);
+    int limit;
+    int fresh;
+    int budget;
+    int value;
+    if (k % CALM_EVERY != CALM_EVERY / 2) return;
+    calm_left = CALM_MIN + {$random(calm_seed)} % (CALM_MAX - CALM_MIN + 1);
+    enable = 1;
+    partner_support = 1;
+    if (entry_time == 0) entry_time = pm_time_t'(1 + {$random(calm_seed)} % 60);
+
+    // Budget at an entry after a refresh exit, which comes the longer of
+    // the stay and the entry limit less one after the first flit
+    limit  = (int'(entry_time) < PM_MIN_QUIET) ? PM_MIN_QUIET : int'(entry_time);
+    fresh  = (int'(stay) > limit - 1) ? int'(stay) : limit - 1;
+    budget = budget_after(fresh);
+    case (calm_count % 4)
+      0: value = budget + 1 + {$random(calm_seed)} % 2000;
+      1: value = REFRESH_FLOOR + 1 + {$random(calm_seed)} % 3000;
+      2: value = budget - 2 + {$random(calm_seed)} % 5;
+      default: value = 1000 + {$random(calm_seed)} % 2000;
+    endcase
+    calm_refresh = pm_time_t'(value);
+    calm_count++;
+  endtask
 
   task automatic random_tx_inputs();
     logic [7:0] level;
@@ -1469,13 +1884,22 @@ module tb_hsd_pm;
     if (partner_hold) partner_hold = ($urandom_range(255) != 0);
     else partner_hold = ($urandom_range(40 * cause_rate - 1) == 0);
     sw_exit = ($urandom_range(cause_rate * 5) == 0);
-    if ($urandom_range(4000) == 0) enable = !enable || ($urandom_range(3) != 0);
-    if ($urandom_range(4000) == 0) partner_support = !partner_support || ($urandom_range(3) != 0);
-    if ($urandom_range(3000) == 0)
+    if ($urandom_range(4000) == 0 && calm_left == 0) enable = !enable || ($urandom_range(3) != 0);
+    if ($urandom_range(4000) == 0 && calm_left == 0)
+      partner_support = !partner_support || ($urandom_range(3) != 0);
+    if ($urandom_range(3000) == 0 && calm_left == 0)
       entry_time = pm_time_t'($urandom_range(3) == 0 ? 0 : $urandom_range(1, 60));
-    if ($urandom_range(3000) == 0) refresh = pm_time_t'($urandom_range(300));
+    if ($urandom_range(3000) == 0) refresh_base = pm_time_t'($urandom_range(300));
     if ($urandom_range(3000) == 0) stay = pm_time_t'($urandom_range(120));
     if ($urandom_range(3000) == 0) own_blocks = pm_exit_t'($urandom_range(15));
+
+    // No exit cause in a calm stretch
+    refresh = refresh_base;
+    if (calm_left > 0) begin
+      calm_left--;
+      quiet_all();
+      refresh = calm_refresh;
+    end
   endtask
 
   task automatic partner_down();
@@ -1509,13 +1933,13 @@ module tb_hsd_pm;
       P_LINK: begin
         rx_valid         = '1;
         phy_rx_elec_idle = '0;
-        if ($urandom_range(idle_rate) == 0) begin
+        if ($urandom_range(idle_rate) == 0 && calm_left == 0) begin
           p_state = P_GOING;
           p_wait = $urandom_range(8, 14);
           p_fate = $urandom_range(9);
           rx_idle_flit = (p_fate != 0);
           for (int l = 0; l < NUM_PHY_LANES; l++) p_skew[l] = $urandom_range(3);
-        end else if ($urandom_range(idle_rate * 2) == 0) begin
+        end else if ($urandom_range(idle_rate * 2) == 0 && calm_left == 0) begin
           // Short loss of every map lane
           p_state = P_GLITCH;
           p_wait  = $urandom_range(1, PM_INVALID_ENTRY + 1);
@@ -1595,23 +2019,26 @@ module tb_hsd_pm;
     endcase
 
     // A failed exit retrains, and the link sometimes leaves on its own
-    if (p_state != P_DOWN && (retrain_req || $urandom_range(6000) == 0)) partner_down();
+    if (p_state != P_DOWN && (retrain_req || ($urandom_range(6000) == 0 && calm_left == 0)))
+      partner_down();
   endtask
 
   task automatic run_random();
     logic half;
-    idle_delay = 9;
-    entry_time = pm_time_t'($urandom_range(5, 40));
-    refresh    = pm_time_t'($urandom_range(30, 250));
-    stay       = pm_time_t'($urandom_range(0, 80));
-    own_blocks = pm_exit_t'($urandom_range(2, 6));
-    rx_map     = pick_map($urandom_range(5), half);
-    rx_half    = half;
-    p_state    = P_LINK;
-    p_wait     = 0;
+    idle_delay   = 9;
+    entry_time   = pm_time_t'($urandom_range(5, 40));
+    refresh      = pm_time_t'($urandom_range(30, 250));
+    stay         = pm_time_t'($urandom_range(0, 80));
+    own_blocks   = pm_exit_t'($urandom_range(2, 6));
+    rx_map       = pick_map($urandom_range(5), half);
+    refresh_base = refresh;
+    rx_half      = half;
+    p_state      = P_LINK;
+    p_wait       = 0;
     for (int k = 0; k < cycles; k++) begin
       idle_delay = $urandom_range(5, 12);
       flit_wait  = $urandom_range(0, 7);
+      calm_start(k);
       random_tx_inputs();
       random_rx_inputs();
       step();
@@ -1656,6 +2083,9 @@ module tb_hsd_pm;
     done_due         = -1;
     lanes_idle_last  = 0;
     exit_seen_last   = 0;
+    r_done_at        = -1;
+    r_low_at         = 0;
+    r_state_last     = PM_TX_ACTIVE;
     active_last      = 0;
     t_wake           = -1;
     quiet_all();
@@ -1667,19 +2097,22 @@ module tb_hsd_pm;
     step(2);
 
     case (scenario)
-      "entry_conditions": run_entry_conditions();
-      "exit_causes":      run_exit_causes();
-      "exit_in_entry":    run_exit_in_entry();
-      "min_hold":         run_min_hold();
-      "refresh_stay":     run_refresh_stay();
-      "rx_invalid":       run_rx_invalid();
-      "rx_exit":          run_rx_exit();
-      "leave_active":     run_leave_active();
-      "limits":           run_limits();
-      "hold":             run_hold();
-      "hold_urgent":      run_hold_urgent();
-      "random":           run_random();
-      default:            fail($sformatf("unknown scenario %s", scenario));
+      "entry_conditions":      run_entry_conditions();
+      "exit_causes":           run_exit_causes();
+      "exit_in_entry":         run_exit_in_entry();
+      "min_hold":              run_min_hold();
+      "refresh_stay":          run_refresh_stay();
+      "rx_invalid":            run_rx_invalid();
+      "rx_exit":               run_rx_exit();
+      "leave_active":          run_leave_active();
+      "limits":                run_limits();
+      "hold":                  run_hold();
+      "hold_urgent":           run_hold_urgent();
+      "refresh_short":         run_refresh_short();
+      "refresh_fresh":         run_refresh_fresh();
+      "refresh_after_traffic": run_refresh_after_traffic();
+      "random":                run_random();
+      default:                 fail($sformatf("unknown scenario %s", scenario));
     endcase
     step(5);
 
@@ -1690,13 +2123,16 @@ module tb_hsd_pm;
           ("random run missed an event: entries %0d false wakes %0d fails %0d catch-ups %0d refreshes %0d", n_entries, n_false_wakes, n_fails, n_catch_ups, n_refresh))
       for (int c = 1; c <= NUM_CAUSES; c++)
         `CHECK(n_exits[c] > 0, ("random run made no exit with cause %0d", c))
+      `CHECK(
+          n_refresh_full > 0 && n_refresh_capped > 0,
+          ("random run missed a refresh exit: %0d of a whole REFRESH above the floor, %0d capped below REFRESH", n_refresh_full, n_refresh_capped))
     end
 
     $display(
-        "RESULT entries=%0d exits=%0d/%0d/%0d/%0d/%0d/%0d/%0d refreshes=%0d wakes=%0d false_wakes=%0d fails=%0d catch_ups=%0d tx_idle_cycles=%0d checks=%0d",
+        "RESULT entries=%0d exits=%0d/%0d/%0d/%0d/%0d/%0d/%0d refreshes=%0d full=%0d capped=%0d wakes=%0d false_wakes=%0d fails=%0d catch_ups=%0d tx_idle_cycles=%0d checks=%0d",
         n_entries, n_exits[1], n_exits[2], n_exits[3], n_exits[4], n_exits[5], n_exits[6],
-        n_exits[7], n_refresh, n_wakes, n_false_wakes, n_fails, n_catch_ups, n_tx_idle_cycles,
-        check_count);
+        n_exits[7], n_refresh, n_refresh_full, n_refresh_capped, n_wakes, n_false_wakes, n_fails,
+        n_catch_ups, n_tx_idle_cycles, check_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED errors=%0d", error_count);
     $finish;
