@@ -165,11 +165,12 @@ Refresh Interval
 ----------------
 
 The refresh interval of an idle period is bounded at its entry decision. The
-transmitter keeps a budget count *B*. It is loaded with 7,824 − 16 × *E*,
-where *E* is the number of exit blocks that the partner asked for, in the
-cycle in which the first flit after an exit starts (``i_tx_exit_done``
-high). It falls by one in each later cycle down to 0, and it is 0 after
-reset and from the cycle after one in which the link is not active. At the
+transmitter keeps a budget count *B*. *B* is 7,824 − 16 × *E* in the cycle
+after the one in which the first flit after an exit starts
+(``i_tx_exit_done`` high), where *E* is the number of exit blocks that the
+partner asked for, taken as 4 when it is lower, as the exit does. *B* falls
+by one in each later cycle down to 0, and it is 0 after reset and from the
+cycle after one in which the link is not active. At the
 entry decision the transmitter latches the cap of the idle period: *B* when
 *B* is at least 3,072, and 3,072 otherwise. The refresh interval is the
 smaller of ``PM_TIMERS.REFRESH``, read as the timer runs, and that cap.
