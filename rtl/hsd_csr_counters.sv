@@ -182,17 +182,25 @@ module hsd_csr_counters
   // Event counters
   // ==========================================================================
 
-  // Events that arrive with the clearing read are kept as the new count
+  // Events that arrive with the clearing read are kept as the new count. An
+  // increment is narrower than a count, so the count saturates only when its
+  // upper bits are all ones and the add of its lower bits carries out. The
+  // saturation select thus waits for the short low add and a wide AND, not
+  // for the carry through all 32 bits.
   count_t [NUM_ALL_COUNTERS-1:0] cnt_r;
   count_t [NUM_ALL_COUNTERS-1:0] cnt_nxt;
 
   always_comb begin
     for (int i = 0; i < NUM_ALL_COUNTERS; i++) begin
-      logic [APB_DATA_W:0] sum;
-      sum = {1'b0, cnt_r[i]} + (APB_DATA_W + 1)'(cnt_inc[i]);
+      logic [INC_W:0] low_sum;
+      logic [APB_DATA_W-INC_W-1:0] high_sum;
+      logic full;
+      low_sum = {1'b0, cnt_r[i][INC_W-1:0]} + {1'b0, cnt_inc[i]};
+      high_sum = cnt_r[i][APB_DATA_W-1:INC_W] + (APB_DATA_W - INC_W)'(low_sum[INC_W]);
+      full = (&cnt_r[i][APB_DATA_W-1:INC_W]) && low_sum[INC_W];
       if (count_clear[i]) cnt_nxt[i] = count_t'(cnt_inc[i]);
-      else if (sum[APB_DATA_W]) cnt_nxt[i] = '1;
-      else cnt_nxt[i] = sum[APB_DATA_W-1:0];
+      else if (full) cnt_nxt[i] = '1;
+      else cnt_nxt[i] = {high_sum, low_sum[INC_W-1:0]};
     end
   end
 
