@@ -96,6 +96,26 @@ localparam int IDLE_ENTRY_SLACK = 512;
 // the flit under way, transmit pipeline and wire delay at maximum skew.
 localparam int IDLE_ACK_FLIGHT = 64;
 
+// Refresh interval rule. The whole PM_TIMERS.REFRESH follows an entry
+// decision with the cycles since the first flit after the last exit, plus the
+// interval, within the budget, and at most the short interval otherwise.
+localparam int IDLE_REFRESH_BUDGET = 7_744;
+localparam int IDLE_REFRESH_SHORT = 3_072;
+localparam int IDLE_SINCE_EXIT_MAX = 65_535;
+
+// The first IDLE flit and the first flit after an exit take the same path
+// from their flit start to the lanes. The IDLE flit starts after the decision
+// by the decision register, at most one cycle between the units, and the wait
+// for the next flit start, which is at most one flit and a marker. Its first
+// word therefore follows the count of cycles since the exit flit by 1 to one
+// flit plus 3 cycles.
+localparam int IDLE_DECISION_LEAD_MIN = 1;
+localparam int IDLE_DECISION_LEAD_EXTRA = 3;
+
+// A REFRESH write this close before the first IDLE flit may have reached the
+// power unit on either side of the decision
+localparam int IDLE_REFRESH_WRITE_WINDOW = 2 * IDLE_CAUSE_LEAD;
+
 // Waits
 localparam int IDLE_ENTRY_LIMIT = 20_000;
 localparam int IDLE_SETTLE_CYCLES = 4_000;
@@ -210,6 +230,139 @@ longint idle_refresh_unknown[2];
 // them as a refresh or not.
 longint idle_refresh_either[2];
 
+// Refresh interval of each transmitter. The first flit after the last exit
+// is taken from the exit marker, -1 while the count is saturated. At each
+// IDLE flit the rules that the decision can have taken are worked out from
+// the count and PM_TIMERS.REFRESH, and every REFRESH value of the idle
+// period is kept with the cycle it was written, because the timer reads it
+// live.
+typedef struct {
+  longint cycle;
+  int     value;
+} idle_refresh_write_t;
+
+typedef struct {
+  longint rise;
+  longint held;
+  bit     rule_known;
+  bit     allow_long;
+  bit     allow_short;
+  longint since_low;
+  longint since_high;
+  int     refresh;
+  longint long_held;
+  longint short_held;
+  bit     refresh_length;
+  bit     other_cause;
+} idle_period_t;
+
+longint idle_first_flit[2];
+int idle_refresh_before[2];
+longint idle_refresh_set_at[2];
+bit idle_rule_known[2];
+bit idle_rule_long[2];
+bit idle_rule_short[2];
+longint idle_since_low[2];
+longint idle_since_high[2];
+int idle_rule_refresh[2];
+idle_refresh_write_t idle_period_refresh[2][$];
+idle_period_t idle_period_log[2][$];
+
+function automatic int idle_interval(input int refresh, input bit long_rule);
+  if (long_rule || refresh < IDLE_REFRESH_SHORT) return refresh;
+  return IDLE_REFRESH_SHORT;
+endfunction
+
+// Electrical idle expected at the port for an exit by the refresh timer under
+// one rule: the first cycle of the period in which the count reaches the
+// interval of the REFRESH value in effect, plus the exit pipe
+function automatic longint idle_refresh_held(input int d, input bit long_rule);
+  longint first;
+  longint next;
+  longint expiry;
+  int     count;
+  count  = idle_period_refresh[d].size();
+  expiry = longint'(idle_interval(idle_refresh[d], long_rule));
+  for (int i = 0; i < count; i++) begin
+    first  = idle_period_refresh[d][i].cycle - idle_tx_rise[d];
+    expiry = longint'(idle_interval(idle_period_refresh[d][i].value, long_rule));
+    if (expiry < first) expiry = first;
+    if (i == count - 1) break;
+    next = idle_period_refresh[d][i+1].cycle - idle_tx_rise[d];
+    if (expiry < next) break;
+  end
+  return expiry + IDLE_EXIT_PIPE;
+endfunction
+
+// Longest electrical idle that a rule allowed for the period of d
+function automatic longint idle_refresh_longest(input int d);
+  longint longest;
+  longest = 0;
+  if (idle_rule_long[d]) longest = idle_refresh_held(d, 1'b1);
+  if (idle_rule_short[d] && idle_refresh_held(d, 1'b0) > longest) begin
+    longest = idle_refresh_held(d, 1'b0);
+  end
+  return longest;
+endfunction
+
+// Rules the entry decision of d can have taken, from the count since the
+// exit flit and REFRESH around the decision
+function automatic void idle_choose_rule(input int d, input longint start);
+  longint gap;
+  int     flit_cycles;
+  int     low;
+  int     high;
+  flit_cycles = (u_channel.mon[d].width == NUM_HALF_LANES) ? 2 * BEATS_PER_FLIT : BEATS_PER_FLIT;
+  if (idle_first_flit[d] < 0 || idle_first_flit[d] <= idle_link_rise[d]) begin
+    idle_since_low[d]  = IDLE_SINCE_EXIT_MAX;
+    idle_since_high[d] = IDLE_SINCE_EXIT_MAX;
+  end else begin
+    gap = start - idle_first_flit[d];
+    idle_since_high[d] = gap - IDLE_DECISION_LEAD_MIN;
+    idle_since_low[d] = gap - flit_cycles - IDLE_DECISION_LEAD_EXTRA;
+    if (idle_since_low[d] < 0) idle_since_low[d] = 0;
+    if (idle_since_high[d] > IDLE_SINCE_EXIT_MAX) idle_since_high[d] = IDLE_SINCE_EXIT_MAX;
+    if (idle_since_low[d] > IDLE_SINCE_EXIT_MAX) idle_since_low[d] = IDLE_SINCE_EXIT_MAX;
+  end
+  low  = idle_refresh[d];
+  high = idle_refresh[d];
+  if (idle_refresh_set_at[d] >= start - IDLE_REFRESH_WRITE_WINDOW) begin
+    if (idle_refresh_before[d] < low) low = idle_refresh_before[d];
+    if (idle_refresh_before[d] > high) high = idle_refresh_before[d];
+  end
+  idle_rule_known[d]   = 1'b1;
+  idle_rule_refresh[d] = idle_refresh[d];
+  idle_rule_long[d]    = idle_since_low[d] + longint'(low) <= IDLE_REFRESH_BUDGET;
+  idle_rule_short[d]   = idle_since_high[d] + longint'(high) > IDLE_REFRESH_BUDGET;
+endfunction
+
+// An idle period with no IDLE flit seen may have either rule
+function automatic void idle_forget_rule(input int d);
+  idle_rule_known[d]   = 1'b0;
+  idle_rule_long[d]    = 1'b1;
+  idle_rule_short[d]   = 1'b1;
+  idle_since_low[d]    = 0;
+  idle_since_high[d]   = IDLE_SINCE_EXIT_MAX;
+  idle_rule_refresh[d] = idle_refresh[d];
+endfunction
+
+function automatic string idle_rule_text(input int d);
+  string rule;
+  if (!idle_rule_known[d]) return "rule unknown, no IDLE flit seen";
+  rule = idle_rule_long[d] ? (idle_rule_short[d] ? "either interval" : "whole interval") :
+      "short interval";
+  if (idle_since_low[d] == IDLE_SINCE_EXIT_MAX) begin
+    return $sformatf("%s, no exit since link-up, REFRESH %0d", rule, idle_rule_refresh[d]);
+  end
+  return $sformatf(
+      "%s, %0d to %0d cycles since the exit flit, REFRESH %0d",
+      rule,
+      idle_since_low[d],
+      idle_since_high[d],
+      idle_rule_refresh[d]
+  );
+endfunction
+
 // First cause seen in an idle period of transmitter d
 function automatic void idle_note_cause(input int d);
   if (!idle_period_cause[d]) idle_period_cause_at[d] = g_cycle;
@@ -225,10 +378,19 @@ function automatic bit idle_cause_by_exit(input int d);
 endfunction
 
 // A refresh exit ends at the port IDLE_EXIT_PIPE cycles after the refresh
-// interval. An exit for another cause a few cycles before the interval ends
-// is shorter by more than the port slack.
+// interval of a rule that the decision can have taken. An exit for another
+// cause a few cycles before the interval ends is shorter by more than the
+// port slack.
 function automatic bit idle_refresh_length(input int d);
-  return idle_tx_fall[d] - idle_tx_rise[d] >= idle_refresh[d] + IDLE_EXIT_PIPE - IDLE_PORT_SLACK;
+  longint held;
+  longint expected;
+  held = idle_tx_fall[d] - idle_tx_rise[d];
+  for (int rule = 0; rule < 2; rule++) begin
+    if (!(rule == 1 ? idle_rule_long[d] : idle_rule_short[d])) continue;
+    expected = idle_refresh_held(d, rule == 1);
+    if (held >= expected - IDLE_PORT_SLACK && held <= expected + IDLE_PORT_SLACK) return 1'b1;
+  end
+  return 1'b0;
 endfunction
 
 // An exit of refresh length that the observer counts as a refresh
@@ -276,6 +438,11 @@ function automatic void idle_defaults(input int d);
   idle_departures[d]      = 0;
   idle_refresh_unknown[d] = 0;
   idle_refresh_either[d]  = 0;
+  idle_first_flit[d]      = -1;
+  idle_refresh_before[d]  = idle_refresh[d];
+  idle_refresh_set_at[d]  = -1;
+  idle_forget_rule(d);
+  idle_period_refresh[d].delete();
   for (int c = 0; c < IDLE_NUM_COUNTERS; c++) begin
     idle_seen[d][c] = 0;
     idle_read[d][c] = 0;
@@ -313,6 +480,7 @@ function automatic void idle_init();
     idle_expect_fails[d]      = 0;
     idle_left_asleep[d]       = 1'b0;
     idle_rx_recent[d].delete();
+    idle_period_log[d].delete();
   end
 endfunction
 
@@ -394,10 +562,18 @@ function automatic void idle_snoop_write(input int d, input logic psel, input lo
     end
     IDLE_REG_ENTRY: if (pstrb[1:0] == 2'b11) idle_entry_time[target] = int'(pwdata[15:0]);
     IDLE_REG_TIMERS: begin
-      if (pstrb[1:0] == 2'b11) idle_refresh[target] = int'(pwdata[15:0]);
+      if (pstrb[1:0] == 2'b11) begin
+        idle_refresh_write_t write;
+        idle_refresh_before[target] = idle_refresh[target];
+        idle_refresh_set_at[target] = g_cycle;
+        idle_refresh[target]        = int'(pwdata[15:0]);
+        write.cycle                 = g_cycle;
+        write.value                 = idle_refresh[target];
+        if (idle_tx_prev[target]) idle_period_refresh[target].push_back(write);
+      end
       if (pstrb[3:2] == 2'b11) idle_stay[target] = int'(pwdata[31:16]);
     end
-    default: ;
+    default:        ;
   endcase
 endfunction
 
@@ -424,8 +600,13 @@ function automatic void idle_tx_step(input int d);
   if (high) idle_seen[d][IDLE_CNT_TX_CYCLES]++;
 
   if (high && !idle_tx_prev[d]) begin
+    idle_refresh_write_t write;
     idle_tx_rise[d] = g_cycle;
     idle_tx_edge[d] = g_cycle;
+    write.cycle = g_cycle;
+    write.value = idle_refresh[d];
+    idle_period_refresh[d].delete();
+    idle_period_refresh[d].push_back(write);
     idle_seen[d][IDLE_CNT_ENTRIES]++;
     idle_period_cause[d] = 1'b0;
     idle_other_cause[d]  = 1'b0;
@@ -572,12 +753,14 @@ function automatic void idle_entry_seen(input int d);
   flit_hdr_t partner_hdr;
   other = 1 - d;
   start = u_channel.mon_entry_start[d] + idle_offset;
-  hdr = u_channel.mon_entry_hdr[d];
+  hdr   = u_channel.mon_entry_hdr[d];
   quiet = 1'b1;
+
+  idle_choose_rule(d, start);
 
   // Causes from here to the exit are owed
   idle_window[d] = 1'b1;
-  idle_cause[d] = -1;
+  idle_cause[d]  = -1;
   for (int i = 0; i < idle_ingress_q[d].size(); i++) begin
     if (idle_ingress_q[d][i] >= start - IDLE_CAUSE_LEAD) begin
       idle_cause[d] = idle_ingress_q[d][i];
@@ -666,7 +849,8 @@ function automatic void idle_entry_seen(input int d);
 endfunction
 
 function automatic void idle_exit_seen(input int d);
-  longint held;
+  longint       held;
+  idle_period_t period;
   if (!idle_fall_pending[d]) begin
     tb_check(1'b0, $sformatf("die %0d: exit blocks without electrical idle falling", d));
     return;
@@ -677,12 +861,33 @@ function automatic void idle_exit_seen(input int d);
   tb_check(
       held >= PM_MIN_HOLD, $sformatf(
       "die %0d: exit after %0d cycles of electrical idle, minimum hold %0d", d, held, PM_MIN_HOLD));
-  tb_check(
-      held <= idle_refresh[d] + IDLE_EXIT_PIPE + IDLE_PORT_SLACK, $sformatf(
-      "die %0d: electrical idle held for %0d cycles, refresh interval %0d", d, held, idle_refresh[d]
-      ));
+  tb_check(held <= idle_refresh_longest(d) + IDLE_PORT_SLACK, $sformatf(
+           "die %0d: electrical idle held for %0d cycles, at most %0d with the exit pipe (%s)",
+           d,
+           held,
+           idle_refresh_longest(
+               d
+           ),
+           idle_rule_text(
+               d
+           )
+           ));
   if (idle_refresh_alone(d)) idle_seen[d][IDLE_CNT_REFRESHES]++;
   if (idle_refresh_near(d)) idle_refresh_either[d]++;
+  period.rise           = idle_tx_rise[d];
+  period.held           = held;
+  period.rule_known     = idle_rule_known[d];
+  period.allow_long     = idle_rule_long[d];
+  period.allow_short    = idle_rule_short[d];
+  period.since_low      = idle_since_low[d];
+  period.since_high     = idle_since_high[d];
+  period.refresh        = idle_rule_refresh[d];
+  period.long_held      = idle_refresh_held(d, 1'b1);
+  period.short_held     = idle_refresh_held(d, 1'b0);
+  period.refresh_length = idle_refresh_length(d);
+  period.other_cause    = idle_cause_by_exit(d);
+  idle_period_log[d].push_back(period);
+  idle_forget_rule(d);
   if (held >= IDLE_RX_FOLLOW) begin
     tb_check(idle_rx_slept[1-d] || idle_departure_ok, $sformatf(
              "die %0d: receiver never entered idle in the partner's idle period", 1 - d));
@@ -703,6 +908,7 @@ endfunction
 
 function automatic void idle_exit_done(input int d);
   idle_last_marker[d] = u_channel.mon_exit_marker[d] + idle_offset;
+  idle_first_flit[d]  = idle_last_marker[d] + 1;
   tb_check(u_channel.mon_exit_blocks[d] == idle_expected_blocks(d), $sformatf(
            "die %0d: exit of %0d blocks, the partner asked for %0d",
            d,
@@ -864,6 +1070,7 @@ function automatic void idle_die_step(input int d);
       idle_advertised_blocks[1-d] = idle_blocks[1-d];
     end
   end
+  if (!env.st[d].link_up) idle_first_flit[d] = -1;
   if (!env.st[d].link_up && idle_link_prev[d]) begin
     idle_link_fall[d] = g_cycle;
     idle_departures[d]++;
