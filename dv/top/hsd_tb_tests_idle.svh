@@ -2605,6 +2605,262 @@ task automatic test_idle_drift();
 endtask
 
 // --------------------------------------------------------------------------
+// Refresh interval
+// --------------------------------------------------------------------------
+localparam int IDLE_REFRESH_DEFAULT = int'(IDLE_TIMERS_RESET[15:0]);
+localparam int IDLE_STAY_DEFAULT = int'(IDLE_TIMERS_RESET[31:16]);
+localparam int IDLE_REFRESH_ROUNDS = 4;
+localparam int IDLE_PERIOD_LIMIT = 30_000;
+
+// Traffic in both directions for longer than the budget, one message from
+// each die in every gap, which is well below the entry time
+localparam int IDLE_REFRESH_TRAFFIC = 8_000;
+localparam int IDLE_REFRESH_GAP = 64;
+
+// Register values of the register test, and where in an idle period a
+// rewrite of REFRESH lands
+localparam int IDLE_REFRESH_BOTH = 2_000;
+localparam int IDLE_REFRESH_OVER = 6_300;
+localparam int IDLE_STAY_LEAST = 1_024;
+localparam int IDLE_STAY_AT_BUDGET = IDLE_REFRESH_BUDGET - IDLE_REFRESH_DEFAULT;
+localparam int IDLE_REWRITE_AT = 1_000;
+localparam int IDLE_REWRITE_LONGER = 7_000;
+localparam int IDLE_REWRITE_MIDDLE = 5_000;
+localparam int IDLE_REWRITE_SHORTER = 2_500;
+
+// Waits for idle period n of transmitter d to end and takes it from the log
+task automatic idle_wait_period(input int d, input int n, output idle_period_t period,
+                                output bit seen);
+  longint start;
+  start = g_cycle;
+  while (idle_period_log[d].size() <= n && g_cycle - start < IDLE_PERIOD_LIMIT) @(posedge clk);
+  seen = idle_period_log[d].size() > n;
+  tb_check(seen, $sformatf(
+           "die %0d: idle period %0d not over within %0d cycles", d, n, IDLE_PERIOD_LIMIT));
+  if (seen) period = idle_period_log[d][n];
+endtask
+
+// The next idle period of d ends by the refresh timer after the interval
+// given, measured as electrical idle at the port less the exit pipe
+task automatic idle_expect_next(input int d, inout int n, input int interval, input string what);
+  idle_period_t period;
+  bit           seen;
+  longint       length;
+  idle_wait_period(d, n, period, seen);
+  n++;
+  if (!seen) return;
+  length = period.held - IDLE_EXIT_PIPE;
+  if (period.since_low == IDLE_SINCE_EXIT_MAX) begin
+    $display(
+        "RESULT %s die %0d period %0d: electrical idle from cycle %0d for %0d cycles %s, %0d expected, no exit before",
+        cfg.test_name, d, n - 1, period.rise, length, "less the exit pipe", interval);
+  end else begin
+    $display(
+        "RESULT %s die %0d period %0d: electrical idle from cycle %0d for %0d cycles %s, %0d expected, %0d to %0d cycles from the exit flit to the decision",
+        cfg.test_name, d, n - 1, period.rise, length, "less the exit pipe", interval,
+        period.since_low, period.since_high);
+  end
+  tb_check(
+      !period.other_cause && length >= interval - IDLE_PORT_SLACK &&
+               length <= interval + IDLE_PORT_SLACK,
+      $sformatf(
+      "die %0d: %s: idle period %0d from cycle %0d held %0d cycles less the exit pipe, %s %0d%s",
+      d,
+      what,
+      n - 1,
+      period.rise,
+      length,
+      "refresh interval",
+      interval,
+      period.other_cause ? ", with another exit cause seen" : ""
+      ));
+endtask
+
+task automatic idle_skip_next(input int d, inout int n);
+  idle_period_t period;
+  bit           seen;
+  idle_wait_period(d, n, period, seen);
+  n++;
+endtask
+
+task automatic idle_set_timers(input int d, input int stay, input int refresh);
+  idle_write(d, IDLE_REG_TIMERS, {16'(stay), 16'(refresh)});
+endtask
+
+// Rewrites PM_TIMERS in the next idle period of d, IDLE_REWRITE_AT cycles
+// after its lanes went idle
+task automatic idle_rewrite_in_idle(input int d, input int stay, input int refresh);
+  bit reached;
+  idle_wait_tx(d, 1'b1, IDLE_REWRITE_AT, IDLE_ENTRY_LIMIT, reached);
+  tb_check(
+      idle_tx_prev[d] && g_cycle - idle_tx_rise[d] < 2 * IDLE_REWRITE_AT, $sformatf(
+      "die %0d: REFRESH rewritten %0d cycles into the idle period", d, g_cycle - idle_tx_rise[d]));
+  idle_set_timers(d, stay, refresh);
+endtask
+
+// Every exit of d so far was by the refresh timer alone, in the counters
+// and at the ports
+task automatic idle_check_all_refreshes(input int d, input int least);
+  idle_check_cause(d, PX_REFRESH, "after refreshes alone");
+  idle_read_counters(d);
+  tb_check(
+      idle_read[d][IDLE_CNT_EXITS] >= least &&
+               idle_read[d][IDLE_CNT_REFRESHES] == idle_read[d][IDLE_CNT_EXITS] &&
+               idle_seen[d][IDLE_CNT_REFRESHES] == idle_seen[d][IDLE_CNT_EXITS],
+      $sformatf(
+      "die %0d: PM_EXITS sums to %0d and PM_REFRESHES to %0d, %0d exits and %0d %s, %0d expected",
+      d,
+      idle_read[d][IDLE_CNT_EXITS],
+      idle_read[d][IDLE_CNT_REFRESHES],
+      idle_seen[d][IDLE_CNT_EXITS],
+      idle_seen[d][IDLE_CNT_REFRESHES],
+      "refreshes seen at the ports, all by refresh and at least",
+      least
+      ));
+endtask
+
+// No traffic from link-up: the first idle period of each direction follows
+// no exit and is short, and every later one follows the stay closely enough
+// for the whole interval
+task automatic idle_refresh_first_die(input int d);
+  int n;
+  n = 0;
+  idle_expect_next(d, n, IDLE_REFRESH_SHORT, "first idle period after link-up");
+  for (int i = 1; i < IDLE_REFRESH_ROUNDS; i++) begin
+    idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "idle period after a refresh");
+  end
+endtask
+
+task automatic test_idle_refresh_first();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  fork
+    idle_refresh_first_die(0);
+    idle_refresh_first_die(1);
+  join
+  for (int d = 0; d < 2; d++) idle_check_all_refreshes(d, IDLE_REFRESH_ROUNDS);
+endtask
+
+// Traffic that runs on past the budget: the next idle period is short, and
+// the one after its refresh is whole again
+task automatic idle_refresh_after_traffic(input int d, input int first);
+  int n;
+  n = first;
+  idle_expect_next(d, n, IDLE_REFRESH_SHORT, "first idle period after the traffic");
+  idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "idle period after a refresh");
+endtask
+
+task automatic test_idle_refresh_traffic();
+  bit     reached;
+  int     first   [2];
+  longint entries [2];
+  longint start;
+  idle_fast_fabric();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  fork
+    idle_refresh_first_die(0);
+    idle_refresh_first_die(1);
+  join
+  idle_wait_both(IDLE_ENTRY_LIMIT, reached);
+
+  for (int d = 0; d < 2; d++) entries[d] = idle_seen[d][IDLE_CNT_ENTRIES];
+  start = g_cycle;
+  while (g_cycle - start < IDLE_REFRESH_TRAFFIC) begin
+    for (int d = 0; d < 2; d++) idle_push_one(d, 0);
+    wait_cycles(IDLE_REFRESH_GAP);
+  end
+  tb_note(
+      $sformatf(
+      "messages every %0d cycles from both dies for %0d cycles", IDLE_REFRESH_GAP, g_cycle - start
+      ));
+  for (int d = 0; d < 2; d++) begin
+    tb_check(
+        idle_seen[d][IDLE_CNT_ENTRIES] == entries[d], $sformatf(
+        "die %0d: %0d entries during the traffic", d, idle_seen[d][IDLE_CNT_ENTRIES] - entries[d]));
+    first[d] = idle_period_log[d].size();
+  end
+  fork
+    idle_refresh_after_traffic(0, first[0]);
+    idle_refresh_after_traffic(1, first[1]);
+  join
+  idle_drain();
+  for (int d = 0; d < 2; d++) idle_read_counters(d);
+endtask
+
+// PM_TIMERS written before link-up
+task automatic idle_setup_refresh();
+  wait_configured();
+  for (int d = 0; d < 2; d++) begin
+    while (!env.st[d].rst_pre) @(posedge clk);
+    idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_BOTH);
+  end
+endtask
+
+// Each write but the rewrites lands early in a stay, just after an exit.
+// Where the stay changes, its first decision may use either stay time, so
+// the period after it is left to the observer.
+task automatic idle_refresh_regs_die(input int d);
+  int n;
+  n = 0;
+
+  // Both rules give the whole of a short REFRESH
+  for (int i = 0; i < 3; i++) begin
+    idle_expect_next(d, n, IDLE_REFRESH_BOTH,
+                     i == 0 ? "REFRESH 2000 after link-up" : "REFRESH 2000 after a refresh");
+  end
+
+  // Over the budget after a default stay
+  idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_OVER);
+  for (int i = 0; i < 3; i++) begin
+    idle_expect_next(d, n, IDLE_REFRESH_SHORT, "REFRESH 6300 after a stay of 1536");
+  end
+
+  // Least stay, and the stays at and one past the budget
+  idle_set_timers(d, IDLE_STAY_LEAST, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+  for (int i = 0; i < 2; i++) begin
+    idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "REFRESH 6144 after a stay of 1024");
+  end
+  idle_set_timers(d, IDLE_STAY_AT_BUDGET, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+  for (int i = 0; i < 2; i++) begin
+    idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "REFRESH 6144 after a stay of 1600");
+  end
+  idle_set_timers(d, IDLE_STAY_AT_BUDGET + 1, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+  for (int i = 0; i < 2; i++) begin
+    idle_expect_next(d, n, IDLE_REFRESH_SHORT, "REFRESH 6144 after a stay of 1601");
+  end
+  idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+
+  // Rewrites in IDLE keep the rule of the decision and change the interval
+  idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REWRITE_LONGER);
+  idle_expect_next(d, n, IDLE_REWRITE_LONGER, "REFRESH 6144 rewritten to 7000 in a whole interval");
+  idle_expect_next(d, n, IDLE_REFRESH_SHORT, "REFRESH 7000 after a stay of 1536");
+  idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REWRITE_MIDDLE);
+  idle_expect_next(d, n, IDLE_REFRESH_SHORT, "REFRESH 7000 rewritten to 5000 in a short interval");
+  idle_expect_next(d, n, IDLE_REWRITE_MIDDLE, "REFRESH 5000 after a stay of 1536");
+  idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_OVER);
+  idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REWRITE_SHORTER);
+  idle_expect_next(d, n, IDLE_REWRITE_SHORTER,
+                   "REFRESH 6300 rewritten to 2500 in a short interval");
+  idle_expect_next(d, n, IDLE_REWRITE_SHORTER, "REFRESH 2500 after a stay of 1536");
+  idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_DEFAULT);
+endtask
+
+task automatic test_idle_refresh_regs();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  fork
+    idle_refresh_regs_die(0);
+    idle_refresh_regs_die(1);
+  join
+  for (int d = 0; d < 2; d++) idle_check_all_refreshes(d, 20);
+endtask
+
+// --------------------------------------------------------------------------
 // Test selection
 // --------------------------------------------------------------------------
 task automatic idle_dispatch(input string name);
@@ -2615,33 +2871,39 @@ task automatic idle_dispatch(input string name);
     idle_observer();
   join_none
   case (name)
-    "idle_sparse":        test_idle_sparse();
-    "idle_both":          test_idle_both();
-    "idle_entry_cause":   test_idle_entry_cause();
-    "idle_flits_lost":    test_idle_flits_lost();
-    "idle_gbn_null":      test_idle_gbn(1'b0);
-    "idle_gbn_idle":      test_idle_gbn(1'b1);
-    "idle_exit_errors":   test_idle_exit_errors();
-    "idle_lane_death":    test_idle_lane_death();
-    "idle_death_traffic": test_idle_death_traffic();
-    "idle_retrain":       test_idle_retrain();
-    "idle_link_down":     test_idle_link_down();
-    "idle_reset_a":       test_idle_reset(0);
-    "idle_reset_b":       test_idle_reset(1);
-    "idle_remote":        test_idle_remote();
-    "idle_move":          test_idle_move();
-    "idle_half":          test_idle_half();
+    "idle_sparse":          test_idle_sparse();
+    "idle_both":            test_idle_both();
+    "idle_entry_cause":     test_idle_entry_cause();
+    "idle_flits_lost":      test_idle_flits_lost();
+    "idle_gbn_null":        test_idle_gbn(1'b0);
+    "idle_gbn_idle":        test_idle_gbn(1'b1);
+    "idle_exit_errors":     test_idle_exit_errors();
+    "idle_lane_death":      test_idle_lane_death();
+    "idle_death_traffic":   test_idle_death_traffic();
+    "idle_retrain":         test_idle_retrain();
+    "idle_link_down":       test_idle_link_down();
+    "idle_reset_a":         test_idle_reset(0);
+    "idle_reset_b":         test_idle_reset(1);
+    "idle_remote":          test_idle_remote();
+    "idle_move":            test_idle_move();
+    "idle_half":            test_idle_half();
     "idle_off": begin
       idle_setup_off();
       test_idle_off();
     end
-    "idle_saturated":     test_idle_saturated();
-    "idle_false_wake":    test_idle_false_wake();
-    "idle_exit_causes":   test_idle_exit_causes();
-    "idle_slip":          test_idle_slip();
-    "idle_exit_latency":  test_idle_exit_latency();
-    "idle_residency":     test_idle_residency();
-    "idle_drift":         test_idle_drift();
-    default:              hold_dispatch(name);
+    "idle_saturated":       test_idle_saturated();
+    "idle_false_wake":      test_idle_false_wake();
+    "idle_exit_causes":     test_idle_exit_causes();
+    "idle_slip":            test_idle_slip();
+    "idle_exit_latency":    test_idle_exit_latency();
+    "idle_residency":       test_idle_residency();
+    "idle_drift":           test_idle_drift();
+    "idle_refresh_first":   test_idle_refresh_first();
+    "idle_refresh_traffic": test_idle_refresh_traffic();
+    "idle_refresh_regs": begin
+      idle_setup_refresh();
+      test_idle_refresh_regs();
+    end
+    default:                hold_dispatch(name);
   endcase
 endtask
