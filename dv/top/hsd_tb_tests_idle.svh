@@ -96,11 +96,13 @@ localparam int IDLE_ENTRY_SLACK = 512;
 // the flit under way, transmit pipeline and wire delay at maximum skew.
 localparam int IDLE_ACK_FLIGHT = 64;
 
-// Refresh interval rule. The whole PM_TIMERS.REFRESH follows an entry
-// decision with the cycles since the first flit after the last exit, plus the
-// interval, within the budget, and at most the short interval otherwise.
-localparam int IDLE_REFRESH_BUDGET = 7_744;
-localparam int IDLE_REFRESH_SHORT = 3_072;
+// Refresh budget. The count is loaded at the first flit after an exit with
+// 7,824 less 16 for each exit block that the partner asked for, and falls by
+// one a cycle to 0. The decision caps the idle period at the count, or at
+// the floor when the count is below it.
+localparam int IDLE_BUDGET_LOAD = 7_824;
+localparam int IDLE_BUDGET_PER_BLOCK = 16;
+localparam int IDLE_REFRESH_FLOOR = 3_072;
 localparam int IDLE_SINCE_EXIT_MAX = 65_535;
 
 // The first IDLE flit and the first flit after an exit take the same path
@@ -111,10 +113,6 @@ localparam int IDLE_SINCE_EXIT_MAX = 65_535;
 // flit plus 3 cycles.
 localparam int IDLE_DECISION_LEAD_MIN = 1;
 localparam int IDLE_DECISION_LEAD_EXTRA = 3;
-
-// A REFRESH write this close before the first IDLE flit may have reached the
-// power unit on either side of the decision
-localparam int IDLE_REFRESH_WRITE_WINDOW = 2 * IDLE_CAUSE_LEAD;
 
 // Waits
 localparam int IDLE_ENTRY_LIMIT = 20_000;
@@ -231,11 +229,10 @@ longint idle_refresh_unknown[2];
 longint idle_refresh_either[2];
 
 // Refresh interval of each transmitter. The first flit after the last exit
-// is taken from the exit marker, -1 while the count is saturated. At each
-// IDLE flit the rules that the decision can have taken are worked out from
-// the count and PM_TIMERS.REFRESH, and every REFRESH value of the idle
-// period is kept with the cycle it was written, because the timer reads it
-// live.
+// is taken from the exit marker, -1 after a link-down. At each IDLE flit the
+// cap that the decision latched is bounded from the cycles since that flit,
+// and every REFRESH value of the idle period is kept with the cycle it was
+// written, because the timer reads it live.
 typedef struct {
   longint cycle;
   int     value;
@@ -244,48 +241,52 @@ typedef struct {
 typedef struct {
   longint rise;
   longint held;
-  bit     rule_known;
-  bit     allow_long;
-  bit     allow_short;
+  bit     cap_known;
+  int     cap_low;
+  int     cap_high;
   longint since_low;
   longint since_high;
-  int     refresh;
-  longint long_held;
-  longint short_held;
+  int     blocks;
+  longint held_low;
+  longint held_high;
   bit     refresh_length;
   bit     other_cause;
 } idle_period_t;
 
 longint idle_first_flit[2];
-int idle_refresh_before[2];
-longint idle_refresh_set_at[2];
-bit idle_rule_known[2];
-bit idle_rule_long[2];
-bit idle_rule_short[2];
+bit idle_cap_known[2];
+int idle_cap_low[2];
+int idle_cap_high[2];
 longint idle_since_low[2];
 longint idle_since_high[2];
-int idle_rule_refresh[2];
+int idle_cap_blocks[2];
 idle_refresh_write_t idle_period_refresh[2][$];
 idle_period_t idle_period_log[2][$];
 
-function automatic int idle_interval(input int refresh, input bit long_rule);
-  if (long_rule || refresh < IDLE_REFRESH_SHORT) return refresh;
-  return IDLE_REFRESH_SHORT;
+function automatic int idle_budget_load(input int blocks);
+  return IDLE_BUDGET_LOAD - IDLE_BUDGET_PER_BLOCK * blocks;
 endfunction
 
-// Electrical idle expected at the port for an exit by the refresh timer under
-// one rule: the first cycle of the period in which the count reaches the
-// interval of the REFRESH value in effect, plus the exit pipe
-function automatic longint idle_refresh_held(input int d, input bit long_rule);
+function automatic int idle_cap(input longint budget);
+  if (budget < IDLE_REFRESH_FLOOR) return IDLE_REFRESH_FLOOR;
+  return int'(budget);
+endfunction
+
+// Electrical idle expected at the port for an exit by the refresh timer
+// under a cap: the first cycle of the period in which the count reaches the
+// smaller of the cap and the REFRESH value in effect, plus the exit pipe
+function automatic longint idle_refresh_held(input int d, input int cap);
   longint first;
   longint next;
   longint expiry;
   int     count;
   count  = idle_period_refresh[d].size();
-  expiry = longint'(idle_interval(idle_refresh[d], long_rule));
+  expiry = longint'((idle_refresh[d] < cap) ? idle_refresh[d] : cap);
   for (int i = 0; i < count; i++) begin
-    first  = idle_period_refresh[d][i].cycle - idle_tx_rise[d];
-    expiry = longint'(idle_interval(idle_period_refresh[d][i].value, long_rule));
+    int refresh;
+    refresh = idle_period_refresh[d][i].value;
+    first   = idle_period_refresh[d][i].cycle - idle_tx_rise[d];
+    expiry  = longint'((refresh < cap) ? refresh : cap);
     if (expiry < first) expiry = first;
     if (i == count - 1) break;
     next = idle_period_refresh[d][i+1].cycle - idle_tx_rise[d];
@@ -294,25 +295,15 @@ function automatic longint idle_refresh_held(input int d, input bit long_rule);
   return expiry + IDLE_EXIT_PIPE;
 endfunction
 
-// Longest electrical idle that a rule allowed for the period of d
-function automatic longint idle_refresh_longest(input int d);
-  longint longest;
-  longest = 0;
-  if (idle_rule_long[d]) longest = idle_refresh_held(d, 1'b1);
-  if (idle_rule_short[d] && idle_refresh_held(d, 1'b0) > longest) begin
-    longest = idle_refresh_held(d, 1'b0);
-  end
-  return longest;
-endfunction
-
-// Rules the entry decision of d can have taken, from the count since the
-// exit flit and REFRESH around the decision
-function automatic void idle_choose_rule(input int d, input longint start);
+// Bounds of the cap that the entry decision of d latched, from the cycles
+// since the exit flit and the exit length that the partner asked for
+function automatic void idle_choose_cap(input int d, input longint start);
   longint gap;
   int     flit_cycles;
-  int     low;
-  int     high;
+  int     load;
   flit_cycles = (u_channel.mon[d].width == NUM_HALF_LANES) ? 2 * BEATS_PER_FLIT : BEATS_PER_FLIT;
+  idle_cap_blocks[d] = idle_expected_blocks(d);
+  load = idle_budget_load(idle_cap_blocks[d]);
   if (idle_first_flit[d] < 0 || idle_first_flit[d] <= idle_link_rise[d]) begin
     idle_since_low[d]  = IDLE_SINCE_EXIT_MAX;
     idle_since_high[d] = IDLE_SINCE_EXIT_MAX;
@@ -321,45 +312,36 @@ function automatic void idle_choose_rule(input int d, input longint start);
     idle_since_high[d] = gap - IDLE_DECISION_LEAD_MIN;
     idle_since_low[d] = gap - flit_cycles - IDLE_DECISION_LEAD_EXTRA;
     if (idle_since_low[d] < 0) idle_since_low[d] = 0;
-    if (idle_since_high[d] > IDLE_SINCE_EXIT_MAX) idle_since_high[d] = IDLE_SINCE_EXIT_MAX;
-    if (idle_since_low[d] > IDLE_SINCE_EXIT_MAX) idle_since_low[d] = IDLE_SINCE_EXIT_MAX;
   end
-  low  = idle_refresh[d];
-  high = idle_refresh[d];
-  if (idle_refresh_set_at[d] >= start - IDLE_REFRESH_WRITE_WINDOW) begin
-    if (idle_refresh_before[d] < low) low = idle_refresh_before[d];
-    if (idle_refresh_before[d] > high) high = idle_refresh_before[d];
-  end
-  idle_rule_known[d]   = 1'b1;
-  idle_rule_refresh[d] = idle_refresh[d];
-  idle_rule_long[d]    = idle_since_low[d] + longint'(low) <= IDLE_REFRESH_BUDGET;
-  idle_rule_short[d]   = idle_since_high[d] + longint'(high) > IDLE_REFRESH_BUDGET;
+  idle_cap_known[d] = 1'b1;
+  idle_cap_low[d]   = idle_cap(longint'(load) - idle_since_high[d]);
+  idle_cap_high[d]  = idle_cap(longint'(load) - idle_since_low[d]);
 endfunction
 
-// An idle period with no IDLE flit seen may have either rule
-function automatic void idle_forget_rule(input int d);
-  idle_rule_known[d]   = 1'b0;
-  idle_rule_long[d]    = 1'b1;
-  idle_rule_short[d]   = 1'b1;
-  idle_since_low[d]    = 0;
-  idle_since_high[d]   = IDLE_SINCE_EXIT_MAX;
-  idle_rule_refresh[d] = idle_refresh[d];
+// An idle period with no IDLE flit seen may have any cap
+function automatic void idle_forget_cap(input int d);
+  idle_cap_known[d]  = 1'b0;
+  idle_cap_low[d]    = IDLE_REFRESH_FLOOR;
+  idle_cap_high[d]   = IDLE_BUDGET_LOAD;
+  idle_since_low[d]  = 0;
+  idle_since_high[d] = IDLE_SINCE_EXIT_MAX;
+  idle_cap_blocks[d] = 0;
 endfunction
 
-function automatic string idle_rule_text(input int d);
-  string rule;
-  if (!idle_rule_known[d]) return "rule unknown, no IDLE flit seen";
-  rule = idle_rule_long[d] ? (idle_rule_short[d] ? "either interval" : "whole interval") :
-      "short interval";
+function automatic string idle_cap_text(input int d);
+  if (!idle_cap_known[d]) return "cap unknown, no IDLE flit seen";
   if (idle_since_low[d] == IDLE_SINCE_EXIT_MAX) begin
-    return $sformatf("%s, no exit since link-up, REFRESH %0d", rule, idle_rule_refresh[d]);
+    return
+        $sformatf("cap %0d, no exit since link-up, REFRESH %0d", idle_cap_low[d], idle_refresh[d]);
   end
   return $sformatf(
-      "%s, %0d to %0d cycles since the exit flit, REFRESH %0d",
-      rule,
+      "cap %0d to %0d, %0d to %0d cycles since the exit flit, %0d exit blocks, REFRESH %0d",
+      idle_cap_low[d],
+      idle_cap_high[d],
       idle_since_low[d],
       idle_since_high[d],
-      idle_rule_refresh[d]
+      idle_cap_blocks[d],
+      idle_refresh[d]
   );
 endfunction
 
@@ -378,19 +360,17 @@ function automatic bit idle_cause_by_exit(input int d);
 endfunction
 
 // A refresh exit ends at the port IDLE_EXIT_PIPE cycles after the refresh
-// interval of a rule that the decision can have taken. An exit for another
-// cause a few cycles before the interval ends is shorter by more than the
-// port slack.
+// interval under a cap that the decision can have latched. An exit for
+// another cause a few cycles before the interval ends is shorter by more than
+// the port slack.
 function automatic bit idle_refresh_length(input int d);
   longint held;
-  longint expected;
-  held = idle_tx_fall[d] - idle_tx_rise[d];
-  for (int rule = 0; rule < 2; rule++) begin
-    if (!(rule == 1 ? idle_rule_long[d] : idle_rule_short[d])) continue;
-    expected = idle_refresh_held(d, rule == 1);
-    if (held >= expected - IDLE_PORT_SLACK && held <= expected + IDLE_PORT_SLACK) return 1'b1;
-  end
-  return 1'b0;
+  longint shortest;
+  longint longest;
+  held     = idle_tx_fall[d] - idle_tx_rise[d];
+  shortest = idle_refresh_held(d, idle_cap_low[d]);
+  longest  = idle_refresh_held(d, idle_cap_high[d]);
+  return held >= shortest - IDLE_PORT_SLACK && held <= longest + IDLE_PORT_SLACK;
 endfunction
 
 // An exit of refresh length that the observer counts as a refresh
@@ -439,9 +419,7 @@ function automatic void idle_defaults(input int d);
   idle_refresh_unknown[d] = 0;
   idle_refresh_either[d]  = 0;
   idle_first_flit[d]      = -1;
-  idle_refresh_before[d]  = idle_refresh[d];
-  idle_refresh_set_at[d]  = -1;
-  idle_forget_rule(d);
+  idle_forget_cap(d);
   idle_period_refresh[d].delete();
   for (int c = 0; c < IDLE_NUM_COUNTERS; c++) begin
     idle_seen[d][c] = 0;
@@ -564,11 +542,9 @@ function automatic void idle_snoop_write(input int d, input logic psel, input lo
     IDLE_REG_TIMERS: begin
       if (pstrb[1:0] == 2'b11) begin
         idle_refresh_write_t write;
-        idle_refresh_before[target] = idle_refresh[target];
-        idle_refresh_set_at[target] = g_cycle;
-        idle_refresh[target]        = int'(pwdata[15:0]);
-        write.cycle                 = g_cycle;
-        write.value                 = idle_refresh[target];
+        idle_refresh[target] = int'(pwdata[15:0]);
+        write.cycle          = g_cycle;
+        write.value          = idle_refresh[target];
         if (idle_tx_prev[target]) idle_period_refresh[target].push_back(write);
       end
       if (pstrb[3:2] == 2'b11) idle_stay[target] = int'(pwdata[31:16]);
@@ -756,7 +732,7 @@ function automatic void idle_entry_seen(input int d);
   hdr   = u_channel.mon_entry_hdr[d];
   quiet = 1'b1;
 
-  idle_choose_rule(d, start);
+  idle_choose_cap(d, start);
 
   // Causes from here to the exit are owed
   idle_window[d] = 1'b1;
@@ -861,14 +837,14 @@ function automatic void idle_exit_seen(input int d);
   tb_check(
       held >= PM_MIN_HOLD, $sformatf(
       "die %0d: exit after %0d cycles of electrical idle, minimum hold %0d", d, held, PM_MIN_HOLD));
-  tb_check(held <= idle_refresh_longest(d) + IDLE_PORT_SLACK, $sformatf(
+  tb_check(held <= idle_refresh_held(d, idle_cap_high[d]) + IDLE_PORT_SLACK, $sformatf(
            "die %0d: electrical idle held for %0d cycles, at most %0d with the exit pipe (%s)",
            d,
            held,
-           idle_refresh_longest(
-               d
+           idle_refresh_held(
+               d, idle_cap_high[d]
            ),
-           idle_rule_text(
+           idle_cap_text(
                d
            )
            ));
@@ -876,18 +852,18 @@ function automatic void idle_exit_seen(input int d);
   if (idle_refresh_near(d)) idle_refresh_either[d]++;
   period.rise           = idle_tx_rise[d];
   period.held           = held;
-  period.rule_known     = idle_rule_known[d];
-  period.allow_long     = idle_rule_long[d];
-  period.allow_short    = idle_rule_short[d];
+  period.cap_known      = idle_cap_known[d];
+  period.cap_low        = idle_cap_low[d];
+  period.cap_high       = idle_cap_high[d];
   period.since_low      = idle_since_low[d];
   period.since_high     = idle_since_high[d];
-  period.refresh        = idle_rule_refresh[d];
-  period.long_held      = idle_refresh_held(d, 1'b1);
-  period.short_held     = idle_refresh_held(d, 1'b0);
+  period.blocks         = idle_cap_blocks[d];
+  period.held_low       = idle_refresh_held(d, idle_cap_low[d]);
+  period.held_high      = idle_refresh_held(d, idle_cap_high[d]);
   period.refresh_length = idle_refresh_length(d);
   period.other_cause    = idle_cause_by_exit(d);
   idle_period_log[d].push_back(period);
-  idle_forget_rule(d);
+  idle_forget_cap(d);
   if (held >= IDLE_RX_FOLLOW) begin
     tb_check(idle_rx_slept[1-d] || idle_departure_ok, $sformatf(
              "die %0d: receiver never entered idle in the partner's idle period", 1 - d));
@@ -2617,16 +2593,27 @@ localparam int IDLE_PERIOD_LIMIT = 30_000;
 localparam int IDLE_REFRESH_TRAFFIC = 8_000;
 localparam int IDLE_REFRESH_GAP = 64;
 
-// Register values of the register test, and where in an idle period a
-// rewrite of REFRESH lands
-localparam int IDLE_REFRESH_BOTH = 2_000;
+// Register test: the longest exit asked for by die B, so that the two
+// directions load different budgets, the register values, and where in an
+// idle period a rewrite of REFRESH lands
+localparam logic [31:0] IDLE_CTRL_LONGEST_EXIT = 32'h0000_00F1;
+localparam int IDLE_REFRESH_LOW = 2_000;
 localparam int IDLE_REFRESH_OVER = 6_300;
+localparam int IDLE_REFRESH_HIGH = 7_000;
 localparam int IDLE_STAY_LEAST = 1_024;
-localparam int IDLE_STAY_AT_BUDGET = IDLE_REFRESH_BUDGET - IDLE_REFRESH_DEFAULT;
+localparam int IDLE_STAY_LONG = 3_000;
+localparam int IDLE_STAY_PAST = 5_000;
 localparam int IDLE_REWRITE_AT = 1_000;
-localparam int IDLE_REWRITE_LONGER = 7_000;
-localparam int IDLE_REWRITE_MIDDLE = 5_000;
-localparam int IDLE_REWRITE_SHORTER = 2_500;
+localparam int IDLE_REWRITE_LOW = 2_500;
+localparam int IDLE_REWRITE_MIDDLE = 4_000;
+
+// Refresh interval of an entry decision in the first cycle of ACTIVE after a
+// stay with nothing to send, where the budget has fallen for the stay
+function automatic int idle_after_stay(input int d, input int stay, input int refresh);
+  int cap;
+  cap = idle_cap(longint'(idle_budget_load(idle_expected_blocks(d)) - stay));
+  return (refresh < cap) ? refresh : cap;
+endfunction
 
 // Waits for idle period n of transmitter d to end and takes it from the log
 task automatic idle_wait_period(input int d, input int n, output idle_period_t period,
@@ -2650,16 +2637,10 @@ task automatic idle_expect_next(input int d, inout int n, input int interval, in
   n++;
   if (!seen) return;
   length = period.held - IDLE_EXIT_PIPE;
-  if (period.since_low == IDLE_SINCE_EXIT_MAX) begin
-    $display(
-        "RESULT %s die %0d period %0d: electrical idle from cycle %0d for %0d cycles %s, %0d expected, no exit before",
-        cfg.test_name, d, n - 1, period.rise, length, "less the exit pipe", interval);
-  end else begin
-    $display(
-        "RESULT %s die %0d period %0d: electrical idle from cycle %0d for %0d cycles %s, %0d expected, %0d to %0d cycles from the exit flit to the decision",
-        cfg.test_name, d, n - 1, period.rise, length, "less the exit pipe", interval,
-        period.since_low, period.since_high);
-  end
+  $display(
+      "RESULT %s die %0d period %0d: electrical idle from cycle %0d for %0d cycles %s, %0d expected (%s, cap %0d to %0d)",
+      cfg.test_name, d, n - 1, period.rise, length, "less the exit pipe", interval, what,
+      period.cap_low, period.cap_high);
   tb_check(
       !period.other_cause && length >= interval - IDLE_PORT_SLACK &&
                length <= interval + IDLE_PORT_SLACK,
@@ -2719,13 +2700,13 @@ task automatic idle_check_all_refreshes(input int d, input int least);
       ));
 endtask
 
-// No traffic from link-up: the first idle period of each direction follows
-// no exit and is short, and every later one follows the stay closely enough
-// for the whole interval
+// No traffic from link-up: the first idle period of each direction finds no
+// budget and gets the floor, and every later one follows the stay closely
+// enough for the whole interval
 task automatic idle_refresh_first_die(input int d);
   int n;
   n = 0;
-  idle_expect_next(d, n, IDLE_REFRESH_SHORT, "first idle period after link-up");
+  idle_expect_next(d, n, IDLE_REFRESH_FLOOR, "first idle period after link-up");
   for (int i = 1; i < IDLE_REFRESH_ROUNDS; i++) begin
     idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "idle period after a refresh");
   end
@@ -2741,12 +2722,12 @@ task automatic test_idle_refresh_first();
   for (int d = 0; d < 2; d++) idle_check_all_refreshes(d, IDLE_REFRESH_ROUNDS);
 endtask
 
-// Traffic that runs on past the budget: the next idle period is short, and
-// the one after its refresh is whole again
+// Traffic that runs on past the budget: the next idle period gets the floor,
+// and the one after its refresh is whole again
 task automatic idle_refresh_after_traffic(input int d, input int first);
   int n;
   n = first;
-  idle_expect_next(d, n, IDLE_REFRESH_SHORT, "first idle period after the traffic");
+  idle_expect_next(d, n, IDLE_REFRESH_FLOOR, "first idle period after the traffic");
   idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "idle period after a refresh");
 endtask
 
@@ -2788,71 +2769,75 @@ task automatic test_idle_refresh_traffic();
   for (int d = 0; d < 2; d++) idle_read_counters(d);
 endtask
 
-// PM_TIMERS written before link-up
+// Before link-up: die B asks for the longest exit, and both dies take the
+// low REFRESH
 task automatic idle_setup_refresh();
   wait_configured();
   for (int d = 0; d < 2; d++) begin
     while (!env.st[d].rst_pre) @(posedge clk);
-    idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_BOTH);
+    if (d == 1) idle_write(d, IDLE_REG_CTRL, IDLE_CTRL_LONGEST_EXIT);
+    idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_LOW);
+  end
+endtask
+
+// The same stay and REFRESH for several idle periods of d
+task automatic idle_expect_after_stay(input int d, inout int n, input int stay, input int refresh,
+                                      input int count);
+  for (int i = 0; i < count; i++) begin
+    idle_expect_next(d, n, idle_after_stay(d, stay, refresh), $sformatf(
+                     "REFRESH %0d after a stay of %0d", refresh, stay));
   end
 endtask
 
 // Each write but the rewrites lands early in a stay, just after an exit.
-// Where the stay changes, its first decision may use either stay time, so
-// the period after it is left to the observer.
+// Where the stay changes, the decision that ends that stay may use either
+// stay time, so the period after it is left to the observer.
 task automatic idle_refresh_regs_die(input int d);
   int n;
   n = 0;
 
-  // Both rules give the whole of a short REFRESH
-  for (int i = 0; i < 3; i++) begin
-    idle_expect_next(d, n, IDLE_REFRESH_BOTH,
-                     i == 0 ? "REFRESH 2000 after link-up" : "REFRESH 2000 after a refresh");
-  end
+  // A low REFRESH below the floor and below the cap
+  idle_expect_next(d, n, IDLE_REFRESH_LOW, "REFRESH 2000 after link-up");
+  idle_expect_after_stay(d, n, IDLE_STAY_DEFAULT, IDLE_REFRESH_LOW, 2);
 
-  // Over the budget after a default stay
+  // REFRESH above the cap after stays of several lengths
   idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_OVER);
-  for (int i = 0; i < 3; i++) begin
-    idle_expect_next(d, n, IDLE_REFRESH_SHORT, "REFRESH 6300 after a stay of 1536");
-  end
+  idle_expect_after_stay(d, n, IDLE_STAY_DEFAULT, IDLE_REFRESH_OVER, 3);
+  idle_set_timers(d, IDLE_STAY_LEAST, IDLE_REFRESH_HIGH);
+  idle_skip_next(d, n);
+  idle_expect_after_stay(d, n, IDLE_STAY_LEAST, IDLE_REFRESH_HIGH, 2);
+  idle_set_timers(d, IDLE_STAY_LONG, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+  idle_expect_after_stay(d, n, IDLE_STAY_LONG, IDLE_REFRESH_DEFAULT, 2);
+  idle_set_timers(d, IDLE_STAY_PAST, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+  idle_expect_after_stay(d, n, IDLE_STAY_PAST, IDLE_REFRESH_DEFAULT, 2);
 
-  // Least stay, and the stays at and one past the budget
-  idle_set_timers(d, IDLE_STAY_LEAST, IDLE_REFRESH_DEFAULT);
-  idle_skip_next(d, n);
-  for (int i = 0; i < 2; i++) begin
-    idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "REFRESH 6144 after a stay of 1024");
-  end
-  idle_set_timers(d, IDLE_STAY_AT_BUDGET, IDLE_REFRESH_DEFAULT);
-  idle_skip_next(d, n);
-  for (int i = 0; i < 2; i++) begin
-    idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "REFRESH 6144 after a stay of 1600");
-  end
-  idle_set_timers(d, IDLE_STAY_AT_BUDGET + 1, IDLE_REFRESH_DEFAULT);
-  idle_skip_next(d, n);
-  for (int i = 0; i < 2; i++) begin
-    idle_expect_next(d, n, IDLE_REFRESH_SHORT, "REFRESH 6144 after a stay of 1601");
-  end
+  // Rewrites in IDLE take effect at once, within the cap of the decision
+  idle_rewrite_in_idle(d, IDLE_STAY_PAST, IDLE_REWRITE_LOW);
+  idle_expect_next(d, n, IDLE_REWRITE_LOW, "REFRESH 6144 rewritten to 2500 at the floor");
+  idle_expect_after_stay(d, n, IDLE_STAY_PAST, IDLE_REWRITE_LOW, 1);
   idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_DEFAULT);
   idle_skip_next(d, n);
-
-  // Rewrites in IDLE keep the rule of the decision and change the interval
-  idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REWRITE_LONGER);
-  idle_expect_next(d, n, IDLE_REWRITE_LONGER, "REFRESH 6144 rewritten to 7000 in a whole interval");
-  idle_expect_next(d, n, IDLE_REFRESH_SHORT, "REFRESH 7000 after a stay of 1536");
+  idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_HIGH);
+  idle_expect_next(d, n, idle_after_stay(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_HIGH),
+                   "REFRESH 6144 rewritten to 7000 under the cap");
+  idle_expect_after_stay(d, n, IDLE_STAY_DEFAULT, IDLE_REFRESH_HIGH, 1);
   idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REWRITE_MIDDLE);
-  idle_expect_next(d, n, IDLE_REFRESH_SHORT, "REFRESH 7000 rewritten to 5000 in a short interval");
-  idle_expect_next(d, n, IDLE_REWRITE_MIDDLE, "REFRESH 5000 after a stay of 1536");
-  idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_OVER);
-  idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REWRITE_SHORTER);
-  idle_expect_next(d, n, IDLE_REWRITE_SHORTER,
-                   "REFRESH 6300 rewritten to 2500 in a short interval");
-  idle_expect_next(d, n, IDLE_REWRITE_SHORTER, "REFRESH 2500 after a stay of 1536");
+  idle_expect_next(d, n, IDLE_REWRITE_MIDDLE, "REFRESH 7000 rewritten to 4000 under the cap");
+  idle_expect_after_stay(d, n, IDLE_STAY_DEFAULT, IDLE_REWRITE_MIDDLE, 1);
   idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_DEFAULT);
 endtask
 
 task automatic test_idle_refresh_regs();
   wait_link_up();
   env.watch_stall = 1'b1;
+  for (int d = 0; d < 2; d++) begin
+    tb_check(idle_expected_blocks(d
+             ) == (d == 0 ? int'(IDLE_CTRL_LONGEST_EXIT[7:4]) : int'(IDLE_CTRL_RESET[7:4])),
+             $sformatf("die %0d: the partner asked for %0d exit blocks", d, idle_expected_blocks(d)
+             ));
+  end
   fork
     idle_refresh_regs_die(0);
     idle_refresh_regs_die(1);
