@@ -96,10 +96,10 @@ localparam int IDLE_ENTRY_SLACK = 512;
 // the flit under way, transmit pipeline and wire delay at maximum skew.
 localparam int IDLE_ACK_FLIGHT = 64;
 
-// Refresh budget. The count is loaded at the first flit after an exit with
-// 7,824 less 16 for each exit block that the partner asked for, and falls by
-// one a cycle to 0. The decision caps the idle period at the count, or at
-// the floor when the count is below it.
+// Refresh budget. The count holds 7,824 less 16 for each exit block that the
+// partner asked for in the cycle after the first flit after an exit starts,
+// and falls by one a cycle to 0. The decision caps the idle period at the
+// count, or at the floor when the count is below it.
 localparam int IDLE_BUDGET_LOAD = 7_824;
 localparam int IDLE_BUDGET_PER_BLOCK = 16;
 localparam int IDLE_REFRESH_FLOOR = 3_072;
@@ -314,8 +314,8 @@ function automatic void idle_choose_cap(input int d, input longint start);
     if (idle_since_low[d] < 0) idle_since_low[d] = 0;
   end
   idle_cap_known[d] = 1'b1;
-  idle_cap_low[d]   = idle_cap(longint'(load) - idle_since_high[d]);
-  idle_cap_high[d]  = idle_cap(longint'(load) - idle_since_low[d]);
+  idle_cap_low[d]   = idle_cap(longint'(load) + 1 - idle_since_high[d]);
+  idle_cap_high[d]  = idle_cap(longint'(load) + 1 - idle_since_low[d]);
 endfunction
 
 // An idle period with no IDLE flit seen may have any cap
