@@ -96,6 +96,24 @@ localparam int IDLE_ENTRY_SLACK = 512;
 // the flit under way, transmit pipeline and wire delay at maximum skew.
 localparam int IDLE_ACK_FLIGHT = 64;
 
+// Refresh budget. The count holds 7,824 less 16 for each exit block that the
+// partner asked for in the cycle after the first flit after an exit starts,
+// and falls by one a cycle to 0. The decision caps the idle period at the
+// count, or at the floor when the count is below it.
+localparam int IDLE_BUDGET_LOAD = 7_824;
+localparam int IDLE_BUDGET_PER_BLOCK = 16;
+localparam int IDLE_REFRESH_FLOOR = 3_072;
+localparam int IDLE_SINCE_EXIT_MAX = 65_535;
+
+// The first IDLE flit and the first flit after an exit take the same path
+// from their flit start to the lanes. The IDLE flit starts after the decision
+// by the decision register, at most one cycle between the units, and the wait
+// for the next flit start, which is at most one flit and a marker. Its first
+// word therefore follows the count of cycles since the exit flit by 1 to one
+// flit plus 3 cycles.
+localparam int IDLE_DECISION_LEAD_MIN = 1;
+localparam int IDLE_DECISION_LEAD_EXTRA = 3;
+
 // Waits
 localparam int IDLE_ENTRY_LIMIT = 20_000;
 localparam int IDLE_SETTLE_CYCLES = 4_000;
@@ -210,6 +228,123 @@ longint idle_refresh_unknown[2];
 // them as a refresh or not.
 longint idle_refresh_either[2];
 
+// Refresh interval of each transmitter. The first flit after the last exit
+// is taken from the exit marker, -1 after a link-down. At each IDLE flit the
+// cap that the decision latched is bounded from the cycles since that flit,
+// and every REFRESH value of the idle period is kept with the cycle it was
+// written, because the timer reads it live.
+typedef struct {
+  longint cycle;
+  int     value;
+} idle_refresh_write_t;
+
+typedef struct {
+  longint rise;
+  longint held;
+  bit     cap_known;
+  int     cap_low;
+  int     cap_high;
+  longint since_low;
+  longint since_high;
+  int     blocks;
+  longint held_low;
+  longint held_high;
+  bit     refresh_length;
+  bit     other_cause;
+} idle_period_t;
+
+longint idle_first_flit[2];
+bit idle_cap_known[2];
+int idle_cap_low[2];
+int idle_cap_high[2];
+longint idle_since_low[2];
+longint idle_since_high[2];
+int idle_cap_blocks[2];
+idle_refresh_write_t idle_period_refresh[2][$];
+idle_period_t idle_period_log[2][$];
+
+function automatic int idle_budget_load(input int blocks);
+  return IDLE_BUDGET_LOAD - IDLE_BUDGET_PER_BLOCK * blocks;
+endfunction
+
+function automatic int idle_cap(input longint budget);
+  if (budget < IDLE_REFRESH_FLOOR) return IDLE_REFRESH_FLOOR;
+  return int'(budget);
+endfunction
+
+// Electrical idle expected at the port for an exit by the refresh timer
+// under a cap: the first cycle of the period in which the count reaches the
+// smaller of the cap and the REFRESH value in effect, plus the exit pipe
+function automatic longint idle_refresh_held(input int d, input int cap);
+  longint first;
+  longint next;
+  longint expiry;
+  int     count;
+  count  = idle_period_refresh[d].size();
+  expiry = longint'((idle_refresh[d] < cap) ? idle_refresh[d] : cap);
+  for (int i = 0; i < count; i++) begin
+    int refresh;
+    refresh = idle_period_refresh[d][i].value;
+    first   = idle_period_refresh[d][i].cycle - idle_tx_rise[d];
+    expiry  = longint'((refresh < cap) ? refresh : cap);
+    if (expiry < first) expiry = first;
+    if (i == count - 1) break;
+    next = idle_period_refresh[d][i+1].cycle - idle_tx_rise[d];
+    if (expiry < next) break;
+  end
+  return expiry + IDLE_EXIT_PIPE;
+endfunction
+
+// Bounds of the cap that the entry decision of d latched, from the cycles
+// since the exit flit and the exit length that the partner asked for
+function automatic void idle_choose_cap(input int d, input longint start);
+  longint gap;
+  int     flit_cycles;
+  int     load;
+  flit_cycles = (u_channel.mon[d].width == NUM_HALF_LANES) ? 2 * BEATS_PER_FLIT : BEATS_PER_FLIT;
+  idle_cap_blocks[d] = idle_expected_blocks(d);
+  load = idle_budget_load(idle_cap_blocks[d]);
+  if (idle_first_flit[d] < 0 || idle_first_flit[d] <= idle_link_rise[d]) begin
+    idle_since_low[d]  = IDLE_SINCE_EXIT_MAX;
+    idle_since_high[d] = IDLE_SINCE_EXIT_MAX;
+  end else begin
+    gap = start - idle_first_flit[d];
+    idle_since_high[d] = gap - IDLE_DECISION_LEAD_MIN;
+    idle_since_low[d] = gap - flit_cycles - IDLE_DECISION_LEAD_EXTRA;
+    if (idle_since_low[d] < 0) idle_since_low[d] = 0;
+  end
+  idle_cap_known[d] = 1'b1;
+  idle_cap_low[d]   = idle_cap(longint'(load) + 1 - idle_since_high[d]);
+  idle_cap_high[d]  = idle_cap(longint'(load) + 1 - idle_since_low[d]);
+endfunction
+
+// An idle period with no IDLE flit seen may have any cap
+function automatic void idle_forget_cap(input int d);
+  idle_cap_known[d]  = 1'b0;
+  idle_cap_low[d]    = IDLE_REFRESH_FLOOR;
+  idle_cap_high[d]   = IDLE_BUDGET_LOAD;
+  idle_since_low[d]  = 0;
+  idle_since_high[d] = IDLE_SINCE_EXIT_MAX;
+  idle_cap_blocks[d] = 0;
+endfunction
+
+function automatic string idle_cap_text(input int d);
+  if (!idle_cap_known[d]) return "cap unknown, no IDLE flit seen";
+  if (idle_since_low[d] == IDLE_SINCE_EXIT_MAX) begin
+    return
+        $sformatf("cap %0d, no exit since link-up, REFRESH %0d", idle_cap_low[d], idle_refresh[d]);
+  end
+  return $sformatf(
+      "cap %0d to %0d, %0d to %0d cycles since the exit flit, %0d exit blocks, REFRESH %0d",
+      idle_cap_low[d],
+      idle_cap_high[d],
+      idle_since_low[d],
+      idle_since_high[d],
+      idle_cap_blocks[d],
+      idle_refresh[d]
+  );
+endfunction
+
 // First cause seen in an idle period of transmitter d
 function automatic void idle_note_cause(input int d);
   if (!idle_period_cause[d]) idle_period_cause_at[d] = g_cycle;
@@ -225,10 +360,17 @@ function automatic bit idle_cause_by_exit(input int d);
 endfunction
 
 // A refresh exit ends at the port IDLE_EXIT_PIPE cycles after the refresh
-// interval. An exit for another cause a few cycles before the interval ends
-// is shorter by more than the port slack.
+// interval under a cap that the decision can have latched. An exit for
+// another cause a few cycles before the interval ends is shorter by more than
+// the port slack.
 function automatic bit idle_refresh_length(input int d);
-  return idle_tx_fall[d] - idle_tx_rise[d] >= idle_refresh[d] + IDLE_EXIT_PIPE - IDLE_PORT_SLACK;
+  longint held;
+  longint shortest;
+  longint longest;
+  held     = idle_tx_fall[d] - idle_tx_rise[d];
+  shortest = idle_refresh_held(d, idle_cap_low[d]);
+  longest  = idle_refresh_held(d, idle_cap_high[d]);
+  return held >= shortest - IDLE_PORT_SLACK && held <= longest + IDLE_PORT_SLACK;
 endfunction
 
 // An exit of refresh length that the observer counts as a refresh
@@ -276,6 +418,9 @@ function automatic void idle_defaults(input int d);
   idle_departures[d]      = 0;
   idle_refresh_unknown[d] = 0;
   idle_refresh_either[d]  = 0;
+  idle_first_flit[d]      = -1;
+  idle_forget_cap(d);
+  idle_period_refresh[d].delete();
   for (int c = 0; c < IDLE_NUM_COUNTERS; c++) begin
     idle_seen[d][c] = 0;
     idle_read[d][c] = 0;
@@ -313,6 +458,7 @@ function automatic void idle_init();
     idle_expect_fails[d]      = 0;
     idle_left_asleep[d]       = 1'b0;
     idle_rx_recent[d].delete();
+    idle_period_log[d].delete();
   end
 endfunction
 
@@ -394,10 +540,16 @@ function automatic void idle_snoop_write(input int d, input logic psel, input lo
     end
     IDLE_REG_ENTRY: if (pstrb[1:0] == 2'b11) idle_entry_time[target] = int'(pwdata[15:0]);
     IDLE_REG_TIMERS: begin
-      if (pstrb[1:0] == 2'b11) idle_refresh[target] = int'(pwdata[15:0]);
+      if (pstrb[1:0] == 2'b11) begin
+        idle_refresh_write_t write;
+        idle_refresh[target] = int'(pwdata[15:0]);
+        write.cycle          = g_cycle;
+        write.value          = idle_refresh[target];
+        if (idle_tx_prev[target]) idle_period_refresh[target].push_back(write);
+      end
       if (pstrb[3:2] == 2'b11) idle_stay[target] = int'(pwdata[31:16]);
     end
-    default: ;
+    default:        ;
   endcase
 endfunction
 
@@ -424,8 +576,13 @@ function automatic void idle_tx_step(input int d);
   if (high) idle_seen[d][IDLE_CNT_TX_CYCLES]++;
 
   if (high && !idle_tx_prev[d]) begin
+    idle_refresh_write_t write;
     idle_tx_rise[d] = g_cycle;
     idle_tx_edge[d] = g_cycle;
+    write.cycle = g_cycle;
+    write.value = idle_refresh[d];
+    idle_period_refresh[d].delete();
+    idle_period_refresh[d].push_back(write);
     idle_seen[d][IDLE_CNT_ENTRIES]++;
     idle_period_cause[d] = 1'b0;
     idle_other_cause[d]  = 1'b0;
@@ -572,12 +729,14 @@ function automatic void idle_entry_seen(input int d);
   flit_hdr_t partner_hdr;
   other = 1 - d;
   start = u_channel.mon_entry_start[d] + idle_offset;
-  hdr = u_channel.mon_entry_hdr[d];
+  hdr   = u_channel.mon_entry_hdr[d];
   quiet = 1'b1;
+
+  idle_choose_cap(d, start);
 
   // Causes from here to the exit are owed
   idle_window[d] = 1'b1;
-  idle_cause[d] = -1;
+  idle_cause[d]  = -1;
   for (int i = 0; i < idle_ingress_q[d].size(); i++) begin
     if (idle_ingress_q[d][i] >= start - IDLE_CAUSE_LEAD) begin
       idle_cause[d] = idle_ingress_q[d][i];
@@ -666,7 +825,8 @@ function automatic void idle_entry_seen(input int d);
 endfunction
 
 function automatic void idle_exit_seen(input int d);
-  longint held;
+  longint       held;
+  idle_period_t period;
   if (!idle_fall_pending[d]) begin
     tb_check(1'b0, $sformatf("die %0d: exit blocks without electrical idle falling", d));
     return;
@@ -677,12 +837,33 @@ function automatic void idle_exit_seen(input int d);
   tb_check(
       held >= PM_MIN_HOLD, $sformatf(
       "die %0d: exit after %0d cycles of electrical idle, minimum hold %0d", d, held, PM_MIN_HOLD));
-  tb_check(
-      held <= idle_refresh[d] + IDLE_EXIT_PIPE + IDLE_PORT_SLACK, $sformatf(
-      "die %0d: electrical idle held for %0d cycles, refresh interval %0d", d, held, idle_refresh[d]
-      ));
+  tb_check(held <= idle_refresh_held(d, idle_cap_high[d]) + IDLE_PORT_SLACK, $sformatf(
+           "die %0d: electrical idle held for %0d cycles, at most %0d with the exit pipe (%s)",
+           d,
+           held,
+           idle_refresh_held(
+               d, idle_cap_high[d]
+           ),
+           idle_cap_text(
+               d
+           )
+           ));
   if (idle_refresh_alone(d)) idle_seen[d][IDLE_CNT_REFRESHES]++;
   if (idle_refresh_near(d)) idle_refresh_either[d]++;
+  period.rise           = idle_tx_rise[d];
+  period.held           = held;
+  period.cap_known      = idle_cap_known[d];
+  period.cap_low        = idle_cap_low[d];
+  period.cap_high       = idle_cap_high[d];
+  period.since_low      = idle_since_low[d];
+  period.since_high     = idle_since_high[d];
+  period.blocks         = idle_cap_blocks[d];
+  period.held_low       = idle_refresh_held(d, idle_cap_low[d]);
+  period.held_high      = idle_refresh_held(d, idle_cap_high[d]);
+  period.refresh_length = idle_refresh_length(d);
+  period.other_cause    = idle_cause_by_exit(d);
+  idle_period_log[d].push_back(period);
+  idle_forget_cap(d);
   if (held >= IDLE_RX_FOLLOW) begin
     tb_check(idle_rx_slept[1-d] || idle_departure_ok, $sformatf(
              "die %0d: receiver never entered idle in the partner's idle period", 1 - d));
@@ -703,6 +884,7 @@ endfunction
 
 function automatic void idle_exit_done(input int d);
   idle_last_marker[d] = u_channel.mon_exit_marker[d] + idle_offset;
+  idle_first_flit[d]  = idle_last_marker[d] + 1;
   tb_check(u_channel.mon_exit_blocks[d] == idle_expected_blocks(d), $sformatf(
            "die %0d: exit of %0d blocks, the partner asked for %0d",
            d,
@@ -864,6 +1046,7 @@ function automatic void idle_die_step(input int d);
       idle_advertised_blocks[1-d] = idle_blocks[1-d];
     end
   end
+  if (!env.st[d].link_up) idle_first_flit[d] = -1;
   if (!env.st[d].link_up && idle_link_prev[d]) begin
     idle_link_fall[d] = g_cycle;
     idle_departures[d]++;
@@ -2398,6 +2581,271 @@ task automatic test_idle_drift();
 endtask
 
 // --------------------------------------------------------------------------
+// Refresh interval
+// --------------------------------------------------------------------------
+localparam int IDLE_REFRESH_DEFAULT = int'(IDLE_TIMERS_RESET[15:0]);
+localparam int IDLE_STAY_DEFAULT = int'(IDLE_TIMERS_RESET[31:16]);
+localparam int IDLE_REFRESH_ROUNDS = 4;
+localparam int IDLE_PERIOD_LIMIT = 30_000;
+
+// Traffic in both directions for longer than the budget, one message from
+// each die in every gap, which is well below the entry time
+localparam int IDLE_REFRESH_TRAFFIC = 8_000;
+localparam int IDLE_REFRESH_GAP = 64;
+
+// Register test: the longest exit asked for by die B, so that the two
+// directions load different budgets, the register values, and where in an
+// idle period a rewrite of REFRESH lands
+localparam logic [31:0] IDLE_CTRL_LONGEST_EXIT = 32'h0000_00F1;
+localparam int IDLE_REFRESH_LOW = 2_000;
+localparam int IDLE_REFRESH_OVER = 6_300;
+localparam int IDLE_REFRESH_HIGH = 7_000;
+localparam int IDLE_STAY_LEAST = 1_024;
+localparam int IDLE_STAY_LONG = 3_000;
+localparam int IDLE_STAY_PAST = 5_000;
+localparam int IDLE_REWRITE_AT = 1_000;
+localparam int IDLE_REWRITE_LOW = 2_500;
+localparam int IDLE_REWRITE_MIDDLE = 4_000;
+
+// Refresh interval of an entry decision in the first cycle of ACTIVE after a
+// stay with nothing to send, where the budget has fallen for the stay
+function automatic int idle_after_stay(input int d, input int stay, input int refresh);
+  int cap;
+  cap = idle_cap(longint'(idle_budget_load(idle_expected_blocks(d)) - stay));
+  return (refresh < cap) ? refresh : cap;
+endfunction
+
+// Waits for idle period n of transmitter d to end and takes it from the log
+task automatic idle_wait_period(input int d, input int n, output idle_period_t period,
+                                output bit seen);
+  longint start;
+  start = g_cycle;
+  while (idle_period_log[d].size() <= n && g_cycle - start < IDLE_PERIOD_LIMIT) @(posedge clk);
+  seen = idle_period_log[d].size() > n;
+  tb_check(seen, $sformatf(
+           "die %0d: idle period %0d not over within %0d cycles", d, n, IDLE_PERIOD_LIMIT));
+  if (seen) period = idle_period_log[d][n];
+endtask
+
+// The next idle period of d ends by the refresh timer after the interval
+// given, measured as electrical idle at the port less the exit pipe
+task automatic idle_expect_next(input int d, inout int n, input int interval, input string what);
+  idle_period_t period;
+  bit           seen;
+  longint       length;
+  idle_wait_period(d, n, period, seen);
+  n++;
+  if (!seen) return;
+  length = period.held - IDLE_EXIT_PIPE;
+  $display(
+      "RESULT %s die %0d period %0d: electrical idle from cycle %0d for %0d cycles %s, %0d expected (%s, cap %0d to %0d)",
+      cfg.test_name, d, n - 1, period.rise, length, "less the exit pipe", interval, what,
+      period.cap_low, period.cap_high);
+  tb_check(
+      !period.other_cause && length >= interval - IDLE_PORT_SLACK &&
+               length <= interval + IDLE_PORT_SLACK,
+      $sformatf(
+      "die %0d: %s: idle period %0d from cycle %0d held %0d cycles less the exit pipe, %s %0d%s",
+      d,
+      what,
+      n - 1,
+      period.rise,
+      length,
+      "refresh interval",
+      interval,
+      period.other_cause ? ", with another exit cause seen" : ""
+      ));
+endtask
+
+task automatic idle_skip_next(input int d, inout int n);
+  idle_period_t period;
+  bit           seen;
+  idle_wait_period(d, n, period, seen);
+  n++;
+endtask
+
+task automatic idle_set_timers(input int d, input int stay, input int refresh);
+  idle_write(d, IDLE_REG_TIMERS, {16'(stay), 16'(refresh)});
+endtask
+
+// Rewrites PM_TIMERS in the next idle period of d, IDLE_REWRITE_AT cycles
+// after its lanes went idle
+task automatic idle_rewrite_in_idle(input int d, input int stay, input int refresh);
+  bit reached;
+  idle_wait_tx(d, 1'b1, IDLE_REWRITE_AT, IDLE_ENTRY_LIMIT, reached);
+  tb_check(
+      idle_tx_prev[d] && g_cycle - idle_tx_rise[d] < 2 * IDLE_REWRITE_AT, $sformatf(
+      "die %0d: REFRESH rewritten %0d cycles into the idle period", d, g_cycle - idle_tx_rise[d]));
+  idle_set_timers(d, stay, refresh);
+endtask
+
+// Every exit of d so far was by the refresh timer alone, in the counters
+// and at the ports
+task automatic idle_check_all_refreshes(input int d, input int least);
+  idle_check_cause(d, PX_REFRESH, "after refreshes alone");
+  idle_read_counters(d);
+  tb_check(
+      idle_read[d][IDLE_CNT_EXITS] >= least &&
+               idle_read[d][IDLE_CNT_REFRESHES] == idle_read[d][IDLE_CNT_EXITS] &&
+               idle_seen[d][IDLE_CNT_REFRESHES] == idle_seen[d][IDLE_CNT_EXITS],
+      $sformatf(
+      "die %0d: PM_EXITS sums to %0d and PM_REFRESHES to %0d, %0d exits and %0d %s, %0d expected",
+      d,
+      idle_read[d][IDLE_CNT_EXITS],
+      idle_read[d][IDLE_CNT_REFRESHES],
+      idle_seen[d][IDLE_CNT_EXITS],
+      idle_seen[d][IDLE_CNT_REFRESHES],
+      "refreshes seen at the ports, all by refresh and at least",
+      least
+      ));
+endtask
+
+// No traffic from link-up: the first idle period of each direction finds no
+// budget and gets the floor, and every later one follows the stay closely
+// enough for the whole interval
+task automatic idle_refresh_first_die(input int d);
+  int n;
+  n = 0;
+  idle_expect_next(d, n, IDLE_REFRESH_FLOOR, "first idle period after link-up");
+  for (int i = 1; i < IDLE_REFRESH_ROUNDS; i++) begin
+    idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "idle period after a refresh");
+  end
+endtask
+
+task automatic test_idle_refresh_first();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  fork
+    idle_refresh_first_die(0);
+    idle_refresh_first_die(1);
+  join
+  for (int d = 0; d < 2; d++) idle_check_all_refreshes(d, IDLE_REFRESH_ROUNDS);
+endtask
+
+// Traffic that runs on past the budget: the next idle period gets the floor,
+// and the one after its refresh is whole again
+task automatic idle_refresh_after_traffic(input int d, input int first);
+  int n;
+  n = first;
+  idle_expect_next(d, n, IDLE_REFRESH_FLOOR, "first idle period after the traffic");
+  idle_expect_next(d, n, IDLE_REFRESH_DEFAULT, "idle period after a refresh");
+endtask
+
+task automatic test_idle_refresh_traffic();
+  bit     reached;
+  int     first   [2];
+  longint entries [2];
+  longint start;
+  idle_fast_fabric();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  fork
+    idle_refresh_first_die(0);
+    idle_refresh_first_die(1);
+  join
+  idle_wait_both(IDLE_ENTRY_LIMIT, reached);
+
+  for (int d = 0; d < 2; d++) entries[d] = idle_seen[d][IDLE_CNT_ENTRIES];
+  start = g_cycle;
+  while (g_cycle - start < IDLE_REFRESH_TRAFFIC) begin
+    for (int d = 0; d < 2; d++) idle_push_one(d, 0);
+    wait_cycles(IDLE_REFRESH_GAP);
+  end
+  tb_note(
+      $sformatf(
+      "messages every %0d cycles from both dies for %0d cycles", IDLE_REFRESH_GAP, g_cycle - start
+      ));
+  for (int d = 0; d < 2; d++) begin
+    tb_check(
+        idle_seen[d][IDLE_CNT_ENTRIES] == entries[d], $sformatf(
+        "die %0d: %0d entries during the traffic", d, idle_seen[d][IDLE_CNT_ENTRIES] - entries[d]));
+    first[d] = idle_period_log[d].size();
+  end
+  fork
+    idle_refresh_after_traffic(0, first[0]);
+    idle_refresh_after_traffic(1, first[1]);
+  join
+  idle_drain();
+  for (int d = 0; d < 2; d++) idle_read_counters(d);
+endtask
+
+// Before link-up: die B asks for the longest exit, and both dies take the
+// low REFRESH
+task automatic idle_setup_refresh();
+  wait_configured();
+  for (int d = 0; d < 2; d++) begin
+    while (!env.st[d].rst_pre) @(posedge clk);
+    if (d == 1) idle_write(d, IDLE_REG_CTRL, IDLE_CTRL_LONGEST_EXIT);
+    idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_LOW);
+  end
+endtask
+
+// The same stay and REFRESH for several idle periods of d
+task automatic idle_expect_after_stay(input int d, inout int n, input int stay, input int refresh,
+                                      input int count);
+  for (int i = 0; i < count; i++) begin
+    idle_expect_next(d, n, idle_after_stay(d, stay, refresh), $sformatf(
+                     "REFRESH %0d after a stay of %0d", refresh, stay));
+  end
+endtask
+
+// Each write but the rewrites lands early in a stay, just after an exit.
+// Where the stay changes, the decision that ends that stay may use either
+// stay time, so the period after it is left to the observer.
+task automatic idle_refresh_regs_die(input int d);
+  int n;
+  n = 0;
+
+  // A low REFRESH below the floor and below the cap
+  idle_expect_next(d, n, IDLE_REFRESH_LOW, "REFRESH 2000 after link-up");
+  idle_expect_after_stay(d, n, IDLE_STAY_DEFAULT, IDLE_REFRESH_LOW, 2);
+
+  // REFRESH above the cap after stays of several lengths
+  idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_OVER);
+  idle_expect_after_stay(d, n, IDLE_STAY_DEFAULT, IDLE_REFRESH_OVER, 3);
+  idle_set_timers(d, IDLE_STAY_LEAST, IDLE_REFRESH_HIGH);
+  idle_skip_next(d, n);
+  idle_expect_after_stay(d, n, IDLE_STAY_LEAST, IDLE_REFRESH_HIGH, 2);
+  idle_set_timers(d, IDLE_STAY_LONG, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+  idle_expect_after_stay(d, n, IDLE_STAY_LONG, IDLE_REFRESH_DEFAULT, 2);
+  idle_set_timers(d, IDLE_STAY_PAST, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+  idle_expect_after_stay(d, n, IDLE_STAY_PAST, IDLE_REFRESH_DEFAULT, 2);
+
+  // Rewrites in IDLE take effect at once, within the cap of the decision
+  idle_rewrite_in_idle(d, IDLE_STAY_PAST, IDLE_REWRITE_LOW);
+  idle_expect_next(d, n, IDLE_REWRITE_LOW, "REFRESH 6144 rewritten to 2500 at the floor");
+  idle_expect_after_stay(d, n, IDLE_STAY_PAST, IDLE_REWRITE_LOW, 1);
+  idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_DEFAULT);
+  idle_skip_next(d, n);
+  idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_HIGH);
+  idle_expect_next(d, n, idle_after_stay(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_HIGH),
+                   "REFRESH 6144 rewritten to 7000 under the cap");
+  idle_expect_after_stay(d, n, IDLE_STAY_DEFAULT, IDLE_REFRESH_HIGH, 1);
+  idle_rewrite_in_idle(d, IDLE_STAY_DEFAULT, IDLE_REWRITE_MIDDLE);
+  idle_expect_next(d, n, IDLE_REWRITE_MIDDLE, "REFRESH 7000 rewritten to 4000 under the cap");
+  idle_expect_after_stay(d, n, IDLE_STAY_DEFAULT, IDLE_REWRITE_MIDDLE, 1);
+  idle_set_timers(d, IDLE_STAY_DEFAULT, IDLE_REFRESH_DEFAULT);
+endtask
+
+task automatic test_idle_refresh_regs();
+  wait_link_up();
+  env.watch_stall = 1'b1;
+  for (int d = 0; d < 2; d++) begin
+    tb_check(idle_expected_blocks(d
+             ) == (d == 0 ? int'(IDLE_CTRL_LONGEST_EXIT[7:4]) : int'(IDLE_CTRL_RESET[7:4])),
+             $sformatf("die %0d: the partner asked for %0d exit blocks", d, idle_expected_blocks(d)
+             ));
+  end
+  fork
+    idle_refresh_regs_die(0);
+    idle_refresh_regs_die(1);
+  join
+  for (int d = 0; d < 2; d++) idle_check_all_refreshes(d, 20);
+endtask
+
+// --------------------------------------------------------------------------
 // Test selection
 // --------------------------------------------------------------------------
 task automatic idle_dispatch(input string name);
@@ -2408,33 +2856,39 @@ task automatic idle_dispatch(input string name);
     idle_observer();
   join_none
   case (name)
-    "idle_sparse":        test_idle_sparse();
-    "idle_both":          test_idle_both();
-    "idle_entry_cause":   test_idle_entry_cause();
-    "idle_flits_lost":    test_idle_flits_lost();
-    "idle_gbn_null":      test_idle_gbn(1'b0);
-    "idle_gbn_idle":      test_idle_gbn(1'b1);
-    "idle_exit_errors":   test_idle_exit_errors();
-    "idle_lane_death":    test_idle_lane_death();
-    "idle_death_traffic": test_idle_death_traffic();
-    "idle_retrain":       test_idle_retrain();
-    "idle_link_down":     test_idle_link_down();
-    "idle_reset_a":       test_idle_reset(0);
-    "idle_reset_b":       test_idle_reset(1);
-    "idle_remote":        test_idle_remote();
-    "idle_move":          test_idle_move();
-    "idle_half":          test_idle_half();
+    "idle_sparse":          test_idle_sparse();
+    "idle_both":            test_idle_both();
+    "idle_entry_cause":     test_idle_entry_cause();
+    "idle_flits_lost":      test_idle_flits_lost();
+    "idle_gbn_null":        test_idle_gbn(1'b0);
+    "idle_gbn_idle":        test_idle_gbn(1'b1);
+    "idle_exit_errors":     test_idle_exit_errors();
+    "idle_lane_death":      test_idle_lane_death();
+    "idle_death_traffic":   test_idle_death_traffic();
+    "idle_retrain":         test_idle_retrain();
+    "idle_link_down":       test_idle_link_down();
+    "idle_reset_a":         test_idle_reset(0);
+    "idle_reset_b":         test_idle_reset(1);
+    "idle_remote":          test_idle_remote();
+    "idle_move":            test_idle_move();
+    "idle_half":            test_idle_half();
     "idle_off": begin
       idle_setup_off();
       test_idle_off();
     end
-    "idle_saturated":     test_idle_saturated();
-    "idle_false_wake":    test_idle_false_wake();
-    "idle_exit_causes":   test_idle_exit_causes();
-    "idle_slip":          test_idle_slip();
-    "idle_exit_latency":  test_idle_exit_latency();
-    "idle_residency":     test_idle_residency();
-    "idle_drift":         test_idle_drift();
-    default:              hold_dispatch(name);
+    "idle_saturated":       test_idle_saturated();
+    "idle_false_wake":      test_idle_false_wake();
+    "idle_exit_causes":     test_idle_exit_causes();
+    "idle_slip":            test_idle_slip();
+    "idle_exit_latency":    test_idle_exit_latency();
+    "idle_residency":       test_idle_residency();
+    "idle_drift":           test_idle_drift();
+    "idle_refresh_first":   test_idle_refresh_first();
+    "idle_refresh_traffic": test_idle_refresh_traffic();
+    "idle_refresh_regs": begin
+      idle_setup_refresh();
+      test_idle_refresh_regs();
+    end
+    default:                hold_dispatch(name);
   endcase
 endtask
