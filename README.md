@@ -203,12 +203,17 @@ or 256 cycles after the first lane did, and deskews the largest set of lanes
 within 8 words of each other, so a lane beyond the deskew range or without
 lock is repaired by the lane map instead of holding training in alignment.
 The DLL controller calibrates each lane with two walks and keeps one whose
-data and monitor edges agree, runs its tracking updates every 512 cycles
-from the end of training, and steps the data code to the whole code nearest
-its target. The data code therefore stays within two codes of an eye centre
-that drifts continuously at the limit, in either direction and with any
-change of direction, from link-up on and across low-power idle at the
-default idle timers. A lane outside the receive good set is still tracked
+data and monitor edges agree, runs its first tracking update 512 cycles
+after training and the next every 4,096 cycles, steps the data code to the
+whole code nearest its target, and starts an eye-copy move only where even
+the longest move ends before the next update. The transmitter bounds each
+idle period by a budget counted down from the first flit after its last
+exit, so that the partner's receiver, which tracks from its catch-up update
+after that exit, wakes with edges less than one code of drift old; an idle
+period that cannot rely on that lasts 3,072 cycles. The data code therefore
+stays within two codes of an eye centre that drifts continuously at the
+limit, in either direction and with any change of direction, from link-up on
+and across low-power idle. A lane outside the receive good set is still tracked
 but never falls due for a move, requests a retrain or raises HOLD. These
 change the single-module build as the specification describes. Training from
 reset takes some 2,600 cycles longer for the second walk.
@@ -292,47 +297,46 @@ Repeated runs vary by one or two flits per error.
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros and the clock
-gates on the PDK's integrated clock-gate cell. It has 445,738 cells, 95,954
-registers and 87,622 um2, and no path has negative setup slack (worst
-+94.9 ps, from `stage_req_r[81]` in the read subordinate of `hsd_axi` to the
-output port `o_s_axi_arready`). That path ends at a port of `hsd_top`, so
-it does not appear in the table below, whose worst path ends in `hsd_axi`
-at +140.6 ps. No input port reaches an output port through logic. The
-figures per unit are listed below, with the worst setup slack of paths
-ending in the unit and of those starting at a register. They are those of
-the single-module build of this release, whose units take `NUM_MODULES` = 1.
+gates on the PDK's integrated clock-gate cell. It has 445,711 cells, 95,962
+registers and 87,703 um2, and no path has negative setup slack (worst
++57.1 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
+`hsd_rx`). No input port reaches an output port through logic. The figures
+per unit are listed below, with the worst setup slack of paths ending in the
+unit and of those starting at a register. They are those of the
+single-module build of this release, whose units take `NUM_MODULES` = 1.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,099 | 836 | 0 | 457 | 1284.1 | 1284.1 |
-| `hsd_ltsm` | 1,540 | 363 | 0 | 210 | 943.9 | 943.9 |
-| `hsd_dll_ctl` | 46,905 | 9,483 | 0 | 6,678 | 330.2 | 330.2 |
-| `hsd_align` | 40,621 | 10,353 | 0 | 5,781 | 832.7 | 832.7 |
-| `hsd_lane_map` | 6,091 | 1,417 | 0 | 903 | 594.8 | 594.8 |
-| `hsd_tx` | 24,830 | 4,300 | 0 | 3,615 | 941.0 | 941.0 |
-| `hsd_rx` | 31,852 | 6,144 | 8 | 6,777 | 194.6 | 194.6 |
-| `hsd_replay` | 2,760 | 648 | 2 | 5,888 | 445.5 | 445.5 |
-| `hsd_credit` | 3,529 | 664 | 0 | 486 | 866.2 | 866.2 |
-| `hsd_pm` | 872 | 118 | 0 | 105 | 800.7 | 951.5 |
-| `hsd_axi` | 194,844 | 44,960 | 51 | 37,354 | 140.6 | 231.7 |
-| `hsd_msg` | 72,135 | 13,472 | 42 | 17,159 | 255.3 | 255.3 |
-| `hsd_csr` | 16,574 | 3,182 | 0 | 2,197 | 229.0 | 229.0 |
-| `hsd_top` (reset copies and glue) | 86 | 14 | 0 | 12 | | |
+| `hsd_sb` | 3,156 | 836 | 0 | 459 | 1295.9 | 1295.9 |
+| `hsd_ltsm` | 1,549 | 363 | 0 | 210 | 990.3 | 990.3 |
+| `hsd_dll_ctl` | 47,009 | 9,465 | 0 | 6,673 | 366.9 | 366.9 |
+| `hsd_align` | 40,728 | 10,353 | 0 | 5,791 | 793.7 | 793.7 |
+| `hsd_lane_map` | 6,115 | 1,417 | 0 | 906 | 526.9 | 526.9 |
+| `hsd_tx` | 23,731 | 4,300 | 0 | 3,519 | 717.5 | 717.5 |
+| `hsd_rx` | 32,547 | 6,144 | 8 | 6,838 | 57.1 | 57.1 |
+| `hsd_replay` | 2,769 | 648 | 2 | 5,889 | 801.0 | 801.0 |
+| `hsd_credit` | 3,528 | 664 | 0 | 485 | 863.7 | 863.7 |
+| `hsd_pm` | 993 | 144 | 0 | 122 | 891.2 | 968.6 |
+| `hsd_axi` | 194,440 | 44,960 | 51 | 37,406 | 161.8 | 232.6 |
+| `hsd_msg` | 72,075 | 13,472 | 42 | 17,143 | 237.4 | 237.4 |
+| `hsd_csr` | 16,983 | 3,182 | 0 | 2,250 | 740.8 | 740.8 |
+| `hsd_top` (reset copies and glue) | 88 | 14 | 0 | 12 | | |
 
 The DLL controller grew by some 4,700 cells with the second calibration
-walk, the lean of the data step and the lanes in use, and by 156 more with
-the tracking update period of 512 cycles. Its register count is unchanged
-by the shorter period, because the update timer lost 3 bits and the count
-of missed periods gained 3. The worst path of release 1.3 ran from
+walk, the lean of the data step and the lanes in use. Its lanes lost one
+register each when every eye-copy move came to end before the next update,
+and the power unit gained 26 for the budget count and the cap of the refresh
+interval. The event counters of the register file decide saturation from
+their upper bits and the carry of the low add of the increment, not from the
+carry of the whole 32-bit add. The worst path of release 1.3 ran from
 `release_r[0]` to `wr_busy_r` in the reorder buffer of `hsd_rx`, at
 +81.0 ps, with 443,978 cells in all.
 
 Synthesis is repeatable. The run for the gate-level netlist, on one thread
 and without the unit groups, writes the same netlist and the same timing
 report as `make synth` on four threads. An edit in one unit still changes
-the cell choices elsewhere, and with the last edit of the DLL controller the
-worst slack of the other units moved by up to about 100 ps in either
-direction.
+the cell choices elsewhere, and the worst slack of a unit can move by about
+100 ps in either direction with an edit elsewhere.
 
 ### Layout
 
@@ -389,14 +393,15 @@ units, without wires or a clock tree.
 The table below gives the figures of `make pnr` (cells, area, slack and
 router DRC violations) and `make equiv` (equivalence) on these constraints.
 Every layout top was laid out and proved again on the RTL of this release.
-The tracking update period of 512 cycles lies in the training sequencer of
-`hsd_dll_ctl`, which no layout top holds, and its two parts
-(`hsd_dll_ctl_lane` and `hsd_dll_ctl_move`) were laid out and proved again
-on that RTL with the figures of the table unchanged. The changed sequencer
-is therefore timed by whole-design synthesis only, as is the rest of the
-glue. There the worst path of `hsd_dll_ctl` starts at the sequencer's phase
-register and meets setup by 330.2 ps. Cells include the buffers added in
-layout, and area includes the RAM macros. The targets are no DRC violation
+The tracking update period, the first update and the window for moves lie in
+the training sequencer of `hsd_dll_ctl`, which no layout top holds, and are
+timed by whole-design synthesis only, as is the rest of the glue. The lane
+of `hsd_dll_ctl` (without its sit-out register), its move part, `hsd_pm`
+(with the refresh cap) and `hsd_csr` (with the saturation of its counters)
+were laid out and proved again on the final RTL by new runs of `make pnr`
+and `make equiv`; no ECO or metal change was used, and none is kept in the
+tree. Cells include the buffers added in layout, and area includes the RAM
+macros. The targets are no DRC violation
 and no negative slack, and every row meets them. The RAM macros of the parts
 that hold `fakeregfile_128x64` are placed by `syn/macro_columns.tcl` in
 columns, with each pin edge between two M5 tracks and the M5 track over the
@@ -406,7 +411,7 @@ pins blocked.
 |---|---|---|---:|---:|---:|---:|---:|---|
 | `hsd_sb` |  |  | 5,326 | 682 | 492.7 / 791.6 | 26.1 / 13.9 | 0 | yes |
 | `hsd_ltsm` |  |  | 2,448 | 282 | 505.6 / 687.7 | 11.8 / 14.2 | 0 | yes |
-| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 3,094 | 402 | 353.7 / 532.8 | 24.8 / 11.2 | 0 | yes |
+| `hsd_dll_ctl_lane` | hsd_dll_ctl |  | 3,061 | 397 | 326.2 / 522.7 | 15.4 / 10.7 | 0 | yes |
 | `hsd_dll_ctl_move` | hsd_dll_ctl |  | 4,945 | 536 | 223.8 / 495.2 | 12.5 / 9.5 | 0 | yes |
 | `hsd_align` |  | MAX_DELAY=7 | 49,443 | 6,478 | 274.8 / 694.1 | 26.8 / 9.3 | 0 | yes |
 | `hsd_lane_map` |  |  | 14,523 | 1,549 | 202.9 / 456.4 | 7.9 / 18.0 | 0 | yes |
@@ -414,8 +419,8 @@ pins blocked.
 | `hsd_rx` |  |  | 43,686 + 8 RAM | 7,996 | 200.0 / 472.0 | 33.5 / 12.8 | 0 | yes |
 | `hsd_replay` |  |  | 5,203 + 2 RAM | 6,164 | 331.0 / 522.0 | 16.6 / 15.1 | 0 | yes |
 | `hsd_credit` |  |  | 4,467 | 598 | 208.2 / 388.3 | 13.9 / 13.7 | 0 | yes |
-| `hsd_pm` |  |  | 1,295 | 140 | 347.5 / 694.6 | 23.7 / 15.6 | 0 | yes |
-| `hsd_csr` |  |  | 19,315 | 2,401 | 345.0 / 518.1 | 22.2 / 18.3 | 0 | yes |
+| `hsd_pm` |  |  | 1,418 | 155 | 477.5 / 699.4 | 16.2 / 16.6 | 0 | yes |
+| `hsd_csr` |  |  | 19,569 | 2,434 | 359.2 / 518.4 | 14.5 / 12.3 | 0 | yes |
 | `hsd_axi_parse` | hsd_axi |  | 35,359 | 4,224 | 149.5 / 620.2 | 16.9 / 15.0 | 0 | yes |
 | `hsd_axi_sub_wr` | hsd_axi |  | 46,400 + 12 RAM | 6,946 | 211.7 / 317.1 | 27.4 / 13.7 | 0 | yes |
 | `hsd_axi_sub_rd` | hsd_axi |  | 45,482 + 18 RAM | 10,594 | 194.2 / 311.4 | 3.0 / 11.9 | 0 | yes |
