@@ -2453,7 +2453,9 @@ endtask
 // Idle, refreshes and sparse traffic under drift at the specified rate on
 // every lane, with the eyes placed as in the drift test so that lanes reach
 // a range guard and move. Whenever a lane carries flits to an awake
-// receiver its data code must be within two codes of the eye centre.
+// receiver its data code must be within two codes of the eye centre. A lane
+// whose skew leaves the aligner no room for the move of its drift ends that
+// move in a MOVE_FAIL retrain, and only such retrains are accepted.
 task automatic test_idle_drift();
   int                     cycles;
   int                     worst;
@@ -2485,11 +2487,12 @@ task automatic test_idle_drift();
   end
   drift_meter_start();
   move_clear();
-  move_watch = 1'b1;
-  worst      = 0;
-  off_centre = 0;
-  carried    = 0;
-  start      = g_cycle;
+  move_watch        = 1'b1;
+  link_room_running = 1'b1;
+  worst             = 0;
+  off_centre        = 0;
+  carried           = 0;
+  start             = g_cycle;
   fork
     begin
       idle_sparse_traffic(0, 1_000_000, 1_000, 12_000);
@@ -2535,8 +2538,10 @@ task automatic test_idle_drift();
           end
         end
       end
-      gen_stop = 1'b1;
+      gen_stop          = 1'b1;
+      link_room_running = 1'b0;
     end
+    link_room_watch();
   join
   drift_meter_check("idle_drift");
   for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
@@ -2562,6 +2567,8 @@ task automatic test_idle_drift();
              idle_seen[dir][IDLE_CNT_REFRESHES]
              ));
   end
+  $display("RESULT idle_drift: %0d retrains, %0d of them MOVE_FAIL of a lane without room",
+           link_retrains_seen, link_retrains_accepted);
   for (int d = 0; d < 2; d++) begin
     read_reg(d, REG_CRC_ERR, data);
     tb_check(data == 0, $sformatf("die %0d: CRC_ERR reads %0d under drift and idle", d, data));
@@ -2573,7 +2580,12 @@ task automatic test_idle_drift();
              u_channel.mon_crc_errors[d]
              ));
     read_reg(d, REG_RETRAIN, data);
-    tb_check(data == 0, $sformatf("die %0d: RETRAIN reads %0d under drift and idle", d, data));
+    tb_check(data == link_retrains_accepted, $sformatf(
+             "die %0d: RETRAIN reads %0d under drift and idle, %0d MOVE_FAIL retrains of lanes without room",
+             d,
+             data,
+             link_retrains_accepted
+             ));
     read_reg(d, REG_LINK_DOWN, data);
     tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d under drift and idle", d, data));
     idle_read_counters(d);

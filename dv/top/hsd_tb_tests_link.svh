@@ -422,6 +422,285 @@ task automatic link_drift_causes();
   end
 endtask
 
+// --------------------------------------------------------------------------
+// Aligner room for the moves under drift
+// --------------------------------------------------------------------------
+// A lane's bit offset is its UI delay in the channel modulo 32, and the word
+// that holds its first bit gives its arrival. The deskew of the last alignment
+// fixes the arrival of the latest kept lane, and the deskew delay of a lane is
+// its distance from that word, also after a committed move has wrapped its
+// offset. A lane with no room for the move that its drift calls for (a lane
+// drifting up moves down) ends that move with a MOVE_FAIL retrain.
+localparam int LINK_WORD_UI = WORD_W;
+localparam int LINK_DESKEW_SPAN = 8;
+localparam int LINK_CAUSE_WAIT = 20_000;
+
+bit          link_room_running;
+int          link_latest_word       [2];
+bit          link_kept              [2] [NUM_PHY_LANES];
+int          link_room_ui           [2] [NUM_PHY_LANES];
+int          link_room_code         [2] [NUM_PHY_LANES];
+bit          link_room_down         [2] [NUM_PHY_LANES];
+bit          link_room_up           [2] [NUM_PHY_LANES];
+longint      link_room_jump         [2] [NUM_PHY_LANES];
+int          link_room_sign         [2] [NUM_PHY_LANES];
+int unsigned link_retrains_seen;
+int unsigned link_retrains_accepted;
+
+function automatic int link_lane_offset(input int dir, input int l);
+  return link_room_ui[dir][l] % LINK_WORD_UI;
+endfunction
+
+function automatic int link_lane_delay(input int dir, input int l);
+  return link_latest_word[dir] - link_room_ui[dir][l] / LINK_WORD_UI;
+endfunction
+
+// Deskew of the enabled lanes: each is tried as the latest lane from lane 0
+// up, and the first try that keeps the most lanes within the span wins
+function automatic void link_deskew(input int dir, input bit enabled[NUM_PHY_LANES]);
+  int best;
+  int kept;
+  best = -1;
+  kept = 0;
+  for (int t = 0; t < NUM_PHY_LANES; t++) begin
+    int count;
+    if (!enabled[t]) continue;
+    count = 0;
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      int ahead;
+      ahead = link_room_ui[dir][t] / LINK_WORD_UI - link_room_ui[dir][l] / LINK_WORD_UI;
+      if (enabled[l] && ahead >= 0 && ahead <= LINK_DESKEW_SPAN) count++;
+    end
+    if (count > kept) begin
+      kept = count;
+      best = t;
+    end
+  end
+  link_latest_word[dir] = (best < 0) ? 0 : link_room_ui[dir][best] / LINK_WORD_UI;
+  for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    int delay;
+    delay = link_lane_delay(dir, l);
+    link_kept[dir][l] = best >= 0 && enabled[l] && delay >= 0 && delay <= LINK_DESKEW_SPAN;
+  end
+endfunction
+
+function automatic void link_room_judge(input int dir, input int l);
+  int offset;
+  int delay;
+  offset                 = link_lane_offset(dir, l);
+  delay                  = link_lane_delay(dir, l);
+  link_room_down[dir][l] = link_kept[dir][l] && (offset < LINK_WORD_UI - 1 || delay >= 1);
+  link_room_up[dir][l]   = link_kept[dir][l] && (offset > 0 || delay < LINK_DESKEW_SPAN);
+endfunction
+
+// Channel state of every lane and the room that it leaves
+function automatic void link_room_sample(input int dir);
+  for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    link_room_ui[dir][l]   = u_channel.lane_delay_ui(dir, l);
+    link_room_code[dir][l] = u_channel.data_code_of(dir, l);
+    link_room_judge(dir, l);
+  end
+endfunction
+
+function automatic bit link_room_blocked(input int dir, input int l);
+  if (!link_kept[dir][l]) return 1'b0;
+  return link_drift_up[dir][l] ? !link_room_down[dir][l] : !link_room_up[dir][l];
+endfunction
+
+function automatic string link_room_blocked_text(input int dir);
+  string text;
+  text = "";
+  for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    if (!link_room_blocked(dir, l)) continue;
+    text = {
+      text,
+      $sformatf(
+          " %0d (move %s, offset %0d, delay %0d)",
+          l,
+          link_drift_up[dir][l] ? "down" : "up",
+          link_lane_offset(
+              dir, l
+          ),
+          link_lane_delay(
+              dir, l
+          )
+      )
+    };
+  end
+  return (text == "") ? " none" : text;
+endfunction
+
+// Deskew from the channel as it stood at the link-up, for the lanes that
+// passed eye training, against the lanes that each die reports deskewed
+task automatic link_room_align();
+  logic   [31:0] data;
+  bit            enabled  [NUM_PHY_LANES];
+  bit            deskewed [            2] [NUM_PHY_LANES];
+  longint        up_cycle;
+  up_cycle = g_cycle;
+  for (int dir = 0; dir < 2; dir++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      link_kept[dir][l] = 1'b0;
+      link_room_jump[dir][l] = -1;
+      link_room_sign[dir][l] = 0;
+    end
+    link_room_sample(dir);
+  end
+  for (int dir = 0; dir < 2; dir++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      read_reg(link_rx_die(dir), LINK_REG_LANE_STATUS0 + 16'(8 * l), data);
+      enabled[l]       = data[1];
+      deskewed[dir][l] = data[3];
+    end
+    link_deskew(dir, enabled);
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      link_room_judge(dir, l);
+      tb_check(deskewed[dir][l] == link_kept[dir][l], $sformatf(
+               "%s lane %0d: DESKEWED reads %0b, the deskew of the lanes as delayed by the channel gives %0b",
+               u_channel.dir_name(
+                   dir
+               ),
+               l,
+               deskewed[dir][l],
+               link_kept[dir][l]
+               ));
+    end
+    $display(
+        "RESULT room %s at cycle %0d after a link-up: latest word %0d, lanes without room for their move:%s",
+        u_channel.dir_name(dir), up_cycle, link_latest_word[dir], link_room_blocked_text(dir));
+  end
+endtask
+
+// A retrain is accepted when one die records MOVE_FAIL, counted in LANE_MOVE
+// of exactly one lane that had no room for the move of its drift, and the
+// other die records the partner's request or the same kind of failure
+task automatic link_room_retrain();
+  longint                start;
+  logic           [31:0] data;
+  retrain_cause_t        cause    [2];
+  bit                    accepted;
+  bit                    own;
+  string                 text;
+  start = g_cycle;
+  while ((env.st[0].link_up || env.st[1].link_up) && g_cycle - start < LINK_CAUSE_WAIT) begin
+    @(posedge clk);
+  end
+  for (int d = 0; d < 2; d++) begin
+    read_reg(d, REG_LINK_STATUS, data);
+    cause[d] = retrain_cause(data);
+  end
+  link_retrains_seen++;
+  accepted = 1'b1;
+  own      = 1'b0;
+  text     = "";
+  for (int d = 0; d < 2; d++) begin
+    int dir;
+    int failed;
+    int lane;
+    dir = 1 - d;
+    if (cause[d] == CAUSE_PARTNER) continue;
+    if (cause[d] != CAUSE_MOVE_FAIL) begin
+      accepted = 1'b0;
+      continue;
+    end
+    own    = 1'b1;
+    failed = 0;
+    lane   = -1;
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      read_reg(d, MOVE_REG_LANE_MOVE0 + 16'(4 * l), data);
+      if (data[31:16] != 0) begin
+        failed += int'(data[31:16]);
+        lane = l;
+      end
+    end
+    text = {text, $sformatf(", %s counts %0d failed moves", u_channel.dir_name(dir), failed)};
+    if (failed != 1) begin
+      accepted = 1'b0;
+      continue;
+    end
+    text = {
+      text,
+      $sformatf(
+          " on lane %0d (drifting %s, offset %0d, delay %0d)",
+          lane,
+          link_drift_up[dir][lane] ? "up" : "down",
+          link_lane_offset(
+              dir, lane
+          ),
+          link_lane_delay(
+              dir, lane
+          )
+      )
+    };
+    if (!link_room_blocked(dir, lane)) accepted = 1'b0;
+  end
+  accepted = accepted && own;
+  if (accepted) link_retrains_accepted++;
+  $display("RESULT room retrain at cycle %0d: RETRAIN_CAUSE %s on die 0, %s on die 1%s, %s", start,
+           cause[0].name(), cause[1].name(), text, accepted ? "accepted" : "not accepted");
+  tb_check(accepted, $sformatf(
+           "retrain at cycle %0d with RETRAIN_CAUSE %s on die 0 and %s on die 1%s is no MOVE_FAIL of a lane without room",
+           start,
+           cause[0].name(),
+           cause[1].name(),
+           text
+           ));
+endtask
+
+// Every move must have room in the aligner when its data code jumps, and
+// every retrain is classified once it has reached both dies. A jump back
+// within MOVE_ABORT_CYCLES is the return of an aborted move.
+task automatic link_room_watch();
+  bit up;
+  bit was_up;
+  link_retrains_seen     = 0;
+  link_retrains_accepted = 0;
+  was_up                 = 1'b0;
+  while (link_room_running) begin
+    @(negedge clk);
+    up = env.st[0].link_up && env.st[1].link_up;
+    if (up && !was_up) begin
+      link_room_align();
+    end else if (up) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        for (int l = 0; l < NUM_PHY_LANES; l++) begin
+          int step;
+          step = u_channel.data_code_of(dir, l) - link_room_code[dir][l];
+          if (step < MOVE_JUMP_CODES && step > -MOVE_JUMP_CODES) continue;
+          if (link_room_sign[dir][l] != 0 && (step > 0) != (link_room_sign[dir][l] > 0) &&
+              g_cycle - link_room_jump[dir][l] <= MOVE_ABORT_CYCLES) begin
+            link_room_sign[dir][l] = 0;
+            continue;
+          end
+          tb_check(step < 0 ? link_room_down[dir][l] : link_room_up[dir][l], $sformatf(
+                   "%s lane %0d: data code jumps from %0d to %0d with no room in the aligner (offset %0d, delay %0d)",
+                   u_channel.dir_name(
+                       dir
+                   ),
+                   l,
+                   link_room_code[dir][l],
+                   u_channel.data_code_of(
+                       dir, l
+                   ),
+                   link_lane_offset(
+                       dir, l
+                   ),
+                   link_lane_delay(
+                       dir, l
+                   )
+                   ));
+          link_room_sign[dir][l] = (step < 0) ? -1 : 1;
+          link_room_jump[dir][l] = g_cycle;
+        end
+        link_room_sample(dir);
+      end
+    end else if (was_up) begin
+      link_room_retrain();
+    end
+    was_up = up;
+  end
+endtask
+
 task automatic test_drift();
   int                     cycles;
   int                     active;
