@@ -16,23 +16,18 @@ localparam int EDGE_CENTRE_LOW = 33;
 localparam int EDGE_WIDTH = 44;
 localparam int EDGE_HALF = (EDGE_WIDTH - 2) / 2;
 
-// The eye drifts one code per 1,024 cycles, eight times the specified rate.
+// The eye drifts one code per 2,048 cycles, four times the specified rate.
+// Much faster drift would carry the copy of a late move outside its copy
+// walk, which starts up to about 3,400 cycles after the lane's last update.
 // The drift stops one code short of the due edge until an update has
 // measured it there, and the eyes then step over it, so that the next update
-// finds every lane due with its high edge just past code 122. The edges reach
-// the range end about five codes of drift later, while lanes still wait in
-// the queue of 18 moves. A waiting lane is measured by every update, so a move
-// walks its copy at most about 860 cycles after the lane's last edges, which
-// this drift moves by less than one code of the copy walk's three.
-localparam int EDGE_DRIFT_PERIOD = 1_024;
+// finds every lane due with its high edge about 2 codes past code 122. The
+// edges reach the range end two updates later, with lanes still waiting in
+// the queue of 18 moves.
+localparam int EDGE_DRIFT_PERIOD = 2_048;
 localparam int EDGE_DUE_GAP = 5;
 
-// An update starts with a monitor code change after this many quiet cycles,
-// more than a walk step and less than the park between two updates, and is
-// over 360 cycles later
-localparam int EDGE_UPDATE_PERIOD = 512;
-localparam int EDGE_UPDATE_CYCLES = 356;
-localparam int EDGE_UPDATE_QUIET = (EDGE_UPDATE_PERIOD - EDGE_UPDATE_CYCLES) / 2;
+// An update is over 360 cycles after its start
 localparam int EDGE_UPDATE_END = 360;
 
 // A move down at offset 31 needs a deskew delay of at least one word. Lanes 0
@@ -43,13 +38,13 @@ localparam int EDGE_LATE_LANE = NUM_PHY_LANES - 1;
 localparam int EDGE_LATE_SKEW_UI = 200;
 localparam int EDGE_EARLY_SKEW_UI = 120;
 
-// The edges go from code 122 to the range end in EDGE_DUE_GAP codes of
-// drift, and the update that finds them due can come up to half a period
-// after they pass 122. A queue of moves starts one per update period, so one
-// move ends per period until the retrain, with one more or less for the phase.
-localparam int EDGE_MOVES_MIN = (EDGE_DUE_GAP * EDGE_DRIFT_PERIOD - EDGE_UPDATE_PERIOD / 2) /
-    EDGE_UPDATE_PERIOD - 1;
-localparam int EDGE_MOVES_MAX = EDGE_DUE_GAP * EDGE_DRIFT_PERIOD / EDGE_UPDATE_PERIOD + 1;
+// The update that finds the lanes due measures their high edges at code 123
+// or 124, the next one at 125 or 126 and the one after that at the range
+// end. Seven moves of a queue complete in each update period, and the
+// update that requests the retrain starts none, so two periods of moves
+// complete before the retrain.
+localparam int EDGE_MOVES_MIN = 2 * TRACK_MOVES_PER_PERIOD;
+localparam int EDGE_MOVES_MAX = 2 * TRACK_MOVES_PER_PERIOD;
 
 // Limits
 localparam int EDGE_DRIFT_LIMIT = 60_000;
@@ -98,16 +93,8 @@ endfunction
 
 // Waits for the first walk step of an update of die B's receiver
 task automatic edge_wait_update();
-  logic [6:0] code;
-  int         quiet;
-  code  = b_phy_mon_code[0];
-  quiet = 0;
-  forever begin
-    @(posedge clk);
-    if (b_phy_mon_code[0] != code && quiet >= EDGE_UPDATE_QUIET) break;
-    quiet = (b_phy_mon_code[0] != code) ? 0 : quiet + 1;
-    code  = b_phy_mon_code[0];
-  end
+  longint start;
+  track_wait_start(1, g_cycle, 2 * TRACK_PERIOD, start);
 endtask
 
 // ============================================================================
@@ -124,6 +111,7 @@ task automatic test_eye_edge();
   bit                     reached;
   bit                     prefix;
   int                     moved_count;
+  int                     jumps;
   int                     outer_edge;
   longint                 start;
   longint                 retrain_at;
@@ -159,6 +147,8 @@ task automatic test_eye_edge();
   edge_worst   = 0;
   edge_outside = 0;
   edge_watch   = 1'b1;
+  track_start(1'b0);
+  track_read_lanes();
 
   fork
     traffic(1_000_000, 1_000_000, 1_000_000);
@@ -196,6 +186,7 @@ task automatic test_eye_edge();
         u_channel.set_drift(0, l, 0, 0);
       end
       edge_watch = 1'b0;
+      track_on   = 1'b0;
       check_retrain_cause(1, CAUSE_EYE_EDGE, "in the retrain");
 
       // Moved lanes form a run from lane 0, and a waiting lane hit the end
@@ -222,6 +213,11 @@ task automatic test_eye_edge();
       tb_check(low ? (outer_edge <= end_code) : (outer_edge >= end_code), $sformatf(
                "retrain with no waiting lane at code %0d, outermost edge %0d", end_code, outer_edge
                ));
+
+      // Every move's jump in a move slot of the update period
+      jumps = track_check_jumps(1, "eye_edge");
+      tb_check(jumps == moved_count, $sformatf(
+               "%0d copy jumps of die 1's data codes for %0d lanes moved", jumps, moved_count));
 
       // Back to the active state
       wait_state(1, 1'b1, EDGE_RETURN_LIMIT, reached, data);

@@ -6,6 +6,7 @@
 // Registers and limits
 // --------------------------------------------------------------------------
 localparam logic [15:0] MOVE_REG_LANE_MOVE0 = 16'h0190;
+localparam logic [15:0] MOVE_REG_LANE_STATUS0 = 16'h0100;
 localparam logic [15:0] LOSS_REG_UNACK_FLITS = 16'h00D0;
 localparam logic [15:0] LOSS_REG_MSG_TX_DISCARD0 = 16'h00D4;
 localparam logic [15:0] LOSS_REG_MSG_RX_DISCARD0 = 16'h00E4;
@@ -110,6 +111,252 @@ always @(negedge clk) begin
     end
   end
 end
+
+// --------------------------------------------------------------------------
+// Tracking updates and copy jumps seen at the die ports
+// --------------------------------------------------------------------------
+// In an update every passing lane of a receiver leaves its park code in
+// cycle 0 and steps every 25 cycles until it parks again in cycle 351
+// (Physical Layer, Eye Training, Tracking). An update start is a cycle in
+// which all passing lanes but at most one change their monitor code after
+// holding it for TRACK_QUIET cycles, so the copy walk of a move on one lane
+// neither hides an update nor passes for one. With track_any_lane one lane
+// that changes is enough, provided every passing lane has held its code
+// that long. The watch runs while the die shows o_link_up.
+localparam int TRACK_PERIOD = 4_096;
+localparam int TRACK_QUIET = 100;
+localparam int TRACK_WALK_END = 351;
+localparam int TRACK_STEP = 352;
+
+// A move starts in cycles 358 to 3,575 of an update period, the moves of a
+// queue 510 cycles apart, and the data code shows the copy from cycle 427
+// of the move (Physical Layer, Eye-copy move, Order and Sequence)
+localparam int TRACK_MOVE_FIRST = 358;
+localparam int TRACK_MOVE_LAST = 3_575;
+localparam int TRACK_MOVE_SPACING = 510;
+localparam int TRACK_MOVE_JUMP = 427;
+localparam int TRACK_MOVES_PER_PERIOD = (TRACK_MOVE_LAST - TRACK_MOVE_FIRST) / TRACK_MOVE_SPACING + 1;
+
+bit        track_on;
+bit        track_any_lane;
+phy_mask_t track_lanes     [2];
+int        track_code      [2] [NUM_PHY_LANES];
+int        track_held      [2] [NUM_PHY_LANES];
+int        track_data      [2] [NUM_PHY_LANES];
+bit        track_up        [2];
+longint    track_starts    [2] [            $];
+longint    track_step_last [2];
+longint    track_jump_cycle[2] [            $];
+int        track_jump_lane [2] [            $];
+int        track_jump_code [2] [            $];
+
+function automatic void track_step(input int d);
+  int lanes;
+  int changed;
+  int held_changed;
+  bit held_all;
+  bit up;
+  up           = env.st[d].link_up;
+  lanes        = 0;
+  changed      = 0;
+  held_changed = 0;
+  held_all     = 1'b1;
+  for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    int mon;
+    int data;
+    int jump;
+    mon  = (d == 0) ? int'(a_phy_mon_code[l]) : int'(b_phy_mon_code[l]);
+    data = (d == 0) ? int'(a_phy_data_code[l]) : int'(b_phy_data_code[l]);
+    jump = data - track_data[d][l];
+    if (up && track_up[d] && (jump >= MOVE_JUMP_CODES || jump <= -MOVE_JUMP_CODES)) begin
+      track_jump_cycle[d].push_back(g_cycle);
+      track_jump_lane[d].push_back(l);
+      track_jump_code[d].push_back(data);
+    end
+    track_data[d][l] = data;
+    if (track_lanes[d][l]) begin
+      lanes++;
+      if (track_held[d][l] < TRACK_QUIET) held_all = 1'b0;
+      if (mon != track_code[d][l]) begin
+        changed++;
+        if (track_held[d][l] >= TRACK_QUIET) held_changed++;
+        track_held[d][l] = 1;
+      end else if (track_held[d][l] < TRACK_PERIOD) begin
+        track_held[d][l]++;
+      end
+    end
+    if (!up) track_held[d][l] = 0;
+    track_code[d][l] = mon;
+  end
+  if (up && lanes > 0 && changed > 0) begin
+    if (changed >= lanes - 1) track_step_last[d] = g_cycle;
+    if (track_any_lane ? held_all : (held_changed >= lanes - 1)) track_starts[d].push_back(g_cycle);
+  end
+  track_up[d] = up;
+endfunction
+
+always @(negedge clk) begin
+  if (env != null && track_on) begin
+    for (int d = 0; d < 2; d++) track_step(d);
+  end
+end
+
+function automatic void track_start(input bit any_lane);
+  track_any_lane = any_lane;
+  for (int d = 0; d < 2; d++) begin
+    track_lanes[d] = '1;
+    track_up[d] = 1'b0;
+    track_step_last[d] = -1;
+    track_starts[d].delete();
+    track_jump_cycle[d].delete();
+    track_jump_lane[d].delete();
+    track_jump_code[d].delete();
+    for (int l = 0; l < NUM_PHY_LANES; l++) track_held[d][l] = 0;
+  end
+  track_on = 1'b1;
+endfunction
+
+// Lanes that passed eye training, from LANE_STATUS of each die
+task automatic track_read_lanes();
+  logic [31:0] data;
+  for (int d = 0; d < 2; d++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      read_reg(d, MOVE_REG_LANE_STATUS0 + 16'(8 * l), data);
+      track_lanes[d][l] = data[1];
+    end
+  end
+endtask
+
+function automatic longint track_last(input int d);
+  return (track_starts[d].size() > 0) ? track_starts[d][$] : -1;
+endfunction
+
+// Start of the last update of die d at or before the cycle
+function automatic longint track_start_before(input int d, input longint cycle);
+  for (int i = track_starts[d].size() - 1; i >= 0; i--) begin
+    if (track_starts[d][i] <= cycle) return track_starts[d][i];
+  end
+  return -1;
+endfunction
+
+// Waits for an update start of die d later than the cycle given
+task automatic track_wait_start(input int d, input longint after, input longint limit,
+                                output longint start);
+  longint begun;
+  begun = g_cycle;
+  start = -1;
+  while (start < 0 && g_cycle - begun < limit) begin
+    @(posedge clk);
+    if (track_last(d) > after) start = track_last(d);
+  end
+  tb_check(start >= 0, $sformatf("die %0d: no tracking update started in %0d cycles", d, limit));
+endtask
+
+// Every update of die d from cycle first to cycle last starts one period
+// after the one before. Returns the number of gaps checked.
+function automatic int track_check_period(input int d, input longint first,
+                                          input longint last_cycle, input string label);
+  int     gaps;
+  int     wrong;
+  longint gap_min;
+  longint gap_max;
+  longint last;
+  gaps    = 0;
+  wrong   = 0;
+  gap_min = -1;
+  gap_max = -1;
+  last    = -1;
+  foreach (track_starts[d][i]) begin
+    longint gap;
+    if (track_starts[d][i] < first || track_starts[d][i] > last_cycle) continue;
+    if (last >= 0) begin
+      gap = track_starts[d][i] - last;
+      gaps++;
+      if (gap_min < 0 || gap < gap_min) gap_min = gap;
+      if (gap > gap_max) gap_max = gap;
+      if (gap != TRACK_PERIOD) begin
+        wrong++;
+        if (wrong <= 5) begin
+          tb_check(1'b0, $sformatf(
+                   "%s: die %0d's update of cycle %0d starts %0d cycles after the last, expected %0d",
+                   label,
+                   d,
+                   track_starts[d][i],
+                   gap,
+                   TRACK_PERIOD
+                   ));
+        end
+      end
+    end
+    last = track_starts[d][i];
+  end
+  $display(
+      "RESULT %s die %0d: %0d update gaps in cycles %0d to %0d, %0d to %0d cycles, %0d not %0d",
+      label, d, gaps, first, last_cycle, gap_min, gap_max, wrong, TRACK_PERIOD);
+  tb_check(wrong == 0, $sformatf(
+           "%s: die %0d: %0d update gaps not %0d cycles", label, d, wrong, TRACK_PERIOD));
+  return gaps;
+endfunction
+
+// Every copy jump of die d falls outside the walks of an update, in the
+// cycle of a move start of a queue plus the jump
+function automatic int track_check_jumps(input int d, input string label);
+  int walking;
+  int off_slot;
+  int    slot_count[TRACK_MOVES_PER_PERIOD];
+  string slot_text;
+  for (int k = 0; k < TRACK_MOVES_PER_PERIOD; k++) slot_count[k] = 0;
+  walking  = 0;
+  off_slot = 0;
+  foreach (track_jump_cycle[d][i]) begin
+    longint start;
+    longint phase;
+    int     slot;
+    start = track_start_before(d, track_jump_cycle[d][i]);
+    phase = (start < 0) ? -1 : track_jump_cycle[d][i] - start;
+    slot  = -1;
+    if (phase >= TRACK_MOVE_FIRST + TRACK_MOVE_JUMP &&
+        (phase - TRACK_MOVE_FIRST - TRACK_MOVE_JUMP) % TRACK_MOVE_SPACING == 0) begin
+      slot = int'((phase - TRACK_MOVE_FIRST - TRACK_MOVE_JUMP) / TRACK_MOVE_SPACING);
+      if (slot >= TRACK_MOVES_PER_PERIOD) slot = -1;
+    end
+    if (slot >= 0) slot_count[slot]++;
+    if (phase >= 0 && phase <= TRACK_WALK_END) begin
+      walking++;
+      tb_check(1'b0, $sformatf(
+               "%s: die %0d lane %0d: data code jumps to %0d in cycle %0d, cycle %0d of the update of cycle %0d, in its walks",
+               label,
+               d,
+               track_jump_lane[d][i],
+               track_jump_code[d][i],
+               track_jump_cycle[d][i],
+               phase,
+               start
+               ));
+    end else if (slot < 0) begin
+      off_slot++;
+      tb_check(1'b0, $sformatf(
+               "%s: die %0d lane %0d: data code jumps to %0d in cycle %0d, cycle %0d of the update of cycle %0d, expected %0d + %0d k",
+               label,
+               d,
+               track_jump_lane[d][i],
+               track_jump_code[d][i],
+               track_jump_cycle[d][i],
+               phase,
+               start,
+               TRACK_MOVE_FIRST + TRACK_MOVE_JUMP,
+               TRACK_MOVE_SPACING
+               ));
+    end
+  end
+  slot_text = "";
+  foreach (slot_count[k])
+  slot_text = {slot_text, (k > 0) ? " " : "", $sformatf("%0d", slot_count[k])};
+  $display(
+      "RESULT %s die %0d: %0d copy jumps, %0d in the walks of an update, %0d off the move slots, per slot %s",
+      label, d, track_jump_cycle[d].size(), walking, off_slot, slot_text);
+  return track_jump_cycle[d].size();
+endfunction
 
 // LANE_MOVE of every lane of die d, cleared by the read
 task automatic move_read(input int d, output int moves[NUM_PHY_LANES],
