@@ -11,30 +11,22 @@ Known Issues
 Failing Tests
 =============
 
-Two tests are known to fail. A test that fails is listed in the table below
+One test is known to fail. A test that fails is listed in the table below
 with its reason. It stays in its list and is reported by its make target,
 but it does not fail that target or continuous integration.
 
 =====================================  ======================================
 Test                                   Reason
 =====================================  ======================================
-``top_idle_drift_s112``                Fails in ``make test`` only and
-                                       passes in Verilator. A few hundred
-                                       cycles after its receiver wakes
-                                       (after another lane's move), die 1
-                                       picks a lane for a move down, the
-                                       move fails in its first cycle
-                                       because the aligner has no room for
-                                       it, and the MOVE_FAIL retrain fails
-                                       the test's check that no retrain
-                                       happens. Not analysed: the deskew
-                                       delay of the lane may lie at the end
-                                       of its range, where the specification
-                                       ends the move with a retrain, or the
-                                       room may be judged wrongly.
-``top_idle_drift_s116``                As ``top_idle_drift_s112``, with the
-                                       move picked after the catch-up
-                                       update that follows a wake.
+``train_sideband``                     Fails since the tracking update
+                                       period went back to 4,096 cycles.
+                                       In cycle 114,038 (seed 20) every
+                                       lane of die A reads an eye in
+                                       LANE_EYE 32 codes narrower than the
+                                       channel's (lane 0: 54 to 50), and
+                                       the link drops in cycle 122,466
+                                       while direction A to B is idle. Not
+                                       analysed.
 =====================================  ======================================
 
 Open Items
