@@ -132,14 +132,15 @@ yet built. Each has a line and its reason.
        fails its exit about 320 cycles later, before the RETRAIN report
        crosses the sideband. The specification gives this order of events,
        and the link trains again as for any retrain.
-   * - The single-module equivalence proofs of ``hsd_align`` and
-       ``hsd_dll_ctl`` are of their RTL before the present end of alignment
-       and the present tracking.
+   * - The single-module equivalence proofs of ``hsd_align``,
+       ``hsd_dll_ctl`` and ``hsd_pm`` are of their RTL before the present
+       end of alignment, the present tracking and the refresh budget.
      - The single-module build now differs by design in the end of
-       alignment and the choice of the deskewed lanes, and in the two
+       alignment and the choice of the deskewed lanes, in the two
        calibration walks, the tracking from the end of training, the lean
-       of the data step and the lanes in use, so the split proofs no longer
-       apply to the final RTL of these two units and need new references.
+       of the data step and the lanes in use, and in the budget that bounds
+       an idle period, so the split proofs no longer apply to the final RTL
+       of these three units and need new references.
    * - Hold is met by less than the 10 ps that hold repair aims at in
        ``hsd_axi_sub_rd`` (3.0 ps) and ``hsd_lane_map`` (7.9 ps) at the
        slow corner, and in ``hsd_align`` (9.3 ps) and ``hsd_dll_ctl_move``

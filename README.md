@@ -224,9 +224,10 @@ were run at the bonded ratios. The lane map, the replay unit, the aligner
 with its module delay line and skew measurement, the DLL controller with one
 move unit per module, the two-grant arbiter, the training reports, the power
 unit's masks and the register file take the build parameter `NUM_MODULES`
-and pass their own tests at `NUM_MODULES` = 2, and each of them is proved
+and pass their own tests at `NUM_MODULES` = 2, and each of them was proved
 equal at `NUM_MODULES` = 1 to its RTL before the bonded work, as listed
-under Equivalence of the single-module build. The credit unit runs unchanged
+under Equivalence of the single-module build, where the three units that
+changed since are named. The credit unit runs unchanged
 at the bonded flit rate. The transmitter, the receiver and the top level do
 not yet take the parameter, so no bonded adapter can be built yet. The
 open items, none of them a data corruption or a hang, are listed in
@@ -471,10 +472,10 @@ which both jobs failed.
 The register file decodes the addresses from 0x0260 on in both builds, so
 it differs from release 1.3 there by design, and `hsd_dll_ctl` and `hsd_pm`
 changed in the single-module build for the rules listed under Release.
-`hsd_align` and `hsd_dll_ctl` changed after their proofs, for the end of
-alignment and for the tracking and lanes in use listed there, so their rows
-give their RTL before those changes, and no proof covers their final RTL
-at one module.
+`hsd_align`, `hsd_dll_ctl` and `hsd_pm` changed after their proofs, for
+the end of alignment, the tracking and lanes in use, and the refresh budget
+of an idle period listed there, so their rows give their RTL before those
+changes, and no proof covers their final RTL at one module.
 `hsd_credit` needs no change for the bonded rate and is unchanged.
 
 ### Gate level
