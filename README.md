@@ -241,42 +241,45 @@ distance of the data code from the eye centre in the drift rows is taken
 against the continuous eye centre of the channel model in every cycle in
 which a lane's word arrives valid at an active receiver. The rows of
 training, the deskew range, throughput, goodput, drift, idle, HOLD, exit
-latency and FEC training, and the unit rows of the drift testbench of
-`hsd_dll_ctl`, were measured on the RTL of this release, with the tracking
-update period of 512 cycles. Coverage, mutants and proofs come from the run
-of continuous integration on the same RTL. The other FEC rows and the round
-trip and losses at a link-down are those of release 1.3 and were not run
-again in full, except as the tests of `make test`, which check their targets
-on shorter windows where `dv/top/shorter.tsv` says so.
+latency and the lane FEC, and the unit rows of the drift testbench of
+`hsd_dll_ctl`, were measured on the RTL of this release. Coverage, mutants
+and proofs come from a run of continuous integration on an earlier RTL of
+this release, before the refresh budget, the counter saturation and the
+present update period, and were not run again. The round trip without FEC,
+the losses at a link-down and the sweep of `top_fec_goodput` over 12 error
+seeds are those of release 1.3 and were not run again in full, except as the
+tests of `make test`, which check their targets on shorter windows where
+`dv/top/shorter.tsv` says so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Training, reset to active, random skew up to 200 UI and random eyes | 31,979 cycles (both dies) | at most 60,000 cycles | `make training-time` |
 | Training with one lane beyond the deskew range: 308 UI late (`top_skew_late`, `top_skew_late_ba` at 330 UI) or one lane 291 to 310 UI early (`top_skew_early`), the other lanes within 20 UI | active in 31,877 cycles with the odd lane left out, repaired and reported in LANE_FAIL, full width on the other 17 lanes; with the late lane at exactly 8 words (`top_skew_8_words`) every lane deskewed | at most 60,000 cycles, full width | `make test ONLY=top_skew_` |
 | The late lane of `top_skew_late` drifting at one code per 8,192 cycles past its range end, with traffic (`top_skew_late_drift`) and on a quiet link with idle (`top_skew_late_idle`) | no retrain, no flit with `hold` set, residency 79.2% in both directions of the quiet link | no retrain, residency at least 75% | `make test ONLY=top_skew_late_` |
-| Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.90% and 99.87% of slot capacity | at least 97% | `make throughput` |
-| User data in the same run | 162.8 and 160.0 Gb/s | reported only | `make throughput` |
-| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.77% and 99.81%, 2.24 and 2.14 flits lost per error (0.23% and 0.19%), 126 and 110 errors, 126 and 109 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
-| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`), same traffic and error positions as `top_goodput_sel` | 98.60% and 98.74%, 13.86 and 14.28 flits lost per error (1.40% and 1.26%), 126 and 110 errors, 123 and 110 replays, nothing lost or duplicated | at least 95% (budget about 1.4% lost) | `make goodput` |
-| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.79% and 99.80%, 2.24 and 2.12 flits lost per error, 116 and 117 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
+| Slot use, all protocols saturated, random sizes, 100,000 cycles | 99.89% and 99.83% of slot capacity | at least 97% | `make throughput` |
+| User data in the same run | 162.7 and 161.5 Gb/s | reported only | `make throughput` |
+| Goodput at a flit error rate of 1e-3, selective replay (`top_goodput_sel`), against an error-free run of the same traffic over 500,000 cycles | 99.76% and 99.81%, 2.34 and 2.13 flits lost per error (0.24% and 0.19%), 126 and 110 errors, 126 and 109 retransmissions, no replay or fallback, nothing lost or duplicated | at least 95% (budget about 0.2 to 0.3% lost) | `make goodput` |
+| Goodput at a flit error rate of 1e-3, go-back-N replay (`top_goodput_gbn`), same traffic and error positions as `top_goodput_sel` | 98.61% and 98.74%, 13.74 and 14.35 flits lost per error (1.39% and 1.26%), 126 and 110 errors, 123 and 110 replays, nothing lost or duplicated | at least 95% (budget about 1.4% lost) | `make goodput` |
+| Goodput at a flit error rate of 1e-3, default settings (`top_goodput`, selective), against an error-free run of the same traffic over 500,000 cycles | 99.81% and 99.79%, 2.10 and 2.05 flits lost per error, 113 and 131 errors, nothing lost or duplicated | at least 95% | `make test ONLY=top_goodput` |
 | Drift of up to one code per 8,192 cycles on every lane, all three protocols saturated, 400,000 active cycles | worst distance from the eye centre 0.94 codes in both directions, no CRC error, 18 eye-copy moves in each direction (9 to each copy), no failed move, no retrain, no cycle out of the active state, nothing lost | below 2 codes, no CRC error | `make drift` |
-| Exit latency from low-power idle, from the first request taken at a fabric port of the idle transmitting die to the first data flit delivered at the partner, default exit of 5 blocks, 43 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 102) | at most 256 cycles | `make exit-latency` |
-| Data code against an eye centre that drifts continuously at one code per 8,192 cycles, in the unit testbench of `hsd_dll_ctl`: lane centres spread over one code and drift from reset (`dll_drift_link_up`), and random eyes with idle periods up to the refresh bound (`dll_drift_idle`, four seeds) | worst distance of the applied data code from the eye centre 0.97 codes from link-up, 1.37 codes across idle | within 2 codes | `make test ONLY='^dll_drift_(link|idle)'` |
-| The same with a drift that turns just after an update, eyes of even and odd width, and idle of the default refresh time and the longest exit entered at every phase of the update period (`dll_drift_turn`, `dll_drift_turn_fine`) or after the last move of a batch (`dll_drift_turn_move`), and again at the refresh limit of `PM_TIMERS` with the default exit (`dll_drift_turn_limit`, `dll_drift_turn_move_limit`) | worst distance 1.90 codes across idle (1.40 for odd widths), 1.07 in traffic, 1.96 after the move (1.13 in traffic); at the refresh limit 1.91 and 1.97 | within 2 codes | `make test ONLY='^dll_drift_turn'` |
-| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 79.9% and 79.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.29 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
-| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 208,521 cycles (`top_idle_drift`) | worst distance from the eye centre 1.29 and 1.30 codes, no CRC error, no retrain, 47 idle periods and 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
+| Exit latency from low-power idle, from the first request taken at a fabric port of the idle transmitting die to the first data flit delivered at the partner, default exit of 5 blocks, 42 exits (`top_idle_exit_latency`) | worst 157 cycles, median 127 (first data flit on the wire: worst 132, median 103) | at most 256 cycles | `make exit-latency` |
+| Data code against an eye centre that drifts continuously at one code per 8,192 cycles, in the unit testbench of `hsd_dll_ctl`: lane centres spread over one code and drift from reset (`dll_drift_link_up`), and random eyes with idle periods up to the refresh bound (`dll_drift_idle`, four seeds) | worst distance of the applied data code from the eye centre 0.92 codes from link-up, 1.46 codes across idle | within 2 codes | `make test ONLY='^dll_drift_(link|idle)'` |
+| The same with a drift that turns just after an update, eyes of even and odd width, and idle outside the refresh budget with the longest exit entered at every phase of the update period (`dll_drift_turn`, `dll_drift_turn_fine`) or after the last move of a batch (`dll_drift_turn_move`), and again at the refresh limit of `PM_TIMERS` with the default exit (`dll_drift_turn_limit`, `dll_drift_turn_move_limit`) | worst distance 1.96 codes within 1,000 cycles of a wake-up (1.46 on lanes of odd width) and 1.51 elsewhere, 1.96 after the move (1.51 elsewhere); at the refresh limit 1.94 and 1.94 | within 2 codes | `make test ONLY='^dll_drift_turn'` |
+| The same with idle entered inside the refresh budget after an exit: 1,536 cycles after the first flit (`dll_drift_stay`), at the end of the budget (`dll_drift_stay_budget`, `dll_drift_stay_budget_limit`, `dll_drift_stay_budget_default`), in the last cycle of the walks of the update after the catch-up update (`dll_drift_stay_late`, `dll_drift_stay_late_default`), and with REFRESH at 8,000 or 65,535 cycles or rewritten during idle (`dll_drift_stay_refresh`, `dll_drift_stay_refresh_max`, `dll_drift_stay_refresh_write`) | worst distance 1.972 codes on a lane of even width, 1.472 on one of odd width | within 2 codes | `make test ONLY='^dll_drift_stay'` |
+| Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 78.8% and 78.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.41 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
+| Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 210,730 cycles (`top_idle_drift`) | worst distance from the eye centre 1.45 and 1.46 codes, no CRC error, no retrain, 45 idle periods and 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
 | HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 0.97 and 0.96 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
 | The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 0.97 codes in both directions, nearest edge 4 codes from the range end, residency 74.5% in both directions (69.7% in the window of the batch of moves), below the target and listed in `doc/known_issues.rst` | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
-| Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 0.96 codes, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
-| Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 0.96 to 1.11 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
-| The same channel with a drift that turns: lane 0 of direction A to B (lanes 10, 15 and 7 in the variants) has an eye 30 codes wide and a monitor offset of -2, drifts down until the first tracking update after link-up steps its data code down and up from then on, each die sends one message, stream beat and AXI access per 20 cycles or so until 3,800 cycles after the start of the next update, and idle then lasts a whole refresh period (`top_drift_turn`, `top_drift_turn_s146`, `top_drift_turn_s147`, `top_drift_turn_s149`) | worst distance from the eye centre 1.01 to 1.06 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_turn` |
-| All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.88% and 99.86% of slot capacity | throughput unchanged | `make idle-saturated` |
+| Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 0.94 codes, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
+| Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 1.27 to 1.29 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
+| The same channel with a drift that turns: lane 0 of direction A to B (lanes 10, 15 and 7 in the variants) has an eye 30 codes wide and a monitor offset of -2, drifts down until the first tracking update after link-up steps its data code down and up from then on, each die sends one message, stream beat and AXI access per 20 cycles or so until 3,800 cycles after the start of the next update, and the first idle period then lasts 3,072 cycles (`top_drift_turn`, `top_drift_turn_s146`, `top_drift_turn_s147`, `top_drift_turn_s149`) | worst distance from the eye centre 1.37 to 1.40 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_turn` |
+| All protocols saturated with idle enabled, 100,000 cycles (`top_idle_saturated`) | no idle entry in the window, 99.84% and 99.89% of slot capacity | throughput unchanged | `make idle-saturated` |
 | Losses at a link-down, per message class and for the stream, in `top_retrain_fail`, `top_retrain_fail_slow`, `top_reset_a`, `top_reset_b` and `top_reset_b_slow` | items lost equal the sender's and receiver's discard counts plus at most 5 per unacknowledged flit, in every class | counted as specified | `make test ONLY='^top_(retrain_fail\|reset_)'` |
 | Round trip, data flit to covering ack | 28 and 26 cycles mean at full width, 35 at half width | about 48 (budget) | `make test ONLY=top_round_trip` and `ONLY=top_half_width` |
-| Slot use with FEC in both directions, all protocols saturated, 100,000 cycles (`top_fec_throughput`) | 99.90% and 99.84% of slot capacity, user data 163.9 and 159.8 Gb/s, FEC counters zero as predicted | at least 97% | `make fec-throughput` |
-| Goodput with FEC at 1e-5 per bit on all 18 lanes, all protocols saturated, 200,000 cycles, against an error-free run of the same traffic (`top_fec_goodput`) | 99.97% and 99.98%, 1,122 and 1,149 bit errors, FEC_CORRECTED 1,036 and 1,060, FEC_UNCORRECTABLE 5 and 4 (1.27 expected per run from independent bit errors), both equal to the prediction, 5 and 5 CRC errors recovered by selective retransmission, no retrain, nothing lost or duplicated. Over the same run with 12 error seeds, 34 uncorrectable codewords in 24 directions against 30.5 expected (Poisson range 20 to 42) | at least 99%, no retrain, counters equal to the prediction | `make fec-goodput` |
-| The same run without FEC (`top_fec_goodput_off`), reported beside it | 66.1% and 67.6%, the link retrained on CRC bursts and went down about 600 cycles into the window, the run fails on the link-down (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
-| Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 31,949 and 31,953 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 5 and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
+| Slot use with FEC in both directions, all protocols saturated, 100,000 cycles (`top_fec_throughput`) | 99.90% and 99.90% of slot capacity, user data 162.0 and 161.9 Gb/s, FEC counters zero as predicted | at least 97% | `make fec-throughput` |
+| Goodput with FEC at 1e-5 per bit on all 18 lanes, all protocols saturated, 200,000 cycles, against an error-free run of the same traffic (`top_fec_goodput`) | 99.93% and 100.04%, 1,122 and 1,149 bit errors, FEC_CORRECTED 1,036 and 1,060, FEC_UNCORRECTABLE 5 and 4 (1.27 expected per run from independent bit errors), both equal to the prediction, 5 and 5 CRC errors recovered by selective retransmission, no retrain, nothing lost or duplicated. Over the same run with 12 error seeds, 34 uncorrectable codewords in 24 directions against 30.5 expected (Poisson range 20 to 42) | at least 99%, no retrain, counters equal to the prediction | `make fec-goodput` |
+| The same run without FEC (`top_fec_goodput_off`), reported beside it | Failed, with no figure: the link went down in the run with errors, and the run stopped on its delivery watchdog before it reported goodput (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
+| Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 31,949 and 31,953 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
 | Round trip with FEC in both directions, data flit to covering ack (`top_fec_round_trip`) | 30.9 and 27.0 cycles mean, worst 32 and 28 | about 56 (budget) | `make fec-round-trip` |
 | Line and branch coverage of `rtl/`, the 454 tests of `dv/coverage/tests.tsv` in Verilator | 99.0% of line points (2,317 of 2,341) and 98.1% of branches (1,858 of 1,894), every test passing | at least 90% each | `make coverage` |
 | Cover points of the test plan, the same tests | 107 of 107 hit | every point | `make coverage` |
@@ -288,7 +291,7 @@ same items in the same order in a second run with errors, drawn from a random
 stream of their own, and compares the bytes delivered in the same window of
 500,000 cycles. Each direction must see at least 100 errors. With no errors
 the method gives 100.0% in both directions. Selective replay loses about a
-seventh of what go-back-N loses. Go-back-N loses 1.40% in one direction,
+sixth of what go-back-N loses. Go-back-N loses 1.39% in one direction,
 at its budget of about 1.4%, as listed in `doc/known_issues.rst`.
 Repeated runs vary by one or two flits per error.
 
@@ -488,10 +491,13 @@ and `o_phy_rx_low_power` among them, in each of the 2,000 cycles that
 follow, with `i_phy_rx_elec_idle` high as for undriven lanes. Every register
 of the netlist starts unknown in all three. All pass on the netlist of this
 release: 602,720 checks of `top_basic`, 821,514 of `top_fec_both` (15,388
-and 15,390 parity words checked, 69 and 68 corrected codewords and no
+and 15,390 parity words checked, 60 and 67 corrected codewords and no
 uncorrectable codeword, equal to the prediction) and all 48,000 of the reset
 test. RTL simulation of the same test on the seed of the gate-level run
-gives the same counts. The macro models check their controls from the fourth
-clock edge, once the reset has reached the registers that drive them.
+passes with other counts: 818,278 checks, 15,389 and 15,390 parity words
+and 57 and 63 corrected codewords, with no uncorrectable codeword. The
+traffic accepted at the ports differs between the two runs as well. The
+macro models check their controls from the fourth clock edge, once the
+reset has reached the registers that drive them.
 
 What was not run or failed is listed in `doc/known_issues.rst`.
