@@ -234,6 +234,18 @@ yet built. Each has a line and its reason.
        lanes per die moved with no retrain, and in
        ``train_drift_edge_retrain`` the link left the active state once, for
        the forced retrain only.
+   * - A catch-up update that idle stops counts the next catch-up from its
+       own start, not from the start of the last completed update.
+     - The DLL controller restarts its period count at the start of every
+       update and counts a stopped update as one missed period. When the
+       stopped update is itself a catch-up, the next wake can run one
+       catch-up update fewer than the table of Eye Training, Tracking around
+       idle gives (one in place of two for 8,192 to 12,287 cycles). It needs
+       idle to return within the walks of a catch-up update, which only a
+       partner with PM_TIMERS.STAY below about 350 cycles gives, outside the
+       limit of 1,024 that Low-Power Idle states. It was found by reasoning
+       and shown in a directed run of the unit testbench that is not in the
+       test lists.
    * - ``AXI_ID_W`` is limited to 8.
      - The subordinate keeps a response count for every ID value, and
        elaboration stops above 8 bits.
