@@ -40,15 +40,22 @@ localparam int HOLD_BOTH_ENDS = 1;
 localparam int HOLD_AT_ENTRY = 2;
 
 // In the sweep each transmitter decides to enter about when the partner's
-// receiver ends its catch-up update after the wake, which is where a lane
-// that falls due there raises a hold during the entry. The update ends about
-// 366 cycles after the exit marker, and an entry that stops it before its
-// walks are done drops its measurements, so the stay starts at 360 to keep
-// the tracking of every round.
-localparam int HOLD_STAY_FIRST = 360;
-localparam int HOLD_STAY_STEP = 10;
+// receiver ends its first tracking update after the catch-up, which is where
+// a lane that falls due there raises a hold during the entry. The catch-up
+// ends about 366 cycles after the exit marker, before the shortest stay of
+// 1,024 cycles, so the entry meets the next update one period later. An
+// entry that stops that update before its walks are done drops its
+// measurements, so the stay starts 360 cycles into the update to keep the
+// tracking of every round.
+localparam int HOLD_UPDATE_PERIOD = 4_096;
+localparam int HOLD_STAY_FIRST = HOLD_UPDATE_PERIOD + 360;
+localparam int HOLD_STAY_STEP = 5;
 localparam int HOLD_STAY_COUNT = 13;
 localparam int HOLD_SPREAD_WIDE = 17;
+
+// A short refresh interval in the sweep, so that most lanes fall due in the
+// update that the entry meets rather than in the catch-up after the wake
+localparam int HOLD_SWEEP_REFRESH = 1_000;
 
 // Sparse traffic between long quiet stretches
 localparam int HOLD_GAP_MIN = 30_000;
@@ -544,12 +551,12 @@ task automatic hold_watch(input longint cycles);
   hold_running = 1'b0;
 endtask
 
-// Stay of die d for its next round in the sweep
+// Stay and refresh interval of die d for its next round in the sweep
 task automatic hold_next_stay(input int d, inout int step);
   int stay;
   stay = HOLD_STAY_FIRST + HOLD_STAY_STEP * (step % HOLD_STAY_COUNT);
   step++;
-  idle_write(d, IDLE_REG_TIMERS, {16'(stay), IDLE_TIMERS_RESET[15:0]});
+  idle_write(d, IDLE_REG_TIMERS, {16'(stay), 16'(HOLD_SWEEP_REFRESH)});
 endtask
 
 task automatic test_idle_hold(input string label, input int mode);
@@ -699,6 +706,16 @@ task automatic test_idle_hold(input string label, input int mode);
            hold_worst_code
            ));
   if (traffic_on) tb_check(g_deliveries > delivered, "no traffic delivered during the drift");
+
+  // In the sweep a hold must meet an entry of each die and end its idle
+  // period before the refresh interval
+  if (mode == HOLD_AT_ENTRY) begin
+    for (int d = 0; d < 2; d++) begin
+      tb_check(hold_exits_by_hold[d] > 0, $sformatf(
+               "die %0d: no exit by HOLD in %0d idle periods of the sweep", d, idle_periods[d]));
+    end
+  end
+
   for (int dir = 0; dir < 2; dir++) begin
     int rx;
     rx = link_rx_die(dir);
