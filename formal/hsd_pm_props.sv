@@ -16,6 +16,7 @@ module hsd_pm_props
     input logic                             i_active,
     input logic                             i_enable,
     input logic                             i_partner_support,
+    input logic                             i_rx_framed,
     input pm_exit_t                         i_partner_exit_blocks,
     input pm_time_t                         i_entry_time,
     input pm_time_t                         i_refresh,
@@ -65,7 +66,7 @@ module hsd_pm_props
   assign quiet = (i_egr_valid == '0) && !i_replay_busy && !i_unacked && !i_flit_busy &&
                  !i_ack_owed && !i_nak_owed && !i_cred_owed && !i_sw_exit && !i_own_hold &&
                  !i_partner_hold;
-  assign entry_allowed = quiet && i_active && i_enable && i_partner_support &&
+  assign entry_allowed = quiet && i_active && i_enable && i_partner_support && i_rx_framed &&
                          (i_entry_time != '0) && (tx_state_r == PM_TX_ACTIVE);
 
   // Budget count: loaded with the budget less 16 per exit block when the
@@ -109,6 +110,8 @@ module hsd_pm_props
   // entry decision, and the run of IDLE cycles with an exit cause. The own
   // HOLD is a cause only once it is urgent.
   logic         allowed_d1_r;
+  logic         framed_d1_r;
+  logic         framed_d2_r;
   pm_tx_state_e state_d1_r;
   logic         start_d1_r;
   pm_time_t     idle_count_r;
@@ -130,6 +133,8 @@ module hsd_pm_props
   always_ff @(posedge i_clk) begin
     if (clear) begin
       allowed_d1_r <= 1'b0;
+      framed_d1_r  <= 1'b0;
+      framed_d2_r  <= 1'b0;
       state_d1_r   <= PM_TX_ACTIVE;
       start_d1_r   <= 1'b0;
       idle_count_r <= '0;
@@ -139,6 +144,8 @@ module hsd_pm_props
       cause_d1_r   <= 1'b0;
     end else begin
       allowed_d1_r <= entry_allowed;
+      framed_d1_r <= i_rx_framed;
+      framed_d2_r <= framed_d1_r;
       state_d1_r <= tx_state_r;
       start_d1_r <= i_tx_idle_start;
       idle_count_r <= !in_idle ? '0 : (idle_count_r == '1) ? idle_count_r : idle_count_r + 1'b1;
@@ -220,6 +227,7 @@ module hsd_pm_props
   // Checks
   // ==========================================================================
   logic entry_ok;
+  logic framed_ok;
   logic enter_ok;
   logic idle_ok;
   logic hold_ok;
@@ -244,6 +252,9 @@ module hsd_pm_props
   assign idle_ok = !in_idle || (state_d1_r == PM_TX_IDLE) ||
                    (state_d1_r == PM_TX_ENTRY && start_d1_r);
   assign hold_ok = o_tx_hold == (in_entry || in_idle || (tx_state_r == PM_TX_EXIT));
+
+  // No entry decision before the receiver has framed the partner's flits
+  assign framed_ok = !o_tx_idle_req || framed_d1_r;
 
   // An exit cause ends IDLE within the minimum hold and one cycle, and
   // never before the hold
@@ -344,6 +355,7 @@ module hsd_pm_props
   always @(posedge i_clk) begin
     if (started_r && !clear) begin
       p_entry_quiet : assert (entry_ok);
+      p_entry_framed : assert (framed_ok);
       p_entry_state : assert (enter_ok);
       p_idle_after_entry : assert (idle_ok);
       p_hold : assert (hold_ok);
@@ -398,6 +410,7 @@ module hsd_pm_props
     if (started_r && !clear) begin
       c_bound : cover (in_idle && i_active && cause && cause_run_r == pm_time_t'(MIN_HOLD - 1));
       c_reentry : cover (o_tx_idle_req && exited_r);
+      c_entry_at_framing : cover (o_tx_idle_req && framed_d1_r && !framed_d2_r);
       c_partner_exit :
       cover (in_idle && i_active && i_partner_hold && partner_run_r == pm_time_t'(MIN_HOLD - 1));
       c_urgent_exit :
@@ -424,6 +437,9 @@ module hsd_pm_props
   a_entry_quiet :
   assert property (@(posedge i_clk) disable iff (clear) entry_ok)
   else $error("hsd_pm_props: entry decision in a cycle that was not quiet");
+  a_entry_framed :
+  assert property (@(posedge i_clk) disable iff (clear) framed_ok)
+  else $error("hsd_pm_props: entry decision before the receiver framed the partner's flits");
   a_entry_state :
   assert property (@(posedge i_clk) disable iff (clear) enter_ok)
   else $error("hsd_pm_props: ENTRY without the entry request");

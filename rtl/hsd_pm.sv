@@ -18,6 +18,7 @@ module hsd_pm
     input  logic                               i_active,
     input  logic                               i_enable,
     input  logic                               i_partner_support,
+    input  logic                               i_rx_framed,
     input  pm_exit_t                           i_partner_exit_blocks,
     input  pm_exit_t                           i_own_exit_blocks,
     input  pm_time_t                           i_entry_time,
@@ -193,7 +194,7 @@ module hsd_pm
   // Shortest entry time
   assign entry_due = ({1'b0, quiet_count_r} + (PM_TIME_W + 1)'(1)) >= {1'b0, entry_limit_r};
   assign entry_go = i_active && (tx_state_r == PM_TX_ACTIVE) && i_enable && i_partner_support &&
-                    (i_entry_time != '0) && quiet && entry_due;
+                    i_rx_framed && (i_entry_time != '0) && quiet && entry_due;
 
   assign entry_limit_nxt = (i_entry_time < pm_time_t'(MIN_QUIET)) ? pm_time_t'(MIN_QUIET) :
                            i_entry_time;
@@ -517,6 +518,14 @@ module hsd_pm
       quiet && i_active && i_enable && i_partner_support
   ))
   else $error("hsd_pm: entry decision in a cycle that was not quiet");
+
+  a_entry_framed :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $rose(
+      tx_state_r == PM_TX_ENTRY
+  ) |-> $past(
+      i_rx_framed
+  ))
+  else $error("hsd_pm: ENTRY before the receiver framed the partner's flits");
 
   a_hold_states :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

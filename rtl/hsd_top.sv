@@ -797,6 +797,7 @@ module hsd_top
       .i_active             (link_active),
       .i_enable             (cfg.pm_enable),
       .i_partner_support    (pm_partner_support),
+      .i_rx_framed          (rx_framed),
       .i_partner_exit_blocks(pm_partner_blocks),
       .i_own_exit_blocks    (cfg.pm_exit_blocks),
       .i_entry_time         (cfg.pm_entry_time),

@@ -31,6 +31,7 @@ module tb_hsd_pm;
   int                                 cycles;
   int                                 cause_rate;
   int                                 idle_rate;
+  int                                 framed_wait;
 
   // --------------------------------------------------------------------------
   // DUT
@@ -40,6 +41,7 @@ module tb_hsd_pm;
   logic                               active;
   logic                               enable;
   logic                               partner_support;
+  logic                               rx_framed;
   pm_exit_t                           partner_blocks;
   pm_exit_t                           own_blocks;
   pm_time_t                           entry_time;
@@ -100,6 +102,7 @@ module tb_hsd_pm;
       .i_active             (active),
       .i_enable             (enable),
       .i_partner_support    (partner_support),
+      .i_rx_framed          (rx_framed),
       .i_partner_exit_blocks(partner_blocks),
       .i_own_exit_blocks    (own_blocks),
       .i_entry_time         (entry_time),
@@ -171,6 +174,7 @@ module tb_hsd_pm;
   bit             m_sw_owed;
   int             m_budget;
   int             m_cap;
+  int             m_framed_held;
 
   // Receive side
   pm_rx_state_e   m_rx;
@@ -281,9 +285,14 @@ module tb_hsd_pm;
             !nak_owed && !cred_owed && !sw_exit && !m_sw_owed && !own_hold && !partner_hold;
     counting = active && quiet && (m_tx == PM_TX_ACTIVE || m_tx == PM_TX_STAY);
     m_quiet_run = counting ? m_quiet_run + 1 : 0;
-    decide = active && (m_tx == PM_TX_ACTIVE) && enable && partner_support &&
+    decide = active && (m_tx == PM_TX_ACTIVE) && enable && partner_support && rx_framed &&
              (entry_time != 0) && counting &&
              (m_quiet_run >= m_entry_limit);
+
+    // Cycles in which only the framing holds the decision back
+    if (active && (m_tx == PM_TX_ACTIVE) && enable && partner_support && !rx_framed &&
+        (entry_time != 0) && counting && (m_quiet_run >= m_entry_limit))
+      m_framed_held++;
 
     // Shorter entry times are raised to PM_MIN_QUIET, one cycle after a change
     m_entry_limit = (int'(entry_time) < PM_MIN_QUIET) ? PM_MIN_QUIET : int'(entry_time);
@@ -899,6 +908,73 @@ module tb_hsd_pm;
               t_idle_req, expect_at))
       tx_leave();
       entry_time = 40;
+    end
+  endtask
+
+  // No entry decision before the receiver has framed the partner's flits.
+  // The framing is cleared with the link and rises a number of cycles after
+  // the link returns, before, at and after the end of the entry time. The
+  // entry count runs meanwhile, so the decision comes in the later of the
+  // cycle that ends the entry time and the first framed cycle.
+  task automatic run_entry_framed();
+    longint first_idle;
+    longint up;
+    longint rise;
+    longint expect_at;
+    int     delays     [9] = '{0, 1, 20, 38, 39, 40, 41, 300, 5000};
+    int     gaps       [2] = '{1, 200};
+    entry_time = 40;
+    refresh    = 5000;
+    stay       = 0;
+
+    // Link up from ACTIVE and from IDLE, the framing late by each delay
+    for (int from_idle = 0; from_idle < 2; from_idle++) begin
+      foreach (delays[i]) begin
+        quiet_all();
+        if (from_idle) tx_enter(first_idle);
+        rx_framed = 0;
+        link_down(3);
+        up        = now_cycle();
+        n_entries = 0;
+        for (int k = 0; k < delays[i]; k++) begin
+          `CHECK(!tx_idle_req && tx_state == PM_TX_ACTIVE,
+                 ("framing %0d cycles after link-up: %s and request %0b in cycle %0d", delays[i],
+                  tx_state.name(), tx_idle_req, now_cycle() - up))
+          step();
+        end
+        rise      = now_cycle();
+        rx_framed = 1;
+        expect_at = (rise + 1 > up + 40) ? rise + 1 : up + 40;
+        wait_tx_state(PM_TX_ENTRY, 100, "entry after framing");
+        `CHECK(n_entries == 1 && t_idle_req == expect_at,
+               ("framing %0d cycles after link-up from %s: %0d entries, request in cycle %0d, expected %0d",
+                delays[i], from_idle ? "IDLE" : "ACTIVE", n_entries, t_idle_req - up,
+                expect_at - up))
+        tx_leave();
+      end
+    end
+
+    // Framing low for one cycle at the end of the entry time and for a
+    // longer run after it, with the link up
+    foreach (gaps[g]) begin
+      quiet_all();
+      unacked = 1;
+      step();
+      unacked   = 0;
+      up        = now_cycle();
+      n_entries = 0;
+      step(39);
+      rx_framed = 0;
+      step(gaps[g]);
+      `CHECK(n_entries == 0 && tx_state == PM_TX_ACTIVE,
+             ("framing low for %0d cycles: %0d entries, %s", gaps[g], n_entries, tx_state.name()))
+      rise      = now_cycle();
+      rx_framed = 1;
+      wait_tx_state(PM_TX_ENTRY, 100, "entry after framing");
+      `CHECK(n_entries == 1 && t_idle_req == rise + 1,
+             ("framing low for %0d cycles: request in cycle %0d, expected %0d", gaps[g], t_idle_req - up,
+              rise + 1 - up))
+      tx_leave();
     end
   endtask
 
@@ -1902,9 +1978,19 @@ module tb_hsd_pm;
     end
   endtask
 
+  // With framed_wait set, the framing is cleared with the link and rises
+  // up to framed_wait cycles after it returns. The draws take a seed of
+  // their own.
+  int framed_seed = 1;
+  int framed_left;
+
   task automatic partner_down();
     logic half;
     active = 0;
+    if (framed_wait > 0) begin
+      rx_framed   = 0;
+      framed_left = {$random(framed_seed)} % (framed_wait + 1);
+    end
     p_state = P_DOWN;
     p_wait = $urandom_range(2, 40);
     rx_idle_flit = 0;
@@ -2018,6 +2104,11 @@ module tb_hsd_pm;
       default: p_state = P_LINK;
     endcase
 
+    if (active && !rx_framed) begin
+      if (framed_left == 0) rx_framed = 1;
+      else framed_left--;
+    end
+
     // A failed exit retrains, and the link sometimes leaves on its own
     if (p_state != P_DOWN && (retrain_req || ($urandom_range(6000) == 0 && calm_left == 0)))
       partner_down();
@@ -2053,6 +2144,7 @@ module tb_hsd_pm;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if (!$value$plusargs("cause_rate=%d", cause_rate)) cause_rate = 300;
     if (!$value$plusargs("idle_rate=%d", idle_rate)) idle_rate = 600;
+    if (!$value$plusargs("framed_wait=%d", framed_wait)) framed_wait = 0;
 
     cyc              = 0;
     m_ready          = 0;
@@ -2060,6 +2152,8 @@ module tb_hsd_pm;
     active           = 0;
     enable           = 1;
     partner_support  = 1;
+    rx_framed        = 1;
+    m_framed_held    = 0;
     partner_blocks   = pm_exit_t'(PM_EXIT_DEFAULT);
     own_blocks       = pm_exit_t'(PM_EXIT_DEFAULT);
     entry_time       = pm_time_t'(PM_ENTRY_DEFAULT);
@@ -2098,6 +2192,7 @@ module tb_hsd_pm;
 
     case (scenario)
       "entry_conditions":      run_entry_conditions();
+      "entry_framed":          run_entry_framed();
       "exit_causes":           run_exit_causes();
       "exit_in_entry":         run_exit_in_entry();
       "min_hold":              run_min_hold();
@@ -2126,6 +2221,8 @@ module tb_hsd_pm;
       `CHECK(
           n_refresh_full > 0 && n_refresh_capped > 0,
           ("random run missed a refresh exit: %0d of a whole REFRESH above the floor, %0d capped below REFRESH", n_refresh_full, n_refresh_capped))
+      if (framed_wait > 0)
+        `CHECK(m_framed_held > 0, ("random run never held an entry back for the framing"))
     end
 
     $display(

@@ -81,6 +81,7 @@ module tb_hsd_pm_bonded;
       .i_active             (active),
       .i_enable             (enable),
       .i_partner_support    (1'b0),
+      .i_rx_framed          (1'b0),
       .i_partner_exit_blocks(pm_exit_t'(PM_EXIT_DEFAULT)),
       .i_own_exit_blocks    (own_blocks),
       .i_entry_time         (pm_time_t'(PM_ENTRY_DEFAULT)),

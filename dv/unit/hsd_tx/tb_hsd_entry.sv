@@ -184,6 +184,7 @@ module tb_hsd_entry;
       .i_active             (link_active),
       .i_enable             (1'b1),
       .i_partner_support    (1'b1),
+      .i_rx_framed          (1'b1),
       .i_partner_exit_blocks(pm_exit_t'(EXIT_BLOCKS)),
       .i_own_exit_blocks    (pm_exit_t'(EXIT_BLOCKS)),
       .i_entry_time         (pm_time_t'(ENTRY_TIME)),
