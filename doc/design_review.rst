@@ -388,6 +388,36 @@ DR-33 and DR-34 was built after HOLD and the entry rule.
      - In both builds an idle transmitter leaves idle for its own HOLD only when it is urgent: two or more lanes of one module due, or a due lane's edge within 3 codes of the range end. Otherwise the move waits for the partner's next exit or refresh.
      - dll_move_urgent, pm_hold_urgent, hsd_pm proof (p_own_urgent_exit, p_exit_cause), top_idle_hold_one_end and top_idle_hold_both_ends in the single-module build (make idle-hold). The residency run of the bonded build needs the bonded top level.
 
+Changes after Release 1.3
+=========================
+
+The return of the tracking update period to 4,096 cycles, the moves that end
+before the next update and the budget that bounds an idle period were
+reviewed from the specification and the RTL of the change. The budget of
+DR-22 was set by that review. DR-41 and DR-42 are its further findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 9 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+
+   * - DR-41
+     - Sideband errors delay die A in parameter exchange by about 16,000 cycles after die B is active. B's transmitter enters idle, A's tracking updates walk lanes with no valid word, every step fails, each update narrows the eye by 4 codes on each side, and after link-up A's catch-up update finds the eyes gone and retrains.
+     - Serious
+     - A transmitter decides to enter idle only once its own receiver has framed the partner's flits, which it can only after the partner has left parameter exchange.
+     - train_sideband, pm_entry_framed, pm_random_framed, hsd_pm proof (p_entry_framed)
+
+   * - DR-42
+     - A catch-up update that idle stops restarts the period count from its own start, so a wake 8,192 to 12,287 cycles after the last completed update runs one catch-up update where the table of Tracking around idle gives two.
+     - Minor
+     - None. It needs the partner's PM_TIMERS.STAY below about 350 cycles, outside the limit of 1,024 that Low-Power Idle states, and it is listed in the known issues.
+     - A directed run of the unit testbench of ``hsd_dll_ctl``, not in the test lists
+
 Budgets
 =======
 

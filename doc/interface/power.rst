@@ -18,9 +18,10 @@ state (retrain, link-down or reset) returns both machines to their active
 state at once.
 
 Idle is on after reset (``PM_CTRL.ENABLE``). A transmitter enters idle only
-when its own enable is set and the partner advertised idle support in the
-last parameter exchange. Each side advertises its own enable, so clearing it
-on one die keeps both directions out of idle.
+when its own enable is set, the partner advertised idle support in the last
+parameter exchange and the receiver of the same die has framed the partner's
+flits. Each side advertises its own enable, so clearing it on one die keeps
+both directions out of idle.
 
 PHY Power Signals
 -----------------
@@ -113,11 +114,13 @@ The transmitter is quiet in a cycle in which every condition below holds:
 * its own HOLD is clear and the partner's HOLD is clear (`Moves in Idle`_).
 
 In ACTIVE and STAY the entry count increments in every quiet cycle and returns
-to 0 in every other cycle. In ACTIVE, when the count reaches ``PM_ENTRY.TIME``
-in a quiet cycle, the entry decision is made. An entry time of 0 turns idle
-off, and times of 1 to 15 are taken as 16. At the
-decision the ack, NAK and SEL state and the credit field are latched, they
-count as sent, and the next two flits to start are IDLE flits carrying them.
+to 0 in every other cycle. In ACTIVE the entry decision is made in the first
+quiet cycle in which the count has reached ``PM_ENTRY.TIME`` and the receiver
+of the same die has framed the partner's flits (``o_framed`` of ``hsd_rx``,
+Flits and Slot Streams, Receive Framing). An entry time of 0 turns idle off,
+and times of 1 to 15 are taken as 16. At the decision the ack, NAK and SEL
+state and the credit field are latched, they count as sent, and the next two
+flits to start are IDLE flits carrying them.
 One pad word follows the second IDLE flit on every lane, so that the partner's
 aligner receives its last word whole. From the next word on
 ``o_phy_tx_elec_idle`` is high on every physical lane and the state is IDLE. A
@@ -126,6 +129,15 @@ chunk is taken from the cycle after the decision until the exit. No flit is in
 progress at the decision, because the quiet cycles exclude it, so no data flit
 is left unacknowledged by the entry. The lane
 stage and the flit finisher run on a gated clock while the lanes are idle.
+
+The framing is required because a partner still in parameter exchange keeps
+tracking the lanes of this direction and cannot yet follow an idle period. In
+parameter exchange the partner sends training blocks, which carry no marker,
+so the receiver frames the partner's flits only once the partner has left
+parameter exchange. The framing is cleared outside parameter exchange and the
+active state, so the rule holds after a retrain as well. It does not restart
+the entry count, and a count that has already reached the entry time gives
+the decision in the first framed quiet cycle.
 
 Anything that arises after the decision, such as a newer ack, a NAK, a freed
 credit or a ready chunk, is owed and is an exit cause. The transmitter leaves
@@ -381,6 +393,9 @@ Port                         Dir  Width  Meaning
 ``i_active``                 in   1      Link in the active state
 ``i_enable``                 in   1      ``PM_CTRL.ENABLE``
 ``i_partner_support``        in   1      Partner advertised idle support
+``i_rx_framed``              in   1      The receiver has framed the
+                                         partner's flits (``o_framed`` of
+                                         ``hsd_rx``)
 ``i_partner_exit_blocks``    in   4      Exit length the partner asked for
 ``i_own_exit_blocks``        in   4      ``PM_CTRL.EXIT_BLOCKS``, at least 4
 ``i_entry_time``             in   16     ``PM_ENTRY.TIME``
