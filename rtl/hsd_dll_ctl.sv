@@ -67,13 +67,15 @@ module hsd_dll_ctl
   localparam int unsigned AUX_W = 3;
   localparam code_t TRACK_STEPS = code_t'(2 * TRACK_SPAN + 1);
 
-  // Longest move, one whose compare after the jump fails: the copy walk, the
-  // park, the jump, the compare and the restore, as the move unit runs them.
-  // An update takes the sequencer two cycles before its first walk step.
-  localparam int unsigned MOVE_WALK = 2 * (2 * TRACK_SPAN + 1) * (1 + SETTLE_WORDS + TRACK_WORDS);
-  localparam int unsigned MOVE_RESTORE = CODE_LATENCY + SETTLE_WORDS;
-  localparam int unsigned MOVE_CYCLES = 4 + MOVE_WALK + (SETTLE_WORDS + MOVE_WORDS) + 1 +
-      (MOVE_RESTORE + 3 + MOVE_WORDS) + MOVE_RESTORE + 1;
+  // An update occupies the UPDATE_LEAD cycles before its cycle 0, the first
+  // cycle with its first walk code at the PHY. A move that rises no later than
+  // update cycle MOVE_LAST_PICK ends before cycle -UPDATE_LEAD of the next
+  // update, even the longest. move_fits compares the same number with timer_r
+  // in the cycle of the pick. The pick is one cycle before the rise and
+  // timer_r is the update cycle plus one, so the two offsets cancel.
+  localparam int unsigned MOVE_CYCLES = move_cycles(
+      TRACK_SPAN, SETTLE_WORDS, TRACK_WORDS, MOVE_WORDS
+  );
   localparam int unsigned UPDATE_LEAD = 2;
   localparam int unsigned MOVE_LAST_PICK = TRACK_PERIOD - UPDATE_LEAD - MOVE_CYCLES;
   localparam code_t CODE_MAX = code_t'(NUM_CODES - 1);
@@ -525,6 +527,23 @@ module hsd_dll_ctl
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Cycle of the update period, counted from cycle 0 of the last update that
+  // started. It is held at its top from reset and from a sweep start until the
+  // first update.
+  localparam int unsigned MOVE_RISE_FIRST = 358;
+  localparam int unsigned MOVE_RISE_LAST = 3575;
+  int unsigned update_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sweep_start) begin
+      update_cycle_r <= '1;
+    end else if (ctl.start && ctl.phase == PH_TRACK_LO) begin
+      update_cycle_r <= 0;
+    end else if (update_cycle_r != '1) begin
+      update_cycle_r <= update_cycle_r + 1;
+    end
+  end
+
   // verilog_format: off
   a_retrain_pulse: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_retrain_req |=> !o_retrain_req)
@@ -565,7 +584,7 @@ module hsd_dll_ctl
     track_start |=> timer_r == '0)
     else $error("hsd_dll_ctl: update period not restarted by an update");
   a_no_move_in_update: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    o_move_active != '0 |-> !track_start && (state_r == SQ_READY || !done_r))
+    o_move_active != '0 |-> !track_start && state_r == SQ_READY)
     else $error("hsd_dll_ctl: eye-copy move active while an update runs");
   a_update_when_due: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     state_r == SQ_READY && timer_r == '1 && !i_pm_idle && !i_sweep_start |=> state_r == SQ_LOAD)
@@ -588,9 +607,11 @@ module hsd_dll_ctl
     a_move_in_use: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       $rose(o_move_active[m]) |-> good_r[m][o_move_lane[m]])
       else $error("hsd_dll_ctl: move of a lane outside the good set");
-    a_move_fits: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      $rose(o_move_active[m]) |-> timer_r <= TIMER_W'(MOVE_LAST_PICK + 1))
-      else $error("hsd_dll_ctl: move started too late to end before the next update");
+    a_move_rise: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      $rose(o_move_active[m]) |->
+        update_cycle_r >= MOVE_RISE_FIRST && update_cycle_r <= MOVE_RISE_LAST)
+      else $error("hsd_dll_ctl: move started outside cycles %0d to %0d of an update period",
+                  MOVE_RISE_FIRST, MOVE_RISE_LAST);
     // verilog_format: on
   end
   if (NUM_MODULES > 1) begin : g_bonded_covers

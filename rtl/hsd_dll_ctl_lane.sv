@@ -659,8 +659,7 @@ module hsd_dll_ctl_lane
     !i_use |=> !due_r && !retrain_r)
     else $error("hsd_dll_ctl_lane: due flag or retrain request of a lane out of use");
   a_no_move_in_update: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-    track_phase && (i_ctl.load || i_ctl.accumulate || i_ctl.latch || i_ctl.finish ||
-      i_ctl.settle || i_ctl.apply || i_ctl.track_stop) |-> !i_move_sel)
+    track_phase |-> !i_move_sel)
     else $error("hsd_dll_ctl_lane: lane selected for a move during a tracking update");
   // verilog_format: on
 `endif

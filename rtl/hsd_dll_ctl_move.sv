@@ -47,10 +47,8 @@ module hsd_dll_ctl_move
   localparam int unsigned WALK_STEPS = 2 * TRACK_SPAN + 1;
   localparam int unsigned STEPS = 2 * WALK_STEPS;
   localparam int unsigned STEP_W = $clog2(STEPS);
-  // Cycles from a word at the PHY to its compare flags
-  localparam int unsigned ERR_DELAY = 3;
   localparam int unsigned RESTORE_CYCLES = CODE_LATENCY + SETTLE_WORDS;
-  localparam int unsigned VERIFY_SETTLE = RESTORE_CYCLES + ERR_DELAY;
+  localparam int unsigned VERIFY_SETTLE = RESTORE_CYCLES + MOVE_ERR_DELAY;
   localparam int unsigned COUNT_W = $clog2(VERIFY_SETTLE + CHECK_WORDS);
   localparam int unsigned WIDE_W = CODE_W + 3;
   localparam code_t CODE_MAX = code_t'(NUM_CODES - 1);
@@ -566,6 +564,19 @@ module hsd_dll_ctl_move
     end
   end
 
+  // Active cycles of the move. The tracking sequencer starts a move only when
+  // the longest one ends before the next update, so no move may run longer.
+  localparam int unsigned LONGEST = move_cycles(TRACK_SPAN, SETTLE_WORDS, WALK_WORDS, CHECK_WORDS);
+  int unsigned active_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_active) begin
+      active_cycles_r <= 0;
+    end else begin
+      active_cycles_r <= active_cycles_r + 1;
+    end
+  end
+
   // verilog_format: off
   a_pick_nearest: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     pick_ready |-> !pick_beaten && lane_candidate[best_r.lane].key == best_r.key)
@@ -591,6 +602,12 @@ module hsd_dll_ctl_move
   a_no_start_in_retrain: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     o_active && !$past(o_active) |-> !o_retrain_req && !retrain_seen_r)
     else $error("hsd_dll_ctl_move: move started while a retrain is requested");
+  a_move_length: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    o_active |-> active_cycles_r < LONGEST)
+    else $error("hsd_dll_ctl_move: move longer than the longest move length");
+  a_longest_move: assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+    state_r == MV_RETURN && !commit_r |-> active_cycles_r == LONGEST - 1)
+    else $error("hsd_dll_ctl_move: move restored after the jump not of the longest length");
 
   // Move steps and their failures
   cp_move_walk: cover property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

@@ -16,6 +16,23 @@ package hsd_dll_ctl_pkg;
   localparam int unsigned URGENT_DISTANCE = 3;
   typedef distance_t [NUM_PHY_LANES-1:0] phy_distance_t;
 
+  // Cycles from a word at the PHY to the compare flags of the move unit
+  localparam int unsigned MOVE_ERR_DELAY = 3;
+
+  // Active cycles of the longest eye-copy move, one whose compare after the
+  // jump fails: capture and preparation, the copy walk, edges and judgement,
+  // the park, the switch, the compare, the restore and the return
+  function automatic int unsigned move_cycles(
+      input int unsigned track_span, input int unsigned settle_words, input int unsigned walk_words,
+      input int unsigned check_words);
+    int unsigned walk;
+    int unsigned restore;
+    walk    = 2 * (2 * track_span + 1) * (1 + settle_words + walk_words);
+    restore = CODE_LATENCY + settle_words;
+    return 2 + walk + 2 + (settle_words + check_words) + 1 +
+        (restore + MOVE_ERR_DELAY + check_words) + restore + 1;
+  endfunction
+
   // Mismatched words a step or compare may have
   localparam int unsigned LIMIT_W = 4;
 
