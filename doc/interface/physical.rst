@@ -216,18 +216,18 @@ edge. Each monitor word is compared with the data word of the same cycle, so
 the traffic content does not matter. The new low edge is one above the last
 failing code of the low walk, and the new high edge is one below the first
 failing code of the high walk. A walk with no failing code gives its outer
-end code (the lowest code of the low walk, the highest of the high walk). An
-update takes 356 cycles.
+end code (the lowest code of the low walk, the highest of the high walk).
 
 Cycles of an update are counted from the first cycle in which
 ``o_phy_mon_code`` shows the code of the first walk step (cycle 0). Cycle 0
 of the first update is cycle *D* + 513, where *D* is the first cycle with
 ``o_sweep_done`` high, and cycle 0 of each later one is 4,096 cycles after
-that of the last update. Walk step
+that of the last update. The update starts in cycle −2, and the code of its
+first walk step is set in cycle −1. Walk step
 *s* (0 to 13) shows its code from cycle 25\ *s*, the monitor's park code
 appears in cycle 351, and the data code's step and the lane's due flag (below)
-take effect in cycle 352. The update occupies cycles −2 to 354, in which no
-eye-copy move starts.
+take effect in cycle 352. An update takes 357 cycles, from cycle −2 to cycle
+354, and no eye-copy move is active in any of them.
 
 After the walks, the data target is the calibrated data centre moved by the
 monitor's drift since calibration, in half codes:
@@ -309,7 +309,10 @@ which ``i_pm_idle`` is low. ``hsd_pm`` gives the pulse in the first cycle of
 every wake with ``i_pm_idle`` low, so no move starts between the wake and
 the catch-up. They run back to back, each as a normal update
 that moves the data code by at most one step. Their number depends on the
-time since the start of the last update that completed, as given below.
+time since the last update that completed, counted in cycles from cycle −1
+of that update to the cycle of the pulse, as given below. A pulse in cycle
+8,191 of that update thus comes 8,192 cycles after it and starts two
+catch-up updates.
 
 ==================================  ==================================
 Cycles since the last update        Catch-up updates
