@@ -11,23 +11,9 @@ Known Issues
 Failing Tests
 =============
 
-One test is known to fail. A test that fails is listed in the table below
-with its reason. It stays in its list and is reported by its make target,
-but it does not fail that target or continuous integration.
-
-=====================================  ======================================
-Test                                   Reason
-=====================================  ======================================
-``train_sideband``                     Fails since the tracking update
-                                       period went back to 4,096 cycles.
-                                       In cycle 114,038 (seed 20) every
-                                       lane of die A reads an eye in
-                                       LANE_EYE 32 codes narrower than the
-                                       channel's (lane 0: 54 to 50), and
-                                       the link drops in cycle 122,466
-                                       while direction A to B is idle. Not
-                                       analysed.
-=====================================  ======================================
+No test is known to fail. A test that fails is listed in a table here with
+its reason. It stays in its list and is reported by its make target, but it
+does not fail that target or continuous integration.
 
 Open Items
 ==========
@@ -246,6 +232,16 @@ yet built. Each has a line and its reason.
        limit of 1,024 that Low-Power Idle states. It was found by reasoning
        and shown in a directed run of the unit testbench that is not in the
        test lists.
+   * - The HOLD tests do not expect the MOVE_FAIL retrain of a lane that
+       the aligner cannot move.
+     - ``test_idle_drift`` predicts from the channel which lanes have no room
+       for a move in the direction of their drift and accepts only their
+       MOVE_FAIL retrain, but ``test_idle_hold`` and ``test_drift`` still
+       expect no retrain at all. On seed 10, which is not in the lists,
+       ``top_idle_hold_entry`` fails in this way: lane 14 of direction B to
+       A, whose skew of 192 UI is the largest of the run, fails its move and
+       the link retrains with cause MOVE_FAIL, the specified outcome. The
+       listed seeds are not affected.
    * - ``AXI_ID_W`` is limited to 8.
      - The subordinate keeps a response count for every ID value, and
        elaboration stops above 8 bits.
