@@ -212,8 +212,8 @@ module hsd_pm
   // The partner's receiver runs its catch-up update right after every exit
   // of this transmitter. The budget counts down from the first flit after
   // the exit, and the entry decision latches it as the cap of the idle
-  // period, never below the floor. REFRESH is still read live, so only the
-  // cap keeps a write of REFRESH in IDLE from lengthening the period.
+  // period, never below the floor. REFRESH is read live, so the cap alone
+  // keeps a write of REFRESH in IDLE from lengthening the period.
   assign partner_blocks = (i_partner_exit_blocks < pm_exit_t'(PM_EXIT_MIN)) ?
                           pm_exit_t'(PM_EXIT_MIN) : i_partner_exit_blocks;
   assign budget_load = budget_t'(REFRESH_BUDGET) - (budget_t'(partner_blocks) << BLOCK_SH);
@@ -494,7 +494,7 @@ module hsd_pm
   // --------------------------------------------------------------------------
   // Budget load at the longest exit
   if (REFRESH_BUDGET <= ((1 << PM_EXIT_W) - 1) * TBLOCK_WORDS) begin : g_bad_budget
-    $error("hsd_pm: REFRESH_BUDGET must exceed the cycles of 15 exit blocks");
+    $error("hsd_pm: REFRESH_BUDGET must exceed the cycles of the longest exit");
   end
 
 `ifndef SYNTHESIS

@@ -258,7 +258,7 @@ word counts as a CRC error.
 Drift Tracking Around Idle
 --------------------------
 
-Tracking stops while the receiver is in IDLE or WAKE. After every wake, once
+Tracking stops while the receiver is in IDLE, WAKE or FRAME. After every wake, once
 the receiver is in ACTIVE, it runs the catch-up updates of every lane back to
 back: one when fewer than 8,192 cycles have passed since the start of its
 last completed update, and one more for each further 4,096 cycles (Physical
