@@ -401,7 +401,8 @@ The tracking update period, the first update and the window for moves lie in
 the training sequencer of `hsd_dll_ctl`, which no layout top holds, and are
 timed by whole-design synthesis only, as is the rest of the glue. The lane
 of `hsd_dll_ctl` (without its sit-out register), its move part, `hsd_pm`
-(with the refresh cap) and `hsd_csr` (with the saturation of its counters)
+(with the refresh cap and the entry that waits for framing) and `hsd_csr`
+(with the saturation of its counters)
 were laid out and proved again on the final RTL by new runs of `make pnr`
 and `make equiv`; no ECO or metal change was used, and none is kept in the
 tree. Cells include the buffers added in layout, and area includes the RAM
@@ -423,7 +424,7 @@ pins blocked.
 | `hsd_rx` |  |  | 43,686 + 8 RAM | 7,996 | 200.0 / 472.0 | 33.5 / 12.8 | 0 | yes |
 | `hsd_replay` |  |  | 5,203 + 2 RAM | 6,164 | 331.0 / 522.0 | 16.6 / 15.1 | 0 | yes |
 | `hsd_credit` |  |  | 4,467 | 598 | 208.2 / 388.3 | 13.9 / 13.7 | 0 | yes |
-| `hsd_pm` |  |  | 1,418 | 155 | 477.5 / 699.4 | 16.2 / 16.6 | 0 | yes |
+| `hsd_pm` |  |  | 1,408 | 155 | 500.3 / 698.6 | 15.6 / 17.4 | 0 | yes |
 | `hsd_csr` |  |  | 19,569 | 2,434 | 359.2 / 518.4 | 14.5 / 12.3 | 0 | yes |
 | `hsd_axi_parse` | hsd_axi |  | 35,359 | 4,224 | 149.5 / 620.2 | 16.9 / 15.0 | 0 | yes |
 | `hsd_axi_sub_wr` | hsd_axi |  | 46,400 + 12 RAM | 6,946 | 211.7 / 317.1 | 27.4 / 13.7 | 0 | yes |
