@@ -301,36 +301,37 @@ Repeated runs vary by one or two flits per error.
 
 The whole design was synthesized at the ASAP7 slow corner and 400 MHz
 (`make synth`), with every array over 4,096 bits in PDK macros and the clock
-gates on the PDK's integrated clock-gate cell. It has 445,711 cells, 95,962
-registers and 87,703 um2, and no path has negative setup slack (worst
-+57.1 ps, from `release_r[0]` to `wr_busy_r` in the reorder buffer of
-`hsd_rx`). No input port reaches an output port through logic. The figures
+gates on the PDK's integrated clock-gate cell. It has 445,764 cells, 95,962
+registers and 87,711 um2, and no path has negative setup slack (worst
++141.9 ps, from `chunk_tag_r` of `hsd_rx` to the header state of the stream
+unpacker of `hsd_msg`). No input port reaches an output port through logic. The figures
 per unit are listed below, with the worst setup slack of paths ending in the
 unit and of those starting at a register. They are those of the
 single-module build of this release, whose units take `NUM_MODULES` = 1.
 
 | Unit | Cells | Registers | RAM macros | Area (um2) | Worst slack (ps) | From registers (ps) |
 |---|---:|---:|---:|---:|---:|---:|
-| `hsd_sb` | 3,156 | 836 | 0 | 459 | 1295.9 | 1295.9 |
-| `hsd_ltsm` | 1,549 | 363 | 0 | 210 | 990.3 | 990.3 |
-| `hsd_dll_ctl` | 47,009 | 9,465 | 0 | 6,673 | 366.9 | 366.9 |
-| `hsd_align` | 40,728 | 10,353 | 0 | 5,791 | 793.7 | 793.7 |
-| `hsd_lane_map` | 6,115 | 1,417 | 0 | 906 | 526.9 | 526.9 |
-| `hsd_tx` | 23,731 | 4,300 | 0 | 3,519 | 717.5 | 717.5 |
-| `hsd_rx` | 32,547 | 6,144 | 8 | 6,838 | 57.1 | 57.1 |
-| `hsd_replay` | 2,769 | 648 | 2 | 5,889 | 801.0 | 801.0 |
-| `hsd_credit` | 3,528 | 664 | 0 | 485 | 863.7 | 863.7 |
-| `hsd_pm` | 993 | 144 | 0 | 122 | 891.2 | 968.6 |
-| `hsd_axi` | 194,440 | 44,960 | 51 | 37,406 | 161.8 | 232.6 |
-| `hsd_msg` | 72,075 | 13,472 | 42 | 17,143 | 237.4 | 237.4 |
-| `hsd_csr` | 16,983 | 3,182 | 0 | 2,250 | 740.8 | 740.8 |
-| `hsd_top` (reset copies and glue) | 88 | 14 | 0 | 12 | | |
+| `hsd_sb` | 3,165 | 836 | 0 | 460 | 1410.1 | 1410.1 |
+| `hsd_ltsm` | 1,542 | 363 | 0 | 210 | 962.7 | 962.7 |
+| `hsd_dll_ctl` | 46,970 | 9,465 | 0 | 6,675 | 293.4 | 293.4 |
+| `hsd_align` | 40,775 | 10,353 | 0 | 5,795 | 850.6 | 850.6 |
+| `hsd_lane_map` | 6,103 | 1,417 | 0 | 907 | 470.6 | 470.6 |
+| `hsd_tx` | 23,923 | 4,300 | 0 | 3,532 | 856.7 | 856.7 |
+| `hsd_rx` | 32,427 | 6,144 | 8 | 6,834 | 221.4 | 221.4 |
+| `hsd_replay` | 2,785 | 648 | 2 | 5,890 | 340.5 | 340.5 |
+| `hsd_credit` | 3,517 | 664 | 0 | 485 | 845.8 | 845.8 |
+| `hsd_pm` | 1,014 | 144 | 0 | 123 | 680.5 | 680.5 |
+| `hsd_axi` | 194,503 | 44,960 | 51 | 37,404 | 168.5 | 222.3 |
+| `hsd_msg` | 71,973 | 13,472 | 42 | 17,133 | 141.9 | 141.9 |
+| `hsd_csr` | 16,981 | 3,182 | 0 | 2,251 | 749.6 | 749.6 |
+| `hsd_top` (reset copies and glue) | 86 | 14 | 0 | 12 | | |
 
 The DLL controller grew by some 4,700 cells with the second calibration
 walk, the lean of the data step and the lanes in use. Its lanes lost one
 register each when every eye-copy move came to end before the next update,
 and the power unit gained 26 for the budget count and the cap of the refresh
-interval. The event counters of the register file decide saturation from
+interval and then 21 with the entry that waits for the receiver's framing.
+The event counters of the register file decide saturation from
 their upper bits and the carry of the low add of the increment, not from the
 carry of the whole 32-bit add. The worst path of release 1.3 ran from
 `release_r[0]` to `wr_busy_r` in the reorder buffer of `hsd_rx`, at
