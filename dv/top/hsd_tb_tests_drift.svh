@@ -423,7 +423,7 @@ task automatic turn_check_training();
 endtask
 
 task automatic turn_finish(input string label);
-  track_on = 1'b0;
+  track_stop();
   drift_meter_check(label);
   for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
   gen_stop = 1'b0;
@@ -721,12 +721,13 @@ localparam int MOVES_LIMIT = 80_000;
 localparam int MOVES_AFTER = 2 * TRACK_PERIOD;
 
 task automatic drift_moves();
-  longint start;
-  int     total;
-  int     jumps;
-  int     expected;
-  int     moves    [NUM_PHY_LANES];
-  int     fails    [NUM_PHY_LANES];
+  longint      start;
+  int          total;
+  int          jumps;
+  int          expected;
+  int          moves    [NUM_PHY_LANES];
+  int          fails    [NUM_PHY_LANES];
+  move_jumps_t seen;
   wait_configured();
   for (int l = 0; l < NUM_PHY_LANES; l++) begin
     u_channel.set_skew(0, l, (l == MOVES_LATE_LANE) ? MOVES_LATE_SKEW_UI : $urandom_range(
@@ -762,18 +763,18 @@ task automatic drift_moves();
     begin
       // Until every lane that falls due has jumped, and two periods more
       start = g_cycle;
-      while (track_jump_cycle[0].size() + track_jump_cycle[1].size() < 2 * NUM_PHY_LANES - 1 &&
-             g_cycle - start < MOVES_LIMIT) begin
+      while (move_jumps.size() < 2 * NUM_PHY_LANES - 1 && g_cycle - start < MOVES_LIMIT) begin
         @(posedge clk);
       end
       wait_cycles(MOVES_AFTER);
-      track_on = 1'b0;
+      track_stop();
       drift_meter_check("drift_moves");
       for (int dir = 0; dir < 2; dir++) begin
         int d;
         d        = link_rx_die(dir);
         expected = (dir == 0) ? NUM_PHY_LANES - 1 : NUM_PHY_LANES;
         jumps    = track_check_jumps(d, "drift_moves");
+        seen     = move_jumps_of(d);
         tb_check(jumps == expected, $sformatf(
                  "die %0d: %0d copy jumps of the data codes, expected %0d", d, jumps, expected));
         move_read(d, moves, fails);
@@ -793,8 +794,7 @@ task automatic drift_moves();
         end
         $display(
             "RESULT drift_moves die %0d: %0d moves, first jump in cycle %0d, last in cycle %0d", d,
-            total, (jumps > 0) ? track_jump_cycle[d][0] : -1,
-            (jumps > 0) ? track_jump_cycle[d][$] : -1);
+            total, (jumps > 0) ? seen[0].cycle : -1, (jumps > 0) ? seen[$].cycle : -1);
         void'(track_check_period(d, start, g_cycle, "drift_moves"));
       end
       gen_stop = 1'b1;
@@ -853,7 +853,7 @@ task automatic drift_track_period();
       while (track_starts[0].size() < PERIOD_UPDATES && g_cycle - link_cycle < limit) begin
         @(posedge clk);
       end
-      track_on = 1'b0;
+      track_stop();
       for (int d = 0; d < 2; d++) begin
         gaps = track_check_period(d, link_cycle, g_cycle, "track_period");
         tb_check(gaps >= PERIOD_UPDATES - 1, $sformatf(

@@ -186,7 +186,7 @@ task automatic test_eye_edge();
         u_channel.set_drift(0, l, 0, 0);
       end
       edge_watch = 1'b0;
-      track_on   = 1'b0;
+      track_stop();
       check_retrain_cause(1, CAUSE_EYE_EDGE, "in the retrain");
 
       // Moved lanes form a run from lane 0, and a waiting lane hit the end

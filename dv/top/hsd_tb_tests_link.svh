@@ -55,6 +55,10 @@ function automatic int link_rx_die(input int dir);
   return 1 - dir;
 endfunction
 
+function automatic int link_rx_dir(input int d);
+  return 1 - d;
+endfunction
+
 // Die d saw a link-down: its outstanding requests end in SLVERR and never
 // reach the partner, and what was in flight either way may be lost.
 function automatic void link_down_seen(input int d);
@@ -436,14 +440,12 @@ localparam int LINK_DESKEW_SPAN = 8;
 localparam int LINK_CAUSE_WAIT = 20_000;
 
 bit          link_room_running;
+int          link_room_next;
 int          link_latest_word       [2];
 bit          link_kept              [2] [NUM_PHY_LANES];
 int          link_room_ui           [2] [NUM_PHY_LANES];
-int          link_room_code         [2] [NUM_PHY_LANES];
 bit          link_room_down         [2] [NUM_PHY_LANES];
 bit          link_room_up           [2] [NUM_PHY_LANES];
-longint      link_room_jump         [2] [NUM_PHY_LANES];
-int          link_room_sign         [2] [NUM_PHY_LANES];
 int unsigned link_retrains_seen;
 int unsigned link_retrains_accepted;
 
@@ -496,8 +498,7 @@ endfunction
 // Channel state of every lane and the room that it leaves
 function automatic void link_room_sample(input int dir);
   for (int l = 0; l < NUM_PHY_LANES; l++) begin
-    link_room_ui[dir][l]   = u_channel.lane_delay_ui(dir, l);
-    link_room_code[dir][l] = u_channel.data_code_of(dir, l);
+    link_room_ui[dir][l] = u_channel.lane_delay_ui(dir, l);
     link_room_judge(dir, l);
   end
 endfunction
@@ -533,24 +534,19 @@ endfunction
 // Deskew from the channel as it stood at the link-up, for the lanes that
 // passed eye training, against the lanes that each die reports deskewed
 task automatic link_room_align();
-  logic   [31:0] data;
-  bit            enabled  [NUM_PHY_LANES];
-  bit            deskewed [            2] [NUM_PHY_LANES];
-  longint        up_cycle;
+  bit     enabled  [NUM_PHY_LANES];
+  bit     deskewed [            2] [NUM_PHY_LANES];
+  longint up_cycle;
   up_cycle = g_cycle;
   for (int dir = 0; dir < 2; dir++) begin
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
-      link_kept[dir][l] = 1'b0;
-      link_room_jump[dir][l] = -1;
-      link_room_sign[dir][l] = 0;
-    end
+    for (int l = 0; l < NUM_PHY_LANES; l++) link_kept[dir][l] = 1'b0;
     link_room_sample(dir);
   end
+  lane_status_read();
   for (int dir = 0; dir < 2; dir++) begin
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
-      read_reg(link_rx_die(dir), LINK_REG_LANE_STATUS0 + 16'(8 * l), data);
-      enabled[l]       = data[1];
-      deskewed[dir][l] = data[3];
+      enabled[l]       = lane_passed(link_rx_die(dir), l);
+      deskewed[dir][l] = lane_deskewed(link_rx_die(dir), l);
     end
     link_deskew(dir, enabled);
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
@@ -647,53 +643,58 @@ task automatic link_room_retrain();
            ));
 endtask
 
+// A copy jump must find room in the aligner for its direction
+function automatic void link_room_judge_jump(input move_jump_t jump);
+  int dir;
+  dir = link_rx_dir(jump.die);
+  tb_check(
+      jump.code < jump.prev_code ? link_room_down[dir][jump.lane] : link_room_up[dir][jump.lane],
+      $sformatf(
+      "%s lane %0d: data code jumps from %0d to %0d with no room in the aligner (offset %0d, delay %0d)",
+      u_channel.dir_name(
+          dir
+      ),
+      jump.lane,
+      jump.prev_code,
+      jump.code,
+      link_lane_offset(
+          dir, jump.lane
+      ),
+      link_lane_delay(
+          dir, jump.lane
+      )
+      ));
+endfunction
+
 // Every move must have room in the aligner when its data code jumps, and
-// every retrain is classified once it has reached both dies. A jump back
-// within MOVE_ABORT_CYCLES is the return of an aborted move.
+// every retrain is classified once it has reached both dies. The jumps come
+// from the data code watch, which must run, and the return of an aborted
+// move needs no room. A jump is judged against the room of the cycle before
+// it, so each pass waits for the watch's pass of the same cycle. Jumps seen
+// before the link-up of both dies are passed over.
 task automatic link_room_watch();
   bit up;
   bit was_up;
   link_retrains_seen     = 0;
   link_retrains_accepted = 0;
   was_up                 = 1'b0;
+  if (!move_watch) begin
+    tb_check(1'b0, "the aligner room is watched without the data code watch");
+    return;
+  end
   while (link_room_running) begin
     @(negedge clk);
+    wait (move_watched == g_cycle);
     up = env.st[0].link_up && env.st[1].link_up;
     if (up && !was_up) begin
+      link_room_next = move_jumps.size();
       link_room_align();
     end else if (up) begin
-      for (int dir = 0; dir < 2; dir++) begin
-        for (int l = 0; l < NUM_PHY_LANES; l++) begin
-          int step;
-          step = u_channel.data_code_of(dir, l) - link_room_code[dir][l];
-          if (step < MOVE_JUMP_CODES && step > -MOVE_JUMP_CODES) continue;
-          if (link_room_sign[dir][l] != 0 && (step > 0) != (link_room_sign[dir][l] > 0) &&
-              g_cycle - link_room_jump[dir][l] <= MOVE_ABORT_CYCLES) begin
-            link_room_sign[dir][l] = 0;
-            continue;
-          end
-          tb_check(step < 0 ? link_room_down[dir][l] : link_room_up[dir][l], $sformatf(
-                   "%s lane %0d: data code jumps from %0d to %0d with no room in the aligner (offset %0d, delay %0d)",
-                   u_channel.dir_name(
-                       dir
-                   ),
-                   l,
-                   link_room_code[dir][l],
-                   u_channel.data_code_of(
-                       dir, l
-                   ),
-                   link_lane_offset(
-                       dir, l
-                   ),
-                   link_lane_delay(
-                       dir, l
-                   )
-                   ));
-          link_room_sign[dir][l] = (step < 0) ? -1 : 1;
-          link_room_jump[dir][l] = g_cycle;
-        end
-        link_room_sample(dir);
+      while (link_room_next < move_jumps.size()) begin
+        if (!move_jumps[link_room_next].aborted) link_room_judge_jump(move_jumps[link_room_next]);
+        link_room_next++;
       end
+      for (int dir = 0; dir < 2; dir++) link_room_sample(dir);
     end else if (was_up) begin
       link_room_retrain();
     end

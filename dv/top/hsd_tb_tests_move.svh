@@ -34,17 +34,34 @@ localparam int LOSS_FILL_CYCLES = 3_000;
 // --------------------------------------------------------------------------
 // Data code jumps seen at the die ports
 // --------------------------------------------------------------------------
-bit     move_watch;
-int     move_prev_code[2] [NUM_PHY_LANES];
-bit     move_prev_up  [2];
-longint move_last_jump[2] [NUM_PHY_LANES];
-int     move_last_sign[2] [NUM_PHY_LANES];
-int     move_down     [2] [NUM_PHY_LANES];
-int     move_up       [2] [NUM_PHY_LANES];
-int     move_aborts   [2] [NUM_PHY_LANES];
+// Every jump is kept in move_jumps with the die whose port shows it. The
+// return of an aborted move is kept as a jump of its own, marked aborted.
+typedef struct {
+  longint cycle;
+  int     die;
+  int     lane;
+  int     prev_code;
+  int     code;
+  bit     aborted;
+} move_jump_t;
+
+typedef move_jump_t move_jumps_t[$];
+
+bit          move_watch;
+longint      move_watched;
+move_jumps_t move_jumps;
+int          move_prev_code[2] [NUM_PHY_LANES];
+bit          move_prev_up  [2];
+longint      move_last_jump[2] [NUM_PHY_LANES];
+int          move_last_sign[2] [NUM_PHY_LANES];
+int          move_down     [2] [NUM_PHY_LANES];
+int          move_up       [2] [NUM_PHY_LANES];
+int          move_aborts   [2] [NUM_PHY_LANES];
 
 function automatic void move_clear();
+  move_jumps.delete();
   for (int dir = 0; dir < 2; dir++) begin
+    move_prev_up[dir] = 1'b0;
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
       move_last_jump[dir][l] = -1;
       move_last_sign[dir][l] = 0;
@@ -62,20 +79,33 @@ function automatic int move_total(input int dir, input bit down);
   return count;
 endfunction
 
-// Direction dir is received by die 1 - dir, whose code outputs it samples
+// Jumps of die d, in the order seen
+function automatic move_jumps_t move_jumps_of(input int d);
+  move_jumps_t jumps;
+  foreach (move_jumps[i]) if (move_jumps[i].die == d) jumps.push_back(move_jumps[i]);
+  return jumps;
+endfunction
+
+// Direction dir is received by die 1 - dir, whose code outputs it samples.
+// move_watched gives the cycle of the last pass to watchers that read the
+// jumps in the same cycle.
 always @(negedge clk) begin
   if (env != null && move_watch) begin
     for (int dir = 0; dir < 2; dir++) begin
+      int die;
       bit up;
-      up = env.st[link_rx_die(dir)].link_up;
+      die = link_rx_die(dir);
+      up  = env.st[die].link_up;
       for (int l = 0; l < NUM_PHY_LANES; l++) begin
         int code;
         int step;
+        bit aborted;
         code = (dir == 0) ? int'(b_phy_data_code[l]) : int'(a_phy_data_code[l]);
         step = code - move_prev_code[dir][l];
         if (up && move_prev_up[dir] && (step >= MOVE_JUMP_CODES || step <= -MOVE_JUMP_CODES)) begin
-          if (move_last_sign[dir][l] != 0 && (step > 0) != (move_last_sign[dir][l] > 0) &&
-              g_cycle - move_last_jump[dir][l] <= MOVE_ABORT_CYCLES) begin
+          aborted = move_last_sign[dir][l] != 0 && (step > 0) != (move_last_sign[dir][l] > 0) &&
+              g_cycle - move_last_jump[dir][l] <= MOVE_ABORT_CYCLES;
+          if (aborted) begin
             if (move_last_sign[dir][l] < 0) move_down[dir][l]--;
             else move_up[dir][l]--;
             move_aborts[dir][l]++;
@@ -104,16 +134,40 @@ always @(negedge clk) begin
                     code
                     ));
           end
+          move_jumps.push_back('{g_cycle, die, l, move_prev_code[dir][l], code, aborted});
         end
         move_prev_code[dir][l] = code;
       end
       move_prev_up[dir] = up;
     end
+    move_watched = g_cycle;
   end
 end
 
 // --------------------------------------------------------------------------
-// Tracking updates and copy jumps seen at the die ports
+// Lane status
+// --------------------------------------------------------------------------
+logic [31:0] lane_status[2][NUM_PHY_LANES];
+
+// LANE_STATUS of every lane of both dies
+task automatic lane_status_read();
+  for (int d = 0; d < 2; d++) begin
+    for (int l = 0; l < NUM_PHY_LANES; l++) begin
+      read_reg(d, MOVE_REG_LANE_STATUS0 + 16'(8 * l), lane_status[d][l]);
+    end
+  end
+endtask
+
+function automatic bit lane_passed(input int d, input int l);
+  return lane_status[d][l][1];
+endfunction
+
+function automatic bit lane_deskewed(input int d, input int l);
+  return lane_status[d][l][3];
+endfunction
+
+// --------------------------------------------------------------------------
+// Tracking updates seen at the die ports
 // --------------------------------------------------------------------------
 // In an update every passing lane of a receiver leaves its park code in
 // cycle 0 and steps every 25 cycles until it parks again in cycle 351
@@ -122,7 +176,8 @@ end
 // holding it for TRACK_QUIET cycles, so the copy walk of a move on one lane
 // neither hides an update nor passes for one. With track_any_lane one lane
 // that changes is enough, provided every passing lane has held its code
-// that long. The watch runs while the die shows o_link_up.
+// that long. The watch runs while the die shows o_link_up, and the data code
+// watch runs with it for the copy jumps.
 localparam int TRACK_PERIOD = 4_096;
 localparam int TRACK_QUIET = 100;
 localparam int TRACK_WALK_END = 351;
@@ -139,16 +194,12 @@ localparam int TRACK_MOVES_PER_PERIOD = (TRACK_MOVE_LAST - TRACK_MOVE_FIRST) / T
 
 bit        track_on;
 bit        track_any_lane;
-phy_mask_t track_lanes     [2];
-int        track_code      [2] [NUM_PHY_LANES];
-int        track_held      [2] [NUM_PHY_LANES];
-int        track_data      [2] [NUM_PHY_LANES];
-bit        track_up        [2];
-longint    track_starts    [2] [            $];
-longint    track_step_last [2];
-longint    track_jump_cycle[2] [            $];
-int        track_jump_lane [2] [            $];
-int        track_jump_code [2] [            $];
+phy_mask_t track_lanes    [2];
+int        track_code     [2] [NUM_PHY_LANES];
+int        track_held     [2] [NUM_PHY_LANES];
+bit        track_up       [2];
+longint    track_starts   [2] [            $];
+longint    track_step_last[2];
 
 function automatic void track_step(input int d);
   int lanes;
@@ -163,17 +214,7 @@ function automatic void track_step(input int d);
   held_all     = 1'b1;
   for (int l = 0; l < NUM_PHY_LANES; l++) begin
     int mon;
-    int data;
-    int jump;
-    mon  = (d == 0) ? int'(a_phy_mon_code[l]) : int'(b_phy_mon_code[l]);
-    data = (d == 0) ? int'(a_phy_data_code[l]) : int'(b_phy_data_code[l]);
-    jump = data - track_data[d][l];
-    if (up && track_up[d] && (jump >= MOVE_JUMP_CODES || jump <= -MOVE_JUMP_CODES)) begin
-      track_jump_cycle[d].push_back(g_cycle);
-      track_jump_lane[d].push_back(l);
-      track_jump_code[d].push_back(data);
-    end
-    track_data[d][l] = data;
+    mon = (d == 0) ? int'(a_phy_mon_code[l]) : int'(b_phy_mon_code[l]);
     if (track_lanes[d][l]) begin
       lanes++;
       if (track_held[d][l] < TRACK_QUIET) held_all = 1'b0;
@@ -208,22 +249,23 @@ function automatic void track_start(input bit any_lane);
     track_up[d] = 1'b0;
     track_step_last[d] = -1;
     track_starts[d].delete();
-    track_jump_cycle[d].delete();
-    track_jump_lane[d].delete();
-    track_jump_code[d].delete();
     for (int l = 0; l < NUM_PHY_LANES; l++) track_held[d][l] = 0;
   end
-  track_on = 1'b1;
+  move_clear();
+  track_on   = 1'b1;
+  move_watch = 1'b1;
 endfunction
 
-// Lanes that passed eye training, from LANE_STATUS of each die
+function automatic void track_stop();
+  track_on   = 1'b0;
+  move_watch = 1'b0;
+endfunction
+
+// Lanes that passed eye training
 task automatic track_read_lanes();
-  logic [31:0] data;
+  lane_status_read();
   for (int d = 0; d < 2; d++) begin
-    for (int l = 0; l < NUM_PHY_LANES; l++) begin
-      read_reg(d, MOVE_REG_LANE_STATUS0 + 16'(8 * l), data);
-      track_lanes[d][l] = data[1];
-    end
+    for (int l = 0; l < NUM_PHY_LANES; l++) track_lanes[d][l] = lane_passed(d, l);
   end
 endtask
 
@@ -301,19 +343,21 @@ endfunction
 // Every copy jump of die d falls outside the walks of an update, in the
 // cycle of a move start of a queue plus the jump
 function automatic int track_check_jumps(input int d, input string label);
-  int walking;
-  int off_slot;
-  int    slot_count[TRACK_MOVES_PER_PERIOD];
-  string slot_text;
+  int          walking;
+  int          off_slot;
+  int          slot_count[TRACK_MOVES_PER_PERIOD];
+  string       slot_text;
+  move_jumps_t jumps;
   for (int k = 0; k < TRACK_MOVES_PER_PERIOD; k++) slot_count[k] = 0;
   walking  = 0;
   off_slot = 0;
-  foreach (track_jump_cycle[d][i]) begin
+  jumps    = move_jumps_of(d);
+  foreach (jumps[i]) begin
     longint start;
     longint phase;
     int     slot;
-    start = track_start_before(d, track_jump_cycle[d][i]);
-    phase = (start < 0) ? -1 : track_jump_cycle[d][i] - start;
+    start = track_start_before(d, jumps[i].cycle);
+    phase = (start < 0) ? -1 : jumps[i].cycle - start;
     slot  = -1;
     if (phase >= TRACK_MOVE_FIRST + TRACK_MOVE_JUMP &&
         (phase - TRACK_MOVE_FIRST - TRACK_MOVE_JUMP) % TRACK_MOVE_SPACING == 0) begin
@@ -327,9 +371,9 @@ function automatic int track_check_jumps(input int d, input string label);
                "%s: die %0d lane %0d: data code jumps to %0d in cycle %0d, cycle %0d of the update of cycle %0d, in its walks",
                label,
                d,
-               track_jump_lane[d][i],
-               track_jump_code[d][i],
-               track_jump_cycle[d][i],
+               jumps[i].lane,
+               jumps[i].code,
+               jumps[i].cycle,
                phase,
                start
                ));
@@ -339,9 +383,9 @@ function automatic int track_check_jumps(input int d, input string label);
                "%s: die %0d lane %0d: data code jumps to %0d in cycle %0d, cycle %0d of the update of cycle %0d, expected %0d + %0d k",
                label,
                d,
-               track_jump_lane[d][i],
-               track_jump_code[d][i],
-               track_jump_cycle[d][i],
+               jumps[i].lane,
+               jumps[i].code,
+               jumps[i].cycle,
                phase,
                start,
                TRACK_MOVE_FIRST + TRACK_MOVE_JUMP,
@@ -354,8 +398,8 @@ function automatic int track_check_jumps(input int d, input string label);
   slot_text = {slot_text, (k > 0) ? " " : "", $sformatf("%0d", slot_count[k])};
   $display(
       "RESULT %s die %0d: %0d copy jumps, %0d in the walks of an update, %0d off the move slots, per slot %s",
-      label, d, track_jump_cycle[d].size(), walking, off_slot, slot_text);
-  return track_jump_cycle[d].size();
+      label, d, jumps.size(), walking, off_slot, slot_text);
+  return jumps.size();
 endfunction
 
 // LANE_MOVE of every lane of die d, cleared by the read
