@@ -362,6 +362,8 @@ endtask
 // reaches a range guard once in the run and moves to the eye copy 64 codes
 // away: lanes drifting up move down, lanes drifting down move up. Eye widths
 // and start points are spread so that the moves fall due at different times.
+// A lane whose skew leaves the aligner no room for its move ends that move in
+// a MOVE_FAIL retrain, and only such retrains are accepted.
 localparam int LINK_DRIFT_WIDTH_MIN = 40;
 localparam int LINK_DRIFT_WIDTH_MAX = 46;
 localparam int LINK_DRIFT_UP_CENTRE = 26;
@@ -393,39 +395,6 @@ function automatic void link_place_eyes();
   end
 endfunction
 
-// Any retrain under drift fails the test. Both dies are read once the retrain
-// has reached both of them, to tell what caused it.
-bit          drift_running;
-int unsigned drift_causes_read;
-
-task automatic link_drift_causes();
-  bit                    up;
-  bit                    was_up;
-  longint                start;
-  logic           [31:0] data;
-  retrain_cause_t        cause  [2];
-  was_up = 1'b1;
-  while (drift_running) begin
-    @(posedge clk);
-    up = env.st[0].link_up && env.st[1].link_up;
-    if (was_up && !up) begin
-      start = g_cycle;
-      while ((env.st[0].link_up || env.st[1].link_up) && g_cycle - start < 20_000) @(posedge clk);
-      for (int d = 0; d < 2; d++) begin
-        read_reg(d, REG_LINK_STATUS, data);
-        cause[d] = retrain_cause(data);
-      end
-      drift_causes_read++;
-      tb_check(0, $sformatf(
-               "retrain under drift with RETRAIN_CAUSE %s on die 0 and %s on die 1",
-               cause[0].name(),
-               cause[1].name()
-               ));
-    end
-    was_up = up;
-  end
-endtask
-
 // --------------------------------------------------------------------------
 // Aligner room for the moves under drift
 // --------------------------------------------------------------------------
@@ -448,6 +417,7 @@ bit          link_room_down         [2] [NUM_PHY_LANES];
 bit          link_room_up           [2] [NUM_PHY_LANES];
 int unsigned link_retrains_seen;
 int unsigned link_retrains_accepted;
+int unsigned link_fails_accepted    [2];
 
 function automatic int link_lane_offset(input int dir, input int l);
   return link_room_ui[dir][l] % LINK_WORD_UI;
@@ -573,10 +543,13 @@ endtask
 task automatic link_room_retrain();
   longint                start;
   logic           [31:0] data;
-  retrain_cause_t        cause    [2];
+  retrain_cause_t        cause    [            2];
   bit                    accepted;
   bit                    own;
   string                 text;
+  int                    moves    [NUM_PHY_LANES];
+  int                    fails    [NUM_PHY_LANES];
+  int                    counted  [            2];
   start = g_cycle;
   while ((env.st[0].link_up || env.st[1].link_up) && g_cycle - start < LINK_CAUSE_WAIT) begin
     @(posedge clk);
@@ -589,11 +562,12 @@ task automatic link_room_retrain();
   accepted = 1'b1;
   own      = 1'b0;
   text     = "";
+  counted  = '{0, 0};
   for (int d = 0; d < 2; d++) begin
     int dir;
     int failed;
     int lane;
-    dir = 1 - d;
+    dir = link_rx_dir(d);
     if (cause[d] == CAUSE_PARTNER) continue;
     if (cause[d] != CAUSE_MOVE_FAIL) begin
       accepted = 1'b0;
@@ -602,13 +576,14 @@ task automatic link_room_retrain();
     own    = 1'b1;
     failed = 0;
     lane   = -1;
+    move_take(d, moves, fails);
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
-      read_reg(d, MOVE_REG_LANE_MOVE0 + 16'(4 * l), data);
-      if (data[31:16] != 0) begin
-        failed += int'(data[31:16]);
+      if (fails[l] != 0) begin
+        failed += fails[l];
         lane = l;
       end
     end
+    counted[dir] = failed;
     text = {text, $sformatf(", %s counts %0d failed moves", u_channel.dir_name(dir), failed)};
     if (failed != 1) begin
       accepted = 1'b0;
@@ -631,7 +606,10 @@ task automatic link_room_retrain();
     if (!link_room_blocked(dir, lane)) accepted = 1'b0;
   end
   accepted = accepted && own;
-  if (accepted) link_retrains_accepted++;
+  if (accepted) begin
+    link_retrains_accepted++;
+    for (int dir = 0; dir < 2; dir++) link_fails_accepted[dir] += counted[dir];
+  end
   $display("RESULT room retrain at cycle %0d: RETRAIN_CAUSE %s on die 0, %s on die 1%s, %s", start,
            cause[0].name(), cause[1].name(), text, accepted ? "accepted" : "not accepted");
   tb_check(accepted, $sformatf(
@@ -677,6 +655,7 @@ task automatic link_room_watch();
   bit was_up;
   link_retrains_seen     = 0;
   link_retrains_accepted = 0;
+  link_fails_accepted    = '{0, 0};
   was_up                 = 1'b0;
   if (!move_watch) begin
     tb_check(1'b0, "the aligner room is watched without the data code watch");
@@ -758,6 +737,7 @@ task automatic test_drift();
   drift_meter_start();
   move_clear();
   move_watch        = 1'b1;
+  link_room_running = 1'b1;
 
   worst             = 0;
   off_centre        = 0;
@@ -765,11 +745,9 @@ task automatic test_drift();
   elapsed           = 0;
   was_up            = 1'b1;
   inactive          = '{0, 0};
-  drift_running     = 1'b1;
-  drift_causes_read = 0;
   fork
     saturate_traffic();
-    link_drift_causes();
+    link_room_watch();
     begin
       // Data code against the eye centre of the channel, every cycle, until
       // the link has carried traffic in both directions for the full time
@@ -815,8 +793,8 @@ task automatic test_drift();
         end
       end
       for (int dir = 0; dir < 2; dir++) u_channel.set_drift_all(dir, 0);
-      drift_running = 1'b0;
-      gen_stop = 1'b1;
+      link_room_running = 1'b0;
+      gen_stop          = 1'b1;
     end
   join
   move_watch = 1'b0;
@@ -849,9 +827,17 @@ task automatic test_drift();
              down,
              up
              ));
-    tb_check(failed[dir] == 0, $sformatf(
-             "%s: %0d eye-copy moves failed", u_channel.dir_name(dir), failed[dir]));
+    tb_check(failed[dir] == link_fails_accepted[dir], $sformatf(
+             "%s: %0d eye-copy moves failed, %0d of them in accepted MOVE_FAIL retrains",
+             u_channel.dir_name(
+                 dir
+             ),
+             failed[dir],
+             link_fails_accepted[dir]
+             ));
   end
+  $display("RESULT drift: %0d retrains, %0d of them MOVE_FAIL of a lane without room",
+           link_retrains_seen, link_retrains_accepted);
 
   for (int d = 0; d < 2; d++) begin
     int unsigned messages;
@@ -871,12 +857,16 @@ task automatic test_drift();
              u_channel.mon_crc_errors[d]
              ));
     tb_check(data == 0, $sformatf("die %0d: LINK_DOWN reads %0d under drift", d, data));
-    tb_check(retrains == 0 && env.st[d].link_falls == falls[d], $sformatf(
-             "die %0d: RETRAIN reads %0d and o_link_up fell %0d times under drift",
-             d,
-             retrains,
-             env.st[d].link_falls - falls[d]
-             ));
+    tb_check(
+        retrains == link_retrains_accepted &&
+                 env.st[d].link_falls == falls[d] + link_retrains_accepted,
+        $sformatf(
+        "die %0d: RETRAIN reads %0d and o_link_up fell %0d times under drift, %0d MOVE_FAIL retrains of lanes without room",
+        d,
+        retrains,
+        env.st[d].link_falls - falls[d],
+        link_retrains_accepted
+        ));
 
     // Every protocol carried traffic in both directions
     messages = env.msg_model[d].delivered[0] + env.msg_model[d].delivered[1] +

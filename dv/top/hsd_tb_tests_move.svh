@@ -58,6 +58,10 @@ int          move_down     [2] [NUM_PHY_LANES];
 int          move_up       [2] [NUM_PHY_LANES];
 int          move_aborts   [2] [NUM_PHY_LANES];
 
+// LANE_MOVE of each die, summed over the reads of move_take
+int          move_sum_moves[2] [NUM_PHY_LANES];
+int          move_sum_fails[2] [NUM_PHY_LANES];
+
 function automatic void move_clear();
   move_jumps.delete();
   for (int dir = 0; dir < 2; dir++) begin
@@ -68,6 +72,8 @@ function automatic void move_clear();
       move_down[dir][l]      = 0;
       move_up[dir][l]        = 0;
       move_aborts[dir][l]    = 0;
+      move_sum_moves[dir][l] = 0;
+      move_sum_fails[dir][l] = 0;
     end
   end
 endfunction
@@ -413,34 +419,47 @@ task automatic move_read(input int d, output int moves[NUM_PHY_LANES],
   end
 endtask
 
-// Registers against the jumps seen since move_clear: every completed move
-// changed the copy, and every abort jumped there and back
+// The same read, added to the sums for move_compare
+task automatic move_take(input int d, output int moves[NUM_PHY_LANES],
+                         output int fails[NUM_PHY_LANES]);
+  move_read(d, moves, fails);
+  for (int l = 0; l < NUM_PHY_LANES; l++) begin
+    move_sum_moves[d][l] += moves[l];
+    move_sum_fails[d][l] += fails[l];
+  end
+endtask
+
+// LANE_MOVE, summed over the reads since move_clear, against the jumps seen
+// since then: every completed move changed the copy, and every abort jumped
+// there and back
 task automatic move_compare(input string when, output int failed[2]);
   int moves[NUM_PHY_LANES];
   int fails[NUM_PHY_LANES];
   for (int dir = 0; dir < 2; dir++) begin
-    move_read(link_rx_die(dir), moves, fails);
+    int d;
+    d = link_rx_die(dir);
+    move_take(d, moves, fails);
     failed[dir] = 0;
     for (int l = 0; l < NUM_PHY_LANES; l++) begin
-      failed[dir] += fails[l];
-      tb_check(moves[l] == move_down[dir][l] + move_up[dir][l], $sformatf(
+      failed[dir] += move_sum_fails[d][l];
+      tb_check(move_sum_moves[d][l] == move_down[dir][l] + move_up[dir][l], $sformatf(
                "%s lane %0d %s: LANE_MOVE.MOVES reads %0d, data code changed copy %0d times",
                u_channel.dir_name(
                    dir
                ),
                l,
                when,
-               moves[l],
+               move_sum_moves[d][l],
                move_down[dir][l] + move_up[dir][l]
                ));
-      tb_check(fails[l] >= move_aborts[dir][l], $sformatf(
+      tb_check(move_sum_fails[d][l] >= move_aborts[dir][l], $sformatf(
                "%s lane %0d %s: LANE_MOVE.MOVE_FAIL reads %0d after %0d aborted jumps",
                u_channel.dir_name(
                    dir
                ),
                l,
                when,
-               fails[l],
+               move_sum_fails[d][l],
                move_aborts[dir][l]
                ));
     end
