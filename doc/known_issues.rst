@@ -234,14 +234,23 @@ yet built. Each has a line and its reason.
        test lists.
    * - The HOLD tests do not expect the MOVE_FAIL retrain of a lane that
        the aligner cannot move.
-     - ``test_idle_drift`` predicts from the channel which lanes have no room
-       for a move in the direction of their drift and accepts only their
-       MOVE_FAIL retrain, but ``test_idle_hold`` and ``test_drift`` still
-       expect no retrain at all. On seed 10, which is not in the lists,
+     - ``test_idle_drift`` and ``test_drift`` predict from the channel which
+       lanes have no room for a move in the direction of their drift and
+       accept only their MOVE_FAIL retrain, but ``test_idle_hold`` still
+       expects no retrain at all. On seed 10, which is not in the lists,
        ``top_idle_hold_entry`` fails in this way: lane 14 of direction B to
        A, whose skew of 192 UI is the largest of the run, fails its move and
        the link retrains with cause MOVE_FAIL, the specified outcome. The
        listed seeds are not affected.
+   * - The room check of the drift tests cannot tell that it judged no
+       jump.
+     - The check fails only when a lane moves without room in the aligner,
+       and in the listed seeds every moving lane has a deskew delay of 2 or
+       3 words, far from the limit. With the check planted in a copy to see
+       no jump, or to look up the wrong direction, ``top_drift``,
+       ``top_idle_drift`` and ``top_idle_drift_s116`` still passed. A count
+       of the jumps judged, compared with the moves of the move watcher,
+       would catch it.
    * - ``AXI_ID_W`` is limited to 8.
      - The subordinate keeps a response count for every ID value, and
        elaboration stops above 8 bits.
