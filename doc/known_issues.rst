@@ -27,6 +27,14 @@ yet built. Each has a line and its reason.
 
    * - Item
      - Reason
+   * - ``make ci`` takes more processor time than the 12,000 s held so that
+       it finishes within 120 minutes on two cores.
+     - The last run of ``.ci/run`` in a clean clone took 12,679 s on a shared
+       8-core machine, 8,027 s of them in ``make test`` and 3,606 s in
+       ``make coverage``. ``make ci-estimate`` replays its jobs in 114.8
+       minutes on 2 quiet cores, within the 120 minutes, but a busier machine
+       can take longer. The new tests of the tracking period, the drift turns
+       and the refresh budget added most of the growth.
    * - The bonded build of two modules is not complete, and in-band
        lane-rate change is not built.
      - The requirements list them as later hardware features. Selective

@@ -146,20 +146,20 @@ time that a machine without other load would take. The targets are listed in
 the table below, with the processor time of each in the last run of
 `.ci/run` in a clean clone with an empty home directory on a shared 8-core
 machine, from whose records `dv/costs.tsv` was written. That run passed in
-818 s (13.6 minutes) of wall time and 6,115 s (102 minutes) of processor
-time, with 730 of 732 tests passing in the simulator (the two failures are
-listed in `doc/known_issues.rst`) and all 454 coverage tests passing in
-Verilator. `make ci-estimate` gives 55.1 minutes on 2 quiet cores and 13.4
-minutes on 8.
+1,689 s (28.2 minutes) of wall time and 12,679 s (211 minutes) of processor
+time, with all 760 tests passing in the simulator and all 462 coverage tests
+passing in Verilator. The processor time is over the 12,000 s held for two
+cores, as listed in `doc/known_issues.rst`. `make ci-estimate` gives 114.8
+minutes on 2 quiet cores and 27.6 minutes on 8.
 
 | Target | Content | Processor time | Make target |
 |---|---|---:|---|
-| Lint | Verilator and slang on the whole design | 11 s | `make lint` |
-| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 3,628 s | `make test` |
+| Lint | Verilator and slang on the whole design | 20 s | `make lint` |
+| Simulation | Every test of the unit, PHY and top-level lists, with the windows of `dv/top/shorter.tsv` | 8,027 s | `make test` |
 | Elaboration check | Both builds of the RAM wrappers | 2 s | `make elab` |
-| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 132 s | `make mutants` |
-| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 1,970 s | `make coverage` |
-| Formal | The proof jobs, then the unit tests with the properties bound in | 372 s | `make formal` |
+| Mutants | The deliberate faults of `dv/mutants/mutants.tsv` | 285 s | `make mutants` |
+| Coverage | The tests of `dv/coverage/tests.tsv` in Verilator | 3,606 s | `make coverage` |
+| Formal | The proof jobs, then the unit tests with the properties bound in | 739 s | `make formal` |
 
 Some tests run in `make ci` with a shorter window, or not at all, because
 their length serves only to measure a target or because they need the
@@ -244,9 +244,8 @@ which a lane's word arrives valid at an active receiver. The rows of
 training, the deskew range, throughput, goodput, drift, idle, HOLD, exit
 latency and the lane FEC, and the unit rows of the drift testbench of
 `hsd_dll_ctl`, were measured on the RTL of this release. Coverage, mutants
-and proofs come from a run of continuous integration on an earlier RTL of
-this release, before the refresh budget, the counter saturation and the
-present update period, and were not run again. The round trip without FEC,
+and proofs come from the last run of continuous integration, on the same
+RTL. The round trip without FEC,
 the losses at a link-down and the sweep of `top_fec_goodput` over 12 error
 seeds are those of release 1.3 and were not run again in full, except as the
 tests of `make test`, which check their targets on shorter windows where
@@ -282,10 +281,10 @@ tests of `make test`, which check their targets on shorter windows where
 | The same run without FEC (`top_fec_goodput_off`), reported beside it | Failed, with no figure: the link went down in the run with errors, and the run stopped on its delivery watchdog before it reported goodput (`doc/known_issues.rst`) | reported only | `make fec-goodput` |
 | Training with FEC requested and 1e-5 per bit on every lane from reset (`top_fec_training`) | active in 31,949 and 31,953 cycles with all 18 lanes, FEC on at full width in both directions, then 5 idle entries and 6 exits per die with no failed exit and an eye-copy move of lane 3 with no retrain, FEC counters equal to the prediction | at most 60,000 cycles, every good lane, idle exits and moves working | `make fec-training` |
 | Round trip with FEC in both directions, data flit to covering ack (`top_fec_round_trip`) | 30.9 and 27.0 cycles mean, worst 32 and 28 | about 56 (budget) | `make fec-round-trip` |
-| Line and branch coverage of `rtl/`, the 454 tests of `dv/coverage/tests.tsv` in Verilator | 99.0% of line points (2,317 of 2,341) and 98.1% of branches (1,858 of 1,894), every test passing | at least 90% each | `make coverage` |
+| Line and branch coverage of `rtl/`, the 462 tests of `dv/coverage/tests.tsv` in Verilator | 99.0% of line points (2,332 of 2,356) and 98.1% of branches (1,872 of 1,908), every test passing | at least 90% each | `make coverage` |
 | Cover points of the test plan, the same tests | 107 of 107 hit | every point | `make coverage` |
-| Deliberate one-line faults (mutants) | 88 of 91 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
-| Formal proofs | 22 of 22 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release with the FEC decoder in front, idle proof at full size and with short timers, with the flit in flight, both HOLDs and the urgent HOLD rule, the FEC decoder's correction of every single-symbol error and its bound to the codeword at both widths, and the two-bank replay unit at a window of 128 flits), and 159 tests with the properties bound in | every job proved | `make formal` |
+| Deliberate one-line faults (mutants) | 92 of 95 killed, 2 proved equivalent by `make equiv-mutants` (M20, M52), 1 waived (M09, argued) | at most 2 waived | `make mutants` |
+| Formal proofs | 22 of 22 jobs proved (k-induction, credit counts at 6 bits, receive proof over the reorder buffer and its release with the FEC decoder in front, idle proof at full size and with short timers, with the flit in flight, both HOLDs and the urgent HOLD rule, the FEC decoder's correction of every single-symbol error and its bound to the codeword at both widths, the idle entry only after framing, and the two-bank replay unit at a window of 128 flits), and 164 tests with the properties bound in | every job proved | `make formal` |
 
 Each goodput run records the traffic of an error-free run and offers the
 same items in the same order in a second run with errors, drawn from a random
