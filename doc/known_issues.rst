@@ -33,8 +33,7 @@ yet built. Each has a line and its reason.
        8-core machine, 8,027 s of them in ``make test`` and 3,606 s in
        ``make coverage``. ``make ci-estimate`` replays its jobs in 114.8
        minutes on 2 quiet cores, within the 120 minutes, but a busier machine
-       can take longer. The new tests of the tracking period, the drift turns
-       and the refresh budget added most of the growth.
+       can take longer.
    * - The bonded build of two modules is not complete, and in-band
        lane-rate change is not built.
      - The requirements list them as later hardware features. Selective
