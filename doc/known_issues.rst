@@ -96,18 +96,15 @@ yet built. Each has a line and its reason.
        the range end in both ``top_idle_hold_one_end`` and
        ``top_idle_hold_both_ends`` (``make idle-hold``). Keeping the cut lane
        due would hold the partner awake.
-   * - In the HOLD run with half of the lanes drifting to each end, each
-       direction spends 74.5% of the cycles in idle, below the 75% of the
-       residency target.
-     - ``top_idle_hold_both_ends`` reports the residency beside the target
-       and does not check it (``make idle-hold``). It was 75.3% with a
-       channel model whose eye centre moved a whole code at a time. With the
-       continuous centre the 400,000 cycles hold 58 idle periods and 2,302
-       flits with ``hold`` set in each direction, and the first
-       100,000-cycle window, which holds the batch of moves, is at 69.7%.
-       The residency target itself is measured without moves by
-       ``top_idle_residency`` (79.9% and 79.8%). With every lane drifting to
-       one end, ``top_idle_hold_one_end`` gives 75.1%.
+   * - In the HOLD runs each direction spends 74.2% to 74.3% of the cycles in
+       idle, below the 75% of the residency target.
+     - ``top_idle_hold_one_end`` and ``top_idle_hold_both_ends`` report the
+       residency beside the target and do not check it (``make idle-hold``).
+       With the budget that bounds each idle period, the 400,000 cycles hold
+       57 idle periods in each direction, and the first 100,000-cycle window,
+       which holds the batch of moves, is at 67.7% to 68.6%. The residency
+       target itself is measured without moves by ``top_idle_residency``
+       (78.8% in both directions).
    * - The exit latency target of 256 cycles holds at the default exit length
        of 5 blocks, not at the longest.
      - With PM_CTRL.EXIT_BLOCKS at 15 an exit took up to 317 cycles to the

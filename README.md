@@ -268,8 +268,8 @@ tests of `make test`, which check their targets on shorter windows where
 | The same with idle entered inside the refresh budget after an exit: 1,536 cycles after the first flit (`dll_drift_stay`), at the end of the budget (`dll_drift_stay_budget`, `dll_drift_stay_budget_limit`, `dll_drift_stay_budget_default`), in the last cycle of the walks of the update after the catch-up update (`dll_drift_stay_late`, `dll_drift_stay_late_default`), and with REFRESH at 8,000 or 65,535 cycles or rewritten during idle (`dll_drift_stay_refresh`, `dll_drift_stay_refresh_max`, `dll_drift_stay_refresh_write`) | worst distance 1.972 codes on a lane of even width, 1.472 on one of odd width | within 2 codes | `make test ONLY='^dll_drift_stay'` |
 | Idle residency with no traffic and drift of one code per 8,192 cycles on every lane, 100,000 cycles (`top_idle_residency`) | 78.8% and 78.8% of cycles with the transmit lanes in electrical idle, every exit a refresh, data code at most 1.41 codes from the eye centre in both directions | at least 75% per direction | `make idle-residency` |
 | Idle, refreshes and sparse traffic with drift of one code per 8,192 cycles on every lane, 210,730 cycles (`top_idle_drift`) | worst distance from the eye centre 1.45 and 1.46 codes, no CRC error, no retrain, 45 idle periods and 18 eye-copy moves in each direction | below 2 codes, no CRC error, no retrain | `make idle-drift` |
-| HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 0.97 and 0.96 codes, nearest edge 4 codes from the range end, residency 75.1% in both directions (72.1% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
-| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 0.97 codes in both directions, nearest edge 4 codes from the range end, residency 74.5% in both directions (69.7% in the window of the batch of moves), below the target and listed in `doc/known_issues.rst` | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| HOLD on a quiet link with the default idle timers, every lane of both directions drifting towards one range end at one code per 8,192 cycles, 400,000 cycles (`top_idle_hold_one_end`) | no retrain, no CRC error, 18 moves in each direction, worst distance from the eye centre 0.97 and 0.96 codes, nearest edge 4 codes from the range end, residency 74.2% and 74.3%, below the target and listed in `doc/known_issues.rst` (67.7% and 67.8% in the 100,000-cycle window of the batch of moves) | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
+| The same with half of the lanes drifting to each end (`top_idle_hold_both_ends`) | no retrain, no CRC error, 9 moves down and 9 up in each direction, worst distance from the eye centre 0.99 and 0.98 codes, nearest edge 4 codes from the range end, residency 74.2% in both directions (68.5% and 68.6% in the window of the batch of moves), below the target and listed in `doc/known_issues.rst` | below 2 codes, no CRC error, no retrain (residency reported beside the 75% target) | `make idle-hold` |
 | Drift from reset at one code per 8,192 cycles on every lane of direction A to B, eyes 24 codes wide with centres spread over one code, all protocols saturated, 40,000 cycles from link-up (`top_drift_link_up`) | worst distance from the eye centre 0.94 codes, no CRC error, nothing lost | below 2 codes, no CRC error | `make test ONLY=top_drift_link_up` |
 | Drift from reset at one code per 8,192 cycles on every lane of both directions, up or down at random, eyes 20 to 40 codes wide, monitor offsets of -4 to 4, idle at its defaults and sparse traffic, 150,000 cycles from link-up on five seeds (`top_drift_idle`, `top_drift_idle_s132` to `top_drift_idle_s135`) | worst distance from the eye centre 1.27 to 1.29 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_idle` |
 | The same channel with a drift that turns: lane 0 of direction A to B (lanes 10, 15 and 7 in the variants) has an eye 30 codes wide and a monitor offset of -2, drifts down until the first tracking update after link-up steps its data code down and up from then on, each die sends one message, stream beat and AXI access per 20 cycles or so until 3,800 cycles after the start of the next update, and the first idle period then lasts 3,072 cycles (`top_drift_turn`, `top_drift_turn_s146`, `top_drift_turn_s147`, `top_drift_turn_s149`) | worst distance from the eye centre 1.37 to 1.40 codes, no CRC error, no retrain, nothing lost | below 2 codes, no CRC error, no retrain | `make test ONLY=top_drift_turn` |
